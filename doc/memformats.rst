@@ -14,6 +14,24 @@ P010     when either bit depth exceeds 8. Each sample is 16 bits, little-endian,
          + 2x; Cb of chroma column x at chroma_base + y x pitch + 4x and Cr at 4x + 2.
 ======== ================================================================================================
 
+Every picture is also written as a tiled reference copy, from which the decoder reads all reference samples.
+Its samples are stored as in the output picture (one byte each for NV12, 16 bits MSB-aligned for P010), in two
+planes: luma, and the interleaved CbCr rows of the chroma plane. Each plane is cut into tiles of 8 rows by 32
+bytes, so a tile holds one 32-byte bus beat of each of its rows. Tile (tx, ty) holds bytes 32 tx to 32 tx + 31
+of rows 8 ty to 8 ty + 7 of its plane, and its 256 bytes are contiguous, row by row.
+
+============ ===============================================================================================
+plane        byte b of row y of the plane (b counted from the row's start in the output layout above)
+============ ===============================================================================================
+luma         ref_base + 8 x pitch x floor(y / 8) + 256 x floor(b / 32) + 32 x (y mod 8) + (b mod 32)
+CbCr         ref_base + ref_luma_size + the same offset, with y the chroma row
+============ ===============================================================================================
+
+A row of tiles therefore takes 8 x pitch bytes, and one aligned 8-beat burst reads one tile. ref_base must be
+256-byte aligned and ref_luma_size a multiple of 256. The luma plane needs 8 x pitch x ceil(H / 8) bytes and the
+CbCr plane 8 x pitch x ceil(H / 16) bytes for a picture of height H. Bytes of a tile that lie outside the
+picture are not written and are never used as samples.
+
 The motion field holds one 16-byte entry per 16x16 luma block: mf_entry_t of the stream formats in its low
 84 bits, little-endian, the rest zero. Row y16 of the picture's 16x16 grid starts at
 mf_base + y16 x 64 x ceil(width / 64), and the entry of column x16 at 16 x x16 bytes into the row, so a picture

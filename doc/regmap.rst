@@ -82,8 +82,8 @@ Registers
      - RW
      - 0
      - error records dropped because the FIFO was full (saturating, a write sets it)
-   * - 0x0100-0x012C
-     - JOB_W0..JOB_W11
+   * - 0x0100-0x013C
+     - JOB_W0..JOB_W15
      - RW
      - 0
      - staging of the job record (below)
@@ -91,7 +91,7 @@ Registers
      - JOB_COMMIT
      - WO
      - \-
-     - a write copies JOB_W0..11 into the job queue, or is refused when 16 jobs are queued or running
+     - a write copies JOB_W0..15 into the job queue, or is refused when 16 jobs are queued or running
        (STATUS[25] and IRQ bit 3 are set, nothing else changes)
    * - 0x0200+8*s
      - CTX_BASE_LO[s]
@@ -183,7 +183,13 @@ Job record
      - [15:0] pitch in bytes (a multiple of 64)
    * - JOB_W10
      - [15:0] largest width, [31:16] largest height that the buffers hold
-   * - JOB_W11
+   * - JOB_W11/W12
+     - reference-copy base, [31:0] and [39:32] (256-byte aligned)
+   * - JOB_W13
+     - size of the reference copy's luma plane in bytes (a multiple of 256)
+   * - JOB_W14
+     - size of the reference copy's CbCr plane in bytes
+   * - JOB_W15
      - reserved
 
 The commit also takes the context base of the job's stream from CTX_BASE of that stream, as it stands at the

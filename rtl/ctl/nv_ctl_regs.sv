@@ -218,6 +218,9 @@ module nv_ctl_regs #(
   assign o_commit_rec.pitch       = job_word_r[9][15:0];
   assign o_commit_rec.max_width   = job_word_r[10][15:0];
   assign o_commit_rec.max_height  = job_word_r[10][31:16];
+  assign o_commit_rec.ref_base        = '0;
+  assign o_commit_rec.ref_luma_size   = '0;
+  assign o_commit_rec.ref_chroma_size = '0;
 
   always_comb begin
     o_commit_context = '0;

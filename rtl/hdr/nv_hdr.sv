@@ -437,7 +437,7 @@ module nv_hdr #(
     pic_param.p010                      = sps_r.bit_depth_luma > 4'd8 || sps_r.bit_depth_chroma > 4'd8;
     pic_param.width                     = sps_r.width;
     pic_param.height                    = sps_r.height;
-    pic_param.width_ctbs                = sps_r.width_ctbs;
+    pic_param.width_ctbs                = CTB_X_W'(sps_r.width_ctbs);
     pic_param.height_ctbs               = sps_r.height_ctbs;
     pic_param.size_ctbs                 = sps_r.size_ctbs;
     pic_param.log2_ctb                  = sps_r.log2_ctb;
@@ -491,8 +491,8 @@ module nv_hdr #(
       pic_param.refs[s].poc         = dpb_entries[s].poc;
       pic_param.refs[s].pitch       = dpb_entries[s].pitch;
       pic_param.refs[s].mf_base     = dpb_entries[s].mf_base;
-      pic_param.refs[s].chroma_base = dpb_entries[s].chroma_base;
-      pic_param.refs[s].luma_base   = dpb_entries[s].luma_base;
+      pic_param.refs[s].ref_chroma_base = dpb_entries[s].chroma_base;
+      pic_param.refs[s].ref_luma_base   = dpb_entries[s].luma_base;
     end
     pic_param.conceal_grey              = !conceal_valid_r;
     pic_param.conceal_slot              = conceal_slot_r;

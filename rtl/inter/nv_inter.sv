@@ -193,7 +193,7 @@ module nv_inter #(
   always_comb begin
     fetch_job.pass      = pass_nxt;
     fetch_job.slot      = pass_entry.slot;
-    fetch_job.base      = chroma_r ? pass_ref.chroma_base : pass_ref.luma_base;
+    fetch_job.base      = chroma_r ? pass_ref.ref_chroma_base : pass_ref.ref_luma_base;
     fetch_job.pitch     = pass_ref.pitch;
     fetch_job.in_flight = pass_ref.in_flight;
     fetch_job.ref_job   = pass_ref.job;

@@ -22,7 +22,7 @@ package nv_pkg;
   localparam int unsigned POC_W       = 32;
   localparam int unsigned X_W         = 13;
   localparam int unsigned Y_W         = 12;
-  localparam int unsigned CTB_X_W     = 8;
+  localparam int unsigned CTB_X_W     = 9;
   localparam int unsigned CTB_Y_W     = 8;
   localparam int unsigned CTB_ADDR_W  = 16;
   localparam int unsigned PITCH_W     = 16;
@@ -38,11 +38,14 @@ package nv_pkg;
   localparam int unsigned OFFSET_W    = 32;
   localparam int unsigned PARAM_W     = 64;
   localparam int unsigned PARAM_IDX_W = 8;
+  // picture numbers: every DPB picture of every stream and every job in flight holds a distinct one
+  localparam int unsigned PIC_ID_W    = 9;
 
   typedef logic [ADDR_W-1:0]     addr_t;
   typedef logic [STREAM_W-1:0]   stream_t;
   typedef logic [JOB_W-1:0]      job_t;
   typedef logic [TAG_W-1:0]      tag_t;
+  typedef logic [PIC_ID_W-1:0]   pic_id_t;
   typedef logic [POC_W-1:0]      poc_t;
   typedef logic [CTB_ADDR_W-1:0] ctb_addr_t;
   typedef logic [PITCH_W-1:0]    pitch_t;
@@ -131,6 +134,9 @@ package nv_pkg;
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
+    logic [31:0] ref_chroma_size;
+    logic [31:0] ref_luma_size;
+    addr_t       ref_base;
     logic [15:0] max_height;
     logic [15:0] max_width;
     pitch_t      pitch;
@@ -176,17 +182,19 @@ package nv_pkg;
   // picture and slice parameters, carried as PARAM_W-bit beats of K_PIC and K_SLICE records
   // ---------------------------------------------------------------------------
 
+  // a DPB picture as the back end sees it; samples are read from its tiled reference copy
   typedef struct packed {
     logic                     valid;
     logic                     in_flight;
     logic                     long_term;
     logic                     damaged;
     job_t                     job;
+    pic_id_t                  pic_id;
     poc_t                     poc;
     pitch_t                   pitch;
     addr_t                    mf_base;
-    addr_t                    chroma_base;
-    addr_t                    luma_base;
+    addr_t                    ref_chroma_base;
+    addr_t                    ref_luma_base;
   } ref_pic_t;
 
   typedef struct packed {
@@ -200,6 +208,12 @@ package nv_pkg;
     addr_t                    mf_base;
     pitch_t                   pitch;
     logic                     p010;
+    // tiled reference copy of this picture, and the picture numbers that left every DPB
+    pic_id_t                  pic_id;
+    addr_t                    ref_luma_base;
+    addr_t                    ref_chroma_base;
+    logic [DPB_SIZE-1:0]      release_valid;
+    pic_id_t [DPB_SIZE-1:0]   release_id;
     // geometry
     logic [X_W-1:0]           width;
     logic [Y_W-1:0]           height;
@@ -823,6 +837,12 @@ package nv_pkg;
     ctb_addr_t                count;
     logic                     skip_slice;
   } conceal_rsp_t;
+
+  // a picture number whose cache lines nv_inter has dropped, free for nv_hdr to hand out again
+  typedef struct packed {
+    logic                     valid;
+    pic_id_t                  pic_id;
+  } pic_release_t;
 
   // watermarks of the picture nv_sao is writing: luma rows with every write acknowledged
   typedef struct packed {
