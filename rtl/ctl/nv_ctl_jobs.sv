@@ -373,10 +373,12 @@ module nv_ctl_jobs (
   done_status_e status;
   logic damaged;
   pic_info_t info;
+  // damaged flag of the last job completed in each slot; a reference in flight completes before its users
+  logic [MAX_JOBS-1:0] slot_damaged_r;
 
   assign info    = info_seen_r[head_r] ? info_data : '0;
   assign status  = expired_r[head_r] ? DONE_ABORTED : info.status;
-  assign damaged = conceal_count_r[head_r] != '0 || info.uses_damaged_ref;
+  assign damaged = conceal_count_r[head_r] != '0 || info.uses_damaged_ref || (info.ref_jobs & slot_damaged_r) != '0;
 
   always_comb begin
     record[0] = {tag_r[head_r], 8'd0, stream_r[head_r], damaged, status, 1'b1};
@@ -406,9 +408,13 @@ module nv_ctl_jobs (
     if (!i_rst_n) begin
       comp_push_r      <= 1'b0;
       job_done_valid_r <= 1'b0;
+      slot_damaged_r   <= '0;
     end else begin
       comp_push_r      <= complete;
       job_done_valid_r <= complete;
+      if (complete) begin
+        slot_damaged_r[head_r] <= damaged;
+      end
     end
   end
 

@@ -169,6 +169,8 @@ package nv_pkg;
     logic          irap;
     logic          no_output_of_prior_pics;
     logic          uses_damaged_ref;
+    // queue slots of the references still in flight when the picture started
+    logic [MAX_JOBS-1:0] ref_jobs;
     logic [15:0]   conf_left;
     logic [15:0]   conf_right;
     logic [15:0]   conf_top;
