@@ -352,8 +352,8 @@ module tb_nv_inter;
     for (int s = 0; s < 2; s++) begin
       pic.refs[s].valid       = 1'b1;
       pic.refs[s].pitch       = PITCH_W'(pitch);
-      pic.refs[s].luma_base   = s == 0 ? addr_t'(BASE0) : addr_t'(BASE1);
-      pic.refs[s].chroma_base = pic.refs[s].luma_base + addr_t'(pitch * height);
+      pic.refs[s].ref_luma_base   = s == 0 ? addr_t'(BASE0) : addr_t'(BASE1);
+      pic.refs[s].ref_chroma_base = pic.refs[s].ref_luma_base + addr_t'(pitch * height);
       pic.refs[s].poc         = 32'(s * 2);
     end
     if (wm.active) begin

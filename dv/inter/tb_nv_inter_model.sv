@@ -429,8 +429,8 @@ module tb_nv_inter_model;
           pic.refs[s].valid       = 1'b1;
           pic.refs[s].poc         = 32'(pics[p].slot_poc[s]);
           pic.refs[s].pitch       = PITCH_W'((pics[p].width * (pics[p].wide ? 2 : 1) + 63) / 64 * 64);
-          pic.refs[s].luma_base   = addr_t'(slot_base(s));
-          pic.refs[s].chroma_base = addr_t'(slot_base(s)) + addr_t'(pic.refs[s].pitch) * addr_t'(pics[p].height);
+          pic.refs[s].ref_luma_base   = addr_t'(slot_base(s));
+          pic.refs[s].ref_chroma_base = addr_t'(slot_base(s)) + addr_t'(pic.refs[s].pitch) * addr_t'(pics[p].height);
         end
         bits = '0;
         bits[$bits(pic_param_t)-1:0] = pic;
