@@ -38,7 +38,7 @@ Registers
      - BUILD
      - RO
      - build
-     - [7:0] NUM_STREAMS, [11:8] MAX_BIT_DEPTH, [31:16] reserved
+     - [7:0] NUM_STREAMS, [11:8] MAX_BIT_DEPTH
    * - 0x0008
      - MAX_SIZE
      - RO
@@ -184,16 +184,46 @@ Job record
    * - JOB_W10
      - [15:0] largest width, [31:16] largest height that the buffers hold
    * - JOB_W11/W12
-     - reference-copy base, [31:0] and [39:32] (256-byte aligned)
+     - reference-copy base, [31:0] and [39:32] (256-byte aligned), where the luma tile plane starts
    * - JOB_W13
-     - size of the reference copy's luma plane in bytes (a multiple of 256)
+     - size of the reference copy's luma plane in bytes (a multiple of 256), so the CbCr tile plane starts at
+       the base plus this size
    * - JOB_W14
-     - size of the reference copy's CbCr plane in bytes
+     - size of the reference copy's CbCr plane in bytes (a multiple of 256)
    * - JOB_W15
-     - reserved
+     - reserved, held as written and not used
 
 The commit also takes the context base of the job's stream from CTX_BASE of that stream, as it stands at the
 commit.
+
+The job's picture writes must fall inside its write windows, each from its base (inclusive) to its end
+(exclusive), or they are dropped with a BUS record (detail kind 2). A beat is inside a window when all 32 of
+its bytes are.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Window
+     - Writes
+     - End
+   * - luma
+     - picture, ID 0
+     - luma base + pitch x largest height
+   * - chroma
+     - picture, ID 0
+     - chroma base + pitch x ceil(largest height / 2)
+   * - reference copy
+     - picture, ID 0
+     - reference-copy base + JOB_W13 + JOB_W14
+   * - motion field
+     - motion field, ID 1
+     - motion-field base + 256 x ceil(largest width / 64) x ceil(largest height / 64)
+   * - context area
+     - parameter sets, ID 2
+     - context base (low 12 bits taken as 0) + 0x30000
+
+The ends are computed modulo 2^40.
 
 Bitstream descriptor
 --------------------

@@ -31,7 +31,7 @@
 #define NV_VDEC_PERF_CABAC_BUSY_LO  0x0518u
 #define NV_VDEC_PERF_CABAC_BUSY_HI  0x051Cu
 
-#define NV_VDEC_JOB_WORDS           12u
+#define NV_VDEC_JOB_WORDS           16u
 #define NV_VDEC_COMP_WORDS          8u
 #define NV_VDEC_ERR_WORDS           6u
 #define NV_VDEC_QUEUE_DEPTH         16u
@@ -84,8 +84,28 @@
 #define NV_VDEC_JOB_FLAG_NEW_SEQUENCE   (1u << 0)
 #define NV_VDEC_JOB_W10(width, height) \
   (((uint32_t)(width) & 0xFFFFu) | (((uint32_t)(height) & 0xFFFFu) << 16))
+#define NV_VDEC_JOB_W9(pitch)       ((uint32_t)(pitch) & 0xFFFFu)
+#define NV_VDEC_REF_ALIGN           256u
 #define NV_VDEC_ADDR_LO(addr)       ((uint32_t)((uint64_t)(addr) & 0xFFFFFFFFu))
 #define NV_VDEC_ADDR_HI(addr)       ((uint32_t)(((uint64_t)(addr) >> 32) & 0xFFu))
+
+/* job record words */
+#define NV_VDEC_JOB_W_TAG_STREAM    0u
+#define NV_VDEC_JOB_W_DESC_LO       1u
+#define NV_VDEC_JOB_W_DESC_HI       2u
+#define NV_VDEC_JOB_W_LUMA_LO       3u
+#define NV_VDEC_JOB_W_LUMA_HI       4u
+#define NV_VDEC_JOB_W_CHROMA_LO     5u
+#define NV_VDEC_JOB_W_CHROMA_HI     6u
+#define NV_VDEC_JOB_W_MF_LO         7u
+#define NV_VDEC_JOB_W_MF_HI         8u
+#define NV_VDEC_JOB_W_PITCH         9u
+#define NV_VDEC_JOB_W_MAX_SIZE      10u
+#define NV_VDEC_JOB_W_REF_LO        11u
+#define NV_VDEC_JOB_W_REF_HI        12u
+#define NV_VDEC_JOB_W_REF_LUMA_SIZE 13u
+#define NV_VDEC_JOB_W_REF_CHROMA_SIZE 14u
+#define NV_VDEC_JOB_W_RESERVED      15u
 
 /* bitstream descriptor in memory */
 struct nv_vdec_descriptor {

@@ -114,10 +114,12 @@ buffered. Data may arrive before or after its request. A round-robin arbiter gra
 when the AW slice and the four-entry queue of bursts to send both have room, and the port has fewer than eight
 bursts waiting for a response. The grant issues AW at once, so AW never precedes any of its data into nv_axi.
 
-The beats of granted bursts are sent in AW order through a two-stage pipeline. The first stage reads the beat
+The beats of granted bursts are sent in AW order through a three-stage pipeline. The first stage reads the beat
 from the port's buffer and the job's windows from the bounds RAM, and computes the beat address inside its 4 KB
-page. The second stage checks the beat and hands it to the W slice. The pipeline stalls as a whole on WREADY,
-and a RAM keeps its output while it is not read, so a stalled beat stays valid.
+page. The second stage compares the beat with every window (ten 40-bit compares) and registers the results with
+the beat. The third stage selects the windows of the beat's port, clears the strobes of a beat outside them and
+hands it to the W slice. Each stage moves when the one after it is empty or moving, so the pipeline stalls on
+WREADY, and a RAM keeps its output while it is not read, so a beat stalled in the second stage stays valid.
 
 Write bounds
 ^^^^^^^^^^^^
@@ -133,7 +135,7 @@ nv_ctl loads the windows of a job slot (``job_bounds_t``) when it dispatches the
    * - Port
      - Windows the beat must fall in
    * - pic
-     - luma or chroma
+     - luma, chroma or reference copy
    * - mfw
      - motion field
    * - psw
@@ -247,6 +249,10 @@ backpressure on AR, AW, W and R and B timing:
        failing or dropped burst with its job, port and kind
    * - bounds
      - 40 % of bursts aimed outside the job windows: strobes cleared, memory outside the windows untouched
+   * - ref_edges
+     - after random traffic, directed picture-port writes at the edges of the reference-copy window of four job
+       slots: the last beats inside it are written with no BUS event, and one beat past its end or before its start
+       is dropped with exactly one BUS event
    * - reset
      - three resets in mid-traffic, no valid or ready during reset, every request port ready in the first cycle
        after reset, traffic checked again afterwards

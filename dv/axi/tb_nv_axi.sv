@@ -188,6 +188,10 @@ module tb_nv_axi;
     endcase
   endfunction
 
+  task automatic check(input logic ok, input string msg);
+    if (!ok) fail(msg);
+  endtask
+
   task automatic fail(input string msg);
     failures++;
     $error("%0d: %s", cycle, msg);
@@ -388,7 +392,9 @@ module tb_nv_axi;
     b = job_bounds[job];
     e = addr + 40'd32;
     case (port)
-      0: return (addr >= b.luma_lo && e <= b.luma_hi) || (addr >= b.chroma_lo && e <= b.chroma_hi);
+      0:
+      return (addr >= b.luma_lo && e <= b.luma_hi) || (addr >= b.chroma_lo && e <= b.chroma_hi)
+          || (addr >= b.ref_lo && e <= b.ref_hi);
       1: return addr >= b.mf_lo && e <= b.mf_hi;
       default: return addr >= b.context_lo && e <= b.context_hi;
     endcase
@@ -401,6 +407,8 @@ module tb_nv_axi;
       b.luma_hi     = job_base(0, j) + 40'h6000 + 40'(32 * $urandom_range(0, 64));
       b.chroma_lo   = job_base(0, j) + 40'h8000;
       b.chroma_hi   = job_base(0, j) + 40'hB000 + 40'(32 * $urandom_range(0, 64));
+      b.ref_lo      = job_base(0, j) + 40'hC000;
+      b.ref_hi      = job_base(0, j) + 40'hE000 + 40'(32 * $urandom_range(0, 64));
       b.mf_lo       = job_base(1, j) + 40'h200;
       b.mf_hi       = job_base(1, j) + 40'h4000 + 40'(32 * $urandom_range(0, 64));
       b.context_lo  = job_base(2, j);
@@ -442,7 +450,13 @@ module tb_nv_axi;
     job_t job;
     job = job_t'($urandom_range(0, 15));
     case (p)
-      0:       addr = $urandom_range(0, 1) ? job_bounds[job].luma_lo : job_bounds[job].chroma_lo;
+      0: begin
+        case ($urandom_range(0, 2))
+          0:       addr = job_bounds[job].luma_lo;
+          1:       addr = job_bounds[job].chroma_lo;
+          default: addr = job_bounds[job].ref_lo;
+        endcase
+      end
       1:       addr = job_bounds[job].mf_lo;
       default: addr = job_bounds[job].context_lo;
     endcase
@@ -749,6 +763,62 @@ module tb_nv_axi;
     end
   endtask
 
+  // one burst planned by the test instead of the random requester
+  task automatic plan_directed(input int p, input job_t job, input logic [39:0] addr, input int len);
+    wr_burst_t w;
+    w.req.job  = job;
+    w.req.addr = addr;
+    w.req.len  = 4'(len);
+    w.dropped  = 1'b0;
+    w.error    = slave_resp(addr) != 2'b00;
+    for (int i = 0; i <= len; i++) begin
+      logic [39:0] a;
+      a = addr + 40'(32 * i);
+      w.beats[i].data = {8{$urandom()}};
+      w.beats[i].strb = '1;
+      w.beats[i].last = i == len;
+      if (!in_window(p, job, a)) begin
+        w.dropped = 1'b1;
+      end else begin
+        for (int k = 0; k < 32; k++) expected_mem[a+40'(k)] = w.beats[i].data[8*k+:8];
+      end
+    end
+    planned[p].push_back(w);
+  endtask
+
+  // edges of the reference copy: the last beat inside it passes, the first beat past it is dropped
+  task automatic ref_edges();
+    int unsigned raised_before;
+    int unsigned dropped_before;
+    for (int j = 0; j < 16; j += 5) begin
+      job_bounds_t b;
+      b = job_bounds[j];
+      if (slave_resp(b.ref_hi - 40'd32) != 2'b00 || slave_resp(b.ref_hi) != 2'b00) continue;
+      raised_before  = raised_q.size();
+      dropped_before = dropped_bursts;
+      if ((b.ref_hi - 40'd64) % 4096 == 40'hFE0) plan_directed(0, job_t'(j), b.ref_hi - 40'd32, 0);
+      else plan_directed(0, job_t'(j), b.ref_hi - 40'd64, 1);
+      drain();
+      check(!planned[0][planned[0].size()-1].dropped, "the test planned a drop inside the copy");
+      check(raised_q.size() == raised_before, $sformatf(
+            "job %0d: BUS record for a write inside the reference copy", j));
+      plan_directed(0, job_t'(j), b.ref_hi, 0);
+      drain();
+      check(planned[0][planned[0].size()-1].dropped, "the test planned no drop past the copy");
+      check(raised_q.size() == raised_before + 1 && dropped_bursts == dropped_before + 1, $sformatf(
+            "job %0d: %0d BUS records for one beat past the reference copy", j,
+            raised_q.size() - raised_before));
+      plan_directed(0, job_t'(j), b.ref_lo - 40'd32, 0);
+      drain();
+      check(raised_q.size() == raised_before + 2, $sformatf(
+            "job %0d: no BUS record for a beat below the reference copy", j));
+      plan_directed(0, job_t'(j), b.ref_lo, 0);
+      drain();
+      check(raised_q.size() == raised_before + 2, $sformatf(
+            "job %0d: BUS record for the first beat of the reference copy", j));
+    end
+  endtask
+
   task automatic check_final();
     for (int q = 0; q < RD_QUEUES; q++) begin
       if (expect_q[q].size() != 0)
@@ -827,6 +897,7 @@ module tb_nv_axi;
 
     repeat (traffic_cycles) @(posedge clk);
     drain();
+    if (test == "ref_edges") ref_edges();
     check_final();
 
     $display(

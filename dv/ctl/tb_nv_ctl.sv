@@ -264,7 +264,7 @@ module tb_nv_ctl;
     regs.push_back('{R_CTU_LIMIT, ACC_RW, 32'h0003_0D40, '1, "CTU_LIMIT"});
     regs.push_back('{R_JOB_LIMIT, ACC_RW, 32'h0400_0000, '1, "JOB_LIMIT"});
     regs.push_back('{R_ERR_DROPPED, ACC_RW, 0, '1, "ERR_DROPPED"});
-    for (int i = 0; i < 12; i++)
+    for (int i = 0; i < 16; i++)
       regs.push_back('{R_JOB_W0 + 16'(4 * i), ACC_RW, 0, '1, $sformatf("JOB_W%0d", i)});
     regs.push_back('{R_JOB_COMMIT, ACC_WO, 0, '1, "JOB_COMMIT"});
     for (int s = 0; s < NUM_STREAMS; s++) begin
@@ -289,7 +289,7 @@ module tb_nv_ctl;
 
   // unit models
   typedef struct {
-    logic [31:0]     w[12];
+    logic [31:0]     w[16];
     addr_t           context_base;
     int              slot;
     logic            started;
@@ -316,7 +316,7 @@ module tb_nv_ctl;
 
   function automatic job_bounds_t expected_bounds(input job_m j);
     job_bounds_t b;
-    logic [39:0] luma, chroma, mf, ctx;
+    logic [39:0] luma, chroma, mf, ctx, copy;
     int unsigned pitch, width, height;
     luma         = {j.w[4][7:0], j.w[3]};
     chroma       = {j.w[6][7:0], j.w[5]};
@@ -325,10 +325,13 @@ module tb_nv_ctl;
     width        = j.w[10][15:0];
     height       = j.w[10][31:16];
     ctx          = {j.context_base[39:12], 12'd0};
+    copy         = {j.w[12][7:0], j.w[11]};
     b.luma_lo    = luma;
     b.luma_hi    = luma + 40'(pitch * height);
     b.chroma_lo  = chroma;
     b.chroma_hi  = chroma + 40'(pitch * ((height + 1) / 2));
+    b.ref_lo     = copy;
+    b.ref_hi     = copy + 40'(j.w[13]) + 40'(j.w[14]);
     b.mf_lo      = mf;
     b.mf_hi      = mf + 40'(((width + 63) / 64) * ((height + 63) / 64) * 256);
     b.context_lo = ctx;
@@ -341,7 +344,8 @@ module tb_nv_ctl;
            && s.rec.desc_addr == {j.w[2][7:0], j.w[1]} && s.rec.luma_base == {j.w[4][7:0], j.w[3]}
            && s.rec.chroma_base == {j.w[6][7:0], j.w[5]} && s.rec.mf_base == {j.w[8][7:0], j.w[7]}
            && s.rec.pitch == j.w[9][15:0] && s.rec.max_width == j.w[10][15:0]
-           && s.rec.max_height == j.w[10][31:16] && s.context_base == {j.context_base[39:12], 12'd0};
+           && s.rec.max_height == j.w[10][31:16] && s.rec.ref_base == {j.w[12][7:0], j.w[11]}
+           && s.rec.ref_luma_size == j.w[13] && s.rec.ref_chroma_size == j.w[14] && s.context_base == {j.context_base[39:12], 12'd0};
   endfunction
 
   function automatic int job_of_slot(input job_t slot);
@@ -422,8 +426,12 @@ module tb_nv_ctl;
     j.w[8]  = $urandom_range(0, 255);
     j.w[9]  = 32'($urandom_range(1, 1023) * 64);
     j.w[10] = {16'($urandom_range(16, 65535)), 16'($urandom_range(16, 65535))};
-    j.w[11] = $urandom();
-    for (int i = 0; i < 12; i++) wr(R_JOB_W0 + 16'(4 * i), j.w[i]);
+    j.w[11] = $urandom() & 32'hFFFF_FF00;
+    j.w[12] = $urandom_range(0, 255);
+    j.w[13] = $urandom() & 32'hFFFF_FF00;
+    j.w[14] = $urandom();
+    j.w[15] = $urandom();
+    for (int i = 0; i < 16; i++) wr(R_JOB_W0 + 16'(4 * i), j.w[i]);
     j.context_base = ctx_model[stream];
     j.slot         = -1;
     j.started      = 1'b0;

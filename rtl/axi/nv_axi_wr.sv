@@ -203,12 +203,15 @@ module nv_axi_wr #(
   // stage 0: read the beat and the job's bounds
   logic s1_valid_r;
   logic s1_advance;
+  logic s2_valid_r;
+  logic s2_advance;
   logic s0_fire;
   logic [3:0] beat_index_r;
   logic s0_last;
   logic w_ready;
 
-  assign s1_advance = !s1_valid_r || w_ready;
+  assign s2_advance = !s2_valid_r || w_ready;
+  assign s1_advance = !s1_valid_r || s2_advance;
   assign s0_fire    = head_valid && s1_advance;
   assign s0_last    = beat_index_r == head.req.len;
   assign head_pop   = s0_fire && s0_last;
@@ -273,14 +276,14 @@ module nv_axi_wr #(
     end
   end
 
-  // stage 1: window check, the strobes of a beat outside every window are cleared
+  // stage 1: the window compares, registered with the beat
   job_bounds_t bounds;
   mem_wr_data_t s1_beat;
   logic in_luma;
   logic in_chroma;
+  logic in_ref;
   logic in_mf;
   logic in_context;
-  logic in_window;
 
   assign bounds = use_bypass_r ? bounds_bypass_r : bounds_ram;
   always_comb begin
@@ -294,31 +297,65 @@ module nv_axi_wr #(
 
   assign in_luma    = s1_addr_r >= bounds.luma_lo && s1_end_r <= bounds.luma_hi;
   assign in_chroma  = s1_addr_r >= bounds.chroma_lo && s1_end_r <= bounds.chroma_hi;
+  assign in_ref     = s1_addr_r >= bounds.ref_lo && s1_end_r <= bounds.ref_hi;
   assign in_mf      = s1_addr_r >= bounds.mf_lo && s1_end_r <= bounds.mf_hi;
   assign in_context = s1_addr_r >= bounds.context_lo && s1_end_r <= bounds.context_hi;
 
+  logic [PORT_W-1:0] s2_port_r;
+  logic s2_last_r;
+  job_t s2_job_r;
+  axi_addr_t s2_addr_r;
+  mem_wr_data_t s2_beat_r;
+  logic s2_picture_r;
+  logic s2_motion_r;
+  logic s2_context_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else if (s2_advance) begin
+      s2_valid_r <= s1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r && s2_advance) begin
+      s2_port_r    <= s1_port_r;
+      s2_last_r    <= s1_last_r;
+      s2_job_r     <= s1_job_r;
+      s2_addr_r    <= s1_addr_r;
+      s2_beat_r    <= s1_beat;
+      s2_picture_r <= in_luma || in_chroma || in_ref;
+      s2_motion_r  <= in_mf;
+      s2_context_r <= in_context;
+    end
+  end
+
+  // stage 2: the strobes of a beat outside every window of its port are cleared
+  logic in_window;
+
   always_comb begin
-    case (s1_port_r)
-      PORT_W'(WR_PORT_PIC): in_window = in_luma || in_chroma;
-      PORT_W'(WR_PORT_MFW): in_window = in_mf;
-      default:              in_window = in_context;
+    case (s2_port_r)
+      PORT_W'(WR_PORT_PIC): in_window = s2_picture_r;
+      PORT_W'(WR_PORT_MFW): in_window = s2_motion_r;
+      default:              in_window = s2_context_r;
     endcase
   end
 
   axi_w_t w_next;
-  assign w_next.data = s1_beat.data;
-  assign w_next.strb = in_window ? s1_beat.strb : '0;
-  assign w_next.last = s1_last_r;
+  assign w_next.data = s2_beat_r.data;
+  assign w_next.strb = in_window ? s2_beat_r.strb : '0;
+  assign w_next.last = s2_last_r;
 
-  logic s1_send;
-  assign s1_send = s1_valid_r && w_ready;
+  logic s2_send;
+  assign s2_send = s2_valid_r && w_ready;
 
   nv_skid #(
       .WIDTH($bits(axi_w_t))
   ) u_w_slice (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(s1_valid_r),
+      .i_valid(s2_valid_r),
       .o_ready(w_ready),
       .i_data (w_next),
       .o_valid(o_m_axi_wvalid),
@@ -335,26 +372,26 @@ module nv_axi_wr #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dropped_r <= 1'b0;
-    end else if (s1_send) begin
-      dropped_r <= s1_last_r ? 1'b0 : burst_dropped;
+    end else if (s2_send) begin
+      dropped_r <= s2_last_r ? 1'b0 : burst_dropped;
     end
   end
 
   // address of the first dropped beat, for the error record
   axi_addr_t drop_addr_r;
   axi_addr_t drop_addr;
-  assign drop_addr = dropped_r ? drop_addr_r : s1_addr_r;
+  assign drop_addr = dropped_r ? drop_addr_r : s2_addr_r;
 
   always_ff @(posedge i_clk) begin
-    if (s1_send) begin
+    if (s2_send) begin
       drop_addr_r <= drop_addr;
     end
   end
 
   always_comb begin
     sent_valid = '0;
-    if (s1_send && s1_last_r) begin
-      sent_valid[s1_port_r] = 1'b1;
+    if (s2_send && s2_last_r) begin
+      sent_valid[s2_port_r] = 1'b1;
     end
   end
 
@@ -365,16 +402,16 @@ module nv_axi_wr #(
     if (!i_rst_n) begin
       drop_err_valid_r <= 1'b0;
     end else begin
-      drop_err_valid_r <= s1_send && s1_last_r && burst_dropped;
+      drop_err_valid_r <= s2_send && s2_last_r && burst_dropped;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (s1_send && s1_last_r) begin
+    if (s2_send && s2_last_r) begin
       drop_err_r            <= '0;
       drop_err_r.err_class  <= ERR_BUS;
-      drop_err_r.detail     <= {1'b0, PORT_CODE_BASE + 3'(s1_port_r), BUS_KIND_DROPPED, 2'b00};
-      drop_err_r.job        <= s1_job_r;
+      drop_err_r.detail     <= {1'b0, PORT_CODE_BASE + 3'(s2_port_r), BUS_KIND_DROPPED, 2'b00};
+      drop_err_r.job        <= s2_job_r;
       drop_err_r.nal_offset <= drop_addr[31:0];
       drop_err_r.bit_offset <= 32'(drop_addr[AXI_ADDR_W-1:32]);
     end
@@ -443,7 +480,7 @@ module nv_axi_wr #(
   assert property (p_b_known_id);
 
   property p_beat_count;
-    @(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> (s1_beat.last == s1_last_r);
+    @(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> (s2_beat_r.last == s2_last_r);
   endproperty
   assert property (p_beat_count);
 

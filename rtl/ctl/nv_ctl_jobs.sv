@@ -185,6 +185,7 @@ module nv_ctl_jobs (
   logic [31:0] luma_bytes_r;
   logic [31:0] chroma_bytes_r;
   logic [31:0] mf_bytes_r;
+  logic [32:0] ref_bytes_r;
   logic [16:0] chroma_rows;
   logic [10:0] mf_cols;
   logic [10:0] mf_rows;
@@ -208,12 +209,15 @@ module nv_ctl_jobs (
       luma_bytes_r   <= 32'(rec_data.rec.pitch) * 32'(rec_data.rec.max_height);
       chroma_bytes_r <= 32'(rec_data.rec.pitch) * 32'(chroma_rows);
       mf_bytes_r     <= 32'({mf_blocks, 8'd0});
+      ref_bytes_r    <= {1'b0, rec_data.rec.ref_luma_size} + {1'b0, rec_data.rec.ref_chroma_size};
     end
     if (fe_load_done) begin
       bounds_r.luma_lo      <= loaded_r.rec.luma_base;
       bounds_r.luma_hi      <= loaded_r.rec.luma_base + ADDR_W'(luma_bytes_r);
       bounds_r.chroma_lo    <= loaded_r.rec.chroma_base;
       bounds_r.chroma_hi    <= loaded_r.rec.chroma_base + ADDR_W'(chroma_bytes_r);
+      bounds_r.ref_lo       <= loaded_r.rec.ref_base;
+      bounds_r.ref_hi       <= loaded_r.rec.ref_base + ADDR_W'(ref_bytes_r);
       bounds_r.mf_lo        <= loaded_r.rec.mf_base;
       bounds_r.mf_hi        <= loaded_r.rec.mf_base + ADDR_W'(mf_bytes_r);
       bounds_r.context_lo   <= context_lo;

@@ -53,7 +53,7 @@ module nv_ctl_regs #(
   localparam logic [31:0] ID_VALUE = 32'h4E56_0100;
   localparam logic [31:0] CTU_LIMIT_RESET = 32'h0003_0D40;
   localparam logic [31:0] JOB_LIMIT_RESET = 32'h0400_0000;
-  localparam int unsigned JOB_WORDS = 12;
+  localparam int unsigned JOB_WORDS = 16;
   localparam int unsigned PERF_COUNTERS = 4;
   localparam int unsigned IRQ_BITS = 6;
   localparam int unsigned IRQ_COMMIT_REFUSED = 3;
@@ -218,9 +218,9 @@ module nv_ctl_regs #(
   assign o_commit_rec.pitch       = job_word_r[9][15:0];
   assign o_commit_rec.max_width   = job_word_r[10][15:0];
   assign o_commit_rec.max_height  = job_word_r[10][31:16];
-  assign o_commit_rec.ref_base        = '0;
-  assign o_commit_rec.ref_luma_size   = '0;
-  assign o_commit_rec.ref_chroma_size = '0;
+  assign o_commit_rec.ref_base        = {job_word_r[12][7:0], job_word_r[11]};
+  assign o_commit_rec.ref_luma_size   = job_word_r[13];
+  assign o_commit_rec.ref_chroma_size = job_word_r[14];
 
   always_comb begin
     o_commit_context = '0;

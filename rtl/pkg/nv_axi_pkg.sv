@@ -114,6 +114,8 @@ package nv_axi_pkg;
     axi_addr_t              luma_hi;
     axi_addr_t              chroma_lo;
     axi_addr_t              chroma_hi;
+    axi_addr_t              ref_lo;
+    axi_addr_t              ref_hi;
     axi_addr_t              mf_lo;
     axi_addr_t              mf_hi;
     axi_addr_t              context_lo;
