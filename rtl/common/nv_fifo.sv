@@ -29,7 +29,6 @@ module nv_fifo #(
   // a full FIFO takes no push, even with a pop in the same cycle; nothing moves in reset
   assign o_push_ready = i_rst_n && count_r != COUNT_W'(DEPTH);
   assign o_pop_valid  = i_rst_n && count_r != '0;
-  assign o_pop_data   = store_r[rd_ptr_r];
   assign o_count      = count_r;
 
   assign push = i_push_valid && o_push_ready;
@@ -65,9 +64,21 @@ module nv_fifo #(
   end
 
   // storage is datapath and is not reset
+  // entries are selected by compare so that no index passes the end of a depth that is not a power of two
   always_ff @(posedge i_clk) begin
-    if (push) begin
-      store_r[wr_ptr_r] <= i_push_data;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (push && wr_ptr_r == PTR_W'(i)) begin
+        store_r[i] <= i_push_data;
+      end
+    end
+  end
+
+  always_comb begin
+    o_pop_data = store_r[0];
+    for (int i = 1; i < DEPTH; i++) begin
+      if (rd_ptr_r == PTR_W'(i)) begin
+        o_pop_data = store_r[i];
+      end
     end
   end
 
@@ -76,6 +87,11 @@ module nv_fifo #(
     @(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH);
   endproperty
   assert property (p_no_overflow);
+
+  property p_pointers_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n) int'(wr_ptr_r) < DEPTH && int'(rd_ptr_r) < DEPTH;
+  endproperty
+  assert property (p_pointers_in_range);
 
   property p_hold_valid;
     @(posedge i_clk) disable iff (!i_rst_n) (o_pop_valid && !i_pop_ready) |=> o_pop_valid;
