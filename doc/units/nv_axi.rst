@@ -91,7 +91,8 @@ share the control class and take turns when both wait, so neither can starve the
      - ref with ``sub_id`` n
 
 A credit is one outstanding burst. It is taken when the request is granted and returned with the last beat of
-the burst. The 64 credits bound the outstanding reads, so a stalled bitstream fetch never holds up a pixel fetch.
+the burst. Whether a class has a credit left is kept in a register computed from the next credit count, so the
+arbiter's path starts at a flip-flop rather than at a counter compare. The 64 credits bound the outstanding reads, so a stalled bitstream fetch never holds up a pixel fetch.
 Every class keeps a queue, as deep as its credits, of the job of each outstanding burst and, for the control
 class, which of the two ports asked. Reads of one ID return in order, so the head of that queue names the owner
 of every beat.

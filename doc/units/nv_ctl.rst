@@ -84,8 +84,10 @@ Register access
 The slave holds one write address, one write data and one read address in registers, each with its own ready, so
 the host may present AW and W in any order. A write is performed in the cycle after both have arrived, provided
 the previous write response has been taken, and BVALID rises in the next cycle. A read is performed in the cycle
-after its address arrived, provided the previous read data has been taken, and RVALID rises in the next cycle.
-Reads and writes are independent. A read and a write performed in the same cycle see the registers as they were
+after its address arrived, provided the previous read data has been taken. It takes the addressed word of each
+register group (control, job staging, context bases, completion head, error head, counters) into registers, the
+next cycle selects the group, and RVALID rises in the cycle after that. The read mux is split this way to keep
+each stage to a few levels of logic at 320 MHz. Reads and writes are independent. A read and a write performed in the same cycle see the registers as they were
 before the write. The protection bits are ignored. Every ready is low while ``i_rst_n`` is low, and all three are
 high in the first cycle after reset.
 
@@ -101,7 +103,10 @@ counts. A commit finds the queue full when 16 jobs are queued or running, and a 
 its slot only from the next cycle.
 
 While ENABLE is set and the front-end record is free, the next queued job is read from the RAM, its windows are
-computed in two cycles, and the bounds pulse and the front-end record appear together. The header record of a
+computed in two cycles (the buffer sizes, with their 16 x 16 products and the sum of the two reference-copy
+planes, in the first, the 40-bit window ends in the second), and the bounds pulse and the front-end record appear
+together. The windows are those of the register map: luma, chroma, reference copy (JOB_W11 to JOB_W14), motion
+field and context area. The header record of a
 job is loaded only after nv_bsdma has taken the front-end record. Clearing ENABLE stops further loads. A record
 already presented stays valid. The context base handed out has its low 12 bits cleared.
 

@@ -105,6 +105,8 @@ endtask
 // access in the first cycle after reset
 task automatic t_first_access();
   logic [31:0] data;
+  logic got_r;
+  logic got_b;
   for (int round = 0; round < 2; round++) begin
     @(negedge clk);
     rst_n = 1'b0;
@@ -125,14 +127,23 @@ task automatic t_first_access();
     arvalid = 1'b0;
     bready  = 1'b1;
     rready  = 1'b1;
-    while (!rvalid) @(negedge clk);
-    data = rdata;
-    check(rresp == 0, "first read response");
-    check(data == (round == 0 ? 32'h4E56_0100 : 32'h0003_0D40), $sformatf(
-          "first read returned %08h", data));
-    while (!bvalid) @(negedge clk);
-    check(bresp == 0, "first write response");
-    @(negedge clk);
+    // the two responses may come in either order
+    got_r = 1'b0;
+    got_b = 1'b0;
+    while (!got_r || !got_b) begin
+      if (rvalid && !got_r) begin
+        got_r = 1'b1;
+        data  = rdata;
+        check(rresp == 0, "first read response");
+        check(data == (round == 0 ? 32'h4E56_0100 : 32'h0003_0D40), $sformatf(
+              "first read returned %08h", data));
+      end
+      if (bvalid && !got_b) begin
+        got_b = 1'b1;
+        check(bresp == 0, "first write response");
+      end
+      @(negedge clk);
+    end
     bready = 1'b0;
     rready = 1'b0;
     expect_reg(R_CTU_LIMIT, '1, 32'h0000_1111 * (round + 1),

@@ -102,6 +102,7 @@ module nv_axi_rd #(
   // credits and arbitration
   logic [CREDIT_W-1:0] credit_r[CLASSES];
   logic [CREDIT_W-1:0] credit_nxt[CLASSES];
+  logic [CLASSES-1:0] credit_left_r;
   logic [PORTS-1:0] eligible;
   logic [PORTS-1:0] grant;
   logic [$clog2(PORTS)-1:0] last_grant_r;
@@ -118,7 +119,7 @@ module nv_axi_rd #(
     for (int p = 0; p < PORTS; p++) begin
       logic [3:0] cls;
       cls = port_class(p, held[p].sub_id);
-      eligible[p] = held_valid[p] && credit_r[cls] != '0 && !pend_full[cls];
+      eligible[p] = held_valid[p] && credit_left_r[cls];
     end
     if (eligible[RD_PORT_DESC] && eligible[RD_PORT_PS]) begin
       eligible[control_turn_ps_r?RD_PORT_DESC : RD_PORT_PS] = 1'b0;
@@ -265,11 +266,14 @@ module nv_axi_rd #(
       end
     end
 
+    // the credit test is registered to keep the compare out of the arbiter's path
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        credit_r[c] <= CREDIT_W'(DEPTH);
+        credit_r[c]      <= CREDIT_W'(DEPTH);
+        credit_left_r[c] <= 1'b1;
       end else begin
-        credit_r[c] <= credit_nxt[c];
+        credit_r[c]      <= credit_nxt[c];
+        credit_left_r[c] <= credit_nxt[c] != '0;
       end
     end
   end
@@ -391,6 +395,11 @@ module nv_axi_rd #(
   endproperty
   assert property (p_aligned);
 
+  property p_push_room;
+    @(posedge i_clk) disable iff (!i_rst_n) (pend_push & pend_full) == '0;
+  endproperty
+  assert property (p_push_room);
+
   for (genvar c = 0; c < CLASSES; c++) begin : g_credit_check
     property p_credit_balance;
       @(posedge i_clk) disable iff (!i_rst_n)
@@ -399,6 +408,11 @@ module nv_axi_rd #(
       ));
     endproperty
     assert property (p_credit_balance);
+
+    property p_credit_left;
+      @(posedge i_clk) disable iff (!i_rst_n) credit_left_r[c] == (credit_r[c] != '0);
+    endproperty
+    assert property (p_credit_left);
   end
 
   property p_ref_id;

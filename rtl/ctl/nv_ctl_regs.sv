@@ -231,13 +231,27 @@ module nv_ctl_regs #(
     end
   end
 
-  // read channel
+  // read channel: the word of each register group is taken in the first cycle, the group in the second
+  localparam int unsigned GROUPS = 6;
+  localparam int unsigned G_CONTROL = 0;
+  localparam int unsigned G_JOB = 1;
+  localparam int unsigned G_CONTEXT = 2;
+  localparam int unsigned G_COMP = 3;
+  localparam int unsigned G_ERR = 4;
+  localparam int unsigned G_PERF = 5;
+
   logic ar_full_r;
   logic [13:0] ar_word_r;
+  logic read_pending_r;
   logic rvalid_r;
   logic [31:0] rdata_r;
   logic [1:0] rresp_r;
   logic read;
+  logic [31:0] group_word[GROUPS];
+  logic [GROUPS-1:0] group_hit;
+  logic [31:0] group_word_r[GROUPS];
+  logic [GROUPS-1:0] group_hit_r;
+  logic mapped_r;
   logic [31:0] rdata;
   logic [PERF_COUNTERS-1:0] rd_perf_lo;
 
@@ -245,19 +259,21 @@ module nv_ctl_regs #(
   assign o_s_axil_rvalid = rvalid_r;
   assign o_s_axil_rdata = rdata_r;
   assign o_s_axil_rresp = rresp_r;
-  assign read = ar_full_r && (!rvalid_r || i_s_axil_rready);
+  assign read = ar_full_r && !read_pending_r && (!rvalid_r || i_s_axil_rready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ar_full_r <= 1'b0;
-      rvalid_r  <= 1'b0;
+      ar_full_r      <= 1'b0;
+      read_pending_r <= 1'b0;
+      rvalid_r       <= 1'b0;
     end else begin
       if (i_s_axil_arvalid && o_s_axil_arready) begin
         ar_full_r <= 1'b1;
       end else if (read) begin
         ar_full_r <= 1'b0;
       end
-      if (read) begin
+      read_pending_r <= read;
+      if (read_pending_r) begin
         rvalid_r <= 1'b1;
       end else if (i_s_axil_rready) begin
         rvalid_r <= 1'b0;
@@ -272,16 +288,22 @@ module nv_ctl_regs #(
     end
   end
 
+  // group words as AND-OR trees on the low address bits
   always_comb begin
-    rdata      = '0;
-    rd_perf_lo = '0;
-    case (ar_word_r)
-      A_ID: rdata = ID_VALUE;
-      A_BUILD: rdata = {20'd0, 4'(MAX_BIT_DEPTH), 8'(NUM_STREAMS)};
-      A_MAX_SIZE: rdata = {16'(MAX_PIC_HEIGHT), 16'(MAX_PIC_WIDTH)};
-      A_CTRL: rdata = {31'd0, enable_r};
-      A_STATUS:
-      rdata = {
+    group_hit[G_CONTROL] = ar_word_r <= A_ERR_DROPPED;
+    group_hit[G_JOB]     = ar_word_r[13:4] == A_JOB_W0[13:4];
+    group_hit[G_CONTEXT] = ar_word_r[13:6] == A_CTX_BASE[13:6];
+    group_hit[G_COMP]    = ar_word_r[13:3] == A_COMP_W0[13:3];
+    group_hit[G_ERR]     = ar_word_r[13:3] == A_ERR_W0[13:3];
+    group_hit[G_PERF]    = ar_word_r[13:3] == A_PERF[13:3];
+
+    case (ar_word_r[3:0])
+      A_ID[3:0]: group_word[G_CONTROL] = ID_VALUE;
+      A_BUILD[3:0]: group_word[G_CONTROL] = {20'd0, 4'(MAX_BIT_DEPTH), 8'(NUM_STREAMS)};
+      A_MAX_SIZE[3:0]: group_word[G_CONTROL] = {16'(MAX_PIC_HEIGHT), 16'(MAX_PIC_WIDTH)};
+      A_CTRL[3:0]: group_word[G_CONTROL] = {31'd0, enable_r};
+      A_STATUS[3:0]:
+      group_word[G_CONTROL] = {
         5'd0,
         i_busy,
         last_refused_r,
@@ -293,46 +315,49 @@ module nv_ctl_regs #(
         3'd0,
         i_queue_count
       };
-      A_IRQ_STATUS: rdata = 32'(irq_status_r);
-      A_IRQ_ENABLE: rdata = 32'(irq_enable_r);
-      A_CTU_LIMIT: rdata = ctu_limit_r;
-      A_JOB_LIMIT: rdata = job_limit_r;
-      A_ERR_DROPPED: rdata = err_dropped_r;
-      default: begin
-        for (int i = 0; i < JOB_WORDS; i++) begin
-          if (ar_word_r == A_JOB_W0 + 14'(i)) begin
-            rdata = job_word_r[i];
-          end
-        end
-        for (int s = 0; s < NUM_STREAMS; s++) begin
-          if (ar_word_r == A_CTX_BASE + 14'(2 * s)) begin
-            rdata = ctx_lo_r[s];
-          end
-          if (ar_word_r == A_CTX_BASE + 14'(2 * s + 1)) begin
-            rdata = 32'(ctx_hi_r[s]);
-          end
-        end
-        for (int i = 0; i < 8; i++) begin
-          if (ar_word_r == A_COMP_W0 + 14'(i) && i_comp_valid) begin
-            rdata = i_comp_head[32*i+:32];
-          end
-        end
-        for (int i = 0; i < 6; i++) begin
-          if (ar_word_r == A_ERR_W0 + 14'(i) && i_err_valid) begin
-            rdata = i_err_head[32*i+:32];
-          end
-        end
-        for (int k = 0; k < PERF_COUNTERS; k++) begin
-          if (ar_word_r == A_PERF + 14'(2 * k)) begin
-            rdata         = perf_lo_r[k];
-            rd_perf_lo[k] = read;
-          end
-          if (ar_word_r == A_PERF + 14'(2 * k + 1)) begin
-            rdata = perf_latch_r[k];
-          end
-        end
-      end
+      A_IRQ_STATUS[3:0]: group_word[G_CONTROL] = 32'(irq_status_r);
+      A_IRQ_ENABLE[3:0]: group_word[G_CONTROL] = 32'(irq_enable_r);
+      A_CTU_LIMIT[3:0]: group_word[G_CONTROL] = ctu_limit_r;
+      A_JOB_LIMIT[3:0]: group_word[G_CONTROL] = job_limit_r;
+      A_ERR_DROPPED[3:0]: group_word[G_CONTROL] = err_dropped_r;
+      default: group_word[G_CONTROL] = '0;
     endcase
+
+    group_word[G_JOB] = '0;
+    for (int i = 0; i < JOB_WORDS; i++) begin
+      group_word[G_JOB] |= {32{ar_word_r[3:0] == 4'(i)}} & job_word_r[i];
+    end
+
+    group_word[G_CONTEXT] = '0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      group_word[G_CONTEXT] |= {32{ar_word_r[5:0] == 6'(2 * s)}} & ctx_lo_r[s];
+      group_word[G_CONTEXT] |= {32{ar_word_r[5:0] == 6'(2 * s + 1)}} & 32'(ctx_hi_r[s]);
+    end
+
+    group_word[G_COMP] = '0;
+    for (int i = 0; i < 8; i++) begin
+      group_word[G_COMP] |= {32{ar_word_r[2:0] == 3'(i) && i_comp_valid}} & i_comp_head[32*i+:32];
+    end
+
+    group_word[G_ERR] = '0;
+    for (int i = 0; i < 6; i++) begin
+      group_word[G_ERR] |= {32{ar_word_r[2:0] == 3'(i) && i_err_valid}} & i_err_head[32*i+:32];
+    end
+
+    group_word[G_PERF] = '0;
+    rd_perf_lo = '0;
+    for (int k = 0; k < PERF_COUNTERS; k++) begin
+      group_word[G_PERF] |= {32{ar_word_r[2:0] == 3'(2 * k)}} & perf_lo_r[k];
+      group_word[G_PERF] |= {32{ar_word_r[2:0] == 3'(2 * k + 1)}} & perf_latch_r[k];
+      rd_perf_lo[k] = read && group_hit[G_PERF] && ar_word_r[2:0] == 3'(2 * k);
+    end
+  end
+
+  always_comb begin
+    rdata = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      rdata |= {32{group_hit_r[g]}} & group_word_r[g];
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -340,8 +365,13 @@ module nv_ctl_regs #(
       ar_word_r <= i_s_axil_arword;
     end
     if (read) begin
-      rdata_r <= mapped(ar_word_r) ? rdata : '0;
-      rresp_r <= mapped(ar_word_r) ? RESP_OK : RESP_ERR;
+      group_word_r <= group_word;
+      group_hit_r  <= group_hit;
+      mapped_r     <= mapped(ar_word_r);
+    end
+    if (read_pending_r) begin
+      rdata_r <= mapped_r ? rdata : '0;
+      rresp_r <= mapped_r ? RESP_OK : RESP_ERR;
     end
   end
 
