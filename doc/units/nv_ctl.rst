@@ -169,10 +169,16 @@ has finished and the completion FIFO is full, so waiting for completion room nev
 job is kept in a RAM, and one slot is checked per cycle in turn, so an expiry is seen about 20 cycles after it
 happens at the latest. A started job that has not finished and whose active time reaches JOB_LIMIT (not 0) expires once:
 
-* its completion status becomes ABORTED,
-* a WATCHDOG record (source 12, detail 2) is written and IRQ bit 4 is set,
-* if it has not left the front end, ``o_kill`` names it. nv_bsdma, nv_hdr and nv_ctu then end it, and it
-  finishes through the usual ``pic_done`` or ``pic_info``. A job in the back end is not touched.
+* a WATCHDOG record (source 12, detail 2) is written, or counted as dropped when the error FIFO is full, and IRQ
+  bit 4 is set,
+* if it has not left the front end, ``o_kill`` names it and its completion status becomes ABORTED. nv_bsdma,
+  nv_hdr and nv_ctu then end it, and it finishes through the usual ``pic_done`` or ``pic_info``,
+* if it has left the front end, nothing else happens: the back end finishes it and it completes with the status
+  that nv_hdr reported.
+
+The kill and the record follow the expiry by about 25 cycles (``limit_queued``, ``limit_back`` and ``limit_full``
+tests, which check the 20,000-cycle bound of the interface specification and print the figure). No other job is
+named by the kill, so a job of another stream queued behind the expired one runs unchanged.
 
 JOB_LIMIT is read live, so a change applies to running jobs.
 
@@ -222,7 +228,8 @@ Error manager
 ~~~~~~~~~~~~~
 
 Every source (the eleven unit ports and nv_ctl's CTU watchdog, job limit and concealment control) has a
-two-entry queue. A round-robin takes one event a cycle. The record is built in the next cycle with the stream,
+two-entry queue. One event is taken a cycle, from the lowest-numbered source that has one, so the events of one
+cycle are recorded in unit order. The record is built in the next cycle with the stream,
 tag and POC of the event's job slot, and pushed into the error FIFO, or dropped and counted when the FIFO holds 64
 records. An event that finds its source queue full is dropped and counted as well. ERR_DROPPED adds every drop,
 IRQ bit 2 is set for it, and IRQ bit 1 is set for every record pushed. Decoding never waits for the error
@@ -276,7 +283,7 @@ Buffer depths
      - the register map
    * - error queue, per source
      - 2
-     - a unit may raise events in two consecutive cycles while the round-robin serves others. An event beyond
+     - a unit may raise events in two consecutive cycles while lower-numbered sources are served. An event beyond
        that is dropped and counted, never waited for.
    * - register write and read slots
      - 1 each
@@ -330,7 +337,7 @@ records with random readiness.
        completion field, ``job_done`` order
    * - errors
      - 70 events into 64 places (order, contents, ERR_DROPPED 6, IRQ bits 1 and 2), all eleven sources in one
-       cycle, saturation and write of ERR_DROPPED, error counts in the completion records
+       cycle recorded in unit order, saturation and write of ERR_DROPPED, error counts in the completion records
    * - irq
      - ``o_irq`` against IRQ_ENABLE, W1C of single bits, FATAL from a back-end WATCHDOG event and not from
        nv_hdr, COMPLETION
@@ -339,8 +346,19 @@ records with random readiness.
        300 and JOB_LIMIT 2,000: no abort, kill, record or interrupt, and the job completes decoded. Then the same
        stall without the hold expires the watchdog with an abort of that job and a WATCHDOG record.
    * - job_limit
-     - expiry in the front end (kill, record, ABORTED), in the back end (record only, ABORTED), next job
-       unaffected
+     - expiry in the front end (kill, record, ABORTED), in the back end (record only, status as reported),
+       next job unaffected
+   * - limit_queued
+     - expiry in the front end with a job of another stream queued behind it: kill and record within 20,000
+       cycles of the expiry, the first job ABORTED with its concealed count, the second one complete and clean,
+       with no kill, abort or record
+   * - limit_back
+     - expiry of a job that has left the front end while a job of another stream is in it: record within
+       20,000 cycles, no kill or abort, the first job completes as decoded with one error, the second one clean
+   * - limit_full
+     - a job-limit expiry and then a CTU watchdog expiry while the error FIFO holds 64 records: kill and abort
+       within 20,000 cycles, each record counted in ERR_DROPPED, IRQ bits 2 and 4 and ``o_irq``, the 64 earlier
+       records unchanged, error counts in both completion records
    * - conceal
      - answers for a gap, a segment behind the expected CTU (SLICE_ORDER record), the picture's end and a new
        picture, concealed counts and the damaged flag

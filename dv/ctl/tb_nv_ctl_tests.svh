@@ -321,14 +321,13 @@ task automatic t_errors();
   wait_cycles(30);
   expect_reg(R_STATUS, 32'h007F_0000, 32'(NUM_ERR_SRC) << 16,
              "STATUS after a burst from every source");
+  // errors of one cycle are recorded in unit order
   for (int n = 0; n < NUM_ERR_SRC; n++) begin
-    int found;
     pop_error(got, valid);
-    found = -1;
-    foreach (err_expect[i]) if (found < 0 && got.w == err_expect[i].w) found = i;
-    if (found < 0) fail("burst record not expected");
-    else err_expect.delete(found);
+    check(got.w == err_expect[n].w, $sformatf("burst record %0d: W0 %08h, expected %08h", n, got.w[0],
+                                              err_expect[n].w[0]));
   end
+  err_expect.delete();
 
   // the drop counter saturates, and a write sets it
   wr(R_ERR_DROPPED, 32'hFFFF_FFFE);
@@ -505,8 +504,7 @@ task automatic t_job_limit();
   pulse_progress(1, 0, 1'b0, 1'b1);
   wait_cycles(1100);
   check(kill_log.size() == 1, "kill for a job in the back end");
-  jobs[1].aborted = 1'b1;
-  jobs[1].errors  = 1;
+  jobs[1].errors = 1;
   pop_error(r, valid);
   check(valid && r.w[0][4:1] == 4'(ERR_WATCHDOG) && r.w[1] == 32'h0202,
         "back-end job-limit record");
@@ -849,6 +847,206 @@ task automatic t_meet();
   host_delay = 2;
 endtask
 
+
+// cycles from a job-limit expiry to its kill and to its record (written or counted as dropped)
+localparam int unsigned HANDLED_CYCLES = 20000;
+
+task automatic wait_kill(input int index, input longint unsigned expiry, input int prior);
+  while (kill_log.size() == prior && cycle < expiry + HANDLED_CYCLES) @(negedge clk);
+  check(kill_log.size() == prior + 1 && int'(kill_log[prior]) == jobs[index].slot, $sformatf(
+        "job %0d: no kill within %0d cycles of its expiry", index, HANDLED_CYCLES));
+  $display("job %0d: kill %0d cycles after the expiry", index, cycle - expiry);
+endtask
+
+// waits for the expiry's record in the FIFO, or for ERR_DROPPED to reach dropped_target when it is full
+task automatic wait_record(input longint unsigned expiry, input int records_before,
+                           input logic [31:0] dropped_target, input string what);
+  logic [31:0] status, dropped;
+  logic done;
+  done = 1'b0;
+  while (!done && cycle < expiry + HANDLED_CYCLES) begin
+    rd(R_STATUS, status);
+    rd(R_ERR_DROPPED, dropped);
+    done = int'(status[22:16]) > records_before || dropped >= dropped_target;
+  end
+  check(done, $sformatf("%s: no record and no drop within %0d cycles of the expiry", what, HANDLED_CYCLES));
+  $display("%s: record written or dropped by %0d cycles after the expiry", what, cycle - expiry);
+endtask
+
+function automatic logic watchdog_record(input err_rec_t r, input int source, input int detail, input int index);
+  return r.w[0][0] && r.w[0][4:1] == 4'(ERR_WATCHDOG) && r.w[0][31:24] == 8'(source)
+         && r.w[0][23:16] == 8'(detail) && r.w[0][11:8] == jobs[index].w[0][3:0]
+         && r.w[1] == {16'd0, jobs[index].w[0][31:16]};
+endfunction
+
+// a job-limit expiry in the front end with another stream's job queued behind it
+task automatic t_limit_queued();
+  logic refused;
+  err_rec_t r;
+  logic valid;
+  longint unsigned expiry;
+  int unsigned limit;
+  limit = 3000;
+  set_contexts();
+  wr(R_CTU_LIMIT, 0);
+  wr(R_JOB_LIMIT, limit);
+  fe_accept = 0;
+  commit_job(4, 16'h0A04, refused);
+  commit_job(9, 16'h0B09, refused);
+  wr(R_CTRL, 1);
+  fe_accept = 100;
+  wait_started(0);
+  fe_accept = 0;
+  expiry = jobs[0].start_cycle + longint'(limit);
+  pulse_pic_info(0, DONE_DECODED);
+  for (int a = 0; a < 3; a++) pulse_progress(0, a, 1'b0, 1'b0);
+  check(!jobs[1].started, "the second job started while the front end held the first");
+  wait_kill(0, expiry, 0);
+  wait_record(expiry, 0, 1, "job limit in the front end");
+  jobs[0].aborted = 1'b1;
+  jobs[0].errors  = 1;
+  pop_error(r, valid);
+  check(watchdog_record(r, 12, 2, 0), $sformatf("job-limit record W0 %08h W1 %08h", r.w[0], r.w[1]));
+
+  // the front end drops the rest of the first job and takes the next one
+  fe_accept = 100;
+  for (int a = 3; a < 12; a++) pulse_progress(0, a, 1'b1, 1'b0);
+  pulse_progress(0, 0, 1'b0, 1'b1);
+  wait_started(1);
+  pulse_pic_info(1, DONE_DECODED);
+  for (int a = 0; a < 12; a++) pulse_progress(1, a, 1'b0, 1'b0);
+  pulse_progress(1, 0, 1'b0, 1'b1);
+  pulse_pic_done(0);
+  pulse_pic_done(1);
+  wait_for(2, job_done_seen, "completions");
+  check_completion(0);
+  check_completion(1);
+  check(kill_log.size() == 1 && abort_log.size() == 0, "a kill or abort reached the job behind");
+  expect_reg(R_STATUS, 32'h007F_0000, 0, "a record for the job behind");
+  expect_reg(R_IRQ_STATUS, 32'h10, 32'h10, "WATCHDOG interrupt");
+endtask
+
+// a job-limit expiry in the back end while another stream's job is in the front end
+task automatic t_limit_back();
+  logic refused;
+  err_rec_t r;
+  logic valid;
+  longint unsigned expiry;
+  int unsigned limit;
+  limit = 2500;
+  set_contexts();
+  wr(R_CTU_LIMIT, 0);
+  wr(R_JOB_LIMIT, limit);
+  fe_accept = 0;
+  commit_job(6, 16'h0C06, refused);
+  commit_job(11, 16'h0D0B, refused);
+  wr(R_CTRL, 1);
+  fe_accept = 100;
+  wait_started(0);
+  fe_accept = 0;
+  expiry = jobs[0].start_cycle + longint'(limit);
+  pulse_pic_info(0, DONE_DECODED);
+  for (int a = 0; a < 4; a++) pulse_progress(0, a, 1'b0, 1'b0);
+  pulse_progress(0, 0, 1'b0, 1'b1);
+  // the next job enters the front end well after the first, so only the first expires
+  while (cycle < jobs[0].start_cycle + 1200) @(negedge clk);
+  fe_accept = 100;
+  wait_started(1);
+  check(expiry > jobs[1].start_cycle + 100 && jobs[1].start_cycle + longint'(limit) > expiry + 1000,
+        "the test's timing does not put the second job in the front end at the expiry");
+  pulse_pic_info(1, DONE_DECODED);
+  pulse_progress(1, 0, 1'b0, 1'b0);
+  while (cycle < expiry) @(negedge clk);
+  wait_record(expiry, 0, 1, "job limit in the back end");
+  pop_error(r, valid);
+  check(watchdog_record(r, 12, 2, 0), $sformatf("back-end job-limit record W0 %08h", r.w[0]));
+  jobs[0].errors = 1;
+  check(kill_log.size() == 0 && abort_log.size() == 0, "kill or abort for a job in the back end");
+
+  // the back end finishes the picture, and it completes as decoded
+  wr(R_JOB_LIMIT, 0);
+  pulse_pic_done(0);
+  for (int a = 1; a < 4; a++) pulse_progress(1, a, 1'b0, 1'b0);
+  pulse_progress(1, 0, 1'b0, 1'b1);
+  pulse_pic_done(1);
+  wait_for(2, job_done_seen, "completions");
+  check_completion(0);
+  check_completion(1);
+  check(kill_log.size() == 0 && abort_log.size() == 0, "kill or abort after the expiry");
+  expect_reg(R_STATUS, 32'h007F_0000, 0, "a record for the job in the front end");
+endtask
+
+// expiries of the job limit and of the CTU watchdog while the error FIFO is full
+task automatic t_limit_full();
+  logic refused;
+  err_event_t e;
+  err_rec_t r;
+  logic valid;
+  longint unsigned expiry;
+  int unsigned limit;
+  int errors_before;
+  limit = 4000;
+  set_contexts();
+  wr(R_CTU_LIMIT, 0);
+  wr(R_JOB_LIMIT, limit);
+  wr(R_IRQ_ENABLE, 32'h14);
+  fe_accept = 0;
+  commit_job(2, 16'h0E02, refused);
+  commit_job(13, 16'h0F0D, refused);
+  wr(R_CTRL, 1);
+  fe_accept = 100;
+  wait_started(0);
+  fe_accept = 0;
+  expiry = jobs[0].start_cycle + longint'(limit);
+  pulse_pic_info(0, DONE_DECODED);
+  pulse_progress(0, 0, 1'b0, 1'b0);
+  for (int n = 0; n < 64; n++) raise_error(ERR_SRC_CTU, 0, ERR_CTU_BITS, e);
+  wait_cycles(10);
+  expect_reg(R_STATUS, 32'h007F_0000, 32'h0040_0000, "STATUS with a full error FIFO");
+  expect_reg(R_ERR_DROPPED, '1, 0, "ERR_DROPPED before the expiry");
+  check(cycle + 200 < expiry, "the error FIFO was not full before the expiry");
+
+  wait_kill(0, expiry, 0);
+  wait_record(expiry, 64, 1, "job limit with a full error FIFO");
+  expect_reg(R_ERR_DROPPED, '1, 1, "ERR_DROPPED after the expiry");
+  expect_reg(R_IRQ_STATUS, 32'h14, 32'h14, "WATCHDOG and ERROR_DROPPED interrupts");
+  check(irq, "o_irq low with WATCHDOG and ERROR_DROPPED enabled");
+  expect_reg(R_STATUS, 32'h007F_0000, 32'h0040_0000, "the error FIFO after the dropped record");
+  jobs[0].aborted = 1'b1;
+  jobs[0].errors++;
+  for (int a = 1; a < 8; a++) pulse_progress(0, a, 1'b1, 1'b0);
+  pulse_progress(0, 0, 1'b0, 1'b1);
+  pulse_pic_done(0);
+
+  // a CTU watchdog expiry on the next job, the FIFO still full
+  wr(R_JOB_LIMIT, 0);
+  wr(R_CTU_LIMIT, 600);
+  fe_accept = 100;
+  wait_started(1);
+  pulse_pic_info(1, DONE_DECODED);
+  pulse_progress(1, 0, 1'b0, 1'b0);
+  expiry = cycle + 600;
+  while (abort_log.size() == 0 && cycle < expiry + HANDLED_CYCLES) @(negedge clk);
+  check(abort_log.size() == 1 && int'(abort_log[0]) == jobs[1].slot, "no CTU abort with a full error FIFO");
+  $display("CTU watchdog: abort %0d cycles after the expiry", longint'(cycle) - longint'(expiry));
+  wait_record(expiry, 64, 2, "CTU watchdog with a full error FIFO");
+  expect_reg(R_ERR_DROPPED, '1, 2, "ERR_DROPPED after the CTU watchdog");
+  jobs[1].errors++;
+  wr(R_CTU_LIMIT, 0);
+  for (int a = 1; a < 8; a++) pulse_progress(1, a, 1'b1, 1'b0);
+  pulse_progress(1, 0, 1'b0, 1'b1);
+  pulse_pic_done(1);
+  wait_for(2, job_done_seen, "completions");
+
+  // the 64 records are the ones raised before the expiries
+  for (int n = 0; n < 64; n++) begin
+    pop_error(r, valid);
+    check(valid && r.w[0][4:1] == 4'(ERR_CTU_BITS), $sformatf("record %0d is not one raised before", n));
+  end
+  check_completion(0);
+  check_completion(1);
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "regs":          t_regs();
@@ -864,6 +1062,9 @@ task automatic run_test(input string name);
     "reset":         t_reset();
     "traffic":       t_traffic();
     "meet":          t_meet();
+    "limit_queued":  t_limit_queued();
+    "limit_back":    t_limit_back();
+    "limit_full":    t_limit_full();
     default:         fail({"unknown test ", name});
   endcase
 endtask

@@ -68,23 +68,19 @@ module nv_ctl_err #(
 `endif
   end
 
-  // round robin, one event a cycle
-  logic [SRC_W-1:0] last_r;
-  logic [SRC_W-1:0] last_nxt;
+  // one event a cycle, lowest source first, so events of one cycle are recorded in unit order
+  logic [SRC_W-1:0] pick_source;
   logic picked;
 
   always_comb begin
-    queued_pop = '0;
-    picked     = 1'b0;
-    last_nxt   = last_r;
-    // sources after the last one taken first, then the others
-    for (int pass = 0; pass < 2; pass++) begin
-      for (int s = 0; s < SOURCES; s++) begin
-        if (!picked && queued_valid[s] && ((pass == 0) == (s > int'(last_r)))) begin
-          queued_pop[s] = 1'b1;
-          picked = 1'b1;
-          last_nxt = SRC_W'(s);
-        end
+    queued_pop  = '0;
+    picked      = 1'b0;
+    pick_source = '0;
+    for (int s = 0; s < SOURCES; s++) begin
+      if (!picked && queued_valid[s]) begin
+        queued_pop[s] = 1'b1;
+        picked        = 1'b1;
+        pick_source   = SRC_W'(s);
       end
     end
   end
@@ -95,10 +91,8 @@ module nv_ctl_err #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      last_r        <= '0;
       event_valid_r <= 1'b0;
     end else begin
-      last_r        <= last_nxt;
       event_valid_r <= picked;
     end
   end
@@ -116,7 +110,7 @@ module nv_ctl_err #(
   always_ff @(posedge i_clk) begin
     if (picked) begin
       event_r  <= picked_event;
-      source_r <= last_nxt;
+      source_r <= pick_source;
     end
   end
 

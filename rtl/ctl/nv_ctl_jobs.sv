@@ -97,6 +97,7 @@ module nv_ctl_jobs (
   logic [SLOTS-1:0] fe_done_r;
   logic [SLOTS-1:0] finished_r;
   logic [SLOTS-1:0] expired_r;
+  logic [SLOTS-1:0] killed_r;
   logic [SLOTS-1:0] info_seen_r;
   stream_t [SLOTS-1:0] stream_r;
   tag_t [SLOTS-1:0] tag_r;
@@ -381,7 +382,7 @@ module nv_ctl_jobs (
   logic [MAX_JOBS-1:0] slot_damaged_r;
 
   assign info    = info_seen_r[head_r] ? info_data : '0;
-  assign status  = expired_r[head_r] ? DONE_ABORTED : info.status;
+  assign status  = killed_r[head_r] ? DONE_ABORTED : info.status;
   assign damaged = conceal_count_r[head_r] != '0 || info.uses_damaged_ref || (info.ref_jobs & slot_damaged_r) != '0;
 
   always_comb begin
@@ -471,6 +472,7 @@ module nv_ctl_jobs (
       fe_done_r      <= '0;
       finished_r     <= '0;
       expired_r      <= '0;
+      killed_r       <= '0;
       info_seen_r    <= '0;
     end else begin
       count_r       <= count_nxt;
@@ -532,8 +534,10 @@ module nv_ctl_jobs (
       if (i_pic_done_valid) begin
         finished_r[i_pic_done] <= 1'b1;
       end
+      // only a job still in the front end is ended; one in the back end completes as decoded
       if (expire) begin
         expired_r[check2_slot_r] <= 1'b1;
+        killed_r[check2_slot_r]  <= !fe_done_r[check2_slot_r];
       end
       if (complete) begin
         started_r[head_r]  <= 1'b0;
@@ -544,6 +548,7 @@ module nv_ctl_jobs (
         fe_done_r[tail_r]   <= 1'b0;
         finished_r[tail_r]  <= 1'b0;
         expired_r[tail_r]   <= 1'b0;
+        killed_r[tail_r]    <= 1'b0;
         info_seen_r[tail_r] <= 1'b0;
       end
     end
