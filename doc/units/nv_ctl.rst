@@ -228,8 +228,10 @@ Error manager
 ~~~~~~~~~~~~~
 
 Every source (the eleven unit ports and nv_ctl's CTU watchdog, job limit and concealment control) has a
-two-entry queue. One event is taken a cycle, from the lowest-numbered source that has one, so the events of one
-cycle are recorded in unit order. The record is built in the next cycle with the stream,
+two-entry queue. A FIFO of source masks, one entry for each cycle in which events arrived, keeps their arrival
+order. One event is taken a cycle: the oldest, and among the events of one cycle the lowest-numbered source, so
+records follow the order of the events and those of one cycle are in unit order. The FIFO holds 28 masks, one for
+each event the source queues can hold, so it never fills. The record is built in the next cycle with the stream,
 tag and POC of the event's job slot, and pushed into the error FIFO, or dropped and counted when the FIFO holds 64
 records. An event that finds its source queue full is dropped and counted as well. ERR_DROPPED adds every drop,
 IRQ bit 2 is set for it, and IRQ bit 1 is set for every record pushed. Decoding never waits for the error
@@ -283,8 +285,11 @@ Buffer depths
      - the register map
    * - error queue, per source
      - 2
-     - a unit may raise events in two consecutive cycles while lower-numbered sources are served. An event beyond
+     - a unit may raise events in two consecutive cycles while older events are served. An event beyond
        that is dropped and counted, never waited for.
+   * - error arrival order
+     - 28
+     - one mask for each event the fourteen source queues can hold
    * - register write and read slots
      - 1 each
      - one register access of each kind is in flight at a time, which AXI4-Lite hosts expect

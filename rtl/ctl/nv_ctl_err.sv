@@ -68,20 +68,63 @@ module nv_ctl_err #(
 `endif
   end
 
-  // one event a cycle, lowest source first, so events of one cycle are recorded in unit order
+  // arrival order: one mask of sources a cycle, each entry naming at least one queued event
+  localparam int unsigned ORDER_DEPTH = SOURCES * QUEUE_DEPTH;
+
+  logic [SOURCES-1:0] accepted;
+  logic order_ready;
+  logic order_valid;
+  logic order_pop;
+  logic [SOURCES-1:0] order_head;
+  logic [$clog2(ORDER_DEPTH+1)-1:0] order_count;
+
+  assign accepted = i_event_valid & ~overflow;
+
+  nv_fifo #(
+      .WIDTH(SOURCES),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(accepted != '0),
+      .o_push_ready(order_ready),
+      .i_push_data(accepted),
+      .o_pop_valid(order_valid),
+      .i_pop_ready(order_pop),
+      .o_pop_data(order_head),
+      .o_count(order_count)
+  );
+
+  // one event a cycle: the oldest, and among events of one cycle the lowest source, so in unit order
+  logic [SOURCES-1:0] served_r;
+  logic [SOURCES-1:0] head_left;
   logic [SRC_W-1:0] pick_source;
   logic picked;
+
+  assign head_left = order_valid ? order_head & ~served_r : '0;
 
   always_comb begin
     queued_pop  = '0;
     picked      = 1'b0;
     pick_source = '0;
     for (int s = 0; s < SOURCES; s++) begin
-      if (!picked && queued_valid[s]) begin
+      if (!picked && head_left[s]) begin
         queued_pop[s] = 1'b1;
         picked        = 1'b1;
         pick_source   = SRC_W'(s);
       end
+    end
+  end
+
+  assign order_pop = picked && (head_left & ~queued_pop) == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      served_r <= '0;
+    end else if (order_pop) begin
+      served_r <= '0;
+    end else begin
+      served_r <= served_r | queued_pop;
     end
   end
 
@@ -187,6 +230,21 @@ module nv_ctl_err #(
   assign o_fatal           = fatal_r;
 
 `ifndef SYNTHESIS
+  property p_order_room;
+    @(posedge i_clk) disable iff (!i_rst_n) (accepted != '0) |-> order_ready;
+  endproperty
+  assert property (p_order_room);
+
+  property p_order_matches_queues;
+    @(posedge i_clk) disable iff (!i_rst_n) (head_left & ~queued_valid) == '0;
+  endproperty
+  assert property (p_order_matches_queues);
+
+  property p_order_count;
+    @(posedge i_clk) disable iff (!i_rst_n) order_valid == (order_count != '0);
+  endproperty
+  assert property (p_order_count);
+
   property p_one_pick;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
         queued_pop
