@@ -2,7 +2,7 @@
    unit's own check. */
 #include <string.h>
 
-#define MAX_W 1024
+#define MAX_W 2048
 #define MAX_H 512
 #define MAX_CTBS ((MAX_W / 16) * (MAX_H / 16))
 

@@ -15,13 +15,13 @@ module tb_nv_sao;
                                                  input int tile);
   import "DPI-C" function void sao_run();
 
-  localparam int MAX_W = 1024;
+  localparam int MAX_W = 2048;
   localparam int MAX_H = 512;
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam longint LUMA_BASE = 40'h10_0000_0000 >> 4;
   localparam longint CHROMA_BASE = LUMA_BASE + 40'h10_0000;
   localparam longint MF_BASE = LUMA_BASE + 40'h20_0000;
-  localparam int PITCH = 1024;
+  localparam int PITCH = 2048;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
