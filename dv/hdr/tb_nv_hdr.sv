@@ -2,7 +2,8 @@ module tb_nv_hdr #(
   parameter int unsigned NUM_STREAMS    = 16,
   parameter int unsigned MAX_PIC_WIDTH  = 4096,
   parameter int unsigned MAX_PIC_HEIGHT = 2176,
-  parameter int unsigned MAX_BIT_DEPTH  = 10
+  parameter int unsigned MAX_BIT_DEPTH  = 10,
+  parameter int unsigned PIC_IDS        = 1 << nv_pkg::PIC_ID_W
 );
 
   import nv_pkg::*;
@@ -44,6 +45,8 @@ module tb_nv_hdr #(
   pic_info_t          pic_info;
   logic               job_done_valid;
   job_t               job_done;
+  logic               job_done_damaged;
+  pic_release_t       inter_release;
   logic               err_valid;
   err_event_t         err;
 
@@ -51,7 +54,8 @@ module tb_nv_hdr #(
     .NUM_STREAMS(NUM_STREAMS),
     .MAX_PIC_WIDTH(MAX_PIC_WIDTH),
     .MAX_PIC_HEIGHT(MAX_PIC_HEIGHT),
-    .MAX_BIT_DEPTH(MAX_BIT_DEPTH)
+    .MAX_BIT_DEPTH(MAX_BIT_DEPTH),
+    .PIC_IDS(PIC_IDS)
   ) dut (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -85,6 +89,8 @@ module tb_nv_hdr #(
     .o_pic_info(pic_info),
     .i_job_done_valid(job_done_valid),
     .i_job_done(job_done),
+    .i_job_done_damaged(job_done_damaged),
+    .i_release(inter_release),
     .o_err_valid(err_valid),
     .o_err(err)
   );
@@ -403,12 +409,15 @@ module tb_nv_hdr #(
     job.rec.stream        = two_streams ? stream_t'(jobs_sent % 2) : '0;
     job.context_base      = two_streams && jobs_sent % 2 == 1 ? CONTEXT_BASE + 40'h4_0000 : CONTEXT_BASE;
     job.rec.tag           = tag_t'(jobs_sent);
-    job.rec.flags         = jobs_sent == 0 || (two_streams && jobs_sent == 1) ? 8'h01 : 8'h00;
+    job.rec.flags         = jobs_sent == 0 || (two_streams && jobs_sent == 1) ||
+                            (pass_jobs != 0 && jobs_sent % pass_jobs == 0) ? 8'h01 : 8'h00;
     job.rec.desc_addr     = 40'h20_0000_0000;
     job.rec.luma_base     = 40'h01_0000_0000 + 40'(jobs_sent) * 40'h100_0000;
     job.rec.chroma_base   = 40'h01_0080_0000 + 40'(jobs_sent) * 40'h100_0000;
     job.rec.mf_base       = 40'h01_00f0_0000 + 40'(jobs_sent) * 40'h100_0000;
     job.rec.pitch         = 16'd4096;
+    job.rec.ref_base      = 40'h02_0000_0000 + 40'(jobs_sent) * 40'h100_0000;
+    job.rec.ref_luma_size = 32'h0090_0000;
     job.rec.max_width     = job_max_width.exists(jobs_sent) ? 16'(job_max_width[jobs_sent]) : 16'd4096;
     job.rec.max_height    = 16'd2176;
   end
@@ -429,14 +438,224 @@ module tb_nv_hdr #(
     end
   end
 
+  // completions as the controller reports them: damaged when told so by +damage, when the picture used a
+  // damaged reference, or when a reference still in flight at its start completed damaged
+  bit   slot_damaged[16];
+  bit   info_uses_damaged[16];
+  logic [MAX_JOBS-1:0] info_ref_jobs[16];
+  int   damage_jobs[$];
+  int   damage_by_dpb;
+  int   damage_by_flight;
+  int   done_min;
+  int   done_max;
+  bit   damage_check;
+
+  function automatic bit forced_damage(input int job_index);
+    foreach (damage_jobs[k]) begin
+      if (damage_jobs[k] == job_index) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   always @(posedge i_clk) begin
-    job_done_valid <= 1'b0;
+    int  slot;
+    bit  damaged;
+    job_done_valid   <= 1'b0;
+    job_done_damaged <= 1'b0;
     if (done_queue.size() != 0 && done_time[0] <= cycle) begin
-      job_done_valid <= 1'b1;
-      job_done       <= job_t'(done_queue.pop_front());
+      slot    = done_queue.pop_front();
+      damaged = forced_damage(slot_job_index[slot]) || info_uses_damaged[slot] ||
+                (info_ref_jobs[slot] & MAX_JOBS'(slot_damaged_bits())) != '0;
       void'(done_time.pop_front());
+      job_done_valid   <= 1'b1;
+      job_done         <= job_t'(slot);
+      job_done_damaged <= damaged;
+      if (damaged && !forced_damage(slot_job_index[slot])) begin
+        if (info_uses_damaged[slot]) begin
+          damage_by_dpb++;
+        end else begin
+          damage_by_flight++;
+        end
+      end
+      slot_damaged[slot] = damaged;
+      on_completion(slot, damaged);
     end
   end
+
+  function automatic logic [15:0] slot_damaged_bits();
+    logic [15:0] bits;
+    foreach (slot_damaged[k]) begin
+      bits[k] = slot_damaged[k];
+    end
+    return bits;
+  endfunction
+
+  // picture numbers: the testbench stands for nv_inter and acknowledges every release after a random delay
+  int   ack_delay;
+  int   ack_queue[$];
+  int   ack_time[$];
+  bit   id_held[int];
+  int   id_stream[int];
+  longint id_poc[int];
+  logic [39:0] id_ref_base[int];
+  bit   id_released_once[int];
+  int   reuses;
+  int   ids_allocated;
+
+  always @(posedge i_clk) begin
+    inter_release <= '0;
+    if (i_rst_n && ack_queue.size() != 0 && ack_time[0] <= cycle) begin
+      inter_release.valid  <= 1'b1;
+      inter_release.pic_id <= pic_id_t'(ack_queue[0]);
+      id_held.delete(ack_queue[0]);
+      id_released_once[ack_queue[0]] = 1'b1;
+      void'(ack_queue.pop_front());
+      void'(ack_time.pop_front());
+    end
+  end
+
+  task automatic check_numbers(input int job_index);
+    int id;
+    id = int'(cur_pic.pic_id);
+    if (id >= PIC_IDS) begin
+      $error("picture number %0d out of range", id);
+      errors++;
+    end
+    if (id_held.exists(id)) begin
+      $error("picture number %0d handed out again before its release was acknowledged", id);
+      errors++;
+    end
+    if (id_released_once.exists(id)) begin
+      reuses++;
+    end
+    ids_allocated++;
+    id_held[id]     = 1'b1;
+    id_stream[id]   = int'(cur_pic.stream);
+    id_poc[id]      = $signed(cur_pic.poc);
+    id_ref_base[id] = 40'h02_0000_0000 + 40'(job_index) * 40'h100_0000;
+    check("reference copy luma base", cur_pic.ref_luma_base, id_ref_base[id]);
+    check("reference copy chroma base", cur_pic.ref_chroma_base, id_ref_base[id] + 40'h0090_0000);
+    for (int s = 0; s < DPB_SIZE; s++) begin
+      if (cur_pic.refs[s].valid) begin
+        id = int'(cur_pic.refs[s].pic_id);
+        if (!id_held.exists(id) || id_stream[id] != int'(cur_pic.stream) || id_poc[id] != $signed(cur_pic.refs[s].poc)) begin
+          $error("DPB entry %0d (POC %0d) carries picture number %0d, which is not that picture's", s,
+                 $signed(cur_pic.refs[s].poc), id);
+          errors++;
+        end else begin
+          check($sformatf("DPB entry %0d reference copy luma base", s), cur_pic.refs[s].ref_luma_base,
+                id_ref_base[id]);
+          check($sformatf("DPB entry %0d reference copy chroma base", s), cur_pic.refs[s].ref_chroma_base,
+                id_ref_base[id] + 40'h0090_0000);
+        end
+      end
+    end
+    for (int r = 0; r < DPB_SIZE; r++) begin
+      if (cur_pic.release_valid[r]) begin
+        id = int'(cur_pic.release_id[r]);
+        if (!id_held.exists(id) || id == int'(cur_pic.pic_id)) begin
+          $error("release of picture number %0d, which no picture holds", id);
+          errors++;
+        end
+        for (int s = 0; s < DPB_SIZE; s++) begin
+          if (cur_pic.refs[s].valid && int'(cur_pic.refs[s].pic_id) == id) begin
+            $error("release of picture number %0d, still in DPB entry %0d", id, s);
+            errors++;
+          end
+        end
+        ack_queue.push_back(id);
+        ack_time.push_back(cycle + $urandom_range(1, ack_delay));
+      end
+    end
+    for (int r = 1; r < DPB_SIZE; r++) begin
+      if (cur_pic.release_valid[r] && !cur_pic.release_valid[r - 1]) begin
+        $error("release entries are not packed from entry 0");
+        errors++;
+      end
+    end
+  endtask
+
+  // damage: the expected flag of a picture follows from its RPS and from the pictures told damaged
+  typedef struct {
+    int     job_index;
+    int     stream;
+    longint poc;
+    longint ref_poc[$];
+    bit     ref_present[$];
+    bit     checked;
+  } pic_note_t;
+
+  int       slot_job_index[16];
+  pic_note_t slot_note[16];
+  bit       exp_damaged[string];
+  bit       exp_at_start[string];
+  int       damage_done_cycle[string];
+  int       damaged_pictures;
+
+  function automatic string pic_key(input int stream, input longint poc);
+    return $sformatf("%0d:%0d", stream, poc);
+  endfunction
+
+  task automatic on_completion(input int slot, input bit damaged);
+    bit     want;
+    string  key;
+    if (!slot_note[slot].checked) begin
+      return;
+    end
+    want = forced_damage(slot_note[slot].job_index);
+    foreach (slot_note[slot].ref_poc[k]) begin
+      key = pic_key(slot_note[slot].stream, slot_note[slot].ref_poc[k]);
+      if (!slot_note[slot].ref_present[k] || (exp_damaged.exists(key) && exp_damaged[key])) begin
+        want = 1'b1;
+      end
+    end
+    key = pic_key(slot_note[slot].stream, slot_note[slot].poc);
+    exp_damaged[key] = want;
+    damage_done_cycle[key] = cycle;
+    if (want) begin
+      damaged_pictures++;
+    end
+    if (damage_check) begin
+      check($sformatf("damaged flag at the completion of job %0d (POC %0d)", slot_note[slot].job_index,
+                      slot_note[slot].poc), damaged, want);
+    end
+    slot_note[slot].checked = 1'b0;
+  endtask
+
+  // damage of a picture that its references' completions so far imply
+  function automatic bit damage_known(input pic_note_t note);
+    string key;
+    foreach (note.ref_poc[k]) begin
+      key = pic_key(note.stream, note.ref_poc[k]);
+      if (!note.ref_present[k] || (exp_damaged.exists(key) && exp_damaged[key])) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // the DPB flag is set at the completion that reported the damage and never before
+  task automatic check_dpb_damage();
+    string key;
+    for (int s = 0; s < DPB_SIZE; s++) begin
+      if (cur_pic.refs[s].valid) begin
+        key = pic_key(int'(cur_pic.stream), $signed(cur_pic.refs[s].poc));
+        if (cur_pic.refs[s].damaged && !(exp_damaged.exists(key) && exp_damaged[key]) &&
+            !(exp_at_start.exists(key) && exp_at_start[key])) begin
+          $error("DPB entry %0d (POC %0d) is marked damaged", s, $signed(cur_pic.refs[s].poc));
+          errors++;
+        end
+        if (!cur_pic.refs[s].damaged && exp_damaged.exists(key) && exp_damaged[key] &&
+            damage_done_cycle[key] < info_cycle[cur_pic.job]) begin
+          $error("DPB entry %0d (POC %0d) is not marked damaged after its completion", s,
+                 $signed(cur_pic.refs[s].poc));
+          errors++;
+        end
+      end
+    end
+  endtask
 
   // memory model of the parameter-set store
 
@@ -733,6 +952,16 @@ module tb_nv_hdr #(
     longint v[$];
     string  line;
     cur_pic = pic_param_t'(pic_words[$bits(pic_param_t)-1:0]);
+    check_numbers(slot_job_index[cur_pic.job]);
+    if (damage_check) begin
+      check_dpb_damage();
+    end
+    slot_note[cur_pic.job].job_index = slot_job_index[cur_pic.job];
+    slot_note[cur_pic.job].stream    = int'(cur_pic.stream);
+    slot_note[cur_pic.job].poc       = $signed(cur_pic.poc);
+    slot_note[cur_pic.job].ref_poc.delete();
+    slot_note[cur_pic.job].ref_present.delete();
+    slot_note[cur_pic.job].checked   = 1'b0;
     if (info_jobs.size() != 0 && conceal_poc.exists(info_jobs[0])) begin
       job_index = info_jobs.pop_front();
       check("concealed picture POC", $signed(cur_pic.poc), conceal_poc[job_index]);
@@ -784,6 +1013,16 @@ module tb_nv_hdr #(
     check("log2_max_tb", cur_pic.log2_max_tb, v[24]);
     check("max_th_depth_inter", cur_pic.max_th_depth_inter, v[25]);
     check("max_th_depth_intra", cur_pic.max_th_depth_intra, v[26]);
+    begin
+      longint refs[$];
+      split_ints(next_line("R"), refs);
+      for (int k = 0; k < int'(refs[0]); k++) begin
+        slot_note[cur_pic.job].ref_poc.push_back(refs[1 + 2 * k]);
+        slot_note[cur_pic.job].ref_present.push_back(refs[2 + 2 * k] != 0);
+      end
+      slot_note[cur_pic.job].checked = 1'b1;
+      exp_at_start[pic_key(int'(cur_pic.stream), $signed(cur_pic.poc))] = damage_known(slot_note[cur_pic.job]);
+    end
     if (info_jobs.size() == 0) begin
       $error("picture parameters without picture information");
       errors++;
@@ -1011,7 +1250,7 @@ module tb_nv_hdr #(
           end
           conceal_open = 1'b0;
           done_queue.push_back(int'(cur_pic.job));
-          done_time.push_back(cycle + $urandom_range(10, 400));
+          done_time.push_back(cycle + $urandom_range(done_min, done_max));
         end
         default: begin
           $error("unexpected record kind %0d on the slice stream", slice_rec.kind);
@@ -1022,12 +1261,17 @@ module tb_nv_hdr #(
   end
 
   // picture information and errors
+  int info_cycle[16];
   int pic_infos;
   int pics_skipped;
   bit refused;
   int refusals;
   always @(posedge i_clk) begin
     if (i_rst_n && pic_info_valid) begin
+      info_uses_damaged[pic_info.job] = pic_info.uses_damaged_ref;
+      info_ref_jobs[pic_info.job]     = pic_info.ref_jobs;
+      info_cycle[pic_info.job]        = cycle;
+      slot_job_index[pic_info.job]    = pic_infos;
       if (pic_info.status == DONE_DECODED) begin
         info_jobs.push_back(pic_infos);
         info_pocs.push_back($signed(pic_info.poc));
@@ -1107,6 +1351,34 @@ module tb_nv_hdr #(
     exp_lines = lines;
   endtask
 
+  // +repeat=N: the clip is played N times on its stream, each pass starting a new sequence
+  int pass_jobs;
+
+  task automatic make_repeat(input int passes);
+    int     first[$];
+    int     count[$];
+    string  lines[$];
+    longint k[$];
+    pass_jobs = job_first.size();
+    for (int p = 0; p < passes; p++) begin
+      foreach (job_first[j]) begin
+        first.push_back(job_first[j]);
+        count.push_back(job_count[j]);
+      end
+      foreach (exp_lines[i]) begin
+        if (exp_lines[i].substr(0, 0) != "K") begin
+          lines.push_back(exp_lines[i]);
+        end else if (p == passes - 1) begin
+          split_ints(exp_lines[i], k);
+          lines.push_back($sformatf("K %0d", passes * k[0]));
+        end
+      end
+    end
+    job_first = first;
+    job_count = count;
+    exp_lines = lines;
+  endtask
+
   // the memory keeps its contents across a reset, everything in flight is dropped with the bus
   task automatic restart_checks();
     exp_index = 0;
@@ -1135,6 +1407,12 @@ module tb_nv_hdr #(
     wr_pending.delete();
     rsp_time.delete();
     write_rsp_outstanding = 0;
+    ack_queue.delete();
+    ack_time.delete();
+    id_held.delete();
+    foreach (slot_note[k]) begin
+      slot_note[k].checked = 1'b0;
+    end
   endtask
 
   initial begin
@@ -1176,11 +1454,43 @@ module tb_nv_hdr #(
     if (!$value$plusargs("ready=%d", ready_pct)) begin
       ready_pct = 70;
     end
+    if (!$value$plusargs("ack_delay=%d", ack_delay)) begin
+      ack_delay = 200;
+    end
+    // +damage=A,B,...: the completions of these jobs report a concealed CTU
+    begin
+      string list;
+      int    value;
+      int    pos;
+      if ($value$plusargs("damage=%s", list)) begin
+        pos = 0;
+        for (int k = 0; k <= list.len(); k++) begin
+          if (k == list.len() || list[k] == ",") begin
+            value = list.substr(pos, k - 1).atoi();
+            damage_jobs.push_back(value);
+            pos = k + 1;
+          end
+        end
+      end
+    end
+    damage_check = $test$plusargs("damage_check");
+    if (!$value$plusargs("done_min=%d", done_min)) begin
+      done_min = 10;
+    end
+    if (!$value$plusargs("done_max=%d", done_max)) begin
+      done_max = 400;
+    end
     load_clip();
     load_expected();
     if ($test$plusargs("two_streams")) begin
       two_streams = 1'b1;
       make_two_streams();
+    end
+    begin
+      int passes;
+      if ($value$plusargs("repeat=%d", passes)) begin
+        make_repeat(passes);
+      end
     end
     // +refused: the build does not support the stream, so nothing but refusals may come out
     if ($test$plusargs("refused")) begin
@@ -1223,6 +1533,10 @@ module tb_nv_hdr #(
       @(posedge i_clk);
       cycle++;
     end
+    while (done_queue.size() != 0 && cycle < MAX_CYCLES) begin
+      @(posedge i_clk);
+      cycle++;
+    end
     repeat (50) @(posedge i_clk);
     if (cycle >= MAX_CYCLES) begin
       $error("watchdog: %0d of %0d jobs finished after %0d cycles", jobs_done, job_first.size(), cycle);
@@ -1235,6 +1549,22 @@ module tb_nv_hdr #(
       check("skipped pictures", pics_skipped, k.size() != 0 ? k[0] : -1);
     end
     check("expected error events left", exp_errors.size(), 0);
+    if ($test$plusargs("expect_reuse") && reuses == 0) begin
+      $error("no picture number was used twice in %0d pictures", ids_allocated);
+      errors++;
+    end
+    if ($test$plusargs("expect_damage_by_dpb") && damage_by_dpb == 0) begin
+      $error("no picture took its damage from a DPB flag");
+      errors++;
+    end
+    if ($test$plusargs("expect_damage_in_flight") && damage_by_flight == 0) begin
+      $error("no picture took its damage from a reference in flight");
+      errors++;
+    end
+    if (damage_check && damaged_pictures <= damage_jobs.size()) begin
+      $error("%0d damaged pictures: damage did not spread to any picture", damaged_pictures);
+      errors++;
+    end
     if (refused && refusals == 0) begin
       $error("the stream was not refused");
       errors++;
@@ -1249,6 +1579,10 @@ module tb_nv_hdr #(
     end
     $display("%0d jobs, %0d pictures, %0d slice segments, %0d parameter-set reads, %0d writes, %0d cycles",
              jobs_done, pics_seen, slices_seen, reads_issued, writes_issued, cycle);
+    $display("%0d picture numbers handed out, %0d of them again after a release, %0d damaged pictures",
+             ids_allocated, reuses, damaged_pictures);
+    $display("damage taken from a DPB flag %0d times, from a reference in flight %0d times", damage_by_dpb,
+             damage_by_flight);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

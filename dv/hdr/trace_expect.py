@@ -15,6 +15,7 @@ Output lines (decimal fields, one record per line):
   S first addr_ts dependent type qp cb cr sao_luma sao_chroma dbk_disabled beta tc lf_across tmvp col_l0
     col_idx mvd_l1_zero cabac_init_type max_merge num_l0 num_l1 num_entry offset_len end_addr data_bit
   L list count poc...                      reference list as POCs
+  R count poc present...                   RefPicSetStCurrBefore, StCurrAfter and LtCurr, with 0 for a missing picture
   W list idx luma_weight luma_offset cb_weight cb_offset cr_weight cr_offset
   E count offset...                        entry_point_offset_minus1 + 1
   K count                                  pictures skipped as RASL pictures of a CRA that starts the stream
@@ -579,6 +580,7 @@ class Decoder:
         after = [poc + d for d, u in (rps['s1'] if rps else []) if u]
         foll = [poc + d for d, u in ((rps['s0'] + rps['s1']) if rps else []) if not u]
         lt_curr = []
+        lt_missing = []
         keep = set(before + after + foll)
         for lsb_lt, used, msb, cycle in lts:
             value = lsb_lt
@@ -589,8 +591,12 @@ class Decoder:
                 keep.add(match[0])
                 if used:
                     lt_curr.append(match[0])
+            elif used:
+                lt_missing.append(value)
         if idr:
-            before, after, lt_curr, keep = [], [], [], set()
+            before, after, lt_curr, lt_missing, keep = [], [], [], [], set()
+        used_refs = [(p, int(p in self.dpb)) for p in before + after] + [(p, 1) for p in lt_curr] + \
+                    [(p, 0) for p in lt_missing]
         self.dpb = [p for p in self.dpb if p in keep]
         self.curr_before = before
         self.curr_after = after
@@ -606,6 +612,7 @@ class Decoder:
             sps['bd_chroma'], sps['scaling'], sps['sao'], sps['amp'], sps['pcm'], pps['tiles'], pps['wpp'],
             pps['sdh'], pps['cuqpd'], pps['tskip'], pps['tqb'], pps['cip'], pps['wp'], pps['wbp'], sps['tmvp'],
             sps['strong'], sps['size'], sps['log2_min_tb'], sps['log2_max_tb'], sps['th_inter'], sps['th_intra']]))
+        self.out.append(' '.join(str(v) for v in ['R', len(used_refs)] + [x for pair in used_refs for x in pair]))
         if sps['scaling']:
             self.out.append('X ' + ''.join(f'{b:02x}' for b in coded_bytes(*lists)))
         if pps['tiles']:

@@ -34,6 +34,7 @@ module nv_ctl_jobs (
     input nv_pkg::job_t i_err_count_job,
     output logic o_job_done_valid,
     output nv_pkg::job_t o_job_done,
+    output logic o_job_done_damaged,
     output logic o_fe_active,
     output nv_pkg::job_t o_fe_job_current,
     output nv_pkg::stream_t [nv_pkg::MAX_JOBS-1:0] o_slot_stream,
@@ -403,6 +404,7 @@ module nv_ctl_jobs (
   logic [8*32-1:0] comp_record_r;
   logic job_done_valid_r;
   job_t job_done_r;
+  logic job_done_damaged_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -424,6 +426,7 @@ module nv_ctl_jobs (
         record[7], record[6], record[5], record[4], record[3], record[2], record[1], record[0]
       };
       job_done_r <= head_r;
+      job_done_damaged_r <= damaged;
     end
   end
 
@@ -431,6 +434,7 @@ module nv_ctl_jobs (
   assign o_comp_record    = comp_record_r;
   assign o_job_done_valid = job_done_valid_r;
   assign o_job_done       = job_done_r;
+  assign o_job_done_damaged = job_done_damaged_r;
 
   // oldest job still in the front end
   assign o_fe_active      = started_r[fe_cur_r] && !fe_done_r[fe_cur_r];

@@ -8,6 +8,8 @@ nv_hdr_ps.sv
 nv_hdr_mem.sv
 nv_hdr_state.sv
 nv_hdr_dpb.sv
+nv_hdr_idq.sv
+nv_hdr_ids.sv
 nv_hdr_conv.sv
 nv_hdr_out.sv
 nv_hdr.sv

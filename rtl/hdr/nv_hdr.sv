@@ -2,7 +2,8 @@ module nv_hdr #(
   parameter int unsigned NUM_STREAMS = 16,
   parameter int unsigned MAX_PIC_WIDTH = 4096,
   parameter int unsigned MAX_PIC_HEIGHT = 2176,
-  parameter int unsigned MAX_BIT_DEPTH = 10
+  parameter int unsigned MAX_BIT_DEPTH = 10,
+  parameter int unsigned PIC_IDS = 1 << nv_pkg::PIC_ID_W
 ) (
   input  logic i_clk,
   input  logic i_rst_n,
@@ -36,6 +37,8 @@ module nv_hdr #(
   output nv_pkg::pic_info_t o_pic_info,
   input  logic i_job_done_valid,
   input  nv_pkg::job_t i_job_done,
+  input  logic i_job_done_damaged,
+  input  nv_pkg::pic_release_t i_release,
   output logic o_err_valid,
   output nv_pkg::err_event_t o_err
 );
@@ -64,6 +67,7 @@ module nv_hdr #(
   typedef enum logic [6:0] {
     H_IDLE,
     H_JOB_LOAD,
+    H_JOB_RELEASE,
     H_NAL_WAIT,
     H_NAL_HDR,
     H_NAL_DONE,
@@ -81,6 +85,9 @@ module nv_hdr #(
     H_PIC_RPS,
     H_PIC_FINISH,
     H_PIC_FINISH_WAIT,
+    H_PIC_ALLOC,
+    H_PIC_RELEASE,
+    H_PIC_GATHER,
     H_PIC_INFO,
     H_PIC_EMIT,
     H_PIC_EMIT_WAIT,
@@ -135,10 +142,8 @@ module nv_hdr #(
   // jobs whose picture is still being written, by job slot
   logic [MAX_JOBS-1:0]     slot_busy_r;
   logic [MAX_JOBS-1:0]     slot_busy_nxt;
-  stream_t [MAX_JOBS-1:0]  slot_stream_r;
-  stream_t [MAX_JOBS-1:0]  slot_stream_nxt;
-  slot_t [MAX_JOBS-1:0]    slot_dpb_r;
-  slot_t [MAX_JOBS-1:0]    slot_dpb_nxt;
+  pic_id_t [MAX_JOBS-1:0]  slot_pic_r;
+  pic_id_t [MAX_JOBS-1:0]  slot_pic_nxt;
 
   // NAL unit
   logic [5:0]              nal_type_r;
@@ -220,6 +225,18 @@ module nv_hdr #(
   slot_t                   pic_slot_nxt;
   logic                    pic_slot_valid_r;
   logic                    pic_slot_valid_nxt;
+  pic_id_t                 pic_id_r;
+  pic_id_t                 pic_id_nxt;
+  logic                    pic_damaged_r;
+  logic                    pic_damaged_nxt;
+  logic [DPB_SIZE-1:0]     release_pending_r;
+  logic [DPB_SIZE-1:0]     release_pending_nxt;
+  logic [DPB_SIZE-1:0]     release_valid_r;
+  logic [DPB_SIZE-1:0]     release_valid_nxt;
+  pic_id_t [DPB_SIZE-1:0]  release_id_r;
+  pic_id_t [DPB_SIZE-1:0]  release_id_nxt;
+  logic [4:0]              release_count_r;
+  logic [4:0]              release_count_nxt;
   logic                    pic_info_valid_r;
   logic                    pic_info_valid_nxt;
   pic_info_t               pic_info_r;
@@ -351,6 +368,8 @@ module nv_hdr #(
   ref_entry_t [MAX_REFS-1:0] dpb_list0;
   ref_entry_t [MAX_REFS-1:0] dpb_list1;
   logic [4:0]              dpb_num_curr;
+  logic [DPB_SIZE-1:0]     dpb_in_flight;
+  logic [MAX_JOBS-1:0]     dpb_ref_jobs;
   logic                    conceal_valid_r;
   logic                    conceal_valid_nxt;
   slot_t                   conceal_slot_r;
@@ -373,6 +392,23 @@ module nv_hdr #(
   logic                    out_done;
   logic                    out_ram_en;
   logic [PS_RAM_AW-1:0]    out_ram_addr;
+
+  // picture numbers
+  logic                    ids_free_valid;
+  pic_id_t                 ids_free_id;
+  logic                    ids_alloc;
+  logic                    ids_retire;
+  pic_id_t                 ids_retire_id;
+  logic                    ids_retired_valid;
+  pic_id_t                 ids_retired_id;
+  logic [$clog2(PIC_IDS+1)-1:0] ids_retired_count;
+  logic                    ids_retired_pop;
+  logic                    ids_load_damaged;
+  logic                    free_id_busy;
+  logic                    mark;
+  pic_id_t                 mark_id;
+  slot_t                   release_slot;
+  dpb_entry_t              load_entry;
 
   pic_param_t              pic_param;
   slice_param_t            slice_param;
@@ -419,10 +455,41 @@ module nv_hdr #(
     end
   end
 
-  // slot tables for in-flight references
-  function automatic logic in_flight(input job_t job, input slot_t slot);
-    return slot_busy_r[job] && slot_stream_r[job] == job_r.rec.stream && slot_dpb_r[job] == slot;
-  endfunction
+  // a reference is in flight while the job that decodes it has not completed
+  always_comb begin
+    for (int s = 0; s < DPB_SIZE; s++) begin
+      dpb_in_flight[s] = slot_busy_r[dpb_entries[s].job] && slot_pic_r[dpb_entries[s].job] == dpb_entries[s].pic_id;
+    end
+  end
+
+  // a number comes back to the free list once its picture left every DPB, but its job may still be running
+  always_comb begin
+    free_id_busy = 1'b0;
+    for (int j = 0; j < MAX_JOBS; j++) begin
+      if (slot_busy_r[j] && slot_pic_r[j] == ids_free_id) begin
+        free_id_busy = 1'b1;
+      end
+    end
+  end
+
+  // damage reported at a completion, for whichever stream's picture the job wrote
+  assign mark    = i_job_done_valid && i_job_done_damaged && slot_busy_r[i_job_done];
+  assign mark_id = slot_pic_r[i_job_done];
+
+  // lowest DPB entry whose number still has to be queued for release
+  always_comb begin
+    release_slot = '0;
+    for (int s = DPB_SIZE - 1; s >= 0; s--) begin
+      if (release_pending_r[s]) begin
+        release_slot = slot_t'(s);
+      end
+    end
+  end
+
+  always_comb begin
+    load_entry         = state_entry;
+    load_entry.damaged = state_entry.damaged || ids_load_damaged;
+  end
 
   always_comb begin
     pic_param = '0;
@@ -434,6 +501,11 @@ module nv_hdr #(
     pic_param.chroma_base               = job_r.rec.chroma_base;
     pic_param.mf_base                   = job_r.rec.mf_base;
     pic_param.pitch                     = job_r.rec.pitch;
+    pic_param.pic_id                    = pic_id_r;
+    pic_param.ref_luma_base             = job_r.rec.ref_base;
+    pic_param.ref_chroma_base           = job_r.rec.ref_base + ADDR_W'(job_r.rec.ref_luma_size);
+    pic_param.release_valid             = release_valid_r;
+    pic_param.release_id                = release_id_r;
     pic_param.p010                      = sps_r.bit_depth_luma > 4'd8 || sps_r.bit_depth_chroma > 4'd8;
     pic_param.width                     = sps_r.width;
     pic_param.height                    = sps_r.height;
@@ -484,15 +556,16 @@ module nv_hdr #(
     pic_param.tile_row_start            = conv_row_start;
     for (int s = 0; s < DPB_SIZE; s++) begin
       pic_param.refs[s].valid       = dpb_entries[s].valid;
-      pic_param.refs[s].in_flight   = in_flight(dpb_entries[s].job, slot_t'(s));
+      pic_param.refs[s].in_flight   = dpb_in_flight[s];
       pic_param.refs[s].long_term   = dpb_entries[s].long_term;
       pic_param.refs[s].damaged     = dpb_entries[s].damaged;
       pic_param.refs[s].job         = dpb_entries[s].job;
+      pic_param.refs[s].pic_id      = dpb_entries[s].pic_id;
       pic_param.refs[s].poc         = dpb_entries[s].poc;
       pic_param.refs[s].pitch       = dpb_entries[s].pitch;
       pic_param.refs[s].mf_base     = dpb_entries[s].mf_base;
-      pic_param.refs[s].ref_chroma_base = dpb_entries[s].chroma_base;
-      pic_param.refs[s].ref_luma_base   = dpb_entries[s].luma_base;
+      pic_param.refs[s].ref_chroma_base = dpb_entries[s].ref_chroma_base;
+      pic_param.refs[s].ref_luma_base   = dpb_entries[s].ref_luma_base;
     end
     pic_param.conceal_grey              = !conceal_valid_r;
     pic_param.conceal_slot              = conceal_slot_r;
@@ -640,8 +713,7 @@ module nv_hdr #(
     drop_nxt             = drop_r;
     act_abort            = 1'b0;
     slot_busy_nxt        = slot_busy_r;
-    slot_stream_nxt      = slot_stream_r;
-    slot_dpb_nxt         = slot_dpb_r;
+    slot_pic_nxt         = slot_pic_r;
     nal_type_nxt         = nal_type_r;
     tid_nxt              = tid_r;
     sps_nxt              = sps_r;
@@ -662,6 +734,16 @@ module nv_hdr #(
     pic_poc_nxt          = pic_poc_r;
     pic_slot_nxt         = pic_slot_r;
     pic_slot_valid_nxt   = pic_slot_valid_r;
+    pic_id_nxt           = pic_id_r;
+    pic_damaged_nxt      = pic_damaged_r || (mark && mark_id == pic_id_r);
+    release_pending_nxt  = release_pending_r;
+    release_valid_nxt    = release_valid_r;
+    release_id_nxt       = release_id_r;
+    release_count_nxt    = release_count_r;
+    ids_alloc            = 1'b0;
+    ids_retire           = 1'b0;
+    ids_retire_id        = dpb_entries[release_slot].pic_id;
+    ids_retired_pop      = 1'b0;
     pic_info_valid_nxt   = 1'b0;
     pic_info_nxt         = pic_info_r;
     conceal_valid_nxt    = conceal_valid_r;
@@ -762,6 +844,25 @@ module nv_hdr #(
           misc_nxt = state_misc;
         end
         if (state_done) begin
+          // a new sequence drops the stream's pictures and queues their numbers
+          if (job_r.rec.flags[JOB_FLAG_NEW_SEQUENCE]) begin
+            misc_nxt           = '0;
+            misc_nxt.first_pic = 1'b1;
+            dpb_mark_all       = 1'b1;
+            for (int s = 0; s < DPB_SIZE; s++) begin
+              release_pending_nxt[s] = dpb_entries[s].valid;
+            end
+            state_nxt = H_JOB_RELEASE;
+          end else begin
+            state_nxt = H_NAL_WAIT;
+          end
+        end
+      end
+      H_JOB_RELEASE: begin
+        if (release_pending_r != '0) begin
+          ids_retire                        = 1'b1;
+          release_pending_nxt[release_slot] = 1'b0;
+        end else begin
           state_nxt = H_NAL_WAIT;
         end
       end
@@ -1051,9 +1152,41 @@ module nv_hdr #(
             conceal_valid_nxt = dpb_conceal_valid;
             conceal_slot_nxt  = dpb_conceal_slot;
           end
-          state_nxt = H_PIC_INFO;
+          state_nxt = H_PIC_ALLOC;
         end
       end
+
+      // picture number, then the numbers released by the marking, then up to 16 queued ones for the record
+      H_PIC_ALLOC: begin
+        if (ids_free_valid && !free_id_busy) begin
+          ids_alloc           = 1'b1;
+          pic_id_nxt          = ids_free_id;
+          pic_damaged_nxt     = 1'b0;
+          release_pending_nxt = dpb_release;
+          release_valid_nxt   = '0;
+          release_count_nxt   = '0;
+          state_nxt           = H_PIC_RELEASE;
+        end
+      end
+      H_PIC_RELEASE: begin
+        if (release_pending_r != '0) begin
+          ids_retire                        = 1'b1;
+          release_pending_nxt[release_slot] = 1'b0;
+        end else begin
+          state_nxt = H_PIC_GATHER;
+        end
+      end
+      H_PIC_GATHER: begin
+        if (release_count_r == 5'(DPB_SIZE) || ids_retired_count == '0) begin
+          state_nxt = H_PIC_INFO;
+        end else if (ids_retired_valid) begin
+          ids_retired_pop                        = 1'b1;
+          release_valid_nxt[release_count_r[3:0]] = 1'b1;
+          release_id_nxt[release_count_r[3:0]]    = ids_retired_id;
+          release_count_nxt                      = release_count_r + 5'd1;
+        end
+      end
+
       H_PIC_INFO: begin
         pic_started_nxt    = 1'b1;
         pic_info_valid_nxt = 1'b1;
@@ -1068,6 +1201,7 @@ module nv_hdr #(
         pic_info_nxt.no_output_of_prior_pics      = !conceal_mode_r && nal_is_irap && no_rasl &&
                                                     (nal_type_r == NAL_CRA || sh.no_output);
         pic_info_nxt.uses_damaged_ref             = conceal_mode_r || dpb_uses_damaged;
+        pic_info_nxt.ref_jobs                     = conceal_mode_r ? '0 : dpb_ref_jobs;
         pic_info_nxt.conf_left                    = sps_r.conf_left;
         pic_info_nxt.conf_right                   = sps_r.conf_right;
         pic_info_nxt.conf_top                     = sps_r.conf_top;
@@ -1084,12 +1218,11 @@ module nv_hdr #(
           end
           misc_nxt.first_pic = 1'b0;
         end
+        slot_busy_nxt[job_r.job] = 1'b1;
+        slot_pic_nxt[job_r.job]  = pic_id_r;
         if (pic_slot_valid_r) begin
-          slot_busy_nxt[job_r.job]   = 1'b1;
-          slot_stream_nxt[job_r.job] = job_r.rec.stream;
-          slot_dpb_nxt[job_r.job]    = pic_slot_r;
-          misc_nxt.last_valid        = 1'b1;
-          misc_nxt.last_slot         = pic_slot_r;
+          misc_nxt.last_valid = 1'b1;
+          misc_nxt.last_slot  = pic_slot_r;
         end
         state_nxt = H_PIC_EMIT;
       end
@@ -1238,17 +1371,23 @@ module nv_hdr #(
         o_hring_ctl.done = 1'b1;
         rd_flush         = 1'b1;
         if (pic_started_r && pic_slot_valid_r) begin
-          dpb_insert                   = 1'b1;
-          dpb_insert_entry.valid       = 1'b1;
-          dpb_insert_entry.damaged     = job_error_r || conceal_mode_r || pic_info_r.uses_damaged_ref;
-          dpb_insert_entry.job         = job_r.job;
-          dpb_insert_entry.poc         = pic_poc_r;
-          dpb_insert_entry.pitch       = job_r.rec.pitch;
-          dpb_insert_entry.luma_base   = job_r.rec.luma_base;
-          dpb_insert_entry.chroma_base = job_r.rec.chroma_base;
-          dpb_insert_entry.mf_base     = job_r.rec.mf_base;
-          dpb_insert_entry.width       = sps_r.width;
-          dpb_insert_entry.height      = sps_r.height;
+          dpb_insert                       = 1'b1;
+          dpb_insert_entry.valid           = 1'b1;
+          dpb_insert_entry.damaged         = job_error_r || conceal_mode_r || pic_info_r.uses_damaged_ref ||
+                                             pic_damaged_r;
+          dpb_insert_entry.job             = job_r.job;
+          dpb_insert_entry.pic_id          = pic_id_r;
+          dpb_insert_entry.poc             = pic_poc_r;
+          dpb_insert_entry.pitch           = job_r.rec.pitch;
+          dpb_insert_entry.ref_luma_base   = pic_param.ref_luma_base;
+          dpb_insert_entry.ref_chroma_base = pic_param.ref_chroma_base;
+          dpb_insert_entry.mf_base         = job_r.rec.mf_base;
+          dpb_insert_entry.width           = sps_r.width;
+          dpb_insert_entry.height          = sps_r.height;
+        end else if (pic_started_r) begin
+          // a picture without a DPB entry is never referenced, its number goes back at once
+          ids_retire    = 1'b1;
+          ids_retire_id = pic_id_r;
         end
         state_nxt = H_JOB_STORE;
       end
@@ -1522,7 +1661,7 @@ module nv_hdr #(
     .i_clear(state_clear),
     .i_load_valid(state_entry_valid),
     .i_load_slot(state_entry_slot),
-    .i_load_entry(state_entry),
+    .i_load_entry(load_entry),
     .o_entries(dpb_entries),
     .i_rps_begin(dpb_rps_begin),
     .i_keep_all(conceal_mode_r),
@@ -1537,6 +1676,8 @@ module nv_hdr #(
     .i_cur_height(sps_r.height),
     .o_missing(dpb_missing),
     .o_missing_poc(dpb_missing_poc),
+    .i_in_flight(dpb_in_flight),
+    .o_ref_jobs(dpb_ref_jobs),
     .i_finish(dpb_finish),
     .o_finish_done(dpb_finish_done),
     .o_cur_slot(dpb_cur_slot),
@@ -1548,6 +1689,8 @@ module nv_hdr #(
     .i_insert(dpb_insert),
     .i_insert_slot(pic_slot_r),
     .i_insert_entry(dpb_insert_entry),
+    .i_mark(mark),
+    .i_mark_id(mark_id),
     .i_list_start(dpb_list_start),
     .i_num_l0(sh.num_l0),
     .i_num_l1(sh.slice_type == SLICE_B ? sh.num_l1 : 5'd0),
@@ -1559,6 +1702,27 @@ module nv_hdr #(
     .o_list0(dpb_list0),
     .o_list1(dpb_list1),
     .o_num_curr(dpb_num_curr)
+  );
+
+  nv_hdr_ids #(
+    .PIC_IDS(PIC_IDS)
+  ) u_ids (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .o_free_valid(ids_free_valid),
+    .o_free_id(ids_free_id),
+    .i_alloc(ids_alloc),
+    .i_release(i_release),
+    .i_retire(ids_retire),
+    .i_retire_id(ids_retire_id),
+    .o_retired_valid(ids_retired_valid),
+    .o_retired_id(ids_retired_id),
+    .o_retired_count(ids_retired_count),
+    .i_retired_pop(ids_retired_pop),
+    .i_mark(mark),
+    .i_mark_id(mark_id),
+    .i_lookup_id(state_entry.pic_id),
+    .o_lookup_damaged(ids_load_damaged)
   );
 
   nv_hdr_conv u_conv (
@@ -1635,6 +1799,10 @@ module nv_hdr #(
       pic_info_valid_r   <= 1'b0;
       err_valid_r        <= 1'b0;
       pic_slot_valid_r   <= 1'b0;
+      pic_damaged_r      <= 1'b0;
+      release_pending_r  <= '0;
+      release_valid_r    <= '0;
+      release_count_r    <= '0;
       conceal_valid_r    <= 1'b0;
       loop_r             <= '0;
     end else begin
@@ -1656,6 +1824,10 @@ module nv_hdr #(
       pic_info_valid_r   <= pic_info_valid_nxt;
       err_valid_r        <= err_valid_nxt;
       pic_slot_valid_r   <= pic_slot_valid_nxt;
+      pic_damaged_r      <= pic_damaged_nxt;
+      release_pending_r  <= release_pending_nxt;
+      release_valid_r    <= release_valid_nxt;
+      release_count_r    <= release_count_nxt;
       conceal_valid_r    <= conceal_valid_nxt;
       loop_r             <= loop_nxt;
     end
@@ -1664,8 +1836,9 @@ module nv_hdr #(
   always_ff @(posedge i_clk) begin
     job_r             <= job_nxt;
     act_pps_r         <= act_pps_nxt;
-    slot_stream_r     <= slot_stream_nxt;
-    slot_dpb_r        <= slot_dpb_nxt;
+    slot_pic_r        <= slot_pic_nxt;
+    pic_id_r          <= pic_id_nxt;
+    release_id_r      <= release_id_nxt;
     nal_type_r        <= nal_type_nxt;
     tid_r             <= tid_nxt;
     sps_r             <= sps_nxt;
@@ -1690,6 +1863,15 @@ module nv_hdr #(
   end
 
 `ifndef SYNTHESIS
+  function automatic logic held_by_dpb(input pic_id_t id);
+    for (int s = 0; s < DPB_SIZE; s++) begin
+      if (dpb_entries[s].valid && dpb_entries[s].pic_id == id) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   property p_one_reader;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0({top_rd_valid, ps_rd_valid, rps_rd_valid, slice_rd_valid});
   endproperty
@@ -1760,6 +1942,17 @@ module nv_hdr #(
       (i_hring.valid && !i_hring.job_end) |-> i_hring.removed <= (i_hring.bit_pos >> 4) + 32'd1;
   endproperty
   assert property (p_ring_removed_bounded);
+
+  property p_release_not_referenced;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == H_PIC_GATHER && ids_retired_pop) |-> !held_by_dpb(ids_retired_id);
+  endproperty
+  assert property (p_release_not_referenced);
+
+  property p_alloc_only_at_start;
+    @(posedge i_clk) disable iff (!i_rst_n) ids_alloc |-> state_r == H_PIC_ALLOC;
+  endproperty
+  assert property (p_alloc_only_at_start);
 
   property p_context_aligned;
     @(posedge i_clk) disable iff (!i_rst_n) (i_job_valid && o_job_ready) |-> i_job.context_base[11:0] == '0;

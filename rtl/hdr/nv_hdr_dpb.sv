@@ -24,6 +24,8 @@ module nv_hdr_dpb
   input  logic [11:0]                   i_cur_height,
   output logic                          o_missing,
   output logic [7:0]                    o_missing_poc,
+  input  logic [DPB_SIZE-1:0]           i_in_flight,
+  output logic [MAX_JOBS-1:0]           o_ref_jobs,
   // marking, concealment reference and slot of the new picture
   input  logic                          i_finish,
   output logic                          o_finish_done,
@@ -36,6 +38,9 @@ module nv_hdr_dpb
   input  logic                          i_insert,
   input  slot_t                         i_insert_slot,
   input  dpb_entry_t                    i_insert_entry,
+  // a completed picture found damaged
+  input  logic                          i_mark,
+  input  pic_id_t                       i_mark_id,
   // reference lists of a slice
   input  logic                          i_list_start,
   input  logic [4:0]                    i_num_l0,
@@ -115,6 +120,8 @@ module nv_hdr_dpb
   ref_entry_t [MAX_REFS-1:0]   list1_nxt;
   logic                        damaged_r;
   logic                        damaged_nxt;
+  logic [MAX_JOBS-1:0]         ref_jobs_r;
+  logic [MAX_JOBS-1:0]         ref_jobs_nxt;
 
   logic [DPB_SIZE-1:0]         size_ok;
   logic [DPB_SIZE-1:0]         st_hit;
@@ -221,6 +228,7 @@ module nv_hdr_dpb
     list0_nxt       = list0_r;
     list1_nxt       = list1_r;
     damaged_nxt     = damaged_r;
+    ref_jobs_nxt    = ref_jobs_r;
 
     if (i_clear) begin
       for (int s = 0; s < DPB_SIZE; s++) begin
@@ -239,6 +247,7 @@ module nv_hdr_dpb
       n_after_nxt  = '0;
       n_ltc_nxt    = '0;
       damaged_nxt  = 1'b0;
+      ref_jobs_nxt = '0;
     end
     if (i_mark_all_unused) begin
       for (int s = 0; s < DPB_SIZE; s++) begin
@@ -278,8 +287,14 @@ module nv_hdr_dpb
           missing_nxt     = 1'b1;
           missing_poc_nxt = i_rps_poc;
           damaged_nxt     = 1'b1;
-        end else if (dpb_r[hit_slot].damaged) begin
-          damaged_nxt = 1'b1;
+        end else begin
+          // a reference still being decoded reports its damage at its completion
+          if (dpb_r[hit_slot].damaged) begin
+            damaged_nxt = 1'b1;
+          end
+          if (i_in_flight[hit_slot]) begin
+            ref_jobs_nxt[dpb_r[hit_slot].job] = 1'b1;
+          end
         end
       end
     end
@@ -354,6 +369,15 @@ module nv_hdr_dpb
     if (i_insert) begin
       dpb_nxt[i_insert_slot] = i_insert_entry;
     end
+
+    // after a load or insert of the same cycle
+    if (i_mark) begin
+      for (int s = 0; s < DPB_SIZE; s++) begin
+        if (dpb_nxt[s].valid && dpb_nxt[s].pic_id == i_mark_id) begin
+          dpb_nxt[s].damaged = 1'b1;
+        end
+      end
+    end
   end
 
   assign o_entries       = dpb_r;
@@ -366,6 +390,7 @@ module nv_hdr_dpb
   assign o_conceal_valid = best_valid_r;
   assign o_conceal_slot  = best_slot_r;
   assign o_uses_damaged  = damaged_r;
+  assign o_ref_jobs      = ref_jobs_r;
   assign o_list_done     = list_done_r;
   assign o_list0         = list0_r;
   assign o_list1         = list1_r;
@@ -387,6 +412,7 @@ module nv_hdr_dpb
       wrap0_r       <= '0;
       wrap1_r       <= '0;
       damaged_r     <= 1'b0;
+      ref_jobs_r    <= '0;
     end else begin
       state_r       <= state_nxt;
       keep_r        <= keep_nxt;
@@ -403,6 +429,7 @@ module nv_hdr_dpb
       wrap0_r       <= wrap0_nxt;
       wrap1_r       <= wrap1_nxt;
       damaged_r     <= damaged_nxt;
+      ref_jobs_r    <= ref_jobs_nxt;
     end
   end
 
@@ -426,6 +453,17 @@ module nv_hdr_dpb
   end
 
 `ifndef SYNTHESIS
+  function automatic logic ids_unique(input dpb_entry_t [DPB_SIZE-1:0] entries);
+    for (int a = 0; a < DPB_SIZE; a++) begin
+      for (int b = a + 1; b < DPB_SIZE; b++) begin
+        if (entries[a].valid && entries[b].valid && entries[a].pic_id == entries[b].pic_id) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
   property p_rps_only_idle;
     @(posedge i_clk) disable iff (!i_rst_n) i_rps_valid |-> state_r == D_IDLE;
   endproperty
@@ -440,6 +478,13 @@ module nv_hdr_dpb
     @(posedge i_clk) disable iff (!i_rst_n) i_insert |-> !dpb_r[i_insert_slot].valid;
   endproperty
   assert property (p_insert_free);
+
+  // picture numbers are unique across the DPB
+  property p_ids_unique;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      state_r == D_IDLE |-> (1'b1 == ids_unique(dpb_r));
+  endproperty
+  assert property (p_ids_unique);
 `endif
 
 endmodule

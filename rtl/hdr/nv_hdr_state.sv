@@ -47,6 +47,8 @@ module nv_hdr_state
   logic [NUM_STREAMS-1:0]   written_nxt;
   logic                     done_r;
   logic                     done_nxt;
+  logic                     fresh_r;
+  logic                     fresh_nxt;
 
   logic                     ram_en;
   logic                     ram_we;
@@ -65,6 +67,7 @@ module nv_hdr_state
     stream_nxt     = stream_r;
     written_nxt    = written_r;
     done_nxt       = 1'b0;
+    fresh_nxt      = fresh_r;
     ram_en         = 1'b0;
     ram_we         = 1'b0;
     ram_addr       = stream_base + AW'(index_r);
@@ -76,8 +79,10 @@ module nv_hdr_state
         index_nxt  = '0;
         stream_nxt = i_stream;
         if (i_load_start) begin
-          // a stream never stored, or a new sequence, starts empty
-          if (i_fresh || !written_r[STREAM_IDX_W'(i_stream)]) begin
+          // a stream never stored starts empty; a new sequence still loads its pictures so that their numbers
+          // can be released, and the parser then drops them
+          fresh_nxt = i_fresh;
+          if (!written_r[STREAM_IDX_W'(i_stream)]) begin
             o_clear  = 1'b1;
             done_nxt = 1'b1;
           end else begin
@@ -130,7 +135,7 @@ module nv_hdr_state
 
   assign o_busy        = state_r != T_IDLE;
   assign o_done        = done_r;
-  assign o_misc_valid  = read_valid_r && read_index_r == '0;
+  assign o_misc_valid  = read_valid_r && read_index_r == '0 && !fresh_r;
   assign o_misc        = stream_misc_t'(ram_rdata[MISC_W-1:0]);
   assign o_entry_valid = read_valid_r && read_index_r != '0;
   assign o_entry_slot  = slot_t'(read_index_r - 5'd1);
@@ -145,6 +150,7 @@ module nv_hdr_state
       written_r    <= '0;
       done_r       <= 1'b0;
       stream_r     <= '0;
+      fresh_r      <= 1'b0;
     end else begin
       state_r      <= state_nxt;
       index_r      <= index_nxt;
@@ -153,6 +159,7 @@ module nv_hdr_state
       written_r    <= written_nxt;
       done_r       <= done_nxt;
       stream_r     <= stream_nxt;
+      fresh_r      <= fresh_nxt;
     end
   end
 

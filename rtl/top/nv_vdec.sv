@@ -90,6 +90,8 @@ module nv_vdec #(
   nv_pkg::job_t pic_done;
   logic job_done_valid;
   nv_pkg::job_t job_done;
+  logic job_done_damaged;
+  nv_pkg::pic_release_t inter_release;
   logic cabac_busy;
   logic [2:0] cabac_bins;
   logic bs_rd_req_valid;
@@ -252,6 +254,7 @@ module nv_vdec #(
     .i_pic_done(pic_done),
     .o_job_done_valid(job_done_valid),
     .o_job_done(job_done),
+    .o_job_done_damaged(job_done_damaged),
     .i_cabac_busy(cabac_busy),
     .i_cabac_bins(cabac_bins),
     .i_err_valid(err_valid),
@@ -392,6 +395,9 @@ module nv_vdec #(
   );
 
   // hdr
+  // nv_inter does not yet acknowledge released picture numbers; no number is reused until it does
+  assign inter_release = '0;
+
   nv_hdr #(
     .NUM_STREAMS(NUM_STREAMS),
     .MAX_PIC_WIDTH(MAX_PIC_WIDTH),
@@ -430,6 +436,8 @@ module nv_vdec #(
     .o_pic_info(pic_info),
     .i_job_done_valid(job_done_valid),
     .i_job_done(job_done),
+    .i_job_done_damaged(job_done_damaged),
+    .i_release(inter_release),
     .o_err_valid(err_valid[nv_pkg::ERR_SRC_HDR]),
     .o_err(err[nv_pkg::ERR_SRC_HDR])
   );
