@@ -20,6 +20,8 @@ import os
 import random
 import sys
 
+ERR_SYNTAX_RANGE = 0
+ERR_RBSP_LEFTOVER = 3
 ERR_REF_MISSING = 6
 ERR_PARAM_SET = 7
 ERR_SLICE_ORDER = 8
@@ -76,7 +78,7 @@ def nal(nal_type, payload, tid=0):
     return b'\x00\x00\x00\x01' + bytes(out)
 
 
-def ptl(w):
+def ptl(w, max_sub=0):
     w.u(2, 0)
     w.u(1, 0)
     w.u(5, 1)
@@ -86,27 +88,125 @@ def ptl(w):
     w.u(11, 0)
     w.u(1, 0)
     w.u(8, 123)
+    if max_sub:
+        for _ in range(max_sub):
+            w.u(1, 0)
+            w.u(1, 1)
+        for _ in range(max_sub, 8):
+            w.u(2, 0)
+        for _ in range(max_sub):
+            w.u(8, 120)
 
 
-def vps():
+def hrd(w, common, max_sub, nal_hrd=1, vcl_hrd=1, sub_pic=1, layers=((1, 1, 0, 1),), bad_cpb=False):
+    """hrd_parameters( ); layers holds (fixed_pic_rate_general, fixed_pic_rate_within_cvs, low_delay, cpb_cnt)
+    of each sub-layer, the last entry repeated."""
+    if common:
+        w.u(1, nal_hrd)
+        w.u(1, vcl_hrd)
+        if nal_hrd or vcl_hrd:
+            w.u(1, sub_pic)
+            if sub_pic:
+                w.u(8, 23)
+                w.u(5, 7)
+                w.u(1, 1)
+                w.u(5, 9)
+            w.u(4, 3)
+            w.u(4, 5)
+            if sub_pic:
+                w.u(4, 2)
+            w.u(5, 23)
+            w.u(5, 15)
+            w.u(5, 4)
+    for i in range(max_sub + 1):
+        general, within, low_delay, cpb_cnt = layers[min(i, len(layers) - 1)]
+        w.u(1, general)
+        if not general:
+            w.u(1, within)
+        within = within or general
+        if within:
+            w.ue(100 * i + 1)
+            low_delay = 0
+        else:
+            w.u(1, low_delay)
+        if not low_delay:
+            w.ue(32 if bad_cpb else cpb_cnt)
+        else:
+            cpb_cnt = 0
+        for present in (nal_hrd, vcl_hrd):
+            if present:
+                for j in range(cpb_cnt + 1):
+                    w.ue(1000 * (j + 1))
+                    w.ue(3000 * (j + 1))
+                    if sub_pic:
+                        w.ue(500 * (j + 1))
+                        w.ue(700 * (j + 1))
+                    w.u(1, j & 1)
+
+
+def vps(max_sub=0, timing=False, tail=b''):
     w = Bits()
     w.u(4, 0)
     w.u(2, 3)
     w.u(6, 0)
-    w.u(3, 0)
+    w.u(3, max_sub)
     w.u(1, 1)
     w.u(16, 0xffff)
-    ptl(w)
+    ptl(w, max_sub)
     w.u(1, 1)
-    w.ue(15)
-    w.ue(0)
-    w.ue(0)
-    w.u(6, 0)
-    w.ue(0)
-    w.u(1, 0)
+    for _ in range(max_sub + 1):
+        w.ue(15)
+        w.ue(0)
+        w.ue(0)
+    if timing:
+        # two layer sets of layers 0 and 1, with timing and two HRDs
+        w.u(6, 1)
+        w.ue(2)
+        w.u(2, 0b11)
+        w.u(2, 0b01)
+        w.u(1, 1)
+        w.u(32, 1001)
+        w.u(32, 60000)
+        w.u(1, 1)
+        w.ue(1)
+        w.ue(2)
+        w.ue(0)
+        hrd(w, 1, max_sub, layers=((1, 1, 0, 2), (0, 0, 0, 1)))
+        w.ue(2)
+        w.u(1, 1)
+        hrd(w, 1, max_sub, vcl_hrd=0, sub_pic=0, layers=((0, 1, 0, 0), (0, 0, 1, 0)))
+    else:
+        w.u(6, 0)
+        w.ue(0)
+        w.u(1, 0)
     w.u(1, 0)
     w.trailing()
-    return nal(32, w.data())
+    return nal(32, w.data() + tail)
+
+
+def vui_hrd(max_sub, bad_denom=False, bad_cpb=False):
+    """vui_parameters( ) with timing, hrd_parameters( ) and the bitstream restrictions."""
+    def write_vui(w):
+        w.u(1, 0)
+        w.u(1, 0)
+        w.u(1, 0)
+        w.u(1, 0)
+        w.u(3, 0)
+        w.u(1, 0)
+        w.u(1, 1)
+        w.u(32, 1001)
+        w.u(32, 30000)
+        w.u(1, 0)
+        w.u(1, 1)
+        hrd(w, 1, max_sub, layers=((0, 0, 0, 3), (1, 1, 0, 0)), bad_cpb=bad_cpb)
+        w.u(1, 1)
+        w.u(3, 0b011)
+        w.ue(0)
+        w.ue(2)
+        w.ue(17 if bad_denom else 1)
+        w.ue(15)
+        w.ue(15)
+    return write_vui
 
 
 def scaling_data(w, rng):
@@ -135,12 +235,13 @@ def scaling_data(w, rng):
 
 
 def sps(sps_id=0, width=64, height=64, log2_ctb=4, sets=(), lt=(), scaling=None, max_dec_minus1=15,
-        log2_poc=8, scaling_enabled=False, log2_min_cb=3, log2_min_tb=2, log2_max_tb=None, th_inter=1, th_intra=1):
+        log2_poc=8, scaling_enabled=False, log2_min_cb=3, log2_min_tb=2, log2_max_tb=None, th_inter=1, th_intra=1,
+        max_sub=0, vui=None, tail=b''):
     w = Bits()
     w.u(4, 0)
-    w.u(3, 0)
+    w.u(3, max_sub)
     w.u(1, 1)
-    ptl(w)
+    ptl(w, max_sub)
     w.ue(sps_id)
     w.ue(1)
     w.ue(width)
@@ -150,9 +251,10 @@ def sps(sps_id=0, width=64, height=64, log2_ctb=4, sets=(), lt=(), scaling=None,
     w.ue(0)
     w.ue(log2_poc - 4)
     w.u(1, 1)
-    w.ue(max_dec_minus1)
-    w.ue(0)
-    w.ue(0)
+    for _ in range(max_sub + 1):
+        w.ue(max_dec_minus1)
+        w.ue(0)
+        w.ue(0)
     w.ue(log2_min_cb - 3)
     w.ue(log2_ctb - log2_min_cb)
     w.ue(log2_min_tb - 2)
@@ -181,10 +283,12 @@ def sps(sps_id=0, width=64, height=64, log2_ctb=4, sets=(), lt=(), scaling=None,
             w.u(1, used)
     w.u(1, 0)
     w.u(1, 0)
-    w.u(1, 0)
+    w.u(1, 1 if vui else 0)
+    if vui:
+        vui(w)
     w.u(1, 0)
     w.trailing()
-    return nal(33, w.data())
+    return nal(33, w.data() + tail)
 
 
 def st_rps(w, idx, num, rps):
@@ -463,6 +567,33 @@ def tb_sizes(outdir):
     write(outdir, 'tb_sizes', units)
 
 
+def hrd_vps(outdir):
+    """VPSs with timing and two hrd_parameters( ) over two sub-layers; the second one of the played stream carries
+    a byte after its trailing bits."""
+    s = sps(sets=[('explicit', [(-1, 1)], [])])
+    units = [vps(max_sub=1, timing=True), s, pps(0), slice_nal(19, 0, 0, 2, num_sets=1),
+             vps(max_sub=1, timing=True), slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)]
+    damaged = list(units)
+    damaged[4] = vps(max_sub=1, timing=True, tail=b'\x80')
+    write(outdir, 'hrd_vps', units, damaged=damaged, adj=['err %d' % ERR_RBSP_LEFTOVER])
+
+
+def hrd_vui(outdir):
+    """SPSs whose VUI has hrd_parameters( ) over two sub-layers; in the played stream an unused SPS has a field
+    out of range after its HRD, another one a cpb_cnt_minus1 out of range, a third a byte after its trailing
+    bits."""
+    sets = [('explicit', [(-1, 1)], [])]
+    units = [vps(max_sub=1), sps(sets=sets, max_sub=1, vui=vui_hrd(1)), sps(sps_id=1, max_sub=1, vui=vui_hrd(1)),
+             sps(sps_id=2, max_sub=1, vui=vui_hrd(1)), sps(sps_id=3, vui=vui_hrd(0)), pps(0),
+             slice_nal(19, 0, 0, 2, num_sets=1), slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)]
+    damaged = list(units)
+    damaged[2] = sps(sps_id=1, max_sub=1, vui=vui_hrd(1, bad_denom=True))
+    damaged[3] = sps(sps_id=2, max_sub=1, vui=vui_hrd(1, bad_cpb=True))
+    damaged[4] = sps(sps_id=3, vui=vui_hrd(0), tail=b'\x00\x01')
+    write(outdir, 'hrd_vui', units, damaged=damaged,
+          adj=['err %d' % ERR_SYNTAX_RANGE, 'err %d' % ERR_SYNTAX_RANGE, 'err %d' % ERR_RBSP_LEFTOVER])
+
+
 def main():
     outdir = sys.argv[1]
     os.makedirs(outdir, exist_ok=True)
@@ -475,6 +606,8 @@ def main():
     duplicate_slice(outdir)
     segments(outdir)
     tb_sizes(outdir)
+    hrd_vps(outdir)
+    hrd_vui(outdir)
 
 
 if __name__ == '__main__':

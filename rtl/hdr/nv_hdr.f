@@ -3,6 +3,7 @@ nv_hdr_bits.sv
 nv_hdr_strps.sv
 nv_hdr_slice.sv
 nv_hdr_scaling.sv
+nv_hdr_hrd.sv
 nv_hdr_vui.sv
 nv_hdr_ps.sv
 nv_hdr_mem.sv

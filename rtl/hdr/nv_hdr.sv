@@ -259,6 +259,8 @@ module nv_hdr #(
   logic                    rd_overflow;
   logic [5:0]              rd_advance;
   logic                    rd_flush;
+  logic                    rd_tail_ok;
+  logic                    rd_tail_bad;
 
   // sub-block connections
   logic                    ps_start;
@@ -1455,7 +1457,9 @@ module nv_hdr #(
     .o_value(rd_value),
     .o_trunc(rd_trunc),
     .o_overflow(rd_overflow),
-    .o_advance(rd_advance)
+    .o_advance(rd_advance),
+    .o_tail_ok(rd_tail_ok),
+    .o_tail_bad(rd_tail_bad)
   );
 
   nv_hdr_slice u_slice (
@@ -1533,6 +1537,8 @@ module nv_hdr #(
     .o_rd_width(ps_rd_width),
     .i_rd_done(rd_done),
     .i_rd_value(rd_value),
+    .i_tail_ok(rd_tail_ok),
+    .i_tail_bad(rd_tail_bad),
     .o_rps_start(ps_rps_start),
     .o_rps_idx(ps_rps_idx),
     .o_rps_max_dec_minus1(ps_rps_max_dec),

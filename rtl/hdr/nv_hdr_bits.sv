@@ -15,7 +15,10 @@ module nv_hdr_bits
   output logic [31:0] o_value,
   output logic        o_trunc,
   output logic        o_overflow,
-  output logic [5:0]  o_advance
+  output logic [5:0]  o_advance,
+  // what is left of the NAL unit: alignment zero bits only, or more
+  output logic        o_tail_ok,
+  output logic        o_tail_bad
 );
 
   logic        long_r;
@@ -35,6 +38,10 @@ module nv_hdr_bits
   assign avail = i_valid ? i_avail : 6'd0;
   assign valid_mask = avail >= 6'd32 ? '1 : ~(32'hffff_ffff >> avail[4:0]);
   assign window = i_window & valid_mask;
+
+  // below 32 bits the window holds the whole rest of a NAL unit that has ended
+  assign o_tail_ok  = i_valid && i_nal_end && avail < 6'd8 && window == '0;
+  assign o_tail_bad = i_valid && !o_tail_ok && (i_nal_end || avail == 6'd32);
 
   // leading zeros of the valid bits
   always_comb begin

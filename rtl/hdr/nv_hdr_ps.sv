@@ -27,6 +27,8 @@ module nv_hdr_ps
   output logic [5:0]               o_rd_width,
   input  logic                     i_rd_done,
   input  logic [31:0]              i_rd_value,
+  input  logic                     i_tail_ok,
+  input  logic                     i_tail_bad,
   // short-term RPS sets of an SPS
   output logic                     o_rps_start,
   output logic [6:0]               o_rps_idx,
@@ -57,7 +59,9 @@ module nv_hdr_ps
 
   typedef enum logic [6:0] {
     PS_IDLE,
-    V_ID, V_FLAGS, V_MAX_LAYERS, V_SUB, V_NEST, V_RES, V_DONE,
+    V_ID, V_FLAGS, V_MAX_LAYERS, V_SUB, V_NEST, V_RES, V_ORDER_FLAG, V_DEC_BUF, V_REORDER, V_LATENCY,
+    V_MAX_LAYER_ID, V_NUM_SETS, V_SETS, V_SET_SKIP, V_TIMING, V_TICK, V_SCALE, V_POC_PROP, V_TICKS_POC,
+    V_NUM_HRD, V_HRD, V_HRD_SET, V_CPRMS, V_HRD_WAIT, V_EXT, V_STOP, V_DONE, TAIL,
     T_SPACE, T_TIER, T_PROFILE, T_COMPAT, T_FLAGS, T_FLAGS2, T_LEVEL, T_SUBFLAGS, T_SUBRES, T_SUBLAYER,
     K_SKIP,
     S_VPS, S_SUB, S_NEST, S_ID, S_CHROMA, S_WIDTH, S_HEIGHT, S_CONF_FLAG, S_CONF,
@@ -119,12 +123,34 @@ module nv_hdr_ps
   logic                    done_nxt;
   logic                    ok_r;
   logic                    ok_nxt;
+  logic                    base_internal_r;
+  logic                    base_internal_nxt;
+  logic [3:0]              dec_buf_r;
+  logic [3:0]              dec_buf_nxt;
+  logic [5:0]              max_layer_id_r;
+  logic [5:0]              max_layer_id_nxt;
+  logic [9:0]              layer_sets_r;
+  logic [9:0]              layer_sets_nxt;
+  logic [10:0]             loop_r;
+  logic [10:0]             loop_nxt;
+  logic [10:0]             num_hrd_r;
+  logic [10:0]             num_hrd_nxt;
+  logic                    ext_other_r;
+  logic                    ext_other_nxt;
+  logic                    hrd_start;
+  logic                    hrd_common;
+  logic                    hrd_done;
+  logic                    hrd_fail;
+  logic [7:0]              hrd_fail_detail;
+  logic                    hrd_rd_valid;
+  rd_kind_e                hrd_rd_kind;
+  logic [5:0]              hrd_rd_width;
+  logic                    vui_hrd_start;
 
   logic                    fail;
   logic                    scaling_start;
   logic                    vui_start;
   logic                    vui_done;
-  logic                    vui_stop;
   logic                    vui_fail;
   logic [7:0]              vui_fail_detail;
   logic                    vui_rd_valid;
@@ -200,6 +226,15 @@ module nv_hdr_ps
     mem_error_nxt       = mem_error_r;
     done_nxt            = 1'b0;
     ok_nxt              = ok_r;
+    base_internal_nxt   = base_internal_r;
+    dec_buf_nxt         = dec_buf_r;
+    max_layer_id_nxt    = max_layer_id_r;
+    layer_sets_nxt      = layer_sets_r;
+    loop_nxt            = loop_r;
+    num_hrd_nxt         = num_hrd_r;
+    ext_other_nxt       = ext_other_r;
+    hrd_start           = 1'b0;
+    hrd_common          = 1'b1;
     fail                = 1'b0;
     scaling_start       = 1'b0;
     vui_start           = 1'b0;
@@ -239,7 +274,7 @@ module nv_hdr_ps
         end
       end
 
-      // video parameter set: checked up to its profile, tier and level
+      // video parameter set, checked to its trailing bits and dropped
       V_ID: begin
         o_rd_valid = 1'b1;
         o_rd_width = 6'd4;
@@ -252,7 +287,8 @@ module nv_hdr_ps
         o_rd_valid = 1'b1;
         o_rd_width = 6'd2;
         if (i_rd_done) begin
-          state_nxt = V_MAX_LAYERS;
+          base_internal_nxt = i_rd_value[1];
+          state_nxt         = V_MAX_LAYERS;
         end
       end
       V_MAX_LAYERS: begin
@@ -282,13 +318,185 @@ module nv_hdr_ps
         o_rd_width = 6'd16;
         if (i_rd_done) begin
           fail      = i_rd_value[15:0] != 16'hffff;
-          ret_nxt   = V_DONE;
+          ret_nxt   = V_ORDER_FLAG;
           state_nxt = T_SPACE;
+        end
+      end
+      V_ORDER_FLAG: begin
+        o_rd_valid = 1'b1;
+        if (i_rd_done) begin
+          count_nxt = i_rd_value[0] ? '0 : 7'(sub_layers_r);
+          state_nxt = V_DEC_BUF;
+        end
+      end
+      V_DEC_BUF: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_UE;
+        if (i_rd_done) begin
+          fail        = i_rd_value > 32'd15;
+          dec_buf_nxt = i_rd_value[3:0];
+          state_nxt   = V_REORDER;
+        end
+      end
+      V_REORDER: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_UE;
+        if (i_rd_done) begin
+          fail      = i_rd_value > 32'(dec_buf_r);
+          state_nxt = V_LATENCY;
+        end
+      end
+      V_LATENCY: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_UE;
+        if (i_rd_done) begin
+          fail      = i_rd_value == 32'hffff_ffff;
+          count_nxt = count_r + 7'd1;
+          state_nxt = count_r == 7'(sub_layers_r) ? V_MAX_LAYER_ID : V_DEC_BUF;
+        end
+      end
+      V_MAX_LAYER_ID: begin
+        o_rd_valid = 1'b1;
+        o_rd_width = 6'd6;
+        if (i_rd_done) begin
+          fail             = i_rd_value[5:0] == 6'd63;
+          max_layer_id_nxt = i_rd_value[5:0];
+          state_nxt        = V_NUM_SETS;
+        end
+      end
+      V_NUM_SETS: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_UE;
+        if (i_rd_done) begin
+          fail           = i_rd_value > 32'd1023;
+          layer_sets_nxt = i_rd_value[9:0];
+          loop_nxt       = 11'd1;
+          state_nxt      = V_SETS;
+        end
+      end
+      // layer_id_included_flag of every layer set after the first: any value
+      V_SETS: begin
+        if (loop_r > 11'(layer_sets_r)) begin
+          state_nxt = V_TIMING;
+        end else begin
+          skip_nxt  = 8'(max_layer_id_r) + 8'd1;
+          loop_nxt  = loop_r + 11'd1;
+          state_nxt = V_SET_SKIP;
+        end
+      end
+      V_SET_SKIP: begin
+        if (skip_r == '0) begin
+          state_nxt = V_SETS;
+        end else begin
+          o_rd_valid = 1'b1;
+          o_rd_kind  = RD_SKIP;
+          o_rd_width = skip_r > 8'd32 ? 6'd32 : 6'(skip_r);
+          if (i_rd_done) begin
+            skip_nxt = skip_r - 8'(o_rd_width);
+          end
+        end
+      end
+      V_TIMING: begin
+        o_rd_valid = 1'b1;
+        if (i_rd_done) begin
+          state_nxt = i_rd_value[0] ? V_TICK : V_EXT;
+        end
+      end
+      V_TICK, V_SCALE: begin
+        o_rd_valid = 1'b1;
+        o_rd_width = 6'd32;
+        if (i_rd_done) begin
+          fail      = i_rd_value == '0;
+          state_nxt = state_r == V_TICK ? V_SCALE : V_POC_PROP;
+        end
+      end
+      V_POC_PROP: begin
+        o_rd_valid = 1'b1;
+        if (i_rd_done) begin
+          state_nxt = i_rd_value[0] ? V_TICKS_POC : V_NUM_HRD;
+        end
+      end
+      V_TICKS_POC: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_UE;
+        if (i_rd_done) begin
+          fail      = i_rd_value == 32'hffff_ffff;
+          state_nxt = V_NUM_HRD;
+        end
+      end
+      V_NUM_HRD: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_UE;
+        if (i_rd_done) begin
+          fail        = i_rd_value > 32'(layer_sets_r) + 32'd1;
+          num_hrd_nxt = i_rd_value[10:0];
+          loop_nxt    = '0;
+          state_nxt   = V_HRD;
+        end
+      end
+      V_HRD: begin
+        state_nxt = loop_r == num_hrd_r ? V_EXT : V_HRD_SET;
+      end
+      V_HRD_SET: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_UE;
+        if (i_rd_done) begin
+          fail = i_rd_value > 32'(layer_sets_r) || (!base_internal_r && i_rd_value == '0);
+          if (loop_r == '0) begin
+            hrd_start = 1'b1;
+            state_nxt = V_HRD_WAIT;
+          end else begin
+            state_nxt = V_CPRMS;
+          end
+        end
+      end
+      V_CPRMS: begin
+        o_rd_valid = 1'b1;
+        if (i_rd_done) begin
+          hrd_start  = 1'b1;
+          hrd_common = i_rd_value[0];
+          state_nxt  = V_HRD_WAIT;
+        end
+      end
+      V_HRD_WAIT: begin
+        o_rd_valid = hrd_rd_valid;
+        o_rd_kind  = hrd_rd_kind;
+        o_rd_width = hrd_rd_width;
+        if (hrd_fail) begin
+          fail = 1'b1;
+        end else if (hrd_done) begin
+          loop_nxt  = loop_r + 11'd1;
+          state_nxt = V_HRD;
+        end
+      end
+      // vps_extension_data_flag is ignored, and with it the trailing bits
+      V_EXT: begin
+        o_rd_valid = 1'b1;
+        if (i_rd_done) begin
+          state_nxt = i_rd_value[0] ? V_DONE : V_STOP;
+        end
+      end
+      V_STOP: begin
+        o_rd_valid = 1'b1;
+        if (i_rd_done) begin
+          fail      = !i_rd_value[0];
+          ret_nxt   = V_DONE;
+          state_nxt = TAIL;
         end
       end
       V_DONE: begin
         ok_nxt    = 1'b1;
         state_nxt = PS_FINISH;
+      end
+
+      // rbsp_alignment_zero_bits and the end of the NAL unit
+      TAIL: begin
+        if (i_tail_ok) begin
+          state_nxt = ret_r;
+        end else if (i_tail_bad) begin
+          fail       = 1'b1;
+          fail_class = ERR_RBSP_LEFTOVER;
+        end
       end
 
       // profile_tier_level( 1, max_sub_layers_minus1 )
@@ -802,30 +1010,33 @@ module nv_hdr_ps
         end
       end
 
-      // vui_parameters( ) in its own parser, checked and dropped
+      // vui_parameters( ) and its hrd_parameters( ) in their own parsers, checked and dropped
       S_VUI_WAIT: begin
-        o_rd_valid = vui_rd_valid;
-        o_rd_kind  = vui_rd_kind;
-        o_rd_width = vui_rd_width;
-        if (vui_fail) begin
+        o_rd_valid = hrd_rd_valid ? 1'b1 : vui_rd_valid;
+        o_rd_kind  = hrd_rd_valid ? hrd_rd_kind : vui_rd_kind;
+        o_rd_width = hrd_rd_valid ? hrd_rd_width : vui_rd_width;
+        hrd_start  = vui_hrd_start;
+        if (vui_fail || hrd_fail) begin
           fail = 1'b1;
         end else if (vui_done) begin
-          state_nxt = vui_stop ? S_DERIVE : S_EXT;
+          state_nxt = S_EXT;
         end
       end
 
-      // range extension tools are refused, other extensions are not parsed
+      // range extension tools are refused; the data of other extensions is ignored, and with it the trailing bits
       S_EXT: begin
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
-          state_nxt = i_rd_value[0] ? S_EXT_FLAGS : S_STOP;
+          ext_other_nxt = 1'b0;
+          state_nxt     = i_rd_value[0] ? S_EXT_FLAGS : S_STOP;
         end
       end
       S_EXT_FLAGS: begin
         o_rd_valid = 1'b1;
         o_rd_width = 6'd8;
         if (i_rd_done) begin
-          state_nxt = i_rd_value[7] ? S_RANGE_EXT : S_DERIVE;
+          ext_other_nxt = i_rd_value[6:0] != '0;
+          state_nxt     = i_rd_value[7] ? S_RANGE_EXT : (i_rd_value[6:0] != '0 ? S_DERIVE : S_STOP);
         end
       end
       S_RANGE_EXT: begin
@@ -836,14 +1047,15 @@ module nv_hdr_ps
             fail       = 1'b1;
             fail_class = ERR_UNSUPPORTED;
           end
-          state_nxt = S_DERIVE;
+          state_nxt = ext_other_r ? S_DERIVE : S_STOP;
         end
       end
       S_STOP: begin
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
           fail      = !i_rd_value[0];
-          state_nxt = S_DERIVE;
+          ret_nxt   = S_DERIVE;
+          state_nxt = TAIL;
         end
       end
       S_DERIVE: begin
@@ -1224,6 +1436,7 @@ module nv_hdr_ps
   assign o_fail_class         = fail_class;
   assign o_fail_detail        = state_r == S_RPS_WAIT ? i_rps_fail_detail :
                                 state_r == S_SCALING_WAIT || state_r == P_SCALING_WAIT ? 8'd128 + scaling_fail_detail :
+                                hrd_fail ? hrd_fail_detail :
                                 state_r == S_VUI_WAIT ? vui_fail_detail :
                                 8'(state_r);
 
@@ -1234,12 +1447,31 @@ module nv_hdr_ps
     .i_abort(i_abort),
     .o_busy(),
     .o_done(vui_done),
-    .o_stop(vui_stop),
+    .o_hrd_start(vui_hrd_start),
+    .i_hrd_done(hrd_done),
     .o_fail(vui_fail),
     .o_fail_detail(vui_fail_detail),
     .o_rd_valid(vui_rd_valid),
     .o_rd_kind(vui_rd_kind),
     .o_rd_width(vui_rd_width),
+    .i_rd_done(i_rd_done),
+    .i_rd_value(i_rd_value)
+  );
+
+  nv_hdr_hrd u_hrd (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_start(hrd_start),
+    .i_common(hrd_common),
+    .i_max_sub_layers_minus1(is_sps_r ? sps_r.max_sub_layers_minus1 : sub_layers_r),
+    .i_abort(i_abort),
+    .o_busy(),
+    .o_done(hrd_done),
+    .o_fail(hrd_fail),
+    .o_fail_detail(hrd_fail_detail),
+    .o_rd_valid(hrd_rd_valid),
+    .o_rd_kind(hrd_rd_kind),
+    .o_rd_width(hrd_rd_width),
     .i_rd_done(i_rd_done),
     .i_rd_value(i_rd_value)
   );
@@ -1303,6 +1535,13 @@ module nv_hdr_ps
     col_w_r        <= col_w_nxt;
     row_h_r        <= row_h_nxt;
     id_r           <= id_nxt;
+    base_internal_r <= base_internal_nxt;
+    dec_buf_r      <= dec_buf_nxt;
+    max_layer_id_r <= max_layer_id_nxt;
+    layer_sets_r   <= layer_sets_nxt;
+    loop_r         <= loop_nxt;
+    num_hrd_r      <= num_hrd_nxt;
+    ext_other_r    <= ext_other_nxt;
     sub_flags_r    <= sub_flags_nxt;
     profile_ok_r   <= profile_ok_nxt;
     conf_r         <= conf_nxt;

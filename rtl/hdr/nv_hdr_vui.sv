@@ -7,7 +7,9 @@ module nv_hdr_vui
   input  logic        i_abort,
   output logic        o_busy,
   output logic        o_done,
-  output logic        o_stop,
+  // hrd_parameters( ) in the parameter-set parser's own parser
+  output logic        o_hrd_start,
+  input  logic        i_hrd_done,
   output logic        o_fail,
   output logic [7:0]  o_fail_detail,
   // field reader
@@ -40,6 +42,7 @@ module nv_hdr_vui
     U_POC_PROP,
     U_TICKS_POC,
     U_HRD,
+    U_HRD_WAIT,
     U_RESTRICT_FLAGS,
     U_SEGMENT,
     U_BYTES,
@@ -53,15 +56,13 @@ module nv_hdr_vui
   logic [6:0]  count_nxt;
   logic        done_r;
   logic        done_nxt;
-  logic        stop_r;
-  logic        stop_nxt;
   logic        fail;
 
   always_comb begin
     state_nxt  = state_r;
     count_nxt  = count_r;
     done_nxt   = 1'b0;
-    stop_nxt   = stop_r;
+    o_hrd_start = 1'b0;
     fail       = 1'b0;
     o_rd_valid = 1'b0;
     o_rd_kind  = RD_U;
@@ -70,7 +71,6 @@ module nv_hdr_vui
     case (state_r)
       U_IDLE: begin
         if (i_start) begin
-          stop_nxt  = 1'b0;
           state_nxt = U_AR_FLAG;
         end
       end
@@ -196,17 +196,16 @@ module nv_hdr_vui
           state_nxt = U_HRD;
         end
       end
-      // hrd_parameters( ) is not parsed, and nothing after it is needed for decoding
       U_HRD: begin
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
-          if (i_rd_value[0]) begin
-            stop_nxt  = 1'b1;
-            done_nxt  = 1'b1;
-            state_nxt = U_IDLE;
-          end else begin
-            state_nxt = U_RESTRICT;
-          end
+          o_hrd_start = i_rd_value[0];
+          state_nxt   = i_rd_value[0] ? U_HRD_WAIT : U_RESTRICT;
+        end
+      end
+      U_HRD_WAIT: begin
+        if (i_hrd_done) begin
+          state_nxt = U_RESTRICT;
         end
       end
       U_RESTRICT: begin
@@ -269,7 +268,6 @@ module nv_hdr_vui
 
   assign o_busy        = state_r != U_IDLE;
   assign o_done        = done_r;
-  assign o_stop        = stop_r;
   assign o_fail        = fail && state_r != U_IDLE;
   assign o_fail_detail = 8'd192 + 8'(state_r);
 
@@ -278,12 +276,10 @@ module nv_hdr_vui
       state_r <= U_IDLE;
       count_r <= '0;
       done_r  <= 1'b0;
-      stop_r  <= 1'b0;
     end else begin
       state_r <= state_nxt;
       count_r <= count_nxt;
       done_r  <= done_nxt;
-      stop_r  <= stop_nxt;
     end
   end
 

@@ -1,0 +1,289 @@
+module nv_hdr_hrd
+  import nv_hdr_pkg::*;
+(
+  input  logic        i_clk,
+  input  logic        i_rst_n,
+  input  logic        i_start,
+  input  logic        i_common,
+  input  logic [2:0]  i_max_sub_layers_minus1,
+  input  logic        i_abort,
+  output logic        o_busy,
+  output logic        o_done,
+  output logic        o_fail,
+  output logic [7:0]  o_fail_detail,
+  // field reader
+  output logic        o_rd_valid,
+  output rd_kind_e    o_rd_kind,
+  output logic [5:0]  o_rd_width,
+  input  logic        i_rd_done,
+  input  logic [31:0] i_rd_value
+);
+
+  typedef enum logic [4:0] {
+    R_IDLE,
+    R_PRESENT,
+    R_SUB_PIC,
+    R_SUB_PIC_FIELDS,
+    R_SCALES,
+    R_DU_SCALE,
+    R_LENGTHS,
+    R_LAYER,
+    R_FIXED_GENERAL,
+    R_FIXED_CVS,
+    R_ELEMENTAL,
+    R_LOW_DELAY,
+    R_CPB_CNT,
+    R_CPB,
+    R_BIT_RATE,
+    R_CPB_SIZE,
+    R_CPB_SIZE_DU,
+    R_BIT_RATE_DU,
+    R_CBR
+  } hrd_state_e;
+
+  hrd_state_e  state_r;
+  hrd_state_e  state_nxt;
+  logic        nal_r;
+  logic        nal_nxt;
+  logic        vcl_r;
+  logic        vcl_nxt;
+  logic        sub_pic_r;
+  logic        sub_pic_nxt;
+  logic [2:0]  max_sub_r;
+  logic [2:0]  max_sub_nxt;
+  logic [2:0]  layer_r;
+  logic [2:0]  layer_nxt;
+  logic        low_delay_r;
+  logic        low_delay_nxt;
+  logic [4:0]  cpb_cnt_r;
+  logic [4:0]  cpb_cnt_nxt;
+  logic [5:0]  cpb_r;
+  logic [5:0]  cpb_nxt;
+  // 0: NAL HRD parameters of the sub-layer, 1: VCL HRD parameters
+  logic        pass_r;
+  logic        pass_nxt;
+  logic        done_r;
+  logic        done_nxt;
+  logic        fail;
+
+  always_comb begin
+    state_nxt     = state_r;
+    nal_nxt       = nal_r;
+    vcl_nxt       = vcl_r;
+    sub_pic_nxt   = sub_pic_r;
+    max_sub_nxt   = max_sub_r;
+    layer_nxt     = layer_r;
+    low_delay_nxt = low_delay_r;
+    cpb_cnt_nxt   = cpb_cnt_r;
+    cpb_nxt       = cpb_r;
+    pass_nxt      = pass_r;
+    done_nxt      = 1'b0;
+    fail          = 1'b0;
+    o_rd_valid    = 1'b0;
+    o_rd_kind     = RD_U;
+    o_rd_width    = 6'd1;
+
+    case (state_r)
+      // without the common part the flags of the previous hrd_parameters( ) of the VPS stay in force
+      R_IDLE: begin
+        if (i_start) begin
+          max_sub_nxt = i_max_sub_layers_minus1;
+          layer_nxt   = '0;
+          state_nxt   = i_common ? R_PRESENT : R_LAYER;
+        end
+      end
+
+      R_PRESENT: begin
+        o_rd_valid = 1'b1;
+        o_rd_width = 6'd2;
+        if (i_rd_done) begin
+          nal_nxt     = i_rd_value[1];
+          vcl_nxt     = i_rd_value[0];
+          sub_pic_nxt = 1'b0;
+          state_nxt   = i_rd_value[1:0] != '0 ? R_SUB_PIC : R_LAYER;
+        end
+      end
+      R_SUB_PIC: begin
+        o_rd_valid = 1'b1;
+        if (i_rd_done) begin
+          sub_pic_nxt = i_rd_value[0];
+          state_nxt   = i_rd_value[0] ? R_SUB_PIC_FIELDS : R_SCALES;
+        end
+      end
+      // tick divisor, DU removal delay length, timing SEI flag, DU output delay length: any value
+      R_SUB_PIC_FIELDS: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_SKIP;
+        o_rd_width = 6'd19;
+        if (i_rd_done) begin
+          state_nxt = R_SCALES;
+        end
+      end
+      R_SCALES: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_SKIP;
+        o_rd_width = 6'd8;
+        if (i_rd_done) begin
+          state_nxt = sub_pic_r ? R_DU_SCALE : R_LENGTHS;
+        end
+      end
+      R_DU_SCALE: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_SKIP;
+        o_rd_width = 6'd4;
+        if (i_rd_done) begin
+          state_nxt = R_LENGTHS;
+        end
+      end
+      R_LENGTHS: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_SKIP;
+        o_rd_width = 6'd15;
+        if (i_rd_done) begin
+          state_nxt = R_LAYER;
+        end
+      end
+
+      // per sub-layer
+      R_LAYER: begin
+        if (layer_r > max_sub_r) begin
+          done_nxt  = 1'b1;
+          state_nxt = R_IDLE;
+        end else begin
+          state_nxt = R_FIXED_GENERAL;
+        end
+      end
+      R_FIXED_GENERAL: begin
+        o_rd_valid = 1'b1;
+        if (i_rd_done) begin
+          low_delay_nxt = 1'b0;
+          cpb_cnt_nxt   = '0;
+          state_nxt     = i_rd_value[0] ? R_ELEMENTAL : R_FIXED_CVS;
+        end
+      end
+      R_FIXED_CVS: begin
+        o_rd_valid = 1'b1;
+        if (i_rd_done) begin
+          state_nxt = i_rd_value[0] ? R_ELEMENTAL : R_LOW_DELAY;
+        end
+      end
+      R_ELEMENTAL: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_UE;
+        if (i_rd_done) begin
+          fail      = i_rd_value > 32'd2047;
+          state_nxt = R_CPB_CNT;
+        end
+      end
+      R_LOW_DELAY: begin
+        o_rd_valid = 1'b1;
+        if (i_rd_done) begin
+          low_delay_nxt = i_rd_value[0];
+          state_nxt     = R_CPB_CNT;
+        end
+      end
+      // cpb_cnt_minus1 is present only without low delay
+      R_CPB_CNT: begin
+        if (low_delay_r) begin
+          pass_nxt  = 1'b0;
+          cpb_nxt   = '0;
+          state_nxt = R_CPB;
+        end else begin
+          o_rd_valid = 1'b1;
+          o_rd_kind  = RD_UE;
+          if (i_rd_done) begin
+            fail        = i_rd_value > 32'd31;
+            cpb_cnt_nxt = i_rd_value[4:0];
+            pass_nxt    = 1'b0;
+            cpb_nxt     = '0;
+            state_nxt   = R_CPB;
+          end
+        end
+      end
+
+      // sub_layer_hrd_parameters( ) for NAL, then for VCL
+      R_CPB: begin
+        if ((pass_r ? vcl_r : nal_r) && cpb_r <= {1'b0, cpb_cnt_r}) begin
+          state_nxt = R_BIT_RATE;
+        end else if (!pass_r) begin
+          pass_nxt = 1'b1;
+          cpb_nxt  = '0;
+        end else begin
+          layer_nxt = layer_r + 3'd1;
+          state_nxt = R_LAYER;
+        end
+      end
+      R_BIT_RATE, R_CPB_SIZE, R_CPB_SIZE_DU, R_BIT_RATE_DU: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_UE;
+        if (i_rd_done) begin
+          fail = i_rd_value == 32'hffff_ffff;
+          case (state_r)
+            R_BIT_RATE:    state_nxt = R_CPB_SIZE;
+            R_CPB_SIZE:    state_nxt = sub_pic_r ? R_CPB_SIZE_DU : R_CBR;
+            R_CPB_SIZE_DU: state_nxt = R_BIT_RATE_DU;
+            default:       state_nxt = R_CBR;
+          endcase
+        end
+      end
+      R_CBR: begin
+        o_rd_valid = 1'b1;
+        if (i_rd_done) begin
+          cpb_nxt   = cpb_r + 6'd1;
+          state_nxt = R_CPB;
+        end
+      end
+
+      default: begin
+        state_nxt = R_IDLE;
+      end
+    endcase
+
+    if (fail || i_abort) begin
+      state_nxt = R_IDLE;
+    end
+  end
+
+  assign o_busy        = state_r != R_IDLE;
+  assign o_done        = done_r;
+  assign o_fail        = fail && state_r != R_IDLE;
+  assign o_fail_detail = 8'd224 + 8'(state_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r   <= R_IDLE;
+      done_r    <= 1'b0;
+      nal_r     <= 1'b0;
+      vcl_r     <= 1'b0;
+      sub_pic_r <= 1'b0;
+    end else begin
+      state_r   <= state_nxt;
+      done_r    <= done_nxt;
+      nal_r     <= nal_nxt;
+      vcl_r     <= vcl_nxt;
+      sub_pic_r <= sub_pic_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    max_sub_r   <= max_sub_nxt;
+    layer_r     <= layer_nxt;
+    low_delay_r <= low_delay_nxt;
+    cpb_cnt_r   <= cpb_cnt_nxt;
+    cpb_r       <= cpb_nxt;
+    pass_r      <= pass_nxt;
+  end
+
+`ifndef SYNTHESIS
+  property p_start_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == R_IDLE;
+  endproperty
+  assert property (p_start_idle);
+
+  property p_layer_bounded;
+    @(posedge i_clk) disable iff (!i_rst_n) state_r != R_IDLE |-> layer_r <= max_sub_r + 3'd1;
+  endproperty
+  assert property (p_layer_bounded);
+`endif
+
+endmodule
