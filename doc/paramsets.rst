@@ -47,13 +47,13 @@ sps_scaling_list_data_present_flag is 0.
 =================================== ========== =====================================================
 field of word 0                      bits       meaning
 =================================== ========== =====================================================
-sps_id                               244:241    sps_seq_parameter_set_id
-vps_id                               240:237    sps_video_parameter_set_id
-max_sub_layers_minus1                236:234    sps_max_sub_layers_minus1
-chroma_format_idc                    233:232    always 1
-width                                231:219    pic_width_in_luma_samples
-height                               218:207    pic_height_in_luma_samples
-width_ctbs                           206:199    PicWidthInCtbsY
+sps_id                               245:242    sps_seq_parameter_set_id
+vps_id                               241:238    sps_video_parameter_set_id
+max_sub_layers_minus1                237:235    sps_max_sub_layers_minus1
+chroma_format_idc                    234:233    always 1
+width                                232:220    pic_width_in_luma_samples
+height                               219:208    pic_height_in_luma_samples
+width_ctbs                           207:199    PicWidthInCtbsY
 height_ctbs                          198:191    PicHeightInCtbsY
 size_ctbs                            190:175    PicSizeInCtbsY
 addr_bits                            174:170    Ceil( Log2( PicSizeInCtbsY ) ), the width of slice_segment_address

@@ -594,6 +594,18 @@ def hrd_vui(outdir):
           adj=['err %d' % ERR_SYNTAX_RANGE, 'err %d' % ERR_SYNTAX_RANGE, 'err %d' % ERR_RBSP_LEFTOVER])
 
 
+def wide_sps(outdir):
+    """4096 samples wide in 16x16 CTBs: 256 CTB columns, three tile columns, a slice starting past column 255."""
+    s = sps(width=4096, height=32, log2_ctb=4, sets=[('explicit', [(-1, 1)], [])])
+    units = [vps(), s, pps(0, tiles=([100, 100], [1]))]
+    units.append(slice_nal(19, 0, 0, 2, num_sets=1, num_entry=0))
+    units.append(slice_nal(19, 0, 0, 2, num_sets=1, num_entry=0, address=300, addr_bits=9))
+    units.append(slice_nal(19, 0, 0, 2, num_sets=1, num_entry=0, address=458, addr_bits=9))
+    units.append(slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1, num_entry=0))
+    units.append(slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1, num_entry=0, address=455, addr_bits=9))
+    write(outdir, 'wide_sps', units)
+
+
 def main():
     outdir = sys.argv[1]
     os.makedirs(outdir, exist_ok=True)
@@ -608,6 +620,7 @@ def main():
     tb_sizes(outdir)
     hrd_vps(outdir)
     hrd_vui(outdir)
+    wide_sps(outdir)
 
 
 if __name__ == '__main__':

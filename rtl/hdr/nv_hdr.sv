@@ -511,7 +511,7 @@ module nv_hdr #(
     pic_param.p010                      = sps_r.bit_depth_luma > 4'd8 || sps_r.bit_depth_chroma > 4'd8;
     pic_param.width                     = sps_r.width;
     pic_param.height                    = sps_r.height;
-    pic_param.width_ctbs                = CTB_X_W'(sps_r.width_ctbs);
+    pic_param.width_ctbs                = sps_r.width_ctbs;
     pic_param.height_ctbs               = sps_r.height_ctbs;
     pic_param.size_ctbs                 = sps_r.size_ctbs;
     pic_param.log2_ctb                  = sps_r.log2_ctb;
@@ -1042,8 +1042,8 @@ module nv_hdr #(
                      pps_r.diff_cu_qp_delta_depth > sps_r.log2_ctb - sps_r.log2_min_cb ||
                      pps_r.log2_parallel_merge_level > sps_r.log2_ctb ||
                      (pps_r.scaling_list_present && !sps_r.scaling_list_enabled) ||
-                     (pps_r.tiles_enabled && ({3'b0, pps_r.num_tile_cols_minus1} >= sps_r.width_ctbs ||
-                                              {3'b0, pps_r.num_tile_rows_minus1} >= sps_r.height_ctbs))) begin
+                     (pps_r.tiles_enabled && (CTB_X_W'(pps_r.num_tile_cols_minus1) >= sps_r.width_ctbs ||
+                                              CTB_Y_W'(pps_r.num_tile_rows_minus1) >= sps_r.height_ctbs))) begin
           fail       = 1'b1;
           fail_class = ERR_PARAM_SET;
         end else begin

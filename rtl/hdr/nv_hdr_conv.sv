@@ -6,8 +6,8 @@ module nv_hdr_conv
   input  logic                                    i_rst_n,
   // tile boundaries of a picture
   input  logic                                    i_tiles_start,
-  input  logic [7:0]                              i_width_ctbs,
-  input  logic [7:0]                              i_height_ctbs,
+  input  logic [CTB_X_W-1:0]                      i_width_ctbs,
+  input  logic [CTB_Y_W-1:0]                      i_height_ctbs,
   input  logic                                    i_tiles_enabled,
   input  logic                                    i_uniform,
   input  logic [4:0]                              i_cols_minus1,
@@ -34,7 +34,7 @@ module nv_hdr_conv
     C_SUM
   } conv_state_e;
 
-  localparam int unsigned BD_W = 9;
+  localparam int unsigned BD_W = CTB_X_W > CTB_Y_W ? CTB_X_W : CTB_Y_W;
 
   conv_state_e                        state_r;
   conv_state_e                        state_nxt;
@@ -47,10 +47,10 @@ module nv_hdr_conv
   logic [BD_N-1:0][BD_W-1:0]          row_bd_nxt;
   logic [BD_N-1:0][7:0]               col_width_minus1;
   logic [BD_N-1:0][7:0]               row_height_minus1;
-  logic [7:0]                         width_r;
-  logic [7:0]                         width_nxt;
-  logic [7:0]                         height_r;
-  logic [7:0]                         height_nxt;
+  logic [CTB_X_W-1:0]                 width_r;
+  logic [CTB_X_W-1:0]                 width_nxt;
+  logic [CTB_Y_W-1:0]                 height_r;
+  logic [CTB_Y_W-1:0]                 height_nxt;
   logic [4:0]                         count_r;
   logic [4:0]                         count_nxt;
   logic                               uniform_r;
@@ -68,10 +68,10 @@ module nv_hdr_conv
   // shift-and-subtract divider
   logic [15:0]                        div_num_r;
   logic [15:0]                        div_num_nxt;
-  logic [7:0]                         div_den_r;
-  logic [7:0]                         div_den_nxt;
-  logic [8:0]                         div_rem_r;
-  logic [8:0]                         div_rem_nxt;
+  logic [BD_W-1:0]                    div_den_r;
+  logic [BD_W-1:0]                    div_den_nxt;
+  logic [BD_W:0]                      div_rem_r;
+  logic [BD_W:0]                      div_rem_nxt;
   logic [15:0]                        div_quot_r;
   logic [15:0]                        div_quot_nxt;
   logic [4:0]                         div_step_r;
@@ -79,27 +79,27 @@ module nv_hdr_conv
   logic                               div_run_r;
   logic                               div_run_nxt;
   // address conversion
-  logic [7:0]                         ctb_x_r;
-  logic [7:0]                         ctb_x_nxt;
-  logic [7:0]                         ctb_y_r;
-  logic [7:0]                         ctb_y_nxt;
+  logic [CTB_X_W-1:0]                 ctb_x_r;
+  logic [CTB_X_W-1:0]                 ctb_x_nxt;
+  logic [CTB_Y_W-1:0]                 ctb_y_r;
+  logic [CTB_Y_W-1:0]                 ctb_y_nxt;
   logic [15:0]                        part_a_r;
   logic [15:0]                        part_a_nxt;
   logic [15:0]                        part_b_r;
   logic [15:0]                        part_b_nxt;
   logic [15:0]                        part_c_r;
   logic [15:0]                        part_c_nxt;
-  logic [7:0]                         part_d_r;
-  logic [7:0]                         part_d_nxt;
+  logic [CTB_X_W-1:0]                 part_d_r;
+  logic [CTB_X_W-1:0]                 part_d_nxt;
   ctb_addr_t                          addr_ts_r;
   ctb_addr_t                          addr_ts_nxt;
 
-  logic [8:0]                         div_trial;
+  logic [BD_W:0]                      div_trial;
   logic [4:0]                         tile_x;
   logic [4:0]                         tile_y;
   logic [BD_W-1:0]                    next_bd;
 
-  assign div_trial = {div_rem_r[7:0], div_num_r[15]};
+  assign div_trial = {div_rem_r[BD_W-1:0], div_num_r[15]};
 
   always_comb begin
     col_width_minus1  = '0;
@@ -116,12 +116,12 @@ module nv_hdr_conv
     tile_x = '0;
     tile_y = '0;
     for (int i = 1; i < MAX_TILE_COLS; i++) begin
-      if (col_bd_r[i] <= {1'b0, ctb_x_r}) begin
+      if (col_bd_r[i] <= BD_W'(ctb_x_r)) begin
         tile_x = 5'(i);
       end
     end
     for (int i = 1; i < MAX_TILE_ROWS; i++) begin
-      if (row_bd_r[i] <= {1'b0, ctb_y_r}) begin
+      if (row_bd_r[i] <= BD_W'(ctb_y_r)) begin
         tile_y = 5'(i);
       end
     end
@@ -179,8 +179,8 @@ module nv_hdr_conv
           uniform_nxt    = i_uniform;
           ok_nxt         = 1'b1;
           for (int i = 0; i < BD_N; i++) begin
-            col_bd_nxt[i] = {1'b0, i_width_ctbs};
-            row_bd_nxt[i] = {1'b0, i_height_ctbs};
+            col_bd_nxt[i] = BD_W'(i_width_ctbs);
+            row_bd_nxt[i] = BD_W'(i_height_ctbs);
           end
           col_bd_nxt[0] = '0;
           row_bd_nxt[0] = '0;
@@ -190,7 +190,7 @@ module nv_hdr_conv
             acc_nxt           = 16'(i_width_ctbs);
             tiles_pending_nxt = 1'b0;
             state_nxt         = C_COL;
-            if ({3'b0, i_cols_minus1} >= i_width_ctbs || {3'b0, i_rows_minus1} >= i_height_ctbs) begin
+            if (CTB_X_W'(i_cols_minus1) >= i_width_ctbs || CTB_Y_W'(i_rows_minus1) >= i_height_ctbs) begin
               ok_nxt = 1'b0;
             end
           end else begin
@@ -198,7 +198,7 @@ module nv_hdr_conv
           end
         end else if (i_conv_start) begin
           div_num_nxt  = i_addr_rs;
-          div_den_nxt  = width_r;
+          div_den_nxt  = BD_W'(width_r);
           div_rem_nxt  = '0;
           div_quot_nxt = '0;
           div_step_nxt = 5'd16;
@@ -222,7 +222,7 @@ module nv_hdr_conv
         end else if (uniform_r) begin
           if (!tiles_pending_r) begin
             div_num_nxt       = acc_r;
-            div_den_nxt       = {3'b0, count_r};
+            div_den_nxt       = BD_W'(count_r);
             div_rem_nxt       = '0;
             div_quot_nxt      = '0;
             div_step_nxt      = 5'd16;
@@ -243,13 +243,13 @@ module nv_hdr_conv
           if (state_r == C_COL) begin
             next_bd = col_bd_r[index_r - 5'd1] + {1'b0, col_width_minus1[index_r - 5'd1]} + 9'd1;
             col_bd_nxt[index_r] = next_bd;
-            if (next_bd >= {1'b0, width_r}) begin
+            if (next_bd >= BD_W'(width_r)) begin
               ok_nxt = 1'b0;
             end
           end else begin
             next_bd = row_bd_r[index_r - 5'd1] + {1'b0, row_height_minus1[index_r - 5'd1]} + 9'd1;
             row_bd_nxt[index_r] = next_bd;
-            if (next_bd >= {1'b0, height_r}) begin
+            if (next_bd >= BD_W'(height_r)) begin
               ok_nxt = 1'b0;
             end
           end
@@ -259,8 +259,8 @@ module nv_hdr_conv
 
       C_DIV: begin
         if (!div_run_r) begin
-          ctb_y_nxt = div_quot_r[7:0];
-          ctb_x_nxt = div_rem_r[7:0];
+          ctb_y_nxt = div_quot_r[CTB_Y_W-1:0];
+          ctb_x_nxt = div_rem_r[CTB_X_W-1:0];
           state_nxt = C_FIND;
         end
       end
@@ -269,8 +269,8 @@ module nv_hdr_conv
       C_FIND: begin
         part_a_nxt = 16'(row_bd_r[tile_y]) * 16'(width_r);
         part_b_nxt = 16'(col_bd_r[tile_x]) * 16'(row_bd_r[tile_y + 5'd1] - row_bd_r[tile_y]);
-        part_c_nxt = 16'(9'(ctb_y_r) - row_bd_r[tile_y]) * 16'(col_bd_r[tile_x + 5'd1] - col_bd_r[tile_x]);
-        part_d_nxt = 8'(9'(ctb_x_r) - col_bd_r[tile_x]);
+        part_c_nxt = 16'(BD_W'(ctb_y_r) - row_bd_r[tile_y]) * 16'(col_bd_r[tile_x + 5'd1] - col_bd_r[tile_x]);
+        part_d_nxt = CTB_X_W'(BD_W'(ctb_x_r) - col_bd_r[tile_x]);
         state_nxt  = C_SUM;
       end
 
@@ -347,6 +347,11 @@ module nv_hdr_conv
     @(posedge i_clk) disable iff (!i_rst_n) (i_tiles_start || i_conv_start) |-> state_r == C_IDLE;
   endproperty
   assert property (p_start_idle);
+
+  property p_widths_fit;
+    @(posedge i_clk) 1'b1 |-> BD_W >= CTB_X_W && BD_W >= CTB_Y_W;
+  endproperty
+  assert property (p_widths_fit);
 
   property p_divisor_nonzero;
     @(posedge i_clk) disable iff (!i_rst_n) div_run_r |-> div_den_r != '0;

@@ -1059,15 +1059,15 @@ module nv_hdr_ps
         end
       end
       S_DERIVE: begin
-        sps_nxt.width_ctbs  = width_ctbs_calc[7:0];
-        sps_nxt.height_ctbs = height_ctbs_calc[7:0];
+        sps_nxt.width_ctbs  = width_ctbs_calc[CTB_X_W-1:0];
+        sps_nxt.height_ctbs = height_ctbs_calc[CTB_Y_W-1:0];
         sps_nxt.size_ctbs   = width_ctbs_calc * height_ctbs_calc;
         if ((16'(sps_r.width) & ((16'd1 << sps_r.log2_min_cb) - 16'd1)) != '0 ||
             (16'(sps_r.height) & ((16'd1 << sps_r.log2_min_cb) - 16'd1)) != '0 ||
             32'(sps_r.conf_left) + 32'(sps_r.conf_right) >= 32'(sps_r.width) ||
             32'(sps_r.conf_top) + 32'(sps_r.conf_bottom) >= 32'(sps_r.height)) begin
           fail = 1'b1;
-        end else if (width_ctbs_calc > 16'd255 || height_ctbs_calc > 16'd255) begin
+        end else if (width_ctbs_calc >= 16'd1 << CTB_X_W || height_ctbs_calc >= 16'd1 << CTB_Y_W) begin
           fail       = 1'b1;
           fail_class = ERR_UNSUPPORTED;
         end

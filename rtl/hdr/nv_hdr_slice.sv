@@ -251,7 +251,7 @@ module nv_hdr_slice
   logic [5:0]              lt_idx_bits;
   logic [5:0]              entry_bits;
   logic signed [7:0]       qp_bd_offset;
-  logic [8:0]              max_entry;
+  logic [11:0]             max_entry;
   logic signed [8:0]       chroma_weight;
   logic signed [12:0]      chroma_offset;
   logic signed [12:0]      chroma_sum;
@@ -310,11 +310,11 @@ module nv_hdr_slice
 
   always_comb begin
     if (i_ctx.tiles_enabled && i_ctx.entropy_coding_sync) begin
-      max_entry = 9'(32'(i_ctx.num_tile_cols_minus1 + 5'd1) * 32'(i_ctx.height_ctbs) - 32'd1);
+      max_entry = 12'(32'(i_ctx.num_tile_cols_minus1 + 5'd1) * 32'(i_ctx.height_ctbs) - 32'd1);
     end else if (i_ctx.tiles_enabled) begin
-      max_entry = 9'(32'(i_ctx.num_tile_cols_minus1 + 5'd1) * 32'(i_ctx.num_tile_rows_minus1 + 5'd1) - 32'd1);
+      max_entry = 12'(32'(i_ctx.num_tile_cols_minus1 + 5'd1) * 32'(i_ctx.num_tile_rows_minus1 + 5'd1) - 32'd1);
     end else begin
-      max_entry = 9'(i_ctx.height_ctbs - 8'd1);
+      max_entry = 12'(i_ctx.height_ctbs) - 12'd1;
     end
   end
 
@@ -1032,7 +1032,13 @@ module nv_hdr_slice
         if (i_rd_done) begin
           sh_num_entry_nxt = i_rd_value[8:0];
           loop_nxt         = '0;
-          fail = i_rd_value > 32'(max_entry);
+          // the entry-point RAM holds 512 offsets, fewer than tiles with WPP can need in the largest pictures
+          if (i_rd_value > 32'(max_entry)) begin
+            fail = 1'b1;
+          end else if (i_rd_value >= 32'(MAX_ENTRY)) begin
+            fail       = 1'b1;
+            fail_class = ERR_UNSUPPORTED;
+          end
           state_nxt = i_rd_value != '0 ? SH_OFFSET_LEN :
                       i_ctx.slice_header_extension_present ? SH_EXT_LEN : SH_ALIGN1;
         end
