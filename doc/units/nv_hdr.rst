@@ -23,6 +23,7 @@ nv_hdr_slice            slice segment header syntax, POC, long-term entries, lis
                         pred_weight_table( ), entry points
 nv_hdr_ps               VPS, SPS and PPS syntax and record building
 nv_hdr_vui              vui_parameters( ) syntax, checked and dropped
+nv_hdr_hrd              hrd_parameters( ) and sub_layer_hrd_parameters( ), for the VPS and the VUI
 nv_hdr_scaling          scaling_list_data( ) and the default lists, in coded form
 nv_hdr_strps            st_ref_pic_set( ) syntax and inter-RPS derivation, for the SPS and the slice header
 nv_hdr_mem              record writes on the psw port and record loads on the ps port
@@ -31,12 +32,15 @@ nv_hdr_dpb              the 16-entry DPB of the current stream, RPS matching, ma
                         reference, RefPicList0 and RefPicList1
 nv_hdr_conv             tile boundaries and raster-to-tile-scan address conversion (shift-and-subtract
                         divider, no divide operator)
+nv_hdr_ids              picture numbers: free list, queue of released numbers, damaged flag per number
+nv_hdr_idq              queue of picture numbers in a RAM, shown ahead (used twice by nv_hdr_ids)
 nv_hdr_out              slice-stream sequencer with its weight and entry-point RAMs and output FIFO
 ======================= ==========================================================================
 
 Storage is one 320 x 256-bit parameter-set SRAM (active SPS record at words 0 to 127, active PPS record at
-128 to 191, the record being built at 192 to 319), the state table of NUM_STREAMS x 17 words of 200 bits, a
-32 x 64-bit weight RAM and a 512 x 32-bit entry-point RAM, all through nv_ram_1p.
+128 to 191, the record being built at 192 to 319), the state table of NUM_STREAMS x 17 words of 209 bits, a
+32 x 64-bit weight RAM and a 512 x 32-bit entry-point RAM, all through nv_ram_1p, and two 512 x 9-bit
+picture-number queues through nv_ram_1r1w.
 
 Ports
 ~~~~~
@@ -54,6 +58,8 @@ o_psw_wr_*            out   record writes, write ID 2
 o_slice_valid/ready   out   slice stream, registered (4-entry output FIFO)
 o_pic_info_valid      out   one registered pulse per job
 i_job_done_valid      in    completion of a job slot, which ends the in-flight state of its picture
+i_job_done_damaged    in    with i_job_done_valid: the completed picture is damaged
+i_release             in    a picture number whose cache lines nv_inter has dropped (pic_release_t)
 o_err_valid, o_err    out   one registered error event per cycle at most
 ===================== ===== ================================================================================
 
@@ -81,12 +87,21 @@ state.
 Parameter sets
 ^^^^^^^^^^^^^^
 
-A VPS is checked up to and including its profile_tier_level( ) and sets its valid bit. An SPS or PPS is
-parsed field by field into registers and into the staging words of the SRAM (RPS sets as they are
-derived, count and long-term words eight entries at a time, scaling matrices two words at a time), then
-written to its slot as runs of words in bursts of up to 16 beats. nv_hdr waits for the write responses
-of the record before it takes the next NAL unit, and sets the valid bit only when every response was
-clean. A write to the slot whose record is held in the SRAM marks the SRAM copy stale.
+A VPS is checked to its trailing bits, including the layer sets and every hrd_parameters( ) of its timing
+information, and sets its valid bit. An SPS or PPS is parsed field by field into registers and into the
+staging words of the SRAM (RPS sets as they are derived, count and long-term words eight entries at a
+time, scaling matrices two words at a time), then written to its slot as runs of words in bursts of up to
+16 beats. nv_hdr waits for the write responses of the record before it takes the next NAL unit, and sets
+the valid bit only when every response was clean. A write to the slot whose record is held in the SRAM
+marks the SRAM copy stale.
+
+hrd_parameters( ) is parsed wherever it occurs (each one of the VPS timing information and the one of the
+SPS VUI) with the sub_layer_hrd_parameters( ) of every sub-layer, and its fields are range-checked like
+any other. With cprms_present_flag = 0 the flags of the previous hrd_parameters( ) of the VPS stay in
+force, as 7.4.3.1 specifies. After rbsp_stop_one_bit of a VPS or SPS, only zero bits up to the byte
+boundary may remain in the NAL unit. The check is skipped when vps_extension_flag is 1 or an SPS
+extension other than the range extension is present, because their data is ignored and its length is
+unknown.
 
 Activation
 ^^^^^^^^^^
@@ -158,6 +173,9 @@ slice_qp                             SliceQpY in two's complement (negative for 
 pic_param_t.refs                     the DPB after this picture's marking; the picture's own entry is
                                      not valid in it
 refs.in_flight                       set while the job that wrote the picture has not completed
+refs.ref_luma_base, ref_chroma_base  the picture's tiled reference copy: ref_base and ref_base +
+                                     ref_luma_size of its job
+release_valid, release_id            up to 16 released picture numbers, packed from entry 0
 conf_* of pic_info                   in luma samples
 pic_param_t tile fields              num_tile_cols and rows are 1 and the starts 0 without tiles
 ==================================== ==================================================================
@@ -171,12 +189,50 @@ Per-stream state and in-flight pictures
 
 The state table keeps, per stream, the VPS, SPS and PPS valid bits, the POC of the previous TemporalId 0
 picture, the first-picture and RASL-skip flags, the active SPS and PPS ids, the last decoded DPB entry and
-the 16 DPB entries (valid, long-term, damaged, job slot, POC, pitch, three buffer addresses, width and
-height). Whether a DPB picture is still being written is not stored. Three registers per job slot record
-the stream and DPB entry of the picture that the slot's job produced and whether job_done has arrived, and
-ref_pic_t.in_flight is set when a DPB entry's job slot is busy with exactly that stream and entry. A
+the 16 DPB entries (valid, long-term, damaged, job slot, picture number, POC, pitch, the two planes of the
+tiled reference copy, the motion-field base, width and height). Whether a DPB picture is still being
+written is not stored. Per job slot a busy bit and the picture number of the slot's picture are kept, and
+ref_pic_t.in_flight is set when a DPB entry's job slot is busy with exactly that picture number. A
 completed job therefore never leaves a stale in-flight flag in another stream's stored DPB, and a reused
 slot never makes an old reference wait.
+
+Picture numbers
+~~~~~~~~~~~~~~~
+
+Every picture takes a picture number (pic_id_t) at its start, after the DPB marking. Free numbers are kept
+in a queue that is filled with 0 to 511 in the 512 cycles after reset, so taking one needs no search. A
+number is released when its picture leaves the last DPB that holds it: the RPS marking, an IRAP picture
+with NoRaslOutputFlag = 1, a job with NEW_SEQUENCE (the stream's stored entries are loaded and dropped),
+and a started picture that gets no DPB entry (full DPB) at the end of its job. Released numbers wait in a
+second queue. Each picture start moves up to 16 of them, the current picture's own releases included,
+into release_valid and release_id of its K_PIC record, whatever the stream. The others wait for the next
+picture start.
+
+A released number goes back to the free queue only when nv_inter returns it on i_release, after it has
+dropped every cached line tagged with that number. No line tagged with a number can therefore be hit by
+the picture that takes the number next. The record that carries a release reaches nv_inter in order
+behind every picture that still referenced the released picture, so those pictures are served before
+their lines are dropped. A number is also not handed out while a job slot that is still busy holds it,
+so no two pictures in a DPB or in flight share a number. When the free queue is empty the picture start
+waits. Numbers held by DPBs and jobs in flight stay below 16 x NUM_STREAMS + 16, and released numbers come
+back as nv_inter processes records already sent, so the wait ends.
+
+Damage
+~~~~~~
+
+A DPB entry is damaged when its picture had a fault in nv_hdr, was concealed as a whole picture, used a
+damaged or missing picture of RefPicSetStCurrBefore, StCurrAfter or LtCurr, or completed with the
+damaged flag of its completion record. The last is known only at completion: i_job_done_damaged marks the
+picture that the job wrote, by its picture number, in the current DPB and in a 512-bit flag vector that is
+applied to entries loaded from the state table of any stream. The vector bit is cleared when the number
+is taken again.
+
+A reference whose job is still running when a picture starts cannot yet show its damage. Its job slot is
+set in pic_info.ref_jobs, and nv_ctl adds that slot's completion damage to the picture's completion
+record. The damaged flag of the completion record therefore spreads to every picture that predicts from
+a damaged picture, directly or through its collocated motion field (which is always in RefPicSetStCurr),
+until an IRAP picture, which uses no reference. RefPicSetStCurr covers both lists, so a reference of the
+RPS that no list entry names also spreads damage, as in the reference model.
 
 Deadlock
 ~~~~~~~~
@@ -204,6 +260,7 @@ detail                              parser
 nv_hdr_ps state                     VPS, SPS and PPS fields
 128 plus the nv_hdr_scaling state   scaling_list_data( )
 192 plus the nv_hdr_vui state       vui_parameters( )
+224 plus the nv_hdr_hrd state       hrd_parameters( )
 64 plus the nv_hdr_slice state      slice segment header fields
 nv_hdr state                        NAL unit header and activation checks
 low byte of the missing POC         REF_MISSING
@@ -215,11 +272,12 @@ nothing.
 ============= ==========================================================================================
 class         raised when
 ============= ==========================================================================================
-SYNTAX_RANGE  a field is outside its range in the NAL unit header (forbidden_zero_bit, TemporalId), VPS up
-              to its profile_tier_level( ), SPS, VUI, PPS, scaling_list_data( ), st_ref_pic_set( ) or
-              slice segment header, a derived value (SliceQpY, a POC delta, a weight) is outside its
+SYNTAX_RANGE  a field is outside its range in the NAL unit header (forbidden_zero_bit, TemporalId), VPS,
+              SPS, VUI, hrd_parameters( ), PPS, scaling_list_data( ), st_ref_pic_set( ) or
+              slice segment header, rbsp_stop_one_bit is 0, a derived value (SliceQpY, a POC delta, a weight) is outside its
               range, a P or B slice has no current reference, or an Exp-Golomb code exceeds 32 bits
 TRUNCATED     the NAL unit ends inside an element
+RBSP_LEFTOVER a VPS or SPS has more than its alignment zero bits after rbsp_stop_one_bit
 PARAM_SET     a first slice segment names a PPS that was not received, its PPS names an SPS that was not
               received, the SPS changes at a picture that is not IRAP, an SPS-dependent PPS limit fails
 SLICE_ORDER   a segment with first_slice_segment_in_pic_flag = 1 follows a started picture, a later
@@ -228,7 +286,8 @@ REF_MISSING   an entry of RefPicSetStCurrBefore, StCurrAfter or LtCurr is not in
 UNSUPPORTED   the profile is not Main, Main 10 or a format range extensions profile without range
               extension tools, chroma_format_idc is not 1, a bit depth exceeds MAX_BIT_DEPTH, the
               picture exceeds MAX_PIC_WIDTH, MAX_PIC_HEIGHT or the job's buffers, the picture is more
-              than 255 CTBs wide or high, or CtbSizeY is 8
+              than 511 CTBs wide or 255 high, CtbSizeY is 8, or a slice segment has more than 511 entry
+              points
 ============= ==========================================================================================
 
 An SPS that exceeds the job's buffers or the build is refused on arrival and never written. Because an
