@@ -87,6 +87,7 @@ module tb_nv_dbf;
   int chroma_hits[MAX_H/2][MAX_W/2];
   int qp_map[MAX_H/4][MAX_W/4];
   int qp_min;
+  int contrast;
   int intra_map[MAX_H/4][MAX_W/4];
   int keep_map[MAX_H/4][MAX_W/4];
   int cbf_map[MAX_H/4][MAX_W/4];
@@ -174,7 +175,7 @@ module tb_nv_dbf;
       int intra = $urandom_range(2) == 0;
       int pcm = intra && $urandom_range(9) == 0;
       int bypass = $urandom_range(11) == 0;
-      int base = rand_range(-24, 24);
+      int base = rand_range(-contrast, contrast);
       int part = intra ? 0 : $urandom_range(3);
       for (int j = y / 4; j < (y + cu_size) / 4; j++) begin
         for (int i = x / 4; i < (x + cu_size) / 4; i++) begin
@@ -584,6 +585,8 @@ module tb_nv_dbf;
     if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 20;
     // QpY goes down to -QpBdOffsetY in 10-bit streams
     if (!$value$plusargs("qp_min=%d", qp_min)) qp_min = 15;
+    // level steps between CUs, in 8-bit units
+    if (!$value$plusargs("contrast=%d", contrast)) contrast = 24;
     bd_chroma = bd_luma;
     cb_offset = rand_range(-6, 6);
     cr_offset = rand_range(-6, 6);

@@ -24,7 +24,8 @@ module nv_dbf_chroma_filter
   output logic [INFO_W-1:0]     o_tag
 );
 
-  localparam int unsigned D_W = 13;
+  // 4 x (q0 - p0) + p1 - q1 needs 14 bits at 10 bits per sample
+  localparam int unsigned D_W = 14;
 
   typedef logic signed [D_W-1:0] diff_t;
 

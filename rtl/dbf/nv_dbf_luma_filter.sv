@@ -16,7 +16,8 @@ module nv_dbf_luma_filter
   output logic [INFO_W-1:0]      o_tag
 );
 
-  localparam int unsigned D_W = 13;
+  // 9 x (q0 - p0) and the 8-sample sums of the strong filter need 15 bits at 10 bits per sample
+  localparam int unsigned D_W = 15;
 
   typedef logic signed [D_W-1:0] diff_t;
 
