@@ -43,6 +43,7 @@ module nv_dbf_collect
   // the whole parameter records are kept; this unit reads some of their fields
   /* verilator lint_off UNUSEDSIGNAL */
   pic_param_t   pic_r;
+  logic         tile_right;
   slice_param_t slice_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -151,6 +152,17 @@ module nv_dbf_collect
     return range;
   endfunction
 
+  // the next CTB column starts another tile
+  always_comb begin
+    tile_right = 1'b0;
+    for (int column = 1; column < MAX_TILE_COLS; column++) begin
+      if (5'(column) < pic_r.num_tile_cols
+          && pic_r.tile_col_start[CTB_X_W * column +: CTB_X_W] == lf_info.ctb_x + 1'b1) begin
+        tile_right = pic_r.tiles_enabled;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r     <= C_IDLE;
@@ -197,6 +209,7 @@ module nv_dbf_collect
       ctx_r[set_r].bit_depth_chroma        <= pic_r.bit_depth_chroma;
       ctx_r[set_r].cb_qp_offset            <= pic_r.cb_qp_offset;
       ctx_r[set_r].cr_qp_offset            <= pic_r.cr_qp_offset;
+      ctx_r[set_r].tile_right              <= tile_right;
     end
 
     if (lf_pop && state_r == C_LF && i_lf.kind == K_DATA) begin

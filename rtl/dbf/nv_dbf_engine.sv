@@ -391,6 +391,10 @@ module nv_dbf_engine
   logic                         row_chroma_wr_en;
   logic [ROW_CHROMA_AW-1:0]     row_chroma_wr_addr;
   chroma_word_t [3:0]           row_chroma_wr_data;
+  logic                         edge_chroma_rd;
+  logic                         edge_chroma_rd_r;
+  chroma_word_t [3:0]           edge_chroma_rd_data;
+  logic                         edge_chroma_wr;
   logic                         col_luma_rd_en;
   logic [COL_LUMA_AW-1:0]       col_luma_rd_addr;
   luma_word_t [3:0]             col_luma_rd_data;
@@ -537,7 +541,7 @@ module nv_dbf_engine
                          && !(first_col && step_r == '0)
                          && 14'(x0) + 14'({step_r, 2'b00}) < 14'(i_ctx.width) + 14'd4;
   assign wb_row_chroma = state_r == E_WRITEBACK && !last_row && step_r <= 6'(chroma_groups)
-                         && (6'(step_r) < 6'(chroma_groups) || last_col)
+                         && (6'(step_r) < 6'(chroma_groups) || last_col || i_ctx.tile_right)
                          && !(first_col && step_r == '0)
                          && 14'(x0) + 14'({step_r, 3'b000}) < 14'(i_ctx.width) + 14'd8;
   assign wb_col_luma   = state_r == E_WRITEBACK && !last_col && step_r < 6'(groups);
@@ -917,7 +921,8 @@ module nv_dbf_engine
         if (prefill_row_chroma_r) begin
           o_chroma_wr_en[chroma_bank(2'(index), prefill_step_r[0])]   = 1'b1;
           o_chroma_wr_addr[chroma_bank(2'(index), prefill_step_r[0])] = chroma_addr(6'(index), prefill_step_r[3:0]);
-          o_chroma_wr_data[chroma_bank(2'(index), prefill_step_r[0])] = row_chroma_rd_data[index];
+          o_chroma_wr_data[chroma_bank(2'(index), prefill_step_r[0])] = edge_chroma_rd_r ? edge_chroma_rd_data[index]
+                                                                                          : row_chroma_rd_data[index];
         end
         if (prefill_col_chroma_r) begin
           chroma_col_row = 6'd4 + 6'({prefill_step_r[4:1], 2'b00}) + 6'(index);
@@ -926,6 +931,37 @@ module nv_dbf_engine
           o_chroma_wr_data[chroma_bank(chroma_col_row[1:0], 1'b0)] = col_chroma_rd_data[index];
         end
       end
+    end
+  end
+
+  // the next CTB of the row lies in another tile and comes after this tile's later CTB rows, so a CTB at
+  // a tile's right edge keeps its last chroma word of the bottom rows here, by CTB column; luma needs no
+  // such word because its last 4 columns wait for the next CTB
+  localparam int unsigned EDGE_DEPTH = MAX_PIC_WIDTH / 16;
+
+  for (genvar row = 0; row < 4; row++) begin : g_edge
+    nv_ram_1r1w #(
+      .WIDTH(CHROMA_WORD_W),
+      .DEPTH(EDGE_DEPTH)
+    ) u_edge_chroma (
+      .i_clk(i_clk),
+      .i_rd_en(edge_chroma_rd),
+      .i_rd_addr($clog2(EDGE_DEPTH)'(i_ctx.info.ctb_x)),
+      .o_rd_data(edge_chroma_rd_data[row]),
+      .i_wr_en(edge_chroma_wr),
+      .i_wr_addr($clog2(EDGE_DEPTH)'(i_ctx.info.ctb_x)),
+      .i_wr_data(row_chroma_wr_data[row])
+    );
+  end
+
+  assign edge_chroma_rd = prefill_row_chroma && i_ctx.tile_right && step_r == 6'(chroma_groups);
+  assign edge_chroma_wr = wb_row_chroma_r && i_ctx.tile_right && wb_step_r == 6'(chroma_groups);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      edge_chroma_rd_r <= 1'b0;
+    end else begin
+      edge_chroma_rd_r <= edge_chroma_rd;
     end
   end
 
@@ -942,7 +978,7 @@ module nv_dbf_engine
   always_comb begin
     row_luma_rd_en     = {4{prefill_row_luma}};
     row_luma_rd_addr   = ROW_LUMA_AW'(x_word_base + (CTB_X_W + 4)'(step_r) - 1'b1);
-    row_chroma_rd_en   = prefill_row_chroma;
+    row_chroma_rd_en   = prefill_row_chroma && !edge_chroma_rd;
     row_chroma_rd_addr = ROW_CHROMA_AW'((x_word_base >> 1) + (CTB_X_W + 4)'(step_r) - 1'b1);
     col_luma_rd_en     = prefill_col_luma;
     col_luma_rd_addr   = COL_LUMA_AW'(y_word_base + (CTB_Y_W + 4)'(step_r));
@@ -967,7 +1003,7 @@ module nv_dbf_engine
     row_luma_wr_addr   = ROW_LUMA_AW'(x_word_base + (CTB_X_W + 4)'(wb_step_r) - 1'b1);
     col_luma_wr_en     = wb_col_luma_r;
     col_luma_wr_addr   = COL_LUMA_AW'(y_word_base + (CTB_Y_W + 4)'(wb_step_r));
-    row_chroma_wr_en   = wb_row_chroma_r;
+    row_chroma_wr_en   = wb_row_chroma_r && !edge_chroma_wr;
     row_chroma_wr_addr = ROW_CHROMA_AW'((x_word_base >> 1) + (CTB_X_W + 4)'(wb_step_r) - 1'b1);
     col_chroma_wr_en   = wb_col_chroma_r;
     col_chroma_wr_addr = COL_CHROMA_AW'((y_word_base >> 1) + (CTB_Y_W + 4)'(wb_step_r >> 1));

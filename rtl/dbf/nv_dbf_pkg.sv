@@ -172,6 +172,7 @@ package nv_dbf_pkg;
     logic [3:0]            bit_depth_chroma;
     logic signed [4:0]     cb_qp_offset;
     logic signed [4:0]     cr_qp_offset;
+    logic                  tile_right;
   } ctu_ctx_t;
 
   // commands from the collector to the output, in stream order

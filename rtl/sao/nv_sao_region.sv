@@ -61,6 +61,7 @@ module nv_sao_region
   logic            first_row;
   logic            last_col;
   logic            last_row;
+  logic            tile_right_r;
   logic [X_W-1:0]  plane_width;
   logic [Y_W-1:0]  plane_height;
   logic [X_W-1:0]  plane_x0;
@@ -99,6 +100,19 @@ module nv_sao_region
   assign out_x_start    = first_col ? '0 : region_x_start - 1'b1;
   assign out_x_end      = last_col ? plane_width : region_x_end - 1'b1;
   assign out_y_start    = first_row ? '0 : region_y_start - 1'b1;
+
+  // the next CTB column starts another tile
+  logic tile_right;
+
+  always_comb begin
+    tile_right = 1'b0;
+    for (int column = 1; column < MAX_TILE_COLS; column++) begin
+      if (5'(column) < pic_r.num_tile_cols
+          && pic_r.tile_col_start[CTB_X_W * column +: CTB_X_W] == info_r.ctb_x + 1'b1) begin
+        tile_right = pic_r.tiles_enabled;
+      end
+    end
+  end
 
   // lanes: luma sample i of the window, or chroma pair i/2 component i%2
   function automatic logic [6:0] lane_of(input logic [X_W-1:0] x, input logic [X_W-1:0] origin, input logic chroma);
@@ -184,6 +198,33 @@ module nv_sao_region
 
   assign row_rd_data = chroma_r ? {g_rows[1].g_row[1].data, g_rows[1].g_row[0].data}
                                 : {g_rows[0].g_row[1].data, g_rows[0].g_row[0].data};
+
+  // the next CTB of the row lies in another tile and comes after this tile's later CTB rows, so a CTB at
+  // a tile's right edge keeps its last window word of the rows above here, by CTB column
+  logic                      edge_rd_en;
+  logic [1:0][SAMPLES_W-1:0] edge_rd_data;
+  logic                      edge_wr_en;
+
+  for (genvar plane = 0; plane < 2; plane++) begin : g_edges
+    for (genvar row = 0; row < 2; row++) begin : g_edge
+      logic [SAMPLES_W-1:0] data;
+      nv_ram_1r1w #(
+        .WIDTH(SAMPLES_W),
+        .DEPTH(ABOVE_DEPTH)
+      ) u_edge (
+        .i_clk(i_clk),
+        .i_rd_en(edge_rd_en && chroma_r == 1'(plane)),
+        .i_rd_addr(ABOVE_AW'(info_r.ctb_x)),
+        .o_rd_data(data),
+        .i_wr_en(edge_wr_en && chroma_r == 1'(plane)),
+        .i_wr_addr(ABOVE_AW'(info_r.ctb_x)),
+        .i_wr_data(row_wr_data[row])
+      );
+    end
+  end
+
+  assign edge_rd_data = chroma_r ? {g_edges[1].g_edge[1].data, g_edges[1].g_edge[0].data}
+                                 : {g_edges[0].g_edge[1].data, g_edges[0].g_edge[0].data};
 
   nv_ram_1r1w #(
     .WIDTH(4 * SAMPLE_W),
@@ -485,6 +526,8 @@ module nv_sao_region
     row_wr_en    = state_r == R_STORE && !last_row && 7'(store_step_r) < store_words;
     row_wr_addr  = ROW_AW'((window_x << (chroma_r ? 1 : 0)) >> 3) + ROW_AW'(store_step_r);
     row_wr_data  = {below_row_r[8 * store_step_r +: 8], middle_row_r[8 * store_step_r +: 8]};
+    edge_rd_en   = state_r == R_FETCH && !first_row && tile_right_r && 7'(fetch_step_r) + 7'd1 == fetch_words;
+    edge_wr_en   = state_r == R_STORE && !last_row && tile_right_r && 7'(store_step_r) + 7'd1 == fetch_words;
     above_wr_en  = state_r == R_END && i_dbk_valid && i_dbk.kind == K_CTU_END;
     column_wr_en = above_wr_en;
   end
@@ -618,6 +661,7 @@ module nv_sao_region
       info_r <= ctu_info_t'(i_dbk.payload[CTU_INFO_W-1:0]);
     end
     if (o_dbk_pop && state_r == R_CTB) begin
+      tile_right_r           <= tile_right;
       cur_r.sao              <= ctb_beat.sao;
       cur_r.slice_addr_rs    <= ctb_beat.slice_addr_rs;
       cur_r.addr_ts          <= info_r.addr_ts;
@@ -638,8 +682,13 @@ module nv_sao_region
       below_y_r    <= (Y_W + 1)'(region_y_start);
     end
     if (state_r == R_FETCH && fetch_step_r != '0 && !first_row) begin
-      middle_row_r[8 * (fetch_step_r - 4'd1) +: 8] <= row_rd_data[0];
-      below_row_r[8 * (fetch_step_r - 4'd1) +: 8]  <= row_rd_data[1];
+      if (tile_right_r && 7'(fetch_step_r) == fetch_words) begin
+        middle_row_r[8 * (fetch_step_r - 4'd1) +: 8] <= edge_rd_data[0];
+        below_row_r[8 * (fetch_step_r - 4'd1) +: 8]  <= edge_rd_data[1];
+      end else begin
+        middle_row_r[8 * (fetch_step_r - 4'd1) +: 8] <= row_rd_data[0];
+        below_row_r[8 * (fetch_step_r - 4'd1) +: 8]  <= row_rd_data[1];
+      end
     end
 
     // the received row, with its column-buffer border
