@@ -21,7 +21,11 @@ module tb_nv_sao;
   localparam longint LUMA_BASE = 40'h10_0000_0000 >> 4;
   localparam longint CHROMA_BASE = LUMA_BASE + 40'h10_0000;
   localparam longint MF_BASE = LUMA_BASE + 40'h20_0000;
+  localparam longint REF_LUMA_BASE = LUMA_BASE + 40'h40_0000;
+  localparam longint REF_CHROMA_BASE = LUMA_BASE + 40'h50_0000;
   localparam int PITCH = 1024;
+  // write beats of the output and the reference copy for a 10-bit 64x64 CTU
+  localparam int BEAT_BUDGET = 768;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -154,6 +158,8 @@ module tb_nv_sao;
     pic.chroma_base = addr_t'(CHROMA_BASE);
     pic.mf_base = addr_t'(MF_BASE);
     pic.pitch = pitch_t'(PITCH);
+    pic.ref_luma_base = addr_t'(REF_LUMA_BASE);
+    pic.ref_chroma_base = addr_t'(REF_CHROMA_BASE);
     pic.p010 = 1'(p010);
     pic.width = X_W'(width);
     pic.height = Y_W'(height);
@@ -333,6 +339,7 @@ module tb_nv_sao;
   int mfw_pending[$];
   int pic_bursts;
   int mfw_bursts;
+  int pic_beat_count;
 
   // beats may come before their request; they wait here
   mem_wr_data_t pic_beats[$];
@@ -377,7 +384,10 @@ module tb_nv_sao;
       mfw_data_ready <= $urandom_range(99) >= stall_percent;
       if (pic_req_valid && pic_req_ready) pic_reqs.push_back(pic_req);
       if (mfw_req_valid && mfw_req_ready) mfw_reqs.push_back(mfw_req);
-      if (pic_data_valid && pic_data_ready) pic_beats.push_back(pic_data);
+      if (pic_data_valid && pic_data_ready) begin
+        pic_beats.push_back(pic_data);
+        pic_beat_count++;
+      end
       if (mfw_data_valid && mfw_data_ready) mfw_beats.push_back(mfw_data);
       while (pic_beats.size() > 0 && pic_reqs.size() > 0) begin
         write_beat(pic_reqs, pic_beat_index, pic_beats.pop_front(), pic_pending, pic_bursts);
@@ -425,12 +435,38 @@ module tb_nv_sao;
     return int'(memory[address]) & 255;
   endfunction
 
+  // byte b of row y of a plane in the tiled reference copy
+  function automatic longint copy_address(longint base, int b, int y);
+    return base + longint'(8 * PITCH) * (y / 8) + 256 * (b / 32) + 32 * (y % 8) + b % 32;
+  endfunction
+
+  function automatic int read_copy_sample(int c, int x, int y);
+    longint base = c == 0 ? REF_LUMA_BASE : REF_CHROMA_BASE;
+    int b;
+    longint address;
+    int value;
+    if (c == 0) b = p010 ? 2 * x : x;
+    else b = p010 ? 4 * x + 2 * (c - 1) : 2 * x + (c - 1);
+    address = copy_address(base, b, y);
+    if (p010) begin
+      if (!memory.exists(address) || !memory.exists(copy_address(base, b + 1, y))) return -1;
+      value = (int'(memory[copy_address(base, b + 1, y)]) & 255) * 256 + (int'(memory[address]) & 255);
+      return value >> (16 - bd);
+    end
+    if (!memory.exists(address)) return -1;
+    return int'(memory[address]) & 255;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && wm.active && int'(wm.sample_rows) != last_rows && int'(wm.sample_rows) <= height) begin
       for (int y = last_rows; y < int'(wm.sample_rows); y++) begin
         for (int x = 0; x < width; x += 7) begin
           if (read_sample(0, x, y) < 0) begin
             $error("watermark %0d passed row %0d before sample %0d was written", wm.sample_rows, y, x);
+            errors++;
+          end
+          if (read_copy_sample(0, x, y) < 0 || read_copy_sample(1, x / 2, y / 2) < 0) begin
+            $error("watermark %0d passed row %0d before sample %0d of the copy was written", wm.sample_rows, y, x);
             errors++;
           end
         end
@@ -450,6 +486,50 @@ module tb_nv_sao;
     end
   end
 
+  // the reference copy, tile by tile: every sample of the picture, and no byte outside it
+  function automatic int compare_copy();
+    int mismatches = 0;
+    int bytes_per_sample = p010 ? 2 : 1;
+    for (int plane = 0; plane < 2; plane++) begin
+      int rows = plane ? height / 2 : height;
+      int row_bytes = width * bytes_per_sample;
+      for (int ty = 0; ty < (rows + 7) / 8; ty++) begin
+        for (int tx = 0; tx < (row_bytes + 31) / 32; tx++) begin
+          int tile_errors = 0;
+          for (int y = 8 * ty; y < 8 * ty + 8 && y < rows; y++) begin
+            for (int x = 32 * tx / bytes_per_sample; x < (32 * tx + 32) / bytes_per_sample && x < width; x++) begin
+              int c = plane == 0 ? 0 : 1 + x % 2;
+              int sx = plane == 0 ? x : x / 2;
+              int seen = read_copy_sample(c, sx, y);
+              int expected = sao_get_sample(c, sx, y);
+              if (seen != expected) tile_errors++;
+            end
+          end
+          if (tile_errors != 0) begin
+            if (mismatches < 40) $error("copy plane %0d tile (%0d,%0d): %0d samples differ", plane, tx, ty, tile_errors);
+            mismatches += tile_errors;
+          end
+        end
+      end
+    end
+    foreach (memory[address]) begin
+      longint offset;
+      int plane;
+      int y;
+      int b;
+      if (address < REF_LUMA_BASE || address >= REF_CHROMA_BASE + 40'h10_0000) continue;
+      plane = address >= REF_CHROMA_BASE;
+      offset = address - (plane ? REF_CHROMA_BASE : REF_LUMA_BASE);
+      y = 8 * int'(offset / (8 * PITCH)) + int'(offset % 256) / 32;
+      b = 32 * int'((offset % (8 * PITCH)) / 256) + int'(offset % 32);
+      if (y >= (plane ? height / 2 : height) || b >= width * bytes_per_sample) begin
+        if (mismatches < 40) $error("copy plane %0d: byte %0d of row %0d lies outside the picture", plane, b, y);
+        mismatches++;
+      end
+    end
+    return mismatches;
+  endfunction
+
   task automatic compare();
     int mismatches = 0;
     for (int c = 0; c < 3; c++) begin
@@ -465,6 +545,7 @@ module tb_nv_sao;
         end
       end
     end
+    mismatches += compare_copy();
     foreach (mf_sent[address]) begin
       logic [127:0] value;
       for (int k = 0; k < 16; k++) begin
@@ -533,6 +614,17 @@ module tb_nv_sao;
       errors++;
     end
     compare();
+    // beats of both writes per 64x64 CTU, measured on the picture's area
+    begin
+      longint per_ctu_tenths;
+      per_ctu_tenths = longint'(pic_beat_count) * 40960 / (longint'(width) * longint'(height));
+      $display("FIGURE write beats per 64x64 CTU: %0d.%0d (%0d beats, %0d-bit, budget %0d for 10 bits)",
+               per_ctu_tenths / 10, per_ctu_tenths % 10, pic_beat_count, bd, BEAT_BUDGET);
+      if ($test$plusargs("budget") && per_ctu_tenths > 10 * BEAT_BUDGET) begin
+        $error("write beats per CTU over the budget of %0d", BEAT_BUDGET);
+        errors++;
+      end
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -159,6 +159,8 @@ module nv_sao
     pic_out.luma_base        = pic.luma_base;
     pic_out.chroma_base      = pic.chroma_base;
     pic_out.mf_base          = pic.mf_base;
+    pic_out.ref_luma_base    = pic.ref_luma_base;
+    pic_out.ref_chroma_base  = pic.ref_chroma_base;
     pic_out.pitch            = pic.pitch;
     pic_out.p010             = pic.p010;
     pic_out.bit_depth_luma   = pic.bit_depth_luma;
@@ -263,18 +265,40 @@ module nv_sao
     endcase
   end
 
+  // the reference copy takes the same bytes; a segment goes to the tile of its first beat, with its
+  // phase in that beat in the low address bits and its row in rows
+  wr_cmd_t copy_cmd;
+
+  always_comb begin
+    addr_t row_offset;
+    addr_t band_base;
+    copy_cmd   = pix_cmd;
+    row_offset = addr_t'(out_beat.x) << (32'(out_beat.chroma) + 32'(pix_desc.p010));
+    band_base  = (out_beat.chroma ? pix_desc.ref_chroma_base : pix_desc.ref_luma_base)
+                 + ((addr_t'(out_beat.y[Y_W:3]) * addr_t'(pix_desc.pitch)) << 3);
+    if (out_beat.kind == OUT_ROW) begin
+      copy_cmd.addr = band_base + ((row_offset >> 5) << 8) + (row_offset & addr_t'(31));
+      copy_cmd.rows = out_beat.y;
+    end
+  end
+
   logic     pix_wr_valid;
   wr_cmd_t  pix_wr_cmd;
   logic     pix_wr_ready;
+  logic     copy_skid_ready;
+  logic     copy_cmd_valid;
+  logic     copy_cmd_ready;
+  wr_cmd_t  copy_wr_cmd;
 
-  assign out_ready = pix_skid_ready && pix_desc_valid;
+  // each beat enters both skids in the same cycle
+  assign out_ready = pix_skid_ready && copy_skid_ready && pix_desc_valid;
 
   nv_skid #(
     .WIDTH($bits(wr_cmd_t))
   ) u_pix_skid (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_valid(out_valid && pix_desc_valid),
+    .i_valid(out_valid && out_ready),
     .o_ready(pix_skid_ready),
     .i_data(pix_cmd),
     .o_valid(pix_wr_valid),
@@ -282,11 +306,33 @@ module nv_sao
     .o_data(pix_wr_cmd)
   );
 
+  nv_skid #(
+    .WIDTH($bits(wr_cmd_t))
+  ) u_copy_skid (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(out_valid && out_ready),
+    .o_ready(copy_skid_ready),
+    .i_data(copy_cmd),
+    .o_valid(copy_cmd_valid),
+    .i_ready(copy_cmd_ready),
+    .o_data(copy_wr_cmd)
+  );
+
   assign pix_cmd_valid = pix_wr_valid;
   assign pix_wr_ready  = pix_cmd_ready;
 
-  logic [Y_W:0] pix_rows;
-  logic         pix_done;
+  logic [Y_W:0]       pix_rows;
+  logic               pix_done;
+  logic [Y_W:0]       copy_rows;
+  logic               copy_done;
+  logic [1:0]         source_req_valid;
+  logic [1:0]         source_req_ready;
+  mem_wr_req_t [1:0]  source_req;
+  logic [1:0]         source_data_valid;
+  logic [1:0]         source_data_ready;
+  mem_wr_data_t [1:0] source_data;
+  logic [1:0]         source_rsp_valid;
 
   nv_sao_write u_pix_write (
     .i_clk(i_clk),
@@ -295,16 +341,56 @@ module nv_sao
     .i_cmd_valid(pix_cmd_valid),
     .o_cmd_ready(pix_cmd_ready),
     .i_cmd(pix_wr_cmd),
+    .o_wr_req_valid(source_req_valid[0]),
+    .i_wr_req_ready(source_req_ready[0]),
+    .o_wr_req(source_req[0]),
+    .o_wr_data_valid(source_data_valid[0]),
+    .i_wr_data_ready(source_data_ready[0]),
+    .o_wr_data(source_data[0]),
+    .i_wr_rsp_valid(source_rsp_valid[0]),
+    .i_wr_rsp(i_pic_wr_rsp),
+    .o_rows(pix_rows),
+    .o_done(pix_done)
+  );
+
+  nv_sao_copy u_copy (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_job(pix_desc.job),
+    .i_cmd_valid(copy_cmd_valid),
+    .o_cmd_ready(copy_cmd_ready),
+    .i_cmd(copy_wr_cmd),
+    .o_wr_req_valid(source_req_valid[1]),
+    .i_wr_req_ready(source_req_ready[1]),
+    .o_wr_req(source_req[1]),
+    .o_wr_data_valid(source_data_valid[1]),
+    .i_wr_data_ready(source_data_ready[1]),
+    .o_wr_data(source_data[1]),
+    .i_wr_rsp_valid(source_rsp_valid[1]),
+    .o_rows(copy_rows),
+    .o_done(copy_done)
+  );
+
+  // output picture and reference copy share write ID 0
+  nv_sao_wr_arb #(
+    .SOURCES(2)
+  ) u_wr_arb (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_req_valid(source_req_valid),
+    .o_req_ready(source_req_ready),
+    .i_req(source_req),
+    .i_data_valid(source_data_valid),
+    .o_data_ready(source_data_ready),
+    .i_data(source_data),
+    .o_rsp_valid(source_rsp_valid),
     .o_wr_req_valid(o_pic_wr_req_valid),
     .i_wr_req_ready(i_pic_wr_req_ready),
     .o_wr_req(o_pic_wr_req),
     .o_wr_data_valid(o_pic_wr_data_valid),
     .i_wr_data_ready(i_pic_wr_data_ready),
     .o_wr_data(o_pic_wr_data),
-    .i_wr_rsp_valid(i_pic_wr_rsp_valid),
-    .i_wr_rsp(i_pic_wr_rsp),
-    .o_rows(pix_rows),
-    .o_done(pix_done)
+    .i_wr_rsp_valid(i_pic_wr_rsp_valid)
   );
 
   // the descriptor leaves once the picture's end has entered the writer
@@ -495,26 +581,35 @@ module nv_sao
   // completion and watermarks of the oldest picture in flight
   // ---------------------------------------------------------------------------
 
-  logic [1:0] pix_finished_r;
-  logic [1:0] mf_finished_r;
+  logic [1:0]   pix_finished_r;
+  logic [1:0]   copy_finished_r;
+  logic [1:0]   mf_finished_r;
+  logic [Y_W:0] pix_wm_rows;
+  logic [Y_W:0] copy_wm_rows;
 
-  assign job_pop = job_valid && pix_finished_r != '0 && mf_finished_r != '0;
+  assign job_pop = job_valid && pix_finished_r != '0 && copy_finished_r != '0 && mf_finished_r != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pix_finished_r <= '0;
-      mf_finished_r  <= '0;
+      pix_finished_r  <= '0;
+      copy_finished_r <= '0;
+      mf_finished_r   <= '0;
     end else begin
-      pix_finished_r <= pix_finished_r + 2'(pix_done) - 2'(job_pop);
-      mf_finished_r  <= mf_finished_r + 2'(mf_done) - 2'(job_pop);
+      pix_finished_r  <= pix_finished_r + 2'(pix_done) - 2'(job_pop);
+      copy_finished_r <= copy_finished_r + 2'(copy_done) - 2'(job_pop);
+      mf_finished_r   <= mf_finished_r + 2'(mf_done) - 2'(job_pop);
     end
   end
+
+  // a row counts once both the output and the copy have it
+  assign pix_wm_rows  = pix_finished_r != '0 ? '1 : pix_rows;
+  assign copy_wm_rows = copy_finished_r != '0 ? '1 : copy_rows;
 
   always_comb begin
     o_wm             = '0;
     o_wm.active      = job_valid;
     o_wm.job         = job_head;
-    o_wm.sample_rows = pix_finished_r != '0 ? '1 : pix_rows;
+    o_wm.sample_rows = pix_wm_rows < copy_wm_rows ? pix_wm_rows : copy_wm_rows;
     o_wm.mf_rows     = mf_finished_r != '0 ? '1 : mf_rows;
   end
 
@@ -527,7 +622,8 @@ module nv_sao
 
 `ifndef SYNTHESIS
   property p_finished_bound;
-    @(posedge i_clk) disable iff (!i_rst_n) pix_finished_r <= 2'd2 && mf_finished_r <= 2'd2;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      pix_finished_r <= 2'd2 && copy_finished_r <= 2'd2 && mf_finished_r <= 2'd2;
   endproperty
   assert property (p_finished_bound);
 

@@ -63,6 +63,8 @@ package nv_sao_pkg;
     addr_t                luma_base;
     addr_t                chroma_base;
     addr_t                mf_base;
+    addr_t                ref_luma_base;
+    addr_t                ref_chroma_base;
     pitch_t               pitch;
     logic                 p010;
     logic [3:0]           bit_depth_luma;

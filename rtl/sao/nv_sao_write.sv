@@ -10,7 +10,7 @@ module nv_sao_write
   input  logic          i_cmd_valid,
   output logic          o_cmd_ready,
   input  wr_cmd_t       i_cmd,
-  // write port
+  // write port, requests held back until their data is complete
   output logic          o_wr_req_valid,
   input  logic          i_wr_req_ready,
   output mem_wr_req_t   o_wr_req,
@@ -53,6 +53,8 @@ module nv_sao_write
   logic             req_push;
   mem_wr_req_t      req_in;
   logic             req_ready;
+  logic             req_valid;
+  logic [3:0]       complete_r;
   logic             req_push_second;
   mem_wr_req_t      req_second_r;
   logic             req_second_pending_r;
@@ -231,8 +233,8 @@ module nv_sao_write
     .i_push_valid(req_push || req_push_second),
     .o_push_ready(req_ready),
     .i_push_data(req_push ? req_in : req_second_r),
-    .o_pop_valid(o_wr_req_valid),
-    .i_pop_ready(i_wr_req_ready),
+    .o_pop_valid(req_valid),
+    .i_pop_ready(i_wr_req_ready && complete_r != '0),
     .o_pop_data(o_wr_req),
     .o_count()
   );
@@ -266,6 +268,21 @@ module nv_sao_write
     .o_pop_data(mark_head),
     .o_count()
   );
+
+  // a request leaves only when its burst's last beat is in the data FIFO, so a port shared with another
+  // writer never waits for this writer's commands
+  logic req_pop;
+
+  assign req_pop        = req_valid && i_wr_req_ready && complete_r != '0;
+  assign o_wr_req_valid = req_valid && complete_r != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      complete_r <= '0;
+    end else begin
+      complete_r <= complete_r + 4'(data_push && data_in.last) - 4'(req_pop);
+    end
+  end
 
   // a mark takes effect once every write issued before it is acknowledged
   assign mark_pop    = mark_valid && acked_r == mark_head.issued;

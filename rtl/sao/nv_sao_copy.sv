@@ -1,0 +1,430 @@
+module nv_sao_copy
+  import nv_pkg::*;
+  import nv_axi_pkg::*;
+  import nv_sao_pkg::*;
+(
+  input  logic          i_clk,
+  input  logic          i_rst_n,
+  // job of the picture, taken with each band's first segment
+  input  job_t          i_job,
+  // byte commands: a segment's address is the tile of its first beat plus its phase in that beat
+  input  logic          i_cmd_valid,
+  output logic          o_cmd_ready,
+  input  wr_cmd_t       i_cmd,
+  // write port, requests held back until their data is complete
+  output logic          o_wr_req_valid,
+  input  logic          i_wr_req_ready,
+  output mem_wr_req_t   o_wr_req,
+  output logic          o_wr_data_valid,
+  input  logic          i_wr_data_ready,
+  output mem_wr_data_t  o_wr_data,
+  input  logic          i_wr_rsp_valid,
+  // rows whose writes are all acknowledged, and the picture's end once all are
+  output logic [Y_W:0]  o_rows,
+  output logic          o_done
+);
+
+  localparam int unsigned ROWS       = 8;
+  // a segment of up to 160 bytes from any phase covers at most 6 beats
+  localparam int unsigned COLUMNS    = 6;
+  localparam int unsigned BANK_WORDS = ROWS * COLUMNS;
+  localparam int unsigned RAM_DEPTH  = 2 * BANK_WORDS;
+  localparam int unsigned RAM_AW     = $clog2(RAM_DEPTH);
+  localparam int unsigned DATA_DEPTH = 16;
+  localparam int unsigned REQ_DEPTH  = 4;
+  localparam int unsigned MARK_DEPTH = 4;
+
+  typedef struct packed {
+    logic [31:0][7:0] data;
+    logic [31:0]      strb;
+  } beat_t;
+
+  // rows of one tile row of a CTB area, held until the area moves on to the next tile row
+  typedef struct packed {
+    job_t       job;
+    addr_t      addr;
+    logic [2:0] first_row;
+    logic [3:0] rows;
+    logic [2:0] columns;
+  } band_t;
+
+  typedef struct packed {
+    logic [15:0]  issued;
+    logic [Y_W:0] rows;
+    logic         finish;
+  } mark_t;
+
+  function automatic logic [RAM_AW-1:0] word_addr(input logic bank, input logic [2:0] row, input logic [2:0] column);
+    return RAM_AW'(bank) * RAM_AW'(BANK_WORDS) + RAM_AW'(row) * RAM_AW'(COLUMNS) + RAM_AW'(column);
+  endfunction
+
+  // fill side
+  logic             fill_bank_r;
+  logic             band_open_r;
+  band_t            band_r;
+  logic [7:0]       band_length_r;
+  logic [4:0]       band_phase_r;
+  logic [Y_W:0]     last_y_r;
+  logic             segment_open_r;
+  logic             flush_r;
+  logic [63:0][7:0] window_r;
+  logic [63:0]      strobe_r;
+  logic [5:0]       offset_r;
+  logic [8:0]       remaining_r;
+  logic [2:0]       column_r;
+  logic [2:0]       row_r;
+
+  // emit side
+  logic             emit_busy_r;
+  logic             emit_bank_r;
+  band_t            emit_band_r;
+  logic [2:0]       req_column_r;
+  logic [2:0]       read_column_r;
+  logic [3:0]       read_row_r;
+  logic             read_valid_r;
+  logic             read_last_r;
+
+  logic [15:0]      issued_r;
+  logic [15:0]      acked_r;
+  logic [Y_W:0]     rows_r;
+  logic [4:0]       complete_r;
+
+  logic             take;
+  logic             close;
+  logic             segment_continues;
+  logic             beat_full;
+  logic             segment_last;
+  logic [63:0][7:0] placed;
+  logic [63:0]      placed_strobe;
+  logic [2:0]       columns_nxt;
+
+  logic             ram_wr_en;
+  logic [RAM_AW-1:0] ram_wr_addr;
+  beat_t            ram_wr_data;
+  logic             ram_rd_en;
+  beat_t            ram_rd_data;
+
+  logic             req_push;
+  mem_wr_req_t      req_in;
+  logic             req_ready;
+  logic             req_valid;
+  logic             data_push;
+  mem_wr_data_t     data_in;
+  logic [4:0]       data_count;
+  logic             mark_push;
+  mark_t            mark_in;
+  logic             mark_ready;
+  logic             mark_valid;
+  logic             mark_pop;
+  mark_t            mark_head;
+
+  // a data chunk placed into the window
+  always_comb begin
+    placed        = window_r;
+    placed_strobe = strobe_r;
+    for (int k = 0; k < 16; k++) begin
+      if (5'(k) < i_cmd.bytes) begin
+        placed[offset_r + 6'(k)]        = i_cmd.data[k];
+        placed_strobe[offset_r + 6'(k)] = 1'b1;
+      end
+    end
+  end
+
+  assign beat_full    = 7'(offset_r) + 7'(i_cmd.bytes) >= 7'd32;
+  assign segment_last = 9'(i_cmd.bytes) >= remaining_r;
+  assign columns_nxt  = 3'((9'(i_cmd.addr[4:0]) + 9'(i_cmd.length) + 9'd31) >> 5);
+
+  // the next row of the same area and tile row joins the open band
+  assign segment_continues = band_open_r
+                             && (i_cmd.addr & ~addr_t'(31)) == band_r.addr
+                             && i_cmd.addr[4:0] == band_phase_r
+                             && i_cmd.length == band_length_r
+                             && i_cmd.rows == last_y_r + 1'b1
+                             && i_cmd.rows[2:0] != 3'd0;
+
+  always_comb begin
+    take      = 1'b0;
+    close     = 1'b0;
+    mark_push = 1'b0;
+    mark_in   = '0;
+    if (!flush_r && i_cmd_valid) begin
+      case (i_cmd.kind)
+        WR_SEGMENT: begin
+          if (band_open_r && !segment_continues) begin
+            close = !emit_busy_r;
+          end else begin
+            take = !segment_open_r;
+          end
+        end
+        WR_DATA: take = segment_open_r;
+        WR_MARK, WR_END: begin
+          if (band_open_r) begin
+            close = !emit_busy_r;
+          end else begin
+            take      = !emit_busy_r && mark_ready;
+            mark_push = take;
+          end
+          mark_in.issued = issued_r;
+          mark_in.rows   = i_cmd.rows;
+          mark_in.finish = i_cmd.kind == WR_END;
+        end
+        default: take = 1'b1;
+      endcase
+    end
+  end
+
+  // finished beats of the filling bank
+  always_comb begin
+    ram_wr_en        = 1'b0;
+    ram_wr_addr      = word_addr(fill_bank_r, row_r, column_r);
+    ram_wr_data.data = window_r[31:0];
+    ram_wr_data.strb = strobe_r[31:0];
+    if (flush_r) begin
+      ram_wr_en = 1'b1;
+    end else if (take && i_cmd.kind == WR_DATA && beat_full) begin
+      ram_wr_en        = 1'b1;
+      ram_wr_data.data = placed[31:0];
+      ram_wr_data.strb = placed_strobe[31:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_bank_r    <= 1'b0;
+      band_open_r    <= 1'b0;
+      segment_open_r <= 1'b0;
+      flush_r        <= 1'b0;
+      strobe_r       <= '0;
+    end else begin
+      if (close) begin
+        band_open_r <= 1'b0;
+        fill_bank_r <= !fill_bank_r;
+      end
+      if (take && i_cmd.kind == WR_SEGMENT) begin
+        band_open_r    <= 1'b1;
+        segment_open_r <= 1'b1;
+        strobe_r       <= '0;
+      end
+      if (take && i_cmd.kind == WR_DATA) begin
+        strobe_r <= beat_full ? {32'd0, placed_strobe[63:32]} : placed_strobe;
+        if (segment_last) begin
+          segment_open_r <= 1'b0;
+          flush_r        <= beat_full ? placed_strobe[63:32] != '0 : 1'b1;
+        end
+      end
+      if (flush_r) begin
+        flush_r  <= 1'b0;
+        strobe_r <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take && i_cmd.kind == WR_SEGMENT) begin
+      offset_r    <= 6'(i_cmd.addr[4:0]);
+      remaining_r <= 9'(i_cmd.length);
+      column_r    <= '0;
+      last_y_r    <= i_cmd.rows;
+      if (segment_continues) begin
+        row_r         <= 3'(band_r.rows);
+        band_r.rows   <= band_r.rows + 4'd1;
+      end else begin
+        row_r            <= '0;
+        band_r.job       <= i_job;
+        band_r.addr      <= i_cmd.addr & ~addr_t'(31);
+        band_r.first_row <= i_cmd.rows[2:0];
+        band_r.rows      <= 4'd1;
+        band_r.columns   <= columns_nxt;
+        band_length_r    <= i_cmd.length;
+        band_phase_r     <= i_cmd.addr[4:0];
+      end
+    end
+    if (take && i_cmd.kind == WR_DATA) begin
+      remaining_r <= remaining_r - 9'(i_cmd.bytes);
+      if (beat_full) begin
+        window_r <= {256'd0, placed[63:32]};
+        offset_r <= 6'(7'(offset_r) + 7'(i_cmd.bytes) - 7'd32);
+        column_r <= column_r + 3'd1;
+      end else begin
+        window_r <= placed;
+        offset_r <= offset_r + 6'(i_cmd.bytes);
+      end
+    end
+    if (flush_r) begin
+      column_r <= column_r + 3'd1;
+    end
+  end
+
+  nv_ram_1r1w #(
+    .WIDTH($bits(beat_t)),
+    .DEPTH(RAM_DEPTH)
+  ) u_bands (
+    .i_clk(i_clk),
+    .i_rd_en(ram_rd_en),
+    .i_rd_addr(word_addr(emit_bank_r, 3'(read_row_r), read_column_r)),
+    .o_rd_data(ram_rd_data),
+    .i_wr_en(ram_wr_en),
+    .i_wr_addr(ram_wr_addr),
+    .i_wr_data(ram_wr_data)
+  );
+
+  // one burst per tile column of a band: its rows are contiguous in the tile
+  logic emit_start;
+
+  assign emit_start = close;
+  assign req_push   = emit_busy_r && req_column_r < emit_band_r.columns && req_ready;
+  assign ram_rd_en  = emit_busy_r && read_column_r < req_column_r
+                      && 32'(data_count) + 32'(read_valid_r) < DATA_DEPTH;
+
+  always_comb begin
+    req_in      = '0;
+    req_in.job  = emit_band_r.job;
+    req_in.addr = emit_band_r.addr + (addr_t'(req_column_r) << 8) + (addr_t'(emit_band_r.first_row) << 5);
+    req_in.len  = 4'(emit_band_r.rows - 4'd1);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      emit_busy_r  <= 1'b0;
+      read_valid_r <= 1'b0;
+    end else begin
+      read_valid_r <= ram_rd_en;
+      if (emit_start) begin
+        emit_busy_r <= 1'b1;
+      end else if (ram_rd_en && read_column_r + 3'd1 == emit_band_r.columns
+                   && read_row_r + 4'd1 == emit_band_r.rows) begin
+        emit_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (emit_start) begin
+      emit_bank_r   <= fill_bank_r;
+      emit_band_r   <= band_r;
+      req_column_r  <= '0;
+      read_column_r <= '0;
+      read_row_r    <= '0;
+    end else begin
+      if (req_push) begin
+        req_column_r <= req_column_r + 3'd1;
+      end
+      if (ram_rd_en) begin
+        if (read_row_r + 4'd1 == emit_band_r.rows) begin
+          read_row_r    <= '0;
+          read_column_r <= read_column_r + 3'd1;
+        end else begin
+          read_row_r <= read_row_r + 4'd1;
+        end
+      end
+    end
+    read_last_r <= read_row_r + 4'd1 == emit_band_r.rows;
+  end
+
+  assign data_push    = read_valid_r;
+  assign data_in.data = ram_rd_data.data;
+  assign data_in.strb = ram_rd_data.strb;
+  assign data_in.last = read_last_r;
+
+  nv_fifo #(
+    .WIDTH($bits(mem_wr_req_t)),
+    .DEPTH(REQ_DEPTH)
+  ) u_req_fifo (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(req_push),
+    .o_push_ready(req_ready),
+    .i_push_data(req_in),
+    .o_pop_valid(req_valid),
+    .i_pop_ready(i_wr_req_ready && complete_r != '0),
+    .o_pop_data(o_wr_req),
+    .o_count()
+  );
+
+  nv_fifo #(
+    .WIDTH($bits(mem_wr_data_t)),
+    .DEPTH(DATA_DEPTH)
+  ) u_data_fifo (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(data_push),
+    .o_push_ready(),
+    .i_push_data(data_in),
+    .o_pop_valid(o_wr_data_valid),
+    .i_pop_ready(i_wr_data_ready),
+    .o_pop_data(o_wr_data),
+    .o_count(data_count)
+  );
+
+  nv_fifo #(
+    .WIDTH($bits(mark_t)),
+    .DEPTH(MARK_DEPTH)
+  ) u_mark_fifo (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(mark_push),
+    .o_push_ready(mark_ready),
+    .i_push_data(mark_in),
+    .o_pop_valid(mark_valid),
+    .i_pop_ready(mark_pop),
+    .o_pop_data(mark_head),
+    .o_count()
+  );
+
+  // a request leaves only when its burst's last beat is in the data FIFO
+  logic req_pop;
+
+  assign req_pop        = req_valid && i_wr_req_ready && complete_r != '0;
+  assign o_wr_req_valid = req_valid && complete_r != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issued_r   <= '0;
+      acked_r    <= '0;
+      rows_r     <= '0;
+      complete_r <= '0;
+    end else begin
+      issued_r   <= issued_r + 16'(req_push);
+      acked_r    <= acked_r + 16'(i_wr_rsp_valid);
+      complete_r <= complete_r + 5'(data_push && data_in.last) - 5'(req_pop);
+      if (mark_pop) begin
+        rows_r <= mark_head.finish ? '0 : mark_head.rows;
+      end
+    end
+  end
+
+  // a mark takes effect once every write issued before it is acknowledged
+  assign mark_pop    = mark_valid && acked_r == mark_head.issued;
+  assign o_cmd_ready = take;
+  assign o_rows      = rows_r;
+  assign o_done      = mark_pop && mark_head.finish;
+
+`ifndef SYNTHESIS
+  property p_data_room;
+    @(posedge i_clk) disable iff (!i_rst_n) data_push |-> 32'(data_count) < DATA_DEPTH;
+  endproperty
+  assert property (p_data_room);
+
+  property p_band_columns;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (take && i_cmd.kind == WR_SEGMENT) |-> (i_cmd.length != '0 && 32'(columns_nxt) <= COLUMNS);
+  endproperty
+  assert property (p_band_columns);
+
+  property p_band_rows;
+    @(posedge i_clk) disable iff (!i_rst_n) band_open_r |-> 4'(band_r.first_row) + band_r.rows <= 4'(ROWS);
+  endproperty
+  assert property (p_band_rows);
+
+  property p_close_free;
+    @(posedge i_clk) disable iff (!i_rst_n) close |-> !emit_busy_r && !segment_open_r;
+  endproperty
+  assert property (p_close_free);
+
+  property p_no_overtake;
+    @(posedge i_clk) disable iff (!i_rst_n) i_wr_rsp_valid |-> acked_r != issued_r;
+  endproperty
+  assert property (p_no_overtake);
+`endif
+
+endmodule
