@@ -1,9 +1,9 @@
 nv_sao
 ------
 
-nv_sao applies sample adaptive offset to the areas that nv_dbf finishes, writes the picture to memory, writes
-the motion field of the mf stream, publishes the watermarks of the picture it is writing and reports each
-picture's end after its last write response.
+nv_sao applies sample adaptive offset to the areas that nv_dbf finishes, writes the picture to memory twice (the
+output picture and the tiled reference copy), writes the motion field of the mf stream, publishes the watermarks
+of the picture it is writing and reports each picture's end after its last write response.
 
 Areas and the window
 ~~~~~~~~~~~~~~~~~~~~
@@ -27,11 +27,19 @@ above line      SAO parameters, PCM and bypass blocks, slice and  256 x 205 bit
                 tile of each CTB of the row above
 column memory   the same for the CTB on the left and the CTB      136 x 410 bit
                 above it, by CTB row
+edge words      the last window word of the two rows above, kept  2 x 2 x 256 x 80 bit
+                by a CTB at a tile's right edge, by CTB column
+copy bands      two banks of 8 rows of 6 beats for the reference  96 x 288 bit
+                copy
 =============== ================================================= =================================
 
 A CTB stores in the row buffers only the words left of the next CTB's window, because the next CTB of the
 row still reads the rows above from the words its window overlaps. The next CTB stores those words from its own
-window.
+window. When the next CTB column starts another tile (a tile column start of the picture record), that CTB comes
+only after the rest of the current tile, and the CTB below would find the word stale or never written. A CTB at
+a tile's right edge therefore keeps that last word in the edge words, indexed by its CTB column, and reads it
+back from there in the next CTB row. Everything else is indexed by picture position and needs no change for
+tiles.
 
 Offsets
 ~~~~~~~
@@ -54,29 +62,56 @@ the column times 1 or 2 bytes, and twice that for interleaved chroma) and its le
 emits whole beats with their strobes. The segment's write request covers its beats and is split at a 4 KB
 boundary. The motion field is held per CTU until its end (an aborted CTU is dropped) and written one row of
 16-byte entries at a time. The mf stream carries only the 16x16 blocks inside the picture, in raster order, so
-the entries of a CTB clipped by the right picture edge are read out with the clipped row length. A watermark mark follows the last CTB of each CTB row and takes effect once every
-write issued before it is acknowledged: the sample watermark is then Y0 + S - 6 (the rows that both the luma and
-the chroma areas have finished), and the motion-field watermark Y0 + S, or the picture height in the last row.
+the entries of a CTB clipped by the right picture edge are read out with the clipped row length.
+
+Every picture, concealed CTUs included, is also written as the tiled reference copy of the picture formats
+(planes at ref_luma_base and ref_chroma_base of the picture record, tiles of 8 rows by 32 bytes, samples stored
+as in the output). Each output row segment also goes to the copy path, addressed by the tile of its first
+beat. The copy path collects the consecutive rows of one area that fall in one tile row (a band) in one bank of
+the copy bands, and hands the band to its emitter when the area moves on, when a mark arrives or at the
+picture's end. The emitter writes each tile column of the band as one burst, because a tile's rows are
+contiguous: a whole tile is one aligned 8-beat burst, and the rows of an area that start or end inside a tile
+row give a shorter burst. Bytes outside the picture are never written (their strobes are 0). The two banks
+let one band fill while the other is written.
+
+Output and copy share write ID 0. Each writer offers a write request only when the last beat of that burst is
+already in its data FIFO, and a round-robin arbiter passes one request a cycle, sends the bursts' data in the
+order of the requests and routes each write response back to its writer in that order. A writer's data never
+waits for its own commands after its request is granted, so neither writer can block the other. A watermark
+mark follows the last CTB of each CTB row and takes effect in each writer once every write it issued before the
+mark is acknowledged (the copy path first writes out its open band). The sample watermark is the lower of the
+two writers' values: Y0 + S - 6 (the rows that both the luma and the chroma areas have finished). The
+motion-field watermark is Y0 + S, or the picture height in the last row. pic_done waits for the output, the
+copy and the motion field.
 
 Throughput and depths
 ~~~~~~~~~~~~~~~~~~~~~
 
 A 64-sample output row takes a header and 9 lane cycles, so a 64x64 CTB takes about 1,000 cycles of the SAO
-engine, below the CTU budget though above the 768 of the architecture's table; the writes (about 300 beats for
-an 8-bit CTB) overlap. The dbk FIFO holds 8 records and the mf FIFO 8; the output FIFO of the engine holds 16
-beats. Two pictures may be in the unit, one still being written while the next one's parameters arrive.
+engine, below the CTU budget though above the 768 of the architecture's table. Both writers take one command a
+cycle, so the copy does not slow the engine. The dbk FIFO holds 8 records and the mf FIFO 8; the output FIFO of
+the engine holds 16 beats. Two pictures may be in the unit, one still being written while the next one's
+parameters arrive.
+
+The write budget is 768 beats for a 10-bit 64x64 CTU, output and copy together. ``make test-sao`` (test
+budget_10bit, 256x128 with 64x64 CTBs, 10 bits) measures 912. The budget is missed because an area starts 5
+samples left of its CTB, so every row segment of both writes touches one beat more than an aligned one (5 beats
+instead of 4 for a 10-bit luma row).
 
 Status
 ~~~~~~
 
-Built: SAO, NV12 and P010 write-out, the motion-field write, watermarks and pic_done, for CTB sizes 16, 32 and 64.
+Built: SAO, NV12 and P010 write-out, the tiled reference copy, the motion-field write, watermarks and pic_done,
+for CTB sizes 16, 32 and 64, with several tile columns and rows.
 Tested by ``make test-sao``: four random pictures (200x120 with 64x64 CTBs in 8 bits, 136x72 with 32x32 CTBs in 10
 bits, 96x64 with 16x16 CTBs, 72x136 with 60 % stalls) with random band and edge parameters per CTB, random slices
 with the across flag on or off, and masked blocks. The written NV12 or P010 picture is compared byte for byte with
 a picture-level C implementation of 8.7.3 written for this testbench by the unit's designer (dv/sao/ref_sao.c),
-the motion field with the entries sent, every burst is checked for alignment, 4 KB and WLAST, each watermark
-against the bytes already in memory, and pic_done against the last write response. Two more tests of the same
+the motion field with the entries sent, and the reference copy tile by tile with the same expected samples,
+including the partial CTBs at the right and bottom edges of those sizes. No byte of the copy buffer outside the
+picture may be written. Every burst is checked for alignment, 4 KB and WLAST, each watermark against the bytes
+of both writes already in memory, and pic_done against the last write response. Two more tests of the same
 suite chain nv_dbf into nv_sao (200x120 with 64x64 CTBs in 8 bits, 136x72 with 32x32 CTBs in 10 bits) and compare
-the memory with the two C implementations applied in turn. Not built correctly yet:
-pictures with more than one tile column, where a CTB at a tile's right edge needs rows above that the next tile
-writes later (a known issue). Not tested: tiles, and several pictures in one run.
+the memory with the two C implementations applied in turn. Tiles are tested at the top level only
+(writer_tiles_explicit and writer_tiles_uniform of the full clip set, with loop filtering across tiles on and
+off). Not tested: several pictures in one unit run.
