@@ -310,10 +310,15 @@ module nv_sao_region
   // SAO lanes
   // ---------------------------------------------------------------------------
 
-  sample_t [7:0]   lane_out;
+  // the lanes are cut in two stages: operands and offset, then the add and the clip
+  typedef logic signed [12:0] offset_t;
+
+  sample_t [7:0]   lane_center;
+  offset_t [7:0]   lane_offset;
   logic            out_push;
   out_beat_t       out_beat;
   logic            out_ready;
+  logic [4:0]      out_count;
 
   // class offsets of each edge-offset class: the two neighbours as (dx, dy)
   function automatic logic signed [1:0] class_dx(input logic [1:0] eo_class, input logic second);
@@ -356,7 +361,6 @@ module nv_sao_region
     logic [2:0]         keep_row;
     logic [2:0]         keep_col;
     logic signed [12:0] offset;
-    logic signed [12:0] value;
     logic [3:0]         bit_depth;
     logic [4:0]         band;
     logic               usable;
@@ -371,8 +375,9 @@ module nv_sao_region
     /* verilator lint_off UNUSEDSIGNAL */
     ctb_sao_t           other;
     /* verilator lint_on UNUSEDSIGNAL */
-    lane_out  = '0;
-    bit_depth = chroma_r ? pic_r.bit_depth_chroma : pic_r.bit_depth_luma;
+    lane_center = '0;
+    lane_offset = '0;
+    bit_depth   = chroma_r ? pic_r.bit_depth_chroma : pic_r.bit_depth_luma;
     for (int lane = 0; lane < 8; lane++) begin
       index     = compute_lane_r + 7'(lane);
       x         = (X_W + 1)'(window_x) + (X_W + 1)'(chroma_r ? {1'b0, index[6:1]} : index);
@@ -428,14 +433,8 @@ module nv_sao_region
       if (own_ctb.keep[{keep_row, keep_col}]) begin
         offset = '0;
       end
-      value = 13'(center) + offset;
-      if (value < 0) begin
-        lane_out[lane] = '0;
-      end else if (value > 13'((13'd1 << bit_depth) - 13'd1)) begin
-        lane_out[lane] = sample_t'((11'd1 << bit_depth) - 11'd1);
-      end else begin
-        lane_out[lane] = value[SAMPLE_W-1:0];
-      end
+      lane_center[lane] = center;
+      lane_offset[lane] = offset;
     end
   end
 
@@ -455,8 +454,7 @@ module nv_sao_region
       out_beat.y     = (Y_W + 1)'(compute_y_r);
       out_beat.x     = window_x + X_W'(chroma_r ? {1'b0, compute_lane_r[6:1]} : compute_lane_r);
       out_beat.count = compute_lane_end_r - compute_lane_r > 7'd8 ? 8'd8 : 8'(compute_lane_end_r - compute_lane_r);
-      out_beat.sample = lane_out;
-    end else if (state_r == R_END && last_col) begin
+    end else if (state_r == R_END && last_col && i_dbk_valid && i_dbk.kind == K_CTU_END) begin
       // the CTB row's rows above the next row's areas are written once the last CTB of the row is
       out_push      = 1'b1;
       out_beat.kind = OUT_MARK;
@@ -471,19 +469,66 @@ module nv_sao_region
 
   assign engine_step = out_push && out_ready && compute_busy_r;
 
+  // lane stage 2: each beat waits one cycle for its samples; the engine keeps a FIFO entry free for it
+  localparam int unsigned OUT_DEPTH = 16;
+
+  logic          s2_valid_r;
+  out_beat_t     s2_beat_r;
+  sample_t [7:0] s2_center_r;
+  offset_t [7:0] s2_offset_r;
+  logic [3:0]    s2_bit_depth_r;
+  out_beat_t     s2_beat;
+
+  assign out_ready = 32'(out_count) + 32'(s2_valid_r) < OUT_DEPTH;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= out_push && out_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_beat_r      <= out_beat;
+    s2_center_r    <= lane_center;
+    s2_offset_r    <= lane_offset;
+    s2_bit_depth_r <= chroma_r ? pic_r.bit_depth_chroma : pic_r.bit_depth_luma;
+  end
+
+  always_comb begin
+    offset_t value;
+    offset_t top;
+    s2_beat = s2_beat_r;
+    top     = offset_t'((13'd1 << s2_bit_depth_r) - 13'd1);
+    for (int lane = 0; lane < 8; lane++) begin
+      value = offset_t'(s2_center_r[lane]) + s2_offset_r[lane];
+      if (value < 0) begin
+        s2_beat.sample[lane] = '0;
+      end else if (value > top) begin
+        s2_beat.sample[lane] = sample_t'(top);
+      end else begin
+        s2_beat.sample[lane] = value[SAMPLE_W-1:0];
+      end
+    end
+    if (s2_beat_r.kind != OUT_SAMPLES) begin
+      s2_beat.sample = '0;
+    end
+  end
+
   nv_fifo #(
     .WIDTH($bits(out_beat_t)),
-    .DEPTH(16)
+    .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push_valid(out_push),
-    .o_push_ready(out_ready),
-    .i_push_data(out_beat),
+    .i_push_valid(s2_valid_r),
+    .o_push_ready(),
+    .i_push_data(s2_beat),
     .o_pop_valid(o_out_valid),
     .i_pop_ready(i_out_ready),
     .o_pop_data(o_out),
-    .o_count()
+    .o_count(out_count)
   );
 
   // ---------------------------------------------------------------------------
