@@ -31,16 +31,26 @@ above line         QpY, intra, PCM or bypass, cbf of the 8x8      512 x 12 bit
                    blocks on the CTB row's bottom edge
 column memory      the same for the right 8x8 column, and the     272 x 30 bit
                    edge parameters of the deferred columns
+edge words         the last chroma word of the 4 bottom rows of   4 x 256 x 80 bit
+                   a CTB at a tile's right edge, by CTB column
 ================== ============================================== ==================================
 
 The column buffers are indexed by picture row over the full height. They serve the CTB to the right, which
 follows at once inside a tile and a whole tile later at a tile boundary, so the same memory is the tile column
 buffer.
 
+The row buffers are indexed by picture column. A CTB leaves the last word of its bottom rows to the next CTB of
+the row, whose prefill covers it. When the next CTB column starts another tile, that CTB comes only after the
+rest of the current tile, and the CTB below would read a stale or unwritten word. A CTB at a tile's right edge
+therefore writes its last chroma word to the edge words and the CTB below reads it from there. Luma needs no
+such word, because the last 4 luma columns of a CTB wait for the next CTB's left edge anyway.
+
 Processing of one CTB
 ~~~~~~~~~~~~~~~~~~~~~
 
-QpY is signed, because it goes down to -QpBdOffsetY in 10-bit streams, and so is the average QP of an edge. The collector reads the CTB's lf records into maps (QpY, intra and PCM or bypass per 8x8 block, cbf per 4x4
+QpY is signed, because it goes down to -QpBdOffsetY in 10-bit streams, and so is the average QP of an edge.
+The luma filters compute in 15 bits and the chroma filter in 14, because 9 x (q0 - p0) and the sums of the
+strong filter exceed 13 bits at 10 bits per sample. The collector reads the CTB's lf records into maps (QpY, intra and PCM or bypass per 8x8 block, cbf per 4x4
 block, transform edges) and its four motion_edge beats. A coding-unit boundary is always a transform edge. The
 loader writes the recon beats into the CTB area of the set. The engine then runs five phases:
 
@@ -94,9 +104,11 @@ Status
 Built: the whole unit as described, for CTB sizes 16, 32 and 64 and 8- and 10-bit samples. Tested by
 ``make test-dbf``: random pictures (200x120 with 64x64 CTBs in 8 bits, 136x72 with 32x32 CTBs in 10 bits,
 96x64 with 16x16 CTBs, 72x136 with 60 % stalls on every stream) and a fifth (136x72 in 10 bits) with QpY from
--12 to 45, each with random coding and transform trees,
+-12 to 45, and a sixth like it with large level steps between blocks, each with random coding and transform trees,
 prediction edges, motion flags, PCM and bypass blocks, disabled slices, concealed CTBs and random CTB-edge flags.
 The deblocked picture is compared with a picture-level C implementation of 8.7.2 written for this testbench by
 the unit's designer (dv/dbf/ref_dbf.c); every sample must be written exactly once. The reference model's dumps
-replace that check once they exist. Not tested yet: tiles (the column-buffer path with a tile in between) and
-more than one picture in a run.
+replace that check once the testbench reads them. Tiles are tested at the top level only (writer_tiles_explicit
+and writer_tiles_uniform of the full clip set, with loop filtering across tiles on and off, and motion edges
+with bS 1 on a vertical tile boundary in writer_tiles_uniform). Not tested in the unit: more than one picture in
+a run.
