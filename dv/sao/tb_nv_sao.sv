@@ -15,7 +15,7 @@ module tb_nv_sao;
                                                  input int tile);
   import "DPI-C" function void sao_run();
 
-  localparam int MAX_W = 1024;
+  localparam int MAX_W = 2048;
   localparam int MAX_H = 512;
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam longint LUMA_BASE = 40'h10_0000_0000 >> 4;
@@ -23,7 +23,7 @@ module tb_nv_sao;
   localparam longint MF_BASE = LUMA_BASE + 40'h20_0000;
   localparam longint REF_LUMA_BASE = LUMA_BASE + 40'h40_0000;
   localparam longint REF_CHROMA_BASE = LUMA_BASE + 40'h50_0000;
-  localparam int PITCH = 1024;
+  localparam int PITCH = 2048;
   // write beats of the output and the reference copy for a 10-bit 64x64 CTU
   localparam int BEAT_BUDGET = 768;
 
