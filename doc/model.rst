@@ -42,6 +42,10 @@ Usage
      - a single dump file
    * - ``--no-loop-filter``
      - skips deblocking and SAO, to compare with ``ffmpeg -skip_loop_filter all`` when looking for a mismatch
+   * - ``--predict IN OUT``
+     - runs only the inter prediction of the decoder (8.5.3.3.3 and 8.5.3.3.4) on the pictures and PUs of the
+       text file IN and writes an ``ipred`` record per PU to OUT; the record formats of IN are listed at the top
+       of predict.cpp. Unit tests use it for references and motion that no clip holds
    * - ``--stats``
      - counts of the coding tools met (part modes, transform skip, sign hiding, SAO types, explicit weights,
        temporal candidates, substreams and others), used to confirm what a clip covers
@@ -182,6 +186,10 @@ arrays are written from the highest index down. Files written with ``--dump DIR`
    * - ``mv.txt``
      - nv_inter
      - ``pu`` (``mv_pu_t``)
+   * - ``ipred.txt``
+     - nv_inter
+     - ``ipred``: the predicted samples of each inter PU, in the order of the ``pu`` records of ``mv.txt``: its
+       luma rows, then its chroma rows as Cb and Cr pairs
    * - ``mf.txt``
      - nv_sao
      - ``mf`` (``mf_entry_t``), one per 16x16 block inside the picture, raster order in the CTB

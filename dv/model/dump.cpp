@@ -16,6 +16,17 @@ void record(FILE *f, const char *kind, std::initializer_list<Field> fields) {
   record(f, kind, std::vector<Field>(fields));
 }
 
+// predicted samples of an inter PU: its luma rows, then its chroma rows as Cb and Cr pairs
+void dump_ipred(FILE *f, const Picture &pic, int x, int y, int w, int h) {
+  if (!f) return;
+  fputs("ipred", f);
+  for (int j = 0; j < h; j++)
+    for (int i = 0; i < w; i++) fprintf(f, " %x", pic.at(0, x + i, y + j));
+  for (int j = 0; j < h / 2; j++)
+    for (int i = 0; i < w / 2; i++) fprintf(f, " %x %x", pic.at(1, x / 2 + i, y / 2 + j), pic.at(2, x / 2 + i, y / 2 + j));
+  fputc('\n', f);
+}
+
 // ctu_info_t of the RTL package, fields in declaration order
 std::vector<Field> SliceDecoder::ctu_info(int rs, int ts, bool concealed, bool first_in_slice) {
   int w = part_.w_ctbs;
@@ -236,6 +247,7 @@ void SliceDecoder::dump_pu(int x0, int y0, int w, int h, int part_idx, bool merg
                         {mvp[1], 1},
                         {0, 1}},
                        21});
+  if (!cu_intra_) dump_ipred(dumps_.ipred, pic_, x0, y0, w, h);
   if (dumps_.mv && !cu_intra_) {
     auto ref_poc = [&](int l) -> long long { return mi.pred[l] ? dec_.ref_list_[l][mi.ref_idx[l]]->poc : 0; };
     auto grey = [&](int l) -> long long { return mi.pred[l] ? dec_.ref_list_[l][mi.ref_idx[l]]->missing : 0; };

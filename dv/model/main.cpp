@@ -9,7 +9,7 @@
 static void usage() {
   fprintf(stderr,
           "usage: nv_model [-o out.yuv] [--pics dir] [--dump dir] [--memory file] [--motion file] [--bins file]\n"
-          "                [--slices file]\n"
+          "                [--slices file] [--predict in.txt out.txt]\n"
           "                [--ctu file] [--errors file] [--stats] [--no-loop-filter] stream.hevc\n");
 }
 
@@ -48,6 +48,7 @@ int main(int argc, char **argv) {
       dumps.pred = open((dir + "/pred.txt").c_str());
       dumps.lf = open((dir + "/lf.txt").c_str());
       dumps.mv = open((dir + "/mv.txt").c_str());
+      dumps.ipred = open((dir + "/ipred.txt").c_str());
       dumps.mf = open((dir + "/mf.txt").c_str());
       dumps.resid = open((dir + "/resid.txt").c_str());
       dumps.pictures = open((dir + "/pictures.txt").c_str());
@@ -60,7 +61,10 @@ int main(int argc, char **argv) {
       dumps.motion = fopen(argv[++i], "wb");
     else if (a == "--memory" && has_value)
       dumps.memory = fopen(argv[++i], "wb");
-    else if (a == "--no-loop-filter")
+    else if (a == "--predict" && i + 2 < argc) {
+      int rc = nv::run_predict(argv[i + 1], argv[i + 2]);
+      return rc;
+    } else if (a == "--no-loop-filter")
       no_loop_filter = true;
     else if (a == "--stats")
       stats = true;
@@ -97,7 +101,7 @@ int main(int argc, char **argv) {
   dec.decode_stream(stream);
   if (dec.out_yuv) fclose(dec.out_yuv);
   for (FILE *f : {dumps.bins, dumps.slices, dumps.ctu, dumps.errors, dumps.cu, dumps.tu, dumps.pred, dumps.lf,
-                  dumps.mv, dumps.mf, dumps.resid, dumps.pictures, dumps.memory, dumps.edges, dumps.nals, dumps.motion})
+                  dumps.mv, dumps.ipred, dumps.mf, dumps.resid, dumps.pictures, dumps.memory, dumps.edges, dumps.nals, dumps.motion})
     if (f) fclose(f);
   if (stats) nv::print_counts(stdout);
   fprintf(stderr, "%d pictures, %d errors\n", dec.pictures_decoded, dec.errors);

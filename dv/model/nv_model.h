@@ -302,6 +302,21 @@ struct Picture {
   int ch(int c) const { return c ? height / 2 : height; }
 };
 
+// one PU of inter prediction, as the decoder and the --predict mode give it
+struct InterPrediction {
+  int x = 0, y = 0, w = 0, h = 0;
+  bool pred[2] = {false, false};
+  const Picture *ref[2] = {nullptr, nullptr};
+  int mv[2][2] = {{0, 0}, {0, 0}};
+  bool weighted = false;
+  int luma_denom = 0, chroma_denom = 0;
+  const PredWeight *weight[2] = {nullptr, nullptr};
+};
+
+void predict_inter_samples(const InterPrediction &ip, Picture &out);
+int run_predict(const char *in, const char *out);
+void dump_ipred(FILE *f, const Picture &pic, int x, int y, int w, int h);
+
 // dump streams selected on the command line
 struct Dumps {
   FILE *bins = nullptr;
@@ -313,6 +328,7 @@ struct Dumps {
   FILE *pred = nullptr;
   FILE *lf = nullptr;
   FILE *mv = nullptr;
+  FILE *ipred = nullptr;
   FILE *mf = nullptr;
   FILE *resid = nullptr;
   FILE *pictures = nullptr;

@@ -471,22 +471,22 @@ void SliceDecoder::derive_amvp(int xcb, int ycb, int ncbs, int xpb, int ypb, int
   mv[1] = cand[mvp_flag][1];
 }
 
-// fractional sample interpolation (8.5.3.3.3) and weighted prediction (8.5.3.3.4)
-void SliceDecoder::inter_predict(int xpb, int ypb, int w, int h, const MotionInfo &mi) {
+// fractional sample interpolation (8.5.3.3.3) and weighted prediction (8.5.3.3.4) of one PU into out
+void predict_inter_samples(const InterPrediction &ip, Picture &out) {
   static int pred[2][64 * 64];
-  bool weighted = (sh_.slice_type == SLICE_P && pps_.weighted_pred) || (sh_.slice_type == SLICE_B && pps_.weighted_bipred);
+  int xpb = ip.x, ypb = ip.y, w = ip.w, h = ip.h;
 
   for (int c = 0; c < 3; c++) {
-    int bd = c ? sps_.bit_depth_chroma : sps_.bit_depth_luma;
+    int bd = c ? out.bit_depth_chroma : out.bit_depth_luma;
     int cw = c ? w / 2 : w, chh = c ? h / 2 : h;
     int xs = c ? xpb / 2 : xpb, ys = c ? ypb / 2 : ypb;
     int shift1 = std::min(4, bd - 8), shift3 = std::max(2, 14 - bd);
     for (int l = 0; l < 2; l++) {
-      if (!mi.pred[l]) continue;
-      Picture *ref = dec_.ref_list_[l][mi.ref_idx[l]];
+      if (!ip.pred[l]) continue;
+      const Picture *ref = ip.ref[l];
       int pw = ref->cw(c), ph = ref->ch(c);
       auto sample = [&](int x, int y) { return (int)ref->at(c, clip3(0, pw - 1, x), clip3(0, ph - 1, y)); };
-      int mvx = mi.mv[l][0], mvy = mi.mv[l][1];
+      int mvx = ip.mv[l][0], mvy = ip.mv[l][1];
       int fx, fy, ix, iy;
       if (c == 0) {
         fx = mvx & 3;
@@ -533,26 +533,26 @@ void SliceDecoder::inter_predict(int xpb, int ypb, int w, int h, const MotionInf
 
     int maxv = (1 << bd) - 1;
     int shift = 14 - bd;
-    bool bi = mi.pred[0] && mi.pred[1];
-    int l0 = mi.pred[0] ? 0 : 1;
+    bool bi = ip.pred[0] && ip.pred[1];
+    int l0 = ip.pred[0] ? 0 : 1;
     for (int y = 0; y < chh; y++)
       for (int x = 0; x < cw; x++) {
         int v;
         int i = y * cw + x;
-        if (!weighted) {
+        if (!ip.weighted) {
           if (bi)
             v = (pred[0][i] + pred[1][i] + (1 << shift)) >> (shift + 1);
           else
             v = (pred[l0][i] + (shift > 0 ? 1 << (shift - 1) : 0)) >> shift;
         } else {
-          int denom = c ? sh_.chroma_log2_weight_denom : sh_.luma_log2_weight_denom;
+          int denom = c ? ip.chroma_denom : ip.luma_denom;
           int log2wd = denom + shift;
           auto wt = [&](int l) {
-            const PredWeight &pw = sh_.weights[l][mi.ref_idx[l]];
+            const PredWeight &pw = *ip.weight[l];
             return c ? pw.chroma_weight[c - 1] : pw.luma_weight;
           };
           auto of = [&](int l) {
-            const PredWeight &pw = sh_.weights[l][mi.ref_idx[l]];
+            const PredWeight &pw = *ip.weight[l];
             return (c ? pw.chroma_offset[c - 1] : pw.luma_offset) * (1 << (bd - 8));
           };
           if (bi) {
@@ -563,9 +563,30 @@ void SliceDecoder::inter_predict(int xpb, int ypb, int w, int h, const MotionInf
             v = pred[l0][i] * wt(l0) + of(l0);
           }
         }
-        pic_.at(c, xs + x, ys + y) = (uint16_t)clip3(0, maxv, v);
+        out.at(c, xs + x, ys + y) = (uint16_t)clip3(0, maxv, v);
       }
   }
+}
+
+void SliceDecoder::inter_predict(int xpb, int ypb, int w, int h, const MotionInfo &mi) {
+  InterPrediction ip;
+  ip.x = xpb;
+  ip.y = ypb;
+  ip.w = w;
+  ip.h = h;
+  ip.weighted = (sh_.slice_type == SLICE_P && pps_.weighted_pred) || (sh_.slice_type == SLICE_B && pps_.weighted_bipred);
+  ip.luma_denom = sh_.luma_log2_weight_denom;
+  ip.chroma_denom = sh_.chroma_log2_weight_denom;
+  for (int l = 0; l < 2; l++) {
+    ip.pred[l] = mi.pred[l];
+    ip.mv[l][0] = mi.mv[l][0];
+    ip.mv[l][1] = mi.mv[l][1];
+    if (mi.pred[l]) {
+      ip.ref[l] = dec_.ref_list_[l][mi.ref_idx[l]];
+      ip.weight[l] = &sh_.weights[l][mi.ref_idx[l]];
+    }
+  }
+  predict_inter_samples(ip, pic_);
 
   // motion kept for TMVP of later pictures
   for (int y = ypb; y < ypb + h; y += 4)
