@@ -3,4 +3,3 @@
 tb_nv_inter.sv
 ../mvd/tb_dump_pkg.sv
 tb_nv_inter_model.sv
-ref_inter.c

@@ -3,21 +3,8 @@ module tb_nv_inter;
   import nv_pkg::*;
   import nv_axi_pkg::*;
 
-  import "DPI-C" function void model_init(input int seed, input int width, input int height, input int pitch,
-                                          input int p010, input int bd_luma, input int bd_chroma,
-                                          input longint base0, input longint base1);
-  import "DPI-C" function int model_mem_byte(input longint addr);
-  import "DPI-C" function void model_set_weight(input int list, input int comp, input int weight, input int offset);
-  import "DPI-C" function void model_predict(input int x, input int y, input int w, input int h, input int pred_l0,
-                                             input int pred_l1, input int pic0, input int pic1, input int grey0,
-                                             input int grey1, input int mv0x, input int mv0y, input int mv1x,
-                                             input int mv1y, input int explicit_wp, input int luma_denom,
-                                             input int chroma_denom, input int idx0, input int idx1);
-  import "DPI-C" function int model_out(input int index);
-
-  localparam int unsigned WATCHDOG = 3_000_000;
-  localparam longint BASE0 = 64'h0001_0000;
-  localparam longint BASE1 = 64'h0040_0000;
+  localparam int unsigned WATCHDOG = 4_000_000;
+  localparam int unsigned MAX_PICS = 12;
 
   logic i_clk = 1'b0;
   logic i_rst_n = 1'b0;
@@ -35,6 +22,7 @@ module tb_nv_inter;
   logic         ipred_valid;
   logic         ipred_ready;
   ipred_rec_t   ipred;
+  pic_release_t released;
   logic         err_valid;
   err_event_t   err;
 
@@ -58,37 +46,222 @@ module tb_nv_inter;
     .o_ipred_valid(ipred_valid),
     .i_ipred_ready(ipred_ready),
     .o_ipred(ipred),
+    .o_release(released),
     .o_err_valid(err_valid),
     .o_err(err)
   );
 
-  // test settings
-  string test_name;
-  int    width;
-  int    height;
-  int    pitch;
-  int    p010;
-  int    bit_depth;
-  int    explicit_wp;
-  int    num_pus;
-  int    stall_pct;
-  int    errors;
-  int    checked_pus;
-  int    reads;
+  string  test;
+  string  work;
+  int     errors;
   longint cycles;
 
+  // reference pictures: samples, and their tiled copy in memory
   typedef struct {
-    int ctb_x;
+    int     width;
+    int     height;
+    int     bit_depth;
+    int     pitch;
+    longint luma_base;
+    longint chroma_base;
+    int     pic_id;
+    logic   grey;
+  } ref_pic_info_t;
+
+  ref_pic_info_t refs [MAX_PICS];
+  int            samples [MAX_PICS][3][];
+  byte unsigned  mem [longint];
+
+  function automatic longint tile_addr(input longint base, input int pitch, input int row, input int byte_pos);
+    return base + longint'(8 * pitch) * longint'(row / 8) + longint'(256 * (byte_pos / 32)) + longint'(32 * (row % 8))
+           + longint'(byte_pos % 32);
+  endfunction
+
+  // a picture's samples: smooth gradients with noise, and bands of extreme values that stress the filter range
+  function automatic void make_picture(input int k, input int width, input int height, input int bit_depth,
+                                       input int pic_id, input int style);
+    int maxv;
+    maxv = (1 << bit_depth) - 1;
+    refs[k].width       = width;
+    refs[k].height      = height;
+    refs[k].bit_depth   = bit_depth;
+    refs[k].pitch       = (width * (bit_depth > 8 ? 2 : 1) + 63) / 64 * 64;
+    refs[k].luma_base   = 64'h10_0000_0000 + longint'(k) * 64'h100_0000;
+    refs[k].chroma_base = refs[k].luma_base + (longint'(8 * refs[k].pitch) * longint'((height + 7) / 8) + 255) / 256 * 256;
+    refs[k].pic_id      = pic_id;
+    refs[k].grey        = 1'b0;
+    for (int c = 0; c < 3; c++) begin
+      int w;
+      int h;
+      w = c == 0 ? width : width / 2;
+      h = c == 0 ? height : height / 2;
+      samples[k][c] = new[w * h];
+      for (int y = 0; y < h; y++) begin
+        for (int x = 0; x < w; x++) begin
+          int v;
+          if (style == 1 && ((x / 3 + y / 5) % 4 == 0)) begin
+            v = ((x + y) % 2 == 0) ? maxv : 0;
+          end else if (style == 1 && ((x / 7 + y / 3) % 5 == 1)) begin
+            v = ((x / 2 + y) % 2 == 0) ? maxv : maxv - 3;
+          end else begin
+            v = (x * (3 + c) + y * (5 - c) + k * 37) % (maxv + 1);
+            v = v + int'($urandom_range(16)) - 8;
+            v = v < 0 ? 0 : v > maxv ? maxv : v;
+          end
+          samples[k][c][y * w + x] = v;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void store_picture(input int k);
+    int wide;
+    wide = refs[k].bit_depth > 8 ? 1 : 0;
+    for (int c = 0; c < 3; c++) begin
+      int w;
+      int h;
+      w = c == 0 ? refs[k].width : refs[k].width / 2;
+      h = c == 0 ? refs[k].height : refs[k].height / 2;
+      for (int y = 0; y < h; y++) begin
+        for (int x = 0; x < w; x++) begin
+          int     v;
+          int     b;
+          longint base;
+          v    = samples[k][c][y * w + x];
+          b    = c == 0 ? x : 2 * x + c - 1;
+          base = c == 0 ? refs[k].luma_base : refs[k].chroma_base;
+          if (wide != 0) begin
+            mem[tile_addr(base, refs[k].pitch, y, 2 * b)]     = 8'(v << 6);
+            mem[tile_addr(base, refs[k].pitch, y, 2 * b + 1)] = 8'(v >> 2);
+          end else begin
+            mem[tile_addr(base, refs[k].pitch, y, b)] = 8'(v);
+          end
+        end
+      end
+    end
+  endfunction
+
+  // model input: pictures, then the PUs in the order they are sent
+  int model_fd;
+
+  function automatic void model_picture(input int id, input int k, input int zero_tile_x, input int zero_tile_y);
+    int bytes;
+    bytes = refs[k].bit_depth > 8 ? 2 : 1;
+    if (refs[k].grey) begin
+      $fdisplay(model_fd, "grey %0d %0d %0d %0d %0d", id, refs[k].width, refs[k].height, refs[k].bit_depth,
+                refs[k].bit_depth);
+      return;
+    end
+    $fdisplay(model_fd, "pic %0d %0d %0d %0d %0d", id, refs[k].width, refs[k].height, refs[k].bit_depth,
+              refs[k].bit_depth);
+    for (int c = 0; c < 3; c++) begin
+      int w;
+      int h;
+      w = c == 0 ? refs[k].width : refs[k].width / 2;
+      h = c == 0 ? refs[k].height : refs[k].height / 2;
+      for (int y = 0; y < h; y++) begin
+        string line;
+        line = "";
+        for (int x = 0; x < w; x++) begin
+          int v;
+          v = samples[k][c][y * w + x];
+          // the luma tile that answers with an error reads as zeros
+          if (c == 0 && (x * bytes) / 32 == zero_tile_x && y / 8 == zero_tile_y) begin
+            v = 0;
+          end
+          line = {line, $sformatf(" %0x", v)};
+        end
+        $fdisplay(model_fd, "%s", line);
+      end
+    end
+  endfunction
+
+  // what the test sends: pictures of PUs
+  typedef struct {
+    int     ctb_x;
+    int     ctb_y;
     mv_pu_t pu;
-  } sent_pu_t;
+    int     model_ref [2];
+    int     weighted;
+    int     luma_denom;
+    int     chroma_denom;
+    weight_t weight [2];
+    logic   check;
+  } pu_t;
 
-  int       wm_rows;
-  int       error_after;
-  int       bus_errors_seen;
-  logic     mem_reset;
+  typedef struct {
+    int      job;
+    int      width;
+    int      height;
+    int      bit_depth;
+    int      slot_ref [4];
+    int      slots;
+    int      in_flight_slot;
+    logic [DPB_SIZE-1:0] release_valid;
+    int      release_id [DPB_SIZE];
+    int      weighted;
+    weight_t weight [2];
+    int      luma_denom;
+    int      chroma_denom;
+    int      first_pu;
+    int      pus;
+    logic    after_previous;
+  } job_t_tb;
 
-  sent_pu_t sent_q[$];
-  rec_kind_e kind_q[$];
+  job_t_tb jobs [$];
+  pu_t     pus [$];
+  int      expected [$][$];
+
+  function automatic void model_pu(input pu_t p);
+    int x;
+    int y;
+    x = (p.ctb_x << 6) + int'(p.pu.x);
+    y = (p.ctb_y << 6) + int'(p.pu.y);
+    $fwrite(model_fd, "pu %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", x, y, p.pu.w, p.pu.h,
+            p.pu.pred_l0, p.pu.pred_l1, p.model_ref[0], p.model_ref[1], int'(p.pu.mv_l0.x), int'(p.pu.mv_l0.y),
+            int'(p.pu.mv_l1.x), int'(p.pu.mv_l1.y), p.weighted, p.luma_denom, p.chroma_denom);
+    for (int l = 0; l < 2; l++) begin
+      $fwrite(model_fd, " %0d %0d %0d %0d %0d %0d", int'(p.weight[l].luma_weight), int'(p.weight[l].luma_offset),
+              int'(p.weight[l].cb_weight), int'(p.weight[l].cb_offset), int'(p.weight[l].cr_weight),
+              int'(p.weight[l].cr_offset));
+    end
+    $fdisplay(model_fd, "");
+  endfunction
+
+  task automatic run_model();
+    int    fd;
+    string kind;
+    $fclose(model_fd);
+    if ($system($sformatf("../../build/model/nv_model --predict %s/predict_in.txt %s/predict_out.txt", work, work))
+        != 0) begin
+      $error("the reference model failed on %s/predict_in.txt", work);
+      errors++;
+      return;
+    end
+    fd = $fopen({work, "/predict_out.txt"}, "r");
+    if (fd == 0) begin
+      $error("no model output");
+      errors++;
+      return;
+    end
+    foreach (pus[i]) begin
+      int n;
+      int values[$];
+      n = int'(pus[i].pu.w) * int'(pus[i].pu.h) * 3 / 2;
+      if ($fscanf(fd, "%s", kind) != 1 || kind != "ipred") begin
+        $error("model output ends at PU %0d", i);
+        errors++;
+        break;
+      end
+      for (int k = 0; k < n; k++) begin
+        int v;
+        void'($fscanf(fd, "%h", v));
+        values.push_back(v);
+      end
+      expected.push_back(values);
+    end
+    $fclose(fd);
+  endtask
 
   // memory: per-ID queues, random latency, IDs served in random order with beats interleaved
   typedef struct {
@@ -96,59 +269,73 @@ module tb_nv_inter;
     int     beats;
     int     sent;
     longint due;
-    logic [2:0] id;
-    logic   error;
   } mem_req_t;
 
-  mem_req_t id_q[8][$];
-  int       outstanding[8];
+  mem_req_t id_q [8][$];
+  longint   error_addr;
+  int       error_reads;
+  int       reads;
+  int       backpressure;
+  int       wm_step;
 
   always_ff @(posedge i_clk) begin
-    req_ready <= i_rst_n && ($urandom_range(99) < 80);
+    req_ready   <= i_rst_n && ($urandom_range(99) >= backpressure);
+    ipred_ready <= i_rst_n && ($urandom_range(99) >= backpressure);
   end
 
+  function automatic logic tile_known(input longint addr, output int k, output int plane, output int row);
+    for (int i = 0; i < MAX_PICS; i++) begin
+      for (int p = 0; p < 2; p++) begin
+        longint base;
+        longint size;
+        base = p == 0 ? refs[i].luma_base : refs[i].chroma_base;
+        size = longint'(8 * refs[i].pitch) * longint'(p == 0 ? (refs[i].height + 7) / 8 : (refs[i].height / 2 + 7) / 8);
+        if (refs[i].width != 0 && addr >= base && addr < base + size) begin
+          k     = i;
+          plane = p;
+          row   = int'((addr - base) / longint'(8 * refs[i].pitch)) * 8;
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
   always @(posedge i_clk) begin
-    if (i_rst_n && req_valid && req_ready) begin
+    if (!i_rst_n) begin
+      for (int id = 0; id < 8; id++) begin
+        id_q[id].delete();
+      end
+    end else if (req_valid && req_ready) begin
       mem_req_t r;
+      int       k;
+      int       plane;
+      int       row;
+      reads++;
+      if (req.len != 4'd7 || req.addr[7:0] != '0) begin
+        $error("read of %0d beats at %h is not one aligned tile", req.len + 1, req.addr);
+        errors++;
+      end
+      if (!tile_known(longint'(req.addr), k, plane, row)) begin
+        $error("read at %h outside every reference plane", req.addr);
+        errors++;
+      end else if (wm.active && k == 0 && jobs.size() != 0 && test == "watermark") begin
+        // every row of the tile, in luma rows, must be below the watermark when the read is issued
+        int last_luma;
+        last_luma = plane == 0 ? row + 7 : 2 * (row + 7) + 1;
+        if (last_luma >= int'(wm.sample_rows)) begin
+          $error("tile at %h has luma row %0d, at or above the watermark %0d", req.addr, last_luma, wm.sample_rows);
+          errors++;
+        end
+      end
+      if (longint'(req.addr) == error_addr) begin
+        error_reads++;
+      end
       r.addr  = longint'(req.addr);
       r.beats = int'(req.len) + 1;
       r.sent  = 0;
       r.due   = cycles + longint'($urandom_range(400, 50));
-      r.id    = req.sub_id;
-      r.error = error_after != 0 && (reads == error_after || reads == error_after + 7);
-      if (req.addr[4:0] != 5'd0) begin
-        $error("read address %h not 32-byte aligned", req.addr);
-        errors++;
-      end
-      if ((req.addr >> 12) != ((req.addr + 40'(32 * r.beats) - 1) >> 12)) begin
-        $error("read at %h of %0d beats crosses 4 KB", req.addr, r.beats);
-        errors++;
-      end
-      if (wm.active) begin
-        longint rel;
-        int     row;
-        rel = longint'(req.addr) - BASE0;
-        if (rel >= 0 && rel < longint'(pitch * height)) begin
-          row = int'(rel / pitch);
-          if (row >= int'(wm.sample_rows)) begin
-            $error("luma row %0d read above the watermark %0d", row, wm.sample_rows);
-            errors++;
-          end
-        end else if (rel >= longint'(pitch * height) && rel < longint'(pitch * height * 3 / 2)) begin
-          row = int'((rel - longint'(pitch * height)) / pitch);
-          if (2 * row + 2 > int'(wm.sample_rows)) begin
-            $error("chroma row %0d read above the watermark %0d", row, wm.sample_rows);
-            errors++;
-          end
-        end
-      end
       id_q[req.sub_id].push_back(r);
-      outstanding[req.sub_id]++;
-      reads++;
-      if (outstanding[req.sub_id] > int'(CREDITS_PER_REF)) begin
-        $error("ID %0d has %0d reads outstanding", req.sub_id, outstanding[req.sub_id]);
-        errors++;
-      end
     end
   end
 
@@ -156,12 +343,6 @@ module tb_nv_inter;
     int due_ids[$];
     due_ids.delete();
     data_valid <= 1'b0;
-    if (!i_rst_n) begin
-      for (int id = 0; id < 8; id++) begin
-        id_q[id].delete();
-        outstanding[id] = 0;
-      end
-    end
     if (i_rst_n) begin
       for (int id = 0; id < 8; id++) begin
         if (id_q[id].size() != 0 && id_q[id][0].due <= cycles) begin
@@ -173,18 +354,16 @@ module tb_nv_inter;
         mem_rd_data_t beat;
         id = due_ids[$urandom_range(due_ids.size() - 1)];
         beat.sub_id = 3'(id);
-        beat.error  = id_q[id][0].error;
+        beat.error  = id_q[id][0].addr == error_addr;
         for (int b = 0; b < 32; b++) begin
-          beat.data[8*b +: 8] = 8'(model_mem_byte(id_q[id][0].addr + longint'(32 * id_q[id][0].sent + b)));
+          longint a;
+          a = id_q[id][0].addr + longint'(32 * id_q[id][0].sent + b);
+          beat.data[8*b +: 8] = mem.exists(a) ? mem[a] : 8'($urandom);
         end
         id_q[id][0].sent++;
         beat.last = id_q[id][0].sent == id_q[id][0].beats;
         if (beat.last) begin
           void'(id_q[id].pop_front());
-          outstanding[id]--;
-        end
-        if (beat.error) begin
-          beat.data = '0;
         end
         data_valid <= 1'b1;
         data       <= beat;
@@ -192,121 +371,100 @@ module tb_nv_inter;
     end
   end
 
-  // the watermark of a reference still being written climbs a row every few cycles
+  // a climbing watermark on picture 0 while it is in flight
   always @(posedge i_clk) begin
-    if (wm.active && cycles % 6 == 0 && int'(wm.sample_rows) < height) begin
-      wm.sample_rows <= wm.sample_rows + 1'b1;
+    if (wm.active && wm_step != 0 && cycles % 64 == 0) begin
+      if (int'(wm.sample_rows) + wm_step >= refs[0].height) begin
+        wm.sample_rows <= '1;
+      end else begin
+        wm.sample_rows <= wm.sample_rows + (Y_W + 1)'(wm_step);
+      end
     end
   end
 
-  // output checker
-  int        beat_index;
-  int        pu_luma_beats;
-  int        pu_total_beats;
-  sent_pu_t  cur;
-  logic      in_pu;
-
-  always_ff @(posedge i_clk) begin
-    ipred_ready <= i_rst_n && ($urandom_range(99) >= stall_pct);
-  end
+  // output check
+  int  checked;
+  int  out_pu;
+  int  beat_index;
+  int  pic_ends;
+  int  bus_events;
+  int  bus_jobs [$];
+  int  releases [$];
+  logic in_pu;
+  logic checking;
 
   always @(posedge i_clk) begin
-    if (i_rst_n && ipred_valid && ipred_ready) begin
-      if (ipred.kind == K_DATA && ipred.beat_kind == IPRED_PU) begin
+    cycles <= cycles + 1;
+    if (cycles > longint'(WATCHDOG)) begin
+      $error("watchdog: %0d of %0d PUs checked", checked, pus.size());
+      $display("TEST FAILED");
+      $finish;
+    end
+    if (i_rst_n && err_valid) begin
+      if (err.err_class != ERR_BUS) begin
+        $error("error event of class %0d", err.err_class);
+        errors++;
+      end
+      bus_events++;
+      bus_jobs.push_back(int'(err.job));
+    end
+    if (i_rst_n && released.valid) begin
+      releases.push_back(int'(released.pic_id));
+    end
+    if (i_rst_n && checking && ipred_valid && ipred_ready) begin
+      if (ipred.kind == K_PIC_END) begin
+        pic_ends++;
+      end else if (ipred.kind == K_DATA && ipred.beat_kind == IPRED_PU) begin
         ipred_pu_t head;
         head = ipred_pu_t'(ipred.payload[$bits(ipred_pu_t)-1:0]);
-        if (in_pu || sent_q.size() == 0) begin
+        if (in_pu || out_pu >= pus.size()) begin
           $error("unexpected PU header");
           errors++;
-        end else begin
-          cur = sent_q.pop_front();
-          if (head.x != cur.pu.x || head.y != cur.pu.y || head.w != cur.pu.w || head.h != cur.pu.h) begin
-            $error("PU header %0d,%0d %0dx%0d, expected %0d,%0d %0dx%0d", head.x, head.y, head.w, head.h,
-                   cur.pu.x, cur.pu.y, cur.pu.w, cur.pu.h);
-            errors++;
-          end
-          model_predict(cur.ctb_x * 64 + int'(cur.pu.x), int'(cur.pu.y), int'(cur.pu.w), int'(cur.pu.h),
-                        int'(cur.pu.pred_l0), int'(cur.pu.pred_l1), int'(cur.pu.ref_l0.slot), int'(cur.pu.ref_l1.slot),
-                        int'(cur.pu.ref_l0.grey), int'(cur.pu.ref_l1.grey), int'(cur.pu.mv_l0.x), int'(cur.pu.mv_l0.y),
-                        int'(cur.pu.mv_l1.x), int'(cur.pu.mv_l1.y), explicit_wp, 3, 2, 0, 0);
-          if ($test$plusargs("trace")) begin
-            $display("PU %0d: %0d,%0d %0dx%0d l0 %0d slot %0d mv %0d,%0d l1 %0d slot %0d mv %0d,%0d", checked_pus,
-                     cur.pu.x, cur.pu.y, cur.pu.w, cur.pu.h, cur.pu.pred_l0, cur.pu.ref_l0.slot, cur.pu.mv_l0.x,
-                     cur.pu.mv_l0.y, cur.pu.pred_l1, cur.pu.ref_l1.slot, cur.pu.mv_l1.x, cur.pu.mv_l1.y);
-          end
-          in_pu          = 1'b1;
-          beat_index     = 0;
-          pu_luma_beats  = int'(cur.pu.h) * ((int'(cur.pu.w) + 7) / 8);
-          pu_total_beats = pu_luma_beats + int'(cur.pu.h) / 2 * ((int'(cur.pu.w) + 7) / 8);
-        end
-      end else if (ipred.kind == K_DATA) begin
-        if (!in_pu) begin
-          $error("sample beat outside a PU");
+        end else if (head.x != pus[out_pu].pu.x || head.y != pus[out_pu].pu.y || head.w != pus[out_pu].pu.w
+                     || head.h != pus[out_pu].pu.h) begin
+          $error("PU %0d header %0d,%0d %0dx%0d, expected %0d,%0d %0dx%0d", out_pu, head.x, head.y, head.w, head.h,
+                 pus[out_pu].pu.x, pus[out_pu].pu.y, pus[out_pu].pu.w, pus[out_pu].pu.h);
           errors++;
-        end else begin
-          int w;
-          int h;
-          w = int'(cur.pu.w);
-          h = int'(cur.pu.h);
-          if (beat_index < pu_luma_beats) begin
-            int row;
-            int seg;
-            row = beat_index / ((w + 7) / 8);
-            seg = beat_index % ((w + 7) / 8);
-            for (int i = 0; i < 8; i++) begin
-              if (seg * 8 + i < w) begin
-                int got;
-                int want;
-                got  = int'(ipred.payload[SAMPLE_W*i +: SAMPLE_W]);
-                want = model_out(row * w + seg * 8 + i);
-                if (got != want && error_after == 0) begin
-                  if (errors < 20) begin
-                    $error("PU %0d luma (%0d,%0d): got %0d, expected %0d", checked_pus, seg * 8 + i, row, got, want);
-                  end
-                  errors++;
-                end
-              end
-            end
+        end
+        in_pu      = 1'b1;
+        beat_index = 0;
+      end else if (ipred.kind == K_DATA && in_pu) begin
+        int w;
+        int h;
+        int strips;
+        int luma_beats;
+        w          = int'(pus[out_pu].pu.w);
+        h          = int'(pus[out_pu].pu.h);
+        strips     = (w + 7) / 8;
+        luma_beats = h * strips;
+        for (int i = 0; i < 8; i++) begin
+          int got;
+          int want;
+          int row;
+          int col;
+          got = int'(ipred.payload[SAMPLE_W*i +: SAMPLE_W]);
+          if (beat_index < luma_beats) begin
+            row  = beat_index / strips;
+            col  = (beat_index % strips) * 8 + i;
+            want = col < w ? expected[out_pu][row * w + col] : got;
           end else begin
-            int row;
-            int seg;
-            int rel;
-            rel = beat_index - pu_luma_beats;
-            row = rel / ((w + 7) / 8);
-            seg = rel % ((w + 7) / 8);
-            for (int i = 0; i < 8; i++) begin
-              if (seg * 4 + i / 2 < w / 2) begin
-                int got;
-                int want;
-                got  = int'(ipred.payload[SAMPLE_W*i +: SAMPLE_W]);
-                want = model_out(w * h + row * w + seg * 8 + i);
-                if (got != want && error_after == 0) begin
-                  if (errors < 20) begin
-                    $error("PU %0d chroma %0s (%0d,%0d): got %0d, expected %0d", checked_pus, i % 2 ? "Cr" : "Cb",
-                           seg * 4 + i / 2, row, got, want);
-                  end
-                  errors++;
-                end
-              end
+            row  = (beat_index - luma_beats) / strips;
+            col  = (beat_index - luma_beats) % strips * 4 + i / 2;
+            want = col < w / 2 ? expected[out_pu][w * h + row * w + 2 * col + i % 2] : got;
+          end
+          if (pus[out_pu].check && got != want) begin
+            if (errors < 20) begin
+              $error("PU %0d %s (%0d,%0d)%s: got %0d, expected %0d", out_pu, beat_index < luma_beats ? "luma" : "chroma",
+                     col, row, beat_index < luma_beats ? "" : (i % 2 == 0 ? " Cb" : " Cr"), got, want);
             end
-          end
-          beat_index++;
-          if (beat_index == pu_total_beats) begin
-            in_pu = 1'b0;
-            checked_pus++;
-          end
-        end
-      end else begin
-        rec_kind_e want;
-        if (kind_q.size() == 0) begin
-          $error("unexpected record kind %s", ipred.kind.name());
-          errors++;
-        end else begin
-          want = kind_q.pop_front();
-          if (want != ipred.kind || in_pu) begin
-            $error("record kind %s, expected %s", ipred.kind.name(), want.name());
             errors++;
           end
+        end
+        beat_index++;
+        if (beat_index == luma_beats + h / 2 * strips) begin
+          in_pu = 1'b0;
+          out_pu++;
+          checked++;
         end
       end
     end
@@ -332,39 +490,43 @@ module tb_nv_inter;
     send(kind, MV_PAYLOAD_W'(beat));
   endtask
 
-  pic_param_t   pic;
-  slice_param_t slice;
-  weight_t      weights [2];
-
-  task automatic send_headers(input slice_type_e slice_type);
+  task automatic send_job(input int j);
     logic [PIC_PARAM_BEATS*64-1:0]   pic_bits;
     logic [SLICE_PARAM_BEATS*64-1:0] slice_bits;
+    pic_param_t   pic;
+    slice_param_t slice;
+    int           ctb_x;
+    int           ctb_y;
     pic = '0;
-    pic.job              = 4'd3;
-    pic.width            = X_W'(width);
-    pic.height           = Y_W'(height);
+    pic.job              = 4'(jobs[j].job);
+    pic.width            = X_W'(jobs[j].width);
+    pic.height           = Y_W'(jobs[j].height);
     pic.log2_ctb         = 3'd6;
-    pic.bit_depth_luma   = 4'(bit_depth);
-    pic.bit_depth_chroma = 4'(bit_depth);
-    pic.p010             = p010 != 0;
-    pic.weighted_pred    = explicit_wp != 0;
-    pic.weighted_bipred  = explicit_wp != 0;
-    for (int s = 0; s < 2; s++) begin
-      pic.refs[s].valid       = 1'b1;
-      pic.refs[s].pitch       = PITCH_W'(pitch);
-      pic.refs[s].luma_base   = s == 0 ? addr_t'(BASE0) : addr_t'(BASE1);
-      pic.refs[s].chroma_base = pic.refs[s].luma_base + addr_t'(pitch * height);
-      pic.refs[s].poc         = 32'(s * 2);
+    pic.bit_depth_luma   = 4'(jobs[j].bit_depth);
+    pic.bit_depth_chroma = 4'(jobs[j].bit_depth);
+    pic.p010             = jobs[j].bit_depth > 8;
+    pic.weighted_pred    = jobs[j].weighted != 0;
+    pic.weighted_bipred  = jobs[j].weighted != 0;
+    pic.release_valid    = jobs[j].release_valid;
+    for (int r = 0; r < DPB_SIZE; r++) begin
+      pic.release_id[r] = pic_id_t'(jobs[j].release_id[r]);
     end
-    if (wm.active) begin
-      pic.refs[0].in_flight = 1'b1;
-      pic.refs[0].job       = wm.job;
+    for (int s = 0; s < jobs[j].slots; s++) begin
+      int k;
+      k = jobs[j].slot_ref[s];
+      pic.refs[s].valid           = 1'b1;
+      pic.refs[s].pic_id          = pic_id_t'(refs[k].pic_id);
+      pic.refs[s].pitch           = PITCH_W'(refs[k].pitch);
+      pic.refs[s].ref_luma_base   = addr_t'(refs[k].luma_base);
+      pic.refs[s].ref_chroma_base = addr_t'(refs[k].chroma_base);
+      pic.refs[s].in_flight       = s == jobs[j].in_flight_slot;
+      pic.refs[s].job             = s == jobs[j].in_flight_slot ? wm.job : '0;
     end
     slice = '0;
-    slice.slice_type               = slice_type;
-    slice.luma_log2_weight_denom   = 3'd3;
-    slice.chroma_log2_weight_denom = 3'd2;
-    slice.weights_present          = explicit_wp != 0;
+    slice.slice_type               = SLICE_B;
+    slice.luma_log2_weight_denom   = 3'(jobs[j].luma_denom);
+    slice.chroma_log2_weight_denom = 3'(jobs[j].chroma_denom);
+    slice.weights_present          = jobs[j].weighted != 0;
     pic_bits   = '0;
     slice_bits = '0;
     pic_bits[$bits(pic_param_t)-1:0]     = pic;
@@ -375,275 +537,430 @@ module tb_nv_inter;
     for (int i = 0; i < int'(SLICE_PARAM_BEATS); i++) begin
       send_param(K_SLICE, AUX_ENTRY, i, slice_bits[64*i +: 64]);
     end
-    if (explicit_wp != 0) begin
+    if (jobs[j].weighted != 0) begin
       for (int l = 0; l < 2; l++) begin
-        weights[l].luma_weight = 9'(8 + $urandom_range(20) - 10);
-        weights[l].luma_offset = 11'($urandom_range(60) - 30);
-        weights[l].cb_weight   = 9'(4 + $urandom_range(8) - 4);
-        weights[l].cb_offset   = 12'($urandom_range(40) - 20);
-        weights[l].cr_weight   = 9'(4 + $urandom_range(8) - 4);
-        weights[l].cr_offset   = 12'($urandom_range(40) - 20);
-        model_set_weight(l, 0, int'(weights[l].luma_weight), int'(weights[l].luma_offset));
-        model_set_weight(l, 1, int'(weights[l].cb_weight), int'(weights[l].cb_offset));
-        model_set_weight(l, 2, int'(weights[l].cr_weight), int'(weights[l].cr_offset));
-        // every reference index of a list carries the same weights here
-        for (int r = 0; r < 2; r++) begin
-          send_param(K_AUX, AUX_WEIGHT, 16 * l + r, 64'(weights[l]));
+        for (int s = 0; s < jobs[j].slots; s++) begin
+          send_param(K_AUX, AUX_WEIGHT, 16 * l + s, 64'(jobs[j].weight[l]));
         end
       end
     end
-  endtask
-
-  task automatic send_ctu(input int ctb_x);
-    ctu_info_t info;
-    info = '0;
-    info.job   = 4'd3;
-    info.ctb_x = CTB_X_W'(ctb_x);
-    send(K_CTU, MV_PAYLOAD_W'(info));
-    kind_q.push_back(K_CTU);
-  endtask
-
-  task automatic send_pu(input int ctb_x, input mv_pu_t pu);
-    sent_pu_t s;
-    s.ctb_x = ctb_x;
-    s.pu    = pu;
-    sent_q.push_back(s);
-    send(K_DATA, MV_PAYLOAD_W'(pu));
-  endtask
-
-  task automatic end_ctu();
-    send(K_CTU_END, '0);
-    kind_q.push_back(K_CTU_END);
-  endtask
-
-  // a random PU that fits the CTB
-  function automatic mv_pu_t random_pu(input int mv_range, input logic same_pic, input logic allow_bi);
-    mv_pu_t pu;
-    int sizes_w [10] = '{8, 16, 32, 64, 8, 4, 16, 12, 32, 16};
-    int sizes_h [10] = '{8, 16, 32, 64, 4, 8, 8, 16, 16, 4};
-    int k;
-    k = $urandom_range(9);
-    pu = '0;
-    pu.w = 7'(sizes_w[k]);
-    pu.h = 7'(sizes_h[k]);
-    pu.x = 6'(4 * $urandom_range((64 - sizes_w[k]) / 4));
-    pu.y = 6'(4 * $urandom_range((64 - sizes_h[k]) / 4));
-    case ($urandom_range(2))
-      0: pu.pred_l0 = 1'b1;
-      1: pu.pred_l1 = 1'b1;
-      default: begin
-        pu.pred_l0 = 1'b1;
-        pu.pred_l1 = allow_bi && sizes_w[k] + sizes_h[k] != 12;
+    ctb_x = -1;
+    ctb_y = -1;
+    for (int i = jobs[j].first_pu; i < jobs[j].first_pu + jobs[j].pus; i++) begin
+      if (pus[i].ctb_x != ctb_x || pus[i].ctb_y != ctb_y) begin
+        ctu_info_t info;
+        if (ctb_x >= 0) begin
+          send(K_CTU_END, '0);
+        end
+        ctb_x = pus[i].ctb_x;
+        ctb_y = pus[i].ctb_y;
+        info = '0;
+        info.job   = 4'(jobs[j].job);
+        info.ctb_x = CTB_X_W'(ctb_x);
+        info.ctb_y = CTB_Y_W'(ctb_y);
+        send(K_CTU, MV_PAYLOAD_W'(info));
       end
-    endcase
-    pu.ref_l0.slot = same_pic ? 4'd0 : 4'($urandom_range(1));
-    pu.ref_l1.slot = same_pic ? 4'd0 : 4'($urandom_range(1));
-    pu.mv_l0.x = 16'($signed($urandom_range(2 * mv_range)) - mv_range);
-    pu.mv_l0.y = 16'($signed($urandom_range(2 * mv_range)) - mv_range);
-    pu.mv_l1.x = 16'($signed($urandom_range(2 * mv_range)) - mv_range);
-    pu.mv_l1.y = 16'($signed($urandom_range(2 * mv_range)) - mv_range);
-    pu.last_in_cu = 1'b1;
-    return pu;
+      send(K_DATA, MV_PAYLOAD_W'(pus[i].pu));
+    end
+    if (ctb_x >= 0) begin
+      send(K_CTU_END, '0);
+    end
+    send(K_PIC_END, '0);
+  endtask
+
+  // building a job
+  function automatic int new_job(input int width, input int height, input int bit_depth, input int slots[$]);
+    job_t_tb jb;
+    jb = '{default: 0};
+    jb.job            = (jobs.size() % 15) + 1;
+    jb.width          = width;
+    jb.height         = height;
+    jb.bit_depth      = bit_depth;
+    jb.slots          = slots.size();
+    jb.in_flight_slot = -1;
+    jb.release_valid  = '0;
+    jb.after_previous = 1'b0;
+    jb.luma_denom     = 0;
+    jb.chroma_denom   = 0;
+    jb.first_pu       = pus.size();
+    jb.weight[0]      = '0;
+    jb.weight[1]      = '0;
+    foreach (slots[s]) begin
+      jb.slot_ref[s] = slots[s];
+    end
+    jobs.push_back(jb);
+    return jobs.size() - 1;
   endfunction
 
-  always @(posedge i_clk) begin
-    cycles <= cycles + 1;
-    if (cycles > longint'(WATCHDOG)) begin
-      $error("watchdog: %0d cycles, %0d of %0d PUs checked", cycles, checked_pus, num_pus);
-      $display("TEST FAILED");
-      $finish;
+  function automatic void add_pu(input int j, input int x, input int y, input int w, input int h, input int pred_l0,
+                                 input int pred_l1, input int slot0, input int slot1, input int mv0x, input int mv0y,
+                                 input int mv1x, input int mv1y);
+    pu_t p;
+    p.ctb_x         = x >> 6;
+    p.ctb_y         = y >> 6;
+    p.pu            = '0;
+    p.pu.x          = 6'(x & 63);
+    p.pu.y          = 6'(y & 63);
+    p.pu.w          = 7'(w);
+    p.pu.h          = 7'(h);
+    p.pu.pred_l0    = pred_l0 != 0;
+    p.pu.pred_l1    = pred_l1 != 0;
+    p.pu.ref_l0     = '{grey: refs[jobs[j].slot_ref[slot0]].grey, slot: SLOT_W'(slot0)};
+    p.pu.ref_l1     = '{grey: refs[jobs[j].slot_ref[slot1]].grey, slot: SLOT_W'(slot1)};
+    p.pu.ref_idx_l0 = REF_IDX_W'(slot0);
+    p.pu.ref_idx_l1 = REF_IDX_W'(slot1);
+    p.pu.mv_l0      = '{x: MV_W'(mv0x), y: MV_W'(mv0y)};
+    p.pu.mv_l1      = '{x: MV_W'(mv1x), y: MV_W'(mv1y)};
+    p.pu.last_in_cu = 1'b1;
+    p.model_ref[0]  = 100 * j + slot0;
+    p.model_ref[1]  = 100 * j + slot1;
+    p.weighted      = jobs[j].weighted;
+    p.luma_denom    = jobs[j].luma_denom;
+    p.chroma_denom  = jobs[j].chroma_denom;
+    p.weight        = jobs[j].weight;
+    p.check         = 1'b1;
+    pus.push_back(p);
+    jobs[j].pus++;
+  endfunction
+
+  // model pictures of every job's slots, and its PUs
+  function automatic void model_jobs(input int zero_tile_x, input int zero_tile_y);
+    foreach (jobs[j]) begin
+      for (int s = 0; s < jobs[j].slots; s++) begin
+        model_picture(100 * j + s, jobs[j].slot_ref[s], zero_tile_x, zero_tile_y);
+      end
+      for (int i = jobs[j].first_pu; i < jobs[j].first_pu + jobs[j].pus; i++) begin
+        model_pu(pus[i]);
+      end
     end
-    if (err_valid) begin
-      if (error_after != 0 && err.err_class == ERR_BUS && err.job == 4'd3) begin
-        bus_errors_seen++;
-      end else begin
-        $error("unexpected error event class %s", err.err_class.name());
+  endfunction
+
+  // PU shapes of HEVC at the positions a 64x64 CTB allows
+  function automatic void random_shape(output int w, output int h);
+    int shapes [24][2] = '{'{64, 64}, '{64, 32}, '{32, 64}, '{64, 16}, '{64, 48}, '{16, 64}, '{48, 64}, '{32, 32},
+                           '{32, 16}, '{16, 32}, '{32, 8}, '{32, 24}, '{8, 32}, '{24, 32}, '{16, 16}, '{16, 8},
+                           '{8, 16}, '{16, 4}, '{16, 12}, '{4, 16}, '{12, 16}, '{8, 8}, '{8, 4}, '{4, 8}};
+    int s;
+    s = $urandom_range(23);
+    w = shapes[s][0];
+    h = shapes[s][1];
+  endfunction
+
+  function automatic void random_pus(input int j, input int count, input int mv_range, input int slots,
+                                     input logic bi_same);
+    for (int n = 0; n < count; n++) begin
+      int w;
+      int h;
+      int x;
+      int y;
+      int kind;
+      int s0;
+      int s1;
+      random_shape(w, h);
+      x    = (($urandom_range(jobs[j].width - w)) / w) * w;
+      y    = (($urandom_range(jobs[j].height - h)) / h) * h;
+      // a PU stays inside one CTB
+      x    = (x & ~63) + ((x & 63) + w > 64 ? 64 - w : (x & 63));
+      y    = (y & ~63) + ((y & 63) + h > 64 ? 64 - h : (y & 63));
+      kind = $urandom_range(2);
+      s0   = $urandom_range(slots - 1);
+      s1   = bi_same ? s0 : $urandom_range(slots - 1);
+      // 8x4 and 4x8 PUs are never bi-predicted
+      if (w + h == 12 && kind == 2) begin
+        kind = 0;
+      end
+      add_pu(j, x, y, w, h, kind != 1, kind != 0, s0, s1, $urandom_range(2 * mv_range) - mv_range,
+             $urandom_range(2 * mv_range) - mv_range, $urandom_range(2 * mv_range) - mv_range,
+             $urandom_range(2 * mv_range) - mv_range);
+    end
+  endfunction
+
+  function automatic weight_t random_weight(input int luma_denom, input int chroma_denom);
+    weight_t w;
+    w.luma_weight = 9'((1 << luma_denom) + $urandom_range(255) - 128);
+    w.luma_offset = 11'($urandom_range(255) - 128);
+    w.cb_weight   = 9'((1 << chroma_denom) + $urandom_range(255) - 128);
+    w.cb_offset   = 12'($urandom_range(255) - 128);
+    w.cr_weight   = 9'((1 << chroma_denom) + $urandom_range(255) - 128);
+    w.cr_offset   = 12'($urandom_range(255) - 128);
+    return w;
+  endfunction
+
+  // scenarios
+  longint figure_start;
+  longint figure_end;
+  int     figure_ctbs;
+  int     figure_limit;
+  int     expect_bus;
+  int     expect_min_reads;
+  int     expect_releases [$];
+  int     reset_after;
+
+  task automatic build();
+    int j;
+    case (test)
+      "basic8", "basic10", "bi_same": begin
+        int bd;
+        bd = test == "basic10" ? 10 : 8;
+        make_picture(0, 200, 120, bd, 11, 1);
+        make_picture(1, 200, 120, bd, 12, 0);
+        make_picture(2, 200, 120, bd, 13, 1);
+        j = new_job(200, 120, bd, '{0, 1, 2});
+        random_pus(j, 40, 200, 3, test == "bi_same");
+        if (test == "bi_same") begin
+          add_pu(j, 64, 64, 64, 32, 1, 1, 1, 1, 13, -7, 13, -7);
+          add_pu(j, 0, 0, 32, 32, 1, 1, 2, 2, -5, 22, 6, -1);
+        end
+        j = new_job(200, 120, bd, '{2, 0});
+        random_pus(j, 30, 60, 2, test == "bi_same");
+      end
+      "far": begin
+        make_picture(0, 136, 72, 10, 21, 1);
+        make_picture(1, 136, 72, 10, 22, 0);
+        j = new_job(136, 72, 10, '{0, 1});
+        for (int n = 0; n < 30; n++) begin
+          int w;
+          int h;
+          int big [4] = '{32767, -32768, 32700, -32001};
+          random_shape(w, h);
+          if (w > 64 || h > 64) begin
+            continue;
+          end
+          add_pu(j, $urandom_range(1) * 64, 0, w, h, 1, n % 2, 0, 1, big[n % 4],
+                 $urandom_range(1) ? big[(n + 1) % 4] : $urandom_range(40) - 20, $urandom_range(1) ? big[(n + 2) % 4] : 9,
+                 big[(n + 3) % 4]);
+        end
+      end
+      "weighted8", "weighted10": begin
+        int bd;
+        bd = test == "weighted10" ? 10 : 8;
+        make_picture(0, 128, 64, bd, 31, 1);
+        make_picture(1, 128, 64, bd, 32, 1);
+        for (int n = 0; n < 4; n++) begin
+          j = new_job(128, 64, bd, '{0, 1});
+          jobs[j].weighted     = 1;
+          jobs[j].luma_denom   = n == 0 ? 7 : $urandom_range(7);
+          jobs[j].chroma_denom = n == 0 ? 7 : $urandom_range(7);
+          jobs[j].weight[0]    = random_weight(jobs[j].luma_denom, jobs[j].chroma_denom);
+          jobs[j].weight[1]    = random_weight(jobs[j].luma_denom, jobs[j].chroma_denom);
+          if (n == 0) begin
+            // large weights on samples at the top of the range, where predSamples pass 2^15
+            jobs[j].weight[0].luma_weight = 9'd255;
+            jobs[j].weight[1].luma_weight = 9'd250;
+            jobs[j].weight[0].luma_offset = 11'd127;
+          end
+          random_pus(j, 12, 40, 2, 1'b0);
+          add_pu(j, 0, 0, 64, 64, 1, 0, 0, 0, 2, 2, 0, 0);
+          add_pu(j, 64, 0, 64, 64, 1, 1, 0, 1, 2, 2, 6, 10);
+        end
+      end
+      "grey": begin
+        make_picture(0, 128, 64, 10, 41, 1);
+        refs[1] = refs[0];
+        refs[1].grey = 1'b1;
+        j = new_job(128, 64, 10, '{0, 1});
+        for (int n = 0; n < 12; n++) begin
+          add_pu(j, 16 * (n % 8), 16 * (n / 8), 16, 16, n % 3 != 1, n % 3 != 0, 1, n % 2, 4 * n + 1, 3 - n, -n, 2 * n);
+        end
+        add_pu(j, 64, 0, 64, 64, 1, 0, 1, 1, 5, 5, 0, 0);
+      end
+      "watermark": begin
+        make_picture(0, 192, 128, 8, 51, 0);
+        make_picture(1, 192, 128, 8, 52, 1);
+        wm.active      = 1'b1;
+        wm.job         = 4'd9;
+        wm.sample_rows = '0;
+        wm_step        = 4;
+        j = new_job(192, 128, 8, '{0, 1});
+        jobs[j].in_flight_slot = 0;
+        for (int y = 0; y < 128; y += 32) begin
+          for (int x = 0; x < 192; x += 32) begin
+            add_pu(j, x, y, 32, 32, 1, (x / 32) % 2, 0, 1, 4 * ((x / 32) % 3) - 3, 4 * ((y / 32) % 3) - 2 + 40, 1, 1);
+          end
+        end
+      end
+      "release_reuse": begin
+        make_picture(0, 128, 64, 8, 5, 1);
+        make_picture(1, 128, 64, 8, 6, 0);
+        make_picture(2, 128, 64, 8, 5, 0);
+        refs[2].luma_base   = refs[2].luma_base + 64'h1000;
+        refs[2].chroma_base = refs[2].chroma_base + 64'h1000;
+        j = new_job(128, 64, 8, '{0});
+        add_pu(j, 0, 0, 64, 64, 1, 0, 0, 0, 8, 8, 0, 0);
+        add_pu(j, 64, 0, 64, 64, 1, 0, 0, 0, 0, 0, 0, 0);
+        j = new_job(128, 64, 8, '{1});
+        jobs[j].release_valid    = 16'h0005;
+        jobs[j].release_id[0]    = 5;
+        jobs[j].release_id[2]    = 17;
+        expect_releases          = '{5, 17};
+        add_pu(j, 0, 0, 16, 16, 1, 0, 0, 0, 0, 0, 0, 0);
+        j = new_job(128, 64, 8, '{2});
+        add_pu(j, 0, 0, 64, 64, 1, 0, 0, 0, 8, 8, 0, 0);
+        add_pu(j, 64, 0, 64, 64, 1, 0, 0, 0, 0, 0, 0, 0);
+      end
+      "bus_error": begin
+        // three pictures, each sent once the last is out, must each read the failing tile again; three more
+        // sent back to back may share one failing read, and each still gets its event
+        make_picture(0, 128, 64, 8, 61, 0);
+        error_addr = tile_addr(refs[0].luma_base, refs[0].pitch, 16, 64);
+        for (int n = 0; n < 6; n++) begin
+          j = new_job(128, 64, 8, '{0});
+          jobs[j].after_previous = n < 3;
+          add_pu(j, 64, 16, 16, 16, 1, 0, 0, 0, 0, 0, 0, 0);
+        end
+        expect_bus       = 6;
+        expect_min_reads = 4;
+      end
+      "reset_mid": begin
+        make_picture(0, 128, 64, 10, 71, 1);
+        make_picture(1, 128, 64, 10, 72, 0);
+        j = new_job(128, 64, 10, '{0, 1});
+        random_pus(j, 20, 40, 2, 1'b0);
+        reset_after = 500;
+      end
+      "perf_bi16", "perf_bi8", "perf_pu64", "perf_random": begin
+        int size;
+        make_picture(0, 320, 128, 10, 81, 0);
+        make_picture(1, 320, 128, 10, 82, 0);
+        size = test == "perf_bi8" ? 8 : test == "perf_pu64" ? 64 : 16;
+        j = new_job(320, 128, 10, '{0, 1});
+        for (int c = 0; c < 4; c++) begin
+          for (int y = 0; y < 64; y += size) begin
+            for (int x = 0; x < 64; x += size) begin
+              if (test == "perf_random") begin
+                add_pu(j, 64 * c + x, 64 + y, size, size, 1, 1, 0, 1,
+                       $urandom_range(512) - 256, $urandom_range(256) - 128, $urandom_range(512) - 256,
+                       $urandom_range(256) - 128);
+              end else begin
+                add_pu(j, 64 * c + x, 64 + y, size, size, 1, 1, 0, 1, 37, -23, -26, 15);
+              end
+            end
+          end
+        end
+        figure_ctbs  = 4;
+        figure_limit = test == "perf_bi16" ? 2300 : 0;
+      end
+      default: begin
+        $error("unknown test %s", test);
+      end
+    endcase
+  endtask
+
+  initial begin
+    mv_valid     = 1'b0;
+    mv           = '0;
+    wm           = '0;
+    errors       = 0;
+    cycles       = 0;
+    checked      = 0;
+    out_pu       = 0;
+    pic_ends     = 0;
+    bus_events   = 0;
+    in_pu        = 1'b0;
+    checking     = 1'b1;
+    error_addr   = -1;
+    error_reads  = 0;
+    reads        = 0;
+    backpressure = 20;
+    wm_step      = 0;
+    expect_bus   = 0;
+    expect_min_reads = 0;
+    figure_ctbs  = 0;
+    reset_after  = 0;
+    for (int k = 0; k < MAX_PICS; k++) begin
+      refs[k] = '{default: 0};
+    end
+    if (!$value$plusargs("test=%s", test)) begin
+      test = "basic8";
+    end
+    work = {"work_", test};
+    void'($system({"mkdir -p ", work}));
+    model_fd = $fopen({work, "/predict_in.txt"}, "w");
+    build();
+    for (int k = 0; k < MAX_PICS; k++) begin
+      if (refs[k].width != 0 && !refs[k].grey) begin
+        store_picture(k);
+      end
+    end
+    model_jobs(error_addr >= 0 ? 2 : -1, error_addr >= 0 ? 2 : -1);
+    run_model();
+
+    repeat (4) @(posedge i_clk);
+    if (reset_after != 0) begin
+      // a first run is cut by a reset in the middle of a PU; nothing of it is checked
+      checking = 1'b0;
+      i_rst_n  = 1'b1;
+      fork
+        begin
+          for (int j = 0; j < jobs.size(); j++) begin
+            send_job(j);
+          end
+        end
+        begin
+          repeat (reset_after) @(posedge i_clk);
+        end
+      join_any
+      disable fork;
+      i_rst_n  <= 1'b0;
+      mv_valid <= 1'b0;
+      repeat (3) @(posedge i_clk);
+      in_pu      = 1'b0;
+      out_pu     = 0;
+      checked    = 0;
+      pic_ends   = 0;
+      checking   = 1'b1;
+      i_rst_n   <= 1'b1;
+      // the first record goes in with the first cycle out of reset
+    end else begin
+      i_rst_n = 1'b1;
+      @(posedge i_clk);
+    end
+    figure_start = cycles;
+    for (int j = 0; j < jobs.size(); j++) begin
+      if (jobs[j].after_previous) begin
+        wait (out_pu == jobs[j].first_pu);
+      end
+      send_job(j);
+    end
+    wait (pic_ends == jobs.size() && out_pu == pus.size());
+    figure_end = cycles;
+    repeat (600) @(posedge i_clk);
+
+    if (expect_bus != 0 && (bus_events != expect_bus || error_reads < expect_min_reads || error_reads > expect_bus))
+    begin
+      $error("%0d BUS events and %0d reads of the failing tile, expected %0d events and %0d to %0d reads", bus_events,
+             error_reads, expect_bus, expect_min_reads, expect_bus);
+      errors++;
+    end
+    if (expect_bus == 0 && bus_events != 0) begin
+      $error("%0d unexpected BUS events", bus_events);
+      errors++;
+    end
+    bus_jobs.sort();
+    foreach (bus_jobs[i]) begin
+      if (expect_bus != 0 && bus_jobs[i] != jobs[i].job) begin
+        $error("BUS event %0d names job %0d, expected %0d", i, bus_jobs[i], jobs[i].job);
         errors++;
       end
     end
-  end
-
-  initial begin
-    mv_valid    = 1'b0;
-    mv          = '0;
-    wm          = '0;
-    errors      = 0;
-    checked_pus = 0;
-    reads       = 0;
-    cycles      = 0;
-    in_pu       = 1'b0;
-    for (int id = 0; id < 8; id++) begin
-      outstanding[id] = 0;
-    end
-    if (!$value$plusargs("test=%s", test_name)) begin
-      test_name = "basic8";
-    end
-    width       = 136;
-    height      = 72;
-    pitch       = 192;
-    p010        = 0;
-    bit_depth   = 8;
-    explicit_wp = 0;
-    num_pus     = 40;
-    stall_pct   = 20;
-    case (test_name)
-      "p010_weighted": begin
-        p010 = 1; bit_depth = 10; explicit_wp = 1; pitch = 320;
-      end
-      "far_same_pic", "bi64_10bit", "small_bi": begin
-        p010 = 1; bit_depth = 10; pitch = 320;
-      end
-      default: ;
-    endcase
-    wm_rows     = 0;
-    error_after = 0;
-    bus_errors_seen = 0;
-    if (test_name == "watermark") begin
-      wm.active      = 1'b1;
-      wm.job         = 4'd9;
-      wm.sample_rows = '0;
-    end
-    if (test_name == "bus_error") begin
-      error_after = 30;
-    end
-    model_init(1, width, height, pitch, p010, bit_depth, bit_depth, BASE0, BASE1);
-    repeat (4) @(posedge i_clk);
-    i_rst_n = 1'b1;
-    @(posedge i_clk);
-
-    if (test_name == "reset_mid") begin
-      // traffic that reset cuts off, then the same picture again from the first cycle after reset
-      send_headers(SLICE_B);
-      send_ctu(0);
-      for (int n = 0; n < 4; n++) begin
-        send_pu(0, random_pu(96, 1'b0, 1'b1));
-      end
-      repeat (300) @(posedge i_clk);
-      i_rst_n  = 1'b0;
-      mv_valid <= 1'b0;
-      repeat (3) @(posedge i_clk);
-      sent_q.delete();
-      kind_q.delete();
-      in_pu       = 1'b0;
-      checked_pus = 0;
-      i_rst_n     = 1'b1;
-      num_pus     = 20;
-    end
-    send_headers(SLICE_B);
-    case (test_name)
-      "far_same_pic": begin
-        // both lists on one picture, vectors thousands of samples outside it
-        num_pus = 6;
-        send_ctu(1);
-        for (int n = 0; n < num_pus; n++) begin
-          mv_pu_t pu;
-          pu = random_pu(40, 1'b1, 1'b1);
-          pu.pred_l0 = 1'b1;
-          pu.pred_l1 = 1'b1;
-          pu.w = 7'd16;
-          pu.h = 7'd16;
-          pu.x = 6'(16 * (n % 4));
-          pu.y = 6'(16 * (n / 4));
-          pu.mv_l0.x = n[0] ? 16'sd30001 : -16'sd30001;
-          pu.mv_l0.y = n[1] ? -16'sd9003 : 16'sd9002;
-          pu.mv_l1.x = n[1] ? 16'sd4097 : -16'sd32768;
-          pu.mv_l1.y = n[0] ? 16'sd32767 : -16'sd2051;
-          send_pu(1, pu);
-        end
-        end_ctu();
-      end
-      "bi64_10bit": begin
-        num_pus = 3;
-        send_ctu(0);
-        for (int n = 0; n < num_pus; n++) begin
-          mv_pu_t pu;
-          pu = '0;
-          pu.w = 7'd64;
-          pu.h = 7'd64;
-          pu.pred_l0 = 1'b1;
-          pu.pred_l1 = 1'b1;
-          pu.ref_l0.slot = 4'd0;
-          pu.ref_l1.slot = 4'd1;
-          pu.mv_l0 = '{x: 16'sd37 + 16'(n), y: -16'sd13};
-          pu.mv_l1 = '{x: -16'sd22, y: 16'sd31 - 16'(2 * n)};
-          pu.last_in_cu = 1'b1;
-          send_pu(0, pu);
-        end
-        end_ctu();
-      end
-      "small_bi": begin
-        // a CTB of sixteen 16x16 bi-predicted PUs with uniform fractional motion: the read-bound case
-        num_pus = 16;
-        send_ctu(0);
-        for (int n = 0; n < num_pus; n++) begin
-          mv_pu_t pu;
-          pu = '0;
-          pu.w = 7'd16;
-          pu.h = 7'd16;
-          pu.x = 6'(16 * (n % 4));
-          pu.y = 6'(16 * (n / 4));
-          pu.pred_l0 = 1'b1;
-          pu.pred_l1 = 1'b1;
-          pu.ref_l0.slot = 4'd0;
-          pu.ref_l1.slot = 4'd1;
-          pu.mv_l0 = '{x: 16'sd13, y: -16'sd6};
-          pu.mv_l1 = '{x: -16'sd9, y: 16'sd5};
-          pu.last_in_cu = 1'b1;
-          send_pu(0, pu);
-        end
-        end_ctu();
-      end
-      "abort": begin
-        // an aborted CTB's PUs still go out, followed by the abort record, then the next CTB as usual
-        num_pus = 6;
-        send_ctu(0);
-        for (int n = 0; n < 3; n++) begin
-          send_pu(0, random_pu(64, 1'b0, 1'b1));
-        end
-        send(K_ABORT, '0);
-        kind_q.push_back(K_ABORT);
-        send_ctu(1);
-        for (int n = 0; n < 3; n++) begin
-          send_pu(1, random_pu(64, 1'b0, 1'b1));
-        end
-        end_ctu();
-      end
-      "grey": begin
-        num_pus = 8;
-        send_ctu(0);
-        for (int n = 0; n < num_pus; n++) begin
-          mv_pu_t pu;
-          pu = random_pu(64, 1'b0, 1'b1);
-          pu.ref_l0.grey = n[0];
-          pu.ref_l1.grey = n[1];
-          send_pu(0, pu);
-        end
-        end_ctu();
-      end
-      default: begin
-        for (int c = 0; c < 2; c++) begin
-          send_ctu(c);
-          for (int n = 0; n < num_pus / 2; n++) begin
-            send_pu(c, random_pu(test_name == "p010_weighted" ? 200 : 96, 1'b0, 1'b1));
-          end
-          end_ctu();
-        end
-      end
-    endcase
-    send(K_PIC_END, '0);
-    kind_q.push_back(K_PIC_END);
-
-    wait (kind_q.size() == 0 && sent_q.size() == 0 && !in_pu);
-    repeat (20) @(posedge i_clk);
-    $display("%0d PUs checked, %0d reads, %0d cycles", checked_pus, reads, cycles);
-    if (error_after != 0 && bus_errors_seen == 0) begin
-      $error("no bus error reported");
+    if (releases != expect_releases) begin
+      $error("released %p, expected %p", releases, expect_releases);
       errors++;
     end
-    if (errors == 0 && checked_pus == num_pus) begin
+    $display("%s: %0d pictures, %0d PUs checked against the model, %0d reads, %0d cycles", test, jobs.size(), checked,
+             reads, figure_end - figure_start);
+    if (figure_ctbs != 0) begin
+      $display("%s: %0d cycles a 64x64 CTB over %0d CTBs (%0d tile reads)", test,
+               (figure_end - figure_start) / figure_ctbs, figure_ctbs, reads);
+      if (figure_limit != 0 && (figure_end - figure_start) / figure_ctbs > figure_limit) begin
+        $error("over the %0d-cycle limit", figure_limit);
+        errors++;
+      end
+    end
+    if (errors == 0 && checked == pus.size() && pus.size() != 0) begin
       $display("TEST PASSED");
     end else begin
-      $error("%0d mismatches", errors);
+      $error("%0d errors, %0d of %0d PUs checked", errors, checked, pus.size());
       $display("TEST FAILED");
     end
     $finish;

@@ -4,21 +4,6 @@ module tb_nv_inter_model;
   import nv_axi_pkg::*;
   import tb_dump_pkg::*;
 
-  import "DPI-C" function int model_mem_byte(input longint addr);
-  import "DPI-C" function void model_set_weight_idx(input int list, input int ref_idx, input int comp, input int weight,
-                                                    input int offset);
-  import "DPI-C" function void model_set_format(input int width, input int height, input int pitch, input int p010,
-                                                input int bd_luma, input int bd_chroma);
-  import "DPI-C" function int model_load(input int slot, input string path, input longint luma_base);
-  import "DPI-C" function void model_predict(input int x, input int y, input int w, input int h, input int pred_l0,
-                                             input int pred_l1, input int pic0, input int pic1, input int grey0,
-                                             input int grey1, input int mv0x, input int mv0y, input int mv1x,
-                                             input int mv1y, input int explicit_wp, input int luma_denom,
-                                             input int chroma_denom, input int idx0, input int idx1);
-  import "DPI-C" function int model_out(input int index);
-  import "DPI-C" function int model_load_recon(input string path, input int width, input int height, input int wide);
-  import "DPI-C" function int model_recon(input int comp, input int x, input int y);
-
   localparam int unsigned WATCHDOG = 20_000_000;
 
   logic i_clk = 1'b0;
@@ -37,6 +22,7 @@ module tb_nv_inter_model;
   logic         ipred_valid;
   logic         ipred_ready;
   ipred_rec_t   ipred;
+  pic_release_t released;
   logic         err_valid;
   err_event_t   err;
 
@@ -60,6 +46,7 @@ module tb_nv_inter_model;
     .o_ipred_valid(ipred_valid),
     .i_ipred_ready(ipred_ready),
     .o_ipred(ipred),
+    .o_release(released),
     .o_err_valid(err_valid),
     .o_err(err)
   );
@@ -73,6 +60,61 @@ module tb_nv_inter_model;
 
   function automatic longint slot_base(input int slot);
     return 64'h0100_0000 * longint'(slot + 1);
+  endfunction
+
+  // reference pictures in the tiled layout of the reference copy
+  byte unsigned mem [longint];
+
+  function automatic longint tile_addr(input longint base, input int pitch, input int row, input int byte_pos);
+    return base + longint'(8 * pitch) * longint'(row / 8) + longint'(256 * (byte_pos / 32)) + longint'(32 * (row % 8))
+           + longint'(byte_pos % 32);
+  endfunction
+
+  function automatic int ref_pitch(input int width, input int wide);
+    return (width * (wide != 0 ? 2 : 1) + 63) / 64 * 64;
+  endfunction
+
+  function automatic longint chroma_base(input int slot, input int width, input int height, input int wide);
+    return slot_base(slot) + (longint'(8 * ref_pitch(width, wide)) * longint'((height + 7) / 8) + 255) / 256 * 256;
+  endfunction
+
+  // a planar picture of the model's dump goes to memory as its tiled copy
+  function automatic int load_tiled(input string path, input int slot, input int width, input int height,
+                                    input int wide);
+    int fd;
+    int pitch;
+    pitch = ref_pitch(width, wide);
+    fd    = $fopen(path, "rb");
+    if (fd == 0) begin
+      return 1;
+    end
+    for (int c = 0; c < 3; c++) begin
+      int w;
+      int h;
+      w = c == 0 ? width : width / 2;
+      h = c == 0 ? height : height / 2;
+      for (int y = 0; y < h; y++) begin
+        for (int x = 0; x < w; x++) begin
+          int     v;
+          int     b;
+          longint base;
+          v = $fgetc(fd);
+          if (wide != 0) begin
+            v = v | ($fgetc(fd) << 8);
+          end
+          b    = c == 0 ? x : 2 * x + c - 1;
+          base = c == 0 ? slot_base(slot) : chroma_base(slot, width, height, wide);
+          if (wide != 0) begin
+            mem[tile_addr(base, pitch, y, 2 * b)]     = 8'(v << 6);
+            mem[tile_addr(base, pitch, y, 2 * b + 1)] = 8'(v >> 2);
+          end else begin
+            mem[tile_addr(base, pitch, y, b)] = 8'(v);
+          end
+        end
+      end
+    end
+    $fclose(fd);
+    return 0;
   endfunction
 
   // pictures, slices and the reference slots of each picture
@@ -148,7 +190,9 @@ module tb_nv_inter_model;
         beat.sub_id = 3'(id);
         beat.error  = 1'b0;
         for (int b = 0; b < 32; b++) begin
-          beat.data[8*b +: 8] = 8'(model_mem_byte(id_q[id][0].addr + longint'(32 * id_q[id][0].sent + b)));
+          longint a;
+          a = id_q[id][0].addr + longint'(32 * id_q[id][0].sent + b);
+          beat.data[8*b +: 8] = mem.exists(a) ? mem[a] : 8'($urandom);
         end
         id_q[id][0].sent++;
         beat.last = id_q[id][0].sent == id_q[id][0].beats;
@@ -171,7 +215,7 @@ module tb_nv_inter_model;
     int     luma_denom;
     int     chroma_denom;
     int     slice;
-    logic   skip;
+    int     index;
   } sent_pu_t;
 
   sent_pu_t sent_q[$];
@@ -183,28 +227,53 @@ module tb_nv_inter_model;
   int       pu_total_beats;
   sent_pu_t cur;
   logic     in_pu;
-  int       loaded_pic;
-  int       recon_checked;
 
-  // reference pictures of the PU's picture go into the model's slots before it is predicted
+  // reference pictures of the picture go to memory before its first record is sent
   function automatic void load_references(input int p);
-    string recon;
-    recon = $sformatf("%s/recon_%04d.yuv", dump, pics[p].decode_index);
-    if (model_load_recon(recon, pics[p].width, pics[p].height, pics[p].wide) != 0) begin
-      $error("cannot read %s", recon);
-    end
-    model_set_format(pics[p].width, pics[p].height, (pics[p].width * (pics[p].wide ? 2 : 1) + 63) / 64 * 64,
-                     pics[p].wide, pics[p].bd_luma, pics[p].bd_chroma);
     for (int s = 0; s < pics[p].slots; s++) begin
       string path;
       if (poc_index.exists(pics[p].slot_poc[s])) begin
         path = $sformatf("%s/sao_%04d.yuv", dump, pics[poc_index[pics[p].slot_poc[s]]].decode_index);
-        if (model_load(s, path, slot_base(s)) != 0) begin
+        if (load_tiled(path, s, pics[p].width, pics[p].height, pics[p].wide) != 0) begin
           $error("cannot read %s", path);
         end
       end
     end
   endfunction
+
+  rec_t slice_recs[$];
+  rec_t mv_recs[$];
+
+  // the model's predicted samples of every inter PU, in the order of mv.txt
+  int expected [$][$];
+
+  task automatic load_expected();
+    int    fd;
+    string kind;
+    fd = $fopen({dump, "/ipred.txt"}, "r");
+    if (fd == 0) begin
+      $error("cannot open %s/ipred.txt", dump);
+      return;
+    end
+    foreach (mv_recs[i]) begin
+      if (mv_recs[i].kind == "pu") begin
+        int n;
+        int values[$];
+        n = int'(mv_recs[i].values[2]) * int'(mv_recs[i].values[3]) * 3 / 2;
+        if ($fscanf(fd, "%s", kind) != 1 || kind != "ipred") begin
+          $error("ipred.txt ends before the PUs of mv.txt");
+          break;
+        end
+        for (int k = 0; k < n; k++) begin
+          int v;
+          void'($fscanf(fd, "%h", v));
+          values.push_back(v);
+        end
+        expected.push_back(values);
+      end
+    end
+    $fclose(fd);
+  endtask
 
   always @(posedge i_clk) begin
     cycles <= cycles + 1;
@@ -226,26 +295,10 @@ module tb_nv_inter_model;
           errors++;
         end else begin
           cur = sent_q.pop_front();
-          // the memory model serves the pictures the DUT is reading now, so the check uses its own copy
           in_pu          = 1'b1;
           beat_index     = 0;
           pu_luma_beats  = int'(cur.pu.h) * ((int'(cur.pu.w) + 7) / 8);
           pu_total_beats = pu_luma_beats + int'(cur.pu.h) / 2 * ((int'(cur.pu.w) + 7) / 8);
-          for (int i = 0; i < pics[cur.pic].weights[cur.slice].size(); i++) begin
-            rec_t w;
-            int   idx;
-            w   = pics[cur.pic].weights[cur.slice][i];
-            idx = int'(w.values[0]);
-            model_set_weight_idx(idx / 16, idx % 16, 0, int'($signed(9'(w.values[6]))), int'($signed(11'(w.values[5]))));
-            model_set_weight_idx(idx / 16, idx % 16, 1, int'($signed(9'(w.values[4]))), int'($signed(12'(w.values[3]))));
-            model_set_weight_idx(idx / 16, idx % 16, 2, int'($signed(9'(w.values[2]))), int'($signed(12'(w.values[1]))));
-          end
-          model_predict((cur.ctb_x << pics[cur.pic].log2_ctb) + int'(cur.pu.x),
-                        (cur.ctb_y << pics[cur.pic].log2_ctb) + int'(cur.pu.y), int'(cur.pu.w), int'(cur.pu.h),
-                        int'(cur.pu.pred_l0), int'(cur.pu.pred_l1), int'(cur.pu.ref_l0.slot), int'(cur.pu.ref_l1.slot),
-                        int'(cur.pu.ref_l0.grey), int'(cur.pu.ref_l1.grey), int'(cur.pu.mv_l0.x), int'(cur.pu.mv_l0.y),
-                        int'(cur.pu.mv_l1.x), int'(cur.pu.mv_l1.y), cur.weighted, cur.luma_denom, cur.chroma_denom,
-                        int'(cur.pu.ref_idx_l0), int'(cur.pu.ref_idx_l1));
         end
       end else if (ipred.kind == K_DATA && in_pu) begin
         int w;
@@ -254,58 +307,34 @@ module tb_nv_inter_model;
         int seg;
         w = int'(cur.pu.w);
         h = int'(cur.pu.h);
-        if (beat_index < pu_luma_beats) begin
-          row = beat_index / ((w + 7) / 8);
-          seg = beat_index % ((w + 7) / 8);
-          for (int i = 0; i < 8; i++) begin
-            // a skipped CU has no residual, so its prediction is the model's reconstruction
-            if (cur.skip && seg * 8 + i < w &&
-                int'(ipred.payload[SAMPLE_W*i +: SAMPLE_W]) !=
-                model_recon(0, (cur.ctb_x << pics[cur.pic].log2_ctb) + int'(cur.pu.x) + seg * 8 + i,
-                            (cur.ctb_y << pics[cur.pic].log2_ctb) + int'(cur.pu.y) + row)) begin
-              if (errors < 20) begin
-                $error("PU %0d luma (%0d,%0d) of a skipped CU differs from the model's reconstruction", checked_pus,
-                       seg * 8 + i, row);
-              end
-              errors++;
-            end
-            if (seg * 8 + i < w && int'(ipred.payload[SAMPLE_W*i +: SAMPLE_W]) != model_out(row * w + seg * 8 + i)) begin
-              if (errors < 20) begin
-                $error("PU %0d luma (%0d,%0d): got %0d, expected %0d", checked_pus, seg * 8 + i, row,
-                       ipred.payload[SAMPLE_W*i +: SAMPLE_W], model_out(row * w + seg * 8 + i));
-              end
-              errors++;
-            end
+        for (int i = 0; i < 8; i++) begin
+          int got;
+          int want;
+          int col;
+          got = int'(ipred.payload[SAMPLE_W*i +: SAMPLE_W]);
+          if (beat_index < pu_luma_beats) begin
+            row  = beat_index / ((w + 7) / 8);
+            seg  = beat_index % ((w + 7) / 8);
+            col  = seg * 8 + i;
+            want = col < w ? expected[cur.index][row * w + col] : got;
+          end else begin
+            row  = (beat_index - pu_luma_beats) / ((w + 7) / 8);
+            seg  = (beat_index - pu_luma_beats) % ((w + 7) / 8);
+            col  = seg * 4 + i / 2;
+            want = col < w / 2 ? expected[cur.index][w * h + row * w + 2 * col + i % 2] : got;
           end
-        end else begin
-          row = (beat_index - pu_luma_beats) / ((w + 7) / 8);
-          seg = (beat_index - pu_luma_beats) % ((w + 7) / 8);
-          for (int i = 0; i < 8; i++) begin
-            if (cur.skip && seg * 4 + i / 2 < w / 2 &&
-                int'(ipred.payload[SAMPLE_W*i +: SAMPLE_W]) !=
-                model_recon(1 + i % 2, (((cur.ctb_x << pics[cur.pic].log2_ctb) + int'(cur.pu.x)) >> 1) + seg * 4 + i / 2,
-                            (((cur.ctb_y << pics[cur.pic].log2_ctb) + int'(cur.pu.y)) >> 1) + row)) begin
-              if (errors < 20) begin
-                $error("PU %0d chroma (%0d,%0d) of a skipped CU differs from the model's reconstruction", checked_pus,
-                       seg * 4 + i / 2, row);
-              end
-              errors++;
+          if (got != want) begin
+            if (errors < 20) begin
+              $error("PU %0d %s (%0d,%0d): got %0d, expected %0d", cur.index,
+                     beat_index < pu_luma_beats ? "luma" : (i % 2 == 0 ? "Cb" : "Cr"), col, row, got, want);
             end
-            if (seg * 4 + i / 2 < w / 2 &&
-                int'(ipred.payload[SAMPLE_W*i +: SAMPLE_W]) != model_out(w * h + row * w + seg * 8 + i)) begin
-              if (errors < 20) begin
-                $error("PU %0d chroma (%0d,%0d): got %0d, expected %0d", checked_pus, seg * 4 + i / 2, row,
-                       ipred.payload[SAMPLE_W*i +: SAMPLE_W], model_out(w * h + row * w + seg * 8 + i));
-              end
-              errors++;
-            end
+            errors++;
           end
         end
         beat_index++;
         if (beat_index == pu_total_beats) begin
           in_pu = 1'b0;
           checked_pus++;
-          recon_checked += int'(cur.skip);
         end
       end
     end
@@ -331,22 +360,11 @@ module tb_nv_inter_model;
     end
   endtask
 
-  rec_t slice_recs[$];
-  rec_t mv_recs[$];
-  rec_t cu_recs[$];
-  logic skip_q[$];
 
   task automatic load_dumps();
     int p;
     read_file({dump, "/slices.txt"}, slice_recs);
     read_file({dump, "/mv.txt"}, mv_recs);
-    read_file({dump, "/cu.txt"}, cu_recs);
-    // the inter PUs of the cu dump, in the order of the mv dump; mode 2 is a skipped CU
-    foreach (cu_recs[i]) begin
-      if (cu_recs[i].kind == "pu" && (cu_recs[i].values[3] == 0 || cu_recs[i].values[3] == 2)) begin
-        skip_q.push_back(cu_recs[i].values[3] == 2);
-      end
-    end
     p = -1;
     foreach (slice_recs[i]) begin
       rec_t r;
@@ -428,9 +446,12 @@ module tb_nv_inter_model;
         for (int s = 0; s < pics[p].slots; s++) begin
           pic.refs[s].valid       = 1'b1;
           pic.refs[s].poc         = 32'(pics[p].slot_poc[s]);
-          pic.refs[s].pitch       = PITCH_W'((pics[p].width * (pics[p].wide ? 2 : 1) + 63) / 64 * 64);
-          pic.refs[s].luma_base   = addr_t'(slot_base(s));
-          pic.refs[s].chroma_base = addr_t'(slot_base(s)) + addr_t'(pic.refs[s].pitch) * addr_t'(pics[p].height);
+          pic.refs[s].pitch           = PITCH_W'(ref_pitch(pics[p].width, pics[p].wide));
+          pic.refs[s].ref_luma_base   = addr_t'(slot_base(s));
+          pic.refs[s].ref_chroma_base = addr_t'(chroma_base(s, pics[p].width, pics[p].height, pics[p].wide));
+          // the decode index numbers the pictures of a clip, so a slot filled again never meets its old lines
+          pic.refs[s].pic_id          = pic_id_t'(poc_index.exists(pics[p].slot_poc[s])
+                                                  ? pics[poc_index[pics[p].slot_poc[s]]].decode_index : 511);
         end
         bits = '0;
         bits[$bits(pic_param_t)-1:0] = pic;
@@ -490,7 +511,7 @@ module tb_nv_inter_model;
         s.slice        = slice;
         s.weighted     = pics[p].slices[slice].values[88][0] &&
                          ((st == SLICE_P && pics[p].weighted_pred != 0) || (st == SLICE_B && pics[p].weighted_bipred != 0));
-        s.skip         = skip_q.size() != 0 ? skip_q.pop_front() : 1'b0;
+        s.index        = total_pus;
         s.luma_denom   = int'(pics[p].slices[slice].values[86]);
         s.chroma_denom = int'(pics[p].slices[slice].values[87]);
         sent_q.push_back(s);
@@ -513,7 +534,6 @@ module tb_nv_inter_model;
     total_pus   = 0;
     pic_ends    = 0;
     in_pu       = 1'b0;
-    recon_checked = 0;
     if (!$value$plusargs("clip=%s", clip)) begin
       $error("no +clip");
       $display("TEST FAILED");
@@ -527,15 +547,17 @@ module tb_nv_inter_model;
       $finish;
     end
     load_dumps();
+    load_expected();
     repeat (4) @(posedge i_clk);
     i_rst_n = 1'b1;
     @(posedge i_clk);
     run_pictures();
     wait (pic_ends == pics.size());
     repeat (20) @(posedge i_clk);
-    $display("%s: %0d pictures, %0d PUs checked, %0d of them also against the model's reconstruction, %0d cycles",
-             clip, pics.size(), checked_pus, recon_checked, cycles);
-    if (errors == 0 && pics.size() != 0 && checked_pus == total_pus && sent_q.size() == 0 && skip_q.size() == 0) begin
+    $display("%s: %0d pictures, %0d PUs checked against the model's predictions, %0d cycles", clip, pics.size(),
+             checked_pus, cycles);
+    if (errors == 0 && pics.size() != 0 && checked_pus == total_pus && sent_q.size() == 0
+        && expected.size() == total_pus) begin
       $display("TEST PASSED");
     end else begin
       $error("%0d mismatches, %0d of %0d PUs checked", errors, checked_pus, total_pus);

@@ -1,5 +1,6 @@
 nv_inter_pkg.sv
-nv_inter_fetch.sv
+nv_inter_cache.sv
 nv_inter_filter.sv
+nv_inter_weight.sv
 nv_inter_out.sv
 nv_inter.sv

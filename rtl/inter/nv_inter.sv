@@ -18,6 +18,7 @@ module nv_inter #(
   output logic o_ipred_valid,
   input  logic i_ipred_ready,
   output nv_pkg::ipred_rec_t o_ipred,
+  output nv_pkg::pic_release_t o_release,
   output logic o_err_valid,
   output nv_pkg::err_event_t o_err
 );
@@ -29,17 +30,16 @@ module nv_inter #(
   localparam int unsigned PIC_BITS   = PIC_PARAM_BEATS * PARAM_W;
   localparam int unsigned SLICE_BITS = SLICE_PARAM_BEATS * PARAM_W;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     I_IDLE,
+    I_RELEASE,
     I_WEIGHTS,
     I_PU_HEAD,
-    I_PASSES
+    I_BLOCKS
   } inter_state_e;
 
   inter_state_e state_r;
   inter_state_e state_nxt;
-  logic         fetch_busy;
-  logic         cache_flush;
 
   // input FIFO
   logic    head_valid;
@@ -93,19 +93,23 @@ module nv_inter #(
   pic_param_t            pic;
   slice_param_t          slice;
   ctu_info_t             ctu_r;
-  ref_pic_t              pass_ref;
   mv_pu_t                pu_r;
-  logic                  explicit_r;
+  ref_pic_t              ref_l0;
+  ref_pic_t              ref_l1;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                  explicit_r;
 
-  assign pic   = pic_param_t'(pic_bits_r[$bits(pic_param_t)-1:0]);
-  assign slice = slice_param_t'(slice_bits_r[$bits(slice_param_t)-1:0]);
+  assign pic    = pic_param_t'(pic_bits_r[$bits(pic_param_t)-1:0]);
+  assign slice  = slice_param_t'(slice_bits_r[$bits(slice_param_t)-1:0]);
+  assign ref_l0 = pic.refs[pu_r.ref_l0.slot];
+  assign ref_l1 = pic.refs[pu_r.ref_l1.slot];
 
   // explicit weights, index 16 * list + ref_idx
-  logic    weight_wr;
+  logic       weight_wr;
   logic [4:0] weight_rd_addr;
-  weight_t weight_q;
-  weight_t weight_l0_r;
+  weight_t    weight_q;
+  weight_t    weight_l0_r;
+  weight_t    weight_l1_r;
 
   assign weight_wr = state_r == I_IDLE && head_valid && head.kind == K_AUX && head_beat.aux == AUX_WEIGHT;
 
@@ -122,139 +126,94 @@ module nv_inter #(
     .i_wr_data(weight_t'(head_beat.word[$bits(weight_t)-1:0]))
   );
 
-  // passes of the PU: luma then chroma, list 0 then list 1
-  logic   chroma_r;
-  logic   list_r;
-  logic   bi;
-  logic   last_pass;
+  // released picture numbers wait here until the lookup takes the release record
+  logic                   release_held_r;
+  logic [DPB_SIZE-1:0]    release_valid_r;
+  pic_id_t [DPB_SIZE-1:0] release_id_r;
 
-  assign bi        = pu_r.pred_l0 && pu_r.pred_l1;
-  assign last_pass = chroma_r && (list_r || !bi);
+  // PU buffers are used in turn; a half is busy from the PU header to the end of its read-out
+  logic [1:0] half_busy_r;
+  logic       half_r;
+  logic       pu_free;
+  logic       pu_free_half;
 
-  pass_t          pass_nxt;
-  ref_entry_t     pass_entry;
-  mv_t            pass_mv;
-  logic [X_W-1:0] pu_abs_x;
-  logic [Y_W-1:0] pu_abs_y;
+  // blocks of the PU, 32x16 luma at most
+  logic       block_push;
+  logic       block_ready;
+  logic       block_valid;
+  logic       block_pop;
+  block_t     block_nxt;
+  block_t     block_head;
+  logic [5:0] bx_r;
+  logic [5:0] by_r;
+  logic       last_col;
+  logic       last_row;
 
-  assign pass_entry = list_r ? pu_r.ref_l1 : pu_r.ref_l0;
-  assign pass_mv    = list_r ? pu_r.mv_l1 : pu_r.mv_l0;
-  assign pass_ref   = pic.refs[pass_entry.slot];
-  assign pu_abs_x   = (X_W'(ctu_r.ctb_x) << pic.log2_ctb) + X_W'(pu_r.x);
-  assign pu_abs_y   = (Y_W'(ctu_r.ctb_y) << pic.log2_ctb) + Y_W'(pu_r.y);
+  assign last_col = 7'(bx_r) + 7'(BLOCK_W) >= pu_r.w;
+  assign last_row = 7'(by_r) + 7'(BLOCK_H) >= pu_r.h;
 
   always_comb begin
-    logic signed [POS_W-1:0] last_x;
-    logic [X_W-1:0]        first_cx;
-    logic [X_W-1:0]        last_cx;
-    logic [X_W+2:0]        first_byte;
-    logic [X_W+2:0]        last_byte;
-    logic [2:0]            elem_bytes;
-    pass_nxt           = '0;
-    pass_nxt.chroma    = chroma_r;
-    pass_nxt.grey      = pass_entry.grey;
-    pass_nxt.bytes     = pic.p010 ? 2'd2 : 2'd1;
-    pass_nxt.strips    = 4'((pu_r.w + 7'd7) >> 3);
-    if (chroma_r) begin
-      pass_nxt.x0        = $signed(POS_W'(pu_abs_x >> 1)) + POS_W'(pass_mv.x >>> 3) - 1'b1;
-      pass_nxt.y0        = $signed(POS_W'(pu_abs_y >> 1)) + POS_W'(pass_mv.y >>> 3) - 1'b1;
-      pass_nxt.rows      = ROW_W'((pu_r.h >> 1) + 7'd3);
-      pass_nxt.frac_x    = pass_mv.x[2:0];
-      pass_nxt.frac_y    = pass_mv.y[2:0];
-      pass_nxt.bit_depth = pic.bit_depth_chroma;
-      pass_nxt.plane_w   = pic.width >> 1;
-      pass_nxt.plane_h   = pic.height >> 1;
-      last_x             = pass_nxt.x0 + POS_W'({pass_nxt.strips, 2'b00}) + POS_W'(2);
-      elem_bytes         = {pass_nxt.bytes, 1'b0};
-    end else begin
-      pass_nxt.x0        = $signed(POS_W'(pu_abs_x)) + POS_W'(pass_mv.x >>> 2) - POS_W'(3);
-      pass_nxt.y0        = $signed(POS_W'(pu_abs_y)) + POS_W'(pass_mv.y >>> 2) - POS_W'(3);
-      pass_nxt.rows      = ROW_W'(pu_r.h + 7'd7);
-      pass_nxt.frac_x    = {1'b0, pass_mv.x[1:0]};
-      pass_nxt.frac_y    = {1'b0, pass_mv.y[1:0]};
-      pass_nxt.bit_depth = pic.bit_depth_luma;
-      pass_nxt.plane_w   = pic.width;
-      pass_nxt.plane_h   = pic.height;
-      last_x             = pass_nxt.x0 + POS_W'({pass_nxt.strips, 3'b000}) + POS_W'(6);
-      elem_bytes         = {1'b0, pass_nxt.bytes};
+    logic [X_W-1:0] pu_x;
+    logic [Y_W-1:0] pu_y;
+    pu_x = (X_W'(ctu_r.ctb_x) << pic.log2_ctb) + X_W'(pu_r.x);
+    pu_y = (Y_W'(ctu_r.ctb_y) << pic.log2_ctb) + Y_W'(pu_r.y);
+    block_nxt                  = '0;
+    block_nxt.half             = half_r;
+    block_nxt.last_of_pu       = last_col && last_row;
+    block_nxt.x                = bx_r;
+    block_nxt.y                = by_r;
+    block_nxt.w                = last_col ? 6'(pu_r.w - 7'(bx_r)) : 6'(BLOCK_W);
+    block_nxt.h                = last_row ? 5'(pu_r.h - 7'(by_r)) : 5'(BLOCK_H);
+    block_nxt.abs_x            = pu_x + X_W'(bx_r);
+    block_nxt.abs_y            = pu_y + Y_W'(by_r);
+    block_nxt.width            = pic.width;
+    block_nxt.height           = pic.height;
+    block_nxt.p010             = pic.p010;
+    block_nxt.bit_depth_luma   = pic.bit_depth_luma;
+    block_nxt.bit_depth_chroma = pic.bit_depth_chroma;
+    block_nxt.weighted         = explicit_r;
+    block_nxt.luma_denom       = slice.luma_log2_weight_denom;
+    block_nxt.chroma_denom     = slice.chroma_log2_weight_denom;
+    block_nxt.weight_l0        = weight_l0_r;
+    block_nxt.weight_l1        = weight_l1_r;
+    block_nxt.l0               = '{used: pu_r.pred_l0, grey: pu_r.ref_l0.grey, pic_id: ref_l0.pic_id,
+                                   luma_base: ref_l0.ref_luma_base, chroma_base: ref_l0.ref_chroma_base,
+                                   pitch: ref_l0.pitch, in_flight: ref_l0.in_flight, ref_job: ref_l0.job,
+                                   mv: pu_r.mv_l0};
+    block_nxt.l1               = '{used: pu_r.pred_l1, grey: pu_r.ref_l1.grey, pic_id: ref_l1.pic_id,
+                                   luma_base: ref_l1.ref_luma_base, chroma_base: ref_l1.ref_chroma_base,
+                                   pitch: ref_l1.pitch, in_flight: ref_l1.in_flight, ref_job: ref_l1.job,
+                                   mv: pu_r.mv_l1};
+    block_nxt.job              = pic.job;
+    block_nxt.slice_addr       = ctu_r.slice_addr_rs;
+    block_nxt.ctb_addr         = ctu_r.addr_rs;
+    if (state_r == I_RELEASE) begin
+      block_nxt.release_rec = 1'b1;
     end
-    first_cx  = pass_nxt.x0 < 0 ? '0 : pass_nxt.x0 >= $signed(POS_W'(pass_nxt.plane_w)) ? pass_nxt.plane_w - 1'b1
-                                                                                   : X_W'(pass_nxt.x0);
-    last_cx   = last_x < 0 ? '0 : last_x >= $signed(POS_W'(pass_nxt.plane_w)) ? pass_nxt.plane_w - 1'b1 : X_W'(last_x);
-    first_byte = (X_W + 3)'(first_cx) * (X_W + 3)'(elem_bytes);
-    last_byte  = (X_W + 3)'(last_cx + 1'b1) * (X_W + 3)'(elem_bytes) - 1'b1;
-    pass_nxt.beat0     = 7'(first_byte >> 5);
-    pass_nxt.row_beats = 3'((last_byte >> 5) - (first_byte >> 5) + 1'b1);
   end
-
-  fetch_job_t  fetch_job;
-  filter_job_t filter_job;
-
-  always_comb begin
-    fetch_job.pass      = pass_nxt;
-    fetch_job.slot      = pass_entry.slot;
-    fetch_job.base      = chroma_r ? pass_ref.ref_chroma_base : pass_ref.ref_luma_base;
-    fetch_job.pitch     = pass_ref.pitch;
-    fetch_job.in_flight = pass_ref.in_flight;
-    fetch_job.ref_job   = pass_ref.job;
-    filter_job.pass           = pass_nxt;
-    filter_job.combine        = !bi ? COMBINE_UNI : list_r ? COMBINE_SECOND : COMBINE_FIRST;
-    filter_job.weighted       = explicit_r;
-    filter_job.denom          = chroma_r ? slice.chroma_log2_weight_denom : slice.luma_log2_weight_denom;
-    filter_job.weight_l0      = weight_l0_r;
-    filter_job.weight_l1      = weight_q;
-    filter_job.uni_l1         = !pu_r.pred_l0;
-    filter_job.first_of_plane = list_r == !pu_r.pred_l0;
-    filter_job.last_of_plane  = list_r || !bi;
-  end
-
-  // queues between the sequencer, the fetch, the filter and the read-out
-  logic        fetch_q_push;
-  logic        fetch_q_ready;
-  logic        fetch_q_valid;
-  logic        fetch_q_pop;
-  fetch_job_t  fetch_head;
-  logic        filter_q_push;
-  logic        filter_q_ready;
-  logic        filter_q_valid;
-  logic        filter_q_pop;
-  filter_job_t filter_head;
-  logic        out_q_push;
-  logic        out_q_ready;
-  logic        out_q_valid;
-  logic        out_q_pop;
-  out_job_t    out_q_data;
-  out_job_t    out_head;
 
   nv_fifo #(
-    .WIDTH($bits(fetch_job_t)),
+    .WIDTH($bits(block_t)),
     .DEPTH(2)
-  ) u_fetch_q (
+  ) u_blocks (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push_valid(fetch_q_push),
-    .o_push_ready(fetch_q_ready),
-    .i_push_data(fetch_job),
-    .o_pop_valid(fetch_q_valid),
-    .i_pop_ready(fetch_q_pop),
-    .o_pop_data(fetch_head),
+    .i_push_valid(block_push),
+    .o_push_ready(block_ready),
+    .i_push_data(block_nxt),
+    .o_pop_valid(block_valid),
+    .i_pop_ready(block_pop),
+    .o_pop_data(block_head),
     .o_count()
   );
 
-  nv_fifo #(
-    .WIDTH($bits(filter_job_t)),
-    .DEPTH(8)
-  ) u_filter_q (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(filter_q_push),
-    .o_push_ready(filter_q_ready),
-    .i_push_data(filter_job),
-    .o_pop_valid(filter_q_valid),
-    .i_pop_ready(filter_q_pop),
-    .o_pop_data(filter_head),
-    .o_count()
-  );
+  // records for the read-out
+  logic     out_q_push;
+  logic     out_q_ready;
+  logic     out_q_valid;
+  logic     out_q_pop;
+  out_job_t out_q_data;
+  out_job_t out_head;
 
   nv_fifo #(
     .WIDTH($bits(out_job_t)),
@@ -283,14 +242,16 @@ module nv_inter #(
     pu_head.last_in_cu = pu_r.last_in_cu;
   end
 
+  logic pic_last_beat;
+
+  assign pic_last_beat = head.kind == K_PIC && 32'(head_beat.index) == PIC_PARAM_BEATS - 1;
+
   always_comb begin
     state_nxt      = state_r;
     head_pop       = 1'b0;
-    cache_flush    = 1'b0;
     out_q_push     = 1'b0;
     out_q_data     = '0;
-    fetch_q_push   = 1'b0;
-    filter_q_push  = 1'b0;
+    block_push     = 1'b0;
     weight_rd_addr = {1'b0, head_pu.ref_idx_l0};
 
     case (state_r)
@@ -298,10 +259,12 @@ module nv_inter #(
         if (head_valid) begin
           case (head.kind)
             K_PIC: begin
-              // line tags name DPB slots, which a new picture may fill with other pictures
-              if (head_beat.index != '0 || (!fetch_q_valid && !fetch_busy)) begin
-                head_pop    = 1'b1;
-                cache_flush = head_beat.index == '0;
+              // the last beat of a picture record waits until the previous releases are taken
+              if (!pic_last_beat || !release_held_r) begin
+                head_pop = 1'b1;
+                if (pic_last_beat) begin
+                  state_nxt = I_RELEASE;
+                end
               end
             end
             K_SLICE, K_AUX: begin
@@ -323,6 +286,15 @@ module nv_inter #(
         end
       end
 
+      I_RELEASE: begin
+        if (pic.release_valid == '0) begin
+          state_nxt = I_IDLE;
+        end else if (block_ready) begin
+          block_push = 1'b1;
+          state_nxt  = I_IDLE;
+        end
+      end
+
       I_WEIGHTS: begin
         weight_rd_addr = {1'b1, pu_r.ref_idx_l1};
         state_nxt      = I_PU_HEAD;
@@ -330,20 +302,19 @@ module nv_inter #(
 
       I_PU_HEAD: begin
         weight_rd_addr = {1'b1, pu_r.ref_idx_l1};
-        if (out_q_ready) begin
+        if (out_q_ready && !half_busy_r[half_r]) begin
           out_q_push       = 1'b1;
           out_q_data.is_pu = 1'b1;
+          out_q_data.half  = half_r;
           out_q_data.rec   = '{kind: K_DATA, beat_kind: IPRED_PU, payload: SAMPLE_PAYLOAD_W'(pu_head)};
-          state_nxt        = I_PASSES;
+          state_nxt        = I_BLOCKS;
         end
       end
 
-      I_PASSES: begin
-        weight_rd_addr = {1'b1, pu_r.ref_idx_l1};
-        if (fetch_q_ready && filter_q_ready) begin
-          fetch_q_push  = 1'b1;
-          filter_q_push = 1'b1;
-          if (last_pass) begin
+      I_BLOCKS: begin
+        if (block_ready) begin
+          block_push = 1'b1;
+          if (last_col && last_row) begin
             state_nxt = I_IDLE;
           end
         end
@@ -355,9 +326,26 @@ module nv_inter #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= I_IDLE;
+      state_r        <= I_IDLE;
+      release_held_r <= 1'b0;
+      half_busy_r    <= '0;
+      half_r         <= 1'b0;
     end else begin
       state_r <= state_nxt;
+      if (state_r == I_RELEASE && block_push) begin
+        release_held_r <= 1'b1;
+      end else if (block_pop && block_head.release_rec) begin
+        release_held_r <= 1'b0;
+      end
+      if (state_r == I_PU_HEAD && out_q_push) begin
+        half_busy_r[half_r] <= 1'b1;
+      end
+      if (pu_free) begin
+        half_busy_r[pu_free_half] <= 1'b0;
+      end
+      if (state_r == I_BLOCKS && block_push && last_col && last_row) begin
+        half_r <= !half_r;
+      end
     end
   end
 
@@ -373,10 +361,12 @@ module nv_inter #(
         ctu_r <= head_info;
       end
       if (head.kind == K_DATA) begin
-        pu_r     <= head_pu;
-        chroma_r <= 1'b0;
-        list_r   <= !head_pu.pred_l0;
+        pu_r <= head_pu;
       end
+    end
+    if (state_r == I_RELEASE && block_push) begin
+      release_valid_r <= pic.release_valid;
+      release_id_r    <= pic.release_id;
     end
     if (state_r == I_WEIGHTS) begin
       weight_l0_r <= weight_q;
@@ -384,288 +374,303 @@ module nv_inter #(
                      ((slice.slice_type == SLICE_P && pic.weighted_pred) ||
                       (slice.slice_type == SLICE_B && pic.weighted_bipred));
     end
-    if (state_r == I_PASSES && fetch_q_ready && filter_q_ready) begin
-      if (bi && !list_r) begin
-        list_r <= 1'b1;
+    if (state_r == I_PU_HEAD) begin
+      weight_l1_r <= weight_q;
+      bx_r        <= '0;
+      by_r        <= '0;
+    end
+    if (state_r == I_BLOCKS && block_push) begin
+      if (last_col) begin
+        bx_r <= '0;
+        by_r <= by_r + 6'(BLOCK_H);
       end else begin
-        chroma_r <= 1'b1;
-        list_r   <= !pu_r.pred_l0;
+        bx_r <= bx_r + 6'(BLOCK_W);
       end
     end
   end
 
-  // fetch and filter share the window ring
-  logic                  fetch_start;
-  logic                  cache_hit;
-  logic                  cache_miss;
-  logic [RING_W-1:0]     fetch_base_r;
-  logic [RING_W:0]       ring_free_r;
-  logic [3:0]            passes_ahead_r;
-  logic [RING_SPAN-1:0]  row_ready;
-  logic                  win_rd_en;
-  logic [WIN_ADDR_W-1:0] win_addr_even;
-  logic [WIN_ADDR_W-1:0] win_addr_odd;
-  logic [255:0]          win_even;
-  logic [255:0]          win_odd;
-  logic                  fetch_bus_error;
-  logic                  filter_start;
-  logic                  filter_idle;
-  logic [RING_W-1:0]     filter_base_r;
-  logic                  filter_valid;
-  logic [5:0]            filter_row;
-  logic [2:0]            filter_strip;
-  inter_row_t            filter_values;
-  logic                  filter_done;
-  filter_job_t           job_r;
-  logic                  job_active_r;
-  logic [1:0]            plane_ready;
+  // reference cache
+  logic [1:0][BLOCK_SLOTS-1:0] slot_ready;
+  block_t                      slot_block [BLOCK_SLOTS];
+  footprint_t                  slot_fp [BLOCK_SLOTS][2][2];
+  line_map_t                   slot_map [BLOCK_SLOTS][2][2];
+  logic [1:0]                  unlock_valid;
+  logic [SLOT_IDX_W-1:0]       unlock_slot [2];
+  logic [1:0]                  unlock_list;
+  logic [1:0]                  unlock_last;
+  logic [LINES-1:0]            line_ready;
+  logic [1:0]                  rd_en_even;
+  logic [1:0]                  rd_en_odd;
+  logic [1:0][BANK_ADDR_W-1:0] rd_addr_even;
+  logic [1:0][BANK_ADDR_W-1:0] rd_addr_odd;
+  logic [1:0][255:0]           rd_even;
+  logic [1:0][255:0]           rd_odd;
+  logic                        cache_idle;
 
-  // a pass takes its rows of the ring when its fetch starts and gives them back when its filtering ends
-  assign fetch_start = fetch_q_valid && !fetch_busy && ring_free_r >= (RING_W + 1)'(fetch_head.pass.rows);
-  assign fetch_q_pop = fetch_start;
-
-  nv_inter_fetch u_fetch (
+  nv_inter_cache u_cache (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_flush(cache_flush),
-    .i_start(fetch_start && !fetch_head.pass.grey),
-    .i_base_row(fetch_base_r),
-    .i_pass(fetch_head.pass),
-    .i_slot(fetch_head.slot),
-    .i_base(fetch_head.base),
-    .i_pitch(fetch_head.pitch),
-    .i_in_flight(fetch_head.in_flight),
-    .i_ref_job(fetch_head.ref_job),
-    .i_job(pic.job),
-    .i_wm(i_wm),
-    .o_busy(fetch_busy),
-    .o_row_ready(row_ready),
+    .i_block_valid(block_valid),
+    .o_block_ready(block_pop),
+    .i_block(block_head),
+    .i_release_valid(release_valid_r),
+    .i_release_id(release_id_r),
+    .o_slot_ready(slot_ready),
+    .o_slot_block(slot_block),
+    .o_slot_fp(slot_fp),
+    .o_slot_map(slot_map),
+    .i_unlock_valid(unlock_valid),
+    .i_unlock_slot(unlock_slot),
+    .i_unlock_list(unlock_list),
+    .i_unlock_last(unlock_last),
+    .o_line_ready(line_ready),
+    .i_rd_en_even(rd_en_even),
+    .i_rd_en_odd(rd_en_odd),
+    .i_rd_addr_even(rd_addr_even),
+    .i_rd_addr_odd(rd_addr_odd),
+    .o_rd_even(rd_even),
+    .o_rd_odd(rd_odd),
     .o_req_valid(o_ref_rd_req_valid),
     .i_req_ready(i_ref_rd_req_ready),
     .o_req(o_ref_rd_req),
     .i_data_valid(i_ref_rd_data_valid),
     .i_data(i_ref_rd_data),
-    .i_rd_en(win_rd_en),
-    .i_rd_addr_even(win_addr_even),
-    .i_rd_addr_odd(win_addr_odd),
-    .o_rd_even(win_even),
-    .o_rd_odd(win_odd),
-    .o_bus_error(fetch_bus_error),
-    .o_hit(cache_hit),
-    .o_miss(cache_miss)
+    .i_wm(i_wm),
+    .o_release(o_release),
+    .o_err_valid(o_err_valid),
+    .o_err(o_err),
+    .o_idle(cache_idle)
   );
 
-  // the filter takes the next pass once its fetch has started and the last one has left the weighting, and a
-  // plane's first pass only once the read-out has emptied that plane's buffer
-  logic c1_valid_r;
-  logic c2_valid_r;
-  logic c2_done_r;
+  // luma and chroma paths: each filters the blocks in order, list 0 then list 1
+  logic [1:0]                      luma_done_r;
+  logic [1:0]                      chroma_done_r;
+  logic [1:0]                      plane_done;
+  logic [1:0]                      plane_half;
+  logic [1:0][LANES*SAMPLE_W-1:0]  final_q;
+  logic                            luma_rd_en;
+  logic [$clog2(FINAL_LUMA_DEPTH)-1:0]   luma_rd_addr;
+  logic                            chroma_rd_en;
+  logic [$clog2(FINAL_CHROMA_DEPTH)-1:0] chroma_rd_addr;
+  logic [1:0]                      path_busy;
 
-  assign filter_start = filter_q_valid && !job_active_r && filter_idle && !c1_valid_r && !c2_valid_r
-                        && passes_ahead_r != '0
-                        && !(filter_head.first_of_plane && plane_ready[filter_head.pass.chroma]);
-  assign filter_q_pop = filter_start;
+  for (genvar p = 0; p < 2; p++) begin : g_path
+    logic [SLOT_IDX_W-1:0] slot_r;
+    logic                  list_r;
+    logic [SLOT_IDX_W-1:0] run_slot_r;
+    logic                  run_list_r;
+    logic                  run_last_r;
+    // blocks, lists and footprints carry fields for the lookup and the weighting
+    /* verilator lint_off UNUSEDSIGNAL */
+    block_t                blk;
+    block_list_t           bl;
+    footprint_t            fp;
+    /* verilator lint_on UNUSEDSIGNAL */
+    localparam int unsigned FINAL_W = $clog2(p == 1 ? FINAL_CHROMA_DEPTH : FINAL_LUMA_DEPTH);
+    logic                  list;
+    logic                  bi;
+    logic                  last_list;
+    logic                  start;
+    logic                  filter_busy;
+    logic                  reads_done;
+    logic                  job_ready;
+    filter_job_t           fjob;
+    weigh_job_t            wjob;
+    logic                  f_valid;
+    logic [3:0]            f_row;
+    logic [1:0]            f_strip;
+    inter_row_t            f_values;
+    logic                  f_done;
+    logic                  weight_idle;
 
-  nv_inter_filter u_filter (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_start(filter_start),
-    .i_base_row(filter_base_r),
-    .i_pass(filter_head.pass),
-    .i_row_ready(row_ready),
-    .o_rd_en(win_rd_en),
-    .o_rd_addr_even(win_addr_even),
-    .o_rd_addr_odd(win_addr_odd),
-    .i_rd_even(win_even),
-    .i_rd_odd(win_odd),
-    .o_valid(filter_valid),
-    .o_row(filter_row),
-    .o_strip(filter_strip),
-    .o_values(filter_values),
-    .o_done(filter_done),
-    .o_idle(filter_idle)
-  );
+    assign blk       = slot_block[slot_r];
+    assign list      = list_r || !blk.l0.used;
+    assign bl        = list ? blk.l1 : blk.l0;
+    assign fp        = slot_fp[slot_r][list][p];
+    assign bi        = blk.l0.used && blk.l1.used;
+    assign last_list = list || !blk.l1.used;
+    assign start     = slot_ready[p][slot_r] && !filter_busy && job_ready;
+
+    always_comb begin
+      logic [3:0]  bit_depth;
+      logic [4:0]  shift;
+      logic [4:0]  log2wd;
+      fjob          = '0;
+      fjob.slot     = slot_r;
+      fjob.list     = list;
+      fjob.grey     = bl.grey;
+      fjob.bytes2   = blk.p010;
+      fjob.x0       = fp.x0;
+      fjob.y0       = fp.y0;
+      fjob.tx0      = fp.tx0;
+      fjob.ty0      = fp.ty0;
+      fjob.cols     = fp.cols;
+      fjob.strips   = 3'((7'(blk.w) + 7'd7) >> 3);
+      if (p == 1) begin
+        bit_depth     = blk.bit_depth_chroma;
+        fjob.plane_w  = blk.width >> 1;
+        fjob.plane_h  = blk.height >> 1;
+        fjob.rows     = 5'((blk.h >> 1) + 5'd3);
+        fjob.width    = blk.w >> 1;
+        fjob.frac_x   = bl.mv.x[2:0];
+        fjob.frac_y   = bl.mv.y[2:0];
+      end else begin
+        bit_depth     = blk.bit_depth_luma;
+        fjob.plane_w  = blk.width;
+        fjob.plane_h  = blk.height;
+        fjob.rows     = 5'(blk.h + 5'd7);
+        fjob.width    = blk.w;
+        fjob.frac_x   = {1'b0, bl.mv.x[1:0]};
+        fjob.frac_y   = {1'b0, bl.mv.y[1:0]};
+      end
+      fjob.bit_depth = bit_depth;
+
+      // 8.5.3.3.4.2 is 8.5.3.3.4.3 with unit weights, zero offsets and a zero denominator
+      shift           = 5'(4'd14 - bit_depth);
+      log2wd          = shift + (blk.weighted ? 5'(p == 1 ? blk.chroma_denom : blk.luma_denom) : 5'd0);
+      wjob            = '0;
+      wjob.first      = bi && !list;
+      wjob.second     = bi && list;
+      wjob.half       = blk.half;
+      wjob.x          = blk.x;
+      wjob.y          = blk.y;
+      wjob.plane_done = blk.last_of_pu && last_list;
+      wjob.bit_depth  = bit_depth;
+      wjob.shift      = wjob.second ? log2wd + 1'b1 : log2wd;
+      for (int c = 0; c < 2; c++) begin
+        logic signed [9:0]  weight0;
+        logic signed [9:0]  weight1;
+        logic signed [27:0] offset0;
+        logic signed [27:0] offset1;
+        if (!blk.weighted) begin
+          weight0 = 10'sd1;
+          weight1 = 10'sd1;
+          offset0 = '0;
+          offset1 = '0;
+        end else if (p == 0) begin
+          weight0 = 10'(blk.weight_l0.luma_weight);
+          weight1 = 10'(blk.weight_l1.luma_weight);
+          offset0 = 28'(blk.weight_l0.luma_offset) <<< (bit_depth - 4'd8);
+          offset1 = 28'(blk.weight_l1.luma_offset) <<< (bit_depth - 4'd8);
+        end else if (c == 0) begin
+          weight0 = 10'(blk.weight_l0.cb_weight);
+          weight1 = 10'(blk.weight_l1.cb_weight);
+          offset0 = 28'(blk.weight_l0.cb_offset) <<< (bit_depth - 4'd8);
+          offset1 = 28'(blk.weight_l1.cb_offset) <<< (bit_depth - 4'd8);
+        end else begin
+          weight0 = 10'(blk.weight_l0.cr_weight);
+          weight1 = 10'(blk.weight_l1.cr_weight);
+          offset0 = 28'(blk.weight_l0.cr_offset) <<< (bit_depth - 4'd8);
+          offset1 = 28'(blk.weight_l1.cr_offset) <<< (bit_depth - 4'd8);
+        end
+        if (wjob.second) begin
+          wjob.weight_a[c] = weight0;
+          wjob.weight_b[c] = weight1;
+          wjob.round[c]    = (offset0 + offset1 + 28'sd1) <<< log2wd;
+        end else begin
+          wjob.weight_a[c] = list ? weight1 : weight0;
+          wjob.weight_b[c] = '0;
+          wjob.round[c]    = (28'sd1 <<< (log2wd - 1'b1)) + ((list ? offset1 : offset0) <<< log2wd);
+        end
+      end
+    end
+
+    nv_inter_filter #(
+      .CHROMA(p == 1)
+    ) u_filter (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(start),
+      .i_job(fjob),
+      .i_map(slot_map[slot_r][list][p]),
+      .i_line_ready(line_ready[p * PLANE_LINES +: PLANE_LINES]),
+      .o_rd_en_even(rd_en_even[p]),
+      .o_rd_en_odd(rd_en_odd[p]),
+      .o_rd_addr_even(rd_addr_even[p]),
+      .o_rd_addr_odd(rd_addr_odd[p]),
+      .i_rd_even(rd_even[p]),
+      .i_rd_odd(rd_odd[p]),
+      .o_reads_done(reads_done),
+      .o_valid(f_valid),
+      .o_row(f_row),
+      .o_strip(f_strip),
+      .o_values(f_values),
+      .o_done(f_done),
+      .o_busy(filter_busy)
+    );
+
+    nv_inter_weight #(
+      .CHROMA(p == 1),
+      .FIRST_DEPTH(p == 1 ? FIRST_CHROMA_DEPTH : FIRST_LUMA_DEPTH),
+      .FINAL_DEPTH(p == 1 ? FINAL_CHROMA_DEPTH : FINAL_LUMA_DEPTH)
+    ) u_weight (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_job_push(start),
+      .o_job_ready(job_ready),
+      .i_job(wjob),
+      .i_valid(f_valid),
+      .i_row(f_row),
+      .i_strip(f_strip),
+      .i_values(f_values),
+      .i_done(f_done),
+      .o_plane_done(plane_done[p]),
+      .o_plane_half(plane_half[p]),
+      .i_rd_en(p == 1 ? chroma_rd_en : luma_rd_en),
+      .i_rd_addr(p == 1 ? FINAL_W'(chroma_rd_addr) : FINAL_W'(luma_rd_addr)),
+      .o_rd_data(final_q[p]),
+      .o_idle(weight_idle)
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        slot_r <= '0;
+        list_r <= 1'b0;
+      end else if (start) begin
+        if (last_list) begin
+          slot_r <= slot_r + 1'b1;
+          list_r <= 1'b0;
+        end else begin
+          list_r <= 1'b1;
+        end
+      end
+    end
+
+    // the lines of a job are unlocked once the filter has read their last row
+    always_ff @(posedge i_clk) begin
+      if (start) begin
+        run_slot_r <= slot_r;
+        run_list_r <= list;
+        run_last_r <= last_list;
+      end
+    end
+
+    assign unlock_valid[p] = reads_done;
+    assign unlock_slot[p]  = run_slot_r;
+    assign unlock_list[p]  = run_list_r;
+    assign unlock_last[p]  = run_last_r;
+    assign path_busy[p]    = filter_busy || !weight_idle;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fetch_base_r   <= '0;
-      filter_base_r  <= '0;
-      ring_free_r    <= (RING_W + 1)'(RING_ROWS);
-      passes_ahead_r <= '0;
-      job_active_r   <= 1'b0;
+      luma_done_r   <= '0;
+      chroma_done_r <= '0;
     end else begin
-      if (fetch_start) begin
-        fetch_base_r <= ring_add(fetch_base_r, fetch_head.pass.rows);
-      end
-      if (filter_start) begin
-        job_active_r  <= 1'b1;
-        filter_base_r <= ring_add(filter_base_r, filter_head.pass.rows);
-      end else if (c2_done_r) begin
-        job_active_r <= 1'b0;
-      end
-      ring_free_r <= ring_free_r - (fetch_start ? (RING_W + 1)'(fetch_head.pass.rows) : '0)
-                                 + (c2_done_r ? (RING_W + 1)'(job_r.pass.rows) : '0);
-      passes_ahead_r <= passes_ahead_r + 4'(fetch_start) - 4'(filter_start);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (filter_start) begin
-      job_r <= filter_head;
-    end
-  end
-
-  // weighting: stage c0 reads the first list's result, c1 weighs, c2 writes
-  logic [PRED_ADDR_W-1:0] c0_addr;
-  logic [PRED_ADDR_W-1:0] c1_addr_r;
-  inter_row_t             c1_values_r;
-  logic                   c1_done_r;
-  logic [PRED_ADDR_W-1:0] c2_addr_r;
-  inter_row_t             c2_values_r;
-  logic                   c2_first_r;
-  inter_row_t             first_q;
-  inter_row_t             combined;
-
-  assign c0_addr = {job_r.pass.chroma, filter_row, filter_strip};
-
-  // first list of a bi-predicted plane, kept at intermediate precision
-  nv_ram_1r1w #(
-    .WIDTH(LANES * INTER_W),
-    .DEPTH(PRED_DEPTH)
-  ) u_first (
-    .i_clk(i_clk),
-    .i_rd_en(filter_valid && job_r.combine == COMBINE_SECOND),
-    .i_rd_addr(c0_addr),
-    .o_rd_data(first_q),
-    .i_wr_en(c2_valid_r && c2_first_r),
-    .i_wr_addr(c2_addr_r),
-    .i_wr_data(c2_values_r)
-  );
-
-  // weighted sample prediction of one lane
-  function automatic inter_t weigh(input combine_e mode, input logic weighted, input inter_t p0, input inter_t p1,
-                                   input weight_t w0, input weight_t w1, input logic [1:0] comp,
-                                   input logic [3:0] bit_depth, input logic [2:0] denom);
-    logic signed [31:0] value;
-    logic signed [31:0] weight0;
-    logic signed [31:0] weight1;
-    logic signed [31:0] offset0;
-    logic signed [31:0] offset1;
-    logic [4:0]         shift;
-    logic [4:0]         log2wd;
-    logic signed [31:0] max_value;
-    shift     = 5'(4'd14 - bit_depth);
-    log2wd    = 5'(denom) + shift;
-    max_value = (32'sd1 <<< bit_depth) - 1;
-    case (comp)
-      2'd1: begin
-        weight0 = 32'(w0.cb_weight);
-        weight1 = 32'(w1.cb_weight);
-        offset0 = 32'(w0.cb_offset) <<< (bit_depth - 4'd8);
-        offset1 = 32'(w1.cb_offset) <<< (bit_depth - 4'd8);
-      end
-      2'd2: begin
-        weight0 = 32'(w0.cr_weight);
-        weight1 = 32'(w1.cr_weight);
-        offset0 = 32'(w0.cr_offset) <<< (bit_depth - 4'd8);
-        offset1 = 32'(w1.cr_offset) <<< (bit_depth - 4'd8);
-      end
-      default: begin
-        weight0 = 32'(w0.luma_weight);
-        weight1 = 32'(w1.luma_weight);
-        offset0 = 32'(w0.luma_offset) <<< (bit_depth - 4'd8);
-        offset1 = 32'(w1.luma_offset) <<< (bit_depth - 4'd8);
-      end
-    endcase
-    if (mode == COMBINE_FIRST) begin
-      return p0;
-    end
-    if (mode == COMBINE_UNI) begin
-      if (weighted) begin
-        value = ((32'(p0) * weight0 + (32'sd1 <<< (log2wd - 1'b1))) >>> log2wd) + offset0;
-      end else begin
-        value = (32'(p0) + (32'sd1 <<< (shift - 1'b1))) >>> shift;
-      end
-    end else if (weighted) begin
-      value = (32'(p0) * weight0 + 32'(p1) * weight1 + ((offset0 + offset1 + 1) <<< log2wd)) >>> (log2wd + 1'b1);
-    end else begin
-      value = (32'(p0) + 32'(p1) + (32'sd1 <<< shift)) >>> (shift + 1'b1);
-    end
-    if (value < 0) begin
-      return '0;
-    end
-    if (value > max_value) begin
-      return inter_t'(max_value);
-    end
-    return inter_t'(value);
-  endfunction
-
-  always_comb begin
-    weight_t uni_weight;
-    uni_weight = job_r.uni_l1 ? job_r.weight_l1 : job_r.weight_l0;
-    for (int i = 0; i < LANES; i++) begin
-      logic [1:0] comp;
-      comp = job_r.pass.chroma ? (i[0] ? 2'd2 : 2'd1) : 2'd0;
-      if (job_r.combine == COMBINE_SECOND) begin
-        combined[i] = weigh(job_r.combine, job_r.weighted, first_q[i], c1_values_r[i], job_r.weight_l0,
-                            job_r.weight_l1, comp, job_r.pass.bit_depth, job_r.denom);
-      end else begin
-        combined[i] = weigh(job_r.combine, job_r.weighted, c1_values_r[i], '0, uni_weight, uni_weight, comp,
-                            job_r.pass.bit_depth, job_r.denom);
+      for (int h = 0; h < 2; h++) begin
+        if (plane_done[0] && plane_half[0] == h[0]) begin
+          luma_done_r[h] <= 1'b1;
+        end else if (pu_free && pu_free_half == h[0]) begin
+          luma_done_r[h] <= 1'b0;
+        end
+        if (plane_done[1] && plane_half[1] == h[0]) begin
+          chroma_done_r[h] <= 1'b1;
+        end else if (pu_free && pu_free_half == h[0]) begin
+          chroma_done_r[h] <= 1'b0;
+        end
       end
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      c1_valid_r <= 1'b0;
-      c2_valid_r <= 1'b0;
-      c1_done_r  <= 1'b0;
-      c2_done_r  <= 1'b0;
-    end else begin
-      c1_valid_r <= filter_valid;
-      c1_done_r  <= filter_done;
-      c2_valid_r <= c1_valid_r;
-      c2_done_r  <= c1_done_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    c1_addr_r   <= c0_addr;
-    c1_values_r <= filter_values;
-    c2_addr_r   <= c1_addr_r;
-    c2_values_r <= combined;
-    c2_first_r  <= job_r.combine == COMBINE_FIRST;
-  end
-
-  // final samples, read out in raster order
-  logic                   final_rd_en;
-  logic [PRED_ADDR_W-1:0] final_rd_addr;
-  logic [LANES*SAMPLE_W-1:0] final_q;
-  logic [LANES*SAMPLE_W-1:0] final_wr;
-
-  always_comb begin
-    for (int i = 0; i < LANES; i++) begin
-      final_wr[SAMPLE_W*i +: SAMPLE_W] = SAMPLE_W'(c2_values_r[i]);
-    end
-  end
-
-  nv_ram_1r1w #(
-    .WIDTH(LANES * SAMPLE_W),
-    .DEPTH(PRED_DEPTH)
-  ) u_final (
-    .i_clk(i_clk),
-    .i_rd_en(final_rd_en),
-    .i_rd_addr(final_rd_addr),
-    .o_rd_data(final_q),
-    .i_wr_en(c2_valid_r && !c2_first_r),
-    .i_wr_addr(c2_addr_r),
-    .i_wr_data(final_wr)
-  );
-
-  // read-out
-  logic       out_reading;
-  logic       out_chroma;
 
   nv_inter_out u_out_seq (
     .i_clk(i_clk),
@@ -673,46 +678,23 @@ module nv_inter #(
     .i_job_valid(out_q_valid),
     .o_job_pop(out_q_pop),
     .i_job(out_head),
-    .i_plane_done(c2_done_r && job_r.last_of_plane),
-    .i_plane_chroma(job_r.pass.chroma),
-    .o_plane_ready(plane_ready),
-    .o_reading(out_reading),
-    .o_chroma(out_chroma),
-    .o_rd_en(final_rd_en),
-    .o_rd_addr(final_rd_addr),
-    .i_rd_data(final_q),
+    .i_luma_done(luma_done_r),
+    .i_chroma_done(chroma_done_r),
+    .o_free(pu_free),
+    .o_free_half(pu_free_half),
+    .o_luma_rd_en(luma_rd_en),
+    .o_luma_rd_addr(luma_rd_addr),
+    .i_luma_rd_data(final_q[0]),
+    .o_chroma_rd_en(chroma_rd_en),
+    .o_chroma_rd_addr(chroma_rd_addr),
+    .i_chroma_rd_data(final_q[1]),
     .o_push(out_push),
     .i_ready(out_ready),
     .o_data(out_data)
   );
 
   logic unused_bits;
-  assign unused_bits = ^{job_r.first_of_plane, cache_hit, cache_miss};
-
-  // errors: a bus error on a reference read
-  logic       err_valid_r;
-  err_event_t err_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_valid_r <= 1'b0;
-    end else begin
-      err_valid_r <= fetch_bus_error;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (fetch_bus_error) begin
-      err_r            <= '0;
-      err_r.err_class  <= ERR_BUS;
-      err_r.job        <= pic.job;
-      err_r.slice_addr <= ctu_r.slice_addr_rs;
-      err_r.ctb_addr   <= ctu_r.addr_rs;
-    end
-  end
-
-  assign o_err_valid = err_valid_r;
-  assign o_err       = err_r;
+  assign unused_bits = ^{cache_idle, path_busy};
 
 `ifndef SYNTHESIS
   property p_in_bound;
@@ -721,22 +703,16 @@ module nv_inter #(
   assert property (p_in_bound);
 
   property p_pu_size;
-    @(posedge i_clk) disable iff (!i_rst_n) state_r == I_PASSES |-> (pu_r.w <= 7'd64 && pu_r.h <= 7'd64 && pu_r.w != '0);
+    @(posedge i_clk) disable iff (!i_rst_n) state_r == I_BLOCKS |-> (pu_r.w <= 7'd64 && pu_r.h <= 7'd64 && pu_r.w != '0);
   endproperty
   assert property (p_pu_size);
 
-  // ring rows are never over-committed
-  property p_ring_bound;
-    @(posedge i_clk) disable iff (!i_rst_n) ring_free_r <= (RING_W + 1)'(RING_ROWS);
+  // a PU's planes are finished only while its half is held for it
+  property p_done_held;
+    @(posedge i_clk) disable iff (!i_rst_n) (plane_done[0] |-> half_busy_r[plane_half[0]])
+      and (plane_done[1] |-> half_busy_r[plane_half[1]]);
   endproperty
-  assert property (p_ring_bound);
-
-  // the read-out never reads a plane that the filter is writing
-  property p_plane_exclusive;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (out_reading && c2_valid_r && !c2_first_r) |-> job_r.pass.chroma != out_chroma;
-  endproperty
-  assert property (p_plane_exclusive);
+  assert property (p_done_held);
 `endif
 
 endmodule

@@ -2,102 +2,160 @@ package nv_inter_pkg;
 
   import nv_pkg::*;
 
-  localparam int unsigned INTER_W   = 16;
+  // predSamples of a 10-bit reference reach 33,247 after both filter stages, so they need 17 bits
+  localparam int unsigned INTER_W   = 17;
   // reference positions reach 2^13 samples beyond the picture
   localparam int unsigned POS_W     = 16;
   localparam int unsigned LANES     = 8;
   localparam int unsigned TAPS_IN   = 16;
-  // a pass reads at most 71 rows of at most 6 beats; the window is a ring of 170 rows that passes take in
-  // turn, so both luma passes of a 64x64 PU fit at once
-  localparam int unsigned MAX_ROWS   = 72;
-  localparam int unsigned ROW_W      = 7;
-  localparam int unsigned RING_ROWS  = 170;
-  localparam int unsigned RING_W     = 8;
-  // row flags are kept for every ring index, so no index leaves them
-  localparam int unsigned RING_SPAN  = 1 << RING_W;
-  localparam int unsigned SLOTS      = 3;
-  localparam int unsigned WIN_DEPTH  = 512;
-  localparam int unsigned WIN_ADDR_W = $clog2(WIN_DEPTH);
-  // prediction buffers: 64 luma rows, then 32 chroma rows, of 8 words of 8 samples
-  localparam int unsigned PRED_DEPTH  = 1024;
-  localparam int unsigned PRED_ADDR_W = $clog2(PRED_DEPTH);
 
-  function automatic logic [WIN_ADDR_W-1:0] window_addr(input logic [RING_W-1:0] ring_row, input logic [1:0] slot);
-    return WIN_ADDR_W'({ring_row, 1'b0}) + WIN_ADDR_W'(ring_row) + WIN_ADDR_W'(slot);
-  endfunction
+  // prediction blocks
+  localparam int unsigned BLOCK_W     = 32;
+  localparam int unsigned BLOCK_H     = 16;
+  localparam int unsigned BLOCK_SLOTS = 8;
+  localparam int unsigned SLOT_IDX_W  = $clog2(BLOCK_SLOTS);
 
-  // ring position a rows after base
-  function automatic logic [RING_W-1:0] ring_add(input logic [RING_W-1:0] base, input logic [ROW_W-1:0] rows);
-    logic [RING_W:0] sum;
-    sum = (RING_W + 1)'(base) + (RING_W + 1)'(rows);
-    return sum >= (RING_W + 1)'(RING_ROWS) ? RING_W'(sum - (RING_W + 1)'(RING_ROWS)) : RING_W'(sum);
-  endfunction
+  // reference cache: 32 sets of 4 ways, a set per plane and low two bits of tile y and tile x
+  localparam int unsigned LINES        = 128;
+  localparam int unsigned LINE_W       = $clog2(LINES);
+  localparam int unsigned PLANE_LINES  = LINES / 2;
+  localparam int unsigned PLINE_W      = $clog2(PLANE_LINES);
+  localparam int unsigned WAYS         = 4;
+  localparam int unsigned SETS         = LINES / WAYS;
+  localparam int unsigned SET_W        = $clog2(SETS);
+  localparam int unsigned BANK_LINES   = 32;
+  localparam int unsigned BANK_WORDS   = BANK_LINES * 8;
+  localparam int unsigned BANK_ADDR_W  = $clog2(BANK_WORDS);
+  localparam int unsigned TX_W         = 8;
+  localparam int unsigned TY_W         = 9;
+  localparam int unsigned LOCK_W       = 5;
+  localparam int unsigned MAP_TILES    = 16;
+
+  // one block of each list may lock 16 luma and 12 chroma lines, at most one of each list in a set
+  localparam int unsigned FOOTPRINT_MAX = 56;
+  localparam int unsigned SET_FOOTPRINT = 2;
+  localparam int unsigned YOUNG_CAP     = LINES - FOOTPRINT_MAX;
+  localparam int unsigned YOUNG_SET_CAP = WAYS - SET_FOOTPRINT;
+
+  localparam int unsigned REF_IDS     = 8;
+  localparam int unsigned ID_CREDITS  = 6;
+
+  // prediction buffers of a PU, two PUs in turn
+  localparam int unsigned FINAL_LUMA_DEPTH   = 1024;
+  localparam int unsigned FINAL_CHROMA_DEPTH = 512;
+  localparam int unsigned FIRST_LUMA_DEPTH   = 64;
+  localparam int unsigned FIRST_CHROMA_DEPTH = 32;
 
   typedef logic signed [INTER_W-1:0] inter_t;
   typedef inter_t [LANES-1:0]        inter_row_t;
+  typedef logic [MAP_TILES-1:0][PLINE_W-1:0] line_map_t;
 
-  // what a filter pass does with its result
-  typedef enum logic [1:0] {
-    COMBINE_UNI    = 2'd0,
-    COMBINE_FIRST  = 2'd1,
-    COMBINE_SECOND = 2'd2
-  } combine_e;
-
-  // geometry of one filter pass over one reference plane
+  // one list of a block as the lookup and the filters see it
   typedef struct packed {
-    logic                    chroma;
+    logic                    used;
     logic                    grey;
-    logic [1:0]              bytes;
+    pic_id_t                 pic_id;
+    addr_t                   luma_base;
+    addr_t                   chroma_base;
+    pitch_t                  pitch;
+    logic                    in_flight;
+    job_t                    ref_job;
+    mv_t                     mv;
+  } block_list_t;
+
+  // a prediction block of at most 32x16 luma samples of one PU, both lists
+  typedef struct packed {
+    logic                    release_rec;
+    logic                    half;
+    logic                    last_of_pu;
+    logic [5:0]              x;
+    logic [5:0]              y;
+    logic [5:0]              w;
+    logic [4:0]              h;
+    logic [X_W-1:0]          abs_x;
+    logic [Y_W-1:0]          abs_y;
+    logic [X_W-1:0]          width;
+    logic [Y_W-1:0]          height;
+    logic                    p010;
+    logic [3:0]              bit_depth_luma;
+    logic [3:0]              bit_depth_chroma;
+    logic                    weighted;
+    logic [2:0]              luma_denom;
+    logic [2:0]              chroma_denom;
+    weight_t                 weight_l0;
+    weight_t                 weight_l1;
+    block_list_t             l0;
+    block_list_t             l1;
+    job_t                    job;
+    ctb_addr_t               slice_addr;
+    ctb_addr_t               ctb_addr;
+  } block_t;
+
+  // footprint of one list in one plane, in tiles
+  typedef struct packed {
+    logic                    used;
     logic signed [POS_W-1:0] x0;
     logic signed [POS_W-1:0] y0;
-    logic [ROW_W-1:0]        rows;
-    logic [3:0]              strips;
+    logic [TX_W-1:0]         tx0;
+    logic [TY_W-1:0]         ty0;
+    logic [1:0]              cols;
+    logic [1:0]              rows;
+  } footprint_t;
+
+  // a filter job: one list of one block in one plane
+  typedef struct packed {
+    logic [SLOT_IDX_W-1:0]   slot;
+    logic                    list;
+    logic                    grey;
+    logic                    bytes2;
+    logic signed [POS_W-1:0] x0;
+    logic signed [POS_W-1:0] y0;
+    logic [X_W-1:0]          plane_w;
+    logic [Y_W-1:0]          plane_h;
+    logic [TX_W-1:0]         tx0;
+    logic [TY_W-1:0]         ty0;
+    logic [1:0]              cols;
+    logic [4:0]              rows;
+    logic [2:0]              strips;
+    logic [5:0]              width;
     logic [2:0]              frac_x;
     logic [2:0]              frac_y;
     logic [3:0]              bit_depth;
-    logic [X_W-1:0]          plane_w;
-    logic [Y_W-1:0]          plane_h;
-    logic [6:0]              beat0;
-    logic [2:0]              row_beats;
-  } pass_t;
-
-  // line cache: a line is one 32-byte beat of one row of a reference plane; beats of even and odd column
-  // address sit in separate banks, each of 64 sets of 4 ways
-  localparam int unsigned LINE_SETS   = 64;
-  localparam int unsigned LINE_WAYS   = 4;
-  localparam int unsigned BANK_LINES  = LINE_SETS * LINE_WAYS;
-  localparam int unsigned LINE_IDX_W  = $clog2(BANK_LINES);
-  localparam int unsigned SET_W       = $clog2(LINE_SETS);
-
-  typedef struct packed {
-    slot_t      slot;
-    logic       chroma;
-    logic [6:0] y_high;
-    logic [5:0] beat_high;
-  } line_tag_t;
-
-  // a pass as the fetch sees it
-  typedef struct packed {
-    pass_t      pass;
-    slot_t      slot;
-    addr_t      base;
-    pitch_t     pitch;
-    logic       in_flight;
-    job_t       ref_job;
-  } fetch_job_t;
-
-  // a pass as the filter and weighting see it
-  typedef struct packed {
-    pass_t      pass;
-    combine_e   combine;
-    logic       weighted;
-    logic [2:0] denom;
-    weight_t    weight_l0;
-    weight_t    weight_l1;
-    logic       uni_l1;
-    logic       first_of_plane;
-    logic       last_of_plane;
   } filter_job_t;
+
+  // what the weighting does with a filter job
+  typedef struct packed {
+    logic                    second;
+    logic                    first;
+    logic                    half;
+    logic [5:0]              x;
+    logic [5:0]              y;
+    logic                    plane_done;
+    logic [4:0]              shift;
+    logic [1:0][9:0]         weight_a;
+    logic [1:0][9:0]         weight_b;
+    logic [1:0][27:0]        round;
+    logic [3:0]              bit_depth;
+  } weigh_job_t;
+
+  // a miss waiting for its read
+  typedef struct packed {
+    logic [LINE_W-1:0]       line;
+    addr_t                   addr;
+    logic                    in_flight;
+    job_t                    ref_job;
+    logic [Y_W+1:0]          rows_needed;
+    job_t                    job;
+    ctb_addr_t               slice_addr;
+    ctb_addr_t               ctb_addr;
+  } miss_t;
+
+  // a read in flight on one of the reference IDs
+  typedef struct packed {
+    logic [LINE_W-1:0]       line;
+    ctb_addr_t               slice_addr;
+    ctb_addr_t               ctb_addr;
+  } fill_t;
 
   function automatic logic signed [7:0] luma_tap(input logic [1:0] frac, input logic [2:0] t);
     logic signed [7:0] c [8];
@@ -125,9 +183,37 @@ package nv_inter_pkg;
     return c[t];
   endfunction
 
+  function automatic logic [X_W-1:0] clamp_x(input logic signed [POS_W-1:0] x, input logic [X_W-1:0] limit);
+    if (x < 0) begin
+      return '0;
+    end
+    if (x > $signed(POS_W'(limit)) - 1) begin
+      return limit - 1'b1;
+    end
+    return X_W'(x);
+  endfunction
+
+  function automatic logic [Y_W-1:0] clamp_y(input logic signed [POS_W-1:0] y, input logic [Y_W-1:0] limit);
+    if (y < 0) begin
+      return '0;
+    end
+    if (y > $signed(POS_W'(limit)) - 1) begin
+      return limit - 1'b1;
+    end
+    return Y_W'(y);
+  endfunction
+
+  // data RAM word of a row of a line; a plane's line index is {ty[1:0], tx[1:0], way} and tx[0] is the bank
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [BANK_ADDR_W-1:0] bank_word(input logic [PLINE_W-1:0] line, input logic [2:0] row);
+    return {line[5:3], line[1:0], row};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // a record for the read-out: a framing record, or a PU header whose samples follow
   typedef struct packed {
     logic       is_pu;
+    logic       half;
     ipred_rec_t rec;
   } out_job_t;
 

@@ -184,6 +184,10 @@ module nv_vdec #(
   logic ipred_valid;
   logic ipred_ready;
   nv_pkg::ipred_rec_t ipred;
+  // picture numbers whose cache lines are dropped, for nv_hdr to hand out again; nv_hdr has no input for them yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  nv_pkg::pic_release_t inter_release;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic resid_valid;
   logic resid_ready;
   nv_pkg::resid_rec_t resid;
@@ -570,6 +574,7 @@ module nv_vdec #(
     .o_ipred_valid(ipred_valid),
     .i_ipred_ready(ipred_ready),
     .o_ipred(ipred),
+    .o_release(inter_release),
     .o_err_valid(err_valid[nv_pkg::ERR_SRC_INTER]),
     .o_err(err[nv_pkg::ERR_SRC_INTER])
   );
