@@ -799,13 +799,13 @@ module tb_nv_inter;
         add_pu(j, 64, 0, 64, 64, 1, 0, 0, 0, 0, 0, 0, 0);
       end
       "bus_error": begin
-        // three pictures, each sent once the last is out, must each read the failing tile again; three more
-        // sent back to back may share one failing read, and each still gets its event
+        // four pictures, each sent once the last is out, must each read the failing tile again; two more
+        // sent right behind them may share a failing read, and each still gets its event
         make_picture(0, 128, 64, 8, 61, 0);
         error_addr = tile_addr(refs[0].luma_base, refs[0].pitch, 16, 64);
         for (int n = 0; n < 6; n++) begin
           j = new_job(128, 64, 8, '{0});
-          jobs[j].after_previous = n < 3;
+          jobs[j].after_previous = n < 4;
           add_pu(j, 64, 16, 16, 16, 1, 0, 0, 0, 0, 0, 0, 0);
         end
         expect_bus       = 6;
@@ -820,24 +820,24 @@ module tb_nv_inter;
       end
       "perf_bi16", "perf_bi8", "perf_pu64", "perf_random": begin
         int size;
-        make_picture(0, 320, 128, 10, 81, 0);
-        make_picture(1, 320, 128, 10, 82, 0);
+        make_picture(0, 320, 192, 10, 81, 0);
+        make_picture(1, 320, 192, 10, 82, 0);
         size = test == "perf_bi8" ? 8 : test == "perf_pu64" ? 64 : 16;
-        j = new_job(320, 128, 10, '{0, 1});
-        for (int c = 0; c < 4; c++) begin
+        j = new_job(320, 192, 10, '{0, 1});
+        for (int c = 0; c < 10; c++) begin
           for (int y = 0; y < 64; y += size) begin
             for (int x = 0; x < 64; x += size) begin
               if (test == "perf_random") begin
-                add_pu(j, 64 * c + x, 64 + y, size, size, 1, 1, 0, 1,
+                add_pu(j, 64 * (c % 5) + x, 64 * (c / 5) + 64 + y, size, size, 1, 1, 0, 1,
                        $urandom_range(512) - 256, $urandom_range(256) - 128, $urandom_range(512) - 256,
                        $urandom_range(256) - 128);
               end else begin
-                add_pu(j, 64 * c + x, 64 + y, size, size, 1, 1, 0, 1, 37, -23, -26, 15);
+                add_pu(j, 64 * (c % 5) + x, 64 * (c / 5) + 64 + y, size, size, 1, 1, 0, 1, 37, -23, -26, 15);
               end
             end
           end
         end
-        figure_ctbs  = 4;
+        figure_ctbs  = 10;
         figure_limit = test == "perf_bi16" ? 2300 : 0;
       end
       default: begin

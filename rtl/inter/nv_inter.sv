@@ -131,9 +131,9 @@ module nv_inter #(
   logic [DPB_SIZE-1:0]    release_valid_r;
   pic_id_t [DPB_SIZE-1:0] release_id_r;
 
-  // PU buffers are used in turn; a half is busy from the PU header to the end of its read-out
-  logic [1:0] half_busy_r;
-  logic       half_r;
+  // PU buffers are used in turn, so a PU is filtered only once the read-out has finished the PU two before it
+  logic [4:0] pu_seq_r;
+  logic [4:0] pu_freed_r;
   logic       pu_free;
   logic       pu_free_half;
 
@@ -158,7 +158,8 @@ module nv_inter #(
     pu_x = (X_W'(ctu_r.ctb_x) << pic.log2_ctb) + X_W'(pu_r.x);
     pu_y = (Y_W'(ctu_r.ctb_y) << pic.log2_ctb) + Y_W'(pu_r.y);
     block_nxt                  = '0;
-    block_nxt.half             = half_r;
+    block_nxt.pu_seq           = pu_seq_r;
+    block_nxt.half             = pu_seq_r[0];
     block_nxt.last_of_pu       = last_col && last_row;
     block_nxt.x                = bx_r;
     block_nxt.y                = by_r;
@@ -217,7 +218,7 @@ module nv_inter #(
 
   nv_fifo #(
     .WIDTH($bits(out_job_t)),
-    .DEPTH(4)
+    .DEPTH(16)
   ) u_out_q (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -302,10 +303,10 @@ module nv_inter #(
 
       I_PU_HEAD: begin
         weight_rd_addr = {1'b1, pu_r.ref_idx_l1};
-        if (out_q_ready && !half_busy_r[half_r]) begin
+        if (out_q_ready) begin
           out_q_push       = 1'b1;
           out_q_data.is_pu = 1'b1;
-          out_q_data.half  = half_r;
+          out_q_data.half  = pu_seq_r[0];
           out_q_data.rec   = '{kind: K_DATA, beat_kind: IPRED_PU, payload: SAMPLE_PAYLOAD_W'(pu_head)};
           state_nxt        = I_BLOCKS;
         end
@@ -328,8 +329,8 @@ module nv_inter #(
     if (!i_rst_n) begin
       state_r        <= I_IDLE;
       release_held_r <= 1'b0;
-      half_busy_r    <= '0;
-      half_r         <= 1'b0;
+      pu_seq_r       <= '0;
+      pu_freed_r     <= '0;
     end else begin
       state_r <= state_nxt;
       if (state_r == I_RELEASE && block_push) begin
@@ -337,14 +338,11 @@ module nv_inter #(
       end else if (block_pop && block_head.release_rec) begin
         release_held_r <= 1'b0;
       end
-      if (state_r == I_PU_HEAD && out_q_push) begin
-        half_busy_r[half_r] <= 1'b1;
-      end
       if (pu_free) begin
-        half_busy_r[pu_free_half] <= 1'b0;
+        pu_freed_r <= pu_freed_r + 1'b1;
       end
       if (state_r == I_BLOCKS && block_push && last_col && last_row) begin
-        half_r <= !half_r;
+        pu_seq_r <= pu_seq_r + 1'b1;
       end
     end
   end
@@ -489,7 +487,7 @@ module nv_inter #(
     assign fp        = slot_fp[slot_r][list][p];
     assign bi        = blk.l0.used && blk.l1.used;
     assign last_list = list || !blk.l1.used;
-    assign start     = slot_ready[p][slot_r] && !filter_busy && job_ready;
+    assign start     = slot_ready[p][slot_r] && !filter_busy && job_ready && 5'(blk.pu_seq - pu_freed_r) < 5'd2;
 
     always_comb begin
       logic [3:0]  bit_depth;
@@ -707,12 +705,18 @@ module nv_inter #(
   endproperty
   assert property (p_pu_size);
 
-  // a PU's planes are finished only while its half is held for it
-  property p_done_held;
-    @(posedge i_clk) disable iff (!i_rst_n) (plane_done[0] |-> half_busy_r[plane_half[0]])
-      and (plane_done[1] |-> half_busy_r[plane_half[1]]);
+  // a plane of a PU is never finished over one the read-out has not yet sent
+  property p_done_free;
+    @(posedge i_clk) disable iff (!i_rst_n) (plane_done[0] |-> !luma_done_r[plane_half[0]])
+      and (plane_done[1] |-> !chroma_done_r[plane_half[1]]);
   endproperty
-  assert property (p_done_held);
+  assert property (p_done_free);
+
+  // the sequencer runs at most 16 records ahead of the read-out, so PU numbers never wrap past it
+  property p_pu_window;
+    @(posedge i_clk) disable iff (!i_rst_n) 5'(pu_seq_r - pu_freed_r) <= 5'd16;
+  endproperty
+  assert property (p_pu_window);
 `endif
 
 endmodule

@@ -41,9 +41,9 @@ module nv_inter_cache
   logic [LINES-1:0]              ready_r;
   logic [LOCK_W-1:0]             lock_r [LINES];
   pic_id_t                       tag_pic_r [LINES];
-  logic [TX_W-3:0]               tag_tx_r [LINES];
-  logic [TY_W-3:0]               tag_ty_r [LINES];
-  logic [1:0]                    victim_r [SETS];
+  logic [TX_W-2:0]               tag_tx_r [LINES];
+  logic [TY_W-2:0]               tag_ty_r [LINES];
+  logic [WAY_W-1:0]              victim_r [SETS];
   // pictures whose blocks wait for a line's fill, so an errored fill damages each of them
   logic [MAX_JOBS-1:0]           waiting_r [LINES];
 
@@ -151,9 +151,9 @@ module nv_inter_cache
   logic [WAYS-1:0]      way_free;
   logic [WAYS-1:0]      way_empty;
   logic                 hit;
-  logic [1:0]           hit_way;
+  logic [WAY_W-1:0]     hit_way;
   logic                 victim_found;
-  logic [1:0]           victim_way;
+  logic [WAY_W-1:0]     victim_way;
   logic [LINE_W-1:0]    line;
   logic                 new_young;
   logic                 cap_stall;
@@ -165,14 +165,14 @@ module nv_inter_cache
 
   assign tile_x = cur_fp.tx0 + TX_W'(tile_col_r);
   assign tile_y = cur_fp.ty0 + TY_W'(tile_row_r);
-  assign set    = {cur_plane, tile_y[1:0], tile_x[1:0]};
+  assign set    = {cur_plane, tile_y[0], tile_x[0]};
 
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
       logic [LINE_W-1:0] i;
-      i = {set, 2'(w)};
-      way_hit[w]   = tag_valid_r[i] && tag_pic_r[i] == cur_list.pic_id && tag_tx_r[i] == tile_x[TX_W-1:2]
-                     && tag_ty_r[i] == tile_y[TY_W-1:2];
+      i = {set, WAY_W'(w)};
+      way_hit[w]   = tag_valid_r[i] && tag_pic_r[i] == cur_list.pic_id && tag_tx_r[i] == tile_x[TX_W-1:1]
+                     && tag_ty_r[i] == tile_y[TY_W-1:1];
       way_free[w]  = lock_r[i] == '0;
       way_empty[w] = way_free[w] && !tag_valid_r[i];
     end
@@ -180,22 +180,22 @@ module nv_inter_cache
     hit_way = '0;
     for (int w = WAYS - 1; w >= 0; w--) begin
       if (way_hit[w]) begin
-        hit_way = 2'(w);
+        hit_way = WAY_W'(w);
       end
     end
     // an empty way first, then the first free way from the set's rotating pointer
     victim_found = way_free != '0;
     victim_way   = '0;
     for (int w = WAYS - 1; w >= 0; w--) begin
-      logic [1:0] k;
-      k = 2'(w) + victim_r[set];
+      logic [WAY_W-1:0] k;
+      k = WAY_W'(w) + victim_r[set];
       if (way_free[k]) begin
         victim_way = k;
       end
     end
     for (int w = WAYS - 1; w >= 0; w--) begin
       if (way_empty[w]) begin
-        victim_way = 2'(w);
+        victim_way = WAY_W'(w);
       end
     end
   end
@@ -204,11 +204,11 @@ module nv_inter_cache
 
   // lines locked by blocks behind the oldest, per set, registered; the lookup adds what it took last cycle
   logic [LINES-1:0]     young_line;
-  logic [2:0]           young_set_r [SETS];
+  logic [WAY_W:0]       young_set_r [SETS];
   logic [LINE_W:0]      young_total_r;
   logic                 took_young_r;
   logic [SET_W-1:0]     took_set_r;
-  logic [2:0]           young_set_now;
+  logic [WAY_W:0]       young_set_now;
   logic [LINE_W:0]      young_total_now;
 
   always_comb begin
@@ -220,11 +220,11 @@ module nv_inter_cache
     end
   end
 
-  assign young_set_now   = young_set_r[set] + 3'(took_young_r && took_set_r == set);
+  assign young_set_now   = young_set_r[set] + (WAY_W + 1)'(took_young_r && took_set_r == set);
   assign young_total_now = young_total_r + (LINE_W + 1)'(took_young_r);
   assign new_young       = cur_young && (!hit || !young_line[line]);
   assign cap_stall       = new_young && (young_total_now >= (LINE_W + 1)'(YOUNG_CAP)
-                                         || young_set_now >= 3'(YOUNG_SET_CAP));
+                                         || young_set_now >= (WAY_W + 1)'(YOUNG_SET_CAP));
   assign tile_done       = state_r == L_TILE && !cap_stall && (hit || (victim_found && miss_ready));
   assign miss_push       = tile_done && !hit;
   assign tile_last       = tile_col_r == cur_fp.cols && tile_row_r == cur_fp.rows;
@@ -238,10 +238,10 @@ module nv_inter_cache
       took_young_r <= tile_done && new_young;
       total = '0;
       for (int s = 0; s < SETS; s++) begin
-        logic [2:0] n;
+        logic [WAY_W:0] n;
         n = '0;
         for (int w = 0; w < WAYS; w++) begin
-          n += 3'(young_line[s * WAYS + w]);
+          n += (WAY_W + 1)'(young_line[s * WAYS + w]);
         end
         young_set_r[s] <= n;
         total += (LINE_W + 1)'(n);
@@ -386,8 +386,8 @@ module nv_inter_cache
     end
     if (miss_push) begin
       tag_pic_r[line] <= cur_list.pic_id;
-      tag_tx_r[line]  <= tile_x[TX_W-1:2];
-      tag_ty_r[line]  <= tile_y[TY_W-1:2];
+      tag_tx_r[line]  <= tile_x[TX_W-1:1];
+      tag_ty_r[line]  <= tile_y[TY_W-1:1];
     end
   end
 
@@ -651,7 +651,7 @@ module nv_inter_cache
   end
 
   always_ff @(posedge i_clk) begin
-    wr_bank_r  <= {data_fill.line[LINE_W-1], data_fill.line[2]};
+    wr_bank_r  <= {data_fill.line[LINE_W-1], data_fill.line[WAY_W]};
     wr_addr_r  <= bank_word(data_fill.line[PLINE_W-1:0], beat_r[i_data.sub_id]);
     wr_data_r  <= i_data.error ? '0 : i_data.data;
     wr_error_r <= i_data.error || err_seen_r[i_data.sub_id];
@@ -798,9 +798,7 @@ module nv_inter_cache
 
   for (genvar s = 0; s < SETS; s++) begin : g_set_cap
     property p_young_set_cap;
-      @(posedge i_clk) disable iff (!i_rst_n)
-        3'(young_line[s * WAYS]) + 3'(young_line[s * WAYS + 1]) + 3'(young_line[s * WAYS + 2])
-          + 3'(young_line[s * WAYS + 3]) <= 3'(YOUNG_SET_CAP);
+      @(posedge i_clk) disable iff (!i_rst_n) $countones(young_line[s * WAYS +: WAYS]) <= YOUNG_SET_CAP;
     endproperty
     assert property (p_young_set_cap);
   end

@@ -15,12 +15,13 @@ package nv_inter_pkg;
   localparam int unsigned BLOCK_SLOTS = 8;
   localparam int unsigned SLOT_IDX_W  = $clog2(BLOCK_SLOTS);
 
-  // reference cache: 32 sets of 4 ways, a set per plane and low two bits of tile y and tile x
+  // reference cache: 8 sets of 16 ways, a set per plane and low bit of tile y and tile x
   localparam int unsigned LINES        = 128;
   localparam int unsigned LINE_W       = $clog2(LINES);
   localparam int unsigned PLANE_LINES  = LINES / 2;
   localparam int unsigned PLINE_W      = $clog2(PLANE_LINES);
-  localparam int unsigned WAYS         = 4;
+  localparam int unsigned WAYS         = 16;
+  localparam int unsigned WAY_W        = $clog2(WAYS);
   localparam int unsigned SETS         = LINES / WAYS;
   localparam int unsigned SET_W        = $clog2(SETS);
   localparam int unsigned BANK_LINES   = 32;
@@ -31,9 +32,9 @@ package nv_inter_pkg;
   localparam int unsigned LOCK_W       = 5;
   localparam int unsigned MAP_TILES    = 16;
 
-  // one block of each list may lock 16 luma and 12 chroma lines, at most one of each list in a set
+  // one block of each list may lock 16 luma and 12 chroma lines, at most four of each list in a set
   localparam int unsigned FOOTPRINT_MAX = 56;
-  localparam int unsigned SET_FOOTPRINT = 2;
+  localparam int unsigned SET_FOOTPRINT = 8;
   localparam int unsigned YOUNG_CAP     = LINES - FOOTPRINT_MAX;
   localparam int unsigned YOUNG_SET_CAP = WAYS - SET_FOOTPRINT;
 
@@ -66,6 +67,7 @@ package nv_inter_pkg;
   // a prediction block of at most 32x16 luma samples of one PU, both lists
   typedef struct packed {
     logic                    release_rec;
+    logic [4:0]              pu_seq;
     logic                    half;
     logic                    last_of_pu;
     logic [5:0]              x;
@@ -203,10 +205,10 @@ package nv_inter_pkg;
     return Y_W'(y);
   endfunction
 
-  // data RAM word of a row of a line; a plane's line index is {ty[1:0], tx[1:0], way} and tx[0] is the bank
+  // data RAM word of a row of a line; a plane's line index is {ty[0], tx[0], way} and tx[0] is the bank
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [BANK_ADDR_W-1:0] bank_word(input logic [PLINE_W-1:0] line, input logic [2:0] row);
-    return {line[5:3], line[1:0], row};
+    return {line[5], line[3:0], row};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
