@@ -77,7 +77,8 @@ module tb_nv_inter;
            + longint'(byte_pos % 32);
   endfunction
 
-  // a picture's samples: smooth gradients with noise, and bands of extreme values that stress the filter range
+  // a picture's samples: smooth gradients with noise, bands of extreme values, or (style 2) the 8x8 pattern that
+  // follows the signs of the half-sample luma taps, where predSamples of a 10-bit picture reach 33,247
   function automatic void make_picture(input int k, input int width, input int height, input int bit_depth,
                                        input int pic_id, input int style);
     int maxv;
@@ -99,7 +100,10 @@ module tb_nv_inter;
       for (int y = 0; y < h; y++) begin
         for (int x = 0; x < w; x++) begin
           int v;
-          if (style == 1 && ((x / 3 + y / 5) % 4 == 0)) begin
+          bit sign [8] = '{0, 1, 0, 1, 1, 0, 1, 0};
+          if (style == 2) begin
+            v = sign[x % 8] == sign[y % 8] ? maxv : 0;
+          end else if (style == 1 && ((x / 3 + y / 5) % 4 == 0)) begin
             v = ((x + y) % 2 == 0) ? maxv : 0;
           end else if (style == 1 && ((x / 7 + y / 3) % 5 == 1)) begin
             v = ((x / 2 + y) % 2 == 0) ? maxv : maxv - 3;
@@ -752,6 +756,20 @@ module tb_nv_inter;
           random_pus(j, 12, 40, 2, 1'b0);
           add_pu(j, 0, 0, 64, 64, 1, 0, 0, 0, 2, 2, 0, 0);
           add_pu(j, 64, 0, 64, 64, 1, 1, 0, 1, 2, 2, 6, 10);
+        end
+        // half-sample positions on the tap-sign pattern, weighted and not
+        make_picture(2, 128, 64, bd, 33, 2);
+        for (int n = 0; n < 2; n++) begin
+          j = new_job(128, 64, bd, '{2, 0});
+          jobs[j].weighted     = n;
+          jobs[j].luma_denom   = 6;
+          jobs[j].chroma_denom = 6;
+          jobs[j].weight[0]    = random_weight(6, 6);
+          jobs[j].weight[1]    = random_weight(6, 6);
+          jobs[j].weight[0].luma_weight = 9'd20;
+          add_pu(j, 0, 0, 32, 32, 1, 0, 0, 0, 2, 2, 0, 0);
+          add_pu(j, 32, 0, 32, 32, 1, 1, 0, 0, 2, 2, 2, 2);
+          add_pu(j, 64, 0, 64, 64, 1, 1, 0, 1, 2, 2, 2, 2);
         end
       end
       "grey": begin
