@@ -27,9 +27,12 @@ Ports
    * - ``i_resid_bin_req``, ``o_resid_bin_rsp``
      - in, out
      - bin interface of nv_resid
+   * - ``i_held``
+     - in
+     - a requester waits on a full output stream (nv_ctu's ``o_held`` or nv_resid's ``o_held``)
    * - ``o_busy``
      - out
-     - the arithmetic engine is initialized and has not terminated (registered)
+     - the engine is live and not held, one cycle late (registered)
    * - ``o_bins``
      - out
      - bins decoded, 0 to 4, one cycle after the cycle that decoded them (registered)
@@ -189,10 +192,11 @@ after PCM samples, starts with ``BIN_ALIGN`` and ``BIN_INIT_ENGINE``.
 Busy and bins
 ~~~~~~~~~~~~~
 
-``o_busy`` is high from the cycle after ``BIN_INIT_ENGINE`` until the cycle after a terminate bin equal to 1 or
+The engine is live from the cycle after ``BIN_INIT_ENGINE`` until the cycle after a terminate bin equal to 1 or
 ``BIN_FINISH``. This covers every cycle from the first bin of a slice segment to its end_of_slice_segment_flag,
-apart from the few cycles between substreams and around PCM samples. Cycles in which nv_ctu is held by a full
-output stream are removed from the figure by nv_ctu's ``o_held``, not here. ``o_bins`` counts regular, terminate
+apart from the few cycles between substreams and around PCM samples. ``o_busy`` reports each live cycle one
+cycle later, except a cycle without a request in which ``i_held`` is high, because the requester is then waiting
+for room in an output stream. ``o_bins`` counts regular, terminate
 and bypass bins, not raw bits.
 
 Assertions

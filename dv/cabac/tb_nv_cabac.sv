@@ -26,6 +26,7 @@ module tb_nv_cabac;
     .o_ctu_bin_rsp(ctu_rsp),
     .i_resid_bin_req(resid_req),
     .o_resid_bin_rsp(resid_rsp),
+    .i_held(1'b0),
     .o_busy(busy),
     .o_bins(bins_out)
   );

@@ -21,6 +21,7 @@ module tb_nv_resid;
   logic       cmd_ready;
   tu_rec_t    cmd;
   logic       resid_busy;
+  logic       resid_held;
   logic       tu_valid;
   logic       tu_ready;
   tu_rec_t    tu;
@@ -36,6 +37,7 @@ module tb_nv_resid;
     .o_ctu_bin_rsp(ctu_rsp),
     .i_resid_bin_req(resid_req),
     .o_resid_bin_rsp(resid_rsp),
+    .i_held(resid_held),
     .o_busy(cabac_busy),
     .o_bins(cabac_bins)
   );
@@ -47,6 +49,7 @@ module tb_nv_resid;
     .o_tu_cmd_ready(cmd_ready),
     .i_tu_cmd(cmd),
     .o_busy(resid_busy),
+    .o_held(resid_held),
     .o_bin_req(resid_req),
     .i_bin_rsp(resid_rsp),
     .o_tu_valid(tu_valid),

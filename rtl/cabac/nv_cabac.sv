@@ -12,6 +12,7 @@ module nv_cabac #(
   output nv_pkg::bin_rsp_t o_ctu_bin_rsp,
   input  nv_pkg::bin_req_t i_resid_bin_req,
   output nv_pkg::bin_rsp_t o_resid_bin_rsp,
+  input  logic i_held,
   output logic o_busy,
   output logic [2:0] o_bins
 );
@@ -51,6 +52,7 @@ module nv_cabac #(
   logic               live_nxt;
   logic [2:0]         bins_r;
   logic [2:0]         bins_nxt;
+  logic               busy_r;
 
   // counts of the request
   logic [2:0] byp_count;
@@ -284,9 +286,12 @@ module nv_cabac #(
     if (!i_rst_n) begin
       live_r <= 1'b0;
       bins_r <= '0;
+      busy_r <= 1'b0;
     end else begin
       live_r <= live_nxt;
       bins_r <= bins_nxt;
+      // a cycle without a request in which a requester waits on a full output stream is not busy
+      busy_r <= live_r && (req.valid || !i_held);
     end
   end
 
@@ -296,7 +301,7 @@ module nv_cabac #(
     offset_r <= offset_nxt;
   end
 
-  assign o_busy = live_r && i_rst_n;
+  assign o_busy = busy_r && i_rst_n;
   assign o_bins = i_rst_n ? bins_r : '0;
 
 `ifndef SYNTHESIS

@@ -260,7 +260,6 @@ package nv_ctu_pkg;
     logic [7:0]               cbf_cr;
     logic                     cbf_luma;
     // waiting for the residual parser
-    logic [1:0]               wait_stage;
     tree_phase_e              wait_ret;
   } tree_state_t;
 

@@ -521,7 +521,6 @@ module nv_ctu_step_cu
             o_lf.payload = LF_PAYLOAD_W'(lf_tu);
           end
           n.phase = T_RESID_WAIT;
-          n.wait_stage = 2'd0;
           n.wait_ret = s.cnt == 3'd2 ? T_PCM_INIT : T_PCM_EMIT;
           n.cnt = s.cnt + 3'd1;
         end else begin

@@ -544,7 +544,6 @@ module nv_ctu_step_tu
           n.acc = '0;
           if (s.cbf_luma) begin
             n.wait_ret = n.phase;
-            n.wait_stage = '0;
             n.phase = T_RESID_WAIT;
           end
         end else begin
@@ -580,7 +579,6 @@ module nv_ctu_step_tu
           n.phase = s.phase == T_TU_CB ? T_TU_CR : T_TT_NEXT;
           if (tu_header.cmd.cbf) begin
             n.wait_ret = n.phase;
-            n.wait_stage = '0;
             n.phase = T_RESID_WAIT;
           end
         end else begin
@@ -588,17 +586,10 @@ module nv_ctu_step_tu
         end
       end
       T_RESID_WAIT: begin
-        // the header must leave the output register, then busy is sampled one cycle later
-        case (s.wait_stage)
-          2'd0: n.wait_stage = i_tu_empty ? 2'd1 : 2'd0;
-          2'd1: n.wait_stage = 2'd2;
-          default: begin
-            if (!i_resid_busy) begin
-              n.phase = s.wait_ret;
-              n.wait_stage = '0;
-            end
-          end
-        endcase
+        // once the header has left the output register, nv_resid's busy already counts it
+        if (i_tu_empty && !i_resid_busy) begin
+          n.phase = s.wait_ret;
+        end
       end
       T_TT_NEXT: begin
         if (s.tt_depth == 3'd0) begin

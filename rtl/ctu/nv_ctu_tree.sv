@@ -55,7 +55,8 @@ module nv_ctu_tree
   tu_rec_t     tu_rec [2];
   logic        stall [2];
 
-  // both outcomes of the bin in flight are computed, the returned bin picks one
+  // both outcomes of the bin in flight are computed, the returned bin picks one. While the tree waits for
+  // nv_resid, the copies stand for busy and idle instead, so its late busy only drives the final select.
   assign value_zero = {i_rsp_value[3:1], 1'b0};
   assign value_one = {i_rsp_value[3:1], 1'b1};
 
@@ -73,7 +74,7 @@ module nv_ctu_tree
     .i_lf_ready(i_lf_ready),
     .i_tu_ready(i_tu_ready),
     .i_tu_empty(i_tu_empty),
-    .i_resid_busy(i_resid_busy),
+    .i_resid_busy(1'b1),
     .o_state(next_if_zero),
     .o_cu_push(cu_push[0]),
     .o_cu(cu_rec[0]),
@@ -100,7 +101,7 @@ module nv_ctu_tree
     .i_lf_ready(i_lf_ready),
     .i_tu_ready(i_tu_ready),
     .i_tu_empty(i_tu_empty),
-    .i_resid_busy(i_resid_busy),
+    .i_resid_busy(1'b0),
     .o_state(next_if_one),
     .o_cu_push(cu_push[1]),
     .o_cu(cu_rec[1]),
@@ -113,7 +114,7 @@ module nv_ctu_tree
     .o_stall(stall[1])
   );
 
-  assign bin_one = i_rsp_value[0];
+  assign bin_one = state_r.phase == T_RESID_WAIT ? !i_resid_busy : i_rsp_value[0];
 
   always_comb begin
     state_nxt = bin_one ? next_if_one : next_if_zero;

@@ -10,6 +10,7 @@ module nv_resid #(
   output logic o_tu_cmd_ready,
   input  nv_pkg::tu_rec_t i_tu_cmd,
   output logic o_busy,
+  output logic o_held,
   output nv_pkg::bin_req_t o_bin_req,
   input  nv_pkg::bin_rsp_t i_bin_rsp,
   output logic o_tu_valid,
@@ -143,20 +144,19 @@ module nv_resid #(
   assign in_beat_index = in_rec.payload[PARAM_W +: PARAM_IDX_W];
   assign in_beat_word  = in_rec.payload[PARAM_W-1:0];
 
-  // busy: headers accepted that still need bins
+  // busy: headers accepted whose bins are not all decoded
   logic [PENDING_W-1:0] pending_r;
   logic [PENDING_W-1:0] pending_nxt;
-  logic                 busy_r;
   logic                 accept_bins;
-  logic                 parse_done;
+  logic                 bins_done;
 
   assign accept_bins = i_tu_cmd_valid && o_tu_cmd_ready && push_needs_bins;
 
   always_comb begin
     pending_nxt = pending_r;
-    if (accept_bins && !parse_done) begin
+    if (accept_bins && !bins_done) begin
       pending_nxt = pending_r + 1'b1;
-    end else if (!accept_bins && parse_done) begin
+    end else if (!accept_bins && bins_done) begin
       pending_nxt = pending_r - 1'b1;
     end
   end
@@ -202,6 +202,7 @@ module nv_resid #(
   logic                 parse_idle;
   logic                 block_idle;
   logic                 block_done;
+  logic                 block_bins_done;
   logic                 group_we;
   logic [GROUP_IDX_W:0] group_addr;
   group_t               group;
@@ -222,6 +223,7 @@ module nv_resid #(
     .i_cmd(in_cmd),
     .i_bank(bank_sel_r),
     .o_idle(block_idle),
+    .o_bins_done(block_bins_done),
     .o_done(block_done),
     .i_ts_enabled(ts_enabled_r),
     .i_sdh_enabled(sdh_enabled_r),
@@ -276,7 +278,7 @@ module nv_resid #(
 
   // one of the two runs at a time, so their requests never meet
   assign parse_idle = block_idle && pcm_idle;
-  assign parse_done = block_done || pcm_done;
+  assign bins_done  = block_bins_done || pcm_done;
 
   always_comb begin
     o_bin_req       = pcm_idle ? parse_bin_req : pcm_bin_req;
@@ -385,14 +387,12 @@ module nv_resid #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r    <= '0;
-      busy_r       <= 1'b0;
       bank_busy_r  <= '0;
       bank_sel_r   <= 1'b0;
       err_valid_r  <= 1'b0;
       param_bits_r <= '0;
     end else begin
       pending_r    <= pending_nxt;
-      busy_r       <= pending_nxt != '0;
       bank_busy_r  <= bank_busy_nxt;
       bank_sel_r   <= bank_sel_nxt;
       err_valid_r  <= parse_err_valid || pcm_err_valid;
@@ -418,7 +418,9 @@ module nv_resid #(
   end
 
   // every valid and ready output is low while reset is asserted
-  assign o_busy      = busy_r && i_rst_n;
+  // low from the cycle of the last bin, so nv_ctu can request in the next cycle
+  assign o_busy      = pending_r != '0 && !(pending_r == PENDING_W'(1) && bins_done) && i_rst_n;
+  assign o_held      = !parse_idle && !queue_space && i_rst_n;
   assign o_err_valid = err_valid_r && i_rst_n;
   assign o_err       = err_r;
 

@@ -9,6 +9,7 @@ module nv_resid_parse
   input  tu_cmd_t               i_cmd,
   input  logic                  i_bank,
   output logic                  o_idle,
+  output logic                  o_bins_done,
   output logic                  o_done,
   // picture parameters
   input  logic                  i_ts_enabled,
@@ -39,11 +40,9 @@ module nv_resid_parse
 
   typedef enum logic [4:0] {
     P_IDLE,
-    P_START,
     P_TS,
     P_LAST_X,
     P_LAST_Y,
-    P_LAST_SUFFIX,
     P_SUFFIX_X,
     P_SUFFIX_Y,
     P_LOCATE,
@@ -89,10 +88,6 @@ module nv_resid_parse
   logic [2:0]             suffix_x_nxt;
   logic [2:0]             suffix_y_r;
   logic [2:0]             suffix_y_nxt;
-  logic [5:0]             last_sb_r;
-  logic [5:0]             last_sb_nxt;
-  logic [3:0]             last_pos_r;
-  logic [3:0]             last_pos_nxt;
   logic [5:0]             sb_r;
   logic [5:0]             sb_nxt;
   logic [63:0]            csbf_r;
@@ -151,6 +146,8 @@ module nv_resid_parse
   logic [GROUP_IDX_W:0]   groups_nxt;
   logic                   err_seen_r;
   logic                   err_seen_nxt;
+  logic                   bins_done_r;
+  logic                   bins_done_nxt;
   logic                   err_valid_r;
   logic                   err_valid_nxt;
   logic [7:0]             err_detail_r;
@@ -201,6 +198,11 @@ module nv_resid_parse
   function automatic logic [CTX_IDX_W-1:0] sig_ctx(input logic [3:0] n);
     return CTX_IDX_W'(CTX_SIG_COEFF) +
            CTX_IDX_W'(sig_ctx_inc(log2_size, chroma_r, scan_r, group_x, group_y, POS4[scan_r][n], prev_csbf));
+  endfunction
+
+  function automatic logic [CTX_IDX_W-1:0] sig_ctx_at(input logic [5:0] yx, input logic [3:0] n);
+    return CTX_IDX_W'(CTX_SIG_COEFF) +
+           CTX_IDX_W'(sig_ctx_inc(log2_size, chroma_r, scan_r, yx[2:0], yx[5:3], POS4[scan_r][n], 2'b00));
   endfunction
 
   function automatic logic [CTX_IDX_W-1:0] gt1_ctx(input logic [1:0] set, input logic [1:0] g);
@@ -255,6 +257,17 @@ module nv_resid_parse
     last_outside = (6'(last_x) >> log2_size) != '0 || (6'(last_y) >> log2_size) != '0;
   end
 
+  // last group and position in it
+  logic [5:0] locate_sb;
+  logic [3:0] locate_pos;
+  logic [5:0] locate_yx;
+
+  assign locate_sb  = last_outside ? 6'((1 << (2 * grid_log2)) - 1)
+                                   : GRID_INDEX[grid_log2][scan_r][{last_y[4:2], last_x[4:2]} &
+                                                                   6'(((1 << grid_log2) - 1) * 9)];
+  assign locate_pos = last_outside ? 4'd15 : POS4_INDEX[scan_r][{last_y[1:0], last_x[1:0]}];
+  assign locate_yx  = GRID[grid_log2][scan_r][locate_sb];
+
   // scan pattern of 7.4.9.11
   scan_e cmd_scan;
 
@@ -268,6 +281,13 @@ module nv_resid_parse
       end
     end
   end
+
+  // geometry of the block that starts
+  logic [2:0] start_log2;
+  logic       start_chroma;
+
+  assign start_log2   = i_cmd.log2_size < 3'd2 ? 3'd2 : (i_cmd.log2_size > 3'd5 ? 3'd5 : i_cmd.log2_size);
+  assign start_chroma = i_cmd.comp != COMP_Y;
 
   // coefficient bookkeeping of the sub-block
   logic [3:0] sig_high;
@@ -329,14 +349,42 @@ module nv_resid_parse
   assign need_first       = highest_index(rem_need, 5'd16);
   assign short_suffix_len = 5'(rice_cur);
 
-  // the header that replaces the one received
-  tu_header_t header;
+  // the header that replaces the one received, counting a group stored in the same cycle
+  tu_header_t           header;
+  logic [GROUP_IDX_W:0] groups_out;
+
+  assign groups_out = groups_r + (GROUP_IDX_W+1)'(state_r == P_GROUP_END);
 
   always_comb begin
     header.cmd            = cmd_r;
     header.transform_skip = ts_r;
-    header.num_groups     = groups_r > 7'd31 ? 5'd31 : 5'(groups_r);
+    header.num_groups     = groups_out > 7'd31 ? 5'd31 : 5'(groups_out);
   end
+
+  // the sub-block after its last significance flag, for either value of that flag
+  logic [15:0] sig_end_zero;
+  logic [15:0] sig_end_one;
+  logic [3:0]  sig_high_zero;
+  logic [3:0]  sig_high_one;
+  logic [4:0]  sig_count_zero;
+  logic [4:0]  sig_count_one;
+  logic [4:0]  sig_count_end;
+  logic [1:0]  gt1_set_start;
+
+  always_comb begin
+    sig_end_zero = sig_r & ~(16'(1) << n_r);
+    if (n_r == 4'd1 && infer_dc_r) begin
+      sig_end_zero[0] = 1'b1;
+    end
+    sig_end_one = sig_r | (16'(1) << n_r);
+  end
+
+  assign sig_high_zero  = highest_index(sig_end_zero, 5'd16);
+  assign sig_high_one   = highest_index(sig_end_one, 5'd16);
+  assign sig_count_zero = count_ones(sig_end_zero);
+  assign sig_count_one  = count_ones(sig_end_one);
+  assign sig_count_end  = bin ? sig_count_one : sig_count_zero;
+  assign gt1_set_start  = ((sb_r == '0 || chroma_r) ? 2'd0 : 2'd2) + 2'(c1_r == '0);
 
   // values the parse steps derive from the current bin
   logic       hide;
@@ -346,6 +394,10 @@ module nv_resid_parse
   assign hide    = i_sdh_enabled && !cmd_r.transquant_bypass && (sig_high - sig_low > 4'd3);
   assign g_after = (c1_r == '0 || bin) ? 2'd0 : (c1_r == 2'd3 ? 2'd3 : c1_r + 2'd1);
   assign total   = prefix_r + i_bin_count - 5'(!bin);
+
+  logic [3:0] prefix_y_now;
+
+  assign prefix_y_now = bin_idx_r + 4'(bin);
 
   // a level is complete: it commits in the next cycle while the next level's prefix is requested
   state_e   after_level_state;
@@ -370,8 +422,6 @@ module nv_resid_parse
     prefix_y_nxt    = prefix_y_r;
     suffix_x_nxt    = suffix_x_r;
     suffix_y_nxt    = suffix_y_r;
-    last_sb_nxt     = last_sb_r;
-    last_pos_nxt    = last_pos_r;
     sb_nxt          = sb_r;
     csbf_nxt        = csbf_r;
     n_nxt           = n_r;
@@ -401,6 +451,7 @@ module nv_resid_parse
     commit_sat_nxt  = 1'b0;
     groups_nxt      = groups_r;
     err_seen_nxt    = err_seen_r;
+    bins_done_nxt   = bins_done_r;
     err_valid_nxt   = 1'b0;
     err_detail_nxt  = err_detail_r;
     err_class_nxt   = err_class_r;
@@ -439,20 +490,18 @@ module nv_resid_parse
           ts_nxt     = 1'b0;
           groups_nxt = '0;
           err_seen_nxt = 1'b0;
-          state_nxt  = P_START;
-        end
-      end
-
-      P_START: begin
-        bin_idx_nxt = '0;
-        csbf_nxt    = '0;
-        c1_nxt      = 2'd1;
-        if (i_ts_enabled && !cmd_r.transquant_bypass && log2_size == 3'd2) begin
-          req_nxt   = regular(CTX_IDX_W'(CTX_TRANSFORM_SKIP) + CTX_IDX_W'(chroma_r));
-          state_nxt = P_TS;
-        end else begin
-          req_nxt   = regular(CTX_IDX_W'(CTX_LAST_X_PREFIX) + CTX_IDX_W'(last_ctx_inc(log2_size, chroma_r, 4'd0)));
-          state_nxt = P_LAST_X;
+          bins_done_nxt = 1'b0;
+          bin_idx_nxt = '0;
+          csbf_nxt    = '0;
+          c1_nxt      = 2'd1;
+          if (i_ts_enabled && !i_cmd.transquant_bypass && start_log2 == 3'd2) begin
+            req_nxt   = regular(CTX_IDX_W'(CTX_TRANSFORM_SKIP) + CTX_IDX_W'(start_chroma));
+            state_nxt = P_TS;
+          end else begin
+            req_nxt   = regular(CTX_IDX_W'(CTX_LAST_X_PREFIX) +
+                                CTX_IDX_W'(last_ctx_inc(start_log2, start_chroma, 4'd0)));
+            state_nxt = P_LAST_X;
+          end
         end
       end
 
@@ -486,23 +535,19 @@ module nv_resid_parse
             req_nxt = regular(CTX_IDX_W'(CTX_LAST_Y_PREFIX) +
                               CTX_IDX_W'(last_ctx_inc(log2_size, chroma_r, bin_idx_r + 4'd1)));
           end else begin
-            prefix_y_nxt = bin_idx_r + 4'(bin);
-            state_nxt    = P_LAST_SUFFIX;
+            prefix_y_nxt = prefix_y_now;
+            suffix_x_nxt = '0;
+            suffix_y_nxt = '0;
+            if (prefix_x_r > 4'd3) begin
+              req_nxt   = bypass(BIN_BYPASS, 5'(prefix_x_r[3:1]) - 5'd1);
+              state_nxt = P_SUFFIX_X;
+            end else if (prefix_y_now > 4'd3) begin
+              req_nxt   = bypass(BIN_BYPASS, 5'(prefix_y_now[3:1]) - 5'd1);
+              state_nxt = P_SUFFIX_Y;
+            end else begin
+              state_nxt = P_LOCATE;
+            end
           end
-        end
-      end
-
-      P_LAST_SUFFIX: begin
-        suffix_x_nxt = '0;
-        suffix_y_nxt = '0;
-        if (prefix_x_r > 4'd3) begin
-          req_nxt   = bypass(BIN_BYPASS, 5'(prefix_x_r[3:1]) - 5'd1);
-          state_nxt = P_SUFFIX_X;
-        end else if (prefix_y_r > 4'd3) begin
-          req_nxt   = bypass(BIN_BYPASS, 5'(prefix_y_r[3:1]) - 5'd1);
-          state_nxt = P_SUFFIX_Y;
-        end else begin
-          state_nxt = P_LOCATE;
         end
       end
 
@@ -525,25 +570,35 @@ module nv_resid_parse
         end
       end
 
+      // the last group starts in the same cycle: its flag is inferred and its last position is significant
       P_LOCATE: begin
-        if (last_outside) begin
+        if (last_outside && !err_seen_r) begin
           // only a corrupt prefix and suffix land here; the scan starts at the last group
-          last_sb_nxt  = 6'((1 << (2 * grid_log2)) - 1);
-          last_pos_nxt = 4'd15;
-          if (!err_seen_r) begin
-            err_seen_nxt    = 1'b1;
-            err_valid_nxt   = 1'b1;
-            err_class_nxt   = ERR_SYNTAX_RANGE;
-            err_detail_nxt  = DETAIL_LAST_POSITION;
-            err_bit_pos_nxt = bit_pos_r;
-          end
-        end else begin
-          last_sb_nxt  = GRID_INDEX[grid_log2][scan_r][{last_y[4:2], last_x[4:2]} & 6'(((1 << grid_log2) - 1) * 9)];
-          last_pos_nxt = POS4_INDEX[scan_r][{last_y[1:0], last_x[1:0]}];
+          err_seen_nxt    = 1'b1;
+          err_valid_nxt   = 1'b1;
+          err_class_nxt   = ERR_SYNTAX_RANGE;
+          err_detail_nxt  = DETAIL_LAST_POSITION;
+          err_bit_pos_nxt = bit_pos_r;
         end
-        sb_nxt    = last_outside ? 6'((1 << (2 * grid_log2)) - 1)
-                                 : GRID_INDEX[grid_log2][scan_r][{last_y[4:2], last_x[4:2]} & 6'(((1 << grid_log2) - 1) * 9)];
-        state_nxt = P_SB_START;
+        sb_nxt       = locate_sb;
+        sig_nxt      = 16'(1) << locate_pos;
+        gt1_nxt      = '0;
+        g1_found_nxt = 1'b0;
+        gt2_nxt      = 1'b0;
+        infer_dc_nxt = 1'b0;
+        csbf_nxt[locate_yx] = 1'b1;
+        if (locate_pos == '0) begin
+          ctx_set_nxt  = chroma_r || locate_sb == '0 ? 2'd0 : 2'd2;
+          c1_nxt       = 2'd1;
+          pos_nxt      = '0;
+          gt1_left_nxt = 4'd1;
+          req_nxt      = regular(gt1_ctx(chroma_r || locate_sb == '0 ? 2'd0 : 2'd2, 2'd1));
+          state_nxt    = P_GT1;
+        end else begin
+          n_nxt     = locate_pos - 4'd1;
+          req_nxt   = regular(sig_ctx_at(locate_yx, locate_pos - 4'd1));
+          state_nxt = P_SIG;
+        end
       end
 
       P_SB_START: begin
@@ -552,17 +607,7 @@ module nv_resid_parse
         g1_found_nxt = 1'b0;
         gt2_nxt      = 1'b0;
         infer_dc_nxt = 1'b0;
-        if (sb_r == last_sb_r) begin
-          csbf_nxt[group_yx] = 1'b1;
-          sig_nxt[last_pos_r] = 1'b1;
-          if (last_pos_r == '0) begin
-            state_nxt = P_GT1_START;
-          end else begin
-            n_nxt     = last_pos_r - 4'd1;
-            req_nxt   = regular(sig_ctx(last_pos_r - 4'd1));
-            state_nxt = P_SIG;
-          end
-        end else if (sb_r != '0) begin
+        if (sb_r != '0) begin
           req_nxt   = regular(CTX_IDX_W'(CTX_CODED_SUB_BLOCK) + CTX_IDX_W'({chroma_r, prev_csbf != '0}));
           state_nxt = P_CSBF;
         end else begin
@@ -594,11 +639,18 @@ module nv_resid_parse
         if (ack) begin
           sig_nxt[n_r] = bin;
           infer_dc_nxt = infer_dc_r && !bin;
-          if (n_r == '0) begin
-            state_nxt = P_GT1_START;
-          end else if (n_r == 4'd1 && infer_dc_r && !bin) begin
-            sig_nxt[0] = 1'b1;
-            state_nxt  = P_GT1_START;
+          if (n_r == '0 || (n_r == 4'd1 && infer_dc_r && !bin)) begin
+            sig_nxt = bin ? sig_end_one : sig_end_zero;
+            if (sig_count_end == '0) begin
+              state_nxt = P_GT1_START;
+            end else begin
+              ctx_set_nxt  = gt1_set_start;
+              c1_nxt       = 2'd1;
+              pos_nxt      = bin ? sig_high_one : sig_high_zero;
+              gt1_left_nxt = sig_count_end > 5'(GT1_MAX) ? 4'(GT1_MAX) : 4'(sig_count_end);
+              req_nxt      = regular(gt1_ctx(gt1_set_start, 2'd1));
+              state_nxt    = P_GT1;
+            end
           end else begin
             n_nxt   = n_r - 4'd1;
             req_nxt = regular(sig_ctx(n_r - 4'd1));
@@ -783,7 +835,14 @@ module nv_resid_parse
           err_detail_nxt  = DETAIL_LEVEL_RANGE;
           err_bit_pos_nxt = bit_pos_r;
         end
-        if (sb_r == '0) begin
+        if (sb_r == '0 && i_space) begin
+          o_rec_valid     = 1'b1;
+          o_rec.kind      = K_DATA;
+          o_rec.beat_kind = TU_HEADER;
+          o_rec.payload   = TU_PAYLOAD_W'(header);
+          o_done          = 1'b1;
+          state_nxt       = P_IDLE;
+        end else if (sb_r == '0) begin
           state_nxt = P_TU_END;
         end else begin
           sb_nxt    = sb_r - 6'd1;
@@ -808,11 +867,18 @@ module nv_resid_parse
     endcase
   end
 
+  // the block's last bin: no state that follows reads the ring
+  logic bins_end;
+
+  assign bins_end    = state_nxt == P_TU_END || state_nxt == P_IDLE ||
+                       (state_nxt inside {P_GROUP_END, P_REM_DRAIN} && sb_nxt == '0);
+  assign o_bins_done = state_r != P_IDLE && !bins_done_r && bins_end;
+
   assign o_idle        = state_r == P_IDLE;
   assign o_bin_req     = req_r;
   assign o_group_addr  = {bank_r, groups_r[GROUP_IDX_W-1:0]};
   assign o_group       = group;
-  assign o_rec_groups  = groups_r;
+  assign o_rec_groups  = groups_out;
   assign o_rec_bank    = bank_r;
   assign o_err_valid   = err_valid_r;
   assign o_err_detail  = err_detail_r;
@@ -827,12 +893,14 @@ module nv_resid_parse
       commit_r    <= 1'b0;
       err_valid_r <= 1'b0;
       err_seen_r  <= 1'b0;
+      bins_done_r <= 1'b0;
     end else begin
       state_r     <= state_nxt;
       req_r       <= req_nxt;
       commit_r    <= commit_nxt;
       err_valid_r <= err_valid_nxt;
       err_seen_r  <= err_seen_nxt;
+      bins_done_r <= bins_done_nxt || o_bins_done;
     end
   end
 
@@ -848,8 +916,6 @@ module nv_resid_parse
     prefix_y_r    <= prefix_y_nxt;
     suffix_x_r    <= suffix_x_nxt;
     suffix_y_r    <= suffix_y_nxt;
-    last_sb_r     <= last_sb_nxt;
-    last_pos_r    <= last_pos_nxt;
     sb_r          <= sb_nxt;
     csbf_r        <= csbf_nxt;
     n_r           <= n_nxt;

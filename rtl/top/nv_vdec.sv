@@ -79,6 +79,7 @@ module nv_vdec #(
   logic progress_valid;
   nv_pkg::ctu_progress_t progress;
   logic ctu_held;
+  logic resid_held;
   logic conceal_query_valid;
   logic conceal_query_ready;
   nv_pkg::conceal_query_t conceal_query;
@@ -449,6 +450,7 @@ module nv_vdec #(
     .o_ctu_bin_rsp(ctu_bin_rsp),
     .i_resid_bin_req(resid_bin_req),
     .o_resid_bin_rsp(resid_bin_rsp),
+    .i_held(ctu_held || resid_held),
     .o_busy(cabac_busy),
     .o_bins(cabac_bins)
   );
@@ -509,6 +511,7 @@ module nv_vdec #(
     .o_tu_cmd_ready(tu_cmd_ready),
     .i_tu_cmd(tu_cmd),
     .o_busy(resid_busy),
+    .o_held(resid_held),
     .o_bin_req(resid_bin_req),
     .i_bin_rsp(resid_bin_rsp),
     .o_tu_valid(tu_valid),
