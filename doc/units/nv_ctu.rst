@@ -263,7 +263,10 @@ Errors
 
 An error event carries the job, the slice segment address (raster scan), the CTU address (raster scan), the RBSP
 bit position after the last completed request and a detail code (``syntax_elem_e`` of nv_ctu_pkg). The NAL byte
-offset is not known to nv_ctu and is reported as 0.
+offset is not known to nv_ctu and is reported as 0. Errors found after a CTU's end_of_slice_segment_flag and before the
+next CTU's data (the segment bound, end_of_subset_one_bit, alignment, entry point, engine initialization and
+trailing bits) carry the address of the CTU that ended. A segment that runs to the picture end therefore names
+its last CTU, never an address outside the picture.
 
 .. list-table::
    :header-rows: 1

@@ -502,7 +502,8 @@
     pic_close_conceal(1, 1, 26);
   endtask
 
-  // the segment reaches the next segment's address without end_of_slice_segment_flag
+  // the segment reaches the next segment's address without end_of_slice_segment_flag: the record names the
+  // CTU whose flag was 0
   task automatic test_end_of_slice();
     int serial = 0;
     mk_pic(128, 64);
@@ -513,9 +514,27 @@
     seg_open(0, 0, BIN_INIT_CTX, 11);
     intra_ctu(0, 0, 0, 0, 0, 0, 0, 1, 6, serial);
     b_term(0, "end_of_slice_segment_flag missing");
-    expect_err(ERR_END_OF_SLICE, SE_SLICE_BOUND, 1, 0);
+    expect_err(ERR_END_OF_SLICE, SE_SLICE_BOUND, 0, 0);
     b_op(BIN_FINISH, "NAL unit given back");
     pic_close_conceal(1, 1, 26);
+  endtask
+
+  // the last CTU of the picture has end_of_slice_segment_flag 0: the record names that CTU, not one past it
+  task automatic test_end_of_picture();
+    int serial = 0;
+    mk_pic(128, 64);
+    mk_slice(SLICE_I, 0, 2, 26);
+    cur_qp = 26;
+    send_pic();
+    send_slice(no_entries);
+    seg_open(0, 0, BIN_INIT_CTX, 11);
+    intra_ctu(0, 0, 0, 0, 0, 0, 0, 1, 6, serial);
+    b_term(0, "end_of_slice_segment_flag");
+    intra_ctu(1, 1, 0, 1, 0, 0, 0, 0, 6, serial);
+    b_term(0, "end_of_slice_segment_flag missing at the picture end");
+    expect_err(ERR_END_OF_SLICE, SE_SLICE_BOUND, 1, 0);
+    b_op(BIN_FINISH, "NAL unit given back");
+    pic_close(2, 0);
   endtask
 
   // a WPP substream ends off its entry point
@@ -533,7 +552,7 @@
     b_term(0, "end_of_slice_segment_flag");
     b_term(1, "end_of_subset_one_bit");
     b_op(BIN_ALIGN, "byte_alignment one byte late", 20 + 60 + 1);
-    expect_err(ERR_RBSP_LEFTOVER, SE_ENTRY_POINT, 1, 0);
+    expect_err(ERR_RBSP_LEFTOVER, SE_ENTRY_POINT, 0, 0);
     b_op(BIN_FINISH, "NAL unit given back");
     pic_close_conceal(1, 1, 26);
   endtask
@@ -903,6 +922,7 @@
       "watchdog": test_stopped(1);
       "kill": test_stopped(2);
       "end_of_slice": test_end_of_slice();
+      "end_of_picture": test_end_of_picture();
       "entry_mismatch": test_entry_mismatch();
       "syntax_range": test_syntax_range();
       "init_errors": test_init_errors();

@@ -123,6 +123,10 @@ module nv_ctu_decode
   logic [OFFSET_W-1:0] data_start_nxt;
   ctb_addr_t     segment_rs_r;
   ctb_addr_t     segment_rs_nxt;
+  logic          ended_r;
+  logic          ended_nxt;
+  ctb_addr_t     ended_rs_r;
+  ctb_addr_t     ended_rs_nxt;
   line_entry_t   above_r;
   line_entry_t   above_nxt;
   line_entry_t   left_r;
@@ -261,6 +265,8 @@ module nv_ctu_decode
     substream_nxt = substream_r;
     data_start_nxt = data_start_r;
     segment_rs_nxt = segment_rs_r;
+    ended_nxt = ended_r;
+    ended_rs_nxt = ended_rs_r;
     above_nxt = above_r;
     left_nxt = left_r;
     right_nxt = right_r;
@@ -292,7 +298,8 @@ module nv_ctu_decode
 
     err_nxt.job = i_job;
     err_nxt.slice_addr = segment_rs_r;
-    err_nxt.ctb_addr = i_pos.rs;
+    // from end_of_slice_segment_flag to the next CTU's data, a record names the CTU that ended
+    err_nxt.ctb_addr = ended_r ? ended_rs_r : i_pos.rs;
     err_nxt.nal_offset = i_rsp_nal_offset;
     err_nxt.bit_offset = ack ? i_rsp_bit_pos : last_pos_r;
 
@@ -322,6 +329,7 @@ module nv_ctu_decode
         end else begin
           seg_first_nxt = 1'b1;
           segment_rs_nxt = i_pos.rs;
+          ended_nxt = 1'b0;
           qp_reset_nxt = !i_dependent || i_pos.ts == i_pos.tile_first_ts ||
                          (i_entropy_sync && i_pos.x == i_pos.col_start);
           state_nxt = D_LINE_ABOVE;
@@ -480,6 +488,7 @@ module nv_ctu_decode
           o_tu_push = 1'b1;
           push_all(K_CTU, info_r, o_cu, o_pred, o_lf, o_tu);
           tree_start = 1'b1;
+          ended_nxt = 1'b0;
           seg_first_nxt = 1'b0;
           state_nxt = D_TREE;
         end else begin
@@ -548,6 +557,8 @@ module nv_ctu_decode
           req_nxt = ctl_request(BIN_TERMINATE);
         end else if (ack) begin
           o_pos_step = 1'b1;
+          ended_nxt = 1'b1;
+          ended_rs_nxt = i_pos.rs;
           new_tile_nxt = i_step_new_tile;
           new_row_nxt = i_step_new_row;
           qp_reset_nxt = i_step_new_tile || (i_entropy_sync && i_step_new_row);
@@ -661,6 +672,7 @@ module nv_ctu_decode
       wpp_save_r <= 1'b0;
       qp_reset_r <= 1'b0;
       substream_r <= '0;
+      ended_r <= 1'b0;
       err_valid_r <= 1'b0;
       progress_valid_r <= 1'b0;
       ctu_over_r <= 1'b0;
@@ -677,6 +689,7 @@ module nv_ctu_decode
       wpp_save_r <= wpp_save_nxt;
       qp_reset_r <= qp_reset_nxt;
       substream_r <= substream_nxt;
+      ended_r <= ended_nxt;
       err_valid_r <= err_valid_nxt;
       progress_valid_r <= progress_valid_nxt;
       // the size pipeline holds the new CTU's figure three cycles after it opens
@@ -689,6 +702,7 @@ module nv_ctu_decode
   always_ff @(posedge i_clk) begin
     data_start_r <= data_start_nxt;
     segment_rs_r <= segment_rs_nxt;
+    ended_rs_r <= ended_rs_nxt;
     above_r <= above_nxt;
     left_r <= left_nxt;
     right_r <= right_nxt;
