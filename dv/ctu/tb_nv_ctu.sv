@@ -194,18 +194,23 @@ module tb_nv_ctu;
   pic_param_t   pic;
   slice_param_t slc;
 
+  // CTB size of the pictures a test makes
+  int ctb_log2 = 6;
+
   function automatic void mk_pic(int width, int height);
+    int ctb;
+    ctb = 1 << ctb_log2;
     pic = '0;
     pic.job = 4'd3;
     pic.width = X_W'(width);
     pic.height = Y_W'(height);
-    pic.width_ctbs = CTB_X_W'((width + 63) / 64);
-    pic.height_ctbs = CTB_Y_W'((height + 63) / 64);
-    pic.size_ctbs = CTB_ADDR_W'(((width + 63) / 64) * ((height + 63) / 64));
-    pic.log2_ctb = 3'd6;
+    pic.width_ctbs = CTB_X_W'((width + ctb - 1) / ctb);
+    pic.height_ctbs = CTB_Y_W'((height + ctb - 1) / ctb);
+    pic.size_ctbs = CTB_ADDR_W'(((width + ctb - 1) / ctb) * ((height + ctb - 1) / ctb));
+    pic.log2_ctb = 3'(ctb_log2);
     pic.log2_min_cb = 3'd3;
     pic.log2_min_tb = 3'd2;
-    pic.log2_max_tb = 3'd5;
+    pic.log2_max_tb = 3'(ctb_log2 < 5 ? ctb_log2 : 5);
     pic.max_th_depth_inter = 3'd1;
     pic.max_th_depth_intra = 3'd0;
     pic.bit_depth_luma = 4'd8;
@@ -287,10 +292,10 @@ module tb_nv_ctu;
   endfunction
 
   // neighbour model of the picture, written from 6.4.1, 9.3.4.2.2 and 8.4.2
-  int depth_map[64][64];
-  int skip_map[64][64];
-  int mode_map[128][128];
-  int qp_map[64][64];
+  int depth_map[512][64];
+  int skip_map[512][64];
+  int mode_map[1024][128];
+  int qp_map[512][64];
   int ctu_avail_left = 0;
   int ctu_avail_up = 0;
   int cur_ctb_x = 0;
@@ -303,8 +308,8 @@ module tb_nv_ctu;
     if (x < 0 || y < 0) begin
       return 0;
     end
-    cx = x / 64;
-    cy = y / 64;
+    cx = x >> ctb_log2;
+    cy = y >> ctb_log2;
     if (cx == cur_ctb_x && cy == cur_ctb_y) begin
       return 1;
     end
@@ -355,7 +360,7 @@ module tb_nv_ctu;
     int t;
     int mode;
     a = nb_avail(x - 1, y) ? mode_map[(x - 1) / 4][y / 4] : 1;
-    b = (nb_avail(x, y - 1) && (y % 64) != 0) ? mode_map[x / 4][(y - 1) / 4] : 1;
+    b = (nb_avail(x, y - 1) && (y % (1 << ctb_log2)) != 0) ? mode_map[x / 4][(y - 1) / 4] : 1;
     if (a == b) begin
       if (a < 2) begin
         cand = '{0, 1, 26};
@@ -560,14 +565,14 @@ module tb_nv_ctu;
         mode = intra_split ? modes[((y0 - cy) >= csize / 2 ? 2 : 0) + ((x0 - cx) >= csize / 2 ? 1 : 0)] : modes[0];
       end
       if (log2 > 2) begin
-        tu_expect(0, x0 % 64, y0 % 64, log2, 0, intra, mode, cur_qp, 0);
-        tu_expect(1, x0 % 64, y0 % 64, log2 - 1, 0, intra, intra ? chroma_mode : 0, chroma_qp(cur_qp, 0), 0);
-        tu_expect(2, x0 % 64, y0 % 64, log2 - 1, 0, intra, intra ? chroma_mode : 0, chroma_qp(cur_qp, 0), last);
+        tu_expect(0, x0 % (1 << ctb_log2), y0 % (1 << ctb_log2), log2, 0, intra, mode, cur_qp, 0);
+        tu_expect(1, x0 % (1 << ctb_log2), y0 % (1 << ctb_log2), log2 - 1, 0, intra, intra ? chroma_mode : 0, chroma_qp(cur_qp, 0), 0);
+        tu_expect(2, x0 % (1 << ctb_log2), y0 % (1 << ctb_log2), log2 - 1, 0, intra, intra ? chroma_mode : 0, chroma_qp(cur_qp, 0), last);
       end else begin
-        tu_expect(0, x0 % 64, y0 % 64, log2, 0, intra, mode, cur_qp, last && blk != 3);
+        tu_expect(0, x0 % (1 << ctb_log2), y0 % (1 << ctb_log2), log2, 0, intra, mode, cur_qp, last && blk != 3);
         if (blk == 3) begin
-          tu_expect(1, xb % 64, yb % 64, 2, 0, intra, intra ? chroma_mode : 0, chroma_qp(cur_qp, 0), 0);
-          tu_expect(2, xb % 64, yb % 64, 2, 0, intra, intra ? chroma_mode : 0, chroma_qp(cur_qp, 0), last);
+          tu_expect(1, xb % (1 << ctb_log2), yb % (1 << ctb_log2), 2, 0, intra, intra ? chroma_mode : 0, chroma_qp(cur_qp, 0), 0);
+          tu_expect(2, xb % (1 << ctb_log2), yb % (1 << ctb_log2), 2, 0, intra, intra ? chroma_mode : 0, chroma_qp(cur_qp, 0), last);
         end
       end
     end
@@ -615,10 +620,10 @@ module tb_nv_ctu;
       b_byp(2, chroma_syntax, "intra_chroma_pred_mode");
     end
     chroma = chroma_mode_of(chroma_syntax, modes[0]);
-    pred_cu_expect(x % 64, y % 64, log2, PRED_INTRA, nxn ? PART_NXN : PART_2NX2N, modes, chroma);
-    cu_intra_record(x % 64, y % 64, log2, PRED_INTRA, nxn ? PART_NXN : PART_2NX2N);
+    pred_cu_expect(x % (1 << ctb_log2), y % (1 << ctb_log2), log2, PRED_INTRA, nxn ? PART_NXN : PART_2NX2N, modes, chroma);
+    cu_intra_record(x % (1 << ctb_log2), y % (1 << ctb_log2), log2, PRED_INTRA, nxn ? PART_NXN : PART_2NX2N);
     tt_zero(x, y, x, y, log2, 0, 0, 1, nxn, int'(pic.max_th_depth_intra) + (nxn ? 1 : 0), 1, modes, x, y, size, chroma);
-    lf_cu_expect(x % 64, y % 64, log2, cur_qp, 1);
+    lf_cu_expect(x % (1 << ctb_log2), y % (1 << ctb_log2), log2, cur_qp, 1);
     cu_done(x, y, log2, depth, 0, 1, cur_qp);
   endfunction
 
@@ -655,7 +660,7 @@ module tb_nv_ctu;
                                     ref int serial);
     ctu_open(mk_info(ts, cx, cy, cy * int'(pic.width_ctbs) + cx, al, au, aul, aur, first, 0));
     sao_off();
-    cqt_uniform(cx * 64, cy * 64, 6, 0, leaf_log2, serial);
+    cqt_uniform(cx << ctb_log2, cy << ctb_log2, ctb_log2, 0, leaf_log2, serial);
     e_all(K_CTU_END, '0, $sformatf("K_CTU_END ts %0d", ts));
   endfunction
 
@@ -739,6 +744,27 @@ module tb_nv_ctu;
   always @(posedge clk) begin
     if (rst_n && slice_valid && slice_ready) begin
       void'(slice_q.pop_front());
+    end
+  end
+
+  // cycles of each CTU on the lf stream, from K_CTU to K_CTU_END; the worst one is printed
+  int ctu_open_cycle = -1;
+  int ctu_bins_at_open = 0;
+  int worst_ctu_cycles = 0;
+  int worst_ctu_bins = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && lf_valid && lf_ready) begin
+      if (lf_rec.kind == K_CTU) begin
+        ctu_open_cycle = cycles;
+        ctu_bins_at_open = bins_served;
+      end else if (lf_rec.kind == K_CTU_END && ctu_open_cycle >= 0) begin
+        if (cycles - ctu_open_cycle > worst_ctu_cycles) begin
+          worst_ctu_cycles = cycles - ctu_open_cycle;
+          worst_ctu_bins = bins_served - ctu_bins_at_open;
+        end
+        ctu_open_cycle = -1;
+      end
     end
   end
 
@@ -873,6 +899,8 @@ module tb_nv_ctu;
     if (errors == 0 && exp_err.size() == 0 && exp_query.size() == 0) begin
       $display("TEST PASSED %s (%0d bins, %0d records, %0d progress pulses, %0d cycles)", test_name, bins_served,
                records_checked, progress_count, cycles);
+      $display("worst CTU %0d cycles for %0d bin requests (K_CTU to K_CTU_END on the lf stream)", worst_ctu_cycles,
+               worst_ctu_bins);
     end else begin
       if (exp_err.size() != 0) $error("%0d expected error events never came", exp_err.size());
       if (exp_query.size() != 0) $error("%0d expected conceal queries never came", exp_query.size());

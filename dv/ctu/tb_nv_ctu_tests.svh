@@ -359,6 +359,37 @@
     pic_close(wc * hc, 0);
   endtask
 
+  // 4096 samples wide in 16x16 CTBs: 256 columns through the walker, the neighbour line and the above right
+  task automatic test_wide();
+    int serial = 0;
+    int ts = 0;
+    int wc;
+    int hc;
+    ctb_log2 = 4;
+    mk_pic(4096, 32);
+    wc = int'(pic.width_ctbs);
+    hc = int'(pic.height_ctbs);
+    if (wc != 256) begin
+      fail($sformatf("the picture has %0d CTB columns, not 256", wc));
+    end
+    mk_slice(SLICE_I, 0, wc * hc, 26);
+    cur_qp = 26;
+    send_pic();
+    send_slice(no_entries);
+    seg_open(0, 0, BIN_INIT_CTX, 11);
+    for (int cy = 0; cy < hc; cy++) begin
+      for (int cx = 0; cx < wc; cx++) begin
+        intra_ctu(ts, cx, cy, cx > 0, cy > 0, cx > 0 && cy > 0, cy > 0 && cx + 1 < wc, ts == 0, 3 + (ts % 2), serial);
+        if (ts + 1 < wc * hc) begin
+          b_term(0, "end_of_slice_segment_flag");
+        end
+        ts++;
+      end
+    end
+    seg_close();
+    pic_close(wc * hc, 0);
+  endtask
+
   // an error inside the second CTU aborts the slice; the next slice's query conceals it
   task automatic test_abort_conceal();
     int serial = 0;
@@ -923,6 +954,7 @@
       "kill": test_stopped(2);
       "end_of_slice": test_end_of_slice();
       "end_of_picture": test_end_of_picture();
+      "wide": test_wide();
       "entry_mismatch": test_entry_mismatch();
       "syntax_range": test_syntax_range();
       "init_errors": test_init_errors();

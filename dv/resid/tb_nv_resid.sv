@@ -87,6 +87,10 @@ module tb_nv_resid;
   int             cycle;
   int             resid_bins;
   int             resid_cycles;
+  int             block_cycles = 0;
+  int             block_bins = 0;
+  int             worst_block_cycles = 0;
+  int             worst_block_bins = 0;
   pic_param_t     pic;
   bit             ts_enabled;
   bit             sdh_enabled;
@@ -517,7 +521,18 @@ module tb_nv_resid;
       if (cabac_busy) resid_cycles <= resid_cycles + 1;
       if (resid_busy) begin
         parse_cycles++;
-        if (resid_rsp.ack) parse_bins += (resid_req.op == BIN_RAW) ? 0 : int'(resid_rsp.count);
+        block_cycles++;
+        if (resid_rsp.ack) begin
+          parse_bins += (resid_req.op == BIN_RAW) ? 0 : int'(resid_rsp.count);
+          block_bins += (resid_req.op == BIN_RAW) ? 0 : int'(resid_rsp.count);
+        end
+      end else if (block_cycles != 0) begin
+        if (block_cycles > worst_block_cycles) begin
+          worst_block_cycles = block_cycles;
+          worst_block_bins = block_bins;
+        end
+        block_cycles = 0;
+        block_bins = 0;
       end
       resid_bins <= resid_bins + int'(cabac_bins);
       if (tu_valid && tu_ready && prefix_error_seen) begin
@@ -690,6 +705,8 @@ module tb_nv_resid;
     end
     $display("%0d records checked, %0d of them coefficient groups", checked, checked_groups);
     $display("nv_resid decoded %0d bins in %0d busy cycles", parse_bins, parse_cycles);
+    $display("worst CTU %0d busy cycles for %0d bins (the test sends one CTU), worst block %0d cycles for %0d bins",
+             parse_cycles, parse_bins, worst_block_cycles, worst_block_bins);
     $display("%0d cycles, %0d bins while the engine was live over %0d cycles", cycle, resid_bins, resid_cycles);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);

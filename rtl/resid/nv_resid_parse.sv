@@ -168,43 +168,12 @@ module nv_resid_parse
 
   // block geometry
   logic [2:0] log2_size;
-  logic [1:0] grid_log2;
   logic [3:0] last_cmax;
-  logic [5:0] group_yx;
-  logic [2:0] group_x;
-  logic [2:0] group_y;
-  logic [2:0] grid_last;
-  logic [1:0] prev_csbf;
 
   assign log2_size = cmd_r.log2_size < 3'd2 ? 3'd2 : (cmd_r.log2_size > 3'd5 ? 3'd5 : cmd_r.log2_size);
-  assign grid_log2 = 2'(log2_size - 3'd2);
   assign last_cmax = 4'({log2_size, 1'b0} - 4'd1);
-  assign group_yx  = GRID[grid_log2][scan_r][sb_r];
-  assign group_x   = group_yx[2:0];
-  assign group_y   = group_yx[5:3];
-  assign grid_last = 3'((1 << grid_log2) - 1);
-
-  always_comb begin
-    prev_csbf = '0;
-    if (group_x < grid_last) begin
-      prev_csbf[0] = csbf_r[{group_y, group_x + 3'd1}];
-    end
-    if (group_y < grid_last) begin
-      prev_csbf[1] = csbf_r[{group_y + 3'd1, group_x}];
-    end
-  end
 
   // context indices
-  function automatic logic [CTX_IDX_W-1:0] sig_ctx(input logic [3:0] n);
-    return CTX_IDX_W'(CTX_SIG_COEFF) +
-           CTX_IDX_W'(sig_ctx_inc(log2_size, chroma_r, scan_r, group_x, group_y, POS4[scan_r][n], prev_csbf));
-  endfunction
-
-  function automatic logic [CTX_IDX_W-1:0] sig_ctx_at(input logic [5:0] yx, input logic [3:0] n);
-    return CTX_IDX_W'(CTX_SIG_COEFF) +
-           CTX_IDX_W'(sig_ctx_inc(log2_size, chroma_r, scan_r, yx[2:0], yx[5:3], POS4[scan_r][n], 2'b00));
-  endfunction
-
   function automatic logic [CTX_IDX_W-1:0] gt1_ctx(input logic [1:0] set, input logic [1:0] g);
     return CTX_IDX_W'(CTX_GREATER1) + (chroma_r ? CTX_IDX_W'(16) : '0) + CTX_IDX_W'({set, g});
   endfunction
@@ -232,41 +201,30 @@ module nv_resid_parse
     return count > 5'd4 ? 5'd4 : count;
   endfunction
 
-  // last position (7.4.9.11), with the vertical scan swapping the axes
-  logic [4:0] last_x_raw;
-  logic [4:0] last_y_raw;
-  logic [4:0] last_x;
-  logic [4:0] last_y;
-  logic       last_outside;
+  // last position and the group that holds it
+  logic                 last_outside;
+  logic [5:0]           locate_sb;
+  logic [3:0]           locate_pos;
+  logic [5:0]           locate_yx;
+  logic [CTX_IDX_W-1:0] locate_sig_ctx;
 
-  function automatic logic [4:0] last_value(input logic [3:0] prefix, input logic [2:0] suffix);
-    logic [4:0] v;
-    if (prefix > 4'd3) begin
-      v = 5'((5'd1 << ((prefix >> 1) - 4'd1)) * (5'd2 + 5'(prefix[0])) + 5'(suffix));
-    end else begin
-      v = 5'(prefix);
-    end
-    return v;
-  endfunction
-
-  always_comb begin
-    last_x_raw   = last_value(prefix_x_r, suffix_x_r);
-    last_y_raw   = last_value(prefix_y_r, suffix_y_r);
-    last_x       = scan_r == SCAN_VERT ? last_y_raw : last_x_raw;
-    last_y       = scan_r == SCAN_VERT ? last_x_raw : last_y_raw;
-    last_outside = (6'(last_x) >> log2_size) != '0 || (6'(last_y) >> log2_size) != '0;
-  end
-
-  // last group and position in it
-  logic [5:0] locate_sb;
-  logic [3:0] locate_pos;
-  logic [5:0] locate_yx;
-
-  assign locate_sb  = last_outside ? 6'((1 << (2 * grid_log2)) - 1)
-                                   : GRID_INDEX[grid_log2][scan_r][{last_y[4:2], last_x[4:2]} &
-                                                                   6'(((1 << grid_log2) - 1) * 9)];
-  assign locate_pos = last_outside ? 4'd15 : POS4_INDEX[scan_r][{last_y[1:0], last_x[1:0]}];
-  assign locate_yx  = GRID[grid_log2][scan_r][locate_sb];
+  nv_resid_last u_last (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_used(state_r == P_LOCATE),
+    .i_log2_size(log2_size),
+    .i_chroma(chroma_r),
+    .i_scan(scan_r),
+    .i_prefix_x(prefix_x_r),
+    .i_prefix_y(prefix_y_r),
+    .i_suffix_x(suffix_x_r),
+    .i_suffix_y(suffix_y_r),
+    .o_outside(last_outside),
+    .o_sb(locate_sb),
+    .o_pos(locate_pos),
+    .o_yx(locate_yx),
+    .o_sig_ctx(locate_sig_ctx)
+  );
 
   // scan pattern of 7.4.9.11
   scan_e cmd_scan;
@@ -289,20 +247,56 @@ module nv_resid_parse
   assign start_log2   = i_cmd.log2_size < 3'd2 ? 3'd2 : (i_cmd.log2_size > 3'd5 ? 3'd5 : i_cmd.log2_size);
   assign start_chroma = i_cmd.comp != COMP_Y;
 
-  // coefficient bookkeeping of the sub-block
-  logic [3:0] sig_high;
-  logic [3:0] sig_low;
-  logic [4:0] sig_count;
-  logic [3:0] sig_next;
+  // geometry, contexts and significance of the sub-block
+  logic [5:0]           group_yx;
+  logic [CTX_IDX_W-1:0] csbf_ctx;
+  logic [CTX_IDX_W-1:0] sig_ctx_first;
+  logic [CTX_IDX_W-1:0] sig_ctx_next;
+  logic [3:0]           sig_high;
+  logic [3:0]           sig_low;
+  logic [4:0]           sig_count;
+  logic [3:0]           sig_next;
+  logic [15:0]          sig_end_zero;
+  logic [15:0]          sig_end_one;
+  logic [3:0]           sig_high_zero;
+  logic [3:0]           sig_high_one;
+  logic [4:0]           sig_count_zero;
+  logic [4:0]           sig_count_one;
+
+  nv_resid_group u_group (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_used(state_r inside {P_SB_START, P_CSBF, P_SIG, P_GT1_START, P_GT1, P_GT2, P_SIGN, P_GROUP_END}),
+    .i_log2_size(log2_size),
+    .i_chroma(chroma_r),
+    .i_scan(scan_r),
+    .i_sb(sb_r),
+    .i_csbf(csbf_r),
+    .i_sig(sig_r),
+    .i_n(n_r),
+    .i_infer_dc(infer_dc_r),
+    .i_pos(pos_r),
+    .o_yx(group_yx),
+    .o_csbf_ctx(csbf_ctx),
+    .o_sig_ctx_first(sig_ctx_first),
+    .o_sig_ctx_next(sig_ctx_next),
+    .o_sig_high(sig_high),
+    .o_sig_low(sig_low),
+    .o_sig_count(sig_count),
+    .o_sig_next(sig_next),
+    .o_end_zero(sig_end_zero),
+    .o_end_one(sig_end_one),
+    .o_end_high_zero(sig_high_zero),
+    .o_end_high_one(sig_high_one),
+    .o_end_count_zero(sig_count_zero),
+    .o_end_count_one(sig_count_one)
+  );
+
+  // levels still to be read
   logic [4:0] need_next;
   logic [3:0] need_first;
 
-  assign sig_high   = highest_index(sig_r, 5'd16);
-  assign sig_low    = lowest_index(sig_r);
-  assign sig_count  = count_ones(sig_r);
-  assign sig_next   = highest_index(sig_r, {1'b0, pos_r});
-  assign need_next  = highest_below(need_r, {1'b0, pos_r});
-
+  assign need_next = highest_below(need_r, {1'b0, pos_r});
 
   // levels, Rice parameter and the signed group
   logic [15:0]               rem_need;
@@ -319,8 +313,8 @@ module nv_resid_parse
     .SUFFIX_W(SUFFIX_W)
   ) u_level (
     .i_scan(scan_r),
-    .i_group_x(group_x),
-    .i_group_y(group_y),
+    .i_group_x(group_yx[2:0]),
+    .i_group_y(group_yx[5:3]),
     .i_sig(sig_r),
     .i_gt1(gt1_r),
     .i_g1_found(g1_found_r),
@@ -361,30 +355,12 @@ module nv_resid_parse
     header.num_groups     = groups_out > 7'd31 ? 5'd31 : 5'(groups_out);
   end
 
-  // the sub-block after its last significance flag, for either value of that flag
-  logic [15:0] sig_end_zero;
-  logic [15:0] sig_end_one;
-  logic [3:0]  sig_high_zero;
-  logic [3:0]  sig_high_one;
-  logic [4:0]  sig_count_zero;
-  logic [4:0]  sig_count_one;
-  logic [4:0]  sig_count_end;
-  logic [1:0]  gt1_set_start;
+  // the greater-1 flags start after the last significance flag
+  logic [4:0] sig_count_end;
+  logic [1:0] gt1_set_start;
 
-  always_comb begin
-    sig_end_zero = sig_r & ~(16'(1) << n_r);
-    if (n_r == 4'd1 && infer_dc_r) begin
-      sig_end_zero[0] = 1'b1;
-    end
-    sig_end_one = sig_r | (16'(1) << n_r);
-  end
-
-  assign sig_high_zero  = highest_index(sig_end_zero, 5'd16);
-  assign sig_high_one   = highest_index(sig_end_one, 5'd16);
-  assign sig_count_zero = count_ones(sig_end_zero);
-  assign sig_count_one  = count_ones(sig_end_one);
-  assign sig_count_end  = bin ? sig_count_one : sig_count_zero;
-  assign gt1_set_start  = ((sb_r == '0 || chroma_r) ? 2'd0 : 2'd2) + 2'(c1_r == '0);
+  assign sig_count_end = bin ? sig_count_one : sig_count_zero;
+  assign gt1_set_start = ((sb_r == '0 || chroma_r) ? 2'd0 : 2'd2) + 2'(c1_r == '0);
 
   // values the parse steps derive from the current bin
   logic       hide;
@@ -573,7 +549,6 @@ module nv_resid_parse
       // the last group starts in the same cycle: its flag is inferred and its last position is significant
       P_LOCATE: begin
         if (last_outside && !err_seen_r) begin
-          // only a corrupt prefix and suffix land here; the scan starts at the last group
           err_seen_nxt    = 1'b1;
           err_valid_nxt   = 1'b1;
           err_class_nxt   = ERR_SYNTAX_RANGE;
@@ -596,7 +571,7 @@ module nv_resid_parse
           state_nxt    = P_GT1;
         end else begin
           n_nxt     = locate_pos - 4'd1;
-          req_nxt   = regular(sig_ctx_at(locate_yx, locate_pos - 4'd1));
+          req_nxt   = regular(locate_sig_ctx);
           state_nxt = P_SIG;
         end
       end
@@ -608,12 +583,12 @@ module nv_resid_parse
         gt2_nxt      = 1'b0;
         infer_dc_nxt = 1'b0;
         if (sb_r != '0) begin
-          req_nxt   = regular(CTX_IDX_W'(CTX_CODED_SUB_BLOCK) + CTX_IDX_W'({chroma_r, prev_csbf != '0}));
+          req_nxt   = regular(csbf_ctx);
           state_nxt = P_CSBF;
         end else begin
           csbf_nxt[group_yx] = 1'b1;
           n_nxt     = 4'd15;
-          req_nxt   = regular(sig_ctx(4'd15));
+          req_nxt   = regular(sig_ctx_first);
           state_nxt = P_SIG;
         end
       end
@@ -624,7 +599,7 @@ module nv_resid_parse
           if (bin) begin
             infer_dc_nxt = 1'b1;
             n_nxt        = 4'd15;
-            req_nxt      = regular(sig_ctx(4'd15));
+            req_nxt      = regular(sig_ctx_first);
             state_nxt    = P_SIG;
           end else if (sb_r == '0) begin
             state_nxt = P_TU_END;
@@ -653,7 +628,7 @@ module nv_resid_parse
             end
           end else begin
             n_nxt   = n_r - 4'd1;
-            req_nxt = regular(sig_ctx(n_r - 4'd1));
+            req_nxt = regular(sig_ctx_next);
           end
         end
       end
