@@ -193,8 +193,8 @@ arrays are written from the highest index down. Files written with ``--dump DIR`
        inter where the motion rule of 8.7.2.4 gives 1
    * - ``resid.txt``
      - nv_itq, nv_intra
-     - ``tu`` (``resid_tu_t``), then ``row`` beats of 8 residuals (4 in the low half for a 4x4 block), or the
-       PCM samples for a PCM block
+     - ``tu`` (``resid_tu_t``), then ``row`` beats of 8 residuals in raster order (rows 2i and 2i + 1 for a
+       4x4 block), or the PCM samples for a PCM block
    * - ``errors.txt``
      - nv_ctl
      - ``err``

@@ -189,7 +189,7 @@ void SliceDecoder::dump_tb(int c, int xc, int yc, int log2, bool cbf, int mode, 
   if (dumps_.lf && c == 0) record(dumps_.lf, "tu", {{xl & mask, 6}, {yl & mask, 6}, {log2, 3}, {cbf, 1}});
 }
 
-// resid_tu_t and rows of 8 residuals (4 for a 4x4 block)
+// resid_tu_t and beats of 8 residuals in raster order (two rows of a 4x4 block)
 void SliceDecoder::dump_resid(int c, int xc, int yc, int log2, const int *res, bool zero, bool pcm) {
   if (!dumps_.resid) return;
   int mask = sps_.ctb_size - 1;
@@ -197,13 +197,11 @@ void SliceDecoder::dump_resid(int c, int xc, int yc, int log2, const int *res, b
   record(dumps_.resid, "tu",
          {{c, 2}, {(c ? xc * 2 : xc) & mask, 6}, {(c ? yc * 2 : yc) & mask, 6}, {log2, 3}, {zero, 1}, {pcm, 1}});
   if (zero) return;
-  int per = n < 8 ? 4 : 8;
-  for (int y = 0; y < n; y++)
-    for (int x = 0; x < n; x += per) {
-      std::vector<Field> f;
-      for (int k = 7; k >= 0; k--) f.push_back({k < per ? res[y * n + x + k] : 0, 16});
-      record(dumps_.resid, "row", f);
-    }
+  for (int i = 0; i < n * n; i += 8) {
+    std::vector<Field> f;
+    for (int k = 7; k >= 0; k--) f.push_back({res[i + k], 16});
+    record(dumps_.resid, "row", f);
+  }
 }
 
 // cu_pu_t and mv_pu_t
