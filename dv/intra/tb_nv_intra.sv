@@ -250,7 +250,9 @@ module tb_nv_intra;
     int plane_y;
     int beats;
     logic [8*RESID_W-1:0] payload;
+    logic [8*RESID_W-1:0] held;
     size = 1 << log2_size;
+    held = '0;
     tu = '0;
     tu.comp       = comp;
     tu.x          = 6'(lx);
@@ -292,6 +294,14 @@ module tb_nv_intra;
             end
             values[y * size + x0 + i] = value;
             payload[16*i +: 16] = 16'(value);
+          end
+          // a 4x4 block sends two rows a beat, the odd row in the high half
+          if (size == 4 && y % 2 == 0) begin
+            held = payload;
+            continue;
+          end
+          if (size == 4) begin
+            payload = held | (payload << 64);
           end
           if (cut_rows == 0 || beats < cut_rows) begin
             push_resid(K_DATA, RESID_ROW, payload);

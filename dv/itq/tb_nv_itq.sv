@@ -243,14 +243,13 @@ module tb_nv_itq;
     int size;
     logic [8*RESID_W-1:0] payload;
     size = 1 << log2_size;
-    for (int y = 0; y < size; y++) begin
-      for (int x0 = 0; x0 < size; x0 += 8) begin
-        payload = '0;
-        for (int i = 0; i < 8 && x0 + i < size; i++) begin
-          payload[16*i +: 16] = 16'(values[y * size + x0 + i]);
-        end
-        expect_rec(K_DATA, RESID_ROW, payload);
+    // eight residuals a beat in raster order, which puts two rows of a 4x4 block in one beat
+    for (int k = 0; k < size * size; k += 8) begin
+      payload = '0;
+      for (int i = 0; i < 8; i++) begin
+        payload[16*i +: 16] = 16'(values[k + i]);
       end
+      expect_rec(K_DATA, RESID_ROW, payload);
     end
   endfunction
 
@@ -356,14 +355,12 @@ module tb_nv_itq;
     end else begin
       // rows of the beats that were sent
       for (int b = 0; b < cut; b++) begin
-        for (int half = 0; half < (log2_size == 2 ? 2 : 1); half++) begin
-          logic [8*RESID_W-1:0] payload;
-          payload = '0;
-          for (int i = 0; i < (log2_size == 2 ? 4 : 8); i++) begin
-            payload[16*i +: 16] = 16'(samples[8 * b + 4 * half + i]);
-          end
-          expect_rec(K_DATA, RESID_ROW, payload);
+        logic [8*RESID_W-1:0] payload;
+        payload = '0;
+        for (int i = 0; i < 8; i++) begin
+          payload[16*i +: 16] = 16'(samples[8 * b + i]);
         end
+        expect_rec(K_DATA, RESID_ROW, payload);
       end
     end
   endfunction
@@ -510,6 +507,24 @@ module tb_nv_itq;
         end
         add_frame(K_PIC_END);
       end
+      "throughput_small": begin
+        // every block 4x4 and fully coded: 256 luma and 128 chroma blocks a CTU
+        in_gap    = 0;
+        out_stall = 0;
+        add_picture(8, 8, 0);
+        for (int c = 0; c < 6; c++) begin
+          add_frame(K_CTU);
+          for (int q = 0; q < 64; q++) begin
+            for (int b = 0; b < 4; b++) begin
+              add_tu(COMP_Y, 2, 4, 0);
+            end
+            add_tu(COMP_CB, 2, 4, 0);
+            add_tu(COMP_CR, 2, 4, 0);
+          end
+          add_frame(K_CTU_END);
+        end
+        add_frame(K_PIC_END);
+      end
       "backpressure": begin
         in_gap    = 60;
         out_stall = 70;
@@ -567,6 +582,15 @@ module tb_nv_itq;
     end
     run_to_end();
 
+    if (test_name == "throughput_small") begin
+      longint per_ctu;
+      per_ctu = (ctu_end_cycles[5] - ctu_end_cycles[1]) / 4;
+      $display("throughput: %0d cycles per 64x64 CTU of 4x4 blocks (stage limit 2300)", per_ctu);
+      if (per_ctu > 2300) begin
+        $error("CTU takes %0d cycles, more than the 2300-cycle stage limit", per_ctu);
+        errors++;
+      end
+    end
     if (test_name == "throughput") begin
       longint per_ctu;
       // steady state between the second and the last CTU

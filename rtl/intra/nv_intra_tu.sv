@@ -134,6 +134,8 @@ module nv_intra_tu
   logic        recon_need_pred;
   logic        recon_need_resid;
   pix_t [7:0]  recon_data;
+  logic        resid_upper;
+  logic        resid_done;
 
   assign recon_need_pred  = i_kind != KIND_PCM;
   assign recon_need_resid = !i_zero;
@@ -141,6 +143,10 @@ module nv_intra_tu
   assign pred_take        = recon_fire && recon_need_pred;
   assign recon_last       = recon_fire && recon_beat_r == tu_beats - 1'b1;
   assign pred_queue_pop        = (pred_take && pred_queue_valid) || (i_flush && pred_queue_valid);
+
+  // a residual beat of a 4x4 block holds two rows, the odd one in its high half
+  assign resid_upper = i_log2 == 3'd2 && recon_row_r[0];
+  assign resid_done  = i_log2 != 3'd2 || recon_row_r[0];
 
   always_comb begin
     int sum;
@@ -152,7 +158,7 @@ module nv_intra_tu
         sum = int'(pred_beat[i]);
       end
       if (recon_need_resid) begin
-        sum = sum + int'(signed'(i_resid[16*i +: 16]));
+        sum = sum + int'(signed'(i_resid[16*(resid_upper ? (i + 4) % 8 : i) +: 16]));
       end
       if (sum < 0) begin
         recon_data[i] = '0;
@@ -227,7 +233,7 @@ module nv_intra_tu
     end
   end
 
-  assign o_resid_pop   = recon_fire && recon_need_resid;
+  assign o_resid_pop   = recon_fire && recon_need_resid && resid_done;
   assign o_rd_en       = issue && i_kind == KIND_INTER;
   assign o_rd_x        = i_px + {1'b0, issue_seg_r, 3'b000};
   assign o_rd_y        = i_py + 6'(issue_row_r);

@@ -117,9 +117,6 @@ module nv_itq
   logic        tu_bypass_r;
   logic [7:0]  pcm_left_r;
   logic [7:0]  pcm_left_nxt;
-  logic        pcm_second_r;
-  logic        pcm_second_nxt;
-  logic        pcm_small_r;
   logic [3:0]  pcm_shift_r;
   logic [CLOSE_DELAY-1:0] close_pipe_r;
   logic [1:0]  close_slot_r;
@@ -182,7 +179,6 @@ module nv_itq
     tu_open_nxt    = tu_open_r;
     write_slot_nxt = write_slot_r;
     pcm_left_nxt   = pcm_left_r;
-    pcm_second_nxt = pcm_second_r;
     value          = '0;
 
     if (in_valid) begin
@@ -214,7 +210,6 @@ module nv_itq
                 in_pop               = 1'b1;
                 tu_open_nxt          = header_transform;
                 pcm_left_nxt         = '0;
-                pcm_second_nxt       = 1'b0;
                 if (in_header.cmd.pcm) begin
                   pcm_left_nxt = in_header.cmd.log2_size == 3'd2 ? 8'd2 : 8'(1 << (2 * in_header.cmd.log2_size - 3));
                 end
@@ -238,24 +233,11 @@ module nv_itq
                 order_data.kind      = K_DATA;
                 order_data.beat_kind = RESID_ROW;
                 for (int i = 0; i < 8; i++) begin
-                  if (pcm_small_r) begin
-                    if (i < 4) begin
-                      value = 16'({6'd0, in_pcm.sample[pcm_second_r ? i + 4 : i]} << pcm_shift_r);
-                    end else begin
-                      value = '0;
-                    end
-                  end else begin
-                    value = 16'({6'd0, in_pcm.sample[i]} << pcm_shift_r);
-                  end
+                  value = 16'({6'd0, in_pcm.sample[i]} << pcm_shift_r);
                   order_data.payload[16*i +: 16] = value;
                 end
-                if (pcm_small_r && !pcm_second_r) begin
-                  pcm_second_nxt = 1'b1;
-                end else begin
-                  in_pop         = 1'b1;
-                  pcm_second_nxt = 1'b0;
-                  pcm_left_nxt   = pcm_left_r - 1'b1;
-                end
+                in_pop       = 1'b1;
+                pcm_left_nxt = pcm_left_r - 1'b1;
               end
             end
             default: begin
@@ -275,7 +257,6 @@ module nv_itq
             order_data.payload = in_rec.payload[8*RESID_W-1:0];
             in_pop             = 1'b1;
             pcm_left_nxt       = '0;
-            pcm_second_nxt     = 1'b0;
           end
         end
       endcase
@@ -287,13 +268,11 @@ module nv_itq
       tu_open_r    <= 1'b0;
       write_slot_r <= '0;
       pcm_left_r   <= '0;
-      pcm_second_r <= 1'b0;
       close_pipe_r <= '0;
     end else begin
       tu_open_r    <= tu_open_nxt;
       write_slot_r <= write_slot_nxt;
       pcm_left_r   <= pcm_left_nxt;
-      pcm_second_r <= pcm_second_nxt;
       close_pipe_r <= {close_pipe_r[CLOSE_DELAY-2:0], force_close};
     end
   end
@@ -306,7 +285,6 @@ module nv_itq
       tu_intra_r  <= in_header.cmd.intra;
       tu_skip_r   <= in_header.transform_skip;
       tu_bypass_r <= in_header.cmd.transquant_bypass;
-      pcm_small_r <= in_header.cmd.log2_size == 3'd2;
       pcm_shift_r <= header_depth > header_pcm_depth ? header_depth - header_pcm_depth : 4'd0;
     end
     if (force_close) begin
@@ -406,7 +384,7 @@ module nv_itq
       if (order_valid && skid_ready) begin
         order_pop = 1'b1;
         if (order_transform) begin
-          rows_left_nxt = order_log2 == 3'd2 ? 8'd4 : 8'(1 << (2 * order_log2 - 3));
+          rows_left_nxt = order_log2 == 3'd2 ? 8'd2 : 8'(1 << (2 * order_log2 - 3));
         end
       end
     end

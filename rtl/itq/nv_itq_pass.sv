@@ -89,7 +89,6 @@ module nv_itq_pass
   logic [1:0]       drain_beat_r;
   logic [1:0]       drain_beat_nxt;
   logic [1:0]       drain_beats_r;
-  logic [2:0]       d_log2_r;
   logic [3:0]       d_shift_r;
   logic [TAG_W-1:0] d_tag_r;
 
@@ -123,13 +122,16 @@ module nv_itq_pass
     end
   end
 
-  // multiply by the transform matrix rows of this beat
+  // multiply by the transform matrix rows of this beat; a 4x4 beat holds two vectors, inputs 4 to 7
+  // being the second one, whose products go to columns 8 to 11
   always_comb begin
     logic [4:0] row;
     logic [4:0] scaled_row;
     logic signed [COEF_W-1:0] coef;
+    logic       pair;
+    pair = x_log2_r == 3'd2;
     for (int i = 0; i < 8; i++) begin
-      row = x_k0_r + 5'(i);
+      row = pair ? 5'(i % 4) : x_k0_r + 5'(i);
       case (x_log2_r)
         3'd2:    scaled_row = row << 3;
         3'd3:    scaled_row = row << 2;
@@ -137,8 +139,16 @@ module nv_itq_pass
         default: scaled_row = row;
       endcase
       for (int n = 0; n < 16; n++) begin
-        if (x_mode_r == XFORM_DST) begin
-          coef = (row < 5'd4 && n < 4) ? DST_TABLE[row[1:0]][n[1:0]] : '0;
+        if (pair) begin
+          if (n / 8 != i / 4 || n % 8 >= 4) begin
+            coef = '0;
+          end else if (x_mode_r == XFORM_DST) begin
+            coef = DST_TABLE[row[1:0]][n % 4];
+          end else begin
+            coef = DCT_TABLE[scaled_row][n % 4];
+          end
+        end else if (x_mode_r == XFORM_DST) begin
+          coef = '0;
         end else begin
           coef = DCT_TABLE[scaled_row][n];
         end
@@ -213,10 +223,20 @@ module nv_itq_pass
           res_nxt[n] = n < 16 ? acc_even_r[n % 16] : acc_odd_r[n % 16];
         end
         XFORM_DST: begin
-          res_nxt[n] = acc_even_r[n % 16] + acc_odd_r[n % 16];
+          if (n < 8) begin
+            res_nxt[n] = acc_even_r[(n / 4) * 8 + n % 4] + acc_odd_r[(n / 4) * 8 + n % 4];
+          end
         end
         default: begin
-          for (int size_log2 = 2; size_log2 <= 5; size_log2++) begin
+          // two 4-point vectors: outputs 0 to 3 from columns 0 to 1, outputs 4 to 7 from columns 8 to 9
+          if (a_log2_r == 3'd2 && n < 8) begin
+            if (n % 4 < 2) begin
+              res_nxt[n] = acc_even_r[(n / 4) * 8 + n % 4] + acc_odd_r[(n / 4) * 8 + n % 4];
+            end else begin
+              res_nxt[n] = acc_even_r[(n / 4) * 8 + 3 - n % 4] - acc_odd_r[(n / 4) * 8 + 3 - n % 4];
+            end
+          end
+          for (int size_log2 = 3; size_log2 <= 5; size_log2++) begin
             if (int'(a_log2_r) == size_log2) begin
               if (n < (1 << (size_log2 - 1))) begin
                 res_nxt[n] = acc_even_r[n % 16] + acc_odd_r[n % 16];
@@ -233,7 +253,6 @@ module nv_itq_pass
   always_ff @(posedge i_clk) begin
     if (a_done_r) begin
       res_r         <= res_nxt;
-      d_log2_r      <= a_log2_r;
       d_shift_r     <= a_shift_r;
       d_tag_r       <= a_tag_r;
       drain_beats_r <= a_log2_r <= 3'd3 ? 2'd0 : 2'((1 << (int'(a_log2_r) - 3)) - 1);
@@ -264,9 +283,7 @@ module nv_itq_pass
     for (int i = 0; i < 8; i++) begin
       value   = res_r[{drain_beat_r, 3'(i)}];
       rounded = (value + (ACC_W'(1) << (d_shift_r - 4'd1))) >>> d_shift_r;
-      if (d_log2_r == 3'd2 && i >= 4) begin
-        o_y[i] = '0;
-      end else if (rounded > ACC_W'(32767)) begin
+      if (rounded > ACC_W'(32767)) begin
         o_y[i] = 16'sd32767;
       end else if (rounded < -ACC_W'(32768)) begin
         o_y[i] = -16'sd32768;

@@ -65,6 +65,7 @@ module nv_itq_xform
   logic        col_issue;
   logic        col_issue_last;
   logic [4:0]  col_c_max;
+  logic        col_small;
   logic [1:0]  col_k_max;
   logic [1:0]  col_gap_r;
   logic [1:0]  col_gap_nxt;
@@ -93,7 +94,8 @@ module nv_itq_xform
   assign col_issue      = col_active_r || col_start;
   assign col_log2       = col_active_r ? col_log2_r : coef_desc_r[col_slot_r].log2;
   assign col_mode       = col_active_r ? col_mode_r : coef_desc_r[col_slot_r].mode;
-  assign col_c_max      = 5'((1 << col_log2) - 1);
+  assign col_small      = col_log2 == 3'd2;
+  assign col_c_max      = col_small ? 5'd2 : 5'((1 << col_log2) - 1);
   assign col_k_max      = col_log2 <= 3'd3 ? 2'd0 : 2'((1 << (col_log2 - 3'd3)) - 1);
   assign col_issue_last = col_issue && col_c_r == col_c_max && col_k_r == col_k_max;
 
@@ -108,7 +110,7 @@ module nv_itq_xform
       col_active_nxt = 1'b1;
       if (col_k_r == col_k_max) begin
         col_k_nxt = '0;
-        col_c_nxt = col_c_r + 1'b1;
+        col_c_nxt = col_c_r + (col_small ? 5'd2 : 5'd1);
       end else begin
         col_k_nxt = col_k_r + 1'b1;
       end
@@ -203,11 +205,21 @@ module nv_itq_xform
   logic         col_out_last;
   logic [COL_TAG_W-1:0] col_out_tag;
 
+  // a 4x4 block reads columns c and c + 1 of its one group, from banks 0 to 3
   always_comb begin
+    logic [1:0] column;
     for (int i = 0; i < 8; i++) begin
-      col_in[i] = coef_rd_data[i][16*col_rd_c_r[1:0] +: 16];
-      if ((i < 4 && !col_rd_mask_low_r) || (i >= 4 && (!col_rd_mask_high_r || col_rd_log2_r == 3'd2))) begin
-        col_in[i] = '0;
+      column = col_rd_c_r[1:0] + 2'(i / 4);
+      if (col_rd_log2_r == 3'd2) begin
+        col_in[i] = coef_rd_data[i % 4][16*column +: 16];
+        if (!col_rd_mask_low_r) begin
+          col_in[i] = '0;
+        end
+      end else begin
+        col_in[i] = coef_rd_data[i][16*col_rd_c_r[1:0] +: 16];
+        if ((i < 4 && !col_rd_mask_low_r) || (i >= 4 && !col_rd_mask_high_r)) begin
+          col_in[i] = '0;
+        end
       end
     end
   end
@@ -244,14 +256,30 @@ module nv_itq_xform
 
   assign col_out_small = tp_desc_r[col_out_tag[6:5]].log2 == 3'd2;
 
+  // a 4x4 block sits in bank {row[0], (row + column) mod 4} at word row instead, so that two columns
+  // (column pass) and two rows (row pass) of it each touch every bank once
   always_comb begin
     logic [2:0] lane;
     logic [4:0] row;
+    logic [1:0] first_row;
+    logic [1:0] second_row;
     for (int b = 0; b < 8; b++) begin
-      lane          = 3'(b) - col_out_tag[2:0];
-      row           = {col_out_beat, lane};
-      tp_wr_en[b]   = col_out_valid && (!col_out_small || !lane[2]);
-      tp_wr_addr[b] = {col_out_tag[6:5], row, col_out_tag[4:3]};
+      first_row  = 2'(b) - col_out_tag[1:0];
+      second_row = first_row - 2'd1;
+      if (col_out_small) begin
+        if (first_row[0] == 1'(b / 4)) begin
+          lane = {1'b0, first_row};
+        end else begin
+          lane = {1'b1, second_row};
+        end
+        row = {3'b000, lane[1:0]};
+        tp_wr_addr[b] = {col_out_tag[6:5], row, 2'b00};
+      end else begin
+        lane = 3'(b) - col_out_tag[2:0];
+        row  = {col_out_beat, lane};
+        tp_wr_addr[b] = {col_out_tag[6:5], row, col_out_tag[4:3]};
+      end
+      tp_wr_en[b]   = col_out_valid;
       tp_wr_data[b] = col_out[lane];
     end
   end
@@ -286,6 +314,7 @@ module nv_itq_xform
   logic        row_issue;
   logic        row_issue_last;
   logic [4:0]  row_r_max;
+  logic        row_small;
   logic [1:0]  row_m_max;
   logic [1:0]  row_gap_r;
   logic [1:0]  row_gap_nxt;
@@ -309,7 +338,8 @@ module nv_itq_xform
 
   assign row_go         = row_active_r || (tp_ready_r[row_tp_r] && row_gap_r <= row_m_max);
   assign row_desc       = row_active_r ? row_desc_r : tp_desc_r[row_tp_r];
-  assign row_r_max      = 5'((1 << row_desc.log2) - 1);
+  assign row_small      = row_desc.log2 == 3'd2;
+  assign row_r_max      = row_small ? 5'd2 : 5'((1 << row_desc.log2) - 1);
   assign row_m_max      = row_desc.log2 <= 3'd3 ? 2'd0 : 2'((1 << (row_desc.log2 - 3'd3)) - 1);
   // every beat read takes a credit for the output beat it will become
   assign row_issue      = row_go && credit_r != '0;
@@ -327,7 +357,7 @@ module nv_itq_xform
       credit_nxt = credit_nxt - 1'b1;
       if (row_m_r == row_m_max) begin
         row_m_nxt = '0;
-        row_r_nxt = row_r_r + 1'b1;
+        row_r_nxt = row_r_r + (row_small ? 5'd2 : 5'd1);
       end else begin
         row_m_nxt = row_m_r + 1'b1;
       end
@@ -378,12 +408,15 @@ module nv_itq_xform
     end
   end
 
+  // a 4x4 block reads rows r (banks 0 to 3) and r + 1 (banks 4 to 7)
   always_comb begin
-    logic [2:0] lane;
     for (int b = 0; b < 8; b++) begin
-      lane          = 3'(b) - row_r_r[2:0];
-      tp_rd_en[b]   = row_issue && (row_desc.log2 != 3'd2 || lane < 3'd4);
-      tp_rd_addr[b] = {row_tp_r, row_r_r, row_m_r};
+      tp_rd_en[b] = row_issue;
+      if (row_small) begin
+        tp_rd_addr[b] = {row_tp_r, row_r_r + 5'(b / 4), 2'b00};
+      end else begin
+        tp_rd_addr[b] = {row_tp_r, row_r_r, row_m_r};
+      end
     end
   end
 
@@ -397,9 +430,10 @@ module nv_itq_xform
 
   always_comb begin
     for (int i = 0; i < 8; i++) begin
-      row_in[i] = tp_rd_data[3'(i) + row_rd_rot_r];
-      if (i >= 4 && row_rd_desc_r.log2 == 3'd2) begin
-        row_in[i] = '0;
+      if (row_rd_desc_r.log2 == 3'd2) begin
+        row_in[i] = tp_rd_data[{1'(i / 4), 2'(i % 4 + i / 4) + row_rd_rot_r[1:0]}];
+      end else begin
+        row_in[i] = tp_rd_data[3'(i) + row_rd_rot_r];
       end
     end
   end
