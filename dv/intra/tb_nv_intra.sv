@@ -81,6 +81,7 @@ module tb_nv_intra;
   int resid_range;
   int drop_neighbours;
   int small_blocks;
+  int all_small;
   // directed content: PCM samples of one value with one luma sample changed, and a forced first CU
   int pcm_value;
   int bump_x;
@@ -420,7 +421,7 @@ module tb_nv_intra;
       cu.part_mode = PART_2NX2N;
     end else if (pick < intra_share) begin
       cu.pred_mode = PRED_INTRA;
-      nxn          = log2_size == 3 && $urandom_range(1) == 0;
+      nxn          = log2_size == 3 && (all_small != 0 || $urandom_range(1) == 0);
       cu.part_mode = nxn != 0 ? PART_NXN : PART_2NX2N;
     end else if (pick < intra_share + pcm_share && log2_size <= 5) begin
       cu.pred_mode = PRED_PCM;
@@ -503,7 +504,7 @@ module tb_nv_intra;
                           || (pcm_value >= 0 && (int'(info.ctb_y) < pcm_rows || info.ctb_x == '0) && log2_size > 5)
                           || (first_mode >= 0 && log2_size == 6 ? 1'b0
                               : amp_share > 0 ? log2_size > 4
-                              : $urandom_range(99) < (small_blocks != 0 ? 70 : 30)))) begin
+                              : all_small != 0 || $urandom_range(99) < (small_blocks != 0 ? 70 : 30)))) begin
       for (int q = 0; q < 4; q++) begin
         add_quadtree(info, lx + (q % 2) * size / 2, ly + (q / 2) * size / 2, log2_size - 1, apply);
       end
@@ -622,6 +623,7 @@ module tb_nv_intra;
     resid_range     = 40;
     drop_neighbours = 0;
     small_blocks    = 1;
+    all_small       = 0;
     pcm_value       = -1;
     bump_x          = -1;
     bump_y          = -1;
@@ -693,10 +695,12 @@ module tb_nv_intra;
         add_frame_raster(0);
       end
       "throughput_small": begin
+        // 8x8 CUs split into four 4x4 luma blocks, with 4x4 chroma blocks
         gap         = 0;
         stall       = 0;
         intra_share = 100;
         pcm_share   = 0;
+        all_small   = 1;
         add_picture(512, 64, 6, 8, 8, 0, 0);
         add_frame_raster(0);
       end
@@ -761,7 +765,8 @@ module tb_nv_intra;
       longint per_ctu;
       // steady state from the first CTU end to the last
       per_ctu = (ctu_end_cycles[ctu_end_cycles.size() - 1] - ctu_end_cycles[0]) / (ctu_end_cycles.size() - 1);
-      $display("throughput: %0d cycles per 64x64 intra CTU (budget 768, stage limit 2300)", per_ctu);
+      $display("throughput: %0d cycles per 64x64 intra CTU%s (budget 768, stage limit 2300)", per_ctu,
+               all_small != 0 ? " of 4x4 blocks" : "");
       if (per_ctu > 2300) begin
         $error("CTU takes %0d cycles, more than the 2300-cycle stage limit", per_ctu);
         errors++;
