@@ -1,5 +1,8 @@
 nv_intra_pkg.sv
 nv_intra_ctb_buf.sv
+nv_intra_ctb_pair.sv
+nv_intra_map.sv
+nv_intra_inter.sv
 nv_intra_ref.sv
 nv_intra_pred.sv
 nv_intra_nbr.sv

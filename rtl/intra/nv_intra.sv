@@ -175,7 +175,6 @@ module nv_intra
 
   ctu_info_t   ctu_r;
   logic        cur_buf_r;
-  logic [1:0]  buf_busy_r;
   logic [6:0]  ctb_size;
   logic [12:0] origin_x;
   logic [11:0] origin_y;
@@ -197,42 +196,12 @@ module nv_intra
   end
 
   // decoded and intra-coded 4x4 luma units of the CTB
-  logic [15:0][15:0] decoded_r;
-  logic [15:0][15:0] intra_r;
-
-  function automatic logic [15:0][15:0] region_mask(input logic [3:0] unit_x, input logic [3:0] unit_y,
-                                                    input logic [2:0] log2);
-    logic [15:0][15:0] mask;
-    int units;
-    units = 1 << (int'(log2) - 2);
-    mask  = '0;
-    for (int row = 0; row < 16; row++) begin
-      for (int column = 0; column < 16; column++) begin
-        if (row >= int'(unit_y) && row < int'(unit_y) + units && column >= int'(unit_x) && column < int'(unit_x) + units) begin
-          mask[row][column] = 1'b1;
-        end
-      end
-    end
-    return mask;
-  endfunction
+  logic [15:0][15:0] decoded;
+  logic [15:0][15:0] intra;
 
   // CTB buffers
-
-  logic [1:0]        buf_rd_en;
-  comp_e             buf_rd_plane;
-  logic [5:0]        buf_rd_x;
-  logic [5:0]        buf_rd_y;
-  logic              buf_rd_column;
-  logic              buf_rd_pair;
-  logic [3:0]        buf_rd_len;
+  logic [1:0]        buf_busy;
   logic [1:0][7:0][SW-1:0] buf_rd_data;
-  logic [1:0]        buf_wr_en;
-  comp_e             buf_wr_plane;
-  logic [5:0]        buf_wr_x;
-  logic [5:0]        buf_wr_y;
-  logic              buf_wr_pair;
-  logic [3:0]        buf_wr_len;
-  logic [7:0][SW-1:0] buf_wr_data;
 
   // the output side reads the other buffer over its own ports
   logic              out_rd_en;
@@ -241,58 +210,6 @@ module nv_intra
   logic [5:0]        out_rd_y;
   logic              out_rd_pair;
   logic              out_buffer;
-
-  for (genvar k = 0; k < 2; k++) begin : g_ctb
-    logic  rd_en;
-    comp_e rd_plane;
-    logic [5:0] rd_x;
-    logic [5:0] rd_y;
-    logic  rd_column;
-    logic  rd_pair;
-    logic [3:0] rd_len;
-
-    always_comb begin
-      if (out_rd_en && out_buffer == 1'(k)) begin
-        rd_en     = 1'b1;
-        rd_plane  = out_rd_plane;
-        rd_x      = out_rd_x;
-        rd_y      = out_rd_y;
-        rd_column = 1'b0;
-        rd_pair   = out_rd_pair;
-        rd_len    = 4'd8;
-      end else begin
-        rd_en     = buf_rd_en[k];
-        rd_plane  = buf_rd_plane;
-        rd_x      = buf_rd_x;
-        rd_y      = buf_rd_y;
-        rd_column = buf_rd_column;
-        rd_pair   = buf_rd_pair;
-        rd_len    = buf_rd_len;
-      end
-    end
-
-    nv_intra_ctb_buf #(
-      .SW(SW)
-    ) u_buf (
-      .i_clk(i_clk),
-      .i_rd_en(rd_en),
-      .i_rd_plane(rd_plane),
-      .i_rd_x(rd_x),
-      .i_rd_y(rd_y),
-      .i_rd_column(rd_column),
-      .i_rd_pair(rd_pair),
-      .i_rd_len(rd_len),
-      .o_rd_data(buf_rd_data[k]),
-      .i_wr_en(buf_wr_en[k]),
-      .i_wr_plane(buf_wr_plane),
-      .i_wr_x(buf_wr_x),
-      .i_wr_y(buf_wr_y),
-      .i_wr_column(1'b0),
-      .i_wr_pair(buf_wr_pair),
-      .i_wr_len(buf_wr_len),
-      .i_wr_data(buf_wr_data)
-    );
-  end
 
   // TU context
 
@@ -415,8 +332,8 @@ module nv_intra
     .i_width(width_r),
     .i_height(height_r),
     .i_constrained(constrained_r),
-    .i_decoded(decoded_r),
-    .i_intra(intra_r),
+    .i_decoded(decoded),
+    .i_intra(intra),
     .i_corner_start(corner_start),
     .o_corner_done(corner_done),
     .i_copy_start(copy_start),
@@ -494,16 +411,15 @@ module nv_intra
   logic        abort_pred_r;
   logic        abort_resid_r;
   logic        abort_ipred_r;
-  logic        inter_luma_r;
-  logic [5:0]  inter_row_r;
-  logic [2:0]  inter_seg_r;
-  ipred_pu_t   pu_r;
-  logic        pu_open_r;
+  logic        pu_open;
+  logic        inter_cu_last;
   logic        inter_write;
-  logic [5:0]  inter_rows;
-  logic [2:0]  inter_seg_max;
-  logic [6:0]  inter_luma_left;
-  logic [6:0]  inter_chroma_left;
+  comp_e       inter_wr_plane;
+  logic [5:0]  inter_wr_x;
+  logic [5:0]  inter_wr_y;
+  logic        inter_wr_pair;
+  logic [3:0]  inter_wr_len;
+  pix_t [7:0]  inter_wr_data;
   logic        out_cmd_ready;
   logic        buf_release;
   logic        buf_release_index;
@@ -560,7 +476,7 @@ module nv_intra
         if (ipred_valid && ipred_head.kind != K_CTU) begin
           ipred_pop = 1'b1;
         end
-        if (resid_valid && resid_head.kind == K_CTU && ipred_valid && ipred_head.kind == K_CTU && !buf_busy_r[cur_buf_r]) begin
+        if (resid_valid && resid_head.kind == K_CTU && ipred_valid && ipred_head.kind == K_CTU && !buf_busy[cur_buf_r]) begin
           resid_pop    = 1'b1;
           ipred_pop    = 1'b1;
           corner_start = 1'b1;
@@ -615,11 +531,11 @@ module nv_intra
       M_INTER: begin
         if (ipred_valid && ipred_head.kind == K_ABORT) begin
           state_nxt = M_ABORT;
-        end else if (ipred_is_pu && !pu_open_r) begin
+        end else if (ipred_is_pu && !pu_open) begin
           ipred_pop = 1'b1;
-        end else if (ipred_is_sample && pu_open_r) begin
+        end else if (ipred_is_sample && pu_open) begin
           ipred_pop = 1'b1;
-          if (!inter_luma_r && inter_row_r == inter_rows && inter_seg_r == inter_seg_max && pu_r.last_in_cu) begin
+          if (inter_cu_last) begin
             state_nxt = M_CU;
           end
         end else if (ipred_valid && !ipred_is_pu && !ipred_is_sample) begin
@@ -708,34 +624,31 @@ module nv_intra
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cur_buf_r <= 1'b0;
-      decoded_r <= '0;
-      intra_r   <= '0;
-    end else begin
-      if (state_r == M_IDLE && pred_valid && pred_head.kind == K_CTU) begin
-        decoded_r <= '0;
-        intra_r   <= '0;
-      end
-      if (cu_take && (head_cu_mode == PRED_INTRA || head_cu_mode == PRED_PCM)) begin
-        intra_r <= (intra_r & ~region_mask(head_cu_x, head_cu_y, head_cu_log2))
-                 | ((head_cu_mode == PRED_INTRA || head_cu_mode == PRED_PCM) ? region_mask(head_cu_x, head_cu_y, head_cu_log2) : '0);
-        if (head_cu_mode == PRED_PCM) begin
-          decoded_r <= decoded_r | region_mask(head_cu_x, head_cu_y, head_cu_log2);
-        end
-      end
-      if (cu_take && head_cu_mode != PRED_INTRA && head_cu_mode != PRED_PCM) begin
-        intra_r <= intra_r & ~region_mask(head_cu_x, head_cu_y, head_cu_log2);
-      end
-      if (state_r == M_INTER && state_nxt == M_CU) begin
-        decoded_r <= decoded_r | region_mask(cu_x_r, cu_y_r, cu_log2_r);
-      end
-      if (recon_last && tu_kind_r == KIND_INTRA && tu_plane_r == COMP_Y) begin
-        decoded_r <= decoded_r | region_mask(tu_px_r[5:2], tu_py_r[5:2], tu_log2_r);
-      end
-      if (out_cmd_push && !out_cmd_data.pic_end) begin
-        cur_buf_r <= !cur_buf_r;
-      end
+    end else if (out_cmd_push && !out_cmd_data.pic_end) begin
+      cur_buf_r <= !cur_buf_r;
     end
   end
+
+  nv_intra_map u_map (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_clear(state_r == M_IDLE && pred_valid && pred_head.kind == K_CTU),
+    .i_cu_take(cu_take),
+    .i_cu_mode(head_cu_mode),
+    .i_cu_x(head_cu_x),
+    .i_cu_y(head_cu_y),
+    .i_cu_log2(head_cu_log2),
+    .i_inter_done(state_r == M_INTER && state_nxt == M_CU),
+    .i_inter_x(cu_x_r),
+    .i_inter_y(cu_y_r),
+    .i_inter_log2(cu_log2_r),
+    .i_block_done(recon_last && tu_kind_r == KIND_INTRA && tu_plane_r == COMP_Y),
+    .i_block_x(tu_px_r),
+    .i_block_y(tu_py_r),
+    .i_block_log2(tu_log2_r),
+    .o_decoded(decoded),
+    .o_intra(intra)
+  );
 
   always_ff @(posedge i_clk) begin
     if (state_r == M_IDLE && pred_valid && pred_head.kind == K_CTU) begin
@@ -816,112 +729,70 @@ module nv_intra
   end
 
   // inter prediction samples into the buffer
+  nv_intra_inter #(
+    .SW(SW)
+  ) u_inter (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_active(state_r == M_INTER),
+    .i_pu_valid(ipred_is_pu),
+    .i_sample_valid(ipred_is_sample),
+    .i_abort(ipred_head.kind == K_ABORT),
+    .i_pu(head_pu),
+    .i_payload(ipred_head.payload),
+    .o_pu_open(pu_open),
+    .o_cu_last(inter_cu_last),
+    .o_wr_en(inter_write),
+    .o_wr_plane(inter_wr_plane),
+    .o_wr_x(inter_wr_x),
+    .o_wr_y(inter_wr_y),
+    .o_wr_pair(inter_wr_pair),
+    .o_wr_len(inter_wr_len),
+    .o_wr_data(inter_wr_data)
+  );
 
-  assign inter_write   = state_r == M_INTER && ipred_is_sample && pu_open_r;
-  assign inter_rows    = inter_luma_r ? 6'(pu_r.h - 7'd1) : 6'((pu_r.h >> 1) - 7'd1);
-  assign inter_seg_max = 3'((pu_r.w - 7'd1) >> 3);
-
-  // samples left in the row from this beat on
-  // a 12-wide AMP part ends inside its second beat, and a full-length write there would wrap into the CTB's
-  // left columns
-  assign inter_luma_left   = pu_r.w - {1'b0, inter_seg_r, 3'b000};
-  assign inter_chroma_left = (pu_r.w >> 1) - {2'b00, inter_seg_r, 2'b00};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pu_open_r <= 1'b0;
-    end else if (state_r == M_INTER) begin
-      if (ipred_is_pu && !pu_open_r && ipred_head.kind != K_ABORT) begin
-        pu_open_r    <= 1'b1;
-        inter_luma_r <= 1'b1;
-        inter_row_r  <= '0;
-        inter_seg_r  <= '0;
-      end else if (inter_write) begin
-        if (inter_seg_r == inter_seg_max) begin
-          inter_seg_r <= '0;
-          if (inter_row_r == inter_rows) begin
-            inter_row_r <= '0;
-            if (inter_luma_r) begin
-              inter_luma_r <= 1'b0;
-            end else begin
-              pu_open_r <= 1'b0;
-            end
-          end else begin
-            inter_row_r <= inter_row_r + 1'b1;
-          end
-        end else begin
-          inter_seg_r <= inter_seg_r + 1'b1;
-        end
-      end
-    end else begin
-      pu_open_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == M_INTER && ipred_is_pu && !pu_open_r) begin
-      pu_r <= head_pu;
-    end
-  end
-
-  // port selection of the current buffer
-  always_comb begin
-    buf_rd_en     = '0;
-    buf_rd_plane  = nbr_rd_plane;
-    buf_rd_x      = nbr_rd_x;
-    buf_rd_y      = nbr_rd_y;
-    buf_rd_column = nbr_rd_column;
-    buf_rd_pair   = 1'b0;
-    buf_rd_len    = 4'd4;
-    if (nbr_rd_en) begin
-      buf_rd_en[cur_buf_r] = 1'b1;
-    end
-
-    // inter prediction read for a residual
-    if (inter_rd_en) begin
-      buf_rd_en[cur_buf_r] = 1'b1;
-      buf_rd_plane  = tu_plane_r;
-      buf_rd_x      = inter_rd_x;
-      buf_rd_y      = inter_rd_y;
-      buf_rd_column = 1'b0;
-      buf_rd_len    = tu_len;
-    end
-
-    buf_wr_en    = '0;
-    buf_wr_plane = tu_plane_r;
-    buf_wr_x     = recon_wr_x;
-    buf_wr_y     = recon_wr_y;
-    buf_wr_pair  = 1'b0;
-    buf_wr_len   = tu_len;
-    buf_wr_data  = recon_data;
-    if (recon_wr_en) begin
-      buf_wr_en[cur_buf_r] = 1'b1;
-    end
-
-    if (inter_write) begin
-      buf_wr_en[cur_buf_r] = 1'b1;
-      if (inter_luma_r) begin
-        buf_wr_plane = COMP_Y;
-        buf_wr_x     = pu_r.x + {inter_seg_r, 3'b000};
-        buf_wr_y     = pu_r.y + inter_row_r;
-        buf_wr_len   = inter_luma_left < 7'd8 ? 4'(inter_luma_left) : 4'd8;
-        for (int i = 0; i < 8; i++) begin
-          buf_wr_data[i] = pix_t'(ipred_head.payload[SAMPLE_W*i +: SAMPLE_W]);
-        end
-      end else begin
-        // NV12 order in the beat: Cb in the even samples, Cr in the odd ones
-        buf_wr_plane = COMP_CB;
-        buf_wr_pair  = 1'b1;
-        buf_wr_x     = (pu_r.x >> 1) + {1'b0, inter_seg_r, 2'b00};
-        buf_wr_y     = (pu_r.y >> 1) + inter_row_r;
-        buf_wr_len   = inter_chroma_left < 7'd4 ? 4'(inter_chroma_left) : 4'd4;
-        for (int i = 0; i < 4; i++) begin
-          buf_wr_data[i]     = pix_t'(ipred_head.payload[SAMPLE_W*(2*i) +: SAMPLE_W]);
-          buf_wr_data[i + 4] = pix_t'(ipred_head.payload[SAMPLE_W*(2*i+1) +: SAMPLE_W]);
-        end
-      end
-    end
-  end
+  // CTB buffers and their ports
+  nv_intra_ctb_pair #(
+    .SW(SW)
+  ) u_ctb (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_cur_buf(cur_buf_r),
+    .o_busy(buf_busy),
+    .i_nbr_rd_en(nbr_rd_en),
+    .i_nbr_rd_plane(nbr_rd_plane),
+    .i_nbr_rd_x(nbr_rd_x),
+    .i_nbr_rd_y(nbr_rd_y),
+    .i_nbr_rd_column(nbr_rd_column),
+    .i_inter_rd_en(inter_rd_en),
+    .i_inter_rd_plane(tu_plane_r),
+    .i_inter_rd_x(inter_rd_x),
+    .i_inter_rd_y(inter_rd_y),
+    .i_inter_rd_len(tu_len),
+    .i_recon_wr_en(recon_wr_en),
+    .i_recon_wr_plane(tu_plane_r),
+    .i_recon_wr_x(recon_wr_x),
+    .i_recon_wr_y(recon_wr_y),
+    .i_recon_wr_len(tu_len),
+    .i_recon_wr_data(recon_data),
+    .i_copy_wr_en(inter_write),
+    .i_copy_wr_plane(inter_wr_plane),
+    .i_copy_wr_x(inter_wr_x),
+    .i_copy_wr_y(inter_wr_y),
+    .i_copy_wr_pair(inter_wr_pair),
+    .i_copy_wr_len(inter_wr_len),
+    .i_copy_wr_data(inter_wr_data),
+    .i_out_rd_en(out_rd_en),
+    .i_out_buffer(out_buffer),
+    .i_out_rd_plane(out_rd_plane),
+    .i_out_rd_x(out_rd_x),
+    .i_out_rd_y(out_rd_y),
+    .i_out_rd_pair(out_rd_pair),
+    .o_rd_data(buf_rd_data),
+    .i_handover(out_cmd_push && !out_cmd_data.pic_end),
+    .i_release(buf_release),
+    .i_release_buffer(buf_release_index)
+  );
 
   // output of finished CTBs
   nv_intra_out #(
@@ -946,34 +817,11 @@ module nv_intra
     .o_recon(o_recon)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      buf_busy_r <= '0;
-    end else begin
-      if (out_cmd_push && !out_cmd_data.pic_end) begin
-        buf_busy_r[cur_buf_r] <= 1'b1;
-      end
-      if (buf_release) begin
-        buf_busy_r[buf_release_index] <= 1'b0;
-      end
-    end
-  end
-
   // the unit finds no bitstream error of its own
   assign o_err_valid = 1'b0;
   assign o_err       = '0;
 
 `ifndef SYNTHESIS
-  property p_one_reader;
-    @(posedge i_clk) disable iff (!i_rst_n) !(nbr_rd_en && inter_rd_en);
-  endproperty
-  assert property (p_one_reader);
-
-  property p_single_write;
-    @(posedge i_clk) disable iff (!i_rst_n) !(recon_wr_en && inter_write);
-  endproperty
-  assert property (p_single_write);
-
   // a transform block pairs with the residual record of the same block
   property p_tu_pairs;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -984,13 +832,6 @@ module nv_intra
              && (head_resid.pcm || head_resid.zero == !next_cbf_r));
   endproperty
   assert property (p_tu_pairs);
-
-  property p_pu_inside_ctb;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == M_INTER && ipred_is_pu && !pu_open_r)
-        |-> (int'(head_pu.x) + int'(head_pu.w) <= 64 && int'(head_pu.y) + int'(head_pu.h) <= 64 && head_pu.w >= 7'd4);
-  endproperty
-  assert property (p_pu_inside_ctb);
 
   property p_bit_depth_in_build;
     @(posedge i_clk) disable iff (!i_rst_n) promote |-> (int'(depth_luma_r) <= MAX_BIT_DEPTH && int'(depth_chroma_r) <= MAX_BIT_DEPTH);
@@ -1004,16 +845,6 @@ module nv_intra
   endproperty
   assert property (p_counts_in_range);
 
-  // the output side reads only handed-over buffers, reconstruction only free ones
-  property p_output_reads_busy;
-    @(posedge i_clk) disable iff (!i_rst_n) out_rd_en |-> buf_busy_r[out_buffer];
-  endproperty
-  assert property (p_output_reads_busy);
-
-  property p_work_on_free;
-    @(posedge i_clk) disable iff (!i_rst_n) (buf_rd_en[cur_buf_r] || buf_wr_en[cur_buf_r]) |-> !buf_busy_r[cur_buf_r];
-  endproperty
-  assert property (p_work_on_free);
 `endif
 
 endmodule
