@@ -219,7 +219,6 @@ module nv_intra
   logic [5:0]  tu_py_r;
   logic [2:0]  tu_log2_r;
   logic [5:0]  tu_mode_r;
-  logic        tu_zero_r;
   logic [3:0]  tu_depth_r;
   logic [3:0]  tu_len;
 
@@ -241,7 +240,6 @@ module nv_intra
   logic [5:0]  next_mode_r;
   logic        next_cbf_r;
   logic        next_ref_r;
-  logic        cur_active_r;
   logic        cur_ref_r;
   logic        next_take;
   logic        promote;
@@ -353,8 +351,19 @@ module nv_intra
   );
 
   // prediction and reconstruction of one block
+  logic        next_zero;
+  recon_block_t next_block;
   logic        tu_start_issue;
-  logic        tu_start_recon;
+  logic        tu_ready;
+  logic [2:0]  tu_hold_plane;
+  logic        tu_hold_inter;
+  comp_e       recon_wr_plane;
+  logic [3:0]  recon_wr_len;
+  tu_kind_e    last_kind;
+  comp_e       last_plane;
+  logic [5:0]  last_px;
+  logic [5:0]  last_py;
+  logic [2:0]  last_log2;
   logic        recon_last;
   logic        recon_wants_resid;
   logic        tu_idle;
@@ -367,16 +376,27 @@ module nv_intra
   logic [5:0]  recon_wr_y;
   pix_t [7:0]  recon_data;
 
-  assign tu_start_issue = promote && next_kind_r != KIND_PCM && (next_kind_r == KIND_INTRA || !head_resid.zero);
-  assign tu_start_recon = promote && (next_kind_r != KIND_INTER || !head_resid.zero);
+  assign next_zero      = next_kind_r != KIND_PCM && !next_cbf_r;
+
+  always_comb begin
+    next_block.kind  = next_kind_r;
+    next_block.plane = next_plane_r;
+    next_block.px    = next_px_r;
+    next_block.py    = next_py_r;
+    next_block.log2  = next_log2_r;
+    next_block.zero  = next_zero;
+    next_block.depth = next_plane_r == COMP_Y ? depth_luma_r : depth_chroma_r;
+  end
+  assign tu_start_issue = promote && next_kind_r != KIND_PCM && (next_kind_r == KIND_INTRA || !next_zero);
 
   nv_intra_tu #(
     .SW(SW)
   ) u_tu (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
+    .i_start(promote),
+    .i_block(next_block),
     .i_start_issue(tu_start_issue),
-    .i_start_recon(tu_start_recon),
     .i_flush(state_r == M_ABORT),
     .i_kind(tu_kind_r),
     .i_plane(tu_plane_r),
@@ -384,12 +404,13 @@ module nv_intra
     .i_py(tu_py_r),
     .i_log2(tu_log2_r),
     .i_mode(tu_mode_r),
-    .i_zero(tu_zero_r),
     .i_bit_depth(tu_depth_r),
     .i_top(ref_top_each[cur_ref_r]),
     .i_left(ref_left_each[cur_ref_r]),
     .i_neg(ref_neg_each[cur_ref_r]),
     .i_dc(ref_dc_each[cur_ref_r]),
+    .i_resid_tu_valid(resid_is_tu),
+    .i_resid_tu(head_resid),
     .i_resid_valid(resid_is_row),
     .i_resid(resid_head.payload),
     .o_resid_pop(tu_resid_pop),
@@ -398,10 +419,20 @@ module nv_intra
     .o_rd_y(inter_rd_y),
     .i_rd_data(buf_rd_data[cur_buf_r]),
     .o_wr_en(recon_wr_en),
+    .o_wr_plane(recon_wr_plane),
     .o_wr_x(recon_wr_x),
     .o_wr_y(recon_wr_y),
+    .o_wr_len(recon_wr_len),
     .o_wr_data(recon_data),
     .o_last(recon_last),
+    .o_last_kind(last_kind),
+    .o_last_plane(last_plane),
+    .o_last_px(last_px),
+    .o_last_py(last_py),
+    .o_last_log2(last_log2),
+    .o_hold_plane(tu_hold_plane),
+    .o_hold_inter(tu_hold_inter),
+    .o_ready(tu_ready),
     .o_wants_resid(recon_wants_resid),
     .o_idle(tu_idle)
   );
@@ -427,16 +458,16 @@ module nv_intra
   // dispatch: a block enters the slot when the slot is free or empties in this cycle; a CU record waits
   // for an empty slot, and an inter CU also for the end of the block in reconstruction
   always_comb begin
-    promote        = state_r == M_CU && next_valid_r && !cur_active_r && tu_idle && resid_is_tu
+    promote        = state_r == M_CU && next_valid_r && tu_ready
                      && (next_kind_r != KIND_INTRA || ref_ready_r[next_ref_r] || ref_done[next_ref_r]);
     next_take      = state_r == M_CU && pred_is_tu && (!next_valid_r || promote)
                      && !(resid_valid && resid_head.kind == K_ABORT);
     cu_take        = state_r == M_CU && pred_is_cu && !next_valid_r
-                     && (head_cu_mode == PRED_INTRA || head_cu_mode == PRED_PCM || (!cur_active_r && tu_idle));
+                     && (head_cu_mode == PRED_INTRA || head_cu_mode == PRED_PCM || tu_idle);
     // a block's references may be read once every earlier block of its plane is written; an inter
     // block in reconstruction holds the buffer's read port, so the fetch waits for it
     next_may_fetch = !ref_busy[0] && !ref_busy[1]
-                     && (!cur_active_r || recon_last || (tu_plane_r != next_plane_r && tu_kind_r != KIND_INTER));
+                     && !tu_hold_plane[next_plane_r] && !tu_hold_inter;
   end
 
   always_comb begin
@@ -496,9 +527,6 @@ module nv_intra
           state_nxt = M_ABORT;
         end else begin
           // the block in the dispatch slot starts once the previous one is written
-          if (promote) begin
-            resid_pop = 1'b1;
-          end
           if (next_take) begin
             pred_pop = 1'b1;
           end
@@ -511,7 +539,7 @@ module nv_intra
           if (next_valid_r && next_kind_r == KIND_INTRA && !next_started_r && next_may_fetch) begin
             ref_start[next_ref_r] = 1'b1;
           end
-          if (pred_valid && pred_head.kind == K_CTU_END && !next_valid_r && !cur_active_r && tu_idle) begin
+          if (pred_valid && pred_head.kind == K_CTU_END && !next_valid_r && tu_idle) begin
             if (resid_valid && resid_head.kind == K_CTU_END && ipred_valid && ipred_head.kind == K_CTU_END) begin
               pred_pop   = 1'b1;
               resid_pop  = 1'b1;
@@ -642,10 +670,10 @@ module nv_intra
     .i_inter_x(cu_x_r),
     .i_inter_y(cu_y_r),
     .i_inter_log2(cu_log2_r),
-    .i_block_done(recon_last && tu_kind_r == KIND_INTRA && tu_plane_r == COMP_Y),
-    .i_block_x(tu_px_r),
-    .i_block_y(tu_py_r),
-    .i_block_log2(tu_log2_r),
+    .i_block_done(recon_last && last_kind == KIND_INTRA && last_plane == COMP_Y),
+    .i_block_x(last_px),
+    .i_block_y(last_py),
+    .i_block_log2(last_log2),
     .o_decoded(decoded),
     .o_intra(intra)
   );
@@ -667,7 +695,6 @@ module nv_intra
       tu_py_r    <= next_py_r;
       tu_log2_r  <= next_log2_r;
       tu_mode_r  <= next_mode_r;
-      tu_zero_r  <= head_resid.zero;
       tu_depth_r <= next_plane_r == COMP_Y ? depth_luma_r : depth_chroma_r;
       cur_ref_r  <= next_ref_r;
     end
@@ -692,22 +719,17 @@ module nv_intra
       next_valid_r   <= 1'b0;
       next_started_r <= 1'b0;
       next_ref_r     <= 1'b0;
-      cur_active_r   <= 1'b0;
       ref_ready_r    <= '0;
     end else if (state_r == M_ABORT) begin
       next_valid_r   <= 1'b0;
       next_started_r <= 1'b0;
-      cur_active_r   <= 1'b0;
       ref_ready_r    <= '0;
     end else begin
       if (promote) begin
         next_valid_r <= 1'b0;
-        cur_active_r <= tu_start_recon;
         if (next_kind_r == KIND_INTRA) begin
           ref_ready_r[next_ref_r] <= 1'b0;
         end
-      end else if (recon_last) begin
-        cur_active_r <= 1'b0;
       end
       if (next_take) begin
         next_valid_r   <= 1'b1;
@@ -770,10 +792,10 @@ module nv_intra
     .i_inter_rd_y(inter_rd_y),
     .i_inter_rd_len(tu_len),
     .i_recon_wr_en(recon_wr_en),
-    .i_recon_wr_plane(tu_plane_r),
+    .i_recon_wr_plane(recon_wr_plane),
     .i_recon_wr_x(recon_wr_x),
     .i_recon_wr_y(recon_wr_y),
-    .i_recon_wr_len(tu_len),
+    .i_recon_wr_len(recon_wr_len),
     .i_recon_wr_data(recon_data),
     .i_copy_wr_en(inter_write),
     .i_copy_wr_plane(inter_wr_plane),
@@ -822,17 +844,6 @@ module nv_intra
   assign o_err       = '0;
 
 `ifndef SYNTHESIS
-  // a transform block pairs with the residual record of the same block
-  property p_tu_pairs;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      promote
-        |-> (head_resid.comp == next_plane_r && head_resid.log2_size == next_log2_r
-             && (next_plane_r == COMP_Y ? head_resid.x : head_resid.x >> 1) == next_px_r
-             && (next_plane_r == COMP_Y ? head_resid.y : head_resid.y >> 1) == next_py_r
-             && (head_resid.pcm || head_resid.zero == !next_cbf_r));
-  endproperty
-  assert property (p_tu_pairs);
-
   property p_bit_depth_in_build;
     @(posedge i_clk) disable iff (!i_rst_n) promote |-> (int'(depth_luma_r) <= MAX_BIT_DEPTH && int'(depth_chroma_r) <= MAX_BIT_DEPTH);
   endproperty

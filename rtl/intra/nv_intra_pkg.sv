@@ -15,6 +15,17 @@ package nv_intra_pkg;
     KIND_PCM   = 2'd2
   } tu_kind_e;
 
+  // a block on its way to reconstruction
+  typedef struct packed {
+    tu_kind_e       kind;
+    nv_pkg::comp_e  plane;
+    logic [5:0]     px;
+    logic [5:0]     py;
+    logic [2:0]     log2;
+    logic           zero;
+    logic [3:0]     depth;
+  } recon_block_t;
+
   // a finished CTB or the end of a picture, for the output side
   typedef struct packed {
     logic               pic_end;

@@ -19,6 +19,8 @@ module nv_intra_pred
   input  logic [64:0][SW-1:0]  i_left,
   input  logic [31:0][SW-1:0]  i_neg,
   input  logic [SW-1:0]        i_dc,
+  // a beat in the first stage still reads the block's parameters in the next cycle
+  output logic                 o_busy,
   output logic                 o_valid,
   output logic [7:0][SW-1:0]   o_pred
 );
@@ -213,6 +215,7 @@ module nv_intra_pred
     end
   end
 
+  assign o_busy  = s1_valid_r;
   assign o_valid = s3_valid_r;
   assign o_pred  = s3_pred_r;
 

@@ -6,23 +6,27 @@ module nv_intra_tu
 ) (
   input  logic                 i_clk,
   input  logic                 i_rst_n,
+  // a block taken from the dispatch slot: its beats are issued at once, its reconstruction follows the
+  // blocks before it
+  input  logic                 i_start,
+  input  recon_block_t         i_block,
   input  logic                 i_start_issue,
-  input  logic                 i_start_recon,
   input  logic                 i_flush,
-  // block, stable until its last beat is written
+  // block, stable until its last beat has left the predictor
   input  tu_kind_e             i_kind,
   input  comp_e                i_plane,
   input  logic [5:0]           i_px,
   input  logic [5:0]           i_py,
   input  logic [2:0]           i_log2,
   input  logic [5:0]           i_mode,
-  input  logic                 i_zero,
   input  logic [3:0]           i_bit_depth,
   input  logic [64:0][SW-1:0]  i_top,
   input  logic [64:0][SW-1:0]  i_left,
   input  logic [31:0][SW-1:0]  i_neg,
   input  logic [SW-1:0]        i_dc,
-  // residual rows
+  // residual records
+  input  logic                 i_resid_tu_valid,
+  input  resid_tu_t            i_resid_tu,
   input  logic                 i_resid_valid,
   input  logic [8*RESID_W-1:0] i_resid,
   output logic                 o_resid_pop,
@@ -33,24 +37,36 @@ module nv_intra_tu
   input  logic [7:0][SW-1:0]   i_rd_data,
   // reconstructed rows into the CTB buffer
   output logic                 o_wr_en,
+  output comp_e                o_wr_plane,
   output logic [5:0]           o_wr_x,
   output logic [5:0]           o_wr_y,
+  output logic [3:0]           o_wr_len,
   output logic [7:0][SW-1:0]   o_wr_data,
+  // the block in reconstruction writes its last beat
   output logic                 o_last,
+  output tu_kind_e             o_last_kind,
+  output comp_e                o_last_plane,
+  output logic [5:0]           o_last_px,
+  output logic [5:0]           o_last_py,
+  output logic [2:0]           o_last_log2,
+  // blocks not yet written after this cycle, by plane, and whether one of them is inter
+  output logic [2:0]           o_hold_plane,
+  output logic                 o_hold_inter,
+  output logic                 o_ready,
   output logic                 o_wants_resid,
   output logic                 o_idle
 );
+
+  localparam int unsigned BLOCKQ_DEPTH = 2;
 
   localparam int unsigned PREDQ_DEPTH = 8;
   localparam int unsigned CREDIT_W    = $clog2(PREDQ_DEPTH + 1);
 
   typedef logic [SW-1:0] pix_t;
 
-  logic [7:0]  tu_beats;
-  logic [1:0]  tu_seg_max;
+  logic [1:0]  issue_seg_max;
 
-  assign tu_beats   = i_log2 == 3'd2 ? 8'd4 : 8'(1 << (2 * i_log2 - 3));
-  assign tu_seg_max = i_log2 <= 3'd3 ? 2'd0 : 2'((1 << (i_log2 - 3)) - 1);
+  assign issue_seg_max = i_log2 <= 3'd3 ? 2'd0 : 2'((1 << (i_log2 - 3)) - 1);
 
   // prediction beats: intra predictor or a read of the inter prediction
 
@@ -61,6 +77,7 @@ module nv_intra_tu
   logic        issue_last;
   logic [CREDIT_W-1:0] credit_r;
   logic        inter_read_r;
+  logic        pred_busy;
   logic        pred_out_valid;
   pix_t [7:0]  pred_out;
   logic        pred_queue_push;
@@ -72,7 +89,7 @@ module nv_intra_tu
   logic [$clog2(PREDQ_DEPTH+1)-1:0] pred_queue_count;
 
   assign issue      = issue_active_r && credit_r != '0;
-  assign issue_last = issue && issue_row_r == 5'((1 << i_log2) - 1) && issue_seg_r == tu_seg_max;
+  assign issue_last = issue && issue_row_r == 5'((1 << i_log2) - 1) && issue_seg_r == issue_seg_max;
 
   nv_intra_pred #(
     .SW(SW)
@@ -90,6 +107,7 @@ module nv_intra_tu
     .i_left(i_left),
     .i_neg(i_neg),
     .i_dc(i_dc),
+    .o_busy(pred_busy),
     .o_valid(pred_out_valid),
     .o_pred(pred_out)
   );
@@ -123,35 +141,85 @@ module nv_intra_tu
     .o_count(pred_queue_count)
   );
 
-  // reconstruction: prediction plus residual, or PCM samples, into the CTB buffer
+  // blocks waiting for reconstruction, the head one in it
+  logic        block_push;
+  recon_block_t      block_in;
+  logic        block_valid;
+  logic        block_pop;
+  recon_block_t      block;
+  logic        block_ready;
+  logic [$clog2(BLOCKQ_DEPTH+1)-1:0] block_count;
+  tu_kind_e    second_kind_r;
+  comp_e       second_plane_r;
+  logic        second_zero_r;
 
-  logic        recon_active_r;
+  assign block_push = i_start;
+  assign block_in   = i_block;
+
+  nv_fifo #(
+    .WIDTH($bits(recon_block_t)),
+    .DEPTH(BLOCKQ_DEPTH)
+  ) u_block_queue (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n && !i_flush),
+    .i_push_valid(block_push),
+    .o_push_ready(block_ready),
+    .i_push_data(block_in),
+    .o_pop_valid(block_valid),
+    .i_pop_ready(block_pop),
+    .o_pop_data(block),
+    .o_count(block_count)
+  );
+
+  // the entry behind the head, for the hold flags
+  always_ff @(posedge i_clk) begin
+    if (block_push) begin
+      second_kind_r  <= block_in.kind;
+      second_plane_r <= block_in.plane;
+      second_zero_r  <= block_in.zero;
+    end
+  end
+
+  // reconstruction: the block's RESID_TU, then prediction plus residual, or PCM samples, into the CTB buffer
+
+  logic        recon_rows_r;
   logic [7:0]  recon_beat_r;
   logic [4:0]  recon_row_r;
   logic [1:0]  recon_seg_r;
+  logic [7:0]  recon_beats;
+  logic [1:0]  recon_seg_max;
+  logic        tu_take;
   logic        recon_fire;
   logic        recon_last;
   logic        recon_need_pred;
   logic        recon_need_resid;
+  logic        recon_work;
   pix_t [7:0]  recon_data;
   logic        resid_upper;
   logic        resid_done;
 
-  assign recon_need_pred  = i_kind != KIND_PCM;
-  assign recon_need_resid = !i_zero;
-  assign recon_fire       = recon_active_r && (!recon_need_pred || pred_avail) && (!recon_need_resid || i_resid_valid);
+  assign recon_beats      = block.log2 == 3'd2 ? 8'd4 : 8'(1 << (2 * block.log2 - 3));
+  assign recon_seg_max    = block.log2 <= 3'd3 ? 2'd0 : 2'((1 << (block.log2 - 3)) - 1);
+  assign recon_need_pred  = block.kind != KIND_PCM;
+  assign recon_need_resid = !block.zero;
+  // an inter block without a residual has its prediction in the buffer already
+  assign recon_work       = block.kind != KIND_INTER || !block.zero;
+  assign tu_take          = block_valid && !recon_rows_r && i_resid_tu_valid;
+  assign recon_fire       = block_valid && recon_rows_r && (!recon_need_pred || pred_avail)
+                            && (!recon_need_resid || i_resid_valid);
   assign pred_take        = recon_fire && recon_need_pred;
-  assign recon_last       = recon_fire && recon_beat_r == tu_beats - 1'b1;
-  assign pred_queue_pop        = (pred_take && pred_queue_valid) || (i_flush && pred_queue_valid);
+  assign recon_last       = recon_fire && recon_beat_r == recon_beats - 1'b1;
+  assign block_pop        = recon_last || (tu_take && !recon_work);
+  assign pred_queue_pop   = (pred_take && pred_queue_valid) || (i_flush && pred_queue_valid);
 
   // a residual beat of a 4x4 block holds two rows, the odd one in its high half
-  assign resid_upper = i_log2 == 3'd2 && recon_row_r[0];
-  assign resid_done  = i_log2 != 3'd2 || recon_row_r[0];
+  assign resid_upper = block.log2 == 3'd2 && recon_row_r[0];
+  assign resid_done  = block.log2 != 3'd2 || recon_row_r[0];
 
   always_comb begin
     int sum;
     int max_value;
-    max_value = (1 << int'(i_bit_depth)) - 1;
+    max_value = (1 << int'(block.depth)) - 1;
     for (int i = 0; i < 8; i++) begin
       sum = 0;
       if (recon_need_pred) begin
@@ -187,7 +255,7 @@ module nv_intra_tu
         if (issue_last) begin
           issue_active_r <= 1'b0;
         end
-        if (issue_seg_r == tu_seg_max) begin
+        if (issue_seg_r == issue_seg_max) begin
           issue_seg_r <= '0;
           issue_row_r <= issue_row_r + 1'b1;
         end else begin
@@ -205,22 +273,22 @@ module nv_intra_tu
   // reconstruction counters
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      recon_active_r <= 1'b0;
-      recon_beat_r   <= '0;
-      recon_row_r    <= '0;
-      recon_seg_r    <= '0;
+      recon_rows_r <= 1'b0;
+      recon_beat_r <= '0;
+      recon_row_r  <= '0;
+      recon_seg_r  <= '0;
     end else begin
-      if (i_start_recon) begin
-        recon_active_r <= 1'b1;
-        recon_beat_r   <= '0;
-        recon_row_r    <= '0;
-        recon_seg_r    <= '0;
+      if (tu_take && recon_work) begin
+        recon_rows_r <= 1'b1;
+        recon_beat_r <= '0;
+        recon_row_r  <= '0;
+        recon_seg_r  <= '0;
       end else if (recon_fire) begin
         recon_beat_r <= recon_beat_r + 1'b1;
         if (recon_last) begin
-          recon_active_r <= 1'b0;
+          recon_rows_r <= 1'b0;
         end
-        if (recon_seg_r == tu_seg_max) begin
+        if (recon_seg_r == recon_seg_max) begin
           recon_seg_r <= '0;
           recon_row_r <= recon_row_r + 1'b1;
         end else begin
@@ -228,22 +296,47 @@ module nv_intra_tu
         end
       end
       if (i_flush) begin
-        recon_active_r <= 1'b0;
+        recon_rows_r <= 1'b0;
       end
     end
   end
 
-  assign o_resid_pop   = recon_fire && recon_need_resid && resid_done;
+  // blocks still to be written after this cycle; the head one is released as its last beat is written
+  always_comb begin
+    logic head_stays;
+    head_stays   = block_valid && !block_pop && (block.kind != KIND_INTER || !block.zero);
+    o_hold_plane = '0;
+    o_hold_inter = 1'b0;
+    if (head_stays) begin
+      o_hold_plane[block.plane] = 1'b1;
+      o_hold_inter = block.kind == KIND_INTER;
+    end
+    if (block_count == 2'd2 && (second_kind_r != KIND_INTER || !second_zero_r)) begin
+      o_hold_plane[second_plane_r] = 1'b1;
+      o_hold_inter = o_hold_inter || second_kind_r == KIND_INTER;
+    end
+  end
+
+  assign o_resid_pop   = tu_take || (recon_fire && recon_need_resid && resid_done);
   assign o_rd_en       = issue && i_kind == KIND_INTER;
   assign o_rd_x        = i_px + {1'b0, issue_seg_r, 3'b000};
   assign o_rd_y        = i_py + 6'(issue_row_r);
   assign o_wr_en       = recon_fire;
-  assign o_wr_x        = i_px + {1'b0, recon_seg_r, 3'b000};
-  assign o_wr_y        = i_py + 6'(recon_row_r);
+  assign o_wr_plane    = block.plane;
+  assign o_wr_x        = block.px + {1'b0, recon_seg_r, 3'b000};
+  assign o_wr_y        = block.py + 6'(recon_row_r);
+  assign o_wr_len      = block.log2 == 3'd2 ? 4'd4 : 4'd8;
   assign o_wr_data     = recon_data;
   assign o_last        = recon_last;
-  assign o_wants_resid = recon_active_r && recon_need_resid;
-  assign o_idle        = !issue_active_r && credit_r == CREDIT_W'(PREDQ_DEPTH) && !pred_queue_valid;
+  assign o_last_kind   = block.kind;
+  assign o_last_plane  = block.plane;
+  assign o_last_px     = block.px;
+  assign o_last_py     = block.py;
+  assign o_last_log2   = block.log2;
+  // the next block may start once the predictor no longer reads this one's parameters
+  assign o_ready       = !issue_active_r && !pred_busy && block_ready;
+  assign o_wants_resid = block_valid && recon_rows_r && recon_need_resid;
+  assign o_idle        = !issue_active_r && credit_r == CREDIT_W'(PREDQ_DEPTH) && !pred_queue_valid && !block_valid;
 
 `ifndef SYNTHESIS
   property p_predq_room;
@@ -260,6 +353,28 @@ module nv_intra_tu
     @(posedge i_clk) disable iff (!i_rst_n) int'(pred_queue_count) <= PREDQ_DEPTH;
   endproperty
   assert property (p_predq_count);
+
+  property p_block_room;
+    @(posedge i_clk) disable iff (!i_rst_n) block_push |-> block_ready;
+  endproperty
+  assert property (p_block_room);
+
+  property p_issue_when_free;
+    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> !issue_active_r && !pred_busy;
+  endproperty
+  assert property (p_issue_when_free);
+
+  // a transform block pairs with the residual record of the same block
+  property p_tu_pairs;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      tu_take
+        |-> (i_resid_tu.comp == block.plane && i_resid_tu.log2_size == block.log2
+             && (block.plane == COMP_Y ? i_resid_tu.x : i_resid_tu.x >> 1) == block.px
+             && (block.plane == COMP_Y ? i_resid_tu.y : i_resid_tu.y >> 1) == block.py
+             && i_resid_tu.pcm == (block.kind == KIND_PCM)
+             && (i_resid_tu.pcm || i_resid_tu.zero == block.zero));
+  endproperty
+  assert property (p_tu_pairs);
 `endif
 
 endmodule
