@@ -4,6 +4,8 @@ module tb_nv_mvd;
   import nv_axi_pkg::*;
 
   localparam int unsigned WATCHDOG = 200_000;
+  // CTU framing on three streams, allowed on top of 16 cycles a PU
+  localparam int unsigned FIXED_CYCLES = 32;
 
   logic i_clk = 1'b0;
   logic i_rst_n = 1'b0;
@@ -165,10 +167,22 @@ module tb_nv_mvd;
     end
   end
 
+  // outputs always ready in the throughput test
+  logic full_rate;
+
   always_ff @(posedge i_clk) begin
-    mv_ready   <= i_rst_n && $urandom_range(99) < 70;
-    edge_ready <= i_rst_n && $urandom_range(99) < 70;
-    mf_ready   <= i_rst_n && $urandom_range(99) < 70;
+    mv_ready   <= i_rst_n && (full_rate || $urandom_range(99) < 70);
+    edge_ready <= i_rst_n && (full_rate || $urandom_range(99) < 70);
+    mf_ready   <= i_rst_n && (full_rate || $urandom_range(99) < 70);
+  end
+
+  // cycle of every CTU_END on the mv stream
+  longint ctu_end_cycles[$];
+
+  always @(posedge i_clk) begin
+    if (mv_valid && mv_ready && mv.kind == K_CTU_END) begin
+      ctu_end_cycles.push_back(cycles);
+    end
   end
 
   function automatic string pu_text(input mv_pu_t p);
@@ -709,6 +723,65 @@ module tb_nv_mvd;
     send(K_PIC_END, '0);
   endtask
 
+  // CTBs of AMVP PUs with a zero difference: the first PU of the picture has (4, 0), and every later one
+  // takes it from its left or upper neighbour, which is often the PU just before it
+  task automatic throughput_picture(input int ctbs, input logic small_pus);
+    pic_param_t   pic;
+    slice_param_t slice;
+    pic = '0;
+    pic.job                       = 4'd3;
+    pic.poc                       = 32'd10;
+    pic.width                     = X_W'(64 * ctbs);
+    pic.height                    = Y_W'(64);
+    pic.log2_ctb                  = 3'd6;
+    pic.log2_parallel_merge_level = 3'd2;
+    pic.temporal_mvp_enabled      = 1'b1;
+    pic.refs[0].valid             = 1'b1;
+    pic.refs[0].poc               = 32'd8;
+    pic.refs[0].mf_base           = addr_t'(MF_BASE);
+    slice = '0;
+    slice.slice_type           = SLICE_P;
+    slice.max_num_merge_cand   = 3'd5;
+    slice.num_ref_idx_l0       = 5'd1;
+    slice.temporal_mvp_enabled = 1'b1;
+    slice.list0[0]             = '{grey: 1'b0, slot: 4'd0};
+    send_params(pic, slice);
+    for (int c = 0; c < ctbs; c++) begin
+      ctu(c, c > 0, 1'b0);
+      for (int z = 0; z < (small_pus ? 64 : 16); z++) begin
+        int size;
+        int x;
+        int y;
+        size = small_pus ? 8 : 16;
+        x = 0;
+        y = 0;
+        // z-scan position of CU z
+        for (int b = 0; b < 3; b++) begin
+          x += ((z >> (2 * b)) & 1) * (size << b);
+          y += ((z >> (2 * b + 1)) & 1) * (size << b);
+        end
+        if (small_pus || z < 4) begin
+          for (int part = 0; part < 2; part++) begin
+            int mvd_x;
+            mvd_x = c == 0 && z == 0 && part == 0 ? 4 : 0;
+            pu(x, y, small_pus ? 3 : 4, PRED_INTER, PART_2NXN, part, x, y + part * size / 2, size, size / 2, 1'b0, 0, 0,
+               mvd_x, 0, 1'b0, part == 1);
+            exp_pu_q.push_back(want_l0(x, y + part * size / 2, size, size / 2, 0, 0, 4, 0, part == 1));
+          end
+        end else begin
+          pu(x, y, 4, PRED_INTER, PART_2NX2N, 0, x, y, size, size, 1'b0, 0, 0, 0, 0, 1'b0, 1'b1);
+          exp_pu_q.push_back(want_l0(x, y, size, size, 0, 0, 4, 0, 1'b1));
+        end
+      end
+      send(K_CTU_END, '0);
+    end
+    send(K_PIC_END, '0);
+  endtask
+
+  function automatic longint per_ctb(input int first, input int last);
+    return (ctu_end_cycles[last] - ctu_end_cycles[first]) / longint'(last - first);
+  endfunction
+
   initial begin
     cu_valid   = 1'b0;
     cu         = '0;
@@ -726,6 +799,7 @@ module tb_nv_mvd;
     i_rst_n = 1'b1;
     @(posedge i_clk);
     tmvp_test  = 1'b0;
+    full_rate  = 1'b0;
     mf_reads   = 0;
     bus_errors = 0;
     wm_test    = test_name == "col_wm_error";
@@ -733,16 +807,40 @@ module tb_nv_mvd;
       run_b_slice();
     end else if (test_name == "ctb32") begin
       run_ctb32();
+    end else if (test_name == "throughput") begin
+      tmvp_test = 1'b1;
+      full_rate = 1'b1;
+      for (int y = 0; y < 4; y++) begin
+        for (int x = 0; x < 4; x++) begin
+          col_field[y][x] = '0;
+        end
+      end
+      throughput_picture(6, 1'b1);
+      throughput_picture(6, 1'b0);
     end else begin
       run_p_slice();
     end
-    wait (pic_ends == 3);
+    wait (pic_ends == (test_name == "throughput" ? 6 : 3));
     repeat (50) @(posedge i_clk);
+    if (test_name == "throughput") begin
+      longint small_ctb;
+      longint large_ctb;
+      // steady state, from the end of the first CTB of each picture to the end of its last
+      small_ctb = per_ctb(0, 5);
+      large_ctb = per_ctb(6, 11);
+      $display("throughput: %0d cycles per CTB of 128 8x4 PUs (limit %0d), %0d cycles per CTB of 20 PUs (limit %0d)",
+               small_ctb, 128 * 16 + FIXED_CYCLES, large_ctb, 20 * 16 + FIXED_CYCLES);
+      if (small_ctb > 128 * 16 + FIXED_CYCLES || large_ctb > 20 * 16 + FIXED_CYCLES) begin
+        $error("a CTB takes more than 16 cycles a PU and %0d more", FIXED_CYCLES);
+        errors++;
+      end
+    end
     $display("%0d PUs, %0d edge beats, %0d motion entries, %0d cycles", pus_seen, edges_seen, mf_seen, cycles);
     if (errors == 0 && exp_pu_q.size() == 0 && exp_edge_q.size() == 0 && exp_mf_q.size() == 0 &&
         (test_name == "ctb32" ? pus_seen == 5 && edges_seen == 12 && mf_seen == 10 && aborts == 3 :
          test_name == "col_wm_error" ? pus_seen == 5 && mf_reads == 4 && bus_errors == 1 :
-         test_name == "b_slice" ? pus_seen == 5 && mf_reads != 0 && mf_seen == 16 && edges_seen == 4
+         test_name == "b_slice" ? pus_seen == 5 && mf_reads != 0 && mf_seen == 16 && edges_seen == 4 :
+         test_name == "throughput" ? pus_seen == 6 * 128 + 6 * 20 && mf_reads != 0
                                                : pus_seen == 11 && edges_seen == 12 && mf_seen == 48)) begin
       $display("TEST PASSED");
     end else begin

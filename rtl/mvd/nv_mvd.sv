@@ -47,7 +47,6 @@ module nv_mvd #(
     M_CTU,
     M_PU,
     M_PU_OUT,
-    M_WRITE,
     M_PASS,
     M_EDGES,
     M_CTU_CLOSE,
@@ -173,6 +172,24 @@ module nv_mvd #(
   logic [3:0]   write_k_first;
   logic [3:0]   write_k_last;
 
+  // the motion of a finished PU goes into the store one unit a cycle while the next PU is derived, and
+  // reads of that PU's units are answered from the writer's registers
+  logic         wr_active_r;
+  logic         wr_start;
+  logic         wr_last;
+  logic         wr_free;
+  logic [3:0]   wr_r_first_r;
+  logic [3:0]   wr_r_last_r;
+  logic [3:0]   wr_k_first_r;
+  logic [3:0]   wr_k_last_r;
+  logic         fwd_valid_r;
+  logic [7:0]   pu_rd_addr_r;
+  logic         fwd_hit;
+  logic [UNITS*UNITS-1:0] fwd_map;
+
+  // the next CTB's collocated prefetch, started while this CTB's pass runs
+  logic         col_early_r;
+
   logic [6:0]     ctb_size;
   logic [X_W-1:0] ctb_x0;
   logic [Y_W-1:0] ctb_y0;
@@ -261,7 +278,7 @@ module nv_mvd #(
     .i_avail_up(ctu_r.avail_up),
     .i_avail_up_left(ctu_r.avail_up_left),
     .i_avail_up_right(ctu_r.avail_up_right),
-    .i_decoded(inter_map_r),
+    .i_decoded(inter_map_r | fwd_map),
     .o_rd_src(pu_rd_src),
     .o_rd_addr(pu_rd_addr),
     .i_rd_motion(pu_rd_motion),
@@ -335,7 +352,7 @@ module nv_mvd #(
   logic                  in_pass;
 
   assign in_pass        = state_r == M_PASS;
-  assign store_wr_en    = state_r == M_WRITE;
+  assign store_wr_en    = wr_active_r;
   assign store_rd_addr  = in_pass ? pass_store_addr : UNIT_IDX_W'(pu_rd_addr);
   assign line_rd_addr   = in_pass ? pass_line_rd_addr : LINE_W'(pu_rd_addr);
   assign column_rd_addr = in_pass ? pass_column_rd_addr : COLUMN_W'(pu_rd_addr);
@@ -345,7 +362,7 @@ module nv_mvd #(
     .DEPTH(UNITS * UNITS)
   ) u_store (
     .i_clk(i_clk),
-    .i_rd_en(in_pass || pu_rd_src == SRC_STORE),
+    .i_rd_en(in_pass || (pu_rd_src == SRC_STORE && !fwd_map[UNIT_IDX_W'(pu_rd_addr)])),
     .i_rd_addr(store_rd_addr),
     .o_rd_data(store_q),
     .i_wr_en(store_wr_en),
@@ -379,9 +396,24 @@ module nv_mvd #(
     .i_wr_data(pass_wr_data)
   );
 
+  assign fwd_hit = fwd_valid_r && pu_rd_addr_r[7:4] >= wr_r_first_r && pu_rd_addr_r[7:4] <= wr_r_last_r
+                   && pu_rd_addr_r[3:0] >= wr_k_first_r && pu_rd_addr_r[3:0] <= wr_k_last_r;
+
+  always_comb begin
+    fwd_map = '0;
+    for (int row = 0; row < UNITS; row++) begin
+      for (int column = 0; column < UNITS; column++) begin
+        if (fwd_valid_r && 4'(row) >= wr_r_first_r && 4'(row) <= wr_r_last_r && 4'(column) >= wr_k_first_r
+            && 4'(column) <= wr_k_last_r) begin
+          fwd_map[row * UNITS + column] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     case (pu_src_r)
-      SRC_STORE:  pu_rd_motion = store_q;
+      SRC_STORE:  pu_rd_motion = fwd_hit ? write_motion_r : store_q;
       SRC_LINE:   pu_rd_motion = line_q;
       SRC_COLUMN: pu_rd_motion = column_q;
       SRC_CORNER: pu_rd_motion = corner_r;
@@ -435,9 +467,15 @@ module nv_mvd #(
   // main sequence
   logic all_ready;
   logic pu_inter;
+  logic col_early_start;
+
+  // the head is the next CTB's K_CTU, so the slice and its collocated picture stay
+  assign col_early_start = !col_early_r && head_valid && head.kind == K_CTU && col_idle && col_needed;
 
   assign all_ready = mv_in_ready && edge_in_ready && mf_in_ready;
   assign pu_inter  = head_pu.pred_mode == PRED_INTER || head_pu.pred_mode == PRED_SKIP;
+  assign wr_last   = wr_active_r && write_r_r == wr_r_last_r && write_k_r == wr_k_last_r;
+  assign wr_free   = !wr_active_r || wr_last;
 
   always_comb begin
     state_nxt  = state_r;
@@ -451,6 +489,7 @@ module nv_mvd #(
     col_start  = 1'b0;
     pu_start   = 1'b0;
     pass_start = 1'b0;
+    wr_start   = 1'b0;
 
     case (state_r)
       M_IDLE: begin
@@ -474,7 +513,7 @@ module nv_mvd #(
               end
             end
             K_CTU: begin
-              if (all_ready && col_idle) begin
+              if (all_ready && (col_idle || col_early_r)) begin
                 head_pop  = 1'b1;
                 mv_push   = 1'b1;
                 edge_push = 1'b1;
@@ -482,7 +521,7 @@ module nv_mvd #(
                 mv_data   = '{kind: K_CTU, payload: MV_PAYLOAD_W'(head_info)};
                 edge_data = '{kind: K_CTU, beat_kind: EDGE_V_PU, payload: EDGE_PAYLOAD_W'(head_info)};
                 mf_data   = '{kind: K_CTU, payload: MF_PAYLOAD_W'(head_info)};
-                col_start = col_needed;
+                col_start = col_needed && !col_early_r;
                 state_nxt = col_needed ? M_COL_WAIT : M_CTU;
               end
             end
@@ -535,13 +574,17 @@ module nv_mvd #(
               end
             end
             K_CTU_END: begin
-              head_pop   = 1'b1;
-              pass_start = 1'b1;
-              state_nxt  = M_PASS;
+              if (!wr_active_r) begin
+                head_pop   = 1'b1;
+                pass_start = 1'b1;
+                state_nxt  = M_PASS;
+              end
             end
             K_ABORT: begin
-              head_pop  = 1'b1;
-              state_nxt = M_ABORT;
+              if (!wr_active_r) begin
+                head_pop  = 1'b1;
+                state_nxt = M_ABORT;
+              end
             end
             default: begin
               head_pop = 1'b1;
@@ -550,27 +593,35 @@ module nv_mvd #(
         end
       end
 
+      // a finished PU goes out and to the writer, and the next inter PU starts in the same cycle
       M_PU: begin
         if (pu_done) begin
           state_nxt = M_PU_OUT;
+          if (mv_in_ready && wr_free) begin
+            mv_push   = 1'b1;
+            mv_data   = '{kind: K_DATA, payload: MV_PAYLOAD_W'(pu_out)};
+            wr_start  = 1'b1;
+            state_nxt = M_CTU;
+            if (head_valid && head.kind == K_DATA && !ctu_r.concealed && pu_inter) begin
+              head_pop  = 1'b1;
+              pu_start  = 1'b1;
+              state_nxt = M_PU;
+            end
+          end
         end
       end
 
       M_PU_OUT: begin
-        if (mv_in_ready) begin
+        if (mv_in_ready && wr_free) begin
           mv_push   = 1'b1;
           mv_data   = '{kind: K_DATA, payload: MV_PAYLOAD_W'(pu_out_r)};
-          state_nxt = M_WRITE;
-        end
-      end
-
-      M_WRITE: begin
-        if (write_r_r == write_r_last && write_k_r == write_k_last) begin
+          wr_start  = 1'b1;
           state_nxt = M_CTU;
         end
       end
 
       M_PASS: begin
+        col_start = col_early_start;
         mf_push = pass_mf_valid && mf_in_ready;
         mf_data = '{kind: K_DATA, payload: MF_PAYLOAD_W'(pass_mf)};
         if (pass_done) begin
@@ -579,6 +630,7 @@ module nv_mvd #(
       end
 
       M_EDGES: begin
+        col_start = col_early_start;
         if (edge_in_ready) begin
           edge_push = 1'b1;
           edge_data.kind      = K_DATA;
@@ -596,6 +648,7 @@ module nv_mvd #(
       end
 
       M_CTU_CLOSE: begin
+        col_start = col_early_start;
         if (all_ready) begin
           mv_push   = 1'b1;
           edge_push = 1'b1;
@@ -631,6 +684,9 @@ module nv_mvd #(
       inter_map_r <= '0;
       pu_src_r    <= SRC_NONE;
       col_valid_r <= 1'b0;
+      wr_active_r <= 1'b0;
+      fwd_valid_r <= 1'b0;
+      col_early_r <= 1'b0;
     end else begin
       // a missing collocated picture gives no temporal candidates
       if (state_r == M_IDLE && head_valid && head.kind == K_CTU && head_pop) begin
@@ -648,8 +704,23 @@ module nv_mvd #(
       end
       if (state_r == M_IDLE && head_valid && head.kind == K_CTU && head_pop) begin
         inter_map_r <= '0;
-      end else if (state_r == M_WRITE) begin
+      end else if (wr_active_r) begin
         inter_map_r[{write_r_r, write_k_r}] <= 1'b1;
+      end
+      if (state_r == M_IDLE && head_valid && head.kind == K_CTU && head_pop) begin
+        fwd_valid_r <= 1'b0;
+      end else if (wr_start) begin
+        fwd_valid_r <= 1'b1;
+      end
+      if (wr_start) begin
+        wr_active_r <= 1'b1;
+      end else if (wr_last) begin
+        wr_active_r <= 1'b0;
+      end
+      if (state_r == M_IDLE && head_valid && head.kind == K_CTU && head_pop) begin
+        col_early_r <= 1'b0;
+      end else if (col_start && state_r != M_IDLE) begin
+        col_early_r <= 1'b1;
       end
     end
   end
@@ -683,27 +754,33 @@ module nv_mvd #(
       v_pu_r <= '0;
       h_pu_r <= '0;
     end
-    if (state_r == M_CTU && head_valid && head.kind == K_DATA && head_pop && !ctu_r.concealed) begin
+    if ((state_r == M_CTU || state_r == M_PU) && head_valid && head.kind == K_DATA && head_pop && !ctu_r.concealed) begin
       pu_r   <= head_pu;
       // the picture's own left and top edges are no block boundaries
       v_pu_r <= v_pu_r | (pb_edges(head_pu.pu_x, head_pu.pu_y, head_pu.pu_h) & ~(ctu_r.ctb_x == '0 ? 128'hffff : '0));
       h_pu_r <= h_pu_r | (pb_edges(head_pu.pu_y, head_pu.pu_x, head_pu.pu_w) & ~(ctu_r.ctb_y == '0 ? 128'hffff : '0));
     end
     if (pu_done) begin
-      pu_out_r       <= pu_out;
-      write_motion_r <= pu_motion;
+      pu_out_r <= pu_out;
     end
-    if (state_r == M_PU_OUT) begin
-      write_r_r <= write_r_first;
-      write_k_r <= write_k_first;
-    end else if (state_r == M_WRITE) begin
-      if (write_k_r == write_k_last) begin
-        write_k_r <= write_k_first;
+    // the derivation keeps its motion until the next PU starts, which is never before the writer starts
+    if (wr_start) begin
+      write_motion_r <= pu_motion;
+      write_r_r      <= write_r_first;
+      write_k_r      <= write_k_first;
+      wr_r_first_r   <= write_r_first;
+      wr_r_last_r    <= write_r_last;
+      wr_k_first_r   <= write_k_first;
+      wr_k_last_r    <= write_k_last;
+    end else if (wr_active_r) begin
+      if (write_k_r == wr_k_last_r) begin
+        write_k_r <= wr_k_first_r;
         write_r_r <= write_r_r + 1'b1;
       end else begin
         write_k_r <= write_k_r + 1'b1;
       end
     end
+    pu_rd_addr_r <= pu_rd_addr[7:0];
     if (pass_corner_en) begin
       corner_r <= pass_corner;
     end
@@ -726,8 +803,9 @@ module nv_mvd #(
       err_r            <= '0;
       err_r.err_class  <= ERR_BUS;
       err_r.job        <= pic.job;
-      err_r.slice_addr <= ctu_r.slice_addr_rs;
-      err_r.ctb_addr   <= ctu_r.addr_rs;
+      // an early prefetch belongs to the CTB whose K_CTU waits at the head
+      err_r.slice_addr <= col_early_r ? head_info.slice_addr_rs : ctu_r.slice_addr_rs;
+      err_r.ctb_addr   <= col_early_r ? head_info.addr_rs : ctu_r.addr_rs;
     end
   end
 
@@ -750,9 +828,20 @@ module nv_mvd #(
   assert property (p_pu_one);
 
   property p_write_inside;
-    @(posedge i_clk) disable iff (!i_rst_n) store_wr_en |-> (write_r_r <= write_r_last && write_k_r <= write_k_last);
+    @(posedge i_clk) disable iff (!i_rst_n) store_wr_en |-> (write_r_r <= wr_r_last_r && write_k_r <= wr_k_last_r);
   endproperty
   assert property (p_write_inside);
+
+  // a PU's motion is in the store before the end-of-CTB pass or an abort
+  property p_writer_done;
+    @(posedge i_clk) disable iff (!i_rst_n) (pass_start || state_r == M_ABORT) |-> !wr_active_r;
+  endproperty
+  assert property (p_writer_done);
+
+  property p_writer_one;
+    @(posedge i_clk) disable iff (!i_rst_n) wr_start |-> wr_free;
+  endproperty
+  assert property (p_writer_one);
 
   property p_col_before_pu;
     @(posedge i_clk) disable iff (!i_rst_n) pu_start |-> col_idle;

@@ -596,8 +596,10 @@ module nv_mvd_pu
           state_nxt = P_OUT;
         end
       end
+      // the next PU may start as this one's result leaves
       P_OUT: begin
-        state_nxt = P_IDLE;
+        state_nxt = i_start ? P_READ : P_IDLE;
+        step_nxt  = '0;
       end
       default: state_nxt = P_IDLE;
     endcase
@@ -614,7 +616,7 @@ module nv_mvd_pu
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == P_IDLE && i_start) begin
+    if ((state_r == P_IDLE || state_r == P_OUT) && i_start) begin
       job_r <= i_job;
     end
     if (state_r == P_COMB) begin
@@ -622,7 +624,7 @@ module nv_mvd_pu
     end
   end
 
-  assign o_busy   = state_r != P_IDLE;
+  assign o_busy   = state_r != P_IDLE && state_r != P_OUT;
   assign o_done   = state_r == P_OUT;
   assign o_motion = motion_r;
 
@@ -648,7 +650,7 @@ module nv_mvd_pu
   int unsigned busy_cycles;
 
   always @(posedge i_clk) begin
-    if (state_r == P_IDLE) begin
+    if (state_r == P_IDLE || state_r == P_OUT) begin
       busy_cycles <= 1;
     end else begin
       busy_cycles <= busy_cycles + 1;
@@ -661,7 +663,7 @@ module nv_mvd_pu
   assert property (p_pu_cycles);
 
   property p_start_idle;
-    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == P_IDLE;
+    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == P_IDLE || state_r == P_OUT);
   endproperty
   assert property (p_start_idle);
 
