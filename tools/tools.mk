@@ -13,3 +13,6 @@ ELAB_RULES      ?= --rules chip --no-latches
 SYNTH           ?= gatesyn
 PNR             ?= laypnr
 EQUIV           ?= eqcheck
+
+# synthesis and slow-corner timing of one build, with the words that syn/synth.mk gives
+SYNTH_RUN       ?= $(SYNTH) tools/synth.tcl
