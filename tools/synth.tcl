@@ -44,9 +44,9 @@ foreach name $opt(define) {
 read_rtl -top $opt(top)
 read_list $opt(files)
 
-# one kept module per unit, for figures by unit
+# each unit is built apart, so that the estimate of the layout gives its own paths
 foreach unit $opt(units) {
-  set_keep_hierarchy nv_$unit
+  set_keep_hierarchy -ports nv_$unit
 }
 set_design_rules -same_polarity
 
@@ -58,12 +58,4 @@ write_netlist $opt(out)/$opt(top).v
 report_results > $opt(out)/results.txt
 report_cell_usage > $opt(out)/area.txt
 report_estimate -path_count 4 > $opt(out)/estimate.txt
-
-# worst paths and failing endpoints by the unit that captures them
-foreach unit $opt(units) {
-  set ends [get_cells u_$unit/*]
-  report_checks -to $ends -path_count 40 > $opt(out)/paths_$unit.txt
-  report_checks -to $ends -path_count 100000 -slack_max 0 -format end > $opt(out)/ends_$unit.txt
-}
-report_checks -to [all_outputs] -path_count 40 > $opt(out)/paths_ports.txt
-report_checks -to [all_outputs] -path_count 100000 -slack_max 0 -format end > $opt(out)/ends_ports.txt
+report_checks -path_count 200 > $opt(out)/paths.txt
