@@ -38,8 +38,14 @@ void Decoder::decode_stream(const std::vector<uint8_t> &stream) {
   std::vector<NalUnit> nals = split_nal_units(stream);
   nals_ = &nals;
   if (dumps_.nals) dump_nals(nals);
+  job_index_ = 0;
   for (nal_index_ = 0; nal_index_ < nals.size(); nal_index_++) {
     const NalUnit &nal = nals[nal_index_];
+    while (job_index_ < job_starts.size() && nal.offset >= job_starts[job_index_]) {
+      if (job_index_ > 0) end_job();
+      begin_job();
+      job_index_++;
+    }
     cur_nal_offset_ = nal.offset;
     cur_br_ = nullptr;
     try {
@@ -52,6 +58,7 @@ void Decoder::decode_stream(const std::vector<uint8_t> &stream) {
     in_slice_data_ = false;
   }
   cur_br_ = nullptr;
+  if (job_index_ > 0) end_job();
   finish_picture();
   output_cvs();
   nals_ = nullptr;
@@ -76,9 +83,11 @@ void Decoder::decode_nal(const NalUnit &nal) {
   if (!vcl) return;
 
   SliceHeader sh;
+  bool jobs = !job_starts.empty();
   bool first = br.u(1) != 0;
   br.seek(16);
-  if (first) finish_picture();
+  if (jobs) job_vcl_seen_ = true;
+  if (first && !(jobs && job_pic_started_)) finish_picture();
   cur_br_ = &br;
   try {
     parse_slice_header(br, nal, sh);
@@ -87,13 +96,19 @@ void Decoder::decode_nal(const NalUnit &nal) {
     if (slice_dec_ && pic_active_) slice_dec_->slice_aborted_ = true;
     throw;
   }
-  if (sh.first_slice_in_pic) {
+  if (jobs && sh.first_slice_in_pic && job_pic_started_) {
+    fail(ERR_SLICE_ORDER, "a second first slice segment in the job");
+  } else if (sh.first_slice_in_pic) {
     start_picture(nal, sh);
+    if (jobs) job_pic_started_ = true;
   } else if (!pic_active_ && !skip_picture_) {
     fail(ERR_SLICE_ORDER, "slice segment without a first slice segment in the picture");
   } else if (sh.pps_id != pps_active_.id) {
     fail(ERR_SLICE_ORDER, "slice segment with a different PPS");
+  } else if (jobs && pic_active_ && sh.poc_lsb != cur_poc_lsb_) {
+    fail(ERR_SLICE_ORDER, "slice segment with another POC");
   }
+  if (jobs) job_header_ok_ = true;
   if (skip_picture_) return;
   if (sh.dependent && slice_dec_->slice_aborted_) return;
   flush_slice_dump(part_.rs_to_ts[sh.segment_addr]);
@@ -116,6 +131,7 @@ void Decoder::decode_nal(const NalUnit &nal) {
 }
 
 void Decoder::start_picture(const NalUnit &nal, SliceHeader &sh) {
+  cur_poc_lsb_ = sh.poc_lsb;
   pps_active_ = pps_[sh.pps_id];
   sps_active_ = sps_[pps_active_.sps_id];
   const Sps &sps = sps_active_;
@@ -251,6 +267,7 @@ void Decoder::start_picture(const NalUnit &nal, SliceHeader &sh) {
 int Decoder::next_segment_ts(const Pps &pps, const Sps &sps) {
   for (size_t i = nal_index_ + 1; i < nals_->size(); i++) {
     const NalUnit &n = (*nals_)[i];
+    if (job_index_ < job_starts.size() && n.offset >= job_starts[job_index_]) break;
     bool vcl = n.type <= NAL_RASL_R || (n.type >= NAL_BLA_W_LP && n.type <= NAL_CRA);
     if (n.layer_id != 0 || !vcl) continue;
     try {
@@ -342,6 +359,7 @@ void Decoder::finish_picture() {
   write_memory_format();
   write_motion_field();
   pictures_decoded++;
+  last_decoded_ = cur_;
   cur_->is_ref = true;
   cur_->long_term = false;
   dpb_.push_back(cur_);
@@ -361,6 +379,44 @@ void Decoder::finish_picture() {
     }
   }
   slice_dec_.reset();
+}
+
+void Decoder::begin_job() {
+  job_pic_started_ = false;
+  job_vcl_seen_ = false;
+  job_header_ok_ = false;
+  skip_picture_ = false;
+}
+
+void Decoder::end_job() {
+  finish_picture();
+  if (job_vcl_seen_ && !job_header_ok_) conceal_lost_picture();
+}
+
+// a job with slice data but no accepted slice header: the whole picture is concealed from the active SPS and
+// the most recent decoded picture, with that picture's POC plus one; the POC state is left alone
+void Decoder::conceal_lost_picture() {
+  if (first_picture_ || sps_active_.width == 0) return;
+  const Sps &sps = sps_active_;
+  Picture *ref = nullptr;
+  for (auto &p : dpb_)
+    if (p == last_decoded_ && p->width == sps.width && p->height == sps.height) ref = p.get();
+  int poc = last_decoded_ ? last_decoded_->poc + 1 : prev_poc_tid0_ + 1;
+  bump_while_needed(true);
+  cur_ = std::make_shared<Picture>();
+  cur_->alloc(sps.width, sps.height, sps.bit_depth_luma, sps.bit_depth_chroma);
+  cur_->poc = poc;
+  cur_->cvs = cvs_index_;
+  cur_->output_flag = true;
+  cur_->decode_index = decode_count_++;
+  cur_->damaged = true;
+  conceal_ref_ = ref;
+  part_.build(sps_active_, pps_active_);
+  slice_dec_.reset(new SliceDecoder(*this, sps_active_, pps_active_, part_, *cur_, dumps_));
+  pic_active_ = true;
+  dump_pic();
+  slice_dec_->dump_frame("pic");
+  finish_picture();
 }
 
 // pictures of each loop-filter stage in decode order, uncropped, for the back-end unit tests

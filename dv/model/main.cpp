@@ -9,14 +9,15 @@
 static void usage() {
   fprintf(stderr,
           "usage: nv_model [-o out.yuv] [--pics dir] [--dump dir] [--memory file] [--motion file] [--bins file]\n"
-          "                [--slices file]\n"
+          "                [--slices file] [--pictures file]\n"
+          "                [--jobs file] [--ctu-map file]\n"
           "                [--ctu file] [--errors file] [--stats] [--no-loop-filter] stream.hevc\n");
 }
 
 int main(int argc, char **argv) {
   nv::init_tables();
   nv::Dumps dumps;
-  const char *input = nullptr, *out = nullptr, *pics = nullptr;
+  const char *input = nullptr, *out = nullptr, *pics = nullptr, *jobs = nullptr;
   bool stats = false, no_loop_filter = false;
   auto open = [](const char *name) {
     FILE *f = fopen(name, "w");
@@ -60,6 +61,12 @@ int main(int argc, char **argv) {
       dumps.motion = fopen(argv[++i], "wb");
     else if (a == "--memory" && has_value)
       dumps.memory = fopen(argv[++i], "wb");
+    else if (a == "--pictures" && has_value)
+      dumps.pictures = open(argv[++i]);
+    else if (a == "--ctu-map" && has_value)
+      dumps.ctu_map = open(argv[++i]);
+    else if (a == "--jobs" && has_value)
+      jobs = argv[++i];
     else if (a == "--no-loop-filter")
       no_loop_filter = true;
     else if (a == "--stats")
@@ -94,10 +101,19 @@ int main(int argc, char **argv) {
   }
   if (pics) dec.per_pic_dir = pics;
   dec.skip_loop_filter = no_loop_filter;
+  if (jobs) {
+    std::ifstream job_file(jobs);
+    if (!job_file) {
+      perror(jobs);
+      return 2;
+    }
+    size_t first, last;
+    while (job_file >> first >> last) dec.job_starts.push_back(first);
+  }
   dec.decode_stream(stream);
   if (dec.out_yuv) fclose(dec.out_yuv);
   for (FILE *f : {dumps.bins, dumps.slices, dumps.ctu, dumps.errors, dumps.cu, dumps.tu, dumps.pred, dumps.lf,
-                  dumps.mv, dumps.mf, dumps.resid, dumps.pictures, dumps.memory, dumps.edges, dumps.nals, dumps.motion})
+                  dumps.mv, dumps.mf, dumps.resid, dumps.pictures, dumps.memory, dumps.edges, dumps.nals, dumps.motion, dumps.ctu_map})
     if (f) fclose(f);
   if (stats) nv::print_counts(stdout);
   fprintf(stderr, "%d pictures, %d errors\n", dec.pictures_decoded, dec.errors);

@@ -321,6 +321,7 @@ struct Dumps {
   std::string stages;  // directory for reconstructed, deblocked and SAO pictures
   FILE *memory = nullptr;  // every decoded picture in decode order, NV12 or P010, uncropped
   FILE *motion = nullptr;  // the motion field of every picture in decode order
+  FILE *ctu_map = nullptr;
 };
 
 // one dump record: a kind word, then fields in hex, each masked to its width in the RTL package
@@ -346,6 +347,7 @@ class Decoder {
   FILE *out_yuv = nullptr;
   bool skip_loop_filter = false;  // to compare with ffmpeg -skip_loop_filter all
   std::string per_pic_dir;
+  std::vector<size_t> job_starts;  // stream byte offsets where the host's jobs begin; empty without jobs
   int pictures_decoded = 0;
   int errors = 0;
 
@@ -373,6 +375,9 @@ class Decoder {
   void write_stage(const char *stage);
   void write_memory_format();
   void write_motion_field();
+  void begin_job();
+  void end_job();
+  void conceal_lost_picture();
   std::vector<std::pair<std::string, std::vector<Field>>> pending_slice_;
 
   Dumps dumps_;
@@ -410,6 +415,15 @@ class Decoder {
   std::vector<std::shared_ptr<Picture>> dpb_;
   std::vector<std::shared_ptr<Picture>> pending_output_;
   int decode_count_ = 0;
+  std::shared_ptr<Picture> last_decoded_;
+  int cur_poc_lsb_ = 0;
+
+  // job state when the host's jobs are given
+  size_t job_index_ = 0;
+  size_t job_end_nal_ = SIZE_MAX;
+  bool job_pic_started_ = false;
+  bool job_vcl_seen_ = false;
+  bool job_header_ok_ = false;
 
  public:
   // reference lists of the current slice

@@ -162,6 +162,9 @@ void SliceDecoder::decode_segment_data(const NalUnit &nal, const SliceHeader &sh
       throw;
     }
     if (ctu_trace_) fprintf(ctu_trace_, "%x %x %x\n", ts, rs, (unsigned)(br_.pos() - ctu_start));
+    if (dumps_.ctu_map)
+      fprintf(dumps_.ctu_map, "ctu %x %x %x %x %x %x\n", (unsigned)pic_.poc, (unsigned)nal.offset, ts, rs,
+              (unsigned)br_.escaped_byte(ctu_start), (unsigned)br_.escaped_byte(br_.pos()));
     dump_mf(rs);
     dump_edges(rs);
     dump_frame("ctu_end");

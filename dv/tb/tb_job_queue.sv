@@ -6,7 +6,7 @@ module tb_job_queue #(
 
   import tb_nv_pkg::*;
 
-  localparam int unsigned MAX_CLIPS = 48;
+  localparam int unsigned MAX_CLIPS = 400;
   localparam int unsigned STREAM_CTX_STRIDE = 32'h0004_0000;
   localparam int unsigned DESC_BYTES = 32;
 
@@ -176,6 +176,33 @@ module tb_job_queue #(
     au_last[c].push_back(size);
   endfunction
 
+  // a host that knows its access units from the container gives them in NAME.jobs, one byte range a line
+  function automatic void read_jobs(input int unsigned c, input string path);
+    int fd;
+    int unsigned first;
+    int unsigned last;
+    string line;
+    fd = $fopen(path, "r");
+    if (fd == 0) return;
+    au_first[c].delete();
+    au_last[c].delete();
+    while ($fgets(line, fd) > 0) begin
+      if ($sscanf(line, "%d %d", first, last) != 2 || last < first || last > clip_bytes[c].size()) begin
+        fail($sformatf("%s: line not understood: %s", path, line));
+        continue;
+      end
+      au_first[c].push_back(first);
+      au_last[c].push_back(last);
+    end
+    $fclose(fd);
+  endfunction
+
+  // jobs lost to a reset: their windows go and nothing more is expected of them
+  function automatic void forget_pending();
+    foreach (pending[i]) tb_nv_vdec.u_mem.remove_windows(int'(pending[i]));
+    pending.delete();
+  endfunction
+
   // byte offset of the first VCL NAL unit's start code in an access unit
   function automatic int unsigned first_vcl(input int unsigned c, input int unsigned unit);
     int unsigned i = au_first[c][unit];
@@ -217,6 +244,7 @@ module tb_job_queue #(
       return;
     end
     split_units(c);
+    read_jobs(c, {cases_dir, "/", name, ".jobs"});
     path = {ref_dir, "/", name, ".info"};
     fd = $fopen(path, "r");
     if (fd == 0) begin

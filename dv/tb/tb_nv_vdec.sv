@@ -872,6 +872,50 @@ module tb_nv_vdec #(
     end
   endtask
 
+  // damaged streams one after another, each after a reset, for the damage campaign; a line of +list= holds the
+  // stream's name and its JOB_LIMIT
+  task automatic test_campaign();
+    string list_path;
+    string line;
+    int fd;
+    longint unsigned budget_per_job = 0;
+    if (!$value$plusargs("list=%s", list_path)) begin
+      fail("no +list= file");
+      return;
+    end
+    fd = $fopen(list_path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot read %s", list_path));
+      return;
+    end
+    while ($fgets(line, fd) > 0) begin
+      string name;
+      int unsigned limit;
+      int unsigned c;
+      int unsigned clips [$];
+      int unsigned before = total_errors();
+      logic [31:0] dropped;
+      if ($sscanf(line, "%s %d", name, limit) != 2) begin
+        if (line.len() > 1) fail($sformatf("%s: line not understood: %s", list_path, line));
+        continue;
+      end
+      reset_dut(10);
+      u_jobs.forget_pending();
+      u_jobs.setup_streams();
+      write_reg(REG_JOB_LIMIT, limit);
+      write_reg(REG_CTRL, 32'h1);
+      $display("campaign stream %s begins at cycle %0d, JOB_LIMIT %0d", name, cycle, limit);
+      u_jobs.load_clip(name, 0, 1'b1, c);
+      clips.push_back(c);
+      budget_per_job = longint'(limit) + WATCHDOG_HANDLED;
+      u_jobs.run_clips(clips, 1'b0, budget_per_job * (u_jobs.au_first[c].size() + 1));
+      read_reg(REG_ERR_DROPPED, dropped);
+      $display("campaign stream %s ends at cycle %0d: ERR_DROPPED %0d, %0d testbench errors", name, cycle, dropped,
+               total_errors() - before);
+    end
+    $fclose(fd);
+  endtask
+
   task automatic report_ctu_figure();
     real per_ctu;
     real startup;
@@ -927,6 +971,7 @@ module tb_nv_vdec #(
       "random_init":     test_reset_traffic(1'b1);
       "decode":          test_decode(clips);
       "damage":          test_decode(clips);
+      "campaign":        test_campaign();
       "perf_ctu": begin
         test_decode(clips);
         report_ctu_figure();
