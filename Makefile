@@ -53,3 +53,4 @@ clean:
 
 -include dv/model/model.mk
 -include dv/top/top.mk
+-include dv/damage/damage.mk

@@ -30,7 +30,6 @@ void Decoder::report_error(ErrClass c, const std::string &what, int ctb_addr) {
     fprintf(dumps_.errors, "err %x 0 %x %x %x %x %x # %s\n", (unsigned)c, slice, ctb_addr < 0 ? 0u : (unsigned)ctb_addr,
             (unsigned)cur_nal_offset_, (unsigned)bit, cur_ ? (unsigned)cur_->poc : 0u, what.c_str());
   }
-  if (cur_ && pic_active_) cur_->damaged = true;
   fprintf(stderr, "error class %d: %s\n", (int)c, what.c_str());
 }
 
@@ -134,6 +133,7 @@ void Decoder::start_picture(const NalUnit &nal, SliceHeader &sh) {
   cur_poc_lsb_ = sh.poc_lsb;
   pps_active_ = pps_[sh.pps_id];
   sps_active_ = sps_[pps_active_.sps_id];
+  active_sps_rbsp_ = sps_rbsp_[pps_active_.sps_id];
   const Sps &sps = sps_active_;
   nal_type_cur_ = nal.type;
   bool irap = nal.type >= NAL_BLA_W_LP && nal.type <= 23;
@@ -141,8 +141,9 @@ void Decoder::start_picture(const NalUnit &nal, SliceHeader &sh) {
   skip_picture_ = false;
   if (irap) {
     no_rasl_output_ = idr || nal.type <= NAL_BLA_N_LP || first_picture_ || after_eos_;
-  } else if (first_picture_) {
-    // a stream that does not start with an IRAP picture: decoding starts at the first one
+  } else if (first_picture_ && job_starts.empty()) {
+    // a stream that does not start with an IRAP picture: decoding starts at the first one, except when the host
+    // gives jobs, which decode it with its references missing
     skip_picture_ = true;
     return;
   }
@@ -347,8 +348,9 @@ void Decoder::finish_picture() {
   int concealed = slice_dec_->conceal();
   if (concealed) cur_->damaged = true;
   if (dumps_.pictures)
-    fprintf(dumps_.pictures, "pic %x %x %x %x %x\n", cur_->decode_index, (unsigned)cur_->poc, cur_->damaged, concealed,
-            cur_->output_flag);
+    fprintf(dumps_.pictures, "pic %x %x %x %x %x %x %x %x\n", cur_->decode_index, (unsigned)cur_->poc, cur_->damaged,
+            concealed, cur_->output_flag, cur_->width, cur_->height,
+            std::max(sps_active_.bit_depth_luma, sps_active_.bit_depth_chroma));
   write_stage("recon");
   if (!skip_loop_filter) {
     slice_dec_->deblock();

@@ -416,6 +416,8 @@ class Decoder {
   std::vector<std::shared_ptr<Picture>> pending_output_;
   int decode_count_ = 0;
   std::shared_ptr<Picture> last_decoded_;
+  std::vector<uint8_t> sps_rbsp_[16];
+  std::vector<uint8_t> active_sps_rbsp_;
   int cur_poc_lsb_ = 0;
 
   // job state when the host's jobs are given

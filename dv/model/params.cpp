@@ -281,6 +281,7 @@ void Decoder::parse_sps(BitReader &br) {
   s.min_cb_h = s.height >> s.log2_min_cb;
   s.valid = true;
   sps_[s.id] = s;
+  sps_rbsp_[s.id] = br.nal()->rbsp;
 }
 
 void Decoder::parse_pps(BitReader &br) {
@@ -434,6 +435,9 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
   const Pps &pps = pps_[sh.pps_id];
   if (!sps_[pps.sps_id].valid) fail(ERR_PARAM_SET, "PPS %d refers to missing SPS", sh.pps_id);
   const Sps &sps = sps_[pps.sps_id];
+  bool irap = nal.type >= NAL_BLA_W_LP && nal.type <= 23;
+  if (sh.first_slice_in_pic && !irap && !active_sps_rbsp_.empty() && sps_rbsp_[pps.sps_id] != active_sps_rbsp_)
+    fail(ERR_PARAM_SET, "the active SPS changes at a picture that is not IRAP");
 
   sh.dependent = false;
   sh.segment_addr = 0;

@@ -289,12 +289,17 @@ module tb_job_queue #(
     end
     while ($fgets(line, fd) > 0) begin
       model_pic_t pic;
-      logic [31:0] field [5];
-      if ($sscanf(line, "pic %h %h %h %h %h", field[0], field[1], field[2], field[3], field[4]) == 5) begin
+      logic [31:0] field [8];
+      int count = $sscanf(line, "pic %h %h %h %h %h %h %h %h", field[0], field[1], field[2], field[3], field[4],
+                          field[5], field[6], field[7]);
+      if (count == 5 || count == 8) begin
         pic.poc = int'(signed'(field[1]));
         pic.damaged = field[2][0];
         pic.concealed = int'(field[3]);
         pic.output_flag = field[4][0];
+        pic.width = count == 8 ? int'(field[5]) : 0;
+        pic.height = count == 8 ? int'(field[6]) : 0;
+        pic.depth = count == 8 ? int'(field[7]) : 0;
         model_pics[c].push_back(pic);
       end else if (line.len() > 1) begin
         fail($sformatf("%s: line not understood: %s", path, line));
@@ -670,7 +675,19 @@ module tb_job_queue #(
         int unsigned bps = clip_depth[c] > 8 ? 2 : 1;
         int unsigned missing [2];
         int unsigned repeated [2];
-        if (coded_w != clip_coded_width[c] || coded_h != clip_coded_height[c])
+        bit other_size = 1'b0;
+        // a damaged stream can switch to another picture size, which only the model's dump tells
+        if (clip_model[c] && clip_decoded[c] < model_pics[c].size() && model_pics[c][clip_decoded[c]].width != 0 &&
+            (model_pics[c][clip_decoded[c]].width != clip_coded_width[c] ||
+             model_pics[c][clip_decoded[c]].height != clip_coded_height[c] ||
+             (model_pics[c][clip_decoded[c]].depth > 8) != (clip_depth[c] > 8))) begin
+          coded_w = model_pics[c][clip_decoded[c]].width;
+          coded_h = model_pics[c][clip_decoded[c]].height;
+          bps = model_pics[c][clip_decoded[c]].depth > 8 ? 2 : 1;
+          other_size = 1'b1;
+          $display("[%0d] tag %h: the model decodes this picture at %0dx%0d", now(), rec.tag, coded_w, coded_h);
+        end
+        if (!other_size && (coded_w != clip_coded_width[c] || coded_h != clip_coded_height[c]))
           fail($sformatf("tag %h: the conformance window %0d,%0d,%0d,%0d makes a %0dx%0d picture of %0dx%0d, not %0dx%0d",
                          rec.tag, rec.conf_left, rec.conf_right, rec.conf_top, rec.conf_bottom, clip_width[c],
                          clip_height[c], coded_w, coded_h, clip_coded_width[c], clip_coded_height[c]));
@@ -851,6 +868,17 @@ module tb_job_queue #(
     clip_output[c]++;
   endtask
 
+  // a clip that shares its stream with an earlier clip of the list starts once that clip's last unit is committed,
+  // so its NEW_SEQUENCE job lands in the middle of the other streams' runs
+  function automatic bit ready_to_submit(input int unsigned clips [$], input int unsigned k);
+    int unsigned c = clips[k];
+    if (clip_next_unit[c] >= au_first[c].size()) return 1'b0;
+    for (int unsigned i = 0; i < k; i++)
+      if (clip_stream[clips[i]] == clip_stream[c] && clip_next_unit[clips[i]] < au_first[clips[i]].size())
+        return 1'b0;
+    return 1'b1;
+  endfunction
+
   // commits every access unit of the clips (round robin when interleaved) and collects all records
   task automatic run_clips(input int unsigned clips [$], input bit interleave, input longint unsigned budget);
     int unsigned remaining = 0;
@@ -868,7 +896,7 @@ module tb_job_queue #(
           pick = 0;
           while (clip_next_unit[clips[pick]] >= au_first[clips[pick]].size()) pick++;
         end else begin
-          while (clip_next_unit[clips[pick % clips.size()]] >= au_first[clips[pick % clips.size()]].size()) pick++;
+          while (!ready_to_submit(clips, pick % clips.size())) pick++;
           pick = pick % clips.size();
           turn = pick + 1;
         end

@@ -119,6 +119,9 @@ package tb_nv_pkg;
     bit          damaged;
     int unsigned concealed;
     bit          output_flag;
+    int unsigned width;
+    int unsigned height;
+    int unsigned depth;
   } model_pic_t;
 
   typedef struct {

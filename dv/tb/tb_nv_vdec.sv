@@ -893,7 +893,7 @@ module tb_nv_vdec #(
       int unsigned limit;
       int unsigned c;
       int unsigned clips [$];
-      int unsigned before = total_errors();
+      int unsigned errors_before = total_errors();
       logic [31:0] dropped;
       if ($sscanf(line, "%s %d", name, limit) != 2) begin
         if (line.len() > 1) fail($sformatf("%s: line not understood: %s", list_path, line));
@@ -904,14 +904,15 @@ module tb_nv_vdec #(
       u_jobs.setup_streams();
       write_reg(REG_JOB_LIMIT, limit);
       write_reg(REG_CTRL, 32'h1);
-      $display("campaign stream %s begins at cycle %0d, JOB_LIMIT %0d", name, cycle, limit);
+      $display("campaign stream %s begins at cycle %0d, JOB_LIMIT %0d, first tag %h", name, cycle, limit,
+               16'(u_jobs.next_tag));
       u_jobs.load_clip(name, 0, 1'b1, c);
       clips.push_back(c);
       budget_per_job = longint'(limit) + WATCHDOG_HANDLED;
       u_jobs.run_clips(clips, 1'b0, budget_per_job * (u_jobs.au_first[c].size() + 1));
       read_reg(REG_ERR_DROPPED, dropped);
       $display("campaign stream %s ends at cycle %0d: ERR_DROPPED %0d, %0d testbench errors", name, cycle, dropped,
-               total_errors() - before);
+               total_errors() - errors_before);
     end
     $fclose(fd);
   endtask

@@ -12,7 +12,7 @@ QP22_CLIPS   := $(sort $(basename $(notdir $(wildcard $(TOP_CASES)/intra*_qp22.h
 # damaged copies of clean clips, CLIP:MODE:UNIT, decoded as NAME_MODEUNIT and compared with the model
 TOP_DAMAGED  := intra8_64x64:truncate:1 intra8_200x120:flip:1 p8_200x120:truncate:2 b8_hier_200x120:flip:3
 
-.PHONY: top-refs top-model-refs test-top-full perf-ctu perf-bins top-verilate
+.PHONY: top-refs top-model-refs top-iso test-top-full perf-ctu perf-bins top-verilate
 
 # ffmpeg's pictures of every clip, made at test time
 top-refs:
@@ -28,7 +28,19 @@ top-model-refs: top-refs $(MODEL_BIN)
 	done
 	dv/top/model_refs.sh $(MODEL_BIN) $(TOP_CASES) $(TOP_DIR)/damaged -- $(TOP_DIR)/model $(TOP_DIR)/ref
 
-test-top: top-model-refs
+# clean and damaged clips in one folder, with ffmpeg's pictures for the clean ones and the model's for the damaged,
+# for the stream-isolation tests
+TOP_ISO := $(abspath $(TOP_DIR))/iso
+top-iso: top-model-refs
+	@mkdir -p $(TOP_ISO)/cases $(TOP_ISO)/ref
+	ln -sf $(abspath $(TOP_CASES))/*.hevc $(abspath $(TOP_DIR))/damaged/*.hevc $(TOP_ISO)/cases/
+	ln -sf $(abspath $(TOP_DIR))/ref/* $(TOP_ISO)/ref/
+	for spec in $(TOP_DAMAGED); do \
+	  set -- $$(echo $$spec | tr : ' '); \
+	  ln -sf $(abspath $(TOP_DIR))/model/$$1_$$2$$3.yuv $(abspath $(TOP_DIR))/model/$$1_$$2$$3.info $(TOP_ISO)/ref/; \
+	done
+
+test-top: top-iso
 
 test-top-full: top-model-refs
 	dv/bin/run_suite top/full $(BUILD)

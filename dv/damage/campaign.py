@@ -1,0 +1,454 @@
+#!/usr/bin/env python3
+"""Runs damaged streams at the top level and measures detection, location and recovery.
+
+usage: campaign.py --seed N --count N --out DIR [--per-kind K] [--sims N] [--batch N] [--name NAME]
+
+The streams come from generate.py. Each is decoded by the reference model with the same job boundaries, then the
+testbench runs them in batches (+test=campaign), several simulations at once. The figures and the misses are
+printed at the end and written to DIR/NAME.txt. With --per-kind only the first K streams of each damage kind run.
+"""
+import argparse
+import json
+import os
+import re
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+JOB_LIMIT = 400000
+HANDLED_CYCLES = 20000
+CLASSES = ["SYNTAX_RANGE", "CABAC_OFFSET", "END_OF_SLICE", "RBSP_LEFTOVER", "CTU_BITS", "TRUNCATED",
+           "REF_MISSING", "PARAM_SET", "SLICE_ORDER", "UNSUPPORTED", "WATCHDOG", "BUS"]
+SLICE_KINDS = ("flip_data", "flip_slice_header", "truncate_unit", "truncate_stream", "duplicate_nal")
+
+COMPLETION = re.compile(r"\[(\d+)\] completion: tag (\w+) stream (\d+) status (\d+) damaged (\d+) poc (-?\d+) .*"
+                        r"errors (\d+) concealed (\d+) cycles (\d+)")
+RECORD = re.compile(r"\[(\d+)\] error record: class (\w+) stream (\d+) tag (\w+) poc (-?\d+) slice (\d+) ctu (\d+) "
+                    r"nal (\d+) bit (\d+) detail (\d+) source (\d+)")
+OUTPUT = re.compile(r"output (\S+) picture (\d+) POC (-?\d+) tag (\w+): (.*)")
+BEGIN = re.compile(r"campaign stream (\S+) begins at cycle (\d+), JOB_LIMIT (\d+), first tag (\w+)")
+END = re.compile(r"campaign stream (\S+) ends at cycle (\d+): ERR_DROPPED (\d+), (\d+) testbench errors")
+WRITE_ONCE = re.compile(r"never written|written more than once")
+OUTSIDE = re.compile(r"outside every buffer")
+
+
+def run(command, **kwargs):
+    return subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.PIPE, **kwargs)
+
+
+def signed(value):
+    value = int(value, 16)
+    return value - (1 << 32) if value >= 1 << 31 else value
+
+
+def nal_headers(data):
+    headers = []
+    i = 0
+    while i + 2 < len(data):
+        if data[i] == 0 and data[i + 1] == 0 and data[i + 2] == 1:
+            headers.append(i + 3)
+            i += 3
+        else:
+            i += 1
+    return headers
+
+
+def nal_at(headers, offset):
+    """Header offset of the NAL unit that holds a byte offset."""
+    best = None
+    for h in headers:
+        if h - 3 <= offset:
+            best = h
+    return best
+
+
+def read_jobs(path):
+    return [tuple(int(v) for v in line.split()) for line in open(path) if line.strip()]
+
+
+def frame_bytes(width, height, depth):
+    return (width * height + 2 * ((width + 1) // 2) * ((height + 1) // 2)) * (2 if depth > 8 else 1)
+
+
+def prepare(entry, out, model, top_ref):
+    """Model decode of one damaged stream, and its geometry file for the testbench."""
+    name = entry["name"]
+    stream = os.path.join(out, "streams", name + ".hevc")
+    folder = os.path.join(out, "model", name)
+    os.makedirs(folder, exist_ok=True)
+    result = run([model, "--jobs", os.path.join(out, "streams", name + ".jobs"), "--errors",
+                  os.path.join(folder, "errors.txt"), "--pictures", os.path.join(folder, "pictures.txt"), "-o",
+                  os.path.join(folder, "out.yuv"), stream])
+    if result.returncode > 1:
+        return "the model fails: " + result.stderr.decode(errors="replace")[-200:]
+    info = open(os.path.join(top_ref, entry["source"] + ".info")).read().split()
+    width, height, depth = int(info[0]), int(info[1]), int(info[2])
+    size = os.path.getsize(os.path.join(folder, "out.yuv"))
+    os.makedirs(os.path.join(out, "ref"), exist_ok=True)
+    with open(os.path.join(folder, "out.yuv"), "rb") as source, open(os.path.join(out, "ref", name + ".yuv"),
+                                                                      "wb") as target:
+        target.write(source.read())
+    open(os.path.join(out, "ref", name + ".info"), "w").write(
+        "%d %d %d %d %s %s\n" % (width, height, depth, size // frame_bytes(width, height, depth), info[4], info[5]))
+    return None
+
+
+def simulate(batch, names, limits, out):
+    folder = os.path.join(out, "sim", "batch%03d" % batch)
+    os.makedirs(os.path.join(folder, "out"), exist_ok=True)
+    listing = os.path.join(folder, "list.txt")
+    open(listing, "w").write("".join("%s %d\n" % (n, limits[n]) for n in names))
+    sim = os.environ.get("SIM")
+    sim_args = os.environ.get("SIM_ARGS")
+    if not sim or not sim_args:
+        return folder, 2, "SIM or SIM_ARGS is not set"
+    options = run([sim_args, "seed=%d" % (batch + 1)], text=True).stdout.split()
+    command = sim.split() + ["-F", os.path.join(ROOT, "dv/top/tb.f"), "--top", "tb_nv_vdec"] + options + [
+        "+test=campaign", "+list=" + listing, "+cases=" + os.path.join(out, "streams"),
+        "+refs=" + os.path.join(out, "ref"), "+model=" + os.path.join(out, "model"), "+refs_model",
+        "+out=" + os.path.join(folder, "out"), "+max_cycles=4000000000"]
+    with open(os.path.join(folder, "sim.log"), "w") as log:
+        rc = subprocess.run(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT).returncode
+    return folder, rc, None
+
+
+def parse_log(path):
+    streams = {}
+    current = None
+    for line in open(path, errors="replace"):
+        m = BEGIN.search(line)
+        if m:
+            current = {"name": m.group(1), "limit": int(m.group(3)), "first_tag": int(m.group(4), 16),
+                       "completions": [], "records": [], "outputs": [], "write_once": 0, "outside": 0,
+                       "ended": False, "tb_errors": None, "dropped": 0}
+            streams[current["name"]] = current
+            continue
+        if current is None:
+            continue
+        m = COMPLETION.search(line)
+        if m:
+            current["completions"].append({"cycle": int(m.group(1)), "tag": int(m.group(2), 16),
+                                           "status": int(m.group(4)), "damaged": int(m.group(5)),
+                                           "poc": int(m.group(6)), "errors": int(m.group(7)),
+                                           "concealed": int(m.group(8)), "cycles": int(m.group(9))})
+            continue
+        m = RECORD.search(line)
+        if m:
+            current["records"].append({"cycle": int(m.group(1)), "class": m.group(2), "tag": int(m.group(4), 16),
+                                       "poc": int(m.group(5)), "slice": int(m.group(6)), "ctu": int(m.group(7)),
+                                       "nal": int(m.group(8)), "bit": int(m.group(9)), "source": int(m.group(11))})
+            continue
+        m = OUTPUT.search(line)
+        if m:
+            current["outputs"].append({"index": int(m.group(2)), "poc": int(m.group(3)), "tag": int(m.group(4), 16),
+                                       "result": m.group(5).strip()})
+            continue
+        if WRITE_ONCE.search(line):
+            current["write_once"] += 1
+        if OUTSIDE.search(line):
+            current["outside"] += 1
+        m = END.search(line)
+        if m and m.group(1) == current["name"]:
+            current["ended"] = True
+            current["dropped"] = int(m.group(3))
+            current["tb_errors"] = int(m.group(4))
+            current = None
+    return streams
+
+
+def model_records(out, name):
+    records = []
+    for line in open(os.path.join(out, "model", name, "errors.txt")):
+        word = line.split()
+        if len(word) >= 8 and word[0] == "err":
+            records.append({"class": CLASSES[int(word[1], 16)], "slice": int(word[3], 16), "ctu": int(word[4], 16),
+                            "nal": int(word[5], 16), "bit": int(word[6], 16), "poc": signed(word[7])})
+    return records
+
+
+def model_pictures(out, name):
+    pictures = []
+    for line in open(os.path.join(out, "model", name, "pictures.txt")):
+        word = line.split()
+        if len(word) >= 6 and word[0] == "pic":
+            pictures.append({"poc": signed(word[2]), "damaged": int(word[3], 16), "concealed": int(word[4], 16)})
+    return pictures
+
+
+class Score:
+    def __init__(self):
+        self.count = {}
+        self.misses = []
+
+    def add(self, figure, passed):
+        hit, total = self.count.get(figure, (0, 0))
+        self.count[figure] = (hit + (1 if passed else 0), total + 1)
+
+    def miss(self, entry, picture, slice_, why):
+        self.misses.append("%s seed %d %s (%s) picture %s slice %s: %s" % (
+            entry["name"], entry["seed"], entry["kind"], entry["edit"], picture, slice_, why))
+
+
+def score_stream(entry, log, out, score):
+    name = entry["name"]
+    data = open(os.path.join(out, "streams", name + ".hevc"), "rb").read()
+    jobs = read_jobs(os.path.join(out, "streams", name + ".jobs"))
+    headers = nal_headers(data)
+    if log is None or not log["ended"]:
+        score.add("streams run to their end", False)
+        score.miss(entry, "-", "-", "the simulation did not finish this stream")
+        return
+    score.add("streams run to their end", True)
+    tag_job = {log["first_tag"] + j: j for j in range(len(jobs))}
+    completions = log["completions"]
+    by_tag = {c["tag"]: c for c in completions}
+    limit = log["limit"]
+
+    # jobs completed, each within JOB_LIMIT plus the handling time
+    for j in range(len(jobs)):
+        c = by_tag.get(log["first_tag"] + j)
+        ok = c is not None and c["cycles"] <= limit + HANDLED_CYCLES
+        score.add("jobs completed within their bound", ok)
+        if not ok:
+            score.miss(entry, "job %d" % j, "-", "no completion" if c is None else
+                       "completed after %d cycles, JOB_LIMIT %d" % (c["cycles"], limit))
+
+    # watchdog expiries
+    for r in log["records"]:
+        if r["class"] != "WATCHDOG":
+            continue
+        c = by_tag.get(r["tag"])
+        if r["source"] == 12 and c is not None:
+            late = c["cycles"] - limit
+        elif c is not None:
+            late = c["cycle"] - r["cycle"]
+        else:
+            late = None
+        ok = late is not None and late <= HANDLED_CYCLES
+        score.add("watchdog expiries handled within 20,000 cycles", ok)
+        if not ok:
+            score.miss(entry, r["poc"], r["slice"], "watchdog expiry (source %d) not handled within %d cycles (%s)" % (
+                r["source"], HANDLED_CYCLES, late))
+
+    # error counts and window checks
+    for c in completions:
+        seen = sum(1 for r in log["records"] if r["tag"] == c["tag"])
+        ok = seen == c["errors"] or log["dropped"] != 0
+        score.add("completions counting their error records", ok)
+        if not ok:
+            score.miss(entry, c["poc"], "-", "completion counts %d errors, %d records" % (c["errors"], seen))
+    decoded = [c for c in completions if c["status"] == 0]
+    for _ in decoded:
+        score.add("pictures with every CTU written exactly once", True)
+    if log["write_once"]:
+        score.count["pictures with every CTU written exactly once"] = (
+            score.count["pictures with every CTU written exactly once"][0] - log["write_once"],
+            score.count["pictures with every CTU written exactly once"][1])
+        score.miss(entry, "-", "-", "%d pictures not written exactly once" % log["write_once"])
+    score.add("streams with no write outside the job's buffers", log["outside"] == 0)
+    if log["outside"]:
+        score.miss(entry, "-", "-", "%d writes outside the job's buffers" % log["outside"])
+
+    if entry["kind"] == "job_limit":
+        return
+
+    # concealment and damage marking against the model, picture by picture in decode order
+    pictures = model_pictures(out, name)
+    for k, c in enumerate(decoded):
+        if k >= len(pictures):
+            score.add("pictures concealed and marked as the model does", False)
+            score.miss(entry, c["poc"], "-", "decoded picture %d, the model decodes %d" % (k, len(pictures)))
+            continue
+        p = pictures[k]
+        ok = (c["poc"], c["damaged"], c["concealed"]) == (p["poc"], p["damaged"], p["concealed"])
+        score.add("pictures concealed and marked as the model does", ok)
+        if not ok:
+            score.miss(entry, c["poc"], "-", "POC %d damaged %d concealed %d, the model %d %d %d" % (
+                c["poc"], c["damaged"], c["concealed"], p["poc"], p["damaged"], p["concealed"]))
+    if len(decoded) < len(pictures):
+        score.add("pictures concealed and marked as the model does", False)
+        score.miss(entry, "-", "-", "%d pictures decoded, the model decodes %d" % (len(decoded), len(pictures)))
+
+    # damaged slices: flagged, located, and the first record against the model's
+    model = model_records(out, name)
+    for target in entry["targets"]:
+        job = target["job"]
+        if job >= len(jobs):
+            continue
+        slice_kind = entry["kind"] in SLICE_KINDS
+
+        def located(nal_offset):
+            nal = nal_at(headers, nal_offset)
+            if nal is None:
+                return False
+            if slice_kind:
+                return nal == target["nal_offset"]
+            return jobs[job][0] <= nal <= target["nal_offset"]
+
+        design = [r for r in log["records"] if tag_job.get(r["tag"]) == job and located(jobs[job][0] + r["nal"])]
+        expected = [r for r in model if jobs[job][0] <= r["nal"] < jobs[job][1] and located(r["nal"])]
+        picture = target["poc"]
+        score.add("damaged slices flagged", bool(design))
+        score.add("damaged slices flagged by the model", bool(expected))
+        if not design:
+            why = "no record for the damaged slice"
+            why += "; the model raises %s" % expected[0]["class"] if expected else "; the model raises none either"
+            score.miss(entry, picture, target["nal_offset"], why)
+            continue
+        first = design[0]
+        if target["ctu"] is None:
+            score.add("flagged slices with the first record within 2 CTUs", False)
+            score.miss(entry, picture, target["nal_offset"], "first damaged CTU unknown")
+        else:
+            near = abs(first["ctu"] - target["ctu"]) <= 2
+            score.add("flagged slices with the first record within 2 CTUs", near)
+            if not near:
+                score.miss(entry, picture, target["nal_offset"], "first record %s at CTU %d, damage starts at CTU %d"
+                           % (first["class"], first["ctu"], target["ctu"]))
+        if expected:
+            e = expected[0]
+            same = (first["class"], first["poc"], first["slice"], first["ctu"], jobs[job][0] + first["nal"],
+                    first["bit"]) == (e["class"], e["poc"], e["slice"], e["ctu"], e["nal"], e["bit"])
+            score.add("first records equal to the model's (class, POC, slice, CTU, NAL, bit)", same)
+            if not same:
+                score.miss(entry, picture, target["nal_offset"], "first record %s POC %d slice %d CTU %d NAL %d bit %d, "
+                           "the model %s POC %d slice %d CTU %d NAL %d bit %d" % (
+                               first["class"], first["poc"], first["slice"], first["ctu"], jobs[job][0] + first["nal"],
+                               first["bit"], e["class"], e["poc"], e["slice"], e["ctu"], e["nal"], e["bit"]))
+
+    # output pictures: undamaged ones equal to ffmpeg's picture of the clean stream
+    compare_outputs(entry, log, out, jobs, data, by_tag, tag_job, pictures, score)
+
+
+def compare_outputs(entry, log, out, jobs, data, by_tag, tag_job, pictures, score):
+    name = entry["name"]
+    base = os.path.join(out, "base", entry["source"])
+    base_data = open(base + ".hevc", "rb").read()
+    base_jobs = read_jobs(base + ".jobs")
+    width, height, depth = entry["width"], entry["height"], entry["depth"]
+    size = frame_bytes(width, height, depth)
+    clean_files = sorted(f for f in os.listdir(base + ".pics"))
+    design_yuv = os.path.join(out, "sim", log["batch"], "out", name + ".yuv")
+    design = open(design_yuv, "rb").read() if os.path.exists(design_yuv) else b""
+    decoded_tags = [c["tag"] for c in log["completions"] if c["status"] == 0]
+    for o in log["outputs"]:
+        c = by_tag.get(o["tag"])
+        j = tag_job.get(o["tag"])
+        if c is None or j is None:
+            continue
+        k = decoded_tags.index(o["tag"])
+        model_damaged = pictures[k]["damaged"] if k < len(pictures) else 1
+        if c["damaged"] or model_damaged:
+            continue
+        unit = data[jobs[j][0]:jobs[j][1]]
+        clean = None
+        for b, (first, last) in enumerate(base_jobs):
+            if base_data[first:last] == unit:
+                clean = b
+        if clean is None or clean >= len(clean_files):
+            continue
+        reference = open(os.path.join(base + ".pics", clean_files[clean]), "rb").read()
+        seen = design[o["index"] * size:(o["index"] + 1) * size]
+        ok = seen == reference
+        score.add("undamaged pictures equal to ffmpeg's", ok)
+        if not ok:
+            score.miss(entry, o["poc"], "-", "picture not marked damaged differs from ffmpeg's picture of the "
+                       "clean stream" if seen else "picture missing from the output file")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--count", type=int, default=1000)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--per-kind", type=int, default=0)
+    parser.add_argument("--sims", type=int, default=4)
+    parser.add_argument("--batch", type=int, default=10)
+    parser.add_argument("--name", default="campaign")
+    parser.add_argument("--model", default=os.path.join(ROOT, "build/model/nv_model"))
+    parser.add_argument("--top-ref", default=os.path.join(ROOT, "build/top/ref"))
+    parser.add_argument("--known", default="")
+    args = parser.parse_args()
+    out = os.path.abspath(args.out)
+    start = time.time()
+
+    generated = run([sys.executable, os.path.join(ROOT, "dv/damage/generate.py"), "--seed", str(args.seed),
+                     "--count", str(args.count), "--out", out, "--cases", os.path.join(ROOT, "dv/tests/cases"),
+                     "--model", args.model, "--known", os.path.join(ROOT, "dv/known_issues")], text=True)
+    if generated.returncode != 0:
+        sys.exit("generate.py failed:\n" + generated.stdout + generated.stderr)
+    entries = [json.loads(line) for line in open(os.path.join(out, "manifest.jsonl"))]
+    if args.per_kind:
+        chosen = []
+        for kind in dict.fromkeys(e["kind"] for e in sorted(entries, key=lambda e: e["index"])):
+            chosen += [e for e in entries if e["kind"] == kind][:args.per_kind]
+        entries = sorted(chosen, key=lambda e: e["index"])
+
+    score = Score()
+    usable = []
+    for entry in entries:
+        problem = prepare(entry, out, args.model, args.top_ref)
+        if problem:
+            score.add("streams run to their end", False)
+            score.miss(entry, "-", "-", problem)
+        else:
+            usable.append(entry)
+
+    limits = {e["name"]: e["job_limit"] or JOB_LIMIT for e in usable}
+    batches = [[e["name"] for e in usable[i:i + args.batch]] for i in range(0, len(usable), args.batch)]
+    with ThreadPoolExecutor(max_workers=args.sims) as pool:
+        results = list(pool.map(lambda b: simulate(b[0], b[1], limits, out), enumerate(batches)))
+    logs = {}
+    for folder, rc, problem in results:
+        if problem:
+            sys.exit(problem)
+        for stream_name, log in parse_log(os.path.join(folder, "sim.log")).items():
+            log["batch"] = os.path.basename(folder)
+            logs[stream_name] = log
+    for entry in usable:
+        score_stream(entry, logs.get(entry["name"]), out, score)
+    elapsed = time.time() - start
+
+    targets = {
+        "damaged slices flagged": 0.95,
+        "flagged slices with the first record within 2 CTUs": 0.90,
+        "watchdog expiries handled within 20,000 cycles": 1.0,
+        "pictures with every CTU written exactly once": 1.0,
+        "jobs completed within their bound": 1.0,
+        "pictures concealed and marked as the model does": 1.0,
+        "undamaged pictures equal to ffmpeg's": 1.0,
+        "streams with no write outside the job's buffers": 1.0,
+        "streams run to their end": 1.0,
+    }
+    lines = ["damage campaign %s: seed %d, %d streams, %d simulations of %d streams, %d at a time, %.0f s" % (
+        args.name, args.seed, len(entries), len(batches), args.batch, args.sims, elapsed)]
+    missed = 0
+    for figure, (hit, total) in sorted(score.count.items()):
+        ratio = hit / total if total else 0.0
+        target = targets.get(figure)
+        if target is None:
+            lines.append("FIGURE %-72s %5.1f %% (%d of %d), no target" % (figure, 100 * ratio, hit, total))
+            continue
+        met = total > 0 and ratio >= target
+        missed += 0 if met else 1
+        lines.append("FIGURE %-72s %5.1f %% (%d of %d) target at least %.0f %%: %s" % (
+            figure, 100 * ratio, hit, total, 100 * target, "MET" if met else "MISSED"))
+    if "watchdog expiries handled within 20,000 cycles" not in score.count:
+        lines.append("FIGURE watchdog expiries handled within 20,000 cycles: no expiry seen")
+    lines.append("misses (%d):" % len(score.misses))
+    lines += ["  " + m for m in score.misses]
+    report = "\n".join(lines) + "\n"
+    open(os.path.join(out, args.name + ".txt"), "w").write(report)
+    print(report, end="")
+    if missed:
+        if args.known and any(line.startswith(args.known + " ") for line in open(os.path.join(ROOT,
+                                                                                              "dv/known_issues"))):
+            print("KNOWN %s: %d targets missed, listed in dv/known_issues" % (args.known, missed))
+            return
+        sys.exit("%d targets missed" % missed)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,18 @@
+# damage campaign: seeded damaged streams run at the top level, scored against the reference model and ffmpeg
+
+DAMAGE_DIR   := $(BUILD)/damage
+DAMAGE_SEED  ?= 1
+DAMAGE_COUNT ?= 1000
+DAMAGE_SIMS  ?= 4
+
+.PHONY: damage-campaign damage-ci
+
+# all streams; prints the figures beside their targets and the misses, and fails on a missed target
+damage-campaign: top-refs $(MODEL_BIN)
+	dv/damage/campaign.py --seed $(DAMAGE_SEED) --count $(DAMAGE_COUNT) --out $(DAMAGE_DIR) --sims $(DAMAGE_SIMS) \
+	  --name campaign
+
+# the first five streams of each damage kind of the same draw, for CI; a miss listed as damage/ci does not fail
+damage-ci: top-refs $(MODEL_BIN)
+	dv/damage/campaign.py --seed $(DAMAGE_SEED) --count $(DAMAGE_COUNT) --out $(DAMAGE_DIR)-ci --sims $(DAMAGE_SIMS) \
+	  --per-kind 5 --name ci --known damage/ci
