@@ -68,6 +68,7 @@ std::vector<NalUnit> split_nal_units(const std::vector<uint8_t> &s) {
 }
 
 uint32_t BitReader::u(int n, const char *name) {
+  elem_ = pos_;
   uint32_t v = 0;
   for (int k = 0; k < n; k++) {
     if (pos_ >= size_bits()) fail(ERR_TRUNCATED, "NAL unit ends inside %s", name);
@@ -78,12 +79,17 @@ uint32_t BitReader::u(int n, const char *name) {
 }
 
 uint32_t BitReader::ue(const char *name, uint32_t max) {
+  size_t start = pos_;
   int zeros = 0;
   while (u(1, name) == 0) {
     zeros++;
-    if (zeros > 31) fail(ERR_SYNTAX_RANGE, "%s: Exp-Golomb prefix too long", name);
+    if (zeros > 31) {
+      elem_ = start;
+      fail(ERR_SYNTAX_RANGE, "%s: Exp-Golomb prefix too long", name);
+    }
   }
   uint64_t v = ((1ull << zeros) - 1) + (zeros ? u(zeros, name) : 0);
+  elem_ = start;
   if (v > max) fail(ERR_SYNTAX_RANGE, "%s = %llu out of range", name, (unsigned long long)v);
   return (uint32_t)v;
 }

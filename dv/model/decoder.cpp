@@ -26,9 +26,9 @@ void Decoder::report_error(ErrClass c, const std::string &what, int ctb_addr) {
   errors++;
   if (dumps_.errors) {
     int slice = slice_dec_ ? slice_dec_->sh_.slice_addr_rs : 0;
-    size_t bit = cur_br_ ? cur_br_->pos() : 0;
+    size_t bit = !cur_br_ ? 0 : in_slice_data_ ? cur_br_->pos() : cur_br_->element_start();
     fprintf(dumps_.errors, "err %x 0 %x %x %x %x %x # %s\n", (unsigned)c, slice, ctb_addr < 0 ? 0u : (unsigned)ctb_addr,
-            (unsigned)cur_nal_offset_, (unsigned)bit, cur_ ? (unsigned)cur_->poc : 0u, what.c_str());
+            (unsigned)cur_nal_offset_, (unsigned)bit, cur_ && pic_active_ ? (unsigned)cur_->poc : 0u, what.c_str());
   }
   fprintf(stderr, "error class %d: %s\n", (int)c, what.c_str());
 }
@@ -96,11 +96,13 @@ void Decoder::decode_nal(const NalUnit &nal) {
     throw;
   }
   if (jobs && sh.first_slice_in_pic && job_pic_started_) {
+    br.mark(16);
     fail(ERR_SLICE_ORDER, "a second first slice segment in the job");
   } else if (sh.first_slice_in_pic) {
     start_picture(nal, sh);
     if (jobs) job_pic_started_ = true;
   } else if (!pic_active_ && !skip_picture_) {
+    br.mark(16);
     fail(ERR_SLICE_ORDER, "slice segment without a first slice segment in the picture");
   } else if (sh.pps_id != pps_active_.id) {
     fail(ERR_SLICE_ORDER, "slice segment with a different PPS");
@@ -189,6 +191,7 @@ void Decoder::start_picture(const NalUnit &nal, SliceHeader &sh) {
   rps_st_curr_after_.clear();
   rps_lt_curr_.clear();
   std::vector<Picture *> keep;
+  bool reference_missing = false;
   conceal_ref_ = nullptr;
   if (!idr) {
     // entries: list 0 st-curr-before, 1 st-curr-after, 2 st-foll, 3 lt-curr, 4 lt-foll
@@ -230,6 +233,7 @@ void Decoder::start_picture(const NalUnit &nal, SliceHeader &sh) {
       if (e.pic && !usable(e.pic)) e.pic = nullptr;
       if (!e.pic && (e.list == 0 || e.list == 1 || e.list == 3)) {
         report_error(ERR_REF_MISSING, "reference picture with POC " + std::to_string(e.poc) + " missing");
+        reference_missing = true;
         e.pic = conceal_ref_ ? conceal_ref_ : generate_missing(e.poc, e.lt);
         keep.push_back(e.pic);
       }
@@ -253,6 +257,7 @@ void Decoder::start_picture(const NalUnit &nal, SliceHeader &sh) {
   cur_->cvs = cvs_index_;
   cur_->output_flag = sh.pic_output_flag;
   cur_->decode_index = decode_count_++;
+  cur_->damaged = reference_missing;
   for (Picture *r : rps_st_curr_before_) cur_->damaged |= r->damaged || r->missing;
   for (Picture *r : rps_st_curr_after_) cur_->damaged |= r->damaged || r->missing;
   for (Picture *r : rps_lt_curr_) cur_->damaged |= r->damaged || r->missing;

@@ -91,6 +91,9 @@ class BitReader {
   bool byte_aligned() const { return (pos_ & 7) == 0; }
   size_t pos() const { return pos_; }
   void seek(size_t p) { pos_ = p; }
+  // first bit of the element read last, which header error records give
+  size_t element_start() const { return elem_; }
+  void mark(size_t p) { elem_ = p; }
   size_t size_bits() const { return nal_->rbsp.size() * 8; }
   bool more_rbsp_data() const;
   // escaped byte position from the start of the NAL unit, counting removed bytes before pos
@@ -100,6 +103,7 @@ class BitReader {
  private:
   const NalUnit *nal_ = nullptr;
   size_t pos_ = 0;
+  size_t elem_ = 0;
 };
 
 // parameter sets
@@ -384,6 +388,8 @@ class Decoder {
   Vps vps_[16];
   Sps sps_[16];
   Pps pps_[64];
+  std::vector<uint8_t> pending_pps_[64];  // a PPS that came before its SPS, parsed when a slice names it
+  NalUnit pending_pps_nal_[64];
 
   // current picture state
   std::shared_ptr<Picture> cur_;

@@ -288,7 +288,14 @@ void Decoder::parse_pps(BitReader &br) {
   Pps p;
   p.id = (int)br.ue("pps_pic_parameter_set_id", 63);
   p.sps_id = (int)br.ue("pps_seq_parameter_set_id", 15);
-  if (!sps_[p.sps_id].valid) fail(ERR_PARAM_SET, "PPS %d refers to missing SPS %d", p.id, p.sps_id);
+  if (!sps_[p.sps_id].valid) {
+    // kept unparsed: the error belongs to the slice that names it
+    pps_[p.id].valid = false;
+    pending_pps_[p.id] = br.nal()->rbsp;
+    pending_pps_nal_[p.id] = *br.nal();
+    return;
+  }
+  pending_pps_[p.id].clear();
   const Sps &s = sps_[p.sps_id];
   p.dependent_slices = br.flag("dependent_slice_segments_enabled_flag");
   p.output_flag_present = br.flag("output_flag_present_flag");
@@ -431,6 +438,17 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
   sh.first_slice_in_pic = br.flag("first_slice_segment_in_pic_flag");
   if (nal.type >= NAL_BLA_W_LP && nal.type <= 23) sh.no_output_of_prior_pics = br.flag("no_output_of_prior_pics_flag");
   sh.pps_id = (int)br.ue("slice_pic_parameter_set_id", 63);
+  if (!pps_[sh.pps_id].valid && !pending_pps_[sh.pps_id].empty()) {
+    BitReader pending(&pending_pps_nal_[sh.pps_id], 16);
+    size_t id_start = br.element_start();
+    try {
+      parse_pps(pending);
+    } catch (const DecodeError &) {
+      pending_pps_[sh.pps_id].clear();
+    }
+    br.mark(id_start);
+    if (!pps_[sh.pps_id].valid) fail(ERR_PARAM_SET, "slice names PPS %d, whose SPS was never received", sh.pps_id);
+  }
   if (!pps_[sh.pps_id].valid) fail(ERR_PARAM_SET, "slice refers to missing PPS %d", sh.pps_id);
   const Pps &pps = pps_[sh.pps_id];
   if (!sps_[pps.sps_id].valid) fail(ERR_PARAM_SET, "PPS %d refers to missing SPS", sh.pps_id);

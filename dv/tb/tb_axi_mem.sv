@@ -119,6 +119,9 @@ module tb_axi_mem #(
   int unsigned bresp_max    = 60;
   bit          interleave   = 1'b0;
   bit          check_windows = 1'b1;
+  bit          check_ref_reads = 1'b0;
+  longint unsigned output_lo [$];
+  longint unsigned output_hi [$];
 
   // results
   longint unsigned now;
@@ -175,6 +178,7 @@ module tb_axi_mem #(
     cover_interleaved = 0;
     cover_reset_in_flight = 0;
     if ($test$plusargs("mem_interleave")) interleave = 1'b1;
+    if ($test$plusargs("check_ref_reads")) check_ref_reads = 1'b1;
     void'($value$plusargs("mem_backpressure=%d", backpressure));
     void'($value$plusargs("mem_latency_min=%d", latency_min));
     void'($value$plusargs("mem_latency_max=%d", latency_max));
@@ -259,6 +263,12 @@ module tb_axi_mem #(
     windows.push_back(window);
   endfunction
 
+  // NV12 and P010 output buffers of every job so far; reference reads must come from the tiled copy
+  function automatic void add_output_buffer(input longint unsigned lo, input longint unsigned hi);
+    output_lo.push_back(lo);
+    output_hi.push_back(hi);
+  endfunction
+
   function automatic void remove_windows(input int key);
     for (int i = windows.size() - 1; i >= 0; i--) begin
       if (windows[i].key == key) windows.delete(i);
@@ -341,6 +351,12 @@ module tb_axi_mem #(
       end
     end
     if (read.resp != 2'b00) bus_faults_given++;
+    if (check_ref_reads && i_arid >= 8) begin
+      foreach (output_lo[i])
+        if (overlaps(output_lo[i], output_hi[i], lo, hi))
+          fail($sformatf("AR id %0d addr %h len %0d: a reference read inside an output picture buffer", i_arid,
+                         i_araddr, i_arlen));
+    end
     reads_by_id[i_arid]++;
     read_q[i_arid].push_back(read);
     if (read_q[i_arid].size() == read_limit(int'(i_arid))) cover_id_at_limit++;

@@ -366,6 +366,10 @@ module tb_job_queue #(
             error_log[i].bit_offset == model_errs[c][m].bit_offset) begin
           found = 1'b1;
           used[i] = 1'b1;
+          if (error_log[i].stream != jobs[job].stream)
+            fail($sformatf("%s: record %s of tag %h carries stream %0d, the job's stream is %0d", clip_name[c],
+                           class_name(error_log[i].err_class), error_log[i].tag, error_log[i].stream,
+                           jobs[job].stream));
         end
       end
       if (!found)
@@ -460,7 +464,11 @@ module tb_job_queue #(
     job.luma = next_pic;
     job.chroma = round_up(job.luma + longint'(job.pitch) * job.max_height + 4096, 4096);
     job.mf = round_up(job.chroma + longint'(job.pitch) * job.max_height / 2 + 4096, 4096);
-    next_pic = round_up(job.mf + mf_pitch * (job.max_height / 16) + 4096, 65536);
+    // tiled reference copy: rows of 8x32-byte tiles, luma plane then CbCr plane
+    job.ref_luma_size = 8 * job.pitch * ((job.max_height + 7) / 8);
+    job.ref_chroma_size = 8 * job.pitch * ((job.max_height + 15) / 16);
+    job.ref_copy = round_up(job.mf + mf_pitch * (job.max_height / 16) + 4096, 4096);
+    next_pic = round_up(job.ref_copy + job.ref_luma_size + job.ref_chroma_size + 4096, 65536);
   endfunction
 
   // 64 bytes per 64 columns for each row of 16x16 blocks
@@ -468,9 +476,9 @@ module tb_job_queue #(
     return longint'(64 * ((job.max_width + 63) / 64)) * ((job.max_height + 15) / 16);
   endfunction
 
-  // job record into JOB_W0..W11, then JOB_COMMIT
+  // job record into JOB_W0..W15, then JOB_COMMIT
   task automatic commit(inout host_job_t job);
-    logic [31:0] word [12];
+    logic [31:0] word [16];
     word[0] = {16'(job.tag), 8'(job.flags), 4'd0, 4'(job.stream)};
     word[1] = job.desc[31:0];
     word[2] = {24'd0, job.desc[39:32]};
@@ -482,8 +490,12 @@ module tb_job_queue #(
     word[8] = {24'd0, job.mf[39:32]};
     word[9] = {16'd0, 16'(job.pitch)};
     word[10] = {16'(job.max_height), 16'(job.max_width)};
-    word[11] = 32'd0;
-    for (int i = 0; i < 12; i++) reg_write(REG_JOB_W0 + 16'(4 * i), word[i]);
+    word[11] = job.ref_copy[31:0];
+    word[12] = {24'd0, job.ref_copy[39:32]};
+    word[13] = job.ref_luma_size;
+    word[14] = job.ref_chroma_size;
+    word[15] = 32'd0;
+    for (int i = 0; i < 16; i++) reg_write(REG_JOB_W0 + 16'(4 * i), word[i]);
     job.commit_cycle = now();
     reg_write(REG_JOB_COMMIT, 32'd1);
     if (first_commit == 0) first_commit = job.commit_cycle;
@@ -511,6 +523,10 @@ module tb_job_queue #(
     tb_nv_vdec.u_mem.add_window(job.chroma, job.chroma + longint'(job.pitch) * job.max_height / 2, int'(index),
                                 16'h0001);
     tb_nv_vdec.u_mem.add_window(job.mf, job.mf + mf_bytes(job), int'(index), 16'h0002);
+    tb_nv_vdec.u_mem.add_window(job.ref_copy, job.ref_copy + job.ref_luma_size + job.ref_chroma_size, int'(index),
+                                16'h0001);
+    tb_nv_vdec.u_mem.add_output_buffer(job.luma, job.luma + longint'(job.pitch) * job.max_height);
+    tb_nv_vdec.u_mem.add_output_buffer(job.chroma, job.chroma + longint'(job.pitch) * job.max_height / 2);
     commit(job);
     jobs.push_back(job);
     pending.push_back(index);
@@ -659,7 +675,9 @@ module tb_job_queue #(
     if (rec.tag != jobs[index].tag || rec.stream != jobs[index].stream)
       fail($sformatf("completion tag %h stream %0d, expected tag %h stream %0d (jobs complete in commit order)",
                      rec.tag, rec.stream, jobs[index].tag, jobs[index].stream));
-    if (rec.status != jobs[index].expect_status)
+    // a damaged clip can lose a picture, which the model's picture list then leaves out
+    if (rec.status != jobs[index].expect_status &&
+        !(jobs[index].clip < num_clips && clip_model[jobs[index].clip] && rec.status == DONE_NO_PICTURE))
       fail($sformatf("tag %h: status %0d, expected %0d", rec.tag, rec.status, jobs[index].expect_status));
     if (jobs[index].expect_clean && (rec.damaged || rec.errors != 0 || rec.concealed != 0))
       fail($sformatf("tag %h of a clean clip: damaged %0d, %0d errors, %0d concealed CTUs", rec.tag, rec.damaged,

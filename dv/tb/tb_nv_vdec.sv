@@ -302,7 +302,7 @@ module tb_nv_vdec #(
     add_reg(REG_CTU_LIMIT, "CTU_LIMIT", RW, CTU_LIMIT_RESET, '1);
     add_reg(REG_JOB_LIMIT, "JOB_LIMIT", RW, JOB_LIMIT_RESET, '1);
     add_reg(REG_ERR_DROPPED, "ERR_DROPPED", RW, 32'd0, 32'h0000_ffff);
-    for (int i = 0; i < 12; i++) add_reg(REG_JOB_W0 + 16'(4 * i), $sformatf("JOB_W%0d", i), RW, 32'd0, '1);
+    for (int i = 0; i < 16; i++) add_reg(REG_JOB_W0 + 16'(4 * i), $sformatf("JOB_W%0d", i), RW, 32'd0, '1);
     add_reg(REG_JOB_COMMIT, "JOB_COMMIT", WO, 32'd0, '1);
     for (int s = 0; s < NUM_STREAMS; s++) begin
       add_reg(REG_CTX_BASE + 16'(8 * s), $sformatf("CTX_BASE_LO[%0d]", s), RW, 32'd0, '1);

@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
-"""Writes a copy of an Annex B clip with one access unit damaged in its slice data.
+"""Writes a copy of an Annex B clip with one edit.
 
-usage: damage_clip.py IN.hevc OUT.hevc truncate|flip UNIT
+usage: damage_clip.py IN.hevc OUT.hevc MODE ARG
 
-truncate cuts the access unit in the middle of the bytes from its first VCL NAL unit on; flip inverts bit 4 of
-the byte three quarters of the way through them. Access units are split as H.265 section 7.4.2.4.4 does, the
-same way the testbench splits them into jobs.
+truncate UNIT cuts access unit UNIT in the middle of the bytes from its first VCL NAL unit on; flip UNIT inverts
+bit 4 of the byte three quarters of the way through them. Access units are split as H.265 section 7.4.2.4.4
+does, the same way the testbench splits them into jobs. xor OFFSET-MASK inverts the bits of a hexadecimal mask in
+the byte at a stream offset, set OFFSET-BYTES writes hexadecimal bytes there, and drop K and dup K remove or
+repeat the K-th NAL unit of the stream.
 """
 import sys
 
@@ -55,11 +57,44 @@ def first_vcl(data, first, last):
     return last
 
 
+def nal_ranges(data):
+    """Each NAL unit with the zero bytes and start code in front of it."""
+    starts = []
+    previous = 0
+    for code, header in nal_starts(data):
+        start = code
+        while start > previous and data[start - 1] == 0:
+            start -= 1
+        starts.append(start)
+        previous = header
+    return [(s, starts[k + 1] if k + 1 < len(starts) else len(data)) for k, s in enumerate(starts)]
+
+
+def edit(data, mode, argument):
+    if mode in ("xor", "set"):
+        offset, value = argument.split("-")
+        offset = int(offset)
+        if mode == "xor":
+            data[offset] ^= int(value, 16)
+        else:
+            value = bytes.fromhex(value)
+            data[offset:offset + len(value)] = value
+        return data
+    first, last = nal_ranges(data)[int(argument)]
+    if mode == "drop":
+        return data[:first] + data[last:]
+    return data[:last] + data[first:last] + data[last:]
+
+
 def main():
-    if len(sys.argv) != 5 or sys.argv[3] not in ("truncate", "flip"):
+    if len(sys.argv) != 5 or sys.argv[3] not in ("truncate", "flip", "xor", "set", "drop", "dup"):
         sys.exit(__doc__)
-    source, target, mode, unit = sys.argv[1], sys.argv[2], sys.argv[3], int(sys.argv[4])
+    source, target, mode = sys.argv[1], sys.argv[2], sys.argv[3]
     data = bytearray(open(source, "rb").read())
+    if mode not in ("truncate", "flip"):
+        open(target, "wb").write(edit(data, mode, sys.argv[4]))
+        return
+    unit = int(sys.argv[4])
     units = access_units(data)
     if unit >= len(units):
         sys.exit(f"{source}: {len(units)} access units, no unit {unit}")
