@@ -917,6 +917,166 @@ module tb_nv_vdec #(
     $fclose(fd);
   endtask
 
+  // CTU_LIMIT of 300 cycles: the first CTU of each 64x64 IDR picture expires, the slice is aborted and the picture
+  // is concealed in mid-grey, as there is no reference
+  task automatic test_ctu_watchdog();
+    localparam int unsigned LIMIT = 300;
+    int unsigned c;
+    u_jobs.setup_streams();
+    write_reg(REG_CTU_LIMIT, LIMIT);
+    write_reg(REG_CTRL, 32'h1);
+    u_jobs.load_clip("intra8_64x64", 0, 1'b0, c);
+    for (int unsigned unit = 0; unit < u_jobs.au_first[c].size(); unit++) begin
+      logic [31:0] word;
+      longint unsigned expired_at = 0;
+      longint unsigned start = cycle;
+      int unsigned got = 0;
+      int unsigned index = u_jobs.jobs.size();
+      int unsigned records = 0;
+      comp_rec_t rec;
+      u_jobs.submit_next(c);
+      u_jobs.jobs[index].expect_clean = 1'b0;
+      while (expired_at == 0 && cycle - start < 1000000) begin
+        read_reg(REG_IRQ_STATUS, word);
+        if (word[IRQ_WATCHDOG]) expired_at = cycle;
+      end
+      if (expired_at == 0) begin
+        fail($sformatf("unit %0d: IRQ_STATUS.WATCHDOG never set with CTU_LIMIT %0d", unit, LIMIT));
+        return;
+      end
+      write_reg(REG_IRQ_STATUS, 32'h1 << IRQ_WATCHDOG);
+      while (got == 0 && cycle - expired_at < 200000) u_jobs.service(1'b0, got);
+      if (got == 0) begin
+        fail($sformatf("unit %0d: no completion within 200,000 cycles of the expiry", unit));
+        return;
+      end
+      rec = u_jobs.completions[u_jobs.completions.size() - 1];
+      $display("unit %0d: expiry seen at cycle %0d, completion read at %0d, handled in %0d cycles (target at most %0d)",
+               unit, expired_at, u_jobs.jobs[index].done_cycle, u_jobs.jobs[index].done_cycle - expired_at,
+               WATCHDOG_HANDLED);
+      if (u_jobs.jobs[index].done_cycle - expired_at > WATCHDOG_HANDLED)
+        fail($sformatf("unit %0d: expiry handled in %0d cycles", unit, u_jobs.jobs[index].done_cycle - expired_at));
+      if (rec.status != DONE_DECODED || !rec.damaged || rec.concealed != 1)
+        fail($sformatf("unit %0d: status %0d damaged %0d concealed %0d, expected decoded, damaged, 1 concealed CTU",
+                       unit, rec.status, rec.damaged, rec.concealed));
+      foreach (u_jobs.error_log[i]) begin
+        err_rec_t err = u_jobs.error_log[i];
+        if (err.tag != rec.tag) continue;
+        records++;
+        if (err.err_class != ERR_WATCHDOG || err.source != 11 || err.stream != 0 || err.poc != rec.poc ||
+            err.slice_addr != 0 || err.ctu_addr != 0)
+          fail($sformatf("unit %0d: record %s source %0d stream %0d POC %0d slice %0d CTU %0d, expected WATCHDOG from the CTU watchdog (11) on stream 0, POC %0d, slice 0, CTU 0",
+                         unit, class_name(err.err_class), err.source, err.stream, err.poc, err.slice_addr,
+                         err.ctu_addr, rec.poc));
+      end
+      if (records != 1 || rec.errors != 1)
+        fail($sformatf("unit %0d: %0d records and %0d counted errors, expected one WATCHDOG record", unit, records,
+                       rec.errors));
+      for (int unsigned y = 0; y < 64; y++)
+        for (int unsigned x = 0; x < 64; x++)
+          if (u_mem.peek(u_jobs.jobs[index].luma + longint'(y) * u_jobs.jobs[index].pitch + x) != 8'd128 ||
+              (y < 32 && u_mem.peek(u_jobs.jobs[index].chroma + longint'(y) * u_jobs.jobs[index].pitch + x) != 8'd128))
+            begin
+            fail($sformatf("unit %0d: sample at x %0d y %0d is not mid-grey", unit, x, y));
+            return;
+          end
+    end
+  endtask
+
+  // reads of the bitstream buffer past its first 64 bytes answer SLVERR: a BUS record, the data used as zeros,
+  // and the job completes
+  task automatic test_bus_data();
+    int unsigned c;
+    int unsigned index;
+    int unsigned got = 0;
+    bit found = 1'b0;
+    longint unsigned start;
+    u_jobs.setup_streams();
+    write_reg(REG_CTRL, 32'h1);
+    u_jobs.load_clip("intra8_64x64", 0, 1'b0, c);
+    u_mem.add_fault(u_jobs.next_bits + 64, u_jobs.next_bits + 64'h1_0000, 2'(RESP_SLVERR), 1'b1, 1'b0, 1'b0);
+    index = u_jobs.jobs.size();
+    u_jobs.submit_next(c);
+    u_jobs.jobs[index].expect_clean = 1'b0;
+    start = cycle;
+    while (got == 0 && cycle - start < 1000000) u_jobs.service(1'b0, got);
+    if (got == 0) begin
+      fail("no completion for the job whose bitstream reads fail");
+      return;
+    end
+    foreach (u_jobs.error_log[i]) begin
+      err_rec_t err = u_jobs.error_log[i];
+      if (err.err_class == ERR_BUS && !found) begin
+        found = 1'b1;
+        if (err.tag != u_jobs.jobs[index].tag || err.stream != 0)
+          fail($sformatf("BUS record tag %h stream %0d, expected tag %h stream 0", err.tag, err.stream,
+                         u_jobs.jobs[index].tag));
+      end
+    end
+    if (!found) fail("no BUS record for SLVERR on bitstream data");
+    if (u_jobs.completions[0].status != DONE_DECODED || !u_jobs.completions[0].damaged)
+      fail($sformatf("status %0d damaged %0d, expected a decoded, damaged picture", u_jobs.completions[0].status,
+                     u_jobs.completions[0].damaged));
+    u_jobs.check_error_counts();
+  endtask
+
+  // two descriptors that point at each other and never set LAST: after 64 a BUS record with detail 3 ends the
+  // bitstream, and the job completes with no picture
+  task automatic test_desc_loop();
+    host_job_t job;
+    int unsigned index;
+    localparam longint unsigned LOOP = DESC_REGION + 64'h0900_0000;
+    byte unsigned zeros [] = new[32];
+    u_jobs.setup_streams();
+    write_reg(REG_CTRL, 32'h1);
+    foreach (zeros[i]) zeros[i] = 8'h00;
+    for (int k = 0; k < 2; k++) begin
+      longint unsigned desc = LOOP + longint'(32 * k);
+      longint unsigned buffer = LOOP + 64'h1000 + longint'(64 * k);
+      u_mem.load_bytes(buffer, zeros, 0, 32);
+      u_mem.poke64(desc, 64'(buffer));
+      u_mem.poke32(desc + 8, 32);
+      u_mem.poke32(desc + 12, 32'd0);
+      u_mem.poke64(desc + 16, 64'(LOOP + longint'(32 * (1 - k))));
+      u_mem.poke64(desc + 24, 64'd0);
+    end
+    job.clip = 32'hffff;
+    job.unit = 0;
+    job.tag = u_jobs.next_tag;
+    u_jobs.next_tag++;
+    job.stream = 3;
+    job.flags = 32'h1;
+    job.desc = LOOP;
+    job.luma = PIC_REGION + 64'h0e00_0000;
+    job.chroma = job.luma + 64'h1_0000;
+    job.mf = job.luma + 64'h2_0000;
+    job.ref_copy = job.luma + 64'h3_0000;
+    job.ref_luma_size = 8 * 64 * 8;
+    job.ref_chroma_size = 8 * 64 * 4;
+    job.pitch = 64;
+    job.max_width = 64;
+    job.max_height = 64;
+    job.expect_status = DONE_NO_PICTURE;
+    job.expect_clean = 1'b0;
+    job.done_cycle = 0;
+    u_jobs.submit_raw(job, index);
+    drain(2000000, 1'b0);
+    begin
+      int unsigned bus = 0;
+      foreach (u_jobs.error_log[i]) begin
+        err_rec_t err = u_jobs.error_log[i];
+        if (err.tag != job.tag) continue;
+        if (err.err_class == ERR_BUS) begin
+          bus++;
+          if (err.detail != 3 || err.stream != 3)
+            fail($sformatf("BUS record detail %0d stream %0d, expected detail 3 on stream 3", err.detail, err.stream));
+        end
+      end
+      if (bus != 1) fail($sformatf("%0d BUS records for a loop of descriptors, expected one", bus));
+    end
+    u_jobs.check_error_counts();
+  endtask
+
   task automatic report_ctu_figure();
     real per_ctu;
     real startup;
@@ -973,6 +1133,9 @@ module tb_nv_vdec #(
       "decode":          test_decode(clips);
       "damage":          test_decode(clips);
       "campaign":        test_campaign();
+      "ctu_watchdog":    test_ctu_watchdog();
+      "bus_data":        test_bus_data();
+      "desc_loop":       test_desc_loop();
       "perf_ctu": begin
         test_decode(clips);
         report_ctu_figure();
