@@ -51,6 +51,7 @@ module tb_job_queue #(
   int unsigned     split_buffers = 1;
   bit              unaligned_buffers = 1'b0;
   bit              use_irq = 1'b0;
+  bit              full_job_record = 1'b0;
   string           cases_dir = "../../dv/tests/cases";
   string           ref_dir = "ref";
   string           out_dir = "out";
@@ -76,6 +77,8 @@ module tb_job_queue #(
     if (split_buffers < 1) split_buffers = 1;
     if ($test$plusargs("unaligned")) unaligned_buffers = 1'b1;
     if ($test$plusargs("irq")) use_irq = 1'b1;
+    // JOB_W12..W15 of the reference copy are written only when the design maps them
+    if ($test$plusargs("ref_copy")) full_job_record = 1'b1;
     void'($value$plusargs("damage=%s", damage));
     void'($value$plusargs("model=%s", model_dir));
     if ($test$plusargs("refs_model")) refs_from_model = 1'b1;
@@ -495,7 +498,7 @@ module tb_job_queue #(
     word[13] = job.ref_luma_size;
     word[14] = job.ref_chroma_size;
     word[15] = 32'd0;
-    for (int i = 0; i < 16; i++) reg_write(REG_JOB_W0 + 16'(4 * i), word[i]);
+    for (int i = 0; i < (full_job_record ? 16 : 12); i++) reg_write(REG_JOB_W0 + 16'(4 * i), word[i]);
     job.commit_cycle = now();
     reg_write(REG_JOB_COMMIT, 32'd1);
     if (first_commit == 0) first_commit = job.commit_cycle;

@@ -302,7 +302,8 @@ module tb_nv_vdec #(
     add_reg(REG_CTU_LIMIT, "CTU_LIMIT", RW, CTU_LIMIT_RESET, '1);
     add_reg(REG_JOB_LIMIT, "JOB_LIMIT", RW, JOB_LIMIT_RESET, '1);
     add_reg(REG_ERR_DROPPED, "ERR_DROPPED", RW, 32'd0, 32'h0000_ffff);
-    for (int i = 0; i < 16; i++) add_reg(REG_JOB_W0 + 16'(4 * i), $sformatf("JOB_W%0d", i), RW, 32'd0, '1);
+    for (int i = 0; i < (u_jobs.full_job_record ? 16 : 12); i++)
+      add_reg(REG_JOB_W0 + 16'(4 * i), $sformatf("JOB_W%0d", i), RW, 32'd0, '1);
     add_reg(REG_JOB_COMMIT, "JOB_COMMIT", WO, 32'd0, '1);
     for (int s = 0; s < NUM_STREAMS; s++) begin
       add_reg(REG_CTX_BASE + 16'(8 * s), $sformatf("CTX_BASE_LO[%0d]", s), RW, 32'd0, '1);
@@ -454,7 +455,7 @@ module tb_nv_vdec #(
     logic [15:0] holes [$];
     logic [31:0] data;
     logic [1:0] resp;
-    holes = '{16'h000C, 16'h002C, 16'h0030, 16'h00FC, 16'h0130, 16'h013C, 16'h0144, 16'h01FC,
+    holes = '{16'h000C, 16'h002C, 16'h0030, 16'h00FC, 16'h0144, 16'h01FC,
               16'h0300 - 16'h4, 16'h0324, 16'h0340, 16'h03FC, 16'h0418, 16'h0424, 16'h0520, 16'h0600,
               16'h1000, 16'h8000, 16'hFFFC};
     if (NUM_STREAMS < 16) begin
