@@ -40,6 +40,14 @@ Usage
        endian)
    * - ``--bins``, ``--slices``, ``--errors``, ``--ctu FILE``
      - a single dump file
+   * - ``--jobs FILE``
+     - the host's jobs, one byte range of the stream per line (the first number is used): each job ends the
+       picture in progress, and the job rules of the interface specification apply (below)
+   * - ``--ctu-map FILE``
+     - ``ctu`` per decoded CTU: POC, NAL unit offset, CtbAddrInTs, CtbAddrInRs, and the escaped byte offsets in
+       the NAL unit where the CTU's slice data starts and ends (the damage generator places its edits with it)
+   * - ``--pictures FILE``
+     - ``pictures.txt`` alone (below)
    * - ``--no-loop-filter``
      - skips deblocking and SAO, to compare with ``ffmpeg -skip_loop_filter all`` when looking for a mismatch
    * - ``--stats``
@@ -105,9 +113,12 @@ Every check raises an error record of the class of the interface specification. 
    * - REF_MISSING
      - an entry of RefPicSetStCurrBefore, StCurrAfter or LtCurr is not in the DPB or has another picture size
    * - PARAM_SET
-     - a slice names a PPS or SPS never received
+     - a slice names a PPS or SPS never received (a PPS that arrives before its SPS is kept unparsed and checked
+       when a slice names it), or the first slice of a picture that is not IRAP activates an SPS whose content
+       differs from the active one
    * - SLICE_ORDER
-     - a segment starts before the next expected CTU, or a picture has no first slice segment
+     - a segment starts before the next expected CTU, or a picture has no first slice segment; with ``--jobs``
+       also a second first slice segment in a job and a segment whose POC LSB differs from its picture's
    * - UNSUPPORTED
      - chroma format other than 4:2:0, a bit depth above 10
 
@@ -116,8 +127,9 @@ dependent segment after a segment whose header failed, are dropped without a fur
 at the next independent segment. At the picture end every CTU that was not decoded is concealed: it is copied
 from the co-located CTB of the concealment reference, the picture of the current RPS present in the DPB with
 the nearest POC (the earlier one on a tie), or filled with mid-grey when there is none. A missing reference
-is replaced in the lists by the concealment reference, or by a grey picture. A picture with an error, a
-concealed CTU, or a reference that is damaged or missing is marked damaged in ``pictures.txt``.
+is replaced in the lists by the concealment reference, or by a grey picture. A picture with a concealed CTU,
+or a reference that is damaged or missing, is marked damaged in ``pictures.txt``. An error that conceals nothing
+(a repeated slice that is skipped, a fault in a parameter set) does not mark the picture.
 
 The model decides these details where the specification leaves them open:
 
@@ -136,8 +148,19 @@ The model decides these details where the specification leaves them open:
    * - motion of a concealed CTU
      - intra, so TMVP of later pictures finds no candidate there
    * - job boundaries
-     - not modelled; a picture starts at every first_slice_segment_in_pic_flag, and a picture whose first
-       segment is missing is not decoded
+     - without ``--jobs`` a picture starts at every first_slice_segment_in_pic_flag, and a picture whose first
+       segment is missing is not decoded. With ``--jobs`` a job whose VCL NAL units gave no accepted slice
+       header is concealed whole, once an SPS has been active, from the most recently decoded picture (grey when
+       it has left the DPB or has another size), with that picture's POC plus one, PicOutputFlag 1 and the damaged
+       flag, and the POC state is left alone. A stream that starts at a picture that is not IRAP decodes it with
+       its references missing.
+   * - bit offset of a record
+     - the first bit of the failing element for a header error, bit 16 (the first slice header bit) for a
+       segment refused by SLICE_ORDER in the header, and the position reached by the arithmetic decoder for a
+       slice-data error
+   * - POC of a record
+     - the current picture's POC once the picture has started, 0 before (REF_MISSING included, which is found
+       while the picture starts)
 
 Dump formats
 ------------
@@ -200,7 +223,7 @@ arrays are written from the highest index down. Files written with ``--dump DIR`
      - ``err``
    * - ``pictures.txt``
      - top level
-     - ``pic``: decode index, POC, damaged, concealed CTUs, PicOutputFlag
+     - ``pic``: decode index, POC, damaged, concealed CTUs, PicOutputFlag, width, height, largest bit depth
    * - ``ctu_bits.txt``
      - statistics
      - CtbAddrInTs, CtbAddrInRs and slice-data bits of each decoded CTU
@@ -398,5 +421,6 @@ with ffmpeg by hand, every picture that references no damaged picture matched.
 Not tested: the dumps have been read only by eye, and no unit testbench consumes them yet; the handling of
 no_output_of_prior_pics_flag at an IDR that changes the picture size has not been compared with ffmpeg.
 
-Not built: the case of a picture whose only slice header is damaged (concealed whole with POC plus one) needs
-job boundaries, which the model does not have.
+The job rules (``--jobs``) were added for the damage campaign and have been run on its 1,000 streams and on
+the error-class clips of the top-level suite, where they are compared with the design. After they were added,
+``make check-clips`` still passed (55 identical, 6 known issues, 1 not compared).

@@ -77,8 +77,11 @@ a byte array and read bytes back.
      - WVALID stays low for more than 4 cycles while an accepted write address still owes data (the
        master issues AW only once all its data is buffered)
    * - write windows
-     - a strobed byte falls outside every buffer of the jobs in flight (luma and chroma on ID 0, motion field on
-       ID 1, the stream context areas on ID 2)
+     - a strobed byte falls outside every buffer of the jobs in flight (luma, chroma and the tiled reference copy
+       on ID 0, motion field on ID 1, the stream context areas on ID 2)
+   * - reference reads
+     - with ``+check_ref_reads``, a read on IDs 8 to 15 overlaps the NV12 or P010 output buffer of any job so far
+       (the decoder must read references from the tiled copy)
    * - read IDs and credits
      - more reads in flight on an ID than its share (8 on ID 0, 4 on IDs 1 and 2, 6 on IDs 8 to 15, none on
        IDs 3 to 7), or more than 64 in all
@@ -100,6 +103,14 @@ before the commit. The first job of a clip carries NEW_SEQUENCE. Each picture ge
 motion-field buffers, sized from the clip's picture rounded up to whole 64x64 blocks, and their windows are
 handed to the memory model until the job completes. Every stream's context area is set through CTX_BASE and is
 a window for parameter-set writes.
+
+Each job also gets a tiled reference copy of 8 x pitch x ceil(H / 8) bytes of luma and 8 x pitch x
+ceil(H / 16) bytes of CbCr for its largest height H, 4 KB aligned, named in JOB_W11 to JOB_W14. The driver writes
+JOB_W12 to JOB_W15 only with ``+ref_copy``, because the design does not yet map them (see the known issues). A
+clip may come with ``NAME.jobs`` beside it, one byte range per line, which then replaces the access-unit split, as
+a host does that knows its access units from the container. In an interleaved run a clip that shares its stream
+with an earlier clip of the list starts after that clip's last commit, so its NEW_SEQUENCE job arrives in the
+middle of the other streams' runs.
 
 Records are collected by polling STATUS, or after o_irq with ``+irq`` (IRQ_STATUS is then cleared by W1C). Each
 completion must carry the tag and stream of the oldest job in flight and the status the test expects. Decoded
@@ -210,6 +221,115 @@ use the small build (4 streams, 1920x1088, 8 bits).
      - clips on all streams of the build, jobs interleaved round robin, each stream's pictures equal to ffmpeg's
    * - damage_truncate, damage_flip_intra, damage_truncate_p8
      - damaged access units as described above; every job completes, undamaged pictures match ffmpeg
+   * - streams_16_isolation, small_streams_4_isolation
+     - 17 clips on the 16 streams of the large build and 5 clips on the 4 of the small one, interleaved a picture
+       at a time. One clip is damaged (``intra8_64x64_truncate1``), every clip uses parameter sets of the same ids
+       with other content, and the last clip shares stream 0 with the first, so its NEW_SEQUENCE job comes in
+       the middle of the run. Each clip's pictures, completions and error records must equal the model's decode of
+       that clip alone, and the clean clips' pictures ffmpeg's
+   * - class_syntax_range, class_cabac_offset, class_end_of_slice, class_rbsp_leftover, class_ref_missing,
+       class_param_set, class_slice_order, class_unsupported, damage_model
+     - one clip for each error class that a byte edit raises (``TOP_CLASSES`` in ``dv/top/top.mk``:
+       a flipped SPS bit, 0xFFFF at the start of slice data, a flipped slice-data bit, a flipped
+       slice-header bit in a WPP picture, a dropped P slice, a dropped SPS, a repeated second slice, an SPS
+       bit that makes chroma_format_idc 0; TRUNCATED comes from ``damage_model``). Every record is matched
+       field by field with the model's (stream, POC, slice address, CTU address, NAL offset, bit offset,
+       class), and the pictures and completions too
+   * - ctu_watchdog
+     - CTU_LIMIT of 1,000 cycles on ``intra8_64x64``: one WATCHDOG record per picture from the CTU watchdog
+       (source 11) with the stream, POC, slice 0 and CTU 0, IRQ bit 4, completion within 20,000 cycles of the
+       interrupt bit being seen, status decoded, damaged, one concealed CTU and a mid-grey picture
+   * - bus_data
+     - SLVERR on the bitstream buffer past its first 256 bytes: a BUS record with the job's stream and tag, a
+       decoded and damaged picture, and error counts equal to the records
+   * - desc_loop
+     - two descriptors pointing at each other without LAST: one BUS record with detail 3 and completion with no
+       picture
+   * - regs_job_record
+     - the register test with all 16 words of the job record (``+ref_copy``)
+
+Damage campaign
+---------------
+
+``dv/damage/generate.py`` makes damaged streams from the clean clips and writer streams of ``dv/tests/cases``,
+reproducibly from a seed and a count. A clip is used when the known-issues list does not name it, ffprobe gives
+an 8- or 10-bit 4:2:0 format, its pictures hold at most 128 x 96 luma samples (``b8_slices`` is kept for its
+several slices a picture), and the model and ffmpeg agree byte for byte on its first two access units, which form
+the base stream. Every damaged stream is a base stream with one edit, and its ``.jobs`` file keeps the base's
+access-unit boundaries, so a damaged NAL unit header never moves a job boundary. The stream files go to
+``build/damage/streams`` with ``manifest.jsonl``, which names the kind, the source, the donor, the edit and the
+damaged slices, each with its job, NAL unit and the CTU where the damage starts (from the model's CTU map of the
+base stream). Half of the slice-data flips, slice-header flips and cut units keep only the first access unit, to
+keep the run short.
+
+==================== ===== ================================================================================
+kind                 share edit
+==================== ===== ================================================================================
+flip_data            320   one bit of a CTU's slice data, the CTU drawn first
+flip_slice_header    100   one bit of a slice segment's NAL unit header or slice header
+flip_param_set       80    one bit of a VPS, SPS or PPS (SPS and PPS twice as likely)
+truncate_unit        80    a VCL NAL unit cut at a random byte, the rest of its access unit dropped
+truncate_stream      40    the same, with every later access unit dropped
+drop_nal             100   an SPS, PPS or VCL NAL unit removed
+duplicate_nal        80    a VCL NAL unit repeated right after itself
+swap_param_set       60    an SPS or PPS replaced by another clip's one of the same type
+splice_param_set     50    another clip's VPS, SPS and PPS put in front of the second access unit
+splice_idr           60    another clip's first access unit (parameter sets and IDR picture) spliced in
+job_limit            30    no edit, JOB_LIMIT drawn from 4,000 to 20,000 cycles
+==================== ===== ================================================================================
+
+The damaged slice of an edit is the slice it changes (flips and cuts in slice NAL units, the repeated copy), or
+the first slice decoded after it (parameter-set edits, dropped NAL units, splices). Its first damaged CTU is the
+CTU whose slice data holds the changed byte or the cut, or the slice's first CTU. A slice is flagged when an error
+record of its job points into its NAL unit, or, for the second group, into a NAL unit of that job up to the
+slice.
+
+``dv/damage/campaign.py`` decodes each stream with the model (``--jobs``), then runs the streams through
+``+test=campaign`` in batches of ten, one simulation per batch, with a reset before each stream, JOB_LIMIT at
+400,000 cycles unless the kind sets it, and the memory model at its defaults (50 to 400 cycles of latency, 20 %
+backpressure). It scores the logs against the manifest, the model's dumps and ffmpeg's pictures of the base
+stream, and prints each figure with its target, and then every miss with stream, seed, kind and edit, picture,
+slice (NAL offset) and reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Figure
+     - Target
+     - Measured as
+   * - damaged slices flagged
+     - at least 95 %
+     - a record of the damaged slice with stream, POC, slice, CTU, bit offset and class
+   * - flagged slices with the first record within 2 CTUs
+     - at least 90 %
+     - first record's CTU address at most 2 from the first damaged CTU
+   * - watchdog expiries handled within 20,000 cycles
+     - every one
+     - job limit: COMP_W7 less JOB_LIMIT; CTU watchdog: completion read less record read
+   * - pictures with every CTU written exactly once
+     - every one
+     - the memory model's write count per byte of the coded picture, at the picture's size in the model
+   * - jobs completed within their bound
+     - every one
+     - a completion for each job, COMP_W7 at most JOB_LIMIT plus 20,000
+   * - pictures concealed and marked as the model does
+     - every one
+     - POC, damaged flag and concealed CTUs equal to the model's, in decode order, which is how resuming at the
+       next slice is seen
+   * - undamaged pictures equal to ffmpeg's
+     - every one
+     - every output picture that neither the design nor the model marks damaged and whose access unit is
+       unchanged, against ffmpeg's picture of the clean base stream
+   * - streams with no write outside the job's buffers, streams run to their end
+     - every one
+     - the memory model's write windows, and the stream's end line in the log
+
+Three more figures are printed without a target: damaged slices flagged by the model (what the specification's
+checks can find), first records equal to the model's in every field, and completions whose error count equals
+their records. ``make damage-campaign`` runs all 1,000 streams of seed 1, four simulations at a time, and writes
+``build/damage/campaign.txt``. ``make damage-ci`` runs the first five streams of each kind of the same draw (55
+streams) and passes when every target is met or when ``damage/ci`` stands in ``dv/known_issues``.
 
 Figures
 -------

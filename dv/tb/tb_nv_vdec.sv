@@ -918,10 +918,10 @@ module tb_nv_vdec #(
     $fclose(fd);
   endtask
 
-  // CTU_LIMIT of 300 cycles: the first CTU of each 64x64 IDR picture expires, the slice is aborted and the picture
+  // CTU_LIMIT of 1,000 cycles: the first CTU of each 64x64 IDR picture expires, the slice is aborted and the picture
   // is concealed in mid-grey, as there is no reference
   task automatic test_ctu_watchdog();
-    localparam int unsigned LIMIT = 300;
+    localparam int unsigned LIMIT = 1000;
     int unsigned c;
     u_jobs.setup_streams();
     write_reg(REG_CTU_LIMIT, LIMIT);
@@ -984,7 +984,7 @@ module tb_nv_vdec #(
     end
   endtask
 
-  // reads of the bitstream buffer past its first 64 bytes answer SLVERR: a BUS record, the data used as zeros,
+  // reads of the bitstream buffer past its first 256 bytes (inside the first slice) answer SLVERR: a BUS record, the data used as zeros,
   // and the job completes
   task automatic test_bus_data();
     int unsigned c;
@@ -995,7 +995,7 @@ module tb_nv_vdec #(
     u_jobs.setup_streams();
     write_reg(REG_CTRL, 32'h1);
     u_jobs.load_clip("intra8_64x64", 0, 1'b0, c);
-    u_mem.add_fault(u_jobs.next_bits + 64, u_jobs.next_bits + 64'h1_0000, 2'(RESP_SLVERR), 1'b1, 1'b0, 1'b0);
+    u_mem.add_fault(u_jobs.next_bits + 256, u_jobs.next_bits + 64'h1_0000, 2'(RESP_SLVERR), 1'b1, 1'b0, 1'b0);
     index = u_jobs.jobs.size();
     u_jobs.submit_next(c);
     u_jobs.jobs[index].expect_clean = 1'b0;
