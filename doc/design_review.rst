@@ -70,14 +70,17 @@ First review
        on descriptor and parameter-set reads end the job's bitstream; at most 64 descriptors a job; handling
        does not depend on room in the error FIFO; waiting for completion room does not count.
      - nv_bsdma suite (desc_error, desc_limit); nv_ctl suite (job_limit in the front end and the back end,
-       errors with a full error FIFO); top-level tests err_fifo_full and job_limit.
+       errors with a full error FIFO); top-level tests err_fifo_full, job_limit, queue_full (descriptor DECERR)
+       and desc_loop (two descriptors pointing at each other: one BUS record with detail 3, no picture). A full
+       error FIFO during damage has no top-level test yet.
    * - 7
      - A bit flip early in one of 17 one-row slices desynchronizes CABAC, and end_of_slice_segment_flag comes
        out 1 on about 0.5 % of CTUs, so the slice runs over the CTUs of the next.
      - high
      - A look-ahead scanner gives nv_hdr the next segment's address, which bounds the slice in decode.
-     - nv_hdr suite (segments: the next segment's address from the look-ahead); damaged multi-slice pictures
-       at the top level (not built yet).
+     - nv_hdr suite (segments: the next segment's address from the look-ahead); at the top level the damage
+       campaign flips slice data of b8_slices (two slices a picture) and compares the records and concealed CTUs
+       with the model. A directed top-level test of a slice running over the next one is not built yet.
    * - 8
      - A flipped bit enlarges pic_height_in_luma_samples from 720 to 976, every range check passes, and the
        next IDR writes 480 KB past its buffers into another stream's pictures.
@@ -85,7 +88,8 @@ First review
      - The job carries the largest picture its buffers hold, nv_hdr refuses an SPS that does not fit, and
        nv_axi drops and records any write beat outside the job's buffers.
      - nv_hdr suite (sps_too_big: refused with no write); nv_axi suite (bounds); the memory model's
-       out-of-bounds check in every top-level test.
+       out-of-bounds check in every top-level test and in the damage campaign (SPS flips, swapped and spliced
+       parameter sets, spliced IDR pictures). A directed top-level test of an enlarged SPS is not built yet.
    * - 9
      - Expanded 4:2:0 scaling lists take 4,064 bytes against a 2 KB PPS slot, and an SPS with lists, 64
        short-term RPS and 32 long-term entries exceeds 4 KB.
@@ -107,16 +111,18 @@ First review
      - medium
      - Such a segment, or one whose POC or PPS id differs from the picture's, is recorded as SLICE_ORDER and
        skipped.
-     - nv_hdr suite (duplicate_slice); the flipped first_slice_segment_in_pic_flag case at the top level (not
-       built yet).
+     - nv_hdr suite (duplicate_slice); top-level tests duplicate_first_slice (the first slice of a picture
+       repeated in its job) and class_slice_order (a repeated second slice, which raises no record: a known
+       issue); duplicate_nal streams of the damage campaign. The flipped first_slice_segment_in_pic_flag case
+       has no directed test.
    * - 12
      - Offset below range holds after initialization for any input and nearly every bin string is legal, so a
        desynchronization shows only at a substream or slice end, far beyond 2 CTUs in wide slices.
      - high
      - The CTU_BITS check, the next-slice bound, the premature-end and leftover-bits checks and the entry-point
        checks. The 90 % figure stands.
-     - the damage campaign with detection distance per damage type and a printed list of misses (not built
-       yet; the top-level damage tests of one truncated and one flipped clip exist).
+     - the damage campaign (make damage-campaign, and make damage-ci for 55 of its streams) with the share of
+       flagged slices, the detection distance and a printed list of misses.
    * - 13
      - A one-CTU-row picture that references the previous one waits for its last write, and every job pays
        about 1,300 cycles of descriptors, first data and parameter-set loads.
@@ -143,8 +149,8 @@ Second review
      - high
      - Jobs in flight are identified by their queue slot, and a DPB entry stays "in flight" only until the
        completion of the job that writes it. A finished reference is read at once. The tag is only echoed.
-     - No test checks the in-flight flag yet: neither nv_hdr's suite nor a top-level run with tag 0 on every
-       job (both listed as missing in the README).
+     - Top-level test same_tag: b8_wpp_ctu16 with tag 0 on every job decodes equal to ffmpeg. nv_hdr's suite
+       has no such test.
    * - S2
      - The reference-read budget counted rows of whole PUs. With 32x32 prediction blocks a 64x64
        bi-predicted PU needs 464 row reads, and sixteen 16x16 bi-predicted PUs about 1,088, which at 48 reads
@@ -181,4 +187,5 @@ Second review
      - medium
      - Such a picture is concealed whole from the stream's active SPS and most recent DPB picture, as the
        interface specification states, and is marked damaged.
-     - nv_hdr suite (lost_header); a top-level case is not built yet.
+     - nv_hdr suite (lost_header); top-level test lost_header (the only slice header of the second picture
+       names a PPS never received), compared with the model's whole-picture concealment.

@@ -52,6 +52,7 @@ module tb_job_queue #(
   bit              unaligned_buffers = 1'b0;
   bit              use_irq = 1'b0;
   bit              full_job_record = 1'b0;
+  bit              same_tag = 1'b0;
   string           cases_dir = "../../dv/tests/cases";
   string           ref_dir = "ref";
   string           out_dir = "out";
@@ -79,6 +80,8 @@ module tb_job_queue #(
     if ($test$plusargs("irq")) use_irq = 1'b1;
     // JOB_W12..W15 of the reference copy are written only when the design maps them
     if ($test$plusargs("ref_copy")) full_job_record = 1'b1;
+    // every job with tag 0, which the decoder only echoes; for a single clean clip only, as records match by tag
+    if ($test$plusargs("same_tag")) same_tag = 1'b1;
     void'($value$plusargs("damage=%s", damage));
     void'($value$plusargs("model=%s", model_dir));
     if ($test$plusargs("refs_model")) refs_from_model = 1'b1;
@@ -511,7 +514,7 @@ module tb_job_queue #(
     host_job_t job;
     job.clip = c;
     job.unit = unit;
-    job.tag = next_tag;
+    job.tag = same_tag ? 0 : next_tag;
     next_tag = (next_tag + 1) & 32'hffff;
     job.stream = clip_stream[c];
     job.flags = flags;

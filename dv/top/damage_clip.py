@@ -7,7 +7,8 @@ truncate UNIT cuts access unit UNIT in the middle of the bytes from its first VC
 bit 4 of the byte three quarters of the way through them. Access units are split as H.265 section 7.4.2.4.4
 does, the same way the testbench splits them into jobs. xor OFFSET-MASK inverts the bits of a hexadecimal mask in
 the byte at a stream offset, set OFFSET-BYTES writes hexadecimal bytes there, and drop K and dup K remove or
-repeat the K-th NAL unit of the stream.
+repeat the K-th NAL unit of the stream. OUT.jobs beside it gives the clean clip's access units as they lie in
+the copy, one byte range a line, so the testbench and the model keep the host's job boundaries.
 """
 import sys
 
@@ -70,7 +71,22 @@ def nal_ranges(data):
     return [(s, starts[k + 1] if k + 1 < len(starts) else len(data)) for k, s in enumerate(starts)]
 
 
+def moved_units(units, at, delta):
+    """Access units of the clean clip after delta bytes are inserted (or removed) at offset at."""
+    moved = []
+    for first, last in units:
+        if first >= at:
+            first, last = first + delta, last + delta
+        elif last >= at:
+            last += delta
+        if last > first:
+            moved.append((first, last))
+    return moved
+
+
 def edit(data, mode, argument):
+    """The edited stream and its jobs: the clean clip's access units where they now lie."""
+    units = access_units(data)
     if mode in ("xor", "set"):
         offset, value = argument.split("-")
         offset = int(offset)
@@ -79,11 +95,16 @@ def edit(data, mode, argument):
         else:
             value = bytes.fromhex(value)
             data[offset:offset + len(value)] = value
-        return data
+        return data, units
     first, last = nal_ranges(data)[int(argument)]
     if mode == "drop":
-        return data[:first] + data[last:]
-    return data[:last] + data[first:last] + data[last:]
+        return data[:first] + data[last:], moved_units(units, last, first - last)
+    return data[:last] + data[first:last] + data[last:], moved_units(units, last, last - first)
+
+
+def write(target, data, units):
+    open(target, "wb").write(data)
+    open(target[:-len(".hevc")] + ".jobs", "w").write("".join("%d %d\n" % u for u in units))
 
 
 def main():
@@ -92,7 +113,7 @@ def main():
     source, target, mode = sys.argv[1], sys.argv[2], sys.argv[3]
     data = bytearray(open(source, "rb").read())
     if mode not in ("truncate", "flip"):
-        open(target, "wb").write(edit(data, mode, sys.argv[4]))
+        write(target, *edit(data, mode, sys.argv[4]))
         return
     unit = int(sys.argv[4])
     units = access_units(data)
@@ -101,10 +122,12 @@ def main():
     first, last = units[unit]
     vcl = first_vcl(data, first, last)
     if mode == "truncate":
-        data = data[:vcl + (last - vcl) // 2] + data[last:]
+        cut = vcl + (last - vcl) // 2
+        data = data[:cut] + data[last:]
+        units = moved_units(units, last, cut - last)
     else:
         data[vcl + (last - vcl) * 3 // 4] ^= 0x10
-    open(target, "wb").write(data)
+    write(target, data, units)
 
 
 if __name__ == "__main__":

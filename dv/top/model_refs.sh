@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # model_refs.sh MODEL CLIP_DIR... -- OUT_DIR REF_DIR: decodes every clip of the clip folders with the reference
 # model into OUT_DIR/NAME (pictures.txt, errors.txt and the other dumps, out.yuv in output order), and writes
-# OUT_DIR/NAME.yuv and NAME.info for clips whose pictures are compared with the model rather than ffmpeg
+# OUT_DIR/NAME.yuv and NAME.info for clips whose pictures are compared with the model rather than ffmpeg; a clip
+# with NAME.jobs beside it is decoded with those job boundaries
 set -u
 
 model=$1
@@ -21,7 +22,9 @@ for dir in "${dirs[@]}"; do
   for clip in "$dir"/*.hevc; do
     name=$(basename "$clip" .hevc)
     mkdir -p "$out/$name"
-    "$model" --dump "$out/$name" -o "$out/$name/out.yuv" "$clip" > "$out/$name/model.log" 2>&1
+    jobs=()
+    [ -f "$dir/$name.jobs" ] && jobs=(--jobs "$dir/$name.jobs")
+    "$model" "${jobs[@]}" --dump "$out/$name" -o "$out/$name/out.yuv" "$clip" > "$out/$name/model.log" 2>&1
     if [ $? -gt 1 ]; then
       echo "model_refs: the model fails on $name, see $out/$name/model.log" >&2
       failed=1
