@@ -247,6 +247,14 @@ use the small build (4 streams, 1920x1088, 8 bits).
        picture
    * - regs_job_record
      - the register test with all 16 words of the job record (``+ref_copy``)
+   * - lost_header, duplicate_first_slice, trail_n_reference
+     - the only slice header of the second picture of ``p10_72x40`` names a PPS never received (the picture is
+       concealed whole with the previous POC plus one); the first slice of the second picture of
+       ``b8_slices`` repeated inside its job; the first P picture of ``p10_72x40`` turned from TRAIL_R into
+       TRAIL_N while later pictures reference it. All compared with the model
+   * - same_tag
+     - ``b8_wpp_ctu16`` with tag 0 on every job (``+same_tag``): a reference is taken as in flight by its queue
+       slot, so the clip decodes equal to ffmpeg
 
 Damage campaign
 ---------------
