@@ -189,7 +189,6 @@ module nv_vdec #(
   nv_pkg::ipred_rec_t ipred;
   // picture numbers whose cache lines are dropped, for nv_hdr to hand out again; nv_hdr has no input for them yet
   /* verilator lint_off UNUSEDSIGNAL */
-  nv_pkg::pic_release_t inter_release;
   /* verilator lint_on UNUSEDSIGNAL */
   logic resid_valid;
   logic resid_ready;
@@ -400,8 +399,6 @@ module nv_vdec #(
   );
 
   // hdr
-  // nv_inter does not yet acknowledge released picture numbers; no number is reused until it does
-  assign inter_release = '0;
 
   nv_hdr #(
     .NUM_STREAMS(NUM_STREAMS),
