@@ -51,7 +51,7 @@ module tb_job_queue #(
   int unsigned     split_buffers = 1;
   bit              unaligned_buffers = 1'b0;
   bit              use_irq = 1'b0;
-  bit              full_job_record = 1'b0;
+  bit              full_job_record = 1'b1;
   bit              same_tag = 1'b0;
   string           cases_dir = "../../dv/tests/cases";
   string           ref_dir = "ref";
