@@ -78,8 +78,8 @@ module tb_job_queue #(
     if (split_buffers < 1) split_buffers = 1;
     if ($test$plusargs("unaligned")) unaligned_buffers = 1'b1;
     if ($test$plusargs("irq")) use_irq = 1'b1;
-    // JOB_W12..W15 of the reference copy are written only when the design maps them
-    if ($test$plusargs("ref_copy")) full_job_record = 1'b1;
+    // JOB_W0..W11 only, for the register map before the reference copy
+    if ($test$plusargs("short_job_record")) full_job_record = 1'b0;
     // every job with tag 0, which the decoder only echoes; for a single clean clip only, as records match by tag
     if ($test$plusargs("same_tag")) same_tag = 1'b1;
     void'($value$plusargs("damage=%s", damage));
