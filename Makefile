@@ -51,5 +51,6 @@ mutants-draw:
 clean:
 	rm -rf $(BUILD)
 
+include syn/synth.mk
 -include dv/model/model.mk
 -include dv/top/top.mk

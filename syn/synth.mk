@@ -1,0 +1,30 @@
+# synthesis and static timing of the builds at the slow corner, outside the per-landing checks
+
+SYNTH_BUILDS  ?= large
+SYNTH_THREADS ?= 3
+SYNTH_DIR      = $(BUILD)/synth
+
+ASAP7_LIB     ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS     = $(addprefix $(ASAP7_LIB)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+                 OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_MACROS   = $(addprefix $(ASAP7_LIB)/,$(addsuffix .lib,fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 \
+                 fakeram7_256x32 fakeram7_64x256 fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64))
+SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+.PHONY: synth synth-small $(addprefix synth-run-,$(BUILDS))
+
+synth: $(addprefix synth-run-,$(SYNTH_BUILDS))
+	syn/report.py $(SYNTH_DIR) $(SYNTH_BUILDS) > $(SYNTH_DIR)/report.txt || { rm -f $(SYNTH_DIR)/report.txt; exit 1; }
+	cat $(SYNTH_DIR)/report.txt
+
+synth-small:
+	$(MAKE) synth SYNTH_BUILDS=small
+
+$(addprefix synth-run-,$(BUILDS)): synth-run-%:
+	@test -d "$(ASAP7_LIB)" || { echo "no ASAP7 libraries at $(ASAP7_LIB)"; exit 1; }
+	rm -rf $(SYNTH_DIR)/$*
+	mkdir -p $(SYNTH_DIR)/$*
+	$(SYNTH_RUN) top nv_vdec files rtl/nv_vdec_$*.f sdc syn/nv_vdec.sdc out $(SYNTH_DIR)/$* \
+	  libs "$(SYNTH_LIBS)" macros "$(SYNTH_MACROS)" dont_use "$(SYNTH_DONT_USE)" \
+	  units "$(UNITS)" threads $(SYNTH_THREADS) define NV_ASAP7_MACROS > $(SYNTH_DIR)/$*/log.txt 2>&1 \
+	  || { tail -20 $(SYNTH_DIR)/$*/log.txt; exit 1; }
