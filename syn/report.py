@@ -181,10 +181,7 @@ def build_report(root, build):
     results = read_results(folder / "results.txt")
     modules = read_area(folder / "area.txt")
     estimate = read_estimate(folder / "estimate.txt")
-    worst = min(paths[0]["slack"] for paths in estimate.values() if paths)
-    out = [f"build {build}: {results['cells']} cells, {results['registers']} registers, "
-           f"area {float(results['area']):.0f} um2, worst slack of the units {worst:.0f} ps", ""]
-    out.append(f"{'unit':8} {'cell area':>10} {'macros':>7} {'macro area':>11} {'worst slack':>12}")
+    out = [f"{'unit':8} {'cell area':>10} {'macros':>7} {'macro area':>11} {'worst slack':>12}"]
     shown = []
     for unit in UNITS:
         area = unit_area(modules, unit, folder / "area.txt")
@@ -195,6 +192,9 @@ def build_report(root, build):
         out.append(f"{unit:8} {area['cell_area']:10.0f} {area['macros']:7d} {area['macro_area']:11.0f} "
                    f"{paths[0]['slack']:12.0f}")
         shown.append((unit, paths))
+    worst = min(paths[0]["slack"] for _, paths in shown)
+    out[:0] = [f"build {build}: {results['cells']} cells, {results['registers']} registers, "
+               f"area {float(results['area']):.0f} um2, worst slack of the units {worst:.0f} ps", ""]
     out.append("")
     out.append("worst paths of each unit (slack in ps, logic depth in cells)")
     for unit, paths in shown:
