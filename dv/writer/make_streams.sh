@@ -37,15 +37,25 @@ streams=(
   "pps_replace 1"
   "ctb64_edges 1"
   "bitdepth_mixed 1"
+  "bipred_same 1"
+  "wide_4096 1"
+  "tile_motion 1"
+  "tile_motion_apart 1"
+  "ctb16_across 1"
+  "output_flags_across 1"
+  "slices_dependent_across 1"
+  "pcm_bypass_luma_sao 1"
+  "wpp_luma_sao 1"
+  "pps_replace_luma_sao 1"
 )
 model_only=" $(tr '\n' ' ' < "$here/model_only") "
 # libde265 ignores no_output_of_prior_pics_flag, so it outputs more pictures than ffmpeg here
-output_subset=" output_flags "
+output_subset=" output_flags output_flags_across "
 # these must carry an emulation-prevention byte inside a substream that an entry point delimits
 needs_epb=" wpp tiles_uniform tiles_explicit "
 # PCM CUs without loop filtering must come out as coded: every plane in libde265, luma in ffmpeg, whose
 # chroma SAO changes such samples
-pcm_exact=" wpp pcm_bypass pps_replace "
+pcm_exact=" wpp pcm_bypass pps_replace wpp_luma_sao pcm_bypass_luma_sao pps_replace_luma_sao "
 
 for tool in ffmpeg ffprobe libde265-dec265 python3; do
   if ! command -v "$tool" > /dev/null; then

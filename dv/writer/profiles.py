@@ -3,6 +3,7 @@
 import os
 from types import SimpleNamespace as NS
 
+from params import SLICE_B
 from stream import (clone, default_draw, default_pps, default_sps, draw_weights, plan_b_pictures,
                     plan_pictures, random_scaling_lists, random_vui, tiles)
 
@@ -255,10 +256,74 @@ def bitdepth_mixed(rng):
     return [sequence(sps, [pps], pics, default_draw())]
 
 
+def bipred_same(rng):
+    sps = default_sps(width=64, height=64, log2_ctb=5, amp=True, temporal_mvp=True)
+    pps = default_pps(init_qp=32)
+    pics = plan_pictures(rng, sps, 4, inter=True, max_refs=1)
+    for pic in pics[1:]:
+        pic.slice_type = SLICE_B
+        pic.num_ref_l0 = pic.num_ref_l1 = 1
+        pic.num_ref_override = False
+        pic.mvd_l1_zero = False
+        pic.collocated_from_l0 = rng.random() < 0.5
+        pic.collocated_ref_idx = 0
+    # mvd over its whole range of 7.4.9.9, so mvp + mvd wraps and lands up to 8,192 samples off the picture
+    draw = default_draw(p_skip=0.15, p_merge=0.3, p_intra_in_p=0.05, mvd_max=(1 << 15) - 1, density=0.15)
+    return [sequence(sps, [pps], pics, draw)]
+
+
+def wide_4096(rng):
+    sps = default_sps(width=4096, height=48, log2_ctb=4, log2_min_cb=3, log2_max_tb=4, max_th_depth_intra=1,
+                      max_th_depth_inter=1, level_idc=120)
+    pps = default_pps(init_qp=36)
+    pics = plan_pictures(rng, sps, 2, inter=True)
+    draw = default_draw(p_split=[0.3, 0.3], density=0.05, p_cbf_luma=0.3, p_cbf_chroma=0.2, p_skip=0.5)
+    return [sequence(sps, [pps], pics, draw, no_chroma_sao=True)]
+
+
+def tile_motion(rng, across=True):
+    # SAO off and few residuals, so most inter edges between tiles are decided by motion alone (bS 1)
+    sps = default_sps(width=768, height=64, log2_ctb=5, level_idc=120, sao=False)
+    pps = default_pps(init_qp=32, tiles=tiles(3, 1, across=across), num_ref_l0_default=2)
+    pics = plan_pictures(rng, sps, 4, inter=True, max_refs=2)
+    draw = default_draw(p_split=[0.4, 0.3, 0.2], p_intra_in_p=0.0, p_skip=0.2, p_merge=0.2, p_root_cbf=0.15,
+                        p_cbf_luma=0.3, density=0.1, mvd_max=64)
+    return [sequence(sps, [pps], pics, draw)]
+
+
+def tile_motion_apart(rng):
+    return tile_motion(rng, across=False)
+
+
+def _variant(base, **options):
+    """The profile base with extra slice options; the draw differs, since the seed takes the variant's name."""
+    def profile(rng):
+        seqs = base(rng)
+        for seq in seqs:
+            seq.options.update(options)
+        return seqs
+    return profile
+
+
+# variants that keep clear of the ffmpeg departures from 8.7.3: every slice filters across slices, or no
+# slice applies chroma SAO (ffmpeg also departs in chroma SAO at some corners of 16x16 CTBs)
+ctb16_across = _variant(ctb16, lf_across_all=True, no_chroma_sao=True)
+output_flags_across = _variant(output_flags, lf_across_all=True)
+slices_dependent_across = _variant(slices_dependent, lf_across_all=True)
+pcm_bypass_luma_sao = _variant(pcm_bypass, no_chroma_sao=True)
+wpp_luma_sao = _variant(wpp, no_chroma_sao=True)
+pps_replace_luma_sao = _variant(pps_replace, no_chroma_sao=True)
+for _name in ("ctb16_across", "output_flags_across", "slices_dependent_across", "pcm_bypass_luma_sao",
+              "wpp_luma_sao", "pps_replace_luma_sao"):
+    globals()[_name].__name__ = _name
+
+
 PROFILES = {f.__name__: f for f in (
     intra_basic, intra_main10, ctb16, ctb32, minmax_tu, tiles_uniform, tiles_explicit, wpp, wpp_narrow,
     slices_dependent, pcm_bypass, qp_delta, deblock_sao, output_flags, conf_window, inter_basic, inter_ltr,
-    inter_b, weighted, scaling_lists, sub_layers, pps_replace, ctb64_edges, bitdepth_mixed)}
+    inter_b, weighted, scaling_lists, sub_layers, pps_replace, ctb64_edges, bitdepth_mixed, bipred_same,
+    wide_4096, tile_motion, tile_motion_apart, ctb16_across, output_flags_across, slices_dependent_across,
+    pcm_bypass_luma_sao, wpp_luma_sao, pps_replace_luma_sao)}
 
 # profiles whose streams ffmpeg refuses by design; they are checked against the reference model alone
 with open(os.path.join(os.path.dirname(os.path.abspath(__file__)), "model_only")) as _f:

@@ -327,6 +327,8 @@ def draw_slice(rng, sps, pps, pic, address, options):
                 sl.tc_offset_div2 = rng.randint(-6, 6)
     if pps.loop_filter_across_slices:
         sl.loop_filter_across_slices = options.get("lf_across_all") or rng.random() < 0.5
+    if options.get("no_chroma_sao"):
+        sl.sao_chroma = False
     if pps.slice_header_extension:
         sl.extension = [rng.randint(0, 255) for _ in range(rng.randint(0, 4))]
     return sl
