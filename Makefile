@@ -54,4 +54,5 @@ clean:
 include syn/synth.mk
 -include dv/model/model.mk
 -include dv/top/top.mk
+-include dv/top/model_pictures.mk
 -include dv/damage/damage.mk

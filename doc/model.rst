@@ -395,15 +395,26 @@ differ only after the in-loop filters (with the filters off the model matches ff
    * - Streams
      - Cause of the difference
    * - writer_ctb16, writer_output_flags
-     - SAO next to a slice whose slice_loop_filter_across_slices_enabled_flag differs. The model applies the
-       rule of 8.7.3, in which a neighbour that follows in decoding order is governed by its own slice's flag.
-       A model changed to use the current CTB's flag for every neighbour matches ffmpeg on both streams.
+     - SAO next to a slice whose slice_loop_filter_across_slices_enabled_flag differs. In the CTB modification
+       process (ITU-T H.265 clause 8.7.3.2) a neighbouring sample of another slice sets edgeIdx to 0 when the
+       earlier of the two samples in decoding order is the current one and the neighbour's slice has the flag
+       0, or when the neighbour is the earlier and the current slice has the flag 0. The model applies this
+       rule. A model changed to use the current CTB's flag for every neighbour matches ffmpeg on both streams.
    * - writer_pcm_bypass, writer_wpp, writer_pps_replace
      - ffmpeg applies chroma SAO to samples of transquant-bypass CUs and of PCM CUs with
-       pcm_loop_filter_disabled_flag, which 8.7.3 leaves unchanged. The model leaves them unchanged and
-       matches libde265 on writer_pcm_bypass.
+       pcm_loop_filter_disabled_flag 1. Clause 8.7.3.2 leaves saoPicture unmodified at a sample whose
+       pcm_loop_filter_disabled_flag and pcm_flag are both 1 or whose cu_transquant_bypass_flag is 1, for
+       every colour component. The model leaves them unchanged and matches libde265 on writer_pcm_bypass.
    * - writer_slices_dependent
      - the slice-flag rule above, and one Cb and one Cr sample at a CTB corner
+   * - writer_ctb16 (also)
+     - chroma SAO at a few corners of 8x8 chroma CTBs (16x16 CTBs), in the last chroma column or the last two
+       chroma rows. The model matches libde265 there. No clause has been tied to this difference, and streams
+       with 16x16 CTBs and chroma SAO off match ffmpeg.
+
+The top-level tests of these six streams, and of writer_bitdepth_mixed, take their pictures from the model
+(``dv/top/model_pictures``). The writer also emits variants of them that avoid the conditions above (the
+``_across`` and ``_luma_sao`` profiles of the bitstream writer), and these are compared with ffmpeg.
 
 A mismatch that the project accepts is listed in ``dv/known_issues`` as ``model/<stream> <reason>``, and the
 check then reports it without failing. The output order, pic_output_flag and no_output_of_prior_pics_flag of

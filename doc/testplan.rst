@@ -135,8 +135,13 @@ concealed CTU.
 
 ffmpeg's pictures are made at test time by ``make top-refs`` into ``build/top/ref`` (``ffmpeg -i clip.hevc
 -fps_mode passthrough -f rawvideo -pix_fmt yuv420p`` or ``yuv420p10le``), with the picture size and count. A
-clip that ffmpeg refuses (luma and chroma bit depths that differ) gets no reference, so its test fails until the
-testbench takes the geometry and pictures from the model.
+clip that ffmpeg refuses (luma and chroma bit depths that differ) gets no reference there.
+
+The clips named in ``dv/top/model_pictures`` are compared with the model's pictures instead: the streams where
+ffmpeg departs from the standard in SAO (the reference model's document gives each case and its clause) and the
+stream that ffmpeg refuses. ``make top-model-pictures`` copies the model's output of each into
+``build/top/model_pictures`` with an ``.info`` file, whose geometry comes from ffmpeg's ``.info`` where ffmpeg
+reads the stream and otherwise from the model's ``pictures.txt``.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -156,6 +161,52 @@ unit 1, ``intra8_200x120`` with a bit flipped in unit 1, ``p8_200x120`` truncate
 ``b8_hier_200x120`` with a bit flipped in unit 3). Their pictures are compared with the model's output
 (``+refs_model``), concealed pictures included. The source unit and detail byte of a record are not compared,
 because the model does not give them.
+
+Front-end streams
+~~~~~~~~~~~~~~~~~
+
+With ``+check_streams`` (and ``+model=DIR`` and a single clip) ``dv/tb/tb_front_end_check.sv``, bound into
+``nv_vdec``, compares the records that cross the internal streams with the model's dumps of the clip, in order
+and field by field, and fails at the first difference with the stream, the record count, the POC, the CTU and the
+field. Every single-clip decode test of the full suite sets it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 62
+
+   * - Stream
+     - Dump
+     - Compared
+   * - cu
+     - ``cu.txt``
+     - ``ctu_info_t`` and every ``cu_pu_t``
+   * - tu (nv_resid to nv_itq)
+     - ``tu.txt``
+     - TU headers, coefficient groups and PCM rows
+   * - pred
+     - ``pred.txt``
+     - ``pred_cu_t`` and ``pred_tu_t``; chroma_mode of an inter or skipped CU is not compared, because no mode is
+       defined there
+   * - lf
+     - ``lf.txt``
+     - ``sao_param_t``, ``lf_cu_t`` and ``lf_tu_t``
+   * - mv
+     - ``mv.txt``
+     - ``mv_pu_t`` without the DPB slot of each reference, which the model replaces by the POC
+   * - mf
+     - ``mf.txt``
+     - ``mf_entry_t``
+   * - motion_edge
+     - ``edges.txt``
+     - the four 128-bit flag beats of each CTU
+   * - error events
+     - ``errors.txt``
+     - class, slice address, CTU address, NAL unit offset and bit offset of each event on the units' error
+       ports, in the order raised
+
+The job field of ``ctu_info_t`` is not compared, and neither are the parameter beats (K_PIC, K_SLICE, K_AUX)
+that the dumps do not hold. CTU ends, aborts and picture ends are compared by kind. Records left in a dump when
+the simulation ends fail the test. The tu_cmd, resid, ipred, recon and dbk streams are not checked.
 
 Tests
 -----

@@ -247,10 +247,48 @@ dv/tests/cases/writer_NAME.hevc, made with the seed that make_streams.sh lists.
      - 64x64
      - 2 I, P
      - 8-bit luma with 10-bit chroma (refused by ffmpeg, see below)
+   * - bipred_same
+     - 1
+     - 64x64
+     - 4 I, B
+     - B pictures whose two lists hold the same single picture, mvd over its whole range, so that the motion
+       vectors wrap and point up to 8,192 samples outside the reference
+   * - wide_4096
+     - 1
+     - 4096x48
+     - 2 I, P
+     - CTB 16 in a picture 256 CTBs wide, level 4, luma SAO only
+   * - tile_motion
+     - 1
+     - 768x64
+     - 4 I, P
+     - three tile columns with loop filtering across tiles, SAO off, no intra CUs in P pictures and few residuals
+   * - tile_motion_apart
+     - 1
+     - 768x64
+     - 4 I, P
+     - as tile_motion with loop_filter_across_tiles_enabled_flag 0
+   * - ctb16_across, output_flags_across, slices_dependent_across
+     - 1
+     -
+     -
+     - the profile of the same name with slice_loop_filter_across_slices_enabled_flag 1 in every slice
+       (ctb16_across also without chroma SAO)
+   * - pcm_bypass_luma_sao, wpp_luma_sao, pps_replace_luma_sao
+     - 1
+     -
+     -
+     - the profile of the same name with slice_sao_chroma_flag 0 in every slice
 
 The size column gives the coded size. The conformance window crops output_flags to 72x44 and conf_window to
 96x58 in this draw. ffmpeg outputs 2 of the 6 pictures of output_flags, because two have pic_output_flag 0 and
 the second IDR drops the two that still wait for output. Every stream is below 26 KB.
+
+The variants draw other pictures than their base profiles, because the seed includes the profile name. They keep
+clear of the decoders' disagreements listed under Checks, so their filtered pictures can be compared with ffmpeg,
+while the base streams are compared with the reference model. In tile_motion every CTB beside a tile column
+boundary in the P pictures has a motion edge on that boundary in the model's edge dump (12 of 12 in each stream),
+which makes bS 1 there wherever neither side has coded luma residual.
 
 PCM trace
 ~~~~~~~~~
@@ -297,7 +335,9 @@ the writer and the reference model (dv/model as it stood when these checks ran) 
   ffmpeg on wpp, pcm_bypass and pps_replace.
 * SAO next to slice boundaries when slice_loop_filter_across_slices_enabled_flag or the SAO flags differ
   between slices. The three decoders disagree in different ways.
-* Chroma SAO at a few CTB corners with 16x16 CTBs, where ffmpeg differs from libde265 and the model.
+* Chroma SAO at a few CTB corners with 16x16 CTBs, where ffmpeg differs from libde265 and the model. The
+  samples lie in the last chroma column or the last two chroma rows of an 8x8 chroma CTB. With chroma SAO off
+  (wide_4096, ctb16_across) ffmpeg matches the model.
 * Loop filtering across tile boundaries, where libde265 differs from ffmpeg and the model.
 * inter_b was not narrowed down. Its pictures have several slices, and ffmpeg and the model agree on it.
 * Scaling lists coded in the PPS with 32x32 transforms in P pictures. Here libde265 differs from ffmpeg and
@@ -309,7 +349,9 @@ Only the first case was settled against the standard, by the PCM samples. The ot
 Results
 ~~~~~~~
 
-make_streams.sh passes on the committed set (24 passed, 0 failed), and running it twice gives the same bytes.
+make_streams.sh passes on the committed set (34 passed, 0 failed), and running it twice gives the same bytes.
+``dv/model/check_clips.sh`` finds the model equal to ffmpeg on all 10 streams added last (bipred_same to
+pps_replace_luma_sao).
 The same checks, without the size limit, the EPB requirement and the PCM check, were run on seeds 1 to 30 of
 every profile except bitdepth_mixed (690 streams). 672 passed. The 18 failures are all scaling_lists seeds,
 where libde265 differs with the filters off, and in each of them ffmpeg and the reference model give the same
@@ -318,7 +360,7 @@ pictures with the filters on.
 Status
 ------
 
-Built: every module above, all 24 profiles, and make_streams.sh with its checks. The committed set is made by
+Built: every module above, all 34 profiles, and make_streams.sh with its checks. The committed set is made by
 make_streams.sh and passes it.
 
 Not built: SEI, end-of-bitstream NAL units, CRA, BLA, RASL and RADL pictures, VPS timing and HRD, the range

@@ -4,3 +4,4 @@
 ../tb/tb_axil_host.sv
 ../tb/tb_job_queue.sv
 ../tb/tb_nv_vdec.sv
+../tb/tb_front_end_check.sv
