@@ -185,7 +185,7 @@ field. Every single-clip decode test of the full suite sets it.
      - TU headers, coefficient groups and PCM rows
    * - pred
      - ``pred.txt``
-     - ``pred_cu_t`` and ``pred_tu_t``; chroma_mode of an inter or skipped CU is not compared, because no mode is
+     - ``pred_cu_t`` and ``pred_tu_t``; chroma_mode of an inter, skipped or PCM CU is not compared, because no mode is
        defined there
    * - lf
      - ``lf.txt``

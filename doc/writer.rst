@@ -288,7 +288,8 @@ The variants draw other pictures than their base profiles, because the seed incl
 clear of the decoders' disagreements listed under Checks, so their filtered pictures can be compared with ffmpeg,
 while the base streams are compared with the reference model. In tile_motion every CTB beside a tile column
 boundary in the P pictures has a motion edge on that boundary in the model's edge dump (12 of 12 in each stream),
-which makes bS 1 there wherever neither side has coded luma residual.
+which makes bS 1 there wherever neither side has coded luma residual. In bipred_same the model's motion dump
+holds 22 bi-predicted PUs among 77 inter PUs, and the largest motion vector component is 7,229 samples.
 
 PCM trace
 ~~~~~~~~~

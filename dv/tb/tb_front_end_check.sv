@@ -73,8 +73,8 @@ module tb_stream_check #(
     `TB_FIELD(x); `TB_FIELD(y); `TB_FIELD(log2_size); `TB_FIELD(pred_mode); `TB_FIELD(part_mode);
     `TB_FIELD(transquant_bypass); `TB_FIELD(luma_mode_0); `TB_FIELD(luma_mode_1); `TB_FIELD(luma_mode_2);
     `TB_FIELD(luma_mode_3);
-    // no chroma mode is defined for an inter CU, and the dumps and nv_ctu write different values there
-    add("chroma_mode", r.chroma_mode, $bits(r.chroma_mode), r.pred_mode inside {PRED_INTER, PRED_SKIP});
+    // no chroma mode is defined for an inter or PCM CU, and the dumps and nv_ctu write different values there
+    add("chroma_mode", r.chroma_mode, $bits(r.chroma_mode), r.pred_mode inside {PRED_INTER, PRED_SKIP, PRED_PCM});
   endfunction
 
   function automatic void pred_tu_fields(pred_tu_t r);
