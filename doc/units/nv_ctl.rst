@@ -176,8 +176,9 @@ happens at the latest. A started job that has not finished and whose active time
 * if it has left the front end, nothing else happens: the back end finishes it and it completes with the status
   that nv_hdr reported.
 
-The kill and the record follow the expiry by about 25 cycles (``limit_queued``, ``limit_back`` and ``limit_full``
-tests, which check the 20,000-cycle bound of the interface specification and print the figure). No other job is
+The kill followed the expiry by 3 to 13 cycles, and the record was written or counted by 14 to 34 cycles after
+it, in the ``limit_queued``, ``limit_back`` and ``limit_full`` tests of ``make test-ctl``, which check the
+20,000-cycle bound of the interface specification and print these figures. No other job is
 named by the kill, so a job of another stream queued behind the expired one runs unchanged.
 
 JOB_LIMIT is read live, so a change applies to running jobs.
