@@ -343,7 +343,8 @@ records with random readiness.
        completion field, ``job_done`` order
    * - errors
      - 70 events into 64 places (order, contents, ERR_DROPPED 6, IRQ bits 1 and 2), all eleven sources in one
-       cycle recorded in unit order, saturation and write of ERR_DROPPED, error counts in the completion records
+       cycle recorded in unit order, then one event behind that burst and two more in the next cycle (records in
+       the order of the events), saturation and write of ERR_DROPPED, error counts in the completion records
    * - irq
      - ``o_irq`` against IRQ_ENABLE, W1C of single bits, FATAL from a back-end WATCHDOG event and not from
        nv_hdr, COMPLETION

@@ -316,13 +316,39 @@ task automatic t_errors();
     jobs[1].errors++;
     err_expect.push_back(expected_error(s, 1, ev));
   end
+  // then nv_axi in the next cycle, behind the whole burst, and nv_sao with nv_bsdma in the cycle after
+  begin
+    err_event_t late[3];
+    int late_source[3];
+    late_source = '{ERR_SRC_AXI, ERR_SRC_SAO, ERR_SRC_BSDMA};
+    for (int k = 0; k < 3; k++) begin
+      late[k]           = '0;
+      late[k].err_class = ERR_BUS;
+      late[k].detail    = 8'(100 + k);
+      late[k].job       = job_t'(jobs[0].slot);
+      jobs[0].errors++;
+    end
+    @(negedge clk);
+    err_valid = '0;
+    err_valid[ERR_SRC_AXI] = 1'b1;
+    err[ERR_SRC_AXI]       = late[0];
+    @(negedge clk);
+    err_valid = '0;
+    for (int k = 1; k < 3; k++) begin
+      err_valid[late_source[k]] = 1'b1;
+      err[late_source[k]]       = late[k];
+    end
+    err_expect.push_back(expected_error(late_source[0], 0, late[0]));
+    err_expect.push_back(expected_error(late_source[2], 0, late[2]));
+    err_expect.push_back(expected_error(late_source[1], 0, late[1]));
+  end
   @(negedge clk);
   err_valid = '0;
   wait_cycles(30);
-  expect_reg(R_STATUS, 32'h007F_0000, 32'(NUM_ERR_SRC) << 16,
+  expect_reg(R_STATUS, 32'h007F_0000, 32'(NUM_ERR_SRC + 3) << 16,
              "STATUS after a burst from every source");
-  // errors of one cycle are recorded in unit order
-  for (int n = 0; n < NUM_ERR_SRC; n++) begin
+  // records follow the order of the events, and those of one cycle are in unit order
+  for (int n = 0; n < NUM_ERR_SRC + 3; n++) begin
     pop_error(got, valid);
     check(got.w == err_expect[n].w, $sformatf("burst record %0d: W0 %08h, expected %08h", n, got.w[0],
                                               err_expect[n].w[0]));
