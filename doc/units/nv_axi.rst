@@ -117,8 +117,9 @@ bursts waiting for a response. The grant issues AW at once, so AW never precedes
 
 The beats of granted bursts are sent in AW order through a three-stage pipeline. The first stage reads the beat
 from the port's buffer and the job's windows from the bounds RAM, and computes the beat address inside its 4 KB
-page. The second stage compares the beat with every window (ten 40-bit compares) and registers the results with
-the beat. The third stage selects the windows of the beat's port, clears the strobes of a beat outside them and
+page and the address just past it. The end address takes the next page from an increment that runs beside the
+offset add, because a beat never crosses a page. The second stage compares the beat with every window (ten
+40-bit compares) and registers the results with the beat. The third stage selects the windows of the beat's port, clears the strobes of a beat outside them and
 hands it to the W slice. Each stage moves when the one after it is empty or moving, so the pipeline stalls on
 WREADY, and a RAM keeps its output while it is not read, so a beat stalled in the second stage stays valid.
 

@@ -61,6 +61,8 @@ module nv_axi_wport #(
   logic [COUNT_W-1:0] count_nxt;
   logic [COUNT_W-1:0] bursts_r;
   logic [COUNT_W-1:0] bursts_nxt;
+  logic [COUNT_W-1:0] bursts_up;
+  logic [COUNT_W-1:0] bursts_down;
   logic push;
   logic data_ready_r;
 
@@ -80,6 +82,9 @@ module nv_axi_wport #(
       .i_wr_data(i_data)
   );
 
+  assign bursts_up   = bursts_r + 1'b1;
+  assign bursts_down = bursts_r - 1'b1;
+
   always_comb begin
     count_nxt  = count_r;
     bursts_nxt = bursts_r;
@@ -88,24 +93,30 @@ module nv_axi_wport #(
     end else if (i_beat_read && !push) begin
       count_nxt = count_r - 1'b1;
     end
-    if (push && i_data.last && !i_burst_grant) begin
-      bursts_nxt = bursts_r + 1'b1;
-    end else if (i_burst_grant && !(push && i_data.last)) begin
-      bursts_nxt = bursts_r - 1'b1;
-    end
+    case ({push && i_data.last, i_burst_grant})
+      2'b10:   bursts_nxt = bursts_up;
+      2'b01:   bursts_nxt = bursts_down;
+      default: bursts_nxt = bursts_r;
+    endcase
   end
 
   // outstanding bursts: granted and not yet answered
   logic [OUT_W-1:0] outstanding_r;
   logic [OUT_W-1:0] outstanding_nxt;
 
+  logic [OUT_W-1:0] outstanding_up;
+  logic [OUT_W-1:0] outstanding_down;
+
+  // both neighbours are computed from registers, so the late grant only selects
+  assign outstanding_up   = outstanding_r + 1'b1;
+  assign outstanding_down = outstanding_r - 1'b1;
+
   always_comb begin
-    outstanding_nxt = outstanding_r;
-    if (i_burst_grant && !i_b_valid) begin
-      outstanding_nxt = outstanding_r + 1'b1;
-    end else if (i_b_valid && !i_burst_grant) begin
-      outstanding_nxt = outstanding_r - 1'b1;
-    end
+    case ({i_burst_grant, i_b_valid})
+      2'b10:   outstanding_nxt = outstanding_up;
+      2'b01:   outstanding_nxt = outstanding_down;
+      default: outstanding_nxt = outstanding_r;
+    endcase
   end
 
   always_ff @(posedge i_clk) begin

@@ -248,7 +248,14 @@ module nv_axi_wr #(
 
   // bursts stay within 4 KB, so only the page offset is incremented
   axi_addr_t beat_addr;
-  assign beat_addr = {head.req.addr[AXI_ADDR_W-1:12], head.req.addr[11:5] + 7'(beat_index_r), 5'd0};
+  axi_addr_t beat_end;
+  logic [7:0] end_offset;
+  assign beat_addr  = {head.req.addr[AXI_ADDR_W-1:12], head.req.addr[11:5] + 7'(beat_index_r), 5'd0};
+
+  // the end of the last beat of a page is the next page, taken from an increment that runs beside the offset add
+  assign end_offset = {1'b0, head.req.addr[11:5]} + 8'(beat_index_r) + 8'd1;
+  assign beat_end   = end_offset[7] ? {head.req.addr[AXI_ADDR_W-1:12] + 1'b1, 12'd0}
+                                    : {head.req.addr[AXI_ADDR_W-1:12], end_offset[6:0], 5'd0};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -270,7 +277,7 @@ module nv_axi_wr #(
       s1_last_r       <= s0_last;
       s1_job_r        <= head.req.job;
       s1_addr_r       <= beat_addr;
-      s1_end_r        <= beat_addr + AXI_ADDR_W'(BEAT_BYTES);
+      s1_end_r        <= beat_end;
       use_bypass_r    <= bounds_collide;
       bounds_bypass_r <= i_bounds;
     end
@@ -494,6 +501,11 @@ module nv_axi_wr #(
     @(posedge i_clk) disable iff (!i_rst_n) grant_valid |-> (granted.req.addr[4:0] == '0);
   endproperty
   assert property (p_aligned);
+
+  property p_beat_end;
+    @(posedge i_clk) disable iff (!i_rst_n) s0_fire |-> beat_end == beat_addr + AXI_ADDR_W'(BEAT_BYTES);
+  endproperty
+  assert property (p_beat_end);
 
   property p_queue_count;
     @(posedge i_clk) disable iff (!i_rst_n) head_valid == (queue_count != '0);
