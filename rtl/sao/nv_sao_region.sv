@@ -61,6 +61,7 @@ module nv_sao_region
   logic            first_row;
   logic            last_col;
   logic            last_row;
+  logic            tile_right_r;
   logic [X_W-1:0]  plane_width;
   logic [Y_W-1:0]  plane_height;
   logic [X_W-1:0]  plane_x0;
@@ -99,6 +100,19 @@ module nv_sao_region
   assign out_x_start    = first_col ? '0 : region_x_start - 1'b1;
   assign out_x_end      = last_col ? plane_width : region_x_end - 1'b1;
   assign out_y_start    = first_row ? '0 : region_y_start - 1'b1;
+
+  // the next CTB column starts another tile
+  logic tile_right;
+
+  always_comb begin
+    tile_right = 1'b0;
+    for (int column = 1; column < MAX_TILE_COLS; column++) begin
+      if (5'(column) < pic_r.num_tile_cols
+          && pic_r.tile_col_start[CTB_X_W * column +: CTB_X_W] == info_r.ctb_x + 1'b1) begin
+        tile_right = pic_r.tiles_enabled;
+      end
+    end
+  end
 
   // lanes: luma sample i of the window, or chroma pair i/2 component i%2
   function automatic logic [6:0] lane_of(input logic [X_W-1:0] x, input logic [X_W-1:0] origin, input logic chroma);
@@ -185,6 +199,33 @@ module nv_sao_region
   assign row_rd_data = chroma_r ? {g_rows[1].g_row[1].data, g_rows[1].g_row[0].data}
                                 : {g_rows[0].g_row[1].data, g_rows[0].g_row[0].data};
 
+  // the next CTB of the row lies in another tile and comes after this tile's later CTB rows, so a CTB at
+  // a tile's right edge keeps its last window word of the rows above here, by CTB column
+  logic                      edge_rd_en;
+  logic [1:0][SAMPLES_W-1:0] edge_rd_data;
+  logic                      edge_wr_en;
+
+  for (genvar plane = 0; plane < 2; plane++) begin : g_edges
+    for (genvar row = 0; row < 2; row++) begin : g_edge
+      logic [SAMPLES_W-1:0] data;
+      nv_ram_1r1w #(
+        .WIDTH(SAMPLES_W),
+        .DEPTH(ABOVE_DEPTH)
+      ) u_edge (
+        .i_clk(i_clk),
+        .i_rd_en(edge_rd_en && chroma_r == 1'(plane)),
+        .i_rd_addr(ABOVE_AW'(info_r.ctb_x)),
+        .o_rd_data(data),
+        .i_wr_en(edge_wr_en && chroma_r == 1'(plane)),
+        .i_wr_addr(ABOVE_AW'(info_r.ctb_x)),
+        .i_wr_data(row_wr_data[row])
+      );
+    end
+  end
+
+  assign edge_rd_data = chroma_r ? {g_edges[1].g_edge[1].data, g_edges[1].g_edge[0].data}
+                                 : {g_edges[0].g_edge[1].data, g_edges[0].g_edge[0].data};
+
   nv_ram_1r1w #(
     .WIDTH(4 * SAMPLE_W),
     .DEPTH(MAX_PIC_HEIGHT)
@@ -269,10 +310,15 @@ module nv_sao_region
   // SAO lanes
   // ---------------------------------------------------------------------------
 
-  sample_t [7:0]   lane_out;
+  // the lanes are cut in two stages: operands and offset, then the add and the clip
+  typedef logic signed [12:0] offset_t;
+
+  sample_t [7:0]   lane_center;
+  offset_t [7:0]   lane_offset;
   logic            out_push;
   out_beat_t       out_beat;
   logic            out_ready;
+  logic [4:0]      out_count;
 
   // class offsets of each edge-offset class: the two neighbours as (dx, dy)
   function automatic logic signed [1:0] class_dx(input logic [1:0] eo_class, input logic second);
@@ -315,7 +361,6 @@ module nv_sao_region
     logic [2:0]         keep_row;
     logic [2:0]         keep_col;
     logic signed [12:0] offset;
-    logic signed [12:0] value;
     logic [3:0]         bit_depth;
     logic [4:0]         band;
     logic               usable;
@@ -330,8 +375,9 @@ module nv_sao_region
     /* verilator lint_off UNUSEDSIGNAL */
     ctb_sao_t           other;
     /* verilator lint_on UNUSEDSIGNAL */
-    lane_out  = '0;
-    bit_depth = chroma_r ? pic_r.bit_depth_chroma : pic_r.bit_depth_luma;
+    lane_center = '0;
+    lane_offset = '0;
+    bit_depth   = chroma_r ? pic_r.bit_depth_chroma : pic_r.bit_depth_luma;
     for (int lane = 0; lane < 8; lane++) begin
       index     = compute_lane_r + 7'(lane);
       x         = (X_W + 1)'(window_x) + (X_W + 1)'(chroma_r ? {1'b0, index[6:1]} : index);
@@ -387,14 +433,8 @@ module nv_sao_region
       if (own_ctb.keep[{keep_row, keep_col}]) begin
         offset = '0;
       end
-      value = 13'(center) + offset;
-      if (value < 0) begin
-        lane_out[lane] = '0;
-      end else if (value > 13'((13'd1 << bit_depth) - 13'd1)) begin
-        lane_out[lane] = sample_t'((11'd1 << bit_depth) - 11'd1);
-      end else begin
-        lane_out[lane] = value[SAMPLE_W-1:0];
-      end
+      lane_center[lane] = center;
+      lane_offset[lane] = offset;
     end
   end
 
@@ -414,8 +454,7 @@ module nv_sao_region
       out_beat.y     = (Y_W + 1)'(compute_y_r);
       out_beat.x     = window_x + X_W'(chroma_r ? {1'b0, compute_lane_r[6:1]} : compute_lane_r);
       out_beat.count = compute_lane_end_r - compute_lane_r > 7'd8 ? 8'd8 : 8'(compute_lane_end_r - compute_lane_r);
-      out_beat.sample = lane_out;
-    end else if (state_r == R_END && last_col) begin
+    end else if (state_r == R_END && last_col && i_dbk_valid && i_dbk.kind == K_CTU_END) begin
       // the CTB row's rows above the next row's areas are written once the last CTB of the row is
       out_push      = 1'b1;
       out_beat.kind = OUT_MARK;
@@ -430,19 +469,66 @@ module nv_sao_region
 
   assign engine_step = out_push && out_ready && compute_busy_r;
 
+  // lane stage 2: each beat waits one cycle for its samples; the engine keeps a FIFO entry free for it
+  localparam int unsigned OUT_DEPTH = 16;
+
+  logic          s2_valid_r;
+  out_beat_t     s2_beat_r;
+  sample_t [7:0] s2_center_r;
+  offset_t [7:0] s2_offset_r;
+  logic [3:0]    s2_bit_depth_r;
+  out_beat_t     s2_beat;
+
+  assign out_ready = 32'(out_count) + 32'(s2_valid_r) < OUT_DEPTH;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= out_push && out_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_beat_r      <= out_beat;
+    s2_center_r    <= lane_center;
+    s2_offset_r    <= lane_offset;
+    s2_bit_depth_r <= chroma_r ? pic_r.bit_depth_chroma : pic_r.bit_depth_luma;
+  end
+
+  always_comb begin
+    offset_t value;
+    offset_t top;
+    s2_beat = s2_beat_r;
+    top     = offset_t'((13'd1 << s2_bit_depth_r) - 13'd1);
+    for (int lane = 0; lane < 8; lane++) begin
+      value = offset_t'(s2_center_r[lane]) + s2_offset_r[lane];
+      if (value < 0) begin
+        s2_beat.sample[lane] = '0;
+      end else if (value > top) begin
+        s2_beat.sample[lane] = sample_t'(top);
+      end else begin
+        s2_beat.sample[lane] = value[SAMPLE_W-1:0];
+      end
+    end
+    if (s2_beat_r.kind != OUT_SAMPLES) begin
+      s2_beat.sample = '0;
+    end
+  end
+
   nv_fifo #(
     .WIDTH($bits(out_beat_t)),
-    .DEPTH(16)
+    .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push_valid(out_push),
-    .o_push_ready(out_ready),
-    .i_push_data(out_beat),
+    .i_push_valid(s2_valid_r),
+    .o_push_ready(),
+    .i_push_data(s2_beat),
     .o_pop_valid(o_out_valid),
     .i_pop_ready(i_out_ready),
     .o_pop_data(o_out),
-    .o_count()
+    .o_count(out_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -485,6 +571,8 @@ module nv_sao_region
     row_wr_en    = state_r == R_STORE && !last_row && 7'(store_step_r) < store_words;
     row_wr_addr  = ROW_AW'((window_x << (chroma_r ? 1 : 0)) >> 3) + ROW_AW'(store_step_r);
     row_wr_data  = {below_row_r[8 * store_step_r +: 8], middle_row_r[8 * store_step_r +: 8]};
+    edge_rd_en   = state_r == R_FETCH && !first_row && tile_right_r && 7'(fetch_step_r) + 7'd1 == fetch_words;
+    edge_wr_en   = state_r == R_STORE && !last_row && tile_right_r && 7'(store_step_r) + 7'd1 == fetch_words;
     above_wr_en  = state_r == R_END && i_dbk_valid && i_dbk.kind == K_CTU_END;
     column_wr_en = above_wr_en;
   end
@@ -618,6 +706,7 @@ module nv_sao_region
       info_r <= ctu_info_t'(i_dbk.payload[CTU_INFO_W-1:0]);
     end
     if (o_dbk_pop && state_r == R_CTB) begin
+      tile_right_r           <= tile_right;
       cur_r.sao              <= ctb_beat.sao;
       cur_r.slice_addr_rs    <= ctb_beat.slice_addr_rs;
       cur_r.addr_ts          <= info_r.addr_ts;
@@ -638,8 +727,13 @@ module nv_sao_region
       below_y_r    <= (Y_W + 1)'(region_y_start);
     end
     if (state_r == R_FETCH && fetch_step_r != '0 && !first_row) begin
-      middle_row_r[8 * (fetch_step_r - 4'd1) +: 8] <= row_rd_data[0];
-      below_row_r[8 * (fetch_step_r - 4'd1) +: 8]  <= row_rd_data[1];
+      if (tile_right_r && 7'(fetch_step_r) == fetch_words) begin
+        middle_row_r[8 * (fetch_step_r - 4'd1) +: 8] <= edge_rd_data[0];
+        below_row_r[8 * (fetch_step_r - 4'd1) +: 8]  <= edge_rd_data[1];
+      end else begin
+        middle_row_r[8 * (fetch_step_r - 4'd1) +: 8] <= row_rd_data[0];
+        below_row_r[8 * (fetch_step_r - 4'd1) +: 8]  <= row_rd_data[1];
+      end
     end
 
     // the received row, with its column-buffer border

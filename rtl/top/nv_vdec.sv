@@ -79,6 +79,7 @@ module nv_vdec #(
   logic progress_valid;
   nv_pkg::ctu_progress_t progress;
   logic ctu_held;
+  logic resid_held;
   logic conceal_query_valid;
   logic conceal_query_ready;
   nv_pkg::conceal_query_t conceal_query;
@@ -90,6 +91,8 @@ module nv_vdec #(
   nv_pkg::job_t pic_done;
   logic job_done_valid;
   nv_pkg::job_t job_done;
+  logic job_done_damaged;
+  nv_pkg::pic_release_t inter_release;
   logic cabac_busy;
   logic [2:0] cabac_bins;
   logic bs_rd_req_valid;
@@ -184,6 +187,9 @@ module nv_vdec #(
   logic ipred_valid;
   logic ipred_ready;
   nv_pkg::ipred_rec_t ipred;
+  // picture numbers whose cache lines are dropped, for nv_hdr to hand out again; nv_hdr has no input for them yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_on UNUSEDSIGNAL */
   logic resid_valid;
   logic resid_ready;
   nv_pkg::resid_rec_t resid;
@@ -252,6 +258,7 @@ module nv_vdec #(
     .i_pic_done(pic_done),
     .o_job_done_valid(job_done_valid),
     .o_job_done(job_done),
+    .o_job_done_damaged(job_done_damaged),
     .i_cabac_busy(cabac_busy),
     .i_cabac_bins(cabac_bins),
     .i_err_valid(err_valid),
@@ -392,6 +399,7 @@ module nv_vdec #(
   );
 
   // hdr
+
   nv_hdr #(
     .NUM_STREAMS(NUM_STREAMS),
     .MAX_PIC_WIDTH(MAX_PIC_WIDTH),
@@ -430,6 +438,8 @@ module nv_vdec #(
     .o_pic_info(pic_info),
     .i_job_done_valid(job_done_valid),
     .i_job_done(job_done),
+    .i_job_done_damaged(job_done_damaged),
+    .i_release(inter_release),
     .o_err_valid(err_valid[nv_pkg::ERR_SRC_HDR]),
     .o_err(err[nv_pkg::ERR_SRC_HDR])
   );
@@ -449,6 +459,7 @@ module nv_vdec #(
     .o_ctu_bin_rsp(ctu_bin_rsp),
     .i_resid_bin_req(resid_bin_req),
     .o_resid_bin_rsp(resid_bin_rsp),
+    .i_held(ctu_held || resid_held),
     .o_busy(cabac_busy),
     .o_bins(cabac_bins)
   );
@@ -509,6 +520,7 @@ module nv_vdec #(
     .o_tu_cmd_ready(tu_cmd_ready),
     .i_tu_cmd(tu_cmd),
     .o_busy(resid_busy),
+    .o_held(resid_held),
     .o_bin_req(resid_bin_req),
     .i_bin_rsp(resid_bin_rsp),
     .o_tu_valid(tu_valid),
@@ -570,6 +582,7 @@ module nv_vdec #(
     .o_ipred_valid(ipred_valid),
     .i_ipred_ready(ipred_ready),
     .o_ipred(ipred),
+    .o_release(inter_release),
     .o_err_valid(err_valid[nv_pkg::ERR_SRC_INTER]),
     .o_err(err[nv_pkg::ERR_SRC_INTER])
   );
