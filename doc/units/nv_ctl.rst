@@ -82,14 +82,14 @@ Register access
 ~~~~~~~~~~~~~~~
 
 The slave holds one write address, one write data and one read address in registers, each with its own ready, so
-the host may present AW and W in any order. A write is performed in the cycle after both have arrived, provided
-the previous write response has been taken, and BVALID rises in the next cycle. A read is performed in the cycle
-after its address arrived, provided the previous read data has been taken. It takes the addressed word of each
-register group (control, job staging, context bases, completion head, error head, counters) into registers, the
-next cycle selects the group, and RVALID rises in the cycle after that. The read mux is split this way to keep
-each stage to a few levels of logic at 320 MHz. Reads and writes are independent. A read and a write performed in the same cycle see the registers as they were
-before the write. The protection bits are ignored. Every ready is low while ``i_rst_n`` is low, and all three are
-high in the first cycle after reset.
+the host may present AW and W in any order. A write is performed in the cycle after both have arrived, provided the
+previous write response has been taken, and BVALID rises in the next cycle. A read is performed in the cycle after
+its address arrived, provided the previous read data has been taken. It takes the addressed word of each register
+group (control, job staging, context bases, completion head, error head, counters) into registers, the next cycle
+selects the group, and RVALID rises in the cycle after that. The read mux is split this way to keep each stage to a
+few levels of logic at 320 MHz. Reads and writes are independent. A read and a write performed in the same cycle
+see the registers as they were before the write. The protection bits are ignored. Every ready is low while
+``i_rst_n`` is low, and all three are high in the first cycle after reset.
 
 Jobs
 ~~~~
@@ -176,10 +176,10 @@ happens at the latest. A started job that has not finished and whose active time
 * if it has left the front end, nothing else happens: the back end finishes it and it completes with the status
   that nv_hdr reported.
 
-The kill followed the expiry by 3 to 13 cycles, and the record was written or counted by 14 to 34 cycles after
-it, in the ``limit_queued``, ``limit_back`` and ``limit_full`` tests of ``make test-ctl``, which check the
-20,000-cycle bound of the interface specification and print these figures. No other job is
-named by the kill, so a job of another stream queued behind the expired one runs unchanged.
+The kill followed the expiry by 3 to 13 cycles, and the record was written or counted by 14 to 34 cycles after it,
+in the ``limit_queued``, ``limit_back`` and ``limit_full`` tests of ``make test-ctl``, which check the 20,000-cycle
+bound of the interface specification and print these figures. No other job is named by the kill, so a job of
+another stream queued behind the expired one runs unchanged.
 
 JOB_LIMIT is read live, so a change applies to running jobs.
 
