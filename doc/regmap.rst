@@ -330,6 +330,7 @@ read and write of one register, same cycle    the read returns the value before 
 COMP_POP or ERR_POP in the cycle of a push    both happen
 push into the full completion FIFO            never happens, the finished job waits for room
 record for the full error FIFO                dropped and counted in ERR_DROPPED
+errors of two units in one cycle              both recorded, in the order of the source codes
 commit into a full queue                      refused
 commit and completion in one cycle            the commit sees the queue as it was, the completed
                                               slot is free from the next cycle
