@@ -9,6 +9,9 @@ nv_hdr_ps.sv
 nv_hdr_mem.sv
 nv_hdr_state.sv
 nv_hdr_dpb.sv
+nv_hdr_params.sv
+nv_hdr_act.sv
+nv_hdr_seg.sv
 nv_hdr_idq.sv
 nv_hdr_ids.sv
 nv_hdr_conv.sv

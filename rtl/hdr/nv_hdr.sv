@@ -75,31 +75,19 @@ module nv_hdr #(
     H_PS,
     H_LA_POP,
     H_SLICE,
-    H_ACT_START,
-    H_ACT_PPS_WAIT,
-    H_ACT_SPS,
-    H_ACT_SPS_WAIT,
-    H_ACT_CHECK,
-    H_ACT_TILES,
-    H_ACT_TILES_WAIT,
+    H_ACT,
     H_PIC_RPS,
     H_PIC_FINISH,
     H_PIC_FINISH_WAIT,
     H_PIC_ALLOC,
     H_PIC_RELEASE,
-    H_PIC_GATHER,
     H_PIC_INFO,
     H_PIC_EMIT,
     H_PIC_EMIT_WAIT,
     H_LIST,
     H_LIST_WAIT,
-    H_CONV_OWN,
-    H_CONV_OWN_WAIT,
-    H_LA_NEXT,
-    H_LA_PARSE,
-    H_LA_ADDR,
-    H_CONV_NEXT,
-    H_CONV_NEXT_WAIT,
+    H_SEG,
+    H_SEG_WAIT,
     H_SLICE_EMIT,
     H_SLICE_EMIT_WAIT,
     H_HANDOVER,
@@ -152,35 +140,27 @@ module nv_hdr #(
   logic [2:0]              tid_nxt;
   logic [BITPOS_W-1:0]     elem_pos_r;
 
-  // active parameter sets and what the SRAM holds
-  sps_rec_t                sps_r;
-  sps_rec_t                sps_nxt;
-  pps_rec_t                pps_r;
-  pps_rec_t                pps_nxt;
-  logic [MAX_TILE_COLS-1:0][7:0] col_w_r;
-  logic [MAX_TILE_COLS-1:0][7:0] col_w_nxt;
-  logic [MAX_TILE_ROWS-1:0][7:0] row_h_r;
-  logic [MAX_TILE_ROWS-1:0][7:0] row_h_nxt;
-  logic                    loaded_pps_valid_r;
-  logic                    loaded_pps_valid_nxt;
-  logic                    loaded_sps_valid_r;
-  logic                    loaded_sps_valid_nxt;
-  stream_t                 loaded_stream_r;
-  stream_t                 loaded_stream_nxt;
-  logic [5:0]              loaded_pps_r;
-  logic [5:0]              loaded_pps_nxt;
-  logic [3:0]              loaded_sps_r;
-  logic [3:0]              loaded_sps_nxt;
-  logic                    tiles_valid_r;
-  logic                    tiles_valid_nxt;
+  // active parameter sets; their ids and a few SPS fields are not needed past activation
+  /* verilator lint_off UNUSEDSIGNAL */
+  sps_rec_t                sps;
+  pps_rec_t                pps;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MAX_TILE_COLS-1:0][7:0] col_w;
+  logic [MAX_TILE_ROWS-1:0][7:0] row_h;
+  logic                    act_start;
+  logic [5:0]              act_pps_id;
+  logic                    act_done;
+  logic                    act_fail;
+  err_class_e              act_fail_class;
+  logic [7:0]              act_fail_detail;
+  logic                    act_mem_abort;
+  logic [5:0]              act_pps;
 
   // slice segment header
-  ctb_addr_t               seg_ts_r;
-  ctb_addr_t               seg_ts_nxt;
-  ctb_addr_t               end_ts_r;
-  ctb_addr_t               end_ts_nxt;
-  ctb_addr_t               next_rs_r;
-  ctb_addr_t               next_rs_nxt;
+  logic                    seg_start;
+  logic                    seg_done;
+  ctb_addr_t               seg_ts;
+  ctb_addr_t               end_ts;
 
   // parsed slice segment header and its parser
   slice_hdr_t              sh;
@@ -203,20 +183,16 @@ module nv_hdr #(
   logic                    slice_ram_en;
   logic [PS_RAM_AW-1:0]    slice_ram_addr;
   weight_t                 slice_weight;
-  logic [5:0]              act_pps_r;
   logic                    slice_abort;
   logic                    out_weight_we;
   logic [4:0]              out_weight_index;
   logic                    out_entry_we;
   logic [8:0]              out_entry_index;
   logic [31:0]             out_entry;
-  logic [5:0]              act_pps_nxt;
 
   // loop state
   logic [8:0]              loop_r;
   logic [8:0]              loop_nxt;
-  logic [5:0]              la_pos_r;
-  logic [5:0]              la_pos_nxt;
 
   // picture
   poc_t                    pic_poc_r;
@@ -229,14 +205,6 @@ module nv_hdr #(
   pic_id_t                 pic_id_nxt;
   logic                    pic_damaged_r;
   logic                    pic_damaged_nxt;
-  logic [DPB_SIZE-1:0]     release_pending_r;
-  logic [DPB_SIZE-1:0]     release_pending_nxt;
-  logic [DPB_SIZE-1:0]     release_valid_r;
-  logic [DPB_SIZE-1:0]     release_valid_nxt;
-  pic_id_t [DPB_SIZE-1:0]  release_id_r;
-  pic_id_t [DPB_SIZE-1:0]  release_id_nxt;
-  logic [4:0]              release_count_r;
-  logic [4:0]              release_count_nxt;
   logic                    pic_info_valid_r;
   logic                    pic_info_valid_nxt;
   pic_info_t               pic_info_r;
@@ -399,17 +367,18 @@ module nv_hdr #(
   logic                    ids_free_valid;
   pic_id_t                 ids_free_id;
   logic                    ids_alloc;
+  logic                    ids_drop;
+  logic [DPB_SIZE-1:0]     ids_drop_mask;
+  pic_id_t [DPB_SIZE-1:0]  ids_entry_ids;
+  logic                    ids_gather;
   logic                    ids_retire;
-  pic_id_t                 ids_retire_id;
-  logic                    ids_retired_valid;
-  pic_id_t                 ids_retired_id;
-  logic [$clog2(PIC_IDS+1)-1:0] ids_retired_count;
-  logic                    ids_retired_pop;
+  logic                    ids_busy;
+  logic [DPB_SIZE-1:0]     ids_release_valid;
+  pic_id_t [DPB_SIZE-1:0]  ids_release_id;
   logic                    ids_load_damaged;
   logic                    free_id_busy;
   logic                    mark;
   pic_id_t                 mark_id;
-  slot_t                   release_slot;
   dpb_entry_t              load_entry;
 
   pic_param_t              pic_param;
@@ -426,9 +395,6 @@ module nv_hdr #(
   logic                    no_rasl;
   poc_t                    max_lsb;
   poc_t                    lsb_mask;
-  logic signed [7:0]       qp_bd_offset;
-  logic [63:0]             la_shifted;
-  logic [5:0]              la_lz;
   logic [3:0]              rps_index;
   logic                    act_abort;
 
@@ -441,21 +407,9 @@ module nv_hdr #(
                         (nal_type_r == NAL_CRA && misc_r.first_pic);
 
   // picture order count LSB mask of the active SPS
-  assign max_lsb  = 32'd1 << sps_r.log2_max_poc_lsb;
+  assign max_lsb  = 32'd1 << sps.log2_max_poc_lsb;
   assign lsb_mask = max_lsb - 32'd1;
-  assign qp_bd_offset = 8'(6 * (32'(sps_r.bit_depth_luma) - 8));
   assign rps_index    = loop_r <= 9'd16 ? 4'(loop_r - 9'd1) : loop_r <= 9'd32 ? 4'(loop_r - 9'd17) : 4'(loop_r - 9'd33);
-
-  // next segment's address from the look-ahead
-  assign la_shifted = i_la.header_bits << la_pos_r;
-  always_comb begin
-    la_lz = 6'd63;
-    for (int b = 0; b < 12; b++) begin
-      if (la_shifted[63 - b] && la_lz == 6'd63) begin
-        la_lz = 6'(b);
-      end
-    end
-  end
 
   // a reference is in flight while the job that decodes it has not completed
   always_comb begin
@@ -478,13 +432,9 @@ module nv_hdr #(
   assign mark    = i_job_done_valid && i_job_done_damaged && slot_busy_r[i_job_done];
   assign mark_id = slot_pic_r[i_job_done];
 
-  // lowest DPB entry whose number still has to be queued for release
   always_comb begin
-    release_slot = '0;
-    for (int s = DPB_SIZE - 1; s >= 0; s--) begin
-      if (release_pending_r[s]) begin
-        release_slot = slot_t'(s);
-      end
+    for (int s = 0; s < DPB_SIZE; s++) begin
+      ids_entry_ids[s] = dpb_entries[s].pic_id;
     end
   end
 
@@ -493,156 +443,32 @@ module nv_hdr #(
     load_entry.damaged = state_entry.damaged || ids_load_damaged;
   end
 
-  always_comb begin
-    pic_param = '0;
-    pic_param.job                       = job_r.job;
-    pic_param.stream                    = job_r.rec.stream;
-    pic_param.poc                       = pic_poc_r;
-    pic_param.dpb_slot                  = pic_slot_r;
-    pic_param.luma_base                 = job_r.rec.luma_base;
-    pic_param.chroma_base               = job_r.rec.chroma_base;
-    pic_param.mf_base                   = job_r.rec.mf_base;
-    pic_param.pitch                     = job_r.rec.pitch;
-    pic_param.pic_id                    = pic_id_r;
-    pic_param.ref_luma_base             = job_r.rec.ref_base;
-    pic_param.ref_chroma_base           = job_r.rec.ref_base + ADDR_W'(job_r.rec.ref_luma_size);
-    pic_param.release_valid             = release_valid_r;
-    pic_param.release_id                = release_id_r;
-    pic_param.p010                      = sps_r.bit_depth_luma > 4'd8 || sps_r.bit_depth_chroma > 4'd8;
-    pic_param.width                     = sps_r.width;
-    pic_param.height                    = sps_r.height;
-    pic_param.width_ctbs                = sps_r.width_ctbs;
-    pic_param.height_ctbs               = sps_r.height_ctbs;
-    pic_param.size_ctbs                 = sps_r.size_ctbs;
-    pic_param.log2_ctb                  = sps_r.log2_ctb;
-    pic_param.log2_min_cb               = sps_r.log2_min_cb;
-    pic_param.log2_min_tb               = sps_r.log2_min_tb;
-    pic_param.log2_max_tb               = sps_r.log2_max_tb;
-    pic_param.max_th_depth_inter        = sps_r.max_th_depth_inter;
-    pic_param.max_th_depth_intra        = sps_r.max_th_depth_intra;
-    pic_param.bit_depth_luma            = sps_r.bit_depth_luma;
-    pic_param.bit_depth_chroma          = sps_r.bit_depth_chroma;
-    pic_param.pcm_enabled               = sps_r.pcm_enabled;
-    pic_param.pcm_bit_depth_luma        = sps_r.pcm_bit_depth_luma;
-    pic_param.pcm_bit_depth_chroma      = sps_r.pcm_bit_depth_chroma;
-    pic_param.log2_min_pcm              = sps_r.log2_min_pcm;
-    pic_param.log2_max_pcm              = sps_r.log2_max_pcm;
-    pic_param.pcm_loop_filter_disabled  = sps_r.pcm_loop_filter_disabled;
-    pic_param.amp_enabled               = sps_r.amp_enabled;
-    pic_param.sao_enabled               = sps_r.sao_enabled;
-    pic_param.scaling_list_enabled      = sps_r.scaling_list_enabled;
-    pic_param.strong_intra_smoothing    = sps_r.strong_intra_smoothing;
-    pic_param.constrained_intra_pred    = pps_r.constrained_intra_pred;
-    pic_param.transform_skip_enabled    = pps_r.transform_skip_enabled;
-    pic_param.transquant_bypass_enabled = pps_r.transquant_bypass_enabled;
-    pic_param.sign_data_hiding          = pps_r.sign_data_hiding;
-    pic_param.cu_qp_delta_enabled       = pps_r.cu_qp_delta_enabled;
-    pic_param.diff_cu_qp_delta_depth    = pps_r.diff_cu_qp_delta_depth;
-    pic_param.cb_qp_offset              = pps_r.cb_qp_offset;
-    pic_param.cr_qp_offset              = pps_r.cr_qp_offset;
-    pic_param.temporal_mvp_enabled      = sps_r.temporal_mvp_enabled;
-    pic_param.log2_parallel_merge_level = pps_r.log2_parallel_merge_level;
-    pic_param.weighted_pred             = pps_r.weighted_pred;
-    pic_param.weighted_bipred           = pps_r.weighted_bipred;
-    pic_param.entropy_coding_sync       = pps_r.entropy_coding_sync;
-    pic_param.deblocking_override_enabled = pps_r.deblocking_override_enabled;
-    pic_param.pps_deblocking_disabled   = pps_r.deblocking_disabled;
-    pic_param.pps_beta_offset_div2      = pps_r.beta_offset_div2;
-    pic_param.pps_tc_offset_div2        = pps_r.tc_offset_div2;
-    pic_param.loop_filter_across_slices = pps_r.loop_filter_across_slices;
-    pic_param.tiles_enabled             = pps_r.tiles_enabled;
-    pic_param.loop_filter_across_tiles  = pps_r.loop_filter_across_tiles;
-    pic_param.num_tile_cols             = pps_r.tiles_enabled ? pps_r.num_tile_cols_minus1 + 5'd1 : 5'd1;
-    pic_param.num_tile_rows             = pps_r.tiles_enabled ? pps_r.num_tile_rows_minus1 + 5'd1 : 5'd1;
-    pic_param.tile_col_start            = conv_col_start;
-    pic_param.tile_row_start            = conv_row_start;
-    for (int s = 0; s < DPB_SIZE; s++) begin
-      pic_param.refs[s].valid       = dpb_entries[s].valid;
-      pic_param.refs[s].in_flight   = dpb_in_flight[s];
-      pic_param.refs[s].long_term   = dpb_entries[s].long_term;
-      pic_param.refs[s].damaged     = dpb_entries[s].damaged;
-      pic_param.refs[s].job         = dpb_entries[s].job;
-      pic_param.refs[s].pic_id      = dpb_entries[s].pic_id;
-      pic_param.refs[s].poc         = dpb_entries[s].poc;
-      pic_param.refs[s].pitch       = dpb_entries[s].pitch;
-      pic_param.refs[s].mf_base     = dpb_entries[s].mf_base;
-      pic_param.refs[s].ref_chroma_base = dpb_entries[s].ref_chroma_base;
-      pic_param.refs[s].ref_luma_base   = dpb_entries[s].ref_luma_base;
-    end
-    pic_param.conceal_grey              = !conceal_valid_r;
-    pic_param.conceal_slot              = conceal_slot_r;
-  end
-
-  always_comb begin
-    slice_param = '0;
-    slice_param.slice_addr_rs             = sh.slice_addr;
-    slice_param.segment_addr_ts           = seg_ts_r;
-    slice_param.end_addr_ts               = end_ts_r;
-    slice_param.dependent                 = sh.dependent;
-    slice_param.slice_type                = sh.slice_type;
-    slice_param.slice_qp                  = QP_W'(sh.qp);
-    slice_param.slice_cb_qp_offset        = sh.cb;
-    slice_param.slice_cr_qp_offset        = sh.cr;
-    slice_param.cabac_init_type           = sh.slice_type == SLICE_I ? 2'd0 :
-                                            sh.slice_type == SLICE_P ? (sh.cabac_init ? 2'd2 : 2'd1) :
-                                                                   (sh.cabac_init ? 2'd1 : 2'd2);
-    slice_param.sao_luma                  = sh.sao_luma;
-    slice_param.sao_chroma                = sh.sao_chroma;
-    slice_param.deblocking_disabled       = sh.dbk_disabled;
-    slice_param.beta_offset_div2          = sh.beta;
-    slice_param.tc_offset_div2            = sh.tc;
-    slice_param.loop_filter_across_slices = sh.lf_across;
-    slice_param.temporal_mvp_enabled      = sh.tmvp;
-    slice_param.collocated_from_l0        = sh.col_l0;
-    slice_param.collocated_ref_idx        = sh.col_idx;
-    slice_param.mvd_l1_zero               = sh.mvd_l1_zero;
-    slice_param.max_num_merge_cand        = sh.merge;
-    slice_param.num_ref_idx_l0            = sh.slice_type == SLICE_I ? 5'd0 : sh.num_l0;
-    slice_param.num_ref_idx_l1            = sh.slice_type == SLICE_B ? sh.num_l1 : 5'd0;
-    slice_param.list0                     = dpb_list0;
-    slice_param.list1                     = dpb_list1;
-    slice_param.luma_log2_weight_denom    = sh.luma_denom;
-    slice_param.chroma_log2_weight_denom  = sh.chroma_denom;
-    slice_param.weights_present           = sh.weights;
-    slice_param.num_entry_points          = sh.num_entry;
-    slice_param.offset_len_minus1         = sh.offset_len;
-  end
-
-  always_comb begin
-    slice_ctx.addr_bits = sps_r.addr_bits;
-    slice_ctx.bit_depth_luma = sps_r.bit_depth_luma;
-    slice_ctx.height_ctbs = sps_r.height_ctbs;
-    slice_ctx.log2_max_poc_lsb = sps_r.log2_max_poc_lsb;
-    slice_ctx.long_term_present = sps_r.long_term_present;
-    slice_ctx.num_lt_sps = sps_r.num_lt_sps;
-    slice_ctx.num_st_rps = sps_r.num_st_rps;
-    slice_ctx.sao_enabled = sps_r.sao_enabled;
-    slice_ctx.size_ctbs = sps_r.size_ctbs;
-    slice_ctx.temporal_mvp_enabled = sps_r.temporal_mvp_enabled;
-    slice_ctx.beta_offset_div2 = pps_r.beta_offset_div2;
-    slice_ctx.cabac_init_present = pps_r.cabac_init_present;
-    slice_ctx.cb_qp_offset = pps_r.cb_qp_offset;
-    slice_ctx.cr_qp_offset = pps_r.cr_qp_offset;
-    slice_ctx.deblocking_disabled = pps_r.deblocking_disabled;
-    slice_ctx.deblocking_override_enabled = pps_r.deblocking_override_enabled;
-    slice_ctx.dependent_slices = pps_r.dependent_slices;
-    slice_ctx.entropy_coding_sync = pps_r.entropy_coding_sync;
-    slice_ctx.init_qp_minus26 = pps_r.init_qp_minus26;
-    slice_ctx.lists_modification_present = pps_r.lists_modification_present;
-    slice_ctx.loop_filter_across_slices = pps_r.loop_filter_across_slices;
-    slice_ctx.num_extra_bits = pps_r.num_extra_bits;
-    slice_ctx.num_ref_l0_default_minus1 = pps_r.num_ref_l0_default_minus1;
-    slice_ctx.num_ref_l1_default_minus1 = pps_r.num_ref_l1_default_minus1;
-    slice_ctx.num_tile_cols_minus1 = pps_r.num_tile_cols_minus1;
-    slice_ctx.num_tile_rows_minus1 = pps_r.num_tile_rows_minus1;
-    slice_ctx.output_flag_present = pps_r.output_flag_present;
-    slice_ctx.slice_chroma_qp_offsets_present = pps_r.slice_chroma_qp_offsets_present;
-    slice_ctx.slice_header_extension_present = pps_r.slice_header_extension_present;
-    slice_ctx.tc_offset_div2 = pps_r.tc_offset_div2;
-    slice_ctx.tiles_enabled = pps_r.tiles_enabled;
-    slice_ctx.weighted_bipred = pps_r.weighted_bipred;
-    slice_ctx.weighted_pred = pps_r.weighted_pred;
-  end
+  nv_hdr_params u_params (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_job(job_r),
+    .i_poc(pic_poc_r),
+    .i_slot(pic_slot_r),
+    .i_pic_id(pic_id_r),
+    .i_release_valid(ids_release_valid),
+    .i_release_id(ids_release_id),
+    .i_sps(sps),
+    .i_pps(pps),
+    .i_col_start(conv_col_start),
+    .i_row_start(conv_row_start),
+    .i_entries(dpb_entries),
+    .i_in_flight(dpb_in_flight),
+    .i_conceal_valid(conceal_valid_r),
+    .i_conceal_slot(conceal_slot_r),
+    .i_hdr(sh),
+    .i_segment_ts(seg_ts),
+    .i_end_ts(end_ts),
+    .i_list0(dpb_list0),
+    .i_list1(dpb_list1),
+    .o_pic_param(pic_param),
+    .o_slice_param(slice_param),
+    .o_slice_ctx(slice_ctx)
+  );
 
   // the header parser owns the reader unless a sub-parser is running
   always_comb begin
@@ -698,7 +524,7 @@ module nv_hdr #(
 
   assign rps_in_slice = state_r != H_PS;
   assign rps_idx      = state_r == H_PS ? ps_rps_idx : slice_rps_idx;
-  assign rps_max_dec  = state_r == H_PS ? ps_rps_max_dec : sps_r.max_dec_pic_buffering_minus1;
+  assign rps_max_dec  = state_r == H_PS ? ps_rps_max_dec : sps.max_dec_pic_buffering_minus1;
 
   always_comb begin
     state_nxt            = state_r;
@@ -718,34 +544,17 @@ module nv_hdr #(
     slot_pic_nxt         = slot_pic_r;
     nal_type_nxt         = nal_type_r;
     tid_nxt              = tid_r;
-    sps_nxt              = sps_r;
-    pps_nxt              = pps_r;
-    col_w_nxt            = col_w_r;
-    row_h_nxt            = row_h_r;
-    loaded_pps_valid_nxt = loaded_pps_valid_r;
-    loaded_sps_valid_nxt = loaded_sps_valid_r;
-    loaded_stream_nxt    = loaded_stream_r;
-    loaded_pps_nxt       = loaded_pps_r;
-    loaded_sps_nxt       = loaded_sps_r;
-    tiles_valid_nxt      = tiles_valid_r;
-    seg_ts_nxt           = seg_ts_r;
-    end_ts_nxt           = end_ts_r;
-    next_rs_nxt          = next_rs_r;
     loop_nxt             = loop_r;
-    la_pos_nxt           = la_pos_r;
     pic_poc_nxt          = pic_poc_r;
     pic_slot_nxt         = pic_slot_r;
     pic_slot_valid_nxt   = pic_slot_valid_r;
     pic_id_nxt           = pic_id_r;
     pic_damaged_nxt      = pic_damaged_r || (mark && mark_id == pic_id_r);
-    release_pending_nxt  = release_pending_r;
-    release_valid_nxt    = release_valid_r;
-    release_id_nxt       = release_id_r;
-    release_count_nxt    = release_count_r;
     ids_alloc            = 1'b0;
+    ids_drop             = 1'b0;
+    ids_drop_mask        = dpb_release;
+    ids_gather           = 1'b0;
     ids_retire           = 1'b0;
-    ids_retire_id        = dpb_entries[release_slot].pic_id;
-    ids_retired_pop      = 1'b0;
     pic_info_valid_nxt   = 1'b0;
     pic_info_nxt         = pic_info_r;
     conceal_valid_nxt    = conceal_valid_r;
@@ -764,12 +573,9 @@ module nv_hdr #(
     ps_start             = 1'b0;
     slice_start          = 1'b0;
     slice_act_done       = 1'b0;
-    act_pps_nxt          = act_pps_r;
+    act_start            = 1'b0;
+    act_pps_id           = rd_value[5:0];
     ps_abort             = 1'b0;
-    top_mem_rd_start     = 1'b0;
-    top_mem_addr         = '0;
-    top_mem_words        = '0;
-    top_mem_ram_base     = '0;
     state_load_start     = 1'b0;
     state_store_start    = 1'b0;
     dpb_rps_begin        = 1'b0;
@@ -782,9 +588,7 @@ module nv_hdr #(
     dpb_insert           = 1'b0;
     dpb_insert_entry     = '0;
     dpb_list_start       = 1'b0;
-    conv_tiles_start     = 1'b0;
-    conv_start           = 1'b0;
-    conv_addr_rs         = sh.addr;
+    seg_start            = 1'b0;
     out_pic_start        = 1'b0;
     out_slice_start      = 1'b0;
     out_end_start        = 1'b0;
@@ -801,16 +605,6 @@ module nv_hdr #(
     end
     if (i_job_done_valid) begin
       slot_busy_nxt[i_job_done] = 1'b0;
-    end
-
-    // a parameter-set record written over the loaded one
-    if (ps_done && job_r.rec.stream == loaded_stream_r) begin
-      if (nal_type_r == NAL_SPS && ps_id[3:0] == loaded_sps_r) begin
-        loaded_sps_valid_nxt = 1'b0;
-      end
-      if (nal_type_r == NAL_PPS && ps_id == loaded_pps_r) begin
-        loaded_pps_valid_nxt = 1'b0;
-      end
     end
 
     // a stream never seen, or a new sequence, starts empty
@@ -833,11 +627,7 @@ module nv_hdr #(
           abandon_nxt      = 1'b0;
           job_error_nxt    = 1'b0;
           state_load_start = 1'b1;
-          if (i_job.rec.flags[JOB_FLAG_NEW_SEQUENCE] && i_job.rec.stream == loaded_stream_r) begin
-            loaded_pps_valid_nxt = 1'b0;
-            loaded_sps_valid_nxt = 1'b0;
-          end
-          state_nxt = H_JOB_LOAD;
+          state_nxt        = H_JOB_LOAD;
         end
       end
 
@@ -851,8 +641,9 @@ module nv_hdr #(
             misc_nxt           = '0;
             misc_nxt.first_pic = 1'b1;
             dpb_mark_all       = 1'b1;
+            ids_drop           = 1'b1;
             for (int s = 0; s < DPB_SIZE; s++) begin
-              release_pending_nxt[s] = dpb_entries[s].valid;
+              ids_drop_mask[s] = dpb_entries[s].valid;
             end
             state_nxt = H_JOB_RELEASE;
           end else begin
@@ -861,10 +652,7 @@ module nv_hdr #(
         end
       end
       H_JOB_RELEASE: begin
-        if (release_pending_r != '0) begin
-          ids_retire                        = 1'b1;
-          release_pending_nxt[release_slot] = 1'b0;
-        end else begin
+        if (!ids_busy) begin
           state_nxt = H_NAL_WAIT;
         end
       end
@@ -959,119 +747,23 @@ module nv_hdr #(
       end
 
 
-      // activation: PPS record, then its SPS record, each skipped when already loaded
-      H_ACT_START: begin
-        if (loaded_pps_valid_r && loaded_stream_r == job_r.rec.stream && loaded_pps_r == act_pps_r) begin
-          state_nxt = H_ACT_SPS;
-        end else begin
-          top_mem_rd_start     = 1'b1;
-          top_mem_addr         = job_r.context_base + ADDR_W'(PPS_AREA_BASE) + ADDR_W'({act_pps_r, 11'd0});
-          top_mem_words        = 7'(PPS_WORDS);
-          top_mem_ram_base     = PS_RAM_AW'(PS_RAM_PPS);
-          loaded_pps_valid_nxt = 1'b0;
-          tiles_valid_nxt      = 1'b0;
-          state_nxt            = H_ACT_PPS_WAIT;
-        end
-      end
-      H_ACT_PPS_WAIT: begin
-        if (mem_beat_valid) begin
-          case (mem_beat_index)
-            7'(PPS_W_MAIN): pps_nxt   = pps_rec_t'(mem_beat_data[$bits(pps_rec_t)-1:0]);
-            7'(PPS_W_COLS): col_w_nxt = mem_beat_data[$bits(col_w_r)-1:0];
-            7'(PPS_W_ROWS): row_h_nxt = mem_beat_data[$bits(row_h_r)-1:0];
-            default: begin
-            end
-          endcase
-        end
-        if (mem_done) begin
-          if (mem_error) begin
-            abandon_nxt = 1'b1;
-            act_abort   = 1'b1;
-          end else begin
-            loaded_pps_valid_nxt = 1'b1;
-            loaded_stream_nxt    = job_r.rec.stream;
-            loaded_pps_nxt       = act_pps_r;
-            if (loaded_stream_r != job_r.rec.stream) begin
-              loaded_sps_valid_nxt = 1'b0;
-            end
-            state_nxt = H_ACT_SPS;
-          end
-        end
-      end
-      H_ACT_SPS: begin
-        if (!misc_r.sps_valid[pps_r.sps_id] ||
-            (!nal_is_irap && !conceal_mode_r && misc_r.active_valid && pps_r.sps_id != misc_r.active_sps)) begin
+      // activation in its own unit, between the parts of the slice segment header
+      H_ACT: begin
+        if (act_fail) begin
           fail       = 1'b1;
-          fail_class = ERR_PARAM_SET;
-        end else if (loaded_sps_valid_r && loaded_stream_r == job_r.rec.stream && loaded_sps_r == pps_r.sps_id) begin
-          state_nxt = H_ACT_CHECK;
-        end else begin
-          top_mem_rd_start     = 1'b1;
-          top_mem_addr         = job_r.context_base + ADDR_W'({pps_r.sps_id, 12'd0});
-          top_mem_words        = 7'(SPS_WORDS);
-          top_mem_ram_base     = PS_RAM_AW'(PS_RAM_SPS);
-          loaded_sps_valid_nxt = 1'b0;
-          tiles_valid_nxt      = 1'b0;
-          state_nxt            = H_ACT_SPS_WAIT;
-        end
-      end
-      H_ACT_SPS_WAIT: begin
-        if (mem_beat_valid && mem_beat_index == 7'(SPS_W_MAIN)) begin
-          sps_nxt = sps_rec_t'((2 * WORD_W)'(mem_beat_data));
-        end
-        if (mem_beat_valid && mem_beat_index == 7'(SPS_W_MAIN + 1)) begin
-          sps_nxt = sps_rec_t'({mem_beat_data, WORD_W'((2 * WORD_W)'(sps_r))});
-        end
-        if (mem_done) begin
-          if (mem_error) begin
-            abandon_nxt = 1'b1;
-            act_abort   = 1'b1;
+          fail_class = act_fail_class;
+        end else if (act_mem_abort) begin
+          abandon_nxt = 1'b1;
+          act_abort   = 1'b1;
+        end else if (act_done) begin
+          if (conceal_mode_r) begin
+            state_nxt = H_CONCEAL;
           end else begin
-            loaded_sps_valid_nxt = 1'b1;
-            loaded_sps_nxt       = pps_r.sps_id;
-            state_nxt            = H_ACT_CHECK;
-          end
-        end
-      end
-      // limits of the PPS that depend on its SPS, checked for the pair in use
-      H_ACT_CHECK: begin
-        if (32'(sps_r.width) > 32'(job_r.rec.max_width) || 32'(sps_r.height) > 32'(job_r.rec.max_height)) begin
-          fail       = 1'b1;
-          fail_class = ERR_UNSUPPORTED;
-        end else if ($signed({pps_r.init_qp_minus26[6], pps_r.init_qp_minus26}) < -(8'sd26 + qp_bd_offset) ||
-                     pps_r.diff_cu_qp_delta_depth > sps_r.log2_ctb - sps_r.log2_min_cb ||
-                     pps_r.log2_parallel_merge_level > sps_r.log2_ctb ||
-                     (pps_r.scaling_list_present && !sps_r.scaling_list_enabled) ||
-                     (pps_r.tiles_enabled && (CTB_X_W'(pps_r.num_tile_cols_minus1) >= sps_r.width_ctbs ||
-                                              CTB_Y_W'(pps_r.num_tile_rows_minus1) >= sps_r.height_ctbs))) begin
-          fail       = 1'b1;
-          fail_class = ERR_PARAM_SET;
-        end else begin
-          state_nxt = tiles_valid_r ? H_ACT_TILES_WAIT : H_ACT_TILES;
-        end
-      end
-      H_ACT_TILES: begin
-        if (!conv_busy) begin
-          conv_tiles_start = 1'b1;
-          state_nxt        = H_ACT_TILES_WAIT;
-        end
-      end
-      H_ACT_TILES_WAIT: begin
-        if (tiles_valid_r || conv_done) begin
-          if (!conv_tiles_ok) begin
-            fail       = 1'b1;
-            fail_class = ERR_PARAM_SET;
-          end else begin
-            tiles_valid_nxt = 1'b1;
-            if (conceal_mode_r) begin
-              state_nxt = H_CONCEAL;
-            end else begin
-              misc_nxt.active_valid = 1'b1;
-              misc_nxt.active_sps   = pps_r.sps_id;
-              misc_nxt.active_pps   = act_pps_r;
-              slice_act_done        = 1'b1;
-              state_nxt             = H_SLICE;
-            end
+            misc_nxt.active_valid = 1'b1;
+            misc_nxt.active_sps   = pps.sps_id;
+            misc_nxt.active_pps   = act_pps;
+            slice_act_done        = 1'b1;
+            state_nxt             = H_SLICE;
           end
         end
       end
@@ -1087,12 +779,12 @@ module nv_hdr #(
         end else if (slice_drop) begin
           state_nxt = H_NAL_DONE;
         end else if (slice_act_req) begin
-          act_pps_nxt = rd_value[5:0];
-          state_nxt   = H_ACT_START;
+          act_start = 1'b1;
+          state_nxt = H_ACT;
         end else if (slice_done) begin
           loop_nxt      = '0;
           dpb_rps_begin = sh.first;
-          state_nxt     = sh.first ? H_PIC_RPS : (sh.slice_type == SLICE_I || sh.dependent ? H_CONV_OWN : H_LIST);
+          state_nxt     = sh.first ? H_PIC_RPS : (sh.slice_type == SLICE_I || sh.dependent ? H_SEG : H_LIST);
         end
       end
 
@@ -1161,31 +853,17 @@ module nv_hdr #(
       // picture number, then the numbers released by the marking, then up to 16 queued ones for the record
       H_PIC_ALLOC: begin
         if (ids_free_valid && !free_id_busy) begin
-          ids_alloc           = 1'b1;
-          pic_id_nxt          = ids_free_id;
-          pic_damaged_nxt     = 1'b0;
-          release_pending_nxt = dpb_release;
-          release_valid_nxt   = '0;
-          release_count_nxt   = '0;
-          state_nxt           = H_PIC_RELEASE;
+          ids_alloc       = 1'b1;
+          ids_drop        = 1'b1;
+          ids_gather      = 1'b1;
+          pic_id_nxt      = ids_free_id;
+          pic_damaged_nxt = 1'b0;
+          state_nxt       = H_PIC_RELEASE;
         end
       end
       H_PIC_RELEASE: begin
-        if (release_pending_r != '0) begin
-          ids_retire                        = 1'b1;
-          release_pending_nxt[release_slot] = 1'b0;
-        end else begin
-          state_nxt = H_PIC_GATHER;
-        end
-      end
-      H_PIC_GATHER: begin
-        if (release_count_r == 5'(DPB_SIZE) || ids_retired_count == '0) begin
+        if (!ids_busy) begin
           state_nxt = H_PIC_INFO;
-        end else if (ids_retired_valid) begin
-          ids_retired_pop                        = 1'b1;
-          release_valid_nxt[release_count_r[3:0]] = 1'b1;
-          release_id_nxt[release_count_r[3:0]]    = ids_retired_id;
-          release_count_nxt                      = release_count_r + 5'd1;
         end
       end
 
@@ -1204,13 +882,13 @@ module nv_hdr #(
                                                     (nal_type_r == NAL_CRA || sh.no_output);
         pic_info_nxt.uses_damaged_ref             = conceal_mode_r || dpb_uses_damaged;
         pic_info_nxt.ref_jobs                     = conceal_mode_r ? '0 : dpb_ref_jobs;
-        pic_info_nxt.conf_left                    = sps_r.conf_left;
-        pic_info_nxt.conf_right                   = sps_r.conf_right;
-        pic_info_nxt.conf_top                     = sps_r.conf_top;
-        pic_info_nxt.conf_bottom                  = sps_r.conf_bottom;
-        pic_info_nxt.max_num_reorder              = sps_r.max_num_reorder;
-        pic_info_nxt.max_latency_increase_plus1   = sps_r.max_latency_increase_plus1;
-        pic_info_nxt.max_dec_pic_buffering_minus1 = sps_r.max_dec_pic_buffering_minus1;
+        pic_info_nxt.conf_left                    = sps.conf_left;
+        pic_info_nxt.conf_right                   = sps.conf_right;
+        pic_info_nxt.conf_top                     = sps.conf_top;
+        pic_info_nxt.conf_bottom                  = sps.conf_bottom;
+        pic_info_nxt.max_num_reorder              = sps.max_num_reorder;
+        pic_info_nxt.max_latency_increase_plus1   = sps.max_latency_increase_plus1;
+        pic_info_nxt.max_dec_pic_buffering_minus1 = sps.max_dec_pic_buffering_minus1;
         if (!conceal_mode_r) begin
           if (tid_r == '0 && !nal_is_rasl && !(nal_type_r == NAL_RADL_N || nal_type_r == 6'd7) && !nal_is_slnr) begin
             misc_nxt.prev_tid0_poc = sh.poc;
@@ -1236,7 +914,7 @@ module nv_hdr #(
       end
       H_PIC_EMIT_WAIT: begin
         if (out_done) begin
-          state_nxt = conceal_mode_r ? H_END_EMIT : (sh.slice_type == SLICE_I ? H_CONV_OWN : H_LIST);
+          state_nxt = conceal_mode_r ? H_END_EMIT : (sh.slice_type == SLICE_I ? H_SEG : H_LIST);
         end
       end
 
@@ -1246,63 +924,18 @@ module nv_hdr #(
       end
       H_LIST_WAIT: begin
         if (dpb_list_done) begin
-          state_nxt = H_CONV_OWN;
+          state_nxt = H_SEG;
         end
       end
 
       // own and next segment addresses in tile scan
-      H_CONV_OWN: begin
-        if (!conv_busy) begin
-          conv_start   = 1'b1;
-          conv_addr_rs = sh.addr;
-          state_nxt    = H_CONV_OWN_WAIT;
-        end
+      H_SEG: begin
+        seg_start = 1'b1;
+        state_nxt = H_SEG_WAIT;
       end
-      H_CONV_OWN_WAIT: begin
-        if (conv_done) begin
-          seg_ts_nxt = conv_addr_ts;
-          state_nxt  = H_LA_NEXT;
-        end
-      end
-      H_LA_NEXT: begin
-        if (i_la_valid) begin
-          la_pos_nxt = i_la.nal_type >= NAL_BLA_W_LP && i_la.nal_type <= 6'd23 ? 6'd2 : 6'd1;
-          if (i_la.job_end || i_la.header_bits[63] ||
-              !(i_la.nal_type <= 6'd9 || (i_la.nal_type >= NAL_BLA_W_LP && i_la.nal_type <= NAL_CRA))) begin
-            end_ts_nxt = sps_r.size_ctbs;
-            state_nxt  = H_SLICE_EMIT;
-          end else begin
-            state_nxt = H_LA_PARSE;
-          end
-        end
-      end
-      H_LA_PARSE: begin
-        if (la_lz > 6'd5) begin
-          end_ts_nxt = sps_r.size_ctbs;
-          state_nxt  = H_SLICE_EMIT;
-        end else begin
-          la_pos_nxt = la_pos_r + {la_lz[4:0], 1'b1} + (pps_r.dependent_slices ? 6'd1 : 6'd0);
-          state_nxt  = H_LA_ADDR;
-        end
-      end
-      H_LA_ADDR: begin
-        next_rs_nxt = sps_r.addr_bits == '0 ? '0 : 16'(la_shifted[63:48] >> (5'd16 - sps_r.addr_bits));
-        state_nxt   = H_CONV_NEXT;
-      end
-      H_CONV_NEXT: begin
-        if (next_rs_r >= sps_r.size_ctbs) begin
-          end_ts_nxt = sps_r.size_ctbs;
-          state_nxt  = H_SLICE_EMIT;
-        end else if (!conv_busy) begin
-          conv_start   = 1'b1;
-          conv_addr_rs = next_rs_r;
-          state_nxt    = H_CONV_NEXT_WAIT;
-        end
-      end
-      H_CONV_NEXT_WAIT: begin
-        if (conv_done) begin
-          end_ts_nxt = conv_addr_ts > seg_ts_r ? conv_addr_ts : sps_r.size_ctbs;
-          state_nxt  = H_SLICE_EMIT;
+      H_SEG_WAIT: begin
+        if (seg_done) begin
+          state_nxt = H_SLICE_EMIT;
         end
       end
       H_SLICE_EMIT: begin
@@ -1327,8 +960,9 @@ module nv_hdr #(
         if (!pic_started_r && vcl_seen_r && !skipped_r && !killed_r && !abandon_r && misc_r.active_valid &&
             misc_r.pps_valid[misc_r.active_pps] && misc_r.sps_valid[misc_r.active_sps]) begin
           conceal_mode_nxt = 1'b1;
-          act_pps_nxt      = misc_r.active_pps;
-          state_nxt        = H_ACT_START;
+          act_start        = 1'b1;
+          act_pps_id       = misc_r.active_pps;
+          state_nxt        = H_ACT;
         end else if (pic_started_r) begin
           state_nxt = H_END_EMIT;
         end else begin
@@ -1342,8 +976,8 @@ module nv_hdr #(
       // whole picture concealed from the last decoded picture
       H_CONCEAL: begin
         conceal_valid_nxt = misc_r.last_valid && dpb_entries[misc_r.last_slot].valid &&
-                            dpb_entries[misc_r.last_slot].width == sps_r.width &&
-                            dpb_entries[misc_r.last_slot].height == sps_r.height;
+                            dpb_entries[misc_r.last_slot].width == sps.width &&
+                            dpb_entries[misc_r.last_slot].height == sps.height;
         conceal_slot_nxt  = misc_r.last_slot;
         pic_poc_nxt       = (misc_r.last_valid ? dpb_entries[misc_r.last_slot].poc : misc_r.prev_tid0_poc) + 32'd1;
         dpb_rps_begin     = 1'b1;
@@ -1384,12 +1018,11 @@ module nv_hdr #(
           dpb_insert_entry.ref_luma_base   = pic_param.ref_luma_base;
           dpb_insert_entry.ref_chroma_base = pic_param.ref_chroma_base;
           dpb_insert_entry.mf_base         = job_r.rec.mf_base;
-          dpb_insert_entry.width           = sps_r.width;
-          dpb_insert_entry.height          = sps_r.height;
+          dpb_insert_entry.width           = sps.width;
+          dpb_insert_entry.height          = sps.height;
         end else if (pic_started_r) begin
           // a picture without a DPB entry is never referenced, its number goes back at once
-          ids_retire    = 1'b1;
-          ids_retire_id = pic_id_r;
+          ids_retire = 1'b1;
         end
         state_nxt = H_JOB_STORE;
       end
@@ -1416,7 +1049,8 @@ module nv_hdr #(
         err_valid_nxt     = 1'b1;
         err_nxt.err_class = rd_trunc ? ERR_TRUNCATED : (fail ? fail_class : ERR_SYNTAX_RANGE);
         err_nxt.detail    = state_r == H_PS ? ps_fail_detail :
-                            state_r == H_SLICE ? slice_fail_detail : 8'(state_r);
+                            state_r == H_SLICE ? slice_fail_detail :
+                            state_r == H_ACT ? act_fail_detail : 8'(state_r);
         job_error_nxt     = 1'b1;
       end
       ps_abort = 1'b1;
@@ -1678,8 +1312,8 @@ module nv_hdr #(
     .i_rps_lsb_only(dpb_rps_lsb_only),
     .i_lsb_mask(lsb_mask),
     .i_cur_poc(sh.poc),
-    .i_cur_width(sps_r.width),
-    .i_cur_height(sps_r.height),
+    .i_cur_width(sps.width),
+    .i_cur_height(sps.height),
     .o_missing(dpb_missing),
     .o_missing_poc(dpb_missing_poc),
     .i_in_flight(dpb_in_flight),
@@ -1710,6 +1344,51 @@ module nv_hdr #(
     .o_num_curr(dpb_num_curr)
   );
 
+  nv_hdr_act u_act (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_start(act_start),
+    .i_pps_id(act_pps_id),
+    .i_conceal(conceal_mode_r),
+    .i_irap(nal_is_irap),
+    .i_stream(job_r.rec.stream),
+    .i_context_base(job_r.context_base),
+    .i_max_width(job_r.rec.max_width),
+    .i_max_height(job_r.rec.max_height),
+    .i_sps_valid(misc_r.sps_valid),
+    .i_active_valid(misc_r.active_valid),
+    .i_active_sps(misc_r.active_sps),
+    .i_job_start(state_load_start),
+    .i_job_stream(i_job.rec.stream),
+    .i_new_sequence(i_job.rec.flags[JOB_FLAG_NEW_SEQUENCE]),
+    .i_ps_done(ps_done),
+    .i_ps_nal_type(nal_type_r),
+    .i_ps_id(ps_id),
+    .o_mem_rd_start(top_mem_rd_start),
+    .o_mem_addr(top_mem_addr),
+    .o_mem_words(top_mem_words),
+    .o_mem_ram_base(top_mem_ram_base),
+    .i_mem_beat_valid(mem_beat_valid),
+    .i_mem_beat_index(mem_beat_index),
+    .i_mem_beat_data(mem_beat_data),
+    .i_mem_done(mem_done),
+    .i_mem_error(mem_error),
+    .o_tiles_start(conv_tiles_start),
+    .i_conv_busy(conv_busy),
+    .i_conv_done(conv_done),
+    .i_tiles_ok(conv_tiles_ok),
+    .o_done(act_done),
+    .o_fail(act_fail),
+    .o_fail_class(act_fail_class),
+    .o_fail_detail(act_fail_detail),
+    .o_abort(act_mem_abort),
+    .o_pps_id(act_pps),
+    .o_sps(sps),
+    .o_pps(pps),
+    .o_col_w(col_w),
+    .o_row_h(row_h)
+  );
+
   nv_hdr_ids #(
     .PIC_IDS(PIC_IDS)
   ) u_ids (
@@ -1719,30 +1398,53 @@ module nv_hdr #(
     .o_free_id(ids_free_id),
     .i_alloc(ids_alloc),
     .i_release(i_release),
+    .i_drop(ids_drop),
+    .i_drop_mask(ids_drop_mask),
+    .i_entry_ids(ids_entry_ids),
+    .i_gather(ids_gather),
     .i_retire(ids_retire),
-    .i_retire_id(ids_retire_id),
-    .o_retired_valid(ids_retired_valid),
-    .o_retired_id(ids_retired_id),
-    .o_retired_count(ids_retired_count),
-    .i_retired_pop(ids_retired_pop),
+    .i_retire_id(pic_id_r),
+    .o_busy(ids_busy),
+    .o_release_valid(ids_release_valid),
+    .o_release_id(ids_release_id),
     .i_mark(mark),
     .i_mark_id(mark_id),
     .i_lookup_id(state_entry.pic_id),
     .o_lookup_damaged(ids_load_damaged)
   );
 
+  nv_hdr_seg u_seg (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_start(seg_start),
+    .i_addr_rs(sh.addr),
+    .i_size_ctbs(sps.size_ctbs),
+    .i_addr_bits(sps.addr_bits),
+    .i_dependent_slices(pps.dependent_slices),
+    .i_la_valid(i_la_valid),
+    .i_la(i_la),
+    .o_conv_start(conv_start),
+    .o_conv_addr_rs(conv_addr_rs),
+    .i_conv_addr_ts(conv_addr_ts),
+    .i_conv_busy(conv_busy),
+    .i_conv_done(conv_done),
+    .o_done(seg_done),
+    .o_segment_ts(seg_ts),
+    .o_end_ts(end_ts)
+  );
+
   nv_hdr_conv u_conv (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_tiles_start(conv_tiles_start),
-    .i_width_ctbs(sps_r.width_ctbs),
-    .i_height_ctbs(sps_r.height_ctbs),
-    .i_tiles_enabled(pps_r.tiles_enabled),
-    .i_uniform(pps_r.uniform_spacing),
-    .i_cols_minus1(pps_r.num_tile_cols_minus1),
-    .i_rows_minus1(pps_r.num_tile_rows_minus1),
-    .i_col_width_minus1(col_w_r),
-    .i_row_height_minus1(row_h_r),
+    .i_width_ctbs(sps.width_ctbs),
+    .i_height_ctbs(sps.height_ctbs),
+    .i_tiles_enabled(pps.tiles_enabled),
+    .i_uniform(pps.uniform_spacing),
+    .i_cols_minus1(pps.num_tile_cols_minus1),
+    .i_rows_minus1(pps.num_tile_rows_minus1),
+    .i_col_width_minus1(col_w),
+    .i_row_height_minus1(row_h),
     .o_tiles_ok(conv_tiles_ok),
     .o_col_start(conv_col_start),
     .o_row_start(conv_row_start),
@@ -1757,8 +1459,8 @@ module nv_hdr #(
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_pic_start(out_pic_start),
-    .i_scaling(sps_r.scaling_list_enabled),
-    .i_scaling_base(pps_r.scaling_list_present ? PS_RAM_AW'(PS_RAM_PPS + PPS_W_SCALING)
+    .i_scaling(sps.scaling_list_enabled),
+    .i_scaling_base(pps.scaling_list_present ? PS_RAM_AW'(PS_RAM_PPS + PPS_W_SCALING)
                                                : PS_RAM_AW'(PS_RAM_SPS + SPS_W_SCALING)),
     .i_pic_param(pic_param),
     .i_slice_start(out_slice_start),
@@ -1799,16 +1501,10 @@ module nv_hdr #(
       job_error_r        <= 1'b0;
       drop_r             <= 1'b0;
       slot_busy_r        <= '0;
-      loaded_pps_valid_r <= 1'b0;
-      loaded_sps_valid_r <= 1'b0;
-      tiles_valid_r      <= 1'b0;
       pic_info_valid_r   <= 1'b0;
       err_valid_r        <= 1'b0;
       pic_slot_valid_r   <= 1'b0;
       pic_damaged_r      <= 1'b0;
-      release_pending_r  <= '0;
-      release_valid_r    <= '0;
-      release_count_r    <= '0;
       conceal_valid_r    <= 1'b0;
       loop_r             <= '0;
     end else begin
@@ -1824,16 +1520,10 @@ module nv_hdr #(
       job_error_r        <= job_error_nxt;
       drop_r             <= drop_nxt;
       slot_busy_r        <= slot_busy_nxt;
-      loaded_pps_valid_r <= loaded_pps_valid_nxt;
-      loaded_sps_valid_r <= loaded_sps_valid_nxt;
-      tiles_valid_r      <= tiles_valid_nxt;
       pic_info_valid_r   <= pic_info_valid_nxt;
       err_valid_r        <= err_valid_nxt;
       pic_slot_valid_r   <= pic_slot_valid_nxt;
       pic_damaged_r      <= pic_damaged_nxt;
-      release_pending_r  <= release_pending_nxt;
-      release_valid_r    <= release_valid_nxt;
-      release_count_r    <= release_count_nxt;
       conceal_valid_r    <= conceal_valid_nxt;
       loop_r             <= loop_nxt;
     end
@@ -1841,23 +1531,10 @@ module nv_hdr #(
 
   always_ff @(posedge i_clk) begin
     job_r             <= job_nxt;
-    act_pps_r         <= act_pps_nxt;
     slot_pic_r        <= slot_pic_nxt;
     pic_id_r          <= pic_id_nxt;
-    release_id_r      <= release_id_nxt;
     nal_type_r        <= nal_type_nxt;
     tid_r             <= tid_nxt;
-    sps_r             <= sps_nxt;
-    pps_r             <= pps_nxt;
-    col_w_r           <= col_w_nxt;
-    row_h_r           <= row_h_nxt;
-    loaded_stream_r   <= loaded_stream_nxt;
-    loaded_pps_r      <= loaded_pps_nxt;
-    loaded_sps_r      <= loaded_sps_nxt;
-    seg_ts_r          <= seg_ts_nxt;
-    end_ts_r          <= end_ts_nxt;
-    next_rs_r         <= next_rs_nxt;
-    la_pos_r          <= la_pos_nxt;
     pic_poc_r         <= pic_poc_nxt;
     pic_slot_r        <= pic_slot_nxt;
     pic_info_r        <= pic_info_nxt;
@@ -1872,6 +1549,15 @@ module nv_hdr #(
   function automatic logic held_by_dpb(input pic_id_t id);
     for (int s = 0; s < DPB_SIZE; s++) begin
       if (dpb_entries[s].valid && dpb_entries[s].pic_id == id) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic releases_held();
+    for (int r = 0; r < DPB_SIZE; r++) begin
+      if (ids_release_valid[r] && held_by_dpb(ids_release_id[r])) begin
         return 1'b1;
       end
     end
@@ -1951,7 +1637,7 @@ module nv_hdr #(
 
   property p_release_not_referenced;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == H_PIC_GATHER && ids_retired_pop) |-> !held_by_dpb(ids_retired_id);
+      state_r == H_PIC_INFO |-> !releases_held();
   endproperty
   assert property (p_release_not_referenced);
 

@@ -1,0 +1,310 @@
+module nv_hdr_act
+  import nv_pkg::*;
+  import nv_hdr_pkg::*;
+(
+  input  logic                            i_clk,
+  input  logic                            i_rst_n,
+  input  logic                            i_start,
+  input  logic [5:0]                      i_pps_id,
+  input  logic                            i_conceal,
+  input  logic                            i_irap,
+  // job and stream
+  input  stream_t                         i_stream,
+  input  addr_t                           i_context_base,
+  input  logic [15:0]                     i_max_width,
+  input  logic [15:0]                     i_max_height,
+  input  logic [SPS_SLOTS-1:0]            i_sps_valid,
+  input  logic                            i_active_valid,
+  input  logic [3:0]                      i_active_sps,
+  // events that make the held records stale
+  input  logic                            i_job_start,
+  input  stream_t                         i_job_stream,
+  input  logic                            i_new_sequence,
+  input  logic                            i_ps_done,
+  input  logic [5:0]                      i_ps_nal_type,
+  input  logic [5:0]                      i_ps_id,
+  // record loads
+  output logic                            o_mem_rd_start,
+  output addr_t                           o_mem_addr,
+  output logic [6:0]                      o_mem_words,
+  output logic [PS_RAM_AW-1:0]            o_mem_ram_base,
+  input  logic                            i_mem_beat_valid,
+  input  logic [6:0]                      i_mem_beat_index,
+  input  word_t                           i_mem_beat_data,
+  input  logic                            i_mem_done,
+  input  logic                            i_mem_error,
+  // tile boundaries
+  output logic                            o_tiles_start,
+  input  logic                            i_conv_busy,
+  input  logic                            i_conv_done,
+  input  logic                            i_tiles_ok,
+  // result
+  output logic                            o_done,
+  output logic                            o_fail,
+  output err_class_e                      o_fail_class,
+  output logic [7:0]                      o_fail_detail,
+  output logic                            o_abort,
+  output logic [5:0]                      o_pps_id,
+  output sps_rec_t                        o_sps,
+  output pps_rec_t                        o_pps,
+  output logic [MAX_TILE_COLS-1:0][7:0]   o_col_w,
+  output logic [MAX_TILE_ROWS-1:0][7:0]   o_row_h
+);
+
+  localparam logic [5:0] NAL_SPS = 6'd33;
+  localparam logic [5:0] NAL_PPS = 6'd34;
+
+  typedef enum logic [2:0] {
+    A_IDLE,
+    A_PPS,
+    A_PPS_WAIT,
+    A_SPS,
+    A_SPS_WAIT,
+    A_CHECK,
+    A_TILES,
+    A_TILES_WAIT
+  } act_state_e;
+
+  act_state_e                     state_r;
+  act_state_e                     state_nxt;
+  logic [5:0]                     pps_id_r;
+  logic [5:0]                     pps_id_nxt;
+  sps_rec_t                       sps_r;
+  sps_rec_t                       sps_nxt;
+  pps_rec_t                       pps_r;
+  pps_rec_t                       pps_nxt;
+  logic [MAX_TILE_COLS-1:0][7:0]  col_w_r;
+  logic [MAX_TILE_COLS-1:0][7:0]  col_w_nxt;
+  logic [MAX_TILE_ROWS-1:0][7:0]  row_h_r;
+  logic [MAX_TILE_ROWS-1:0][7:0]  row_h_nxt;
+  logic                           loaded_pps_valid_r;
+  logic                           loaded_pps_valid_nxt;
+  logic                           loaded_sps_valid_r;
+  logic                           loaded_sps_valid_nxt;
+  stream_t                        loaded_stream_r;
+  stream_t                        loaded_stream_nxt;
+  logic [5:0]                     loaded_pps_r;
+  logic [5:0]                     loaded_pps_nxt;
+  logic [3:0]                     loaded_sps_r;
+  logic [3:0]                     loaded_sps_nxt;
+  logic                           tiles_valid_r;
+  logic                           tiles_valid_nxt;
+  logic signed [7:0]              qp_bd_offset;
+
+  assign qp_bd_offset = 8'(6 * (32'(sps_r.bit_depth_luma) - 8));
+
+  always_comb begin
+    state_nxt            = state_r;
+    pps_id_nxt           = pps_id_r;
+    sps_nxt              = sps_r;
+    pps_nxt              = pps_r;
+    col_w_nxt            = col_w_r;
+    row_h_nxt            = row_h_r;
+    loaded_pps_valid_nxt = loaded_pps_valid_r;
+    loaded_sps_valid_nxt = loaded_sps_valid_r;
+    loaded_stream_nxt    = loaded_stream_r;
+    loaded_pps_nxt       = loaded_pps_r;
+    loaded_sps_nxt       = loaded_sps_r;
+    tiles_valid_nxt      = tiles_valid_r;
+    o_mem_rd_start       = 1'b0;
+    o_mem_addr           = '0;
+    o_mem_words          = '0;
+    o_mem_ram_base       = '0;
+    o_tiles_start        = 1'b0;
+    o_done               = 1'b0;
+    o_fail               = 1'b0;
+    o_fail_class         = ERR_PARAM_SET;
+    o_abort              = 1'b0;
+
+    // a parameter-set record written over the loaded one
+    if (i_ps_done && i_stream == loaded_stream_r) begin
+      if (i_ps_nal_type == NAL_SPS && i_ps_id[3:0] == loaded_sps_r) begin
+        loaded_sps_valid_nxt = 1'b0;
+      end
+      if (i_ps_nal_type == NAL_PPS && i_ps_id == loaded_pps_r) begin
+        loaded_pps_valid_nxt = 1'b0;
+      end
+    end
+    if (i_job_start && i_new_sequence && i_job_stream == loaded_stream_r) begin
+      loaded_pps_valid_nxt = 1'b0;
+      loaded_sps_valid_nxt = 1'b0;
+    end
+
+    case (state_r)
+      A_IDLE: begin
+        if (i_start) begin
+          pps_id_nxt = i_pps_id;
+          state_nxt  = A_PPS;
+        end
+      end
+
+      // PPS record, then its SPS record, each skipped when already loaded
+      A_PPS: begin
+        if (loaded_pps_valid_r && loaded_stream_r == i_stream && loaded_pps_r == pps_id_r) begin
+          state_nxt = A_SPS;
+        end else begin
+          o_mem_rd_start       = 1'b1;
+          o_mem_addr           = i_context_base + ADDR_W'(PPS_AREA_BASE) + ADDR_W'({pps_id_r, 11'd0});
+          o_mem_words          = 7'(PPS_WORDS);
+          o_mem_ram_base       = PS_RAM_AW'(PS_RAM_PPS);
+          loaded_pps_valid_nxt = 1'b0;
+          tiles_valid_nxt      = 1'b0;
+          state_nxt            = A_PPS_WAIT;
+        end
+      end
+      A_PPS_WAIT: begin
+        if (i_mem_beat_valid) begin
+          case (i_mem_beat_index)
+            7'(PPS_W_MAIN): pps_nxt   = pps_rec_t'(i_mem_beat_data[$bits(pps_rec_t)-1:0]);
+            7'(PPS_W_COLS): col_w_nxt = i_mem_beat_data[$bits(col_w_r)-1:0];
+            7'(PPS_W_ROWS): row_h_nxt = i_mem_beat_data[$bits(row_h_r)-1:0];
+            default: begin
+            end
+          endcase
+        end
+        if (i_mem_done) begin
+          if (i_mem_error) begin
+            o_abort   = 1'b1;
+            state_nxt = A_IDLE;
+          end else begin
+            loaded_pps_valid_nxt = 1'b1;
+            loaded_stream_nxt    = i_stream;
+            loaded_pps_nxt       = pps_id_r;
+            if (loaded_stream_r != i_stream) begin
+              loaded_sps_valid_nxt = 1'b0;
+            end
+            state_nxt = A_SPS;
+          end
+        end
+      end
+      A_SPS: begin
+        if (!i_sps_valid[pps_r.sps_id] ||
+            (!i_irap && !i_conceal && i_active_valid && pps_r.sps_id != i_active_sps)) begin
+          o_fail = 1'b1;
+        end else if (loaded_sps_valid_r && loaded_stream_r == i_stream && loaded_sps_r == pps_r.sps_id) begin
+          state_nxt = A_CHECK;
+        end else begin
+          o_mem_rd_start       = 1'b1;
+          o_mem_addr           = i_context_base + ADDR_W'({pps_r.sps_id, 12'd0});
+          o_mem_words          = 7'(SPS_WORDS);
+          o_mem_ram_base       = PS_RAM_AW'(PS_RAM_SPS);
+          loaded_sps_valid_nxt = 1'b0;
+          tiles_valid_nxt      = 1'b0;
+          state_nxt            = A_SPS_WAIT;
+        end
+      end
+      A_SPS_WAIT: begin
+        if (i_mem_beat_valid && i_mem_beat_index == 7'(SPS_W_MAIN)) begin
+          sps_nxt = sps_rec_t'((2 * WORD_W)'(i_mem_beat_data));
+        end
+        if (i_mem_beat_valid && i_mem_beat_index == 7'(SPS_W_MAIN + 1)) begin
+          sps_nxt = sps_rec_t'({i_mem_beat_data, WORD_W'((2 * WORD_W)'(sps_r))});
+        end
+        if (i_mem_done) begin
+          if (i_mem_error) begin
+            o_abort   = 1'b1;
+            state_nxt = A_IDLE;
+          end else begin
+            loaded_sps_valid_nxt = 1'b1;
+            loaded_sps_nxt       = pps_r.sps_id;
+            state_nxt            = A_CHECK;
+          end
+        end
+      end
+
+      // limits of the PPS that depend on its SPS, checked for the pair in use
+      A_CHECK: begin
+        if (32'(sps_r.width) > 32'(i_max_width) || 32'(sps_r.height) > 32'(i_max_height)) begin
+          o_fail       = 1'b1;
+          o_fail_class = ERR_UNSUPPORTED;
+        end else if ($signed({pps_r.init_qp_minus26[6], pps_r.init_qp_minus26}) < -(8'sd26 + qp_bd_offset) ||
+                     pps_r.diff_cu_qp_delta_depth > sps_r.log2_ctb - sps_r.log2_min_cb ||
+                     pps_r.log2_parallel_merge_level > sps_r.log2_ctb ||
+                     (pps_r.scaling_list_present && !sps_r.scaling_list_enabled) ||
+                     (pps_r.tiles_enabled && (CTB_X_W'(pps_r.num_tile_cols_minus1) >= sps_r.width_ctbs ||
+                                              CTB_Y_W'(pps_r.num_tile_rows_minus1) >= sps_r.height_ctbs))) begin
+          o_fail = 1'b1;
+        end else begin
+          state_nxt = tiles_valid_r ? A_TILES_WAIT : A_TILES;
+        end
+      end
+      A_TILES: begin
+        if (!i_conv_busy) begin
+          o_tiles_start = 1'b1;
+          state_nxt     = A_TILES_WAIT;
+        end
+      end
+      A_TILES_WAIT: begin
+        if (tiles_valid_r || i_conv_done) begin
+          if (!i_tiles_ok) begin
+            o_fail = 1'b1;
+          end else begin
+            tiles_valid_nxt = 1'b1;
+            o_done          = 1'b1;
+            state_nxt       = A_IDLE;
+          end
+        end
+      end
+
+      default: begin
+        state_nxt = A_IDLE;
+      end
+    endcase
+
+    if (o_fail) begin
+      state_nxt = A_IDLE;
+    end
+  end
+
+  assign o_fail_detail = 8'd160 + 8'(state_r);
+  assign o_pps_id      = pps_id_r;
+  assign o_sps         = sps_r;
+  assign o_pps         = pps_r;
+  assign o_col_w       = col_w_r;
+  assign o_row_h       = row_h_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r            <= A_IDLE;
+      loaded_pps_valid_r <= 1'b0;
+      loaded_sps_valid_r <= 1'b0;
+      tiles_valid_r      <= 1'b0;
+    end else begin
+      state_r            <= state_nxt;
+      loaded_pps_valid_r <= loaded_pps_valid_nxt;
+      loaded_sps_valid_r <= loaded_sps_valid_nxt;
+      tiles_valid_r      <= tiles_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pps_id_r        <= pps_id_nxt;
+    sps_r           <= sps_nxt;
+    pps_r           <= pps_nxt;
+    col_w_r         <= col_w_nxt;
+    row_h_r         <= row_h_nxt;
+    loaded_stream_r <= loaded_stream_nxt;
+    loaded_pps_r    <= loaded_pps_nxt;
+    loaded_sps_r    <= loaded_sps_nxt;
+  end
+
+`ifndef SYNTHESIS
+  property p_start_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == A_IDLE;
+  endproperty
+  assert property (p_start_idle);
+
+  property p_one_result;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_done, o_fail, o_abort});
+  endproperty
+  assert property (p_one_result);
+
+  // the records in use are those that were loaded for this stream
+  property p_done_loaded;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_done |-> (loaded_pps_valid_r && loaded_sps_valid_r && loaded_stream_r == i_stream);
+  endproperty
+  assert property (p_done_loaded);
+`endif
+
+endmodule
