@@ -5,6 +5,9 @@ nv_hdr_slice.sv
 nv_hdr_scaling.sv
 nv_hdr_hrd.sv
 nv_hdr_vui.sv
+nv_hdr_ptl.sv
+nv_hdr_vps.sv
+nv_hdr_pps.sv
 nv_hdr_ps.sv
 nv_hdr_mem.sv
 nv_hdr_state.sv

@@ -59,53 +59,44 @@ module nv_hdr_ps
 
   typedef enum logic [6:0] {
     PS_IDLE,
-    V_ID, V_FLAGS, V_MAX_LAYERS, V_SUB, V_NEST, V_RES, V_ORDER_FLAG, V_DEC_BUF, V_REORDER, V_LATENCY,
-    V_MAX_LAYER_ID, V_NUM_SETS, V_SETS, V_SET_SKIP, V_TIMING, V_TICK, V_SCALE, V_POC_PROP, V_TICKS_POC,
-    V_NUM_HRD, V_HRD, V_HRD_SET, V_CPRMS, V_HRD_WAIT, V_EXT, V_STOP, V_DONE, TAIL,
-    T_SPACE, T_TIER, T_PROFILE, T_COMPAT, T_FLAGS, T_FLAGS2, T_LEVEL, T_SUBFLAGS, T_SUBRES, T_SUBLAYER,
-    K_SKIP,
-    S_VPS, S_SUB, S_NEST, S_ID, S_CHROMA, S_WIDTH, S_HEIGHT, S_CONF_FLAG, S_CONF,
+    V_WAIT, S_TAIL,
+    S_VPS, S_SUB, S_NEST, S_PTL, S_ID, S_CHROMA, S_WIDTH, S_HEIGHT, S_CONF_FLAG, S_CONF,
     S_BD_LUMA, S_BD_CHROMA, S_POC_LSB, S_ORDER_FLAG, S_DEC_BUF, S_REORDER, S_LATENCY,
     S_MIN_CB, S_DIFF_CB, S_MIN_TB, S_DIFF_TB, S_TH_INTER, S_TH_INTRA, S_SCALING_EN, S_SCALING_PRESENT,
     S_AMP, S_SAO, S_PCM, S_PCM_BD, S_PCM_MIN, S_PCM_DIFF, S_PCM_LF, S_NUM_RPS, S_RPS, S_RPS_WAIT,
     S_LT_PRESENT, S_NUM_LT, S_LT_LSB, S_LT_USED, S_TMVP, S_STRONG, S_VUI_PRESENT,
     S_VUI_WAIT,
     S_EXT, S_EXT_FLAGS, S_RANGE_EXT, S_STOP, S_DERIVE, S_DERIVE_SIZE, S_STAGE_MAIN, S_FLUSH_COUNT, S_FLUSH_LT,
-    P_ID, P_SPS, P_FLAGS1, P_REF_L0, P_REF_L1, P_INIT_QP, P_FLAGS2, P_DIFF_QP, P_CB, P_CR, P_FLAGS3,
-    P_TILE_COLS, P_TILE_ROWS, P_UNIFORM, P_COL_W, P_ROW_H, P_LF_TILES, P_LF_SLICES, P_DBK_CTRL,
-    P_DBK_OVERRIDE, P_DBK_DISABLE, P_BETA, P_TC, P_SCALING, P_LISTS_MOD, P_MERGE, P_EXT_HDR, P_EXT,
-    P_STOP, P_STAGE,
-    S_SCALING_WAIT, P_SCALING_WAIT,
+    P_WAIT, P_STAGE,
+    S_SCALING_WAIT,
     W_START, W_WAIT,
     PS_FINISH
   } ps_state_e;
 
   ps_state_e               state_r;
   ps_state_e               state_nxt;
-  ps_state_e               ret_r;
-  ps_state_e               ret_nxt;
   logic                    is_sps_r;
   logic                    is_sps_nxt;
   sps_rec_t                sps_r;
   sps_rec_t                sps_nxt;
-  pps_rec_t                pps_r;
-  pps_rec_t                pps_nxt;
-  logic [MAX_TILE_COLS-1:0][7:0] col_w_r;
-  logic [MAX_TILE_COLS-1:0][7:0] col_w_nxt;
-  logic [MAX_TILE_ROWS-1:0][7:0] row_h_r;
-  logic [MAX_TILE_ROWS-1:0][7:0] row_h_nxt;
+  pps_rec_t                pps;
+  logic [MAX_TILE_COLS-1:0][7:0] col_w;
+  logic [MAX_TILE_ROWS-1:0][7:0] row_h;
+  logic                    pps_start;
+  logic                    pps_done;
+  logic                    pps_fail;
+  err_class_e              pps_fail_class;
+  logic [7:0]              pps_fail_detail;
+  logic                    pps_rd_valid;
+  rd_kind_e                pps_rd_kind;
+  logic [5:0]              pps_rd_width;
+  logic                    pps_scaling_start;
   logic [5:0]              id_r;
   logic [5:0]              id_nxt;
   logic [2:0]              sub_layers_r;
   logic [2:0]              sub_layers_nxt;
-  logic [13:0]             sub_flags_r;
-  logic [13:0]             sub_flags_nxt;
   logic [6:0]              count_r;
   logic [6:0]              count_nxt;
-  logic [7:0]              skip_r;
-  logic [7:0]              skip_nxt;
-  logic                    profile_ok_r;
-  logic                    profile_ok_nxt;
   logic [15:0]             conf_r;
   logic [15:0]             conf_nxt;
   word_t                   acc_r;
@@ -123,22 +114,30 @@ module nv_hdr_ps
   logic                    done_nxt;
   logic                    ok_r;
   logic                    ok_nxt;
-  logic                    base_internal_r;
-  logic                    base_internal_nxt;
-  logic [3:0]              dec_buf_r;
-  logic [3:0]              dec_buf_nxt;
-  logic [5:0]              max_layer_id_r;
-  logic [5:0]              max_layer_id_nxt;
-  logic [9:0]              layer_sets_r;
-  logic [9:0]              layer_sets_nxt;
-  logic [10:0]             loop_r;
-  logic [10:0]             loop_nxt;
-  logic [10:0]             num_hrd_r;
-  logic [10:0]             num_hrd_nxt;
   logic                    ext_other_r;
   logic                    ext_other_nxt;
   logic                    hrd_start;
-  logic                    hrd_common;
+  logic                    vps_start;
+  logic                    vps_done;
+  logic [3:0]              vps_id;
+  logic                    vps_fail;
+  err_class_e              vps_fail_class;
+  logic [7:0]              vps_fail_detail;
+  logic                    vps_rd_valid;
+  rd_kind_e                vps_rd_kind;
+  logic [5:0]              vps_rd_width;
+  logic [2:0]              vps_sub_layers;
+  logic                    vps_ptl_start;
+  logic                    vps_hrd_start;
+  logic                    vps_hrd_common;
+  logic                    ptl_start;
+  logic                    ptl_done;
+  logic                    ptl_profile_ok;
+  logic                    ptl_fail;
+  logic [7:0]              ptl_fail_detail;
+  logic                    ptl_rd_valid;
+  rd_kind_e                ptl_rd_kind;
+  logic [5:0]              ptl_rd_width;
   logic                    hrd_done;
   logic                    hrd_fail;
   logic [7:0]              hrd_fail_detail;
@@ -208,33 +207,22 @@ module nv_hdr_ps
 
   always_comb begin
     state_nxt           = state_r;
-    ret_nxt             = ret_r;
     is_sps_nxt          = is_sps_r;
     sps_nxt             = sps_r;
-    pps_nxt             = pps_r;
-    col_w_nxt           = col_w_r;
-    row_h_nxt           = row_h_r;
+    pps_start           = 1'b0;
     id_nxt              = id_r;
     sub_layers_nxt      = sub_layers_r;
-    sub_flags_nxt       = sub_flags_r;
     count_nxt           = count_r;
-    skip_nxt            = skip_r;
-    profile_ok_nxt      = profile_ok_r;
     conf_nxt            = conf_r;
     acc_word_nxt        = acc_word_r;
     write_step_nxt      = write_step_r;
     mem_error_nxt       = mem_error_r;
     done_nxt            = 1'b0;
     ok_nxt              = ok_r;
-    base_internal_nxt   = base_internal_r;
-    dec_buf_nxt         = dec_buf_r;
-    max_layer_id_nxt    = max_layer_id_r;
-    layer_sets_nxt      = layer_sets_r;
-    loop_nxt            = loop_r;
-    num_hrd_nxt         = num_hrd_r;
     ext_other_nxt       = ext_other_r;
-    hrd_start           = 1'b0;
-    hrd_common          = 1'b1;
+    hrd_start           = vps_hrd_start;
+    vps_start           = 1'b0;
+    ptl_start           = vps_ptl_start;
     fail                = 1'b0;
     scaling_start       = 1'b0;
     vui_start           = 1'b0;
@@ -264,337 +252,39 @@ module nv_hdr_ps
         if (i_start) begin
           is_sps_nxt  = i_nal_type == NAL_SPS;
           sps_nxt     = '0;
-          pps_nxt     = '0;
-          col_w_nxt   = '0;
-          row_h_nxt   = '0;
           ok_nxt      = 1'b0;
           mem_error_nxt = 1'b0;
           acc_clear   = 1'b1;
-          state_nxt   = i_nal_type == NAL_VPS ? V_ID : i_nal_type == NAL_SPS ? S_VPS : P_ID;
+          pps_start   = i_nal_type != NAL_VPS && i_nal_type != NAL_SPS;
+          vps_start   = i_nal_type == NAL_VPS;
+          state_nxt   = i_nal_type == NAL_VPS ? V_WAIT : i_nal_type == NAL_SPS ? S_VPS : P_WAIT;
         end
       end
 
-      // video parameter set, checked to its trailing bits and dropped
-      V_ID: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd4;
-        if (i_rd_done) begin
-          id_nxt    = 6'(i_rd_value[3:0]);
-          state_nxt = V_FLAGS;
-        end
-      end
-      V_FLAGS: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd2;
-        if (i_rd_done) begin
-          base_internal_nxt = i_rd_value[1];
-          state_nxt         = V_MAX_LAYERS;
-        end
-      end
-      V_MAX_LAYERS: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd6;
-        if (i_rd_done) begin
-          state_nxt = V_SUB;
-        end
-      end
-      V_SUB: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd3;
-        if (i_rd_done) begin
-          fail           = i_rd_value > 32'd6;
-          sub_layers_nxt = i_rd_value[2:0];
-          state_nxt      = V_NEST;
-        end
-      end
-      V_NEST: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          state_nxt = V_RES;
-        end
-      end
-      V_RES: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd16;
-        if (i_rd_done) begin
-          fail      = i_rd_value[15:0] != 16'hffff;
-          ret_nxt   = V_ORDER_FLAG;
-          state_nxt = T_SPACE;
-        end
-      end
-      V_ORDER_FLAG: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          count_nxt = i_rd_value[0] ? '0 : 7'(sub_layers_r);
-          state_nxt = V_DEC_BUF;
-        end
-      end
-      V_DEC_BUF: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail        = i_rd_value > 32'd15;
-          dec_buf_nxt = i_rd_value[3:0];
-          state_nxt   = V_REORDER;
-        end
-      end
-      V_REORDER: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail      = i_rd_value > 32'(dec_buf_r);
-          state_nxt = V_LATENCY;
-        end
-      end
-      V_LATENCY: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail      = i_rd_value == 32'hffff_ffff;
-          count_nxt = count_r + 7'd1;
-          state_nxt = count_r == 7'(sub_layers_r) ? V_MAX_LAYER_ID : V_DEC_BUF;
-        end
-      end
-      V_MAX_LAYER_ID: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd6;
-        if (i_rd_done) begin
-          fail             = i_rd_value[5:0] == 6'd63;
-          max_layer_id_nxt = i_rd_value[5:0];
-          state_nxt        = V_NUM_SETS;
-        end
-      end
-      V_NUM_SETS: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail           = i_rd_value > 32'd1023;
-          layer_sets_nxt = i_rd_value[9:0];
-          loop_nxt       = 11'd1;
-          state_nxt      = V_SETS;
-        end
-      end
-      // layer_id_included_flag of every layer set after the first: any value
-      V_SETS: begin
-        if (loop_r > 11'(layer_sets_r)) begin
-          state_nxt = V_TIMING;
-        end else begin
-          skip_nxt  = 8'(max_layer_id_r) + 8'd1;
-          loop_nxt  = loop_r + 11'd1;
-          state_nxt = V_SET_SKIP;
-        end
-      end
-      V_SET_SKIP: begin
-        if (skip_r == '0) begin
-          state_nxt = V_SETS;
-        end else begin
-          o_rd_valid = 1'b1;
-          o_rd_kind  = RD_SKIP;
-          o_rd_width = skip_r > 8'd32 ? 6'd32 : 6'(skip_r);
-          if (i_rd_done) begin
-            skip_nxt = skip_r - 8'(o_rd_width);
-          end
-        end
-      end
-      V_TIMING: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          state_nxt = i_rd_value[0] ? V_TICK : V_EXT;
-        end
-      end
-      V_TICK, V_SCALE: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd32;
-        if (i_rd_done) begin
-          fail      = i_rd_value == '0;
-          state_nxt = state_r == V_TICK ? V_SCALE : V_POC_PROP;
-        end
-      end
-      V_POC_PROP: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          state_nxt = i_rd_value[0] ? V_TICKS_POC : V_NUM_HRD;
-        end
-      end
-      V_TICKS_POC: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail      = i_rd_value == 32'hffff_ffff;
-          state_nxt = V_NUM_HRD;
-        end
-      end
-      V_NUM_HRD: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail        = i_rd_value > 32'(layer_sets_r) + 32'd1;
-          num_hrd_nxt = i_rd_value[10:0];
-          loop_nxt    = '0;
-          state_nxt   = V_HRD;
-        end
-      end
-      V_HRD: begin
-        state_nxt = loop_r == num_hrd_r ? V_EXT : V_HRD_SET;
-      end
-      V_HRD_SET: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value > 32'(layer_sets_r) || (!base_internal_r && i_rd_value == '0);
-          if (loop_r == '0) begin
-            hrd_start = 1'b1;
-            state_nxt = V_HRD_WAIT;
-          end else begin
-            state_nxt = V_CPRMS;
-          end
-        end
-      end
-      V_CPRMS: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          hrd_start  = 1'b1;
-          hrd_common = i_rd_value[0];
-          state_nxt  = V_HRD_WAIT;
-        end
-      end
-      V_HRD_WAIT: begin
-        o_rd_valid = hrd_rd_valid;
-        o_rd_kind  = hrd_rd_kind;
-        o_rd_width = hrd_rd_width;
-        if (hrd_fail) begin
+      // video parameter set in its own parser, with profile_tier_level( ) and hrd_parameters( ) here
+      V_WAIT: begin
+        o_rd_valid = hrd_rd_valid | ptl_rd_valid | vps_rd_valid;
+        o_rd_kind  = hrd_rd_valid ? hrd_rd_kind : ptl_rd_valid ? ptl_rd_kind : vps_rd_kind;
+        o_rd_width = hrd_rd_valid ? hrd_rd_width : ptl_rd_valid ? ptl_rd_width : vps_rd_width;
+        if (vps_fail) begin
+          fail       = 1'b1;
+          fail_class = vps_fail_class;
+        end else if (ptl_fail || hrd_fail) begin
           fail = 1'b1;
-        end else if (hrd_done) begin
-          loop_nxt  = loop_r + 11'd1;
-          state_nxt = V_HRD;
+        end else if (vps_done) begin
+          id_nxt    = 6'(vps_id);
+          ok_nxt    = 1'b1;
+          state_nxt = PS_FINISH;
         end
-      end
-      // vps_extension_data_flag is ignored, and with it the trailing bits
-      V_EXT: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          state_nxt = i_rd_value[0] ? V_DONE : V_STOP;
-        end
-      end
-      V_STOP: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          fail      = !i_rd_value[0];
-          ret_nxt   = V_DONE;
-          state_nxt = TAIL;
-        end
-      end
-      V_DONE: begin
-        ok_nxt    = 1'b1;
-        state_nxt = PS_FINISH;
       end
 
       // rbsp_alignment_zero_bits and the end of the NAL unit
-      TAIL: begin
+      S_TAIL: begin
         if (i_tail_ok) begin
-          state_nxt = ret_r;
+          state_nxt = S_DERIVE;
         end else if (i_tail_bad) begin
           fail       = 1'b1;
           fail_class = ERR_RBSP_LEFTOVER;
-        end
-      end
-
-      // profile_tier_level( 1, max_sub_layers_minus1 )
-      T_SPACE: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd2;
-        if (i_rd_done) begin
-          fail      = i_rd_value[1:0] != 2'd0;
-          state_nxt = T_TIER;
-        end
-      end
-      T_TIER: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          state_nxt = T_PROFILE;
-        end
-      end
-      T_PROFILE: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd5;
-        if (i_rd_done) begin
-          profile_ok_nxt = i_rd_value[4:0] == 5'd1 || i_rd_value[4:0] == 5'd2 || i_rd_value[4:0] == 5'd4;
-          state_nxt      = T_COMPAT;
-        end
-      end
-      T_COMPAT: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd32;
-        if (i_rd_done) begin
-          // compatibility flags 1, 2 and 4 are bits 30, 29 and 27 of the field
-          if (i_rd_value[30] || i_rd_value[29] || i_rd_value[27]) begin
-            profile_ok_nxt = 1'b1;
-          end
-          state_nxt = T_FLAGS;
-        end
-      end
-      T_FLAGS: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SKIP;
-        o_rd_width = 6'd32;
-        if (i_rd_done) begin
-          state_nxt = T_FLAGS2;
-        end
-      end
-      T_FLAGS2: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SKIP;
-        o_rd_width = 6'd16;
-        if (i_rd_done) begin
-          state_nxt = T_LEVEL;
-        end
-      end
-      T_LEVEL: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd8;
-        if (i_rd_done) begin
-          count_nxt = '0;
-          state_nxt = sub_layers_r == '0 ? ret_r : T_SUBFLAGS;
-        end
-      end
-      T_SUBFLAGS: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'({sub_layers_r, 1'b0});
-        if (i_rd_done) begin
-          // profile present flag of sub-layer i at bit 13-2i, level present at 12-2i
-          sub_flags_nxt = 14'(i_rd_value << (6'd14 - 6'({sub_layers_r, 1'b0})));
-          state_nxt     = T_SUBRES;
-        end
-      end
-      T_SUBRES: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SKIP;
-        o_rd_width = 6'd16 - 6'({sub_layers_r, 1'b0});
-        if (i_rd_done) begin
-          state_nxt = T_SUBLAYER;
-        end
-      end
-      T_SUBLAYER: begin
-        if (count_r == 7'(sub_layers_r)) begin
-          state_nxt = ret_r;
-        end else begin
-          skip_nxt  = (sub_flags_r[13] ? 8'd88 : 8'd0) + (sub_flags_r[12] ? 8'd8 : 8'd0);
-          sub_flags_nxt = {sub_flags_r[11:0], 2'b00};
-          count_nxt = count_r + 7'd1;
-          state_nxt = K_SKIP;
-        end
-      end
-
-      K_SKIP: begin
-        if (skip_r == '0) begin
-          state_nxt = T_SUBLAYER;
-        end else begin
-          o_rd_valid = 1'b1;
-          o_rd_kind  = RD_SKIP;
-          o_rd_width = skip_r > 8'd32 ? 6'd32 : 6'(skip_r);
-          if (i_rd_done) begin
-            skip_nxt = skip_r - 8'(o_rd_width);
-          end
         end
       end
 
@@ -620,14 +310,24 @@ module nv_hdr_ps
       S_NEST: begin
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
-          ret_nxt   = S_ID;
-          state_nxt = T_SPACE;
+          ptl_start = 1'b1;
+          state_nxt = S_PTL;
+        end
+      end
+      S_PTL: begin
+        o_rd_valid = ptl_rd_valid;
+        o_rd_kind  = ptl_rd_kind;
+        o_rd_width = ptl_rd_width;
+        if (ptl_fail) begin
+          fail = 1'b1;
+        end else if (ptl_done) begin
+          state_nxt = S_ID;
         end
       end
       S_ID: begin
         o_rd_valid = 1'b1;
         o_rd_kind  = RD_UE;
-        if (!profile_ok_r) begin
+        if (!ptl_profile_ok) begin
           o_rd_valid = 1'b0;
           fail       = 1'b1;
           fail_class = ERR_UNSUPPORTED;
@@ -1054,8 +754,7 @@ module nv_hdr_ps
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
           fail      = !i_rd_value[0];
-          ret_nxt   = S_DERIVE;
-          state_nxt = TAIL;
+          state_nxt = S_TAIL;
         end
       end
       S_DERIVE: begin
@@ -1090,235 +789,25 @@ module nv_hdr_ps
         end
       end
 
-      // picture parameter set
-      P_ID: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail           = i_rd_value > 32'd63;
-          pps_nxt.pps_id = i_rd_value[5:0];
-          id_nxt         = i_rd_value[5:0];
-          state_nxt      = P_SPS;
-        end
-      end
-      P_SPS: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail           = i_rd_value > 32'd15;
-          pps_nxt.sps_id = i_rd_value[3:0];
-          state_nxt      = P_FLAGS1;
-        end
-      end
-      P_FLAGS1: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd7;
-        if (i_rd_done) begin
-          pps_nxt.dependent_slices    = i_rd_value[6];
-          pps_nxt.output_flag_present = i_rd_value[5];
-          pps_nxt.num_extra_bits      = i_rd_value[4:2];
-          pps_nxt.sign_data_hiding    = i_rd_value[1];
-          pps_nxt.cabac_init_present  = i_rd_value[0];
-          state_nxt = P_REF_L0;
-        end
-      end
-      P_REF_L0, P_REF_L1: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value > 32'd14;
-          if (state_r == P_REF_L0) begin
-            pps_nxt.num_ref_l0_default_minus1 = i_rd_value[3:0];
-            state_nxt = P_REF_L1;
-          end else begin
-            pps_nxt.num_ref_l1_default_minus1 = i_rd_value[3:0];
-            state_nxt = P_INIT_QP;
-          end
-        end
-      end
-      // the bit-depth dependent limit is checked with the SPS at activation
-      P_INIT_QP: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SE;
-        if (i_rd_done) begin
-          fail = $signed(i_rd_value) < -32'sd62 || $signed(i_rd_value) > 32'sd25;
-          pps_nxt.init_qp_minus26 = 7'(i_rd_value);
-          state_nxt = P_FLAGS2;
-        end
-      end
-      P_FLAGS2: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd3;
-        if (i_rd_done) begin
-          pps_nxt.constrained_intra_pred = i_rd_value[2];
-          pps_nxt.transform_skip_enabled = i_rd_value[1];
-          pps_nxt.cu_qp_delta_enabled    = i_rd_value[0];
-          state_nxt = i_rd_value[0] ? P_DIFF_QP : P_CB;
-        end
-      end
-      P_DIFF_QP: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value > 32'd3;
-          pps_nxt.diff_cu_qp_delta_depth = i_rd_value[2:0];
-          state_nxt = P_CB;
-        end
-      end
-      P_CB, P_CR: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SE;
-        if (i_rd_done) begin
-          fail = $signed(i_rd_value) < -32'sd12 || $signed(i_rd_value) > 32'sd12;
-          if (state_r == P_CB) begin
-            pps_nxt.cb_qp_offset = 5'(i_rd_value);
-            state_nxt = P_CR;
-          end else begin
-            pps_nxt.cr_qp_offset = 5'(i_rd_value);
-            state_nxt = P_FLAGS3;
-          end
-        end
-      end
-      P_FLAGS3: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd6;
-        if (i_rd_done) begin
-          pps_nxt.slice_chroma_qp_offsets_present = i_rd_value[5];
-          pps_nxt.weighted_pred                   = i_rd_value[4];
-          pps_nxt.weighted_bipred                 = i_rd_value[3];
-          pps_nxt.transquant_bypass_enabled       = i_rd_value[2];
-          pps_nxt.tiles_enabled                   = i_rd_value[1];
-          pps_nxt.entropy_coding_sync             = i_rd_value[0];
-          pps_nxt.uniform_spacing                 = 1'b1;
-          pps_nxt.loop_filter_across_tiles        = 1'b1;
-          state_nxt = i_rd_value[1] ? P_TILE_COLS : P_LF_SLICES;
-        end
-      end
-      P_TILE_COLS, P_TILE_ROWS: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          if (state_r == P_TILE_COLS) begin
-            fail = i_rd_value > 32'(MAX_TILE_COLS - 1);
-            pps_nxt.num_tile_cols_minus1 = i_rd_value[4:0];
-            state_nxt = P_TILE_ROWS;
-          end else begin
-            fail = i_rd_value > 32'(MAX_TILE_ROWS - 1) || (i_rd_value == '0 && pps_r.num_tile_cols_minus1 == '0);
-            pps_nxt.num_tile_rows_minus1 = i_rd_value[4:0];
-            state_nxt = P_UNIFORM;
-          end
-        end
-      end
-      P_UNIFORM: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          pps_nxt.uniform_spacing = i_rd_value[0];
-          count_nxt = '0;
-          if (i_rd_value[0]) begin
-            state_nxt = P_LF_TILES;
-          end else begin
-            state_nxt = pps_r.num_tile_cols_minus1 != '0 ? P_COL_W :
-                        pps_r.num_tile_rows_minus1 != '0 ? P_ROW_H : P_LF_TILES;
-          end
-        end
-      end
-      P_COL_W, P_ROW_H: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail      = i_rd_value > 32'd255;
-          count_nxt = count_r + 7'd1;
-          if (state_r == P_COL_W) begin
-            col_w_nxt[count_r[4:0]] = i_rd_value[7:0];
-            if (count_r + 7'd1 == 7'(pps_r.num_tile_cols_minus1)) begin
-              count_nxt = '0;
-              state_nxt = pps_r.num_tile_rows_minus1 != '0 ? P_ROW_H : P_LF_TILES;
-            end
-          end else begin
-            row_h_nxt[count_r[4:0]] = i_rd_value[7:0];
-            if (count_r + 7'd1 == 7'(pps_r.num_tile_rows_minus1)) begin
-              state_nxt = P_LF_TILES;
-            end
-          end
-        end
-      end
-      P_LF_TILES, P_LF_SLICES, P_DBK_CTRL, P_DBK_OVERRIDE, P_DBK_DISABLE, P_LISTS_MOD, P_EXT_HDR: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          case (state_r)
-            P_LF_TILES: begin
-              pps_nxt.loop_filter_across_tiles = i_rd_value[0];
-              state_nxt = P_LF_SLICES;
-            end
-            P_LF_SLICES: begin
-              pps_nxt.loop_filter_across_slices = i_rd_value[0];
-              state_nxt = P_DBK_CTRL;
-            end
-            P_DBK_CTRL: begin
-              state_nxt = i_rd_value[0] ? P_DBK_OVERRIDE : P_SCALING;
-            end
-            P_DBK_OVERRIDE: begin
-              pps_nxt.deblocking_override_enabled = i_rd_value[0];
-              state_nxt = P_DBK_DISABLE;
-            end
-            P_DBK_DISABLE: begin
-              pps_nxt.deblocking_disabled = i_rd_value[0];
-              state_nxt = i_rd_value[0] ? P_SCALING : P_BETA;
-            end
-            P_LISTS_MOD: begin
-              pps_nxt.lists_modification_present = i_rd_value[0];
-              state_nxt = P_MERGE;
-            end
-            default: begin
-              pps_nxt.slice_header_extension_present = i_rd_value[0];
-              state_nxt = P_EXT;
-            end
-          endcase
-        end
-      end
-      P_BETA, P_TC: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SE;
-        if (i_rd_done) begin
-          fail = $signed(i_rd_value) < -32'sd6 || $signed(i_rd_value) > 32'sd6;
-          if (state_r == P_BETA) begin
-            pps_nxt.beta_offset_div2 = 4'(i_rd_value);
-            state_nxt = P_TC;
-          end else begin
-            pps_nxt.tc_offset_div2 = 4'(i_rd_value);
-            state_nxt = P_SCALING;
-          end
-        end
-      end
-      P_SCALING: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          pps_nxt.scaling_list_present = i_rd_value[0];
-          scaling_start = i_rd_value[0];
-          state_nxt     = i_rd_value[0] ? P_SCALING_WAIT : P_LISTS_MOD;
-        end
-      end
-      P_MERGE: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value > 32'd4;
-          pps_nxt.log2_parallel_merge_level = 3'(i_rd_value[2:0] + 3'd2);
-          state_nxt = P_EXT_HDR;
-        end
-      end
-      P_EXT: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
+      // picture parameter set in its own parser, scaling_list_data( ) here
+      P_WAIT: begin
+        o_rd_valid    = scaling_rd_valid ? 1'b1 : pps_rd_valid;
+        o_rd_kind     = scaling_rd_valid ? scaling_rd_kind : pps_rd_kind;
+        o_rd_width    = scaling_rd_valid ? scaling_rd_width : pps_rd_width;
+        o_ram_en      = scaling_ram_en;
+        o_ram_we      = scaling_ram_we;
+        o_ram_addr    = scaling_ram_addr;
+        o_ram_wdata   = scaling_ram_wdata;
+        scaling_start = pps_scaling_start;
+        if (pps_fail) begin
+          fail       = 1'b1;
+          fail_class = pps_fail_class;
+        end else if (scaling_fail) begin
+          fail = 1'b1;
+        end else if (pps_done) begin
+          id_nxt         = pps.pps_id;
           write_step_nxt = '0;
-          state_nxt = i_rd_value[0] ? P_STAGE : P_STOP;
-        end
-      end
-      P_STOP: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          fail      = !i_rd_value[0];
-          state_nxt = P_STAGE;
+          state_nxt      = P_STAGE;
         end
       end
       P_STAGE: begin
@@ -1326,9 +815,9 @@ module nv_hdr_ps
         o_ram_we   = 1'b1;
         o_ram_addr = PS_RAM_AW'(PS_RAM_STAGE) + PS_RAM_AW'(write_step_r);
         case (write_step_r)
-          3'd0:    o_ram_wdata = word_t'(pps_r);
-          3'd1:    o_ram_wdata = word_t'(col_w_r);
-          default: o_ram_wdata = word_t'(row_h_r);
+          3'd0:    o_ram_wdata = word_t'(pps);
+          3'd1:    o_ram_wdata = word_t'(col_w);
+          default: o_ram_wdata = word_t'(row_h);
         endcase
         write_step_nxt = write_step_r + 3'd1;
         if (write_step_r == 3'd2) begin
@@ -1338,7 +827,7 @@ module nv_hdr_ps
       end
 
       // scaling_list_data( ) in its own parser
-      S_SCALING_WAIT, P_SCALING_WAIT: begin
+      S_SCALING_WAIT: begin
         o_rd_valid = scaling_rd_valid;
         o_rd_kind  = scaling_rd_kind;
         o_rd_width = scaling_rd_width;
@@ -1349,7 +838,7 @@ module nv_hdr_ps
         if (scaling_fail) begin
           fail = 1'b1;
         end else if (scaling_done) begin
-          state_nxt = state_r == S_SCALING_WAIT ? S_AMP : P_LISTS_MOD;
+          state_nxt = S_AMP;
         end
       end
 
@@ -1389,7 +878,7 @@ module nv_hdr_ps
             o_wr_words    = 7'(SCALING_WORDS);
             o_wr_addr     = slot_base + ADDR_W'(PPS_W_SCALING * WORD_BYTES);
             o_wr_ram_base = PS_RAM_AW'(PS_RAM_STAGE + PPS_W_SCALING);
-            o_wr_start    = pps_r.scaling_list_present;
+            o_wr_start    = pps.scaling_list_present;
           end
           total_words = 7'd2;
         end
@@ -1435,7 +924,10 @@ module nv_hdr_ps
   assign o_fail               = fail && state_r != PS_IDLE;
   assign o_fail_class         = fail_class;
   assign o_fail_detail        = state_r == S_RPS_WAIT ? i_rps_fail_detail :
-                                state_r == S_SCALING_WAIT || state_r == P_SCALING_WAIT ? 8'd128 + scaling_fail_detail :
+                                scaling_fail ? 8'd128 + scaling_fail_detail :
+                                vps_fail ? vps_fail_detail :
+                                ptl_fail ? ptl_fail_detail :
+                                pps_fail ? pps_fail_detail :
                                 hrd_fail ? hrd_fail_detail :
                                 state_r == S_VUI_WAIT ? vui_fail_detail :
                                 8'(state_r);
@@ -1458,12 +950,54 @@ module nv_hdr_ps
     .i_rd_value(i_rd_value)
   );
 
+  nv_hdr_vps u_vps (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_start(vps_start),
+    .i_abort(i_abort),
+    .o_done(vps_done),
+    .o_id(vps_id),
+    .o_fail(vps_fail),
+    .o_fail_class(vps_fail_class),
+    .o_fail_detail(vps_fail_detail),
+    .o_rd_valid(vps_rd_valid),
+    .o_rd_kind(vps_rd_kind),
+    .o_rd_width(vps_rd_width),
+    .i_rd_done(i_rd_done),
+    .i_rd_value(i_rd_value),
+    .i_tail_ok(i_tail_ok),
+    .i_tail_bad(i_tail_bad),
+    .o_sub_layers(vps_sub_layers),
+    .o_ptl_start(vps_ptl_start),
+    .i_ptl_done(ptl_done),
+    .o_hrd_start(vps_hrd_start),
+    .o_hrd_common(vps_hrd_common),
+    .i_hrd_done(hrd_done)
+  );
+
+  nv_hdr_ptl u_ptl (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_start(ptl_start),
+    .i_max_sub_layers_minus1(is_sps_r ? sub_layers_r : vps_sub_layers),
+    .i_abort(i_abort),
+    .o_done(ptl_done),
+    .o_profile_ok(ptl_profile_ok),
+    .o_fail(ptl_fail),
+    .o_fail_detail(ptl_fail_detail),
+    .o_rd_valid(ptl_rd_valid),
+    .o_rd_kind(ptl_rd_kind),
+    .o_rd_width(ptl_rd_width),
+    .i_rd_done(i_rd_done),
+    .i_rd_value(i_rd_value)
+  );
+
   nv_hdr_hrd u_hrd (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_start(hrd_start),
-    .i_common(hrd_common),
-    .i_max_sub_layers_minus1(is_sps_r ? sps_r.max_sub_layers_minus1 : sub_layers_r),
+    .i_common(is_sps_r || vps_hrd_common),
+    .i_max_sub_layers_minus1(is_sps_r ? sps_r.max_sub_layers_minus1 : vps_sub_layers),
     .i_abort(i_abort),
     .o_busy(),
     .o_done(hrd_done),
@@ -1474,6 +1008,27 @@ module nv_hdr_ps
     .o_rd_width(hrd_rd_width),
     .i_rd_done(i_rd_done),
     .i_rd_value(i_rd_value)
+  );
+
+  nv_hdr_pps u_pps (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_start(pps_start),
+    .i_abort(i_abort),
+    .o_done(pps_done),
+    .o_fail(pps_fail),
+    .o_fail_class(pps_fail_class),
+    .o_fail_detail(pps_fail_detail),
+    .o_rd_valid(pps_rd_valid),
+    .o_rd_kind(pps_rd_kind),
+    .o_rd_width(pps_rd_width),
+    .i_rd_done(i_rd_done),
+    .i_rd_value(i_rd_value),
+    .o_scaling_start(pps_scaling_start),
+    .i_scaling_done(scaling_done),
+    .o_pps(pps),
+    .o_col_w(col_w),
+    .o_row_h(row_h)
   );
 
   nv_hdr_scaling u_scaling (
@@ -1504,11 +1059,9 @@ module nv_hdr_ps
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r             <= PS_IDLE;
-      ret_r               <= PS_IDLE;
       done_r              <= 1'b0;
       ok_r                <= 1'b0;
       count_r             <= '0;
-      skip_r              <= '0;
       write_step_r        <= '0;
       acc_word_r          <= '0;
       mem_error_r         <= 1'b0;
@@ -1516,11 +1069,9 @@ module nv_hdr_ps
       sub_layers_r        <= '0;
     end else begin
       state_r             <= state_nxt;
-      ret_r               <= ret_nxt;
       done_r              <= done_nxt;
       ok_r                <= ok_nxt;
       count_r             <= count_nxt;
-      skip_r              <= skip_nxt;
       write_step_r        <= write_step_nxt;
       acc_word_r          <= acc_word_nxt;
       mem_error_r         <= mem_error_nxt;
@@ -1531,19 +1082,8 @@ module nv_hdr_ps
 
   always_ff @(posedge i_clk) begin
     sps_r          <= sps_nxt;
-    pps_r          <= pps_nxt;
-    col_w_r        <= col_w_nxt;
-    row_h_r        <= row_h_nxt;
     id_r           <= id_nxt;
-    base_internal_r <= base_internal_nxt;
-    dec_buf_r      <= dec_buf_nxt;
-    max_layer_id_r <= max_layer_id_nxt;
-    layer_sets_r   <= layer_sets_nxt;
-    loop_r         <= loop_nxt;
-    num_hrd_r      <= num_hrd_nxt;
     ext_other_r    <= ext_other_nxt;
-    sub_flags_r    <= sub_flags_nxt;
-    profile_ok_r   <= profile_ok_nxt;
     conf_r         <= conf_nxt;
   end
 

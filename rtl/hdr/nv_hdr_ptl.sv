@@ -1,0 +1,221 @@
+module nv_hdr_ptl
+  import nv_hdr_pkg::*;
+(
+  input  logic        i_clk,
+  input  logic        i_rst_n,
+  input  logic        i_start,
+  input  logic [2:0]  i_max_sub_layers_minus1,
+  input  logic        i_abort,
+  output logic        o_done,
+  output logic        o_profile_ok,
+  output logic        o_fail,
+  output logic [7:0]  o_fail_detail,
+  // field reader
+  output logic        o_rd_valid,
+  output rd_kind_e    o_rd_kind,
+  output logic [5:0]  o_rd_width,
+  input  logic        i_rd_done,
+  input  logic [31:0] i_rd_value
+);
+
+  typedef enum logic [3:0] {
+    T_IDLE,
+    T_SPACE,
+    T_TIER,
+    T_PROFILE,
+    T_COMPAT,
+    T_FLAGS,
+    T_FLAGS2,
+    T_LEVEL,
+    T_SUBFLAGS,
+    T_SUBRES,
+    T_SUBLAYER,
+    T_SKIP
+  } ptl_state_e;
+
+  ptl_state_e   state_r;
+  ptl_state_e   state_nxt;
+  logic [2:0]   sub_layers_r;
+  logic [2:0]   sub_layers_nxt;
+  logic [2:0]   count_r;
+  logic [2:0]   count_nxt;
+  logic [13:0]  sub_flags_r;
+  logic [13:0]  sub_flags_nxt;
+  logic [7:0]   skip_r;
+  logic [7:0]   skip_nxt;
+  logic         profile_ok_r;
+  logic         profile_ok_nxt;
+  logic         fail;
+
+  always_comb begin
+    state_nxt      = state_r;
+    sub_layers_nxt = sub_layers_r;
+    count_nxt      = count_r;
+    sub_flags_nxt  = sub_flags_r;
+    skip_nxt       = skip_r;
+    profile_ok_nxt = profile_ok_r;
+    fail           = 1'b0;
+    o_done         = 1'b0;
+    o_rd_valid     = 1'b0;
+    o_rd_kind      = RD_U;
+    o_rd_width     = 6'd1;
+
+    case (state_r)
+      T_IDLE: begin
+        if (i_start) begin
+          sub_layers_nxt = i_max_sub_layers_minus1;
+          count_nxt      = '0;
+          profile_ok_nxt = 1'b0;
+          state_nxt      = T_SPACE;
+        end
+      end
+
+      T_SPACE: begin
+        o_rd_valid = 1'b1;
+        o_rd_width = 6'd2;
+        if (i_rd_done) begin
+          fail      = i_rd_value[1:0] != 2'd0;
+          state_nxt = T_TIER;
+        end
+      end
+      T_TIER: begin
+        o_rd_valid = 1'b1;
+        if (i_rd_done) begin
+          state_nxt = T_PROFILE;
+        end
+      end
+      T_PROFILE: begin
+        o_rd_valid = 1'b1;
+        o_rd_width = 6'd5;
+        if (i_rd_done) begin
+          profile_ok_nxt = i_rd_value[4:0] == 5'd1 || i_rd_value[4:0] == 5'd2 || i_rd_value[4:0] == 5'd4;
+          state_nxt      = T_COMPAT;
+        end
+      end
+      T_COMPAT: begin
+        o_rd_valid = 1'b1;
+        o_rd_width = 6'd32;
+        if (i_rd_done) begin
+          // compatibility flags 1, 2 and 4 are bits 30, 29 and 27 of the field
+          if (i_rd_value[30] || i_rd_value[29] || i_rd_value[27]) begin
+            profile_ok_nxt = 1'b1;
+          end
+          state_nxt = T_FLAGS;
+        end
+      end
+      T_FLAGS: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_SKIP;
+        o_rd_width = 6'd32;
+        if (i_rd_done) begin
+          state_nxt = T_FLAGS2;
+        end
+      end
+      T_FLAGS2: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_SKIP;
+        o_rd_width = 6'd16;
+        if (i_rd_done) begin
+          state_nxt = T_LEVEL;
+        end
+      end
+      T_LEVEL: begin
+        o_rd_valid = 1'b1;
+        o_rd_width = 6'd8;
+        if (i_rd_done) begin
+          count_nxt = '0;
+          if (sub_layers_r == '0) begin
+            o_done    = 1'b1;
+            state_nxt = T_IDLE;
+          end else begin
+            state_nxt = T_SUBFLAGS;
+          end
+        end
+      end
+      T_SUBFLAGS: begin
+        o_rd_valid = 1'b1;
+        o_rd_width = 6'({sub_layers_r, 1'b0});
+        if (i_rd_done) begin
+          // profile present flag of sub-layer i at bit 13-2i, level present at 12-2i
+          sub_flags_nxt = 14'(i_rd_value << (6'd14 - 6'({sub_layers_r, 1'b0})));
+          state_nxt     = T_SUBRES;
+        end
+      end
+      T_SUBRES: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_SKIP;
+        o_rd_width = 6'd16 - 6'({sub_layers_r, 1'b0});
+        if (i_rd_done) begin
+          state_nxt = T_SUBLAYER;
+        end
+      end
+      T_SUBLAYER: begin
+        if (count_r == sub_layers_r) begin
+          o_done    = 1'b1;
+          state_nxt = T_IDLE;
+        end else begin
+          skip_nxt  = (sub_flags_r[13] ? 8'd88 : 8'd0) + (sub_flags_r[12] ? 8'd8 : 8'd0);
+          sub_flags_nxt = {sub_flags_r[11:0], 2'b00};
+          count_nxt = count_r + 3'd1;
+          state_nxt = T_SKIP;
+        end
+      end
+
+      // sub_layer_profile( ) and sub_layer_level_idc of a present sub-layer: any value
+      T_SKIP: begin
+        if (skip_r == '0) begin
+          state_nxt = T_SUBLAYER;
+        end else begin
+          o_rd_valid = 1'b1;
+          o_rd_kind  = RD_SKIP;
+          o_rd_width = skip_r > 8'd32 ? 6'd32 : 6'(skip_r);
+          if (i_rd_done) begin
+            skip_nxt = skip_r - 8'(o_rd_width);
+          end
+        end
+      end
+
+
+      default: begin
+        state_nxt = T_IDLE;
+      end
+    endcase
+
+    if (fail || i_abort) begin
+      state_nxt = T_IDLE;
+    end
+  end
+
+  assign o_profile_ok  = profile_ok_r;
+  assign o_fail        = fail && state_r != T_IDLE;
+  assign o_fail_detail = 8'd112 + 8'(state_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= T_IDLE;
+    end else begin
+      state_r <= state_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sub_layers_r <= sub_layers_nxt;
+    count_r      <= count_nxt;
+    sub_flags_r  <= sub_flags_nxt;
+    skip_r       <= skip_nxt;
+    profile_ok_r <= profile_ok_nxt;
+  end
+
+`ifndef SYNTHESIS
+  property p_start_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == T_IDLE;
+  endproperty
+  assert property (p_start_idle);
+
+  property p_sub_layers_bounded;
+    @(posedge i_clk) disable iff (!i_rst_n) state_r != T_IDLE |-> count_r <= sub_layers_r;
+  endproperty
+  assert property (p_sub_layers_bounded);
+`endif
+
+endmodule
