@@ -97,17 +97,9 @@ module nv_hdr_slice
     SH_MOD_ENTRY,
     SH_COL_L0,
     SH_WT_LUMA_DENOM,
+    SH_PWT,
     SH_COL_IDX,
     SH_MERGE,
-    SH_WT_CHROMA_DENOM,
-    SH_WT_LUMA_FLAGS,
-    SH_WT_CHROMA_FLAGS,
-    SH_WT_ENTRY,
-    SH_WT_DL,
-    SH_WT_DC,
-    SH_WT_STORE,
-    SH_WT_OL,
-    SH_WT_OC,
     SH_CB,
     SH_DBK_OVERRIDE,
     SH_LF_ACROSS,
@@ -219,14 +211,6 @@ module nv_hdr_slice
   logic [8:0]              loop_nxt;
   logic                    list_sel_r;
   logic                    list_sel_nxt;
-  logic [15:0]             wt_luma_flags_r;
-  logic [15:0]             wt_luma_flags_nxt;
-  logic [15:0]             wt_chroma_flags_r;
-  logic [15:0]             wt_chroma_flags_nxt;
-  logic                    wt_comp_r;
-  logic                    wt_comp_nxt;
-  weight_t                 wt_r;
-  weight_t                 wt_nxt;
   logic [4:0]              num_curr_r;
   logic [4:0]              num_curr_nxt;
   logic                    done_r;
@@ -252,10 +236,15 @@ module nv_hdr_slice
   logic [5:0]              entry_bits;
   logic signed [7:0]       qp_bd_offset;
   logic [11:0]             max_entry;
-  logic signed [8:0]       chroma_weight;
-  logic signed [12:0]      chroma_offset;
-  logic signed [12:0]      chroma_sum;
-  logic signed [11:0]      chroma_clipped;
+  logic                    pwt_start;
+  logic                    pwt_done;
+  logic                    pwt_fail;
+  logic [7:0]              pwt_fail_detail;
+  logic [2:0]              pwt_luma_denom;
+  logic [2:0]              pwt_chroma_denom;
+  logic                    pwt_rd_valid;
+  rd_kind_e                pwt_rd_kind;
+  logic [5:0]              pwt_rd_width;
 
   function automatic logic [5:0] ceil_log2(input logic [7:0] value);
     logic [5:0] result;
@@ -318,13 +307,6 @@ module nv_hdr_slice
     end
   end
 
-  // explicit chroma weight and offset of the current component, 7-56
-  assign chroma_weight  = 9'((32'sd1 <<< sh_chroma_denom_r) + $signed(i_rd_value));
-  assign chroma_offset  = 13'(32'sd128 - ((32'sd128 * 32'($signed(wt_comp_r ? wt_r.cr_weight : wt_r.cb_weight)))
-                                          >>> sh_chroma_denom_r));
-  assign chroma_sum     = chroma_offset + $signed(i_rd_value[12:0]);
-  assign chroma_clipped = chroma_sum < -13'sd128 ? -12'sd128 : chroma_sum > 13'sd127 ? 12'sd127 : 12'(chroma_sum);
-
   assign o_rps_idx = state_r == SH_ST_IDX ? 7'(i_rd_value) :
                      state_r == SH_ST_SPS && i_rd_value[0] ? 7'd0 : i_ctx.num_st_rps;
 
@@ -377,10 +359,6 @@ module nv_hdr_slice
     indep_valid_nxt = indep_valid_r;
     loop_nxt = loop_r;
     list_sel_nxt = list_sel_r;
-    wt_luma_flags_nxt = wt_luma_flags_r;
-    wt_chroma_flags_nxt = wt_chroma_flags_r;
-    wt_comp_nxt = wt_comp_r;
-    wt_nxt = wt_r;
     num_curr_nxt = num_curr_r;
     done_nxt = done_r;
     done_nxt  = 1'b0;
@@ -390,13 +368,13 @@ module nv_hdr_slice
     skip       = 1'b0;
     drop       = 1'b0;
     o_rd_valid = 1'b0;
+    pwt_start  = 1'b0;
     o_rd_kind  = RD_U;
     o_rd_width = 6'd1;
     o_rps_start = 1'b0;
     o_rps_load  = 1'b0;
     o_ram_en    = 1'b0;
     o_ram_addr  = PS_RAM_AW'(PS_RAM_SPS + SPS_W_LT);
-    o_weight_we = 1'b0;
     o_entry_we  = 1'b0;
 
     case (state_r)
@@ -833,116 +811,26 @@ module nv_hdr_slice
         end
       end
 
-      // pred_weight_table( )
+      // pred_weight_table( ) in its own parser
       SH_WT_LUMA_DENOM: begin
-        list_sel_nxt = 1'b0;
-        loop_nxt     = '0;
         if (!((i_ctx.weighted_pred && sh_type_r == SLICE_P) || (i_ctx.weighted_bipred && sh_type_r == SLICE_B))) begin
           state_nxt = SH_MERGE;
         end else begin
-          o_rd_valid = 1'b1;
-          o_rd_kind  = RD_UE;
-          if (i_rd_done) begin
-            fail              = i_rd_value > 32'd7;
-            sh_luma_denom_nxt = i_rd_value[2:0];
-            sh_weights_nxt    = 1'b1;
-            state_nxt         = SH_WT_CHROMA_DENOM;
-          end
+          pwt_start      = 1'b1;
+          sh_weights_nxt = 1'b1;
+          state_nxt      = SH_PWT;
         end
       end
-      SH_WT_CHROMA_DENOM: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SE;
-        if (i_rd_done) begin
-          fail = $signed(i_rd_value) + $signed({29'd0, sh_luma_denom_r}) > 32'sd7 ||
-                 $signed(i_rd_value) + $signed({29'd0, sh_luma_denom_r}) < 32'sd0;
-          sh_chroma_denom_nxt = 3'(i_rd_value + 32'(sh_luma_denom_r));
-          state_nxt           = SH_WT_LUMA_FLAGS;
-        end
-      end
-      SH_WT_LUMA_FLAGS, SH_WT_CHROMA_FLAGS: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'(list_sel_r ? sh_num_l1_r : sh_num_l0_r);
-        if (i_rd_done) begin
-          if (state_r == SH_WT_LUMA_FLAGS) begin
-            wt_luma_flags_nxt = 16'(i_rd_value << (6'd16 - o_rd_width));
-            state_nxt         = SH_WT_CHROMA_FLAGS;
-          end else begin
-            wt_chroma_flags_nxt = 16'(i_rd_value << (6'd16 - o_rd_width));
-            loop_nxt            = '0;
-            state_nxt           = SH_WT_ENTRY;
-          end
-        end
-      end
-      // flags are MSB first: entry i at bit 15-i
-      SH_WT_ENTRY: begin
-        wt_nxt             = '0;
-        wt_nxt.luma_weight = 9'(32'd1 << sh_luma_denom_r);
-        wt_nxt.cb_weight   = 9'(32'd1 << sh_chroma_denom_r);
-        wt_nxt.cr_weight   = 9'(32'd1 << sh_chroma_denom_r);
-        wt_comp_nxt        = 1'b0;
-        state_nxt = wt_luma_flags_r[15] ? SH_WT_DL : wt_chroma_flags_r[15] ? SH_WT_DC : SH_WT_STORE;
-      end
-      SH_WT_DL: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SE;
-        if (i_rd_done) begin
-          fail               = $signed(i_rd_value) < -32'sd128 || $signed(i_rd_value) > 32'sd127;
-          wt_nxt.luma_weight = 9'((32'sd1 <<< sh_luma_denom_r) + $signed(i_rd_value));
-          state_nxt          = SH_WT_OL;
-        end
-      end
-      SH_WT_OL: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SE;
-        if (i_rd_done) begin
-          fail               = $signed(i_rd_value) < -32'sd128 || $signed(i_rd_value) > 32'sd127;
-          wt_nxt.luma_offset = 11'(i_rd_value);
-          state_nxt          = wt_chroma_flags_r[15] ? SH_WT_DC : SH_WT_STORE;
-        end
-      end
-      SH_WT_DC: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SE;
-        if (i_rd_done) begin
-          fail = $signed(i_rd_value) < -32'sd128 || $signed(i_rd_value) > 32'sd127;
-          if (wt_comp_r) begin
-            wt_nxt.cr_weight = chroma_weight;
-          end else begin
-            wt_nxt.cb_weight = chroma_weight;
-          end
-          state_nxt = SH_WT_OC;
-        end
-      end
-      SH_WT_OC: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SE;
-        if (i_rd_done) begin
-          fail = $signed(i_rd_value) < -32'sd512 || $signed(i_rd_value) > 32'sd511;
-          if (wt_comp_r) begin
-            wt_nxt.cr_offset = chroma_clipped;
-            state_nxt = SH_WT_STORE;
-          end else begin
-            wt_nxt.cb_offset = chroma_clipped;
-            wt_comp_nxt = 1'b1;
-            state_nxt   = SH_WT_DC;
-          end
-        end
-      end
-      SH_WT_STORE: begin
-        o_weight_we       = 1'b1;
-        wt_luma_flags_nxt   = {wt_luma_flags_r[14:0], 1'b0};
-        wt_chroma_flags_nxt = {wt_chroma_flags_r[14:0], 1'b0};
-        loop_nxt            = loop_r + 9'd1;
-        state_nxt           = SH_WT_ENTRY;
-        if (loop_r + 9'd1 == 9'(list_sel_r ? sh_num_l1_r : sh_num_l0_r)) begin
-          loop_nxt = '0;
-          if (!list_sel_r && sh_type_r == SLICE_B) begin
-            list_sel_nxt = 1'b1;
-            state_nxt    = SH_WT_LUMA_FLAGS;
-          end else begin
-            state_nxt = SH_MERGE;
-          end
+      SH_PWT: begin
+        o_rd_valid = pwt_rd_valid;
+        o_rd_kind  = pwt_rd_kind;
+        o_rd_width = pwt_rd_width;
+        if (pwt_fail) begin
+          fail = 1'b1;
+        end else if (pwt_done) begin
+          sh_luma_denom_nxt   = pwt_luma_denom;
+          sh_chroma_denom_nxt = pwt_chroma_denom;
+          state_nxt           = SH_MERGE;
         end
       end
 
@@ -1132,10 +1020,32 @@ module nv_hdr_slice
   assign o_drop        = drop;
   assign o_fail        = fail && state_r != SH_IDLE;
   assign o_fail_class  = fail_class;
-  assign o_fail_detail = state_r == SH_ST_WAIT ? i_rps_fail_detail : 8'd64 + 8'(state_r);
+  assign o_fail_detail = state_r == SH_ST_WAIT ? i_rps_fail_detail :
+                         state_r == SH_PWT ? pwt_fail_detail : 8'd64 + 8'(state_r);
 
-  assign o_weight_index = {list_sel_r, loop_r[3:0]};
-  assign o_weight       = wt_r;
+  nv_hdr_pwt u_pwt (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_start(pwt_start),
+    .i_abort(i_abort),
+    .i_b_slice(sh_type_r == SLICE_B),
+    .i_num_l0(sh_num_l0_r),
+    .i_num_l1(sh_num_l1_r),
+    .o_done(pwt_done),
+    .o_fail(pwt_fail),
+    .o_fail_detail(pwt_fail_detail),
+    .o_luma_denom(pwt_luma_denom),
+    .o_chroma_denom(pwt_chroma_denom),
+    .o_rd_valid(pwt_rd_valid),
+    .o_rd_kind(pwt_rd_kind),
+    .o_rd_width(pwt_rd_width),
+    .i_rd_done(i_rd_done),
+    .i_rd_value(i_rd_value),
+    .o_weight_we(o_weight_we),
+    .o_weight_index(o_weight_index),
+    .o_weight(o_weight)
+  );
+
   assign o_entry_index  = loop_r;
   assign o_entry        = i_rd_value;
 
@@ -1244,10 +1154,6 @@ module nv_hdr_slice
     sh_lf_across_r <= sh_lf_across_nxt;
     sh_num_entry_r <= sh_num_entry_nxt;
     sh_offset_len_r <= sh_offset_len_nxt;
-    wt_luma_flags_r <= wt_luma_flags_nxt;
-    wt_chroma_flags_r <= wt_chroma_flags_nxt;
-    wt_comp_r <= wt_comp_nxt;
-    wt_r <= wt_nxt;
     num_curr_r <= num_curr_nxt;
   end
 
