@@ -16,12 +16,20 @@ Structure
 ======================= ==========================================================================
 module                  function
 ======================= ==========================================================================
-nv_hdr                  job control, NAL unit dispatch, activation of the parameter sets, picture
-                        setup, per-stream state, error events
-nv_hdr_bits             field reader: u(n), ue(v), se(v) and skips of up to 32 bits per cycle
+nv_hdr                  job control, NAL unit dispatch, picture setup, per-stream state, error
+                        events
+nv_hdr_bits             field reader: u(n), ue(v), se(v) and skips of up to 32 bits per cycle, and
+                        the check of what is left of a NAL unit after its trailing bits
+nv_hdr_act              activation: PPS and SPS record loads and the limits of the pair in use
+nv_hdr_seg              own and next segment addresses in tile scan, from the look-ahead
+nv_hdr_params           picture, slice and slice-header context fields from the active records
 nv_hdr_slice            slice segment header syntax, POC, long-term entries, list modification,
-                        pred_weight_table( ), entry points
-nv_hdr_ps               VPS, SPS and PPS syntax and record building
+                        entry points
+nv_hdr_pwt              pred_weight_table( )
+nv_hdr_ps               SPS syntax, record building and writing, dispatch to the parsers below
+nv_hdr_vps              VPS syntax, checked and dropped
+nv_hdr_ptl              profile_tier_level( ), for the VPS and the SPS
+nv_hdr_pps              PPS syntax
 nv_hdr_vui              vui_parameters( ) syntax, checked and dropped
 nv_hdr_hrd              hrd_parameters( ) and sub_layer_hrd_parameters( ), for the VPS and the VUI
 nv_hdr_scaling          scaling_list_data( ) and the default lists, in coded form
@@ -257,12 +265,17 @@ detail                              parser
 1 to 6                              st_ref_pic_set( ): 1 delta_idx_minus1, 2 abs_delta_rps_minus1,
                                     3 derived set above 16 entries, 4 num_negative_pics,
                                     5 num_positive_pics, 6 a delta POC
-nv_hdr_ps state                     VPS, SPS and PPS fields
+nv_hdr_ps state                     SPS fields
+64 plus the nv_hdr_vps state        VPS fields
+64 plus the nv_hdr_pps state        PPS fields
+112 plus the nv_hdr_ptl state       profile_tier_level( )
 128 plus the nv_hdr_scaling state   scaling_list_data( )
+160 plus the nv_hdr_act state       activation checks
 192 plus the nv_hdr_vui state       vui_parameters( )
 224 plus the nv_hdr_hrd state       hrd_parameters( )
 64 plus the nv_hdr_slice state      slice segment header fields
-nv_hdr state                        NAL unit header and activation checks
+48 plus the nv_hdr_pwt state        pred_weight_table( )
+nv_hdr state                        NAL unit header
 low byte of the missing POC         REF_MISSING
 =================================== ========================================================
 
@@ -313,14 +326,21 @@ Status
 Built: every module above, with the behaviour this document describes. The unit is clean under the
 lint and slang front ends and passes the synthesis front-end check.
 
-Tested (make test-hdr, 57 tests, all passing): the testbench plays Annex B files through its own
+Tested (make test-hdr, 66 tests, all passing): the testbench plays Annex B files through its own
 emulation-prevention removal and ring model (data arriving a few bytes per cycle), feeds look-ahead
 records with random gaps, models the parameter-set memory with 4 to 40 cycles of latency and random
 backpressure, and checks every picture parameter, tile boundary, scaling-list byte, slice parameter,
 reference list (as POCs), weight, entry point and the handover position against values derived from
 ffmpeg's trace_headers output by dv/hdr/trace_expect.py, which implements the derivations of the standard
 on its own. It checks that every parameter-set write stays inside one slot and that no read is issued
-while a write is unanswered. The suite runs:
+while a write is unanswered. It stands for nv_inter in returning released picture numbers after a random
+delay, and checks in every picture record that the picture's number is held by no other picture, that
+every DPB entry carries the number and the tiled reference-copy planes of the picture it names, and that
+every released number was held and is in no DPB entry. It stands for nv_ctl in reporting completions,
+with the damaged flag of a completion built from the picture's own damage, uses_damaged_ref and the
+completions of the slots in ref_jobs. Where the test asks for it, this flag is compared with the damage
+that the RPS of each picture implies (from trace_expect.py), and the damaged flag of every DPB entry
+with the completions seen so far. The suite runs:
 
 - every clip of dv/tests/cases;
 - directed streams from dv/hdr/gen_streams.py: an SPS at the largest short-term RPS, long-term and
@@ -329,22 +349,38 @@ while a write is unanswered. The suite runs:
   afterwards; an SPS larger than the job's buffers, refused with no write; a PPS whose tile columns
   outlive their SPS (PARAM_SET); a lost slice header concealed as a whole picture; a lost reference
   picture replaced by the concealment reference (REF_MISSING); a duplicated first slice in its job
-  (SLICE_ORDER); tiled pictures with several slices and dependent segments;
+  (SLICE_ORDER); tiled pictures with several slices and dependent segments; VPSs with timing information
+  and two hrd_parameters( ) over two sub-layers, one followed by a byte after its trailing bits
+  (RBSP_LEFTOVER); SPSs whose VUI carries hrd_parameters( ), with a field out of range after it, a
+  cpb_cnt_minus1 out of range (SYNTAX_RANGE) and a byte after the trailing bits; a picture of 4096 x 32
+  samples in 16 x 16 CTBs (256 CTB columns) with three tile columns and slices beyond column 255;
+- picture numbers reused after their release with 20 and 24 numbers in place of 512 (PIC_IDS), two
+  streams, a clip played six times with NEW_SEQUENCE, and acknowledgements up to 900 cycles late;
+- damage marking: a picture reported damaged at completion whose successors start after that
+  completion (DPB flag), or before it (ref_jobs), and a hierarchical-B clip with two damaged pictures;
 - a slow consumer, two runs from a random start state, a reset in mid-traffic and one while the first
   parameter-set write is unanswered, a kill before the job starts, two interleaved streams (three
   clips), and the small build, which decodes 8-bit streams and refuses 10-bit ones.
 
+At top level, p8_200x120_truncate2 (make test-top-full, compared with the reference model) passes with
+the NV12 planes in place of the tiled reference copy. With the copy it waits for the reference-copy path
+of nv_ctl, nv_sao and nv_inter, as dv/known_issues records.
+
 Not built or not tested:
 
-- hrd_parameters( ) is not parsed. An SPS with vui_hrd_parameters_present_flag = 1 is accepted without
-  checking the rest of its VUI. VPS fields after profile_tier_level( ) and PPS and SPS extension data
-  other than the range extension flags are not parsed.
+- nv_inter does not yet return released picture numbers on the top level, whose i_release is tied off,
+  so a decoder that has started 512 pictures since reset waits for a free number.
+- The picture record is read from live registers while its beats are sent. A completion during that
+  time can change the in_flight and damaged bits of a reference between two beats.
+- With cprms_present_flag = 0 the flags of the previous hrd_parameters( ) are kept as the standard says,
+  and ffmpeg's parser instead reads them as 0, so no test covers that case.
+- The data of VPS and SPS extensions other than the range extension flags is not parsed, and the
+  trailing bits of such a set are not checked. PPS trailing bits are not checked for leftover data.
 - A kill takes effect at the next NAL unit boundary. A kill in the middle of a job, a RASL picture
   skipped in the middle of a stream, an end of sequence NAL unit, long-term pictures with POC MSB cycles,
   B-slice list modification and the WPP entry-point limit have no directed test.
-- The DPB damaged flag covers nv_hdr's own faults and concealed whole pictures only, because no port
-  tells nv_hdr about CTUs that nv_ctu concealed.
 - When the DPB is full the new picture is not stored.
-- nv_hdr.sv, nv_hdr_ps.sv and nv_hdr_slice.sv are each above 1,200 lines, beyond the 600-line guide.
+- nv_hdr.sv (1,650 lines, of which about 550 are its state machine), nv_hdr_slice.sv (1,170) and
+  nv_hdr_ps.sv (1,100) are still above the 600-line guide.
 - Timing has not been analysed. The field reader (leading zeros, shift, compare) and the 16-way POC match
   are the longest single-cycle paths.
