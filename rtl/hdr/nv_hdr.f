@@ -1,6 +1,7 @@
 nv_hdr_pkg.sv
 nv_hdr_bits.sv
 nv_hdr_strps.sv
+nv_hdr_lt.sv
 nv_hdr_pwt.sv
 nv_hdr_slice.sv
 nv_hdr_scaling.sv

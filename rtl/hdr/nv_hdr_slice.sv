@@ -76,16 +76,8 @@ module nv_hdr_slice
     SH_ST_SPS,
     SH_ST_IDX,
     SH_SAO_LUMA,
-    SH_NUM_LT_SPS,
-    SH_NUM_LT_PICS,
+    SH_LT,
     SH_TMVP,
-    SH_LT_IDX,
-    SH_LT_LSB,
-    SH_LT_READ,
-    SH_LT_MSB,
-    SH_LT_MSB_FLAG,
-    SH_LT_USED,
-    SH_LT_NEXT,
     SH_OVERRIDE,
     SH_QP,
     SH_SAO_CHROMA,
@@ -137,20 +129,6 @@ module nv_hdr_slice
   logic [15:0]             sh_poc_lsb_nxt;
   poc_t                    sh_poc_r;
   poc_t                    sh_poc_nxt;
-  logic [3:0]              lt_sps_count_r;
-  logic [3:0]              lt_sps_count_nxt;
-  logic [4:0]              lt_total_r;
-  logic [4:0]              lt_total_nxt;
-  logic [3:0]              lt_index_r;
-  logic [3:0]              lt_index_nxt;
-  poc_t [15:0]             lt_poc_r;
-  poc_t [15:0]             lt_poc_nxt;
-  logic [15:0]             lt_used_r;
-  logic [15:0]             lt_used_nxt;
-  logic [15:0]             lt_msb_r;
-  logic [15:0]             lt_msb_nxt;
-  poc_t                    lt_cycle_r;
-  poc_t                    lt_cycle_nxt;
   logic                    sh_tmvp_r;
   logic                    sh_tmvp_nxt;
   logic                    sh_sao_luma_r;
@@ -232,10 +210,23 @@ module nv_hdr_slice
   poc_t                    poc_calc;
   logic [4:0]              curr_count;
   logic [5:0]              st_idx_bits;
-  logic [5:0]              lt_idx_bits;
   logic [5:0]              entry_bits;
   logic signed [7:0]       qp_bd_offset;
   logic [11:0]             max_entry;
+  logic                    lt_clear;
+  logic                    lt_start;
+  logic                    lt_done;
+  logic                    lt_fail;
+  logic [7:0]              lt_fail_detail;
+  logic                    lt_rd_valid;
+  rd_kind_e                lt_rd_kind;
+  logic [5:0]              lt_rd_width;
+  logic                    lt_ram_en;
+  logic [PS_RAM_AW-1:0]    lt_ram_addr;
+  logic [4:0]              lt_total;
+  poc_t [15:0]             lt_poc;
+  logic [15:0]             lt_used;
+  logic [15:0]             lt_msb;
   logic                    pwt_start;
   logic                    pwt_done;
   logic                    pwt_fail;
@@ -291,9 +282,8 @@ module nv_hdr_slice
   end
 
   assign curr_count   = popcount16(i_rps_used0, i_rps_num_neg) + popcount16(i_rps_used1, i_rps_num_pos) +
-                        popcount16(lt_used_r, lt_total_r);
+                        popcount16(lt_used, lt_total);
   assign st_idx_bits  = ceil_log2(8'(i_ctx.num_st_rps));
-  assign lt_idx_bits  = ceil_log2(8'(i_ctx.num_lt_sps));
   assign entry_bits   = ceil_log2(8'(num_curr_r));
   assign qp_bd_offset = 8'(6 * (32'(i_ctx.bit_depth_luma) - 8));
 
@@ -322,13 +312,6 @@ module nv_hdr_slice
     sh_output_nxt = sh_output_r;
     sh_poc_lsb_nxt = sh_poc_lsb_r;
     sh_poc_nxt = sh_poc_r;
-    lt_sps_count_nxt = lt_sps_count_r;
-    lt_total_nxt = lt_total_r;
-    lt_index_nxt = lt_index_r;
-    lt_poc_nxt = lt_poc_r;
-    lt_used_nxt = lt_used_r;
-    lt_msb_nxt = lt_msb_r;
-    lt_cycle_nxt = lt_cycle_r;
     sh_tmvp_nxt = sh_tmvp_r;
     sh_sao_luma_nxt = sh_sao_luma_r;
     sh_sao_chroma_nxt = sh_sao_chroma_r;
@@ -369,6 +352,8 @@ module nv_hdr_slice
     drop       = 1'b0;
     o_rd_valid = 1'b0;
     pwt_start  = 1'b0;
+    lt_clear   = 1'b0;
+    lt_start   = 1'b0;
     o_rd_kind  = RD_U;
     o_rd_width = 6'd1;
     o_rps_start = 1'b0;
@@ -497,9 +482,7 @@ module nv_hdr_slice
         end
       end
       SH_POC_LSB: begin
-        lt_total_nxt     = '0;
-        lt_sps_count_nxt = '0;
-        lt_used_nxt      = '0;
+        lt_clear = 1'b1;
         sh_tmvp_nxt      = 1'b0;
         if (nal_is_idr) begin
           sh_poc_lsb_nxt = '0;
@@ -561,99 +544,27 @@ module nv_hdr_slice
         if (i_rps_fail) begin
           fail = 1'b1;
         end else if (i_rps_done || loop_r == 9'd1) begin
-          lt_cycle_nxt = '0;
-          lt_index_nxt = '0;
           if (loop_r == 9'd1) begin
             state_nxt = SH_SAO_LUMA;
           end else if (i_ctx.long_term_present) begin
-            state_nxt = i_ctx.num_lt_sps != '0 ? SH_NUM_LT_SPS : SH_NUM_LT_PICS;
+            lt_start  = 1'b1;
+            state_nxt = SH_LT;
           end else begin
             state_nxt = i_ctx.temporal_mvp_enabled ? SH_TMVP : SH_SAO_LUMA;
           end
         end
       end
-      SH_NUM_LT_SPS: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail             = i_rd_value > 32'(i_ctx.num_lt_sps) || i_rd_value > 32'd16;
-          lt_sps_count_nxt = i_rd_value[3:0];
-          state_nxt        = SH_NUM_LT_PICS;
-        end
-      end
-      SH_NUM_LT_PICS: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          if (i_rd_value + 32'(lt_sps_count_r) + 32'(i_rps_num_neg) + 32'(i_rps_num_pos) > 32'd16) begin
-            fail = 1'b1;
-          end else begin
-            lt_total_nxt = 5'(i_rd_value) + 5'(lt_sps_count_r);
-            state_nxt    = i_rd_value + 32'(lt_sps_count_r) == '0 ? (i_ctx.temporal_mvp_enabled ? SH_TMVP : SH_SAO_LUMA) :
-                           lt_sps_count_r != '0 ? SH_LT_IDX : SH_LT_LSB;
-          end
-        end
-      end
-      SH_LT_IDX: begin
-        o_rd_valid = lt_idx_bits != '0;
-        o_rd_width = lt_idx_bits;
-        if (i_rd_done || lt_idx_bits == '0) begin
-          if (lt_idx_bits != '0 && i_rd_value >= 32'(i_ctx.num_lt_sps)) begin
-            fail = 1'b1;
-          end else begin
-            o_ram_en   = 1'b1;
-            o_ram_addr = PS_RAM_AW'(PS_RAM_SPS + SPS_W_LT) + PS_RAM_AW'(lt_idx_bits == '0 ? 2'd0 : i_rd_value[4:3]);
-            loop_nxt     = lt_idx_bits == '0 ? '0 : 9'(i_rd_value[2:0]);
-            state_nxt    = SH_LT_READ;
-          end
-        end
-      end
-      SH_LT_READ: begin
-        lt_poc_nxt[lt_index_r]  = 32'(i_ram_rdata[32*loop_r[2:0] +: 16]);
-        lt_used_nxt[lt_index_r] = i_ram_rdata[32*loop_r[2:0] + 16];
-        state_nxt               = SH_LT_MSB_FLAG;
-      end
-      SH_LT_LSB: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'(i_ctx.log2_max_poc_lsb);
-        if (i_rd_done) begin
-          lt_poc_nxt[lt_index_r] = i_rd_value;
-          state_nxt              = SH_LT_USED;
-        end
-      end
-      SH_LT_USED: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          lt_used_nxt[lt_index_r] = i_rd_value[0];
-          state_nxt               = SH_LT_MSB_FLAG;
-        end
-      end
-      SH_LT_MSB_FLAG: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          lt_msb_nxt[lt_index_r] = i_rd_value[0];
-          if (lt_index_r == '0 || 5'(lt_index_r) == 5'(lt_sps_count_r)) begin
-            lt_cycle_nxt = '0;
-          end
-          state_nxt = i_rd_value[0] ? SH_LT_MSB : SH_LT_NEXT;
-        end
-      end
-      SH_LT_MSB: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          lt_cycle_nxt = lt_cycle_r + i_rd_value;
-          lt_poc_nxt[lt_index_r] = sh_poc_r - ((lt_cycle_r + i_rd_value) << i_ctx.log2_max_poc_lsb) -
-                                   (sh_poc_r & lsb_mask) + lt_poc_r[lt_index_r];
-          state_nxt = SH_LT_NEXT;
-        end
-      end
-      SH_LT_NEXT: begin
-        lt_index_nxt = lt_index_r + 4'd1;
-        if (5'(lt_index_r) + 5'd1 == lt_total_r) begin
+      // long-term pictures in their own parser
+      SH_LT: begin
+        o_rd_valid = lt_rd_valid;
+        o_rd_kind  = lt_rd_kind;
+        o_rd_width = lt_rd_width;
+        o_ram_en   = lt_ram_en;
+        o_ram_addr = lt_ram_addr;
+        if (lt_fail) begin
+          fail = 1'b1;
+        end else if (lt_done) begin
           state_nxt = i_ctx.temporal_mvp_enabled ? SH_TMVP : SH_SAO_LUMA;
-        end else begin
-          state_nxt = 5'(lt_index_r) + 5'd1 < 5'(lt_sps_count_r) ? SH_LT_IDX : SH_LT_LSB;
         end
       end
       SH_TMVP: begin
@@ -1021,7 +932,37 @@ module nv_hdr_slice
   assign o_fail        = fail && state_r != SH_IDLE;
   assign o_fail_class  = fail_class;
   assign o_fail_detail = state_r == SH_ST_WAIT ? i_rps_fail_detail :
-                         state_r == SH_PWT ? pwt_fail_detail : 8'd64 + 8'(state_r);
+                         state_r == SH_PWT ? pwt_fail_detail :
+                         state_r == SH_LT ? lt_fail_detail : 8'd64 + 8'(state_r);
+
+  nv_hdr_lt u_lt (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_clear(lt_clear),
+    .i_start(lt_start),
+    .i_abort(i_abort),
+    .i_num_lt_sps(i_ctx.num_lt_sps),
+    .i_log2_max_poc_lsb(i_ctx.log2_max_poc_lsb),
+    .i_num_neg(i_rps_num_neg),
+    .i_num_pos(i_rps_num_pos),
+    .i_poc(sh_poc_r),
+    .i_lsb_mask(lsb_mask),
+    .o_done(lt_done),
+    .o_fail(lt_fail),
+    .o_fail_detail(lt_fail_detail),
+    .o_rd_valid(lt_rd_valid),
+    .o_rd_kind(lt_rd_kind),
+    .o_rd_width(lt_rd_width),
+    .i_rd_done(i_rd_done),
+    .i_rd_value(i_rd_value),
+    .o_ram_en(lt_ram_en),
+    .o_ram_addr(lt_ram_addr),
+    .i_ram_rdata(i_ram_rdata),
+    .o_total(lt_total),
+    .o_poc(lt_poc),
+    .o_used(lt_used),
+    .o_msb(lt_msb)
+  );
 
   nv_hdr_pwt u_pwt (
     .i_clk(i_clk),
@@ -1060,10 +1001,10 @@ module nv_hdr_slice
     o_hdr.slice_type   = sh_type_r;
     o_hdr.output_flag  = sh_output_r;
     o_hdr.poc          = sh_poc_r;
-    o_hdr.lt_total     = lt_total_r;
-    o_hdr.lt_poc       = lt_poc_r;
-    o_hdr.lt_used      = lt_used_r;
-    o_hdr.lt_msb       = lt_msb_r;
+    o_hdr.lt_total     = lt_total;
+    o_hdr.lt_poc       = lt_poc;
+    o_hdr.lt_used      = lt_used;
+    o_hdr.lt_msb       = lt_msb;
     o_hdr.tmvp         = sh_tmvp_r;
     o_hdr.sao_luma     = sh_sao_luma_r;
     o_hdr.sao_chroma   = sh_sao_chroma_r;
@@ -1120,13 +1061,6 @@ module nv_hdr_slice
     sh_output_r <= sh_output_nxt;
     sh_poc_lsb_r <= sh_poc_lsb_nxt;
     sh_poc_r <= sh_poc_nxt;
-    lt_sps_count_r <= lt_sps_count_nxt;
-    lt_total_r <= lt_total_nxt;
-    lt_index_r <= lt_index_nxt;
-    lt_poc_r <= lt_poc_nxt;
-    lt_used_r <= lt_used_nxt;
-    lt_msb_r <= lt_msb_nxt;
-    lt_cycle_r <= lt_cycle_nxt;
     sh_tmvp_r <= sh_tmvp_nxt;
     sh_sao_luma_r <= sh_sao_luma_nxt;
     sh_sao_chroma_r <= sh_sao_chroma_nxt;
