@@ -69,7 +69,7 @@ module nv_hdr_ps
     S_EXT, S_EXT_FLAGS, S_RANGE_EXT, S_STOP, S_DERIVE, S_DERIVE_SIZE, S_STAGE_MAIN, S_FLUSH_COUNT, S_FLUSH_LT,
     P_WAIT, P_STAGE,
     S_SCALING_WAIT,
-    W_START, W_WAIT,
+    W_RUN,
     PS_FINISH
   } ps_state_e;
 
@@ -108,8 +108,6 @@ module nv_hdr_ps
   logic [3:0]              acc_word_nxt;
   logic [2:0]              write_step_r;
   logic [2:0]              write_step_nxt;
-  logic                    mem_error_r;
-  logic                    mem_error_nxt;
   logic                    done_r;
   logic                    done_nxt;
   logic                    ok_r;
@@ -175,7 +173,9 @@ module nv_hdr_ps
   logic [15:0]             size_minus1;
   logic [4:0]              addr_bits;
   addr_t                   slot_base;
-  logic [6:0]              total_words;
+  logic                    psw_start;
+  logic                    psw_done;
+  logic                    psw_ok;
 
   assign stage_scaling = PS_RAM_AW'(PS_RAM_STAGE) + (is_sps_r ? PS_RAM_AW'(SPS_W_SCALING) : PS_RAM_AW'(PPS_W_SCALING));
   assign log2_ctb      = sps_r.log2_ctb;
@@ -216,7 +216,6 @@ module nv_hdr_ps
     conf_nxt            = conf_r;
     acc_word_nxt        = acc_word_r;
     write_step_nxt      = write_step_r;
-    mem_error_nxt       = mem_error_r;
     done_nxt            = 1'b0;
     ok_nxt              = ok_r;
     ext_other_nxt       = ext_other_r;
@@ -237,15 +236,11 @@ module nv_hdr_ps
     o_ram_we            = 1'b0;
     o_ram_addr          = '0;
     o_ram_wdata         = '0;
-    o_wr_start          = 1'b0;
-    o_wr_addr           = slot_base;
-    o_wr_words          = '0;
-    o_wr_ram_base       = PS_RAM_AW'(PS_RAM_STAGE);
+    psw_start           = 1'b0;
     acc_clear           = 1'b0;
     acc_put             = 1'b0;
     acc_slot            = count_r[2:0];
     acc_value           = '0;
-    total_words         = '0;
 
     case (state_r)
       PS_IDLE: begin
@@ -253,7 +248,6 @@ module nv_hdr_ps
           is_sps_nxt  = i_nal_type == NAL_SPS;
           sps_nxt     = '0;
           ok_nxt      = 1'b0;
-          mem_error_nxt = 1'b0;
           acc_clear   = 1'b1;
           pps_start   = i_nal_type != NAL_VPS && i_nal_type != NAL_SPS;
           vps_start   = i_nal_type == NAL_VPS;
@@ -785,7 +779,8 @@ module nv_hdr_ps
         write_step_nxt = write_step_r + 3'd1;
         if (write_step_r[0]) begin
           write_step_nxt = '0;
-          state_nxt      = W_START;
+          psw_start      = 1'b1;
+          state_nxt      = W_RUN;
         end
       end
 
@@ -822,7 +817,8 @@ module nv_hdr_ps
         write_step_nxt = write_step_r + 3'd1;
         if (write_step_r == 3'd2) begin
           write_step_nxt = '0;
-          state_nxt      = W_START;
+          psw_start      = 1'b1;
+          state_nxt      = W_RUN;
         end
       end
 
@@ -842,63 +838,11 @@ module nv_hdr_ps
         end
       end
 
-      // record write, in runs of words that were built
-      W_START: begin
-        if (is_sps_r) begin
-          case (write_step_r)
-            3'd0: begin
-              o_wr_words    = 7'(SPS_W_RPS);
-              o_wr_start    = 1'b1;
-            end
-            3'd1: begin
-              o_wr_words    = sps_r.num_st_rps;
-              o_wr_addr     = slot_base + ADDR_W'(SPS_W_RPS * WORD_BYTES);
-              o_wr_ram_base = PS_RAM_AW'(PS_RAM_STAGE + SPS_W_RPS);
-              o_wr_start    = sps_r.num_st_rps != '0;
-            end
-            3'd2: begin
-              o_wr_words    = 7'(SPS_W_SCALING - SPS_W_LT);
-              o_wr_addr     = slot_base + ADDR_W'(SPS_W_LT * WORD_BYTES);
-              o_wr_ram_base = PS_RAM_AW'(PS_RAM_STAGE + SPS_W_LT);
-              o_wr_start    = 1'b1;
-            end
-            default: begin
-              o_wr_words    = 7'(SCALING_WORDS);
-              o_wr_addr     = slot_base + ADDR_W'(SPS_W_SCALING * WORD_BYTES);
-              o_wr_ram_base = PS_RAM_AW'(PS_RAM_STAGE + SPS_W_SCALING);
-              o_wr_start    = sps_r.scaling_list_enabled;
-            end
-          endcase
-          total_words = 7'd4;
-        end else begin
-          if (write_step_r == 3'd0) begin
-            o_wr_words = 7'(PPS_W_SCALING);
-            o_wr_start = 1'b1;
-          end else begin
-            o_wr_words    = 7'(SCALING_WORDS);
-            o_wr_addr     = slot_base + ADDR_W'(PPS_W_SCALING * WORD_BYTES);
-            o_wr_ram_base = PS_RAM_AW'(PS_RAM_STAGE + PPS_W_SCALING);
-            o_wr_start    = pps.scaling_list_present;
-          end
-          total_words = 7'd2;
-        end
-        write_step_nxt = write_step_r + 3'd1;
-        if (o_wr_start) begin
-          state_nxt = W_WAIT;
-        end else if (7'(write_step_r) + 7'd1 == total_words) begin
-          ok_nxt    = !mem_error_r;
+      // record write in its own unit
+      W_RUN: begin
+        if (psw_done) begin
+          ok_nxt    = psw_ok;
           state_nxt = PS_FINISH;
-        end
-      end
-      W_WAIT: begin
-        if (i_mem_done) begin
-          mem_error_nxt = mem_error_r || i_mem_error;
-          if ((is_sps_r && write_step_r == 3'd4) || (!is_sps_r && write_step_r == 3'd2)) begin
-            ok_nxt    = !(mem_error_r || i_mem_error);
-            state_nxt = PS_FINISH;
-          end else begin
-            state_nxt = W_START;
-          end
         end
       end
 
@@ -931,6 +875,25 @@ module nv_hdr_ps
                                 hrd_fail ? hrd_fail_detail :
                                 state_r == S_VUI_WAIT ? vui_fail_detail :
                                 8'(state_r);
+
+  nv_hdr_psw u_psw (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_start(psw_start),
+    .i_is_sps(is_sps_r),
+    .i_slot_base(slot_base),
+    .i_num_st_rps(sps_r.num_st_rps),
+    .i_sps_scaling(sps_r.scaling_list_enabled),
+    .i_pps_scaling(pps.scaling_list_present),
+    .o_done(psw_done),
+    .o_ok(psw_ok),
+    .o_wr_start(o_wr_start),
+    .o_wr_addr(o_wr_addr),
+    .o_wr_words(o_wr_words),
+    .o_wr_ram_base(o_wr_ram_base),
+    .i_mem_done(i_mem_done),
+    .i_mem_error(i_mem_error)
+  );
 
   nv_hdr_vui u_vui (
     .i_clk(i_clk),
@@ -1064,7 +1027,6 @@ module nv_hdr_ps
       count_r             <= '0;
       write_step_r        <= '0;
       acc_word_r          <= '0;
-      mem_error_r         <= 1'b0;
       is_sps_r            <= 1'b0;
       sub_layers_r        <= '0;
     end else begin
@@ -1074,7 +1036,6 @@ module nv_hdr_ps
       count_r             <= count_nxt;
       write_step_r        <= write_step_nxt;
       acc_word_r          <= acc_word_nxt;
-      mem_error_r         <= mem_error_nxt;
       is_sps_r            <= is_sps_nxt;
       sub_layers_r        <= sub_layers_nxt;
     end
