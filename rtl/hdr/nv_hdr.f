@@ -14,6 +14,7 @@ nv_hdr_psw.sv
 nv_hdr_ps.sv
 nv_hdr_mem.sv
 nv_hdr_state.sv
+nv_hdr_rps.sv
 nv_hdr_dpb.sv
 nv_hdr_params.sv
 nv_hdr_act.sv

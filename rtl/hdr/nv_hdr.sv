@@ -58,12 +58,6 @@ module nv_hdr #(
   localparam logic [5:0] NAL_PPS      = 6'd34;
   localparam logic [5:0] NAL_EOS      = 6'd36;
 
-  localparam logic [2:0] RPS_ST_BEFORE = 3'd0;
-  localparam logic [2:0] RPS_ST_AFTER  = 3'd1;
-  localparam logic [2:0] RPS_ST_FOLL   = 3'd2;
-  localparam logic [2:0] RPS_LT_CURR   = 3'd3;
-  localparam logic [2:0] RPS_LT_FOLL   = 3'd4;
-
   typedef enum logic [6:0] {
     H_IDLE,
     H_JOB_LOAD,
@@ -191,8 +185,9 @@ module nv_hdr #(
   logic [31:0]             out_entry;
 
   // loop state
-  logic [8:0]              loop_r;
-  logic [8:0]              loop_nxt;
+  logic                    walk_start;
+  logic                    walk_done;
+  logic                    walk_mark_all;
 
   // picture
   poc_t                    pic_poc_r;
@@ -395,7 +390,6 @@ module nv_hdr #(
   logic                    no_rasl;
   poc_t                    max_lsb;
   poc_t                    lsb_mask;
-  logic [3:0]              rps_index;
   logic                    act_abort;
 
   assign nal_is_slice = nal_type_r <= 6'd9 || (nal_type_r >= NAL_BLA_W_LP && nal_type_r <= NAL_CRA);
@@ -409,7 +403,6 @@ module nv_hdr #(
   // picture order count LSB mask of the active SPS
   assign max_lsb  = 32'd1 << sps.log2_max_poc_lsb;
   assign lsb_mask = max_lsb - 32'd1;
-  assign rps_index    = loop_r <= 9'd16 ? 4'(loop_r - 9'd1) : loop_r <= 9'd32 ? 4'(loop_r - 9'd17) : 4'(loop_r - 9'd33);
 
   // a reference is in flight while the job that decodes it has not completed
   always_comb begin
@@ -544,7 +537,7 @@ module nv_hdr #(
     slot_pic_nxt         = slot_pic_r;
     nal_type_nxt         = nal_type_r;
     tid_nxt              = tid_r;
-    loop_nxt             = loop_r;
+    walk_start           = 1'b0;
     pic_poc_nxt          = pic_poc_r;
     pic_slot_nxt         = pic_slot_r;
     pic_slot_valid_nxt   = pic_slot_valid_r;
@@ -579,11 +572,7 @@ module nv_hdr #(
     state_load_start     = 1'b0;
     state_store_start    = 1'b0;
     dpb_rps_begin        = 1'b0;
-    dpb_mark_all         = 1'b0;
-    dpb_rps_valid        = 1'b0;
-    dpb_rps_kind         = RPS_ST_FOLL;
-    dpb_rps_poc          = '0;
-    dpb_rps_lsb_only     = 1'b0;
+    dpb_mark_all         = walk_mark_all;
     dpb_finish           = 1'b0;
     dpb_insert           = 1'b0;
     dpb_insert_entry     = '0;
@@ -746,7 +735,6 @@ module nv_hdr #(
         end
       end
 
-
       // activation in its own unit, between the parts of the slice segment header
       H_ACT: begin
         if (act_fail) begin
@@ -782,43 +770,16 @@ module nv_hdr #(
           act_start = 1'b1;
           state_nxt = H_ACT;
         end else if (slice_done) begin
-          loop_nxt      = '0;
           dpb_rps_begin = sh.first;
+          walk_start    = sh.first;
           state_nxt     = sh.first ? H_PIC_RPS : (sh.slice_type == SLICE_I || sh.dependent ? H_SEG : H_LIST);
         end
       end
 
-
       // new picture: POC, RPS against the DPB, marking
       H_PIC_RPS: begin
-        loop_nxt = loop_r + 9'd1;
-        if (loop_r == '0) begin
-          dpb_mark_all = nal_is_irap && no_rasl;
-        end else if (loop_r <= 9'd16) begin
-          if (loop_r - 9'd1 < 9'(sh.lt_total)) begin
-            dpb_rps_valid    = 1'b1;
-            dpb_rps_kind     = sh.lt_used[rps_index] ? RPS_LT_CURR : RPS_LT_FOLL;
-            dpb_rps_poc      = sh.lt_msb[rps_index] ? sh.lt_poc[rps_index] : sh.lt_poc[rps_index] & lsb_mask;
-            dpb_rps_lsb_only = !sh.lt_msb[rps_index];
-          end else begin
-            loop_nxt = 9'd17;
-          end
-        end else if (loop_r <= 9'd32) begin
-          if (loop_r - 9'd17 < 9'(rps_num_neg) && !nal_is_idr) begin
-            dpb_rps_valid = 1'b1;
-            dpb_rps_kind  = rps_used0[rps_index] ? RPS_ST_BEFORE : RPS_ST_FOLL;
-            dpb_rps_poc   = sh.poc + 32'($signed(rps_s0[rps_index]));
-          end else begin
-            loop_nxt = 9'd33;
-          end
-        end else begin
-          if (loop_r - 9'd33 < 9'(rps_num_pos) && !nal_is_idr) begin
-            dpb_rps_valid = 1'b1;
-            dpb_rps_kind  = rps_used1[rps_index] ? RPS_ST_AFTER : RPS_ST_FOLL;
-            dpb_rps_poc   = sh.poc + 32'($signed(rps_s1[rps_index]));
-          end else begin
-            state_nxt = H_PIC_FINISH;
-          end
+        if (walk_done) begin
+          state_nxt = H_PIC_FINISH;
         end
         if (dpb_missing) begin
           err_valid_nxt     = 1'b1;
@@ -981,7 +942,6 @@ module nv_hdr #(
         conceal_slot_nxt  = misc_r.last_slot;
         pic_poc_nxt       = (misc_r.last_valid ? dpb_entries[misc_r.last_slot].poc : misc_r.prev_tid0_poc) + 32'd1;
         dpb_rps_begin     = 1'b1;
-        loop_nxt          = '0;
         state_nxt         = H_PIC_FINISH;
       end
       H_END_EMIT: begin
@@ -1295,6 +1255,32 @@ module nv_hdr #(
     .o_entry(state_entry)
   );
 
+  nv_hdr_rps u_walk (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_start(walk_start),
+    .i_mark_all(nal_is_irap && no_rasl),
+    .i_idr(nal_is_idr),
+    .i_poc(sh.poc),
+    .i_lsb_mask(lsb_mask),
+    .i_lt_total(sh.lt_total),
+    .i_lt_poc(sh.lt_poc),
+    .i_lt_used(sh.lt_used),
+    .i_lt_msb(sh.lt_msb),
+    .i_num_neg(rps_num_neg),
+    .i_num_pos(rps_num_pos),
+    .i_used0(rps_used0),
+    .i_used1(rps_used1),
+    .i_s0(rps_s0),
+    .i_s1(rps_s1),
+    .o_mark_all(walk_mark_all),
+    .o_valid(dpb_rps_valid),
+    .o_kind(dpb_rps_kind),
+    .o_poc(dpb_rps_poc),
+    .o_lsb_only(dpb_rps_lsb_only),
+    .o_done(walk_done)
+  );
+
   nv_hdr_dpb u_dpb (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -1506,7 +1492,6 @@ module nv_hdr #(
       pic_slot_valid_r   <= 1'b0;
       pic_damaged_r      <= 1'b0;
       conceal_valid_r    <= 1'b0;
-      loop_r             <= '0;
     end else begin
       state_r            <= state_nxt;
       killed_r           <= killed_nxt;
@@ -1525,7 +1510,6 @@ module nv_hdr #(
       pic_slot_valid_r   <= pic_slot_valid_nxt;
       pic_damaged_r      <= pic_damaged_nxt;
       conceal_valid_r    <= conceal_valid_nxt;
-      loop_r             <= loop_nxt;
     end
   end
 
