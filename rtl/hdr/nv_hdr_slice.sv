@@ -99,7 +99,6 @@ module nv_hdr_slice
     SH_DBK_DISABLE,
     SH_BETA,
     SH_TC,
-    SH_OFFSET_LEN,
     SH_ENTRY,
     SH_EXT_SKIP,
     SH_ALIGN0
@@ -179,10 +178,6 @@ module nv_hdr_slice
   logic signed [3:0]       sh_tc_nxt;
   logic                    sh_lf_across_r;
   logic                    sh_lf_across_nxt;
-  logic [8:0]              sh_num_entry_r;
-  logic [8:0]              sh_num_entry_nxt;
-  logic [4:0]              sh_offset_len_r;
-  logic [4:0]              sh_offset_len_nxt;
   logic                    indep_valid_r;
   logic                    indep_valid_nxt;
   logic [8:0]              loop_r;
@@ -212,7 +207,16 @@ module nv_hdr_slice
   logic [5:0]              st_idx_bits;
   logic [5:0]              entry_bits;
   logic signed [7:0]       qp_bd_offset;
-  logic [11:0]             max_entry;
+  logic                    entry_start;
+  logic                    entry_done;
+  logic                    entry_fail;
+  err_class_e              entry_fail_class;
+  logic [7:0]              entry_fail_detail;
+  logic                    entry_rd_valid;
+  rd_kind_e                entry_rd_kind;
+  logic [5:0]              entry_rd_width;
+  logic [8:0]              num_entry;
+  logic [4:0]              offset_len;
   logic                    lt_clear;
   logic                    lt_start;
   logic                    lt_done;
@@ -287,16 +291,6 @@ module nv_hdr_slice
   assign entry_bits   = ceil_log2(8'(num_curr_r));
   assign qp_bd_offset = 8'(6 * (32'(i_ctx.bit_depth_luma) - 8));
 
-  always_comb begin
-    if (i_ctx.tiles_enabled && i_ctx.entropy_coding_sync) begin
-      max_entry = 12'(32'(i_ctx.num_tile_cols_minus1 + 5'd1) * 32'(i_ctx.height_ctbs) - 32'd1);
-    end else if (i_ctx.tiles_enabled) begin
-      max_entry = 12'(32'(i_ctx.num_tile_cols_minus1 + 5'd1) * 32'(i_ctx.num_tile_rows_minus1 + 5'd1) - 32'd1);
-    end else begin
-      max_entry = 12'(i_ctx.height_ctbs) - 12'd1;
-    end
-  end
-
   assign o_rps_idx = state_r == SH_ST_IDX ? 7'(i_rd_value) :
                      state_r == SH_ST_SPS && i_rd_value[0] ? 7'd0 : i_ctx.num_st_rps;
 
@@ -337,8 +331,6 @@ module nv_hdr_slice
     sh_beta_nxt = sh_beta_r;
     sh_tc_nxt = sh_tc_r;
     sh_lf_across_nxt = sh_lf_across_r;
-    sh_num_entry_nxt = sh_num_entry_r;
-    sh_offset_len_nxt = sh_offset_len_r;
     indep_valid_nxt = indep_valid_r;
     loop_nxt = loop_r;
     list_sel_nxt = list_sel_r;
@@ -360,7 +352,7 @@ module nv_hdr_slice
     o_rps_load  = 1'b0;
     o_ram_en    = 1'b0;
     o_ram_addr  = PS_RAM_AW'(PS_RAM_SPS + SPS_W_LT);
-    o_entry_we  = 1'b0;
+    entry_start = 1'b0;
 
     case (state_r)
       SH_IDLE: begin
@@ -373,8 +365,6 @@ module nv_hdr_slice
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
           sh_first_nxt      = i_rd_value[0];
-          sh_num_entry_nxt  = '0;
-          sh_offset_len_nxt = '0;
           sh_no_output_nxt  = 1'b0;
           sh_dependent_nxt = 1'b0;
           sh_addr_nxt      = '0;
@@ -823,43 +813,20 @@ module nv_hdr_slice
           end
         end
       end
+      // entry points in their own parser
       SH_NUM_ENTRY: begin
-        sh_num_entry_nxt  = '0;
-        sh_offset_len_nxt = '0;
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          sh_num_entry_nxt = i_rd_value[8:0];
-          loop_nxt         = '0;
-          // the entry-point RAM holds 512 offsets, fewer than tiles with WPP can need in the largest pictures
-          if (i_rd_value > 32'(max_entry)) begin
-            fail = 1'b1;
-          end else if (i_rd_value >= 32'(MAX_ENTRY)) begin
-            fail       = 1'b1;
-            fail_class = ERR_UNSUPPORTED;
-          end
-          state_nxt = i_rd_value != '0 ? SH_OFFSET_LEN :
-                      i_ctx.slice_header_extension_present ? SH_EXT_LEN : SH_ALIGN1;
-        end
-      end
-      SH_OFFSET_LEN: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail              = i_rd_value > 32'd31;
-          sh_offset_len_nxt = i_rd_value[4:0];
-          state_nxt         = SH_ENTRY;
-        end
+        entry_start = 1'b1;
+        state_nxt   = SH_ENTRY;
       end
       SH_ENTRY: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'(sh_offset_len_r) + 6'd1;
-        if (i_rd_done) begin
-          o_entry_we = 1'b1;
-          loop_nxt     = loop_r + 9'd1;
-          if (loop_r + 9'd1 == sh_num_entry_r) begin
-            state_nxt = i_ctx.slice_header_extension_present ? SH_EXT_LEN : SH_ALIGN1;
-          end
+        o_rd_valid = entry_rd_valid;
+        o_rd_kind  = entry_rd_kind;
+        o_rd_width = entry_rd_width;
+        if (entry_fail) begin
+          fail       = 1'b1;
+          fail_class = entry_fail_class;
+        end else if (entry_done) begin
+          state_nxt = i_ctx.slice_header_extension_present ? SH_EXT_LEN : SH_ALIGN1;
         end
       end
       SH_EXT_LEN: begin
@@ -933,7 +900,35 @@ module nv_hdr_slice
   assign o_fail_class  = fail_class;
   assign o_fail_detail = state_r == SH_ST_WAIT ? i_rps_fail_detail :
                          state_r == SH_PWT ? pwt_fail_detail :
-                         state_r == SH_LT ? lt_fail_detail : 8'd64 + 8'(state_r);
+                         state_r == SH_LT ? lt_fail_detail :
+                         state_r == SH_ENTRY ? entry_fail_detail : 8'd64 + 8'(state_r);
+
+  nv_hdr_entry u_entry (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_clear(state_r == SH_FIRST && i_rd_done),
+    .i_start(entry_start),
+    .i_abort(i_abort),
+    .i_tiles_enabled(i_ctx.tiles_enabled),
+    .i_entropy_coding_sync(i_ctx.entropy_coding_sync),
+    .i_num_tile_cols_minus1(i_ctx.num_tile_cols_minus1),
+    .i_num_tile_rows_minus1(i_ctx.num_tile_rows_minus1),
+    .i_height_ctbs(i_ctx.height_ctbs),
+    .o_done(entry_done),
+    .o_fail(entry_fail),
+    .o_fail_class(entry_fail_class),
+    .o_fail_detail(entry_fail_detail),
+    .o_rd_valid(entry_rd_valid),
+    .o_rd_kind(entry_rd_kind),
+    .o_rd_width(entry_rd_width),
+    .i_rd_done(i_rd_done),
+    .i_rd_value(i_rd_value),
+    .o_entry_we(o_entry_we),
+    .o_entry_index(o_entry_index),
+    .o_entry(o_entry),
+    .o_num_entry(num_entry),
+    .o_offset_len(offset_len)
+  );
 
   nv_hdr_lt u_lt (
     .i_clk(i_clk),
@@ -987,8 +982,6 @@ module nv_hdr_slice
     .o_weight(o_weight)
   );
 
-  assign o_entry_index  = loop_r;
-  assign o_entry        = i_rd_value;
 
   always_comb begin
     o_hdr              = '0;
@@ -1029,8 +1022,8 @@ module nv_hdr_slice
     o_hdr.beta         = sh_beta_r;
     o_hdr.tc           = sh_tc_r;
     o_hdr.lf_across    = sh_lf_across_r;
-    o_hdr.num_entry    = sh_num_entry_r;
-    o_hdr.offset_len   = sh_offset_len_r;
+    o_hdr.num_entry    = num_entry;
+    o_hdr.offset_len   = offset_len;
     o_hdr.num_curr     = num_curr_r;
   end
 
@@ -1086,8 +1079,6 @@ module nv_hdr_slice
     sh_beta_r <= sh_beta_nxt;
     sh_tc_r <= sh_tc_nxt;
     sh_lf_across_r <= sh_lf_across_nxt;
-    sh_num_entry_r <= sh_num_entry_nxt;
-    sh_offset_len_r <= sh_offset_len_nxt;
     num_curr_r <= num_curr_nxt;
   end
 
