@@ -23,10 +23,13 @@ nv_hdr_bits             field reader: u(n), ue(v), se(v) and skips of up to 32 b
 nv_hdr_act              activation: PPS and SPS record loads and the limits of the pair in use
 nv_hdr_seg              own and next segment addresses in tile scan, from the look-ahead
 nv_hdr_params           picture, slice and slice-header context fields from the active records
-nv_hdr_slice            slice segment header syntax, POC, long-term entries, list modification,
-                        entry points
+nv_hdr_rps              the RPS of a new picture against the DPB, one entry a cycle
+nv_hdr_slice            slice segment header syntax, POC, list modification
+nv_hdr_lt               long-term pictures of the slice segment header
 nv_hdr_pwt              pred_weight_table( )
-nv_hdr_ps               SPS syntax, record building and writing, dispatch to the parsers below
+nv_hdr_entry            entry points
+nv_hdr_ps               SPS syntax, record building, dispatch to the parsers below
+nv_hdr_psw              record write in runs of built words
 nv_hdr_vps              VPS syntax, checked and dropped
 nv_hdr_ptl              profile_tier_level( ), for the VPS and the SPS
 nv_hdr_pps              PPS syntax
@@ -274,7 +277,9 @@ nv_hdr_ps state                     SPS fields
 192 plus the nv_hdr_vui state       vui_parameters( )
 224 plus the nv_hdr_hrd state       hrd_parameters( )
 64 plus the nv_hdr_slice state      slice segment header fields
+32 plus the nv_hdr_lt state         long-term pictures
 48 plus the nv_hdr_pwt state        pred_weight_table( )
+60 plus the nv_hdr_entry state      entry points
 nv_hdr state                        NAL unit header
 low byte of the missing POC         REF_MISSING
 =================================== ========================================================
@@ -380,7 +385,8 @@ Not built or not tested:
   skipped in the middle of a stream, an end of sequence NAL unit, long-term pictures with POC MSB cycles,
   B-slice list modification and the WPP entry-point limit have no directed test.
 - When the DPB is full the new picture is not stored.
-- nv_hdr.sv (1,650 lines, of which about 550 are its state machine), nv_hdr_slice.sv (1,170) and
-  nv_hdr_ps.sv (1,100) are still above the 600-line guide.
+- The combinational blocks of nv_hdr.sv, nv_hdr_slice.sv and nv_hdr_ps.sv hold about 580, 650 and 660
+  lines, slightly above the 600-line guide. With declarations and instances the files hold 1,640, 1,100
+  and 1,060 lines.
 - Timing has not been analysed. The field reader (leading zeros, shift, compare) and the 16-way POC match
   are the longest single-cycle paths.
