@@ -211,7 +211,9 @@ Picture numbers
 ~~~~~~~~~~~~~~~
 
 Every picture takes a picture number (pic_id_t) at its start, after the DPB marking. Free numbers are kept
-in a queue that is filled with 0 to 511 in the 512 cycles after reset, so taking one needs no search. A
+in a queue that is filled with 0 to PIC_IDS - 1 in the PIC_IDS cycles after reset, so taking one needs no
+search. PIC_IDS is a parameter of nv_hdr, 512 by default, which the testbench lowers to reach reuse in
+short runs. A
 number is released when its picture leaves the last DPB that holds it: the RPS marking, an IRAP picture
 with NoRaslOutputFlag = 1, a job with NEW_SEQUENCE (the stream's stored entries are loaded and dropped),
 and a started picture that gets no DPB entry (full DPB) at the end of its job. Released numbers wait in a
