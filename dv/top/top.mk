@@ -12,7 +12,13 @@ QP22_CLIPS   := $(sort $(basename $(notdir $(wildcard $(TOP_CASES)/intra*_qp22.h
 # damaged copies of clean clips, CLIP:MODE:UNIT, decoded as NAME_MODEUNIT and compared with the model
 TOP_DAMAGED  := intra8_64x64:truncate:1 intra8_200x120:flip:1 p8_200x120:truncate:2 b8_hier_200x120:flip:3
 
-.PHONY: top-refs top-model-refs test-top-full perf-ctu perf-bins top-verilate
+# one clip for each error class that a byte edit raises (ARG of damage_clip.py, with - for a byte offset)
+TOP_CLASSES  := p8_crop_100x60:xor:50-80 intra8_64x64:set:87-ffff writer_intra_main10:xor:230-10 \
+                intra8_nosignhide:xor:89-80 p10_72x40:drop:4 p8_crop_100x60:drop:1 b8_slices:dup:6 \
+                writer_deblock_sao:xor:37-02 p10_72x40:xor:914-40 b8_slices:dup:5 p10_72x40:xor:912-02
+TOP_DAMAGED  += $(TOP_CLASSES)
+
+.PHONY: top-refs top-model-refs top-iso test-top-full perf-ctu perf-bins top-verilate
 
 # ffmpeg's pictures of every clip, made at test time
 top-refs:
@@ -28,7 +34,19 @@ top-model-refs: top-refs $(MODEL_BIN)
 	done
 	dv/top/model_refs.sh $(MODEL_BIN) $(TOP_CASES) $(TOP_DIR)/damaged -- $(TOP_DIR)/model $(TOP_DIR)/ref
 
-test-top: top-model-refs
+# clean and damaged clips in one folder, with ffmpeg's pictures for the clean ones and the model's for the damaged,
+# for the stream-isolation tests
+TOP_ISO := $(abspath $(TOP_DIR))/iso
+top-iso: top-model-refs
+	@mkdir -p $(TOP_ISO)/cases $(TOP_ISO)/ref
+	ln -sf $(abspath $(TOP_CASES))/*.hevc $(abspath $(TOP_DIR))/damaged/*.hevc $(TOP_ISO)/cases/
+	ln -sf $(abspath $(TOP_DIR))/ref/* $(TOP_ISO)/ref/
+	for spec in $(TOP_DAMAGED); do \
+	  set -- $$(echo $$spec | tr : ' '); \
+	  ln -sf $(abspath $(TOP_DIR))/model/$$1_$$2$$3.yuv $(abspath $(TOP_DIR))/model/$$1_$$2$$3.info $(TOP_ISO)/ref/; \
+	done
+
+test-top: top-iso
 
 test-top-full: top-model-refs
 	dv/bin/run_suite top/full $(BUILD)
