@@ -117,10 +117,8 @@ module nv_hdr #(
   logic                    conceal_mode_nxt;
   logic                    abandon_r;
   logic                    abandon_nxt;
-  logic                    job_error_r;
   logic                    drop_r;
   logic                    drop_nxt;
-  logic                    job_error_nxt;
   // jobs whose picture is still being written, by job slot
   logic [MAX_JOBS-1:0]     slot_busy_r;
   logic [MAX_JOBS-1:0]     slot_busy_nxt;
@@ -530,7 +528,6 @@ module nv_hdr #(
     skipped_nxt          = skipped_r;
     conceal_mode_nxt     = conceal_mode_r;
     abandon_nxt          = abandon_r;
-    job_error_nxt        = job_error_r;
     drop_nxt             = drop_r;
     act_abort            = 1'b0;
     slot_busy_nxt        = slot_busy_r;
@@ -614,7 +611,6 @@ module nv_hdr #(
           skipped_nxt      = 1'b0;
           conceal_mode_nxt = 1'b0;
           abandon_nxt      = 1'b0;
-          job_error_nxt    = 1'b0;
           state_load_start = 1'b1;
           state_nxt        = H_JOB_LOAD;
         end
@@ -785,7 +781,6 @@ module nv_hdr #(
           err_valid_nxt     = 1'b1;
           err_nxt.err_class = ERR_REF_MISSING;
           err_nxt.detail    = dpb_missing_poc;
-          job_error_nxt     = 1'b1;
         end
       end
       H_PIC_FINISH: begin
@@ -793,7 +788,6 @@ module nv_hdr #(
           err_valid_nxt     = 1'b1;
           err_nxt.err_class = ERR_REF_MISSING;
           err_nxt.detail    = dpb_missing_poc;
-          job_error_nxt     = 1'b1;
         end
         dpb_finish = 1'b1;
         state_nxt  = H_PIC_FINISH_WAIT;
@@ -969,8 +963,9 @@ module nv_hdr #(
         if (pic_started_r && pic_slot_valid_r) begin
           dpb_insert                       = 1'b1;
           dpb_insert_entry.valid           = 1'b1;
-          dpb_insert_entry.damaged         = job_error_r || conceal_mode_r || pic_info_r.uses_damaged_ref ||
-                                             pic_damaged_r;
+          // a fault of nv_hdr damages the picture only through the CTUs it leaves to concealment, which its
+          // completion reports
+          dpb_insert_entry.damaged         = conceal_mode_r || pic_info_r.uses_damaged_ref || pic_damaged_r;
           dpb_insert_entry.job             = job_r.job;
           dpb_insert_entry.pic_id          = pic_id_r;
           dpb_insert_entry.poc             = pic_poc_r;
@@ -1011,7 +1006,6 @@ module nv_hdr #(
         err_nxt.detail    = state_r == H_PS ? ps_fail_detail :
                             state_r == H_SLICE ? slice_fail_detail :
                             state_r == H_ACT ? act_fail_detail : 8'(state_r);
-        job_error_nxt     = 1'b1;
       end
       ps_abort = 1'b1;
       if (conceal_mode_r) begin
@@ -1484,7 +1478,6 @@ module nv_hdr #(
       skipped_r          <= 1'b0;
       conceal_mode_r     <= 1'b0;
       abandon_r          <= 1'b0;
-      job_error_r        <= 1'b0;
       drop_r             <= 1'b0;
       slot_busy_r        <= '0;
       pic_info_valid_r   <= 1'b0;
@@ -1502,7 +1495,6 @@ module nv_hdr #(
       skipped_r          <= skipped_nxt;
       conceal_mode_r     <= conceal_mode_nxt;
       abandon_r          <= abandon_nxt;
-      job_error_r        <= job_error_nxt;
       drop_r             <= drop_nxt;
       slot_busy_r        <= slot_busy_nxt;
       pic_info_valid_r   <= pic_info_valid_nxt;
