@@ -233,9 +233,10 @@ back as nv_inter processes records already sent, so the wait ends.
 Damage
 ~~~~~~
 
-A DPB entry is damaged when its picture had a fault in nv_hdr, was concealed as a whole picture, used a
-damaged or missing picture of RefPicSetStCurrBefore, StCurrAfter or LtCurr, or completed with the
-damaged flag of its completion record. The last is known only at completion: i_job_done_damaged marks the
+A DPB entry is damaged when its picture was concealed as a whole picture, used a damaged or missing
+picture of RefPicSetStCurrBefore, StCurrAfter or LtCurr, or completed with the damaged flag of its
+completion record. A fault found by nv_hdr damages a picture only through the CTUs that it leaves to
+concealment, which the completion reports, so a skipped duplicate slice segment damages nothing. The last is known only at completion: i_job_done_damaged marks the
 picture that the job wrote, by its picture number, in the current DPB and in a 512-bit flag vector that is
 applied to entries loaded from the state table of any stream. The vector bit is cleared when the number
 is taken again.
@@ -369,14 +370,12 @@ with the completions seen so far. The suite runs:
   parameter-set write is unanswered, a kill before the job starts, two interleaved streams (three
   clips), and the small build, which decodes 8-bit streams and refuses 10-bit ones.
 
-At top level, p8_200x120_truncate2 (make test-top-full, compared with the reference model) passes with
-the NV12 planes in place of the tiled reference copy. With the copy it waits for the reference-copy path
-of nv_ctl, nv_sao and nv_inter, as dv/known_issues records.
+At top level, p8_200x120_truncate2 of the full suite (make test-top-full, run as a single case, compared
+with the reference model) passes, damaged flags included. damage_truncate_p8 fails in its testbench,
+which takes every picture but the truncated one for clean (dv/known_issues).
 
 Not built or not tested:
 
-- nv_inter does not yet return released picture numbers on the top level, whose i_release is tied off,
-  so a decoder that has started 512 pictures since reset waits for a free number.
 - The picture record is read from live registers while its beats are sent. A completion during that
   time can change the in_flight and damaged bits of a reference between two beats.
 - With cprms_present_flag = 0 the flags of the previous hrd_parameters( ) are kept as the standard says,
