@@ -2,3 +2,4 @@
 -F ../../rtl/dbf/nv_dbf.f
 tb_nv_dbf.sv
 ref_dbf.c
++incdir+.

@@ -3,18 +3,6 @@ module tb_nv_sao;
   import nv_axi_pkg::*;
   import nv_dbf_pkg::*;
 
-  import "DPI-C" function void sao_init(input int w, input int h, input int log2, input int bdl, input int bdc,
-                                         input int tiles);
-  import "DPI-C" function void sao_set_sample(input int c, input int x, input int y, input int value);
-  import "DPI-C" function int sao_get_sample(input int c, input int x, input int y);
-  import "DPI-C" function void sao_set_ctb(input int cx, input int cy, input int c, input int type_idx,
-                                            input int band, input int eo_class, input int o0, input int o1,
-                                            input int o2, input int o3);
-  import "DPI-C" function void sao_set_ctb_info(input int cx, input int cy, input int keep_low, input int keep_high,
-                                                 input int slice, input int addr_ts, input int across_slices,
-                                                 input int tile);
-  import "DPI-C" function void sao_run();
-
   localparam int MAX_W = 2048;
   localparam int MAX_H = 512;
   localparam int WATCHDOG_CYCLES = 2_000_000;
@@ -100,8 +88,7 @@ module tb_nv_sao;
   int height;
   int log2_ctb;
   int size;
-  int bd;
-  int p010;
+  int bd_luma;
   int width_ctbs;
   int height_ctbs;
   int stall_percent;
@@ -109,15 +96,13 @@ module tb_nv_sao;
   int job;
 
   int pic_in[3][MAX_H][MAX_W];
-  byte memory[longint];
 
   dbk_rec_t dbk_queue[$];
   mf_rec_t mf_queue[$];
   mf_entry_t mf_sent[longint];
 
-  function automatic int rand_range(int low, int high);
-    return low + int'($urandom_range(high - low));
-  endfunction
+  `include "bench_util.svh"
+  `include "sao_bench.svh"
 
   task automatic push_samples(int chroma, int x_start, int x_end, int y_start, int y_end);
     for (int y = y_start; y < y_end; y++) begin
@@ -166,8 +151,8 @@ module tb_nv_sao;
     pic.width_ctbs = CTB_X_W'(width_ctbs);
     pic.height_ctbs = CTB_Y_W'(height_ctbs);
     pic.log2_ctb = 3'(log2_ctb);
-    pic.bit_depth_luma = 4'(bd);
-    pic.bit_depth_chroma = 4'(bd);
+    pic.bit_depth_luma = 4'(bd_luma);
+    pic.bit_depth_chroma = 4'(bd_luma);
     for (int index = 0; index < PIC_PARAM_BEATS; index++) begin
       dbk_rec_t rec;
       param_beat_t beat;
@@ -185,8 +170,8 @@ module tb_nv_sao;
       for (int y = 0; y < (c ? height / 2 : height); y++) begin
         for (int x = 0; x < (c ? width / 2 : width); x++) begin
           int value;
-          value = ((x * 3 + y * 5) % 200 + rand_range(-3, 3)) << (bd - 8);
-          pic_in[c][y][x] = value < 0 ? 0 : (value > (1 << bd) - 1 ? (1 << bd) - 1 : value);
+          value = ((x * 3 + y * 5) % 200 + rand_range(-3, 3)) << (bd_luma - 8);
+          pic_in[c][y][x] = value < 0 ? 0 : (value > (1 << bd_luma) - 1 ? (1 << bd_luma) - 1 : value);
           sao_set_sample(c, x, y, pic_in[c][y][x]);
         end
       end
@@ -306,10 +291,7 @@ module tb_nv_sao;
     end
   endtask
 
-  // ---------------------------------------------------------------------------
-  // drivers and the write memory
-  // ---------------------------------------------------------------------------
-
+  // drivers
   task automatic drive_dbk();
     while (dbk_queue.size() > 0) begin
       dbk_valid <= $urandom_range(99) >= stall_percent;
@@ -320,142 +302,9 @@ module tb_nv_sao;
     dbk_valid <= 1'b0;
   endtask
 
-  task automatic drive_mf();
-    while (mf_queue.size() > 0) begin
-      mf_valid <= $urandom_range(99) >= stall_percent;
-      mf <= mf_queue[0];
-      @(posedge clk);
-      if (mf_valid && mf_ready) void'(mf_queue.pop_front());
-    end
-    mf_valid <= 1'b0;
-  endtask
-
-  // one write port: requests and beats in order, a response some cycles after a burst's last beat
-  mem_wr_req_t pic_reqs[$];
-  mem_wr_req_t mfw_reqs[$];
-  int pic_beat_index;
-  int mfw_beat_index;
-  int pic_pending[$];
-  int mfw_pending[$];
-  int pic_bursts;
-  int mfw_bursts;
-  int pic_beat_count;
-
-  // beats may come before their request; they wait here
-  mem_wr_data_t pic_beats[$];
-  mem_wr_data_t mfw_beats[$];
-
-  task automatic write_beat(ref mem_wr_req_t reqs[$], ref int beat_index, input mem_wr_data_t data,
-                            ref int pending[$], ref int bursts);
-    mem_wr_req_t req;
-    longint address;
-    req = reqs[0];
-    address = longint'(req.addr) + 32 * beat_index;
-    if (req.addr[4:0] != 5'd0) begin
-      $error("write request not 32-byte aligned: %h", req.addr);
-      errors++;
-    end
-    if ((longint'(req.addr) >> 12) != ((longint'(req.addr) + 32 * (int'(req.len) + 1) - 1) >> 12)) begin
-      $error("write burst crosses 4 KB: %h len %0d", req.addr, req.len);
-      errors++;
-    end
-    for (int k = 0; k < 32; k++) begin
-      if (data.strb[k]) memory[address + k] = data.data[8 * k +: 8];
-    end
-    if (data.last != (beat_index == int'(req.len))) begin
-      $error("WLAST %0d on beat %0d of a %0d-beat burst", data.last, beat_index, int'(req.len) + 1);
-      errors++;
-    end
-    if (beat_index == int'(req.len)) begin
-      void'(reqs.pop_front());
-      beat_index = 0;
-      pending.push_back(rand_range(2, 40));
-      bursts++;
-    end else begin
-      beat_index++;
-    end
-  endtask
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      pic_req_ready <= $urandom_range(99) >= stall_percent;
-      pic_data_ready <= $urandom_range(99) >= stall_percent;
-      mfw_req_ready <= $urandom_range(99) >= stall_percent;
-      mfw_data_ready <= $urandom_range(99) >= stall_percent;
-      if (pic_req_valid && pic_req_ready) pic_reqs.push_back(pic_req);
-      if (mfw_req_valid && mfw_req_ready) mfw_reqs.push_back(mfw_req);
-      if (pic_data_valid && pic_data_ready) begin
-        pic_beats.push_back(pic_data);
-        pic_beat_count++;
-      end
-      if (mfw_data_valid && mfw_data_ready) mfw_beats.push_back(mfw_data);
-      while (pic_beats.size() > 0 && pic_reqs.size() > 0) begin
-        write_beat(pic_reqs, pic_beat_index, pic_beats.pop_front(), pic_pending, pic_bursts);
-      end
-      while (mfw_beats.size() > 0 && mfw_reqs.size() > 0) begin
-        write_beat(mfw_reqs, mfw_beat_index, mfw_beats.pop_front(), mfw_pending, mfw_bursts);
-      end
-      pic_rsp_valid <= 1'b0;
-      mfw_rsp_valid <= 1'b0;
-      if (pic_pending.size() > 0) begin
-        if (pic_pending[0] == 0) begin
-          void'(pic_pending.pop_front());
-          pic_rsp_valid <= 1'b1;
-        end else begin
-          pic_pending[0]--;
-        end
-      end
-      if (mfw_pending.size() > 0) begin
-        if (mfw_pending[0] == 0) begin
-          void'(mfw_pending.pop_front());
-          mfw_rsp_valid <= 1'b1;
-        end else begin
-          mfw_pending[0]--;
-        end
-      end
-    end
-  end
-
   // rows below the watermark must be in memory already
   int last_rows;
   int done_seen;
-
-  function automatic int read_sample(int c, int x, int y);
-    longint base = c == 0 ? LUMA_BASE : CHROMA_BASE;
-    longint address;
-    int value;
-    if (c == 0) address = base + longint'(y) * PITCH + (p010 ? 2 * x : x);
-    else address = base + longint'(y) * PITCH + (p010 ? 4 * x + 2 * (c - 1) : 2 * x + (c - 1));
-    if (p010) begin
-      if (!memory.exists(address) || !memory.exists(address + 1)) return -1;
-      value = (int'(memory[address + 1]) & 255) * 256 + (int'(memory[address]) & 255);
-      return value >> (16 - bd);
-    end
-    if (!memory.exists(address)) return -1;
-    return int'(memory[address]) & 255;
-  endfunction
-
-  // byte b of row y of a plane in the tiled reference copy
-  function automatic longint copy_address(longint base, int b, int y);
-    return base + longint'(8 * PITCH) * (y / 8) + 256 * (b / 32) + 32 * (y % 8) + b % 32;
-  endfunction
-
-  function automatic int read_copy_sample(int c, int x, int y);
-    longint base = c == 0 ? REF_LUMA_BASE : REF_CHROMA_BASE;
-    int b;
-    longint address;
-    int value;
-    if (c == 0) b = p010 ? 2 * x : x;
-    else b = p010 ? 4 * x + 2 * (c - 1) : 2 * x + (c - 1);
-    address = copy_address(base, b, y);
-    if (p010) begin
-      if (!memory.exists(address) || !memory.exists(copy_address(base, b + 1, y))) return -1;
-      value = (int'(memory[copy_address(base, b + 1, y)]) & 255) * 256 + (int'(memory[address]) & 255);
-      return value >> (16 - bd);
-    end
-    if (!memory.exists(address)) return -1;
-    return int'(memory[address]) & 255;
-  endfunction
 
   always @(posedge clk) begin
     if (rst_n && wm.active && int'(wm.sample_rows) != last_rows && int'(wm.sample_rows) <= height) begin
@@ -485,50 +334,6 @@ module tb_nv_sao;
       done_seen++;
     end
   end
-
-  // the reference copy, tile by tile: every sample of the picture, and no byte outside it
-  function automatic int compare_copy();
-    int mismatches = 0;
-    int bytes_per_sample = p010 ? 2 : 1;
-    for (int plane = 0; plane < 2; plane++) begin
-      int rows = plane ? height / 2 : height;
-      int row_bytes = width * bytes_per_sample;
-      for (int ty = 0; ty < (rows + 7) / 8; ty++) begin
-        for (int tx = 0; tx < (row_bytes + 31) / 32; tx++) begin
-          int tile_errors = 0;
-          for (int y = 8 * ty; y < 8 * ty + 8 && y < rows; y++) begin
-            for (int x = 32 * tx / bytes_per_sample; x < (32 * tx + 32) / bytes_per_sample && x < width; x++) begin
-              int c = plane == 0 ? 0 : 1 + x % 2;
-              int sx = plane == 0 ? x : x / 2;
-              int seen = read_copy_sample(c, sx, y);
-              int expected = sao_get_sample(c, sx, y);
-              if (seen != expected) tile_errors++;
-            end
-          end
-          if (tile_errors != 0) begin
-            if (mismatches < 40) $error("copy plane %0d tile (%0d,%0d): %0d samples differ", plane, tx, ty, tile_errors);
-            mismatches += tile_errors;
-          end
-        end
-      end
-    end
-    foreach (memory[address]) begin
-      longint offset;
-      int plane;
-      int y;
-      int b;
-      if (address < REF_LUMA_BASE || address >= REF_CHROMA_BASE + 40'h10_0000) continue;
-      plane = address >= REF_CHROMA_BASE;
-      offset = address - (plane ? REF_CHROMA_BASE : REF_LUMA_BASE);
-      y = 8 * int'(offset / (8 * PITCH)) + int'(offset % 256) / 32;
-      b = 32 * int'((offset % (8 * PITCH)) / 256) + int'(offset % 32);
-      if (y >= (plane ? height / 2 : height) || b >= width * bytes_per_sample) begin
-        if (mismatches < 40) $error("copy plane %0d: byte %0d of row %0d lies outside the picture", plane, b, y);
-        mismatches++;
-      end
-    end
-    return mismatches;
-  endfunction
 
   task automatic compare();
     int mismatches = 0;
@@ -564,9 +369,9 @@ module tb_nv_sao;
     if (!$value$plusargs("width=%d", width)) width = 200;
     if (!$value$plusargs("height=%d", height)) height = 120;
     if (!$value$plusargs("log2ctb=%d", log2_ctb)) log2_ctb = 6;
-    if (!$value$plusargs("bd=%d", bd)) bd = 8;
+    if (!$value$plusargs("bd=%d", bd_luma)) bd_luma = 8;
     if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 20;
-    p010 = bd > 8;
+    p010 = bd_luma > 8;
     job = 5;
     size = 1 << log2_ctb;
     width_ctbs = (width + size - 1) / size;
@@ -585,7 +390,7 @@ module tb_nv_sao;
     pic_rsp = '0;
     mfw_rsp = '0;
 
-    sao_init(width, height, log2_ctb, bd, bd, 1);
+    sao_init(width, height, log2_ctb, bd_luma, bd_luma, 1);
     build();
     sao_run();
     changed = 0;
@@ -594,7 +399,7 @@ module tb_nv_sao;
         if (sao_get_sample(0, x, y) != pic_in[0][y][x]) changed++;
       end
     end
-    $display("%0dx%0d CTB %0d, %0d-bit: the reference changes %0d luma samples", width, height, size, bd, changed);
+    $display("%0dx%0d CTB %0d, %0d-bit: the reference changes %0d luma samples", width, height, size, bd_luma, changed);
     if (changed == 0) begin
       $error("the test picture has no SAO change");
       errors++;
@@ -619,7 +424,7 @@ module tb_nv_sao;
       longint per_ctu_tenths;
       per_ctu_tenths = longint'(pic_beat_count) * 40960 / (longint'(width) * longint'(height));
       $display("FIGURE write beats per 64x64 CTU: %0d.%0d (%0d beats, %0d-bit, budget %0d for 10 bits)",
-               per_ctu_tenths / 10, per_ctu_tenths % 10, pic_beat_count, bd, BEAT_BUDGET);
+               per_ctu_tenths / 10, per_ctu_tenths % 10, pic_beat_count, bd_luma, BEAT_BUDGET);
       if ($test$plusargs("budget") && per_ctu_tenths > 10 * BEAT_BUDGET) begin
         $error("write beats per CTU over the budget of %0d", BEAT_BUDGET);
         errors++;
