@@ -27,18 +27,6 @@ module nv_dbf_engine
   output chroma_word_t [7:0]            o_chroma_wr_data
 );
 
-  localparam int unsigned ROW_LUMA_DEPTH   = MAX_PIC_WIDTH / 4;
-  localparam int unsigned ROW_CHROMA_DEPTH = MAX_PIC_WIDTH / 8;
-  localparam int unsigned COL_LUMA_DEPTH   = MAX_PIC_HEIGHT / 4;
-  localparam int unsigned COL_CHROMA_DEPTH = MAX_PIC_HEIGHT / 8;
-  localparam int unsigned ABOVE_DEPTH      = MAX_PIC_WIDTH / 8;
-  localparam int unsigned COLUMN_DEPTH     = MAX_PIC_HEIGHT / 8;
-  localparam int unsigned ROW_LUMA_AW      = $clog2(ROW_LUMA_DEPTH);
-  localparam int unsigned ROW_CHROMA_AW    = $clog2(ROW_CHROMA_DEPTH);
-  localparam int unsigned COL_LUMA_AW      = $clog2(COL_LUMA_DEPTH);
-  localparam int unsigned COL_CHROMA_AW    = $clog2(COL_CHROMA_DEPTH);
-  localparam int unsigned ABOVE_AW         = $clog2(ABOVE_DEPTH);
-  localparam int unsigned COLUMN_AW        = $clog2(COLUMN_DEPTH);
   localparam int unsigned LUMA_INFO_W      = 1 + 7 + 5;
   localparam int unsigned CHROMA_INFO_W    = 1 + 6 + 4 + 4 * 2 * 2 * 2 * SAMPLE_W;
 
@@ -80,113 +68,17 @@ module nv_dbf_engine
   side_t [7:0]          above_r;
   column_entry_t [7:0]  left_r;
 
-  // ---------------------------------------------------------------------------
-  // segment parameters
-  // ---------------------------------------------------------------------------
-
-  // the maps and context are passed whole; each derivation reads the fields of its own direction
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic seg_param_t vertical_param(input logic [2:0] column, input logic [3:0] segment,
-                                                input map_t map, input ctu_ctx_t ctx,
-                                                input column_entry_t [7:0] left, input logic [Y_W-1:0] top);
-    seg_param_t   param;
-    logic [5:0]   block_q;
-    logic [5:0]   block_p;
-    logic [QP_W-1:0] qp_p;
-    logic         intra_p;
-    logic         keep_p;
-    logic         cbf_p;
-    logic         concealed_p;
-    logic         boundary;
-    logic         edge_here;
-    logic         enabled;
-    logic         intra_q;
-    logic         cbf_q;
-    block_q  = {segment[3:1], column};
-    block_p  = {segment[3:1], column - 3'd1};
-    boundary = column == 3'd0;
-    if (boundary) begin
-      qp_p        = left[segment[3:1]].side.qp;
-      intra_p     = left[segment[3:1]].side.intra;
-      keep_p      = left[segment[3:1]].side.keep;
-      cbf_p       = left[segment[3:1]].side.cbf[segment[0]];
-      concealed_p = left[segment[3:1]].side.concealed;
-    end else begin
-      qp_p        = map.qp[block_p];
-      intra_p     = map.intra[block_p];
-      keep_p      = map.keep[block_p];
-      cbf_p       = map.cbf[{segment, column - 3'd1, 1'b1}];
-      concealed_p = 1'b0;
-    end
-    intra_q   = map.intra[block_q];
-    cbf_q     = map.cbf[{segment, column, 1'b0}];
-    edge_here = boundary || map.v_tu[{column, segment}] || map.v_pu[{column, segment}];
-    enabled   = !ctx.deblocking_disabled && !ctx.info.concealed
-                && (!boundary || (ctx.info.filter_left && !concealed_p))
-                && 13'(top) + 13'({segment, 2'b00}) < 13'(ctx.height);
-    param.bs  = !enabled || !edge_here ? 2'd0
-              : (intra_p || intra_q) ? 2'd2
-              : ((boundary || map.v_tu[{column, segment}]) && (cbf_p || cbf_q)) ? 2'd1
-              : map.v_mv[{column, segment}] ? 2'd1 : 2'd0;
-    param.qp_avg           = 7'((8'(signed'(qp_p)) + 8'(signed'(map.qp[block_q])) + 8'sd1) >>> 1);
-    param.beta_offset_div2 = ctx.beta_offset_div2;
-    param.tc_offset_div2   = ctx.tc_offset_div2;
-    param.keep_p           = keep_p;
-    param.keep_q           = map.keep[block_q];
-    return param;
-  endfunction
-
-  // group is the CTB's 4-column group (0 .. size/4 - 1)
-  function automatic seg_param_t horizontal_param(input logic [2:0] line, input logic [3:0] group,
-                                                  input map_t map, input ctu_ctx_t ctx,
-                                                  input side_t [7:0] above, input logic [X_W-1:0] left_x);
-    seg_param_t   param;
-    logic [5:0]   block_q;
-    logic [5:0]   block_p;
-    logic [QP_W-1:0] qp_p;
-    logic         intra_p;
-    logic         keep_p;
-    logic         cbf_p;
-    logic         concealed_p;
-    logic         boundary;
-    logic         edge_here;
-    logic         enabled;
-    logic         intra_q;
-    logic         cbf_q;
-    block_q  = {line, group[3:1]};
-    block_p  = {line - 3'd1, group[3:1]};
-    boundary = line == 3'd0;
-    if (boundary) begin
-      qp_p        = above[group[3:1]].qp;
-      intra_p     = above[group[3:1]].intra;
-      keep_p      = above[group[3:1]].keep;
-      cbf_p       = above[group[3:1]].cbf[group[0]];
-      concealed_p = above[group[3:1]].concealed;
-    end else begin
-      qp_p        = map.qp[block_p];
-      intra_p     = map.intra[block_p];
-      keep_p      = map.keep[block_p];
-      cbf_p       = map.cbf[{line - 3'd1, 1'b1, group}];
-      concealed_p = 1'b0;
-    end
-    intra_q   = map.intra[block_q];
-    cbf_q     = map.cbf[{line, 1'b0, group}];
-    edge_here = boundary || map.h_tu[{line, group}] || map.h_pu[{line, group}];
-    enabled   = !ctx.deblocking_disabled && !ctx.info.concealed
-                && (!boundary || (ctx.info.filter_top && !concealed_p))
-                && 14'(left_x) + 14'({group, 2'b00}) < 14'(ctx.width);
-    param.bs  = !enabled || !edge_here ? 2'd0
-              : (intra_p || intra_q) ? 2'd2
-              : ((boundary || map.h_tu[{line, group}]) && (cbf_p || cbf_q)) ? 2'd1
-              : map.h_mv[{line, group}] ? 2'd1 : 2'd0;
-    param.qp_avg           = 7'((8'(signed'(qp_p)) + 8'(signed'(map.qp[block_q])) + 8'sd1) >>> 1);
-    param.beta_offset_div2 = ctx.beta_offset_div2;
-    param.tc_offset_div2   = ctx.tc_offset_div2;
-    param.keep_p           = keep_p;
-    param.keep_q           = map.keep[block_q];
-    return param;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  // neighbour memory ports
+  luma_word_t [3:0]    row_luma_rd_data;
+  chroma_word_t [3:0]  row_chroma_rd_data;
+  luma_word_t [3:0]    col_luma_rd_data;
+  chroma_word_t [3:0]  col_chroma_rd_data;
+  side_t               above_rd_data;
+  column_entry_t       column_rd_data;
+  logic                above_wr_en;
+  side_t               above_wr_data;
+  logic                column_wr_en;
+  column_entry_t       column_wr_data;
 
   // ---------------------------------------------------------------------------
   // counters
@@ -376,131 +268,6 @@ module nv_dbf_engine
   end
 
   // ---------------------------------------------------------------------------
-  // row and column buffers, side memories
-  // ---------------------------------------------------------------------------
-
-  logic [3:0]                   row_luma_rd_en;
-  logic [ROW_LUMA_AW-1:0]       row_luma_rd_addr;
-  luma_word_t [3:0]             row_luma_rd_data;
-  logic                         row_luma_wr_en;
-  logic [ROW_LUMA_AW-1:0]       row_luma_wr_addr;
-  luma_word_t [3:0]             row_luma_wr_data;
-  logic                         row_chroma_rd_en;
-  logic [ROW_CHROMA_AW-1:0]     row_chroma_rd_addr;
-  chroma_word_t [3:0]           row_chroma_rd_data;
-  logic                         row_chroma_wr_en;
-  logic [ROW_CHROMA_AW-1:0]     row_chroma_wr_addr;
-  chroma_word_t [3:0]           row_chroma_wr_data;
-  logic                         edge_chroma_rd;
-  logic                         edge_chroma_rd_r;
-  chroma_word_t [3:0]           edge_chroma_rd_data;
-  logic                         edge_chroma_wr;
-  logic                         col_luma_rd_en;
-  logic [COL_LUMA_AW-1:0]       col_luma_rd_addr;
-  luma_word_t [3:0]             col_luma_rd_data;
-  logic                         col_luma_wr_en;
-  logic [COL_LUMA_AW-1:0]       col_luma_wr_addr;
-  luma_word_t [3:0]             col_luma_wr_data;
-  logic                         col_chroma_rd_en;
-  logic [COL_CHROMA_AW-1:0]     col_chroma_rd_addr;
-  chroma_word_t [3:0]           col_chroma_rd_data;
-  logic                         col_chroma_wr_en;
-  logic [COL_CHROMA_AW-1:0]     col_chroma_wr_addr;
-  chroma_word_t [3:0]           col_chroma_wr_data;
-  logic                         above_rd_en;
-  logic [ABOVE_AW-1:0]          above_rd_addr;
-  side_t                        above_rd_data;
-  logic                         above_wr_en;
-  logic [ABOVE_AW-1:0]          above_wr_addr;
-  side_t                        above_wr_data;
-  logic                         column_rd_en;
-  logic [COLUMN_AW-1:0]         column_rd_addr;
-  column_entry_t                column_rd_data;
-  logic                         column_wr_en;
-  logic [COLUMN_AW-1:0]         column_wr_addr;
-  column_entry_t                column_wr_data;
-
-  for (genvar row = 0; row < 4; row++) begin : g_lines
-    nv_ram_1r1w #(
-      .WIDTH(LUMA_WORD_W),
-      .DEPTH(ROW_LUMA_DEPTH)
-    ) u_row_luma (
-      .i_clk(i_clk),
-      .i_rd_en(row_luma_rd_en[row]),
-      .i_rd_addr(row_luma_rd_addr),
-      .o_rd_data(row_luma_rd_data[row]),
-      .i_wr_en(row_luma_wr_en),
-      .i_wr_addr(row_luma_wr_addr),
-      .i_wr_data(row_luma_wr_data[row])
-    );
-
-    nv_ram_1r1w #(
-      .WIDTH(CHROMA_WORD_W),
-      .DEPTH(ROW_CHROMA_DEPTH)
-    ) u_row_chroma (
-      .i_clk(i_clk),
-      .i_rd_en(row_chroma_rd_en),
-      .i_rd_addr(row_chroma_rd_addr),
-      .o_rd_data(row_chroma_rd_data[row]),
-      .i_wr_en(row_chroma_wr_en),
-      .i_wr_addr(row_chroma_wr_addr),
-      .i_wr_data(row_chroma_wr_data[row])
-    );
-
-    nv_ram_1r1w #(
-      .WIDTH(LUMA_WORD_W),
-      .DEPTH(COL_LUMA_DEPTH)
-    ) u_col_luma (
-      .i_clk(i_clk),
-      .i_rd_en(col_luma_rd_en),
-      .i_rd_addr(col_luma_rd_addr),
-      .o_rd_data(col_luma_rd_data[row]),
-      .i_wr_en(col_luma_wr_en),
-      .i_wr_addr(col_luma_wr_addr),
-      .i_wr_data(col_luma_wr_data[row])
-    );
-
-    nv_ram_1r1w #(
-      .WIDTH(CHROMA_WORD_W),
-      .DEPTH(COL_CHROMA_DEPTH)
-    ) u_col_chroma (
-      .i_clk(i_clk),
-      .i_rd_en(col_chroma_rd_en),
-      .i_rd_addr(col_chroma_rd_addr),
-      .o_rd_data(col_chroma_rd_data[row]),
-      .i_wr_en(col_chroma_wr_en),
-      .i_wr_addr(col_chroma_wr_addr),
-      .i_wr_data(col_chroma_wr_data[row])
-    );
-  end
-
-  nv_ram_1r1w #(
-    .WIDTH($bits(side_t)),
-    .DEPTH(ABOVE_DEPTH)
-  ) u_above (
-    .i_clk(i_clk),
-    .i_rd_en(above_rd_en),
-    .i_rd_addr(above_rd_addr),
-    .o_rd_data(above_rd_data),
-    .i_wr_en(above_wr_en),
-    .i_wr_addr(above_wr_addr),
-    .i_wr_data(above_wr_data)
-  );
-
-  nv_ram_1r1w #(
-    .WIDTH($bits(column_entry_t)),
-    .DEPTH(COLUMN_DEPTH)
-  ) u_column (
-    .i_clk(i_clk),
-    .i_rd_en(column_rd_en),
-    .i_rd_addr(column_rd_addr),
-    .o_rd_data(column_rd_data),
-    .i_wr_en(column_wr_en),
-    .i_wr_addr(column_wr_addr),
-    .i_wr_data(column_wr_data)
-  );
-
-  // ---------------------------------------------------------------------------
   // prefill: rows above from the row buffers, columns on the left from the column buffers.
   // The chroma column reads take odd steps so that their bank writes miss the chroma row writes.
   // ---------------------------------------------------------------------------
@@ -682,17 +449,6 @@ module nv_dbf_engine
     wb_step_r            <= step_r;
   end
 
-  // word of a given row and word index among the eight bank outputs
-  function automatic luma_word_t luma_pick(input luma_word_t [7:0] data, input logic [2:0] row_low,
-                                           input logic word_odd);
-    return data[luma_bank(row_low, word_odd)];
-  endfunction
-
-  function automatic chroma_word_t chroma_pick(input chroma_word_t [7:0] data, input logic [1:0] row_low,
-                                               input logic word_odd);
-    return data[chroma_bank(row_low, word_odd)];
-  endfunction
-
   sample_t [3:0][7:0] luma_lines;
   sample_t [3:0][7:0] chroma_lines;
   logic [3:0][1:0][1:0][2*SAMPLE_W-1:0] chroma_kept;
@@ -817,204 +573,38 @@ module nv_dbf_engine
     prefill_step_r <= prefill_step[4:0];
   end
 
-  always_comb begin
-    logic        out_vertical;
-    logic [6:0]  out_row0;
-    logic [4:0]  out_word0;
-    logic        chroma_vertical;
-    logic [5:0]  chroma_row_start;
-    logic [3:0]  chroma_word_start;
-    logic [3:0][1:0][1:0][2*SAMPLE_W-1:0] kept;
-    logic [6:0]   row;
-    logic [4:0]   word;
-    luma_word_t   data;
-    logic [6:0]   col_row;
-    logic [5:0]   chroma_row;
-    logic [3:0]   chroma_word;
-    chroma_word_t chroma_data;
-    logic [5:0]   chroma_col_row;
-    row            = '0;
-    word           = '0;
-    data           = '0;
-    col_row        = '0;
-    chroma_row     = '0;
-    chroma_word    = '0;
-    chroma_data    = '0;
-    chroma_col_row = '0;
-    {out_vertical, out_row0, out_word0} = luma_out_info;
-    {chroma_vertical, chroma_row_start, chroma_word_start, kept} = chroma_out_info;
-    o_luma_wr_en     = '0;
-    o_luma_wr_addr   = '0;
-    o_luma_wr_data   = '0;
-    o_chroma_wr_en   = '0;
-    o_chroma_wr_addr = '0;
-    o_chroma_wr_data = '0;
-    if (luma_out_valid) begin
-      for (int position = 0; position < 8; position++) begin
-        if (out_vertical) begin
-          row  = out_row0 + 7'(position & 3);
-          word = out_word0 + 5'(position >> 2);
-          data = position < 4 ? luma_out_line[position & 3][3:0] : luma_out_line[position & 3][7:4];
-        end else begin
-          row  = out_row0 + 7'(position);
-          word = out_word0;
-          for (int line = 0; line < 4; line++) begin
-            data[SAMPLE_W * line +: SAMPLE_W] = luma_out_line[line][position];
-          end
-        end
-        o_luma_wr_en[luma_bank(row[2:0], word[0])]   = 1'b1;
-        o_luma_wr_addr[luma_bank(row[2:0], word[0])] = luma_addr(row, word);
-        o_luma_wr_data[luma_bank(row[2:0], word[0])] = data;
-      end
-    end else if (prefill_row_luma_r || prefill_col_luma_r) begin
-      for (int index = 0; index < 4; index++) begin
-        if (prefill_row_luma_r) begin
-          o_luma_wr_en[luma_bank(3'(index), prefill_step_r[0])]   = 1'b1;
-          o_luma_wr_addr[luma_bank(3'(index), prefill_step_r[0])] = luma_addr(7'(index), prefill_step_r);
-          o_luma_wr_data[luma_bank(3'(index), prefill_step_r[0])] = row_luma_rd_data[index];
-        end
-        if (prefill_col_luma_r) begin
-          col_row = 7'd4 + 7'({prefill_step_r[3:0], 2'b00}) + 7'(index);
-          o_luma_wr_en[luma_bank(col_row[2:0], 1'b0)]   = 1'b1;
-          o_luma_wr_addr[luma_bank(col_row[2:0], 1'b0)] = luma_addr(col_row, 5'd0);
-          o_luma_wr_data[luma_bank(col_row[2:0], 1'b0)] = col_luma_rd_data[index];
-        end
-      end
-    end
-    if (chroma_out_valid) begin
-      for (int line = 0; line < 4; line++) begin
-        for (int half = 0; half < 2; half++) begin
-          if (chroma_vertical) begin
-            chroma_row  = chroma_row_start + 6'(line);
-            chroma_word = chroma_word_start + 4'(half);
-            for (int comp = 0; comp < 2; comp++) begin
-              if (half == 0) begin
-                chroma_data[4 * SAMPLE_W * comp +: 2 * SAMPLE_W] = kept[line][comp][0];
-                chroma_data[4 * SAMPLE_W * comp + 2 * SAMPLE_W +: SAMPLE_W] = chroma_out_line[line][4 * comp + 0];
-                chroma_data[4 * SAMPLE_W * comp + 3 * SAMPLE_W +: SAMPLE_W] = chroma_out_line[line][4 * comp + 1];
-              end else begin
-                chroma_data[4 * SAMPLE_W * comp +: SAMPLE_W] = chroma_out_line[line][4 * comp + 2];
-                chroma_data[4 * SAMPLE_W * comp + SAMPLE_W +: SAMPLE_W] = chroma_out_line[line][4 * comp + 3];
-                chroma_data[4 * SAMPLE_W * comp + 2 * SAMPLE_W +: 2 * SAMPLE_W] = kept[line][comp][1];
-              end
-            end
-            o_chroma_wr_en[chroma_bank(chroma_row[1:0], chroma_word[0])]   = 1'b1;
-            o_chroma_wr_addr[chroma_bank(chroma_row[1:0], chroma_word[0])] = chroma_addr(chroma_row, chroma_word);
-            o_chroma_wr_data[chroma_bank(chroma_row[1:0], chroma_word[0])] = chroma_data;
-          end else if (half == 0) begin
-            // horizontal: output line l is column l of the chroma_word, position i its chroma_row
-            chroma_row  = chroma_row_start + 6'(line);
-            chroma_word = chroma_word_start;
-            for (int comp = 0; comp < 2; comp++) begin
-              for (int column = 0; column < 4; column++) begin
-                chroma_data[4 * SAMPLE_W * comp + SAMPLE_W * column +: SAMPLE_W] = chroma_out_line[column][4 * comp + line];
-              end
-            end
-            o_chroma_wr_en[chroma_bank(chroma_row[1:0], chroma_word[0])]   = 1'b1;
-            o_chroma_wr_addr[chroma_bank(chroma_row[1:0], chroma_word[0])] = chroma_addr(chroma_row, chroma_word);
-            o_chroma_wr_data[chroma_bank(chroma_row[1:0], chroma_word[0])] = chroma_data;
-          end
-        end
-      end
-    end else if (prefill_row_chroma_r || prefill_col_chroma_r) begin
-      for (int index = 0; index < 4; index++) begin
-        if (prefill_row_chroma_r) begin
-          o_chroma_wr_en[chroma_bank(2'(index), prefill_step_r[0])]   = 1'b1;
-          o_chroma_wr_addr[chroma_bank(2'(index), prefill_step_r[0])] = chroma_addr(6'(index), prefill_step_r[3:0]);
-          o_chroma_wr_data[chroma_bank(2'(index), prefill_step_r[0])] = edge_chroma_rd_r ? edge_chroma_rd_data[index]
-                                                                                          : row_chroma_rd_data[index];
-        end
-        if (prefill_col_chroma_r) begin
-          chroma_col_row = 6'd4 + 6'({prefill_step_r[4:1], 2'b00}) + 6'(index);
-          o_chroma_wr_en[chroma_bank(chroma_col_row[1:0], 1'b0)]   = 1'b1;
-          o_chroma_wr_addr[chroma_bank(chroma_col_row[1:0], 1'b0)] = chroma_addr(chroma_col_row, 4'd0);
-          o_chroma_wr_data[chroma_bank(chroma_col_row[1:0], 1'b0)] = col_chroma_rd_data[index];
-        end
-      end
-    end
-  end
-
-  // the next CTB of the row lies in another tile and comes after this tile's later CTB rows, so a CTB at
-  // a tile's right edge keeps its last chroma word of the bottom rows here, by CTB column; luma needs no
-  // such word because its last 4 columns wait for the next CTB
-  localparam int unsigned EDGE_DEPTH = MAX_PIC_WIDTH / 16;
-
-  for (genvar row = 0; row < 4; row++) begin : g_edge
-    nv_ram_1r1w #(
-      .WIDTH(CHROMA_WORD_W),
-      .DEPTH(EDGE_DEPTH)
-    ) u_edge_chroma (
-      .i_clk(i_clk),
-      .i_rd_en(edge_chroma_rd),
-      .i_rd_addr($clog2(EDGE_DEPTH)'(i_ctx.info.ctb_x)),
-      .o_rd_data(edge_chroma_rd_data[row]),
-      .i_wr_en(edge_chroma_wr),
-      .i_wr_addr($clog2(EDGE_DEPTH)'(i_ctx.info.ctb_x)),
-      .i_wr_data(row_chroma_wr_data[row])
-    );
-  end
-
-  assign edge_chroma_rd = prefill_row_chroma && i_ctx.tile_right && step_r == 6'(chroma_groups);
-  assign edge_chroma_wr = wb_row_chroma_r && i_ctx.tile_right && wb_step_r == 6'(chroma_groups);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      edge_chroma_rd_r <= 1'b0;
-    end else begin
-      edge_chroma_rd_r <= edge_chroma_rd;
-    end
-  end
+  nv_dbf_bank_write #(
+    .LUMA_INFO_W(LUMA_INFO_W),
+    .CHROMA_INFO_W(CHROMA_INFO_W)
+  ) u_bank_write (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_luma_valid(luma_out_valid),
+    .i_luma_line(luma_out_line),
+    .i_luma_info(luma_out_info),
+    .i_chroma_valid(chroma_out_valid),
+    .i_chroma_line(chroma_out_line),
+    .i_chroma_info(chroma_out_info),
+    .i_prefill_step(prefill_step_r),
+    .i_prefill_row_luma(prefill_row_luma_r),
+    .i_prefill_col_luma(prefill_col_luma_r),
+    .i_prefill_row_chroma(prefill_row_chroma_r),
+    .i_prefill_col_chroma(prefill_col_chroma_r),
+    .i_row_luma(row_luma_rd_data),
+    .i_col_luma(col_luma_rd_data),
+    .i_row_chroma(row_chroma_rd_data),
+    .i_col_chroma(col_chroma_rd_data),
+    .o_luma_wr_en(o_luma_wr_en),
+    .o_luma_wr_addr(o_luma_wr_addr),
+    .o_luma_wr_data(o_luma_wr_data),
+    .o_chroma_wr_en(o_chroma_wr_en),
+    .o_chroma_wr_addr(o_chroma_wr_addr),
+    .o_chroma_wr_data(o_chroma_wr_data)
+  );
 
   // ---------------------------------------------------------------------------
   // neighbour memories
   // ---------------------------------------------------------------------------
-
-  logic [CTB_X_W+3:0] x_word_base;
-  logic [CTB_Y_W+3:0] y_word_base;
-
-  assign x_word_base = (CTB_X_W + 4)'(x0 >> 2);
-  assign y_word_base = (CTB_Y_W + 4)'(y0 >> 2);
-
-  always_comb begin
-    row_luma_rd_en     = {4{prefill_row_luma}};
-    row_luma_rd_addr   = ROW_LUMA_AW'(x_word_base + (CTB_X_W + 4)'(step_r) - 1'b1);
-    row_chroma_rd_en   = prefill_row_chroma && !edge_chroma_rd;
-    row_chroma_rd_addr = ROW_CHROMA_AW'((x_word_base >> 1) + (CTB_X_W + 4)'(step_r) - 1'b1);
-    col_luma_rd_en     = prefill_col_luma;
-    col_luma_rd_addr   = COL_LUMA_AW'(y_word_base + (CTB_Y_W + 4)'(step_r));
-    col_chroma_rd_en   = prefill_col_chroma;
-    col_chroma_rd_addr = COL_CHROMA_AW'((y_word_base >> 1) + (CTB_Y_W + 4)'(chroma_col_group));
-    above_rd_en        = prefill_side && !first_row;
-    above_rd_addr      = ABOVE_AW'((x_word_base >> 1) + (CTB_X_W + 4)'(step_r));
-    column_rd_en       = prefill_side && !first_col;
-    column_rd_addr     = COLUMN_AW'((y_word_base >> 1) + (CTB_Y_W + 4)'(step_r));
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (prefill_side_r) begin
-      above_r[prefill_step_r[2:0]] <= above_rd_data;
-      left_r[prefill_step_r[2:0]]  <= column_rd_data;
-    end
-  end
-
-  // write-back of rows and columns (data from the banks one cycle after the read)
-  always_comb begin
-    row_luma_wr_en     = wb_row_luma_r;
-    row_luma_wr_addr   = ROW_LUMA_AW'(x_word_base + (CTB_X_W + 4)'(wb_step_r) - 1'b1);
-    col_luma_wr_en     = wb_col_luma_r;
-    col_luma_wr_addr   = COL_LUMA_AW'(y_word_base + (CTB_Y_W + 4)'(wb_step_r));
-    row_chroma_wr_en   = wb_row_chroma_r && !edge_chroma_wr;
-    row_chroma_wr_addr = ROW_CHROMA_AW'((x_word_base >> 1) + (CTB_X_W + 4)'(wb_step_r) - 1'b1);
-    col_chroma_wr_en   = wb_col_chroma_r;
-    col_chroma_wr_addr = COL_CHROMA_AW'((y_word_base >> 1) + (CTB_Y_W + 4)'(wb_step_r >> 1));
-    for (int row = 0; row < 4; row++) begin
-      row_luma_wr_data[row]   = luma_pick(i_luma_rd_data, 3'(7'(size) + 7'(row)), 1'(5'(wb_step_r)));
-      col_luma_wr_data[row]   = luma_pick(i_luma_rd_data, 3'(7'd4 + 7'({wb_step_r[3:0], 2'b00}) + 7'(row)),
-                                          groups[0]);
-      row_chroma_wr_data[row] = chroma_pick(i_chroma_rd_data, 2'(6'(size >> 1) + 6'(row)), 1'(4'(wb_step_r)));
-      col_chroma_wr_data[row] = chroma_pick(i_chroma_rd_data, 2'(row), chroma_groups[0]);
-    end
-  end
 
   // the CTB's bottom blocks for the CTB below, written during the vertical pass
   logic [2:0] bottom_block;
@@ -1025,7 +615,6 @@ module nv_dbf_engine
 
   always_comb begin
     above_wr_en             = state_r == E_VPASS && !last_row && step_r < 6'(chroma_groups);
-    above_wr_addr           = ABOVE_AW'((x_word_base >> 1) + (CTB_X_W + 4)'(bottom_block));
     above_wr_data.qp        = i_map.qp[{bottom_line, bottom_block}];
     above_wr_data.intra     = i_map.intra[{bottom_line, bottom_block}];
     above_wr_data.keep      = i_map.keep[{bottom_line, bottom_block}];
@@ -1041,7 +630,6 @@ module nv_dbf_engine
 
   always_comb begin
     column_wr_en                  = luma_defer;
-    column_wr_addr                = COLUMN_AW'((y_word_base >> 1) + (CTB_Y_W + 4)'(luma_line_r));
     column_wr_data.side.qp        = i_map.qp[{luma_line_r, right_block}];
     column_wr_data.side.intra     = i_map.intra[{luma_line_r, right_block}];
     column_wr_data.side.keep      = i_map.keep[{luma_line_r, right_block}];
@@ -1049,6 +637,54 @@ module nv_dbf_engine
     column_wr_data.side.cbf[0]    = i_map.cbf[{luma_line_r, 1'b0, right_block, 1'b1}];
     column_wr_data.side.cbf[1]    = i_map.cbf[{luma_line_r, 1'b1, right_block, 1'b1}];
     column_wr_data.deferred       = horizontal_param(luma_line_r, 4'(groups - 5'd1), i_map, i_ctx, above_r, x0);
+  end
+
+  nv_dbf_neighbours #(
+    .MAX_PIC_WIDTH(MAX_PIC_WIDTH),
+    .MAX_PIC_HEIGHT(MAX_PIC_HEIGHT)
+  ) u_neighbours (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_x0(x0),
+    .i_y0(y0),
+    .i_ctb_x(i_ctx.info.ctb_x),
+    .i_size(size),
+    .i_groups_odd(groups[0]),
+    .i_chroma_groups(chroma_groups),
+    .i_tile_right(i_ctx.tile_right),
+    .i_step(step_r),
+    .i_prefill_row_luma(prefill_row_luma),
+    .i_prefill_row_chroma(prefill_row_chroma),
+    .i_prefill_col_luma(prefill_col_luma),
+    .i_prefill_col_chroma(prefill_col_chroma),
+    .i_above_rd_en(prefill_side && !first_row),
+    .i_column_rd_en(prefill_side && !first_col),
+    .o_row_luma(row_luma_rd_data),
+    .o_row_chroma(row_chroma_rd_data),
+    .o_col_luma(col_luma_rd_data),
+    .o_col_chroma(col_chroma_rd_data),
+    .o_above(above_rd_data),
+    .o_column(column_rd_data),
+    .i_wb_step(wb_step_r),
+    .i_wb_row_luma(wb_row_luma_r),
+    .i_wb_col_luma(wb_col_luma_r),
+    .i_wb_row_chroma(wb_row_chroma_r),
+    .i_wb_col_chroma(wb_col_chroma_r),
+    .i_luma_rd_data(i_luma_rd_data),
+    .i_chroma_rd_data(i_chroma_rd_data),
+    .i_above_wr_en(above_wr_en),
+    .i_above_wr_block(bottom_block),
+    .i_above_wr_data(above_wr_data),
+    .i_column_wr_en(column_wr_en),
+    .i_column_wr_line(luma_line_r),
+    .i_column_wr_data(column_wr_data)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (prefill_side_r) begin
+      above_r[prefill_step_r[2:0]] <= above_rd_data;
+      left_r[prefill_step_r[2:0]]  <= column_rd_data;
+    end
   end
 
   assign o_busy = state_r != E_IDLE;

@@ -211,4 +211,120 @@ package nv_dbf_pkg;
     return 6'(row >> 2) * 6'd5 + 6'(word >> 1);
   endfunction
 
+  // word of a given row and word index among the eight bank outputs
+  function automatic luma_word_t luma_pick(input luma_word_t [7:0] data, input logic [2:0] row_low,
+                                           input logic word_odd);
+    return data[luma_bank(row_low, word_odd)];
+  endfunction
+
+  function automatic chroma_word_t chroma_pick(input chroma_word_t [7:0] data, input logic [1:0] row_low,
+                                               input logic word_odd);
+    return data[chroma_bank(row_low, word_odd)];
+  endfunction
+
+  // segment parameters of the engine; the maps and context are passed whole and each derivation reads the
+  // fields of its own direction
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic seg_param_t vertical_param(input logic [2:0] column, input logic [3:0] segment,
+                                                input map_t map, input ctu_ctx_t ctx,
+                                                input column_entry_t [7:0] left, input logic [Y_W-1:0] top);
+    seg_param_t   param;
+    logic [5:0]   block_q;
+    logic [5:0]   block_p;
+    logic [QP_W-1:0] qp_p;
+    logic         intra_p;
+    logic         keep_p;
+    logic         cbf_p;
+    logic         concealed_p;
+    logic         boundary;
+    logic         edge_here;
+    logic         enabled;
+    logic         intra_q;
+    logic         cbf_q;
+    block_q  = {segment[3:1], column};
+    block_p  = {segment[3:1], column - 3'd1};
+    boundary = column == 3'd0;
+    if (boundary) begin
+      qp_p        = left[segment[3:1]].side.qp;
+      intra_p     = left[segment[3:1]].side.intra;
+      keep_p      = left[segment[3:1]].side.keep;
+      cbf_p       = left[segment[3:1]].side.cbf[segment[0]];
+      concealed_p = left[segment[3:1]].side.concealed;
+    end else begin
+      qp_p        = map.qp[block_p];
+      intra_p     = map.intra[block_p];
+      keep_p      = map.keep[block_p];
+      cbf_p       = map.cbf[{segment, column - 3'd1, 1'b1}];
+      concealed_p = 1'b0;
+    end
+    intra_q   = map.intra[block_q];
+    cbf_q     = map.cbf[{segment, column, 1'b0}];
+    edge_here = boundary || map.v_tu[{column, segment}] || map.v_pu[{column, segment}];
+    enabled   = !ctx.deblocking_disabled && !ctx.info.concealed
+                && (!boundary || (ctx.info.filter_left && !concealed_p))
+                && 13'(top) + 13'({segment, 2'b00}) < 13'(ctx.height);
+    param.bs  = !enabled || !edge_here ? 2'd0
+              : (intra_p || intra_q) ? 2'd2
+              : ((boundary || map.v_tu[{column, segment}]) && (cbf_p || cbf_q)) ? 2'd1
+              : map.v_mv[{column, segment}] ? 2'd1 : 2'd0;
+    param.qp_avg           = 7'((8'(signed'(qp_p)) + 8'(signed'(map.qp[block_q])) + 8'sd1) >>> 1);
+    param.beta_offset_div2 = ctx.beta_offset_div2;
+    param.tc_offset_div2   = ctx.tc_offset_div2;
+    param.keep_p           = keep_p;
+    param.keep_q           = map.keep[block_q];
+    return param;
+  endfunction
+
+  // group is the CTB's 4-column group (0 .. size/4 - 1)
+  function automatic seg_param_t horizontal_param(input logic [2:0] line, input logic [3:0] group,
+                                                  input map_t map, input ctu_ctx_t ctx,
+                                                  input side_t [7:0] above, input logic [X_W-1:0] left_x);
+    seg_param_t   param;
+    logic [5:0]   block_q;
+    logic [5:0]   block_p;
+    logic [QP_W-1:0] qp_p;
+    logic         intra_p;
+    logic         keep_p;
+    logic         cbf_p;
+    logic         concealed_p;
+    logic         boundary;
+    logic         edge_here;
+    logic         enabled;
+    logic         intra_q;
+    logic         cbf_q;
+    block_q  = {line, group[3:1]};
+    block_p  = {line - 3'd1, group[3:1]};
+    boundary = line == 3'd0;
+    if (boundary) begin
+      qp_p        = above[group[3:1]].qp;
+      intra_p     = above[group[3:1]].intra;
+      keep_p      = above[group[3:1]].keep;
+      cbf_p       = above[group[3:1]].cbf[group[0]];
+      concealed_p = above[group[3:1]].concealed;
+    end else begin
+      qp_p        = map.qp[block_p];
+      intra_p     = map.intra[block_p];
+      keep_p      = map.keep[block_p];
+      cbf_p       = map.cbf[{line - 3'd1, 1'b1, group}];
+      concealed_p = 1'b0;
+    end
+    intra_q   = map.intra[block_q];
+    cbf_q     = map.cbf[{line, 1'b0, group}];
+    edge_here = boundary || map.h_tu[{line, group}] || map.h_pu[{line, group}];
+    enabled   = !ctx.deblocking_disabled && !ctx.info.concealed
+                && (!boundary || (ctx.info.filter_top && !concealed_p))
+                && 14'(left_x) + 14'({group, 2'b00}) < 14'(ctx.width);
+    param.bs  = !enabled || !edge_here ? 2'd0
+              : (intra_p || intra_q) ? 2'd2
+              : ((boundary || map.h_tu[{line, group}]) && (cbf_p || cbf_q)) ? 2'd1
+              : map.h_mv[{line, group}] ? 2'd1 : 2'd0;
+    param.qp_avg           = 7'((8'(signed'(qp_p)) + 8'(signed'(map.qp[block_q])) + 8'sd1) >>> 1);
+    param.beta_offset_div2 = ctx.beta_offset_div2;
+    param.tc_offset_div2   = ctx.tc_offset_div2;
+    param.keep_p           = keep_p;
+    param.keep_q           = map.keep[block_q];
+    return param;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage
