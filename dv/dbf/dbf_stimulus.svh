@@ -60,6 +60,9 @@ typedef struct {
 } ctb_t;
 ctb_t ctbs[MAX_H/16][MAX_W/16];
 
+// addr_rs of the CTUs in stream order
+int ctu_order[$];
+
 // lf records of each CTB, in order
 lf_rec_t lf_queue[$];
 edge_rec_t edge_queue[$];
@@ -234,6 +237,7 @@ task automatic build_picture(input pic_param_t host);
       rec.kind = K_CTU;
       rec.payload = LF_PAYLOAD_W'(info);
       lf_queue.push_back(rec);
+      ctu_order.push_back(int'(info.addr_rs));
       rec = '0;
       rec.kind = K_DATA;
       rec.beat_kind = LF_SAO;

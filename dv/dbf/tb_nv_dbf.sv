@@ -2,7 +2,7 @@ module tb_nv_dbf;
   import nv_pkg::*;
   import nv_dbf_pkg::*;
 
-  localparam int MAX_W = 512;
+  localparam int MAX_W = 1024;
   localparam int MAX_H = 512;
   localparam int WATCHDOG_CYCLES = 2_000_000;
 
@@ -51,6 +51,7 @@ module tb_nv_dbf;
 
   `include "bench_util.svh"
   `include "dbf_stimulus.svh"
+  `include "dbf_model.svh"
 
   int pic_beats;
   int ctus_seen;
@@ -68,8 +69,8 @@ module tb_nv_dbf;
           K_CTU: begin
             ctu_info_t info;
             info = ctu_info_t'(dbk.payload[CTU_INFO_W-1:0]);
-            if (int'(info.addr_rs) != ctus_seen) begin
-              $error("CTU %0d out of order, expected %0d", info.addr_rs, ctus_seen);
+            if (ctus_seen >= ctu_order.size() || int'(info.addr_rs) != ctu_order[ctus_seen]) begin
+              $error("CTU %0d out of order at position %0d", info.addr_rs, ctus_seen);
               errors++;
             end
             current_ctb_x = int'(info.ctb_x);
@@ -112,9 +113,9 @@ module tb_nv_dbf;
         if (luma_hits[y][x] != 1) begin
           if (mismatches < 20) $error("luma (%0d,%0d) written %0d times", x, y, luma_hits[y][x]);
           mismatches++;
-        end else if (luma_out[y][x] != ref_get_luma(x, y)) begin
+        end else if (luma_out[y][x] != expected_luma[y][x]) begin
           if (mismatches < 2000) $error("luma (%0d,%0d) = %0d, expected %0d (input %0d)", x, y, luma_out[y][x],
-                                      ref_get_luma(x, y), luma_in[y][x]);
+                                      expected_luma[y][x], luma_in[y][x]);
           mismatches++;
         end
       end
@@ -125,9 +126,9 @@ module tb_nv_dbf;
           if (chroma_hits[y][x] != 1) begin
             if (mismatches < 20 && c == 0) $error("chroma (%0d,%0d) written %0d times", x, y, chroma_hits[y][x]);
             if (c == 0) mismatches++;
-          end else if (chroma_out[c][y][x] != ref_get_chroma(c, x, y)) begin
+          end else if (chroma_out[c][y][x] != expected_chroma[c][y][x]) begin
             if (mismatches < 20) $error("chroma %0d (%0d,%0d) = %0d, expected %0d (input %0d)", c, x, y,
-                                        chroma_out[c][y][x], ref_get_chroma(c, x, y), chroma_in[c][y][x]);
+                                        chroma_out[c][y][x], expected_chroma[c][y][x], chroma_in[c][y][x]);
             mismatches++;
           end
         end
@@ -138,6 +139,8 @@ module tb_nv_dbf;
 
   initial begin
     int changed;
+    string model_dir;
+    int model_picture;
     if (!$value$plusargs("width=%d", width)) width = 200;
     if (!$value$plusargs("height=%d", height)) height = 120;
     if (!$value$plusargs("log2ctb=%d", log2_ctb)) log2_ctb = 6;
@@ -159,18 +162,43 @@ module tb_nv_dbf;
     recon_valid = 1'b0;
     dbk_ready = 1'b0;
 
-    build_picture('0);
-    fill_samples();
-    build_recon();
-    run_reference();
+    if ($value$plusargs("model=%s", model_dir)) begin
+      // one picture of a clip, expected samples from the reference model's deblocked picture
+      if (!$value$plusargs("pic=%d", model_picture)) model_picture = 0;
+      load_model_picture(model_dir, model_picture);
+      width_ctbs = (width + size - 1) / size;
+      height_ctbs = (height + size - 1) / size;
+      $display("model dumps %s, picture %0d", model_dir, model_picture);
+      if (errors != 0) begin
+        $display("TEST FAILED: the model's dumps could not be read (make top-model-refs writes them)");
+        $finish;
+      end
+    end else begin
+      build_picture('0);
+      fill_samples();
+      build_recon();
+      run_reference();
+      for (int y = 0; y < height; y++) begin
+        for (int x = 0; x < width; x++) begin
+          expected_luma[y][x] = ref_get_luma(x, y);
+        end
+      end
+      for (int c = 0; c < 2; c++) begin
+        for (int y = 0; y < height / 2; y++) begin
+          for (int x = 0; x < width / 2; x++) begin
+            expected_chroma[c][y][x] = ref_get_chroma(c, x, y);
+          end
+        end
+      end
+    end
 
     changed = 0;
     for (int y = 0; y < height; y++) begin
       for (int x = 0; x < width; x++) begin
-        if (ref_get_luma(x, y) != luma_in[y][x]) changed++;
+        if (expected_luma[y][x] != luma_in[y][x]) changed++;
       end
     end
-    $display("%0dx%0d CTB %0d, %0d-bit: the reference changes %0d luma samples", width, height, size, bd_luma,
+    $display("%0dx%0d CTB %0d, %0d-bit: the expected picture changes %0d luma samples", width, height, size, bd_luma,
              changed);
     if (changed == 0) begin
       $error("the test picture has no filtered edge");
