@@ -104,18 +104,15 @@ Status
 Built: the whole unit as described, for CTB sizes 16, 32 and 64 and 8- and 10-bit samples, with several tile
 columns and rows.
 
-``make test-dbf`` runs two kinds of test. The model tests feed one picture of a clip of the project's test
-cases from the reference model's dumps (slices, lf, edges and the reconstructed picture, as written by
-``make top-model-refs``) and compare every deblocked sample with the model's deblocked picture of the same
-dump. They cover writer_qp_delta (10 bits, QpY down to -12, large steps), intra10_64x64, b8_hier_200x120,
-b8_offsets_deblock, b8_slices, p10_72x40, writer_pcm_bypass, writer_ctb16 (16x16 CTBs), writer_tiles_explicit
-and both tile pictures of writer_tiles_uniform (loop filtering across tiles off, and on with motion edges of
-bS 1 on the vertical tile boundary). A model test fails when its dumps are missing.
-
-The random tests draw pictures (200x120 with 64x64 CTBs in 8 bits, 136x72 with 32x32 CTBs in 10 bits, 96x64
-with 16x16 CTBs, 72x136 with 60 % stalls on every stream, 136x72 in 10 bits with QpY from -12 to 45, and the
-same with large level steps between blocks), each with random coding and transform trees, prediction edges,
-motion flags, PCM and bypass blocks, disabled slices, concealed CTBs and random CTB-edge flags. Their expected
-picture still comes from a picture-level C implementation of 8.7.2 written for the testbench by the unit's
-designer (dv/dbf/ref_dbf.c), because the model has no dump of such pictures. Every sample must be written
-exactly once in both kinds. Not tested in the unit: more than one picture in a run.
+``make test-dbf`` feeds one picture of a clip of the project's test cases from the reference model's dumps
+(slices, lf, edges and the reconstructed picture, as written by ``make top-model-refs``) and compares every
+deblocked sample with the model's deblocked picture of the same dump. Every sample must be written exactly once
+and the CTUs must leave in stream order. The pictures are picture 2 of writer_qp_delta (10 bits, QpY down to -12
+and large steps, which fails with the earlier 13-bit filter arithmetic), intra10_64x64, intra8_200x120 with 60 %
+stalls on every stream, b8_hier_200x120, b8_offsets_deblock, b8_slices, p10_72x40, writer_pcm_bypass,
+writer_ctb16 (16x16 CTBs), the damaged p8_200x120_truncate2 (an aborted CTU and seven concealed ones),
+writer_tiles_explicit and both tile pictures of writer_tiles_uniform (loop filtering across tiles off, and on
+with motion edges of bS 1 on the vertical tile boundary). A test fails when its dumps are missing. The model
+writes no motion-edge beats for a concealed CTU, so the testbench sends four empty ones. Not tested in the unit:
+more than one picture in a run, and an abort reaching nv_dbf in the middle of a CTU (the testbench drops the
+aborted CTU's records, so the abort path runs only at the top level).

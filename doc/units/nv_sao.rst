@@ -103,15 +103,15 @@ Status
 
 Built: SAO, NV12 and P010 write-out, the tiled reference copy, the motion-field write, watermarks and pic_done,
 for CTB sizes 16, 32 and 64, with several tile columns and rows.
-Tested by ``make test-sao``: four random pictures (200x120 with 64x64 CTBs in 8 bits, 136x72 with 32x32 CTBs in 10
-bits, 96x64 with 16x16 CTBs, 72x136 with 60 % stalls) with random band and edge parameters per CTB, random slices
-with the across flag on or off, and masked blocks. The written NV12 or P010 picture is compared byte for byte with
-a picture-level C implementation of 8.7.3 written for this testbench by the unit's designer (dv/sao/ref_sao.c),
-the motion field with the entries sent, and the reference copy tile by tile with the same expected samples,
-including the partial CTBs at the right and bottom edges of those sizes. No byte of the copy buffer outside the
-picture may be written. Every burst is checked for alignment, 4 KB and WLAST, each watermark against the bytes
-of both writes already in memory, and pic_done against the last write response. Two more tests of the same
-suite chain nv_dbf into nv_sao (200x120 with 64x64 CTBs in 8 bits, 136x72 with 32x32 CTBs in 10 bits) and compare
-the memory with the two C implementations applied in turn. Tiles are tested at the top level only
-(writer_tiles_explicit and writer_tiles_uniform of the full clip set, with loop filtering across tiles on and
-off). Not tested: several pictures in one unit run.
+``make test-sao`` takes one picture of a clip of the project's test cases from the reference model's dumps
+(``make top-model-refs``): the deblocked picture goes in as nv_dbf would write it, with the CTB records of the
+lf dump and the PCM and bypass blocks as the mask, and the model's SAO picture is expected, in the output and in
+the reference copy. The pictures cover 8 and 10 bits, CTB sizes 16, 32 and 64 with partial CTBs at the right
+and bottom edges (intra8_200x120, b10_sao_tmvp), dependent slices, PCM and bypass blocks, WPP, concealed CTUs,
+60 % stalls, and the tile pictures of writer_tiles_uniform (loop filtering across tiles off and on) and
+writer_tiles_explicit. Three more tests chain nv_dbf into nv_sao from the model's reconstructed picture to its
+SAO picture. Random pictures with SAO off check the write-out, the copy, the motion field (up to 68 CTB
+columns) and the write budget without a reference, because the written picture must equal the input. Every
+burst is checked for alignment, 4 KB and WLAST, every watermark against the bytes of both writes already in
+memory, pic_done against the last write response, and no byte of the copy buffer outside the picture may be
+written. A test fails when its dumps are missing. Not tested in the unit: several pictures in one run.

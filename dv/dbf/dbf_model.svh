@@ -1,118 +1,12 @@
 int expected_luma[MAX_H][MAX_W];
 int expected_chroma[2][MAX_H/2][MAX_W/2];
 
-// the hexadecimal fields of a dump line, kind word first
-function automatic void split_line(input string line, output string words[$]);
-  string word;
-  words.delete();
-  word = "";
-  for (int k = 0; k < line.len(); k++) begin
-    byte character = line.getc(k);
-    if (character == " " || character == "\n" || character == "\r" || character == "\t") begin
-      if (word.len() != 0) words.push_back(word);
-      word = "";
-    end else begin
-      word = {word, string'(character)};
-    end
-  end
-  if (word.len() != 0) words.push_back(word);
-endfunction
+// the three planes of a dump picture, then copied into the testbench's input or expected arrays
+int dump_planes[3][MAX_H][MAX_W];
 
-// a 128-bit field, written as 32 hexadecimal digits
-function automatic logic [127:0] wide_field(input string words[$], input int index);
-  logic [127:0] value = '0;
-  string digits;
-  if (index >= words.size()) begin
-    $error("dump line %s has no field %0d", words.size() ? words[0] : "", index);
-    errors++;
-    return '0;
-  end
-  digits = words[index];
-  for (int k = 0; k < digits.len(); k++) begin
-    string digit = digits.substr(k, k);
-    value = (value << 4) | 128'(digit.atohex());
-  end
-  return value;
-endfunction
 
-function automatic int field(input string words[$], input int index);
-  if (index >= words.size()) begin
-    $error("dump line %s has no field %0d", words.size() ? words[0] : "", index);
-    errors++;
-    return 0;
-  end
-  return int'(words[index].atohex());
-endfunction
-
-// a 4-bit field of a dump is a two's complement value
-function automatic int signed_field(input string words[$], input int index, input int bits);
-  int value = field(words, index);
-  return value >= (1 << (bits - 1)) ? value - (1 << bits) : value;
-endfunction
-
-// planar picture of the dumps: 8-bit samples as bytes, deeper ones as 16-bit little endian
-task automatic read_planes(input string path, input int depth, input bit expected);
-  int file;
-  int bytes = depth > 8 ? 2 : 1;
-  file = $fopen(path, "rb");
-  if (file == 0) begin
-    $error("cannot open %s", path);
-    errors++;
-    return;
-  end
-  for (int plane = 0; plane < 3; plane++) begin
-    int plane_width = plane ? width / 2 : width;
-    int plane_height = plane ? height / 2 : height;
-    for (int y = 0; y < plane_height; y++) begin
-      for (int x = 0; x < plane_width; x++) begin
-        int value = 0;
-        for (int b = 0; b < bytes; b++) begin
-          int character = $fgetc(file);
-          if (character < 0) begin
-            $error("%s ends early", path);
-            errors++;
-            $fclose(file);
-            return;
-          end
-          value += character << (8 * b);
-        end
-        if (plane == 0 && expected) expected_luma[y][x] = value;
-        else if (plane == 0) luma_in[y][x] = value;
-        else if (expected) expected_chroma[plane - 1][y][x] = value;
-        else chroma_in[plane - 1][y][x] = value;
-      end
-    end
-  end
-  $fclose(file);
-endtask
-
-// records of picture `picture` (decode order) of one stream dump: the lines from its pic to its pic_end
-task automatic read_records(input string path, input int picture, output string records[$]);
-  int file;
-  int seen = -1;
-  string line;
-  records.delete();
-  file = $fopen(path, "r");
-  if (file == 0) begin
-    $error("cannot open %s", path);
-    errors++;
-    return;
-  end
-  while ($fgets(line, file)) begin
-    if (line.substr(0, 3) == "pic ") seen++;
-    if (seen == picture) begin
-      records.push_back(line);
-      if (line.substr(0, 6) == "pic_end") break;
-    end
-  end
-  $fclose(file);
-  if (records.size() == 0) begin
-    $error("%s holds no picture %0d", path, picture);
-    errors++;
-  end
-endtask
-
-task automatic load_model_picture(input string dir, input int picture);
+// host fields of the picture record (job, buffers, pitch) come from the testbench
+task automatic load_model_picture(input string dir, input int picture, input pic_param_t host);
   string records[$];
   string words[$];
   string pic_words[$];
@@ -123,6 +17,10 @@ task automatic load_model_picture(input string dir, input int picture);
   lf_rec_t rec;
   edge_rec_t edge_rec;
   ctu_info_t info;
+  // a CTU's records wait for its end, because an aborted CTU is dropped and sent again concealed
+  lf_rec_t lf_pending[$];
+  edge_rec_t edge_pending[$];
+  int edge_beats;
 
   // picture and slice parameters
   read_records({dir, "/slices.txt"}, picture, records);
@@ -155,7 +53,8 @@ task automatic load_model_picture(input string dir, input int picture);
     errors++;
     return;
   end
-  pic = '0;
+  pic = host;
+  pic.p010 = 1'(field(pic_words, 2));
   pic.width = X_W'(width);
   pic.height = Y_W'(height);
   pic.width_ctbs = CTB_X_W'(width_ctbs);
@@ -183,11 +82,36 @@ task automatic load_model_picture(input string dir, input int picture);
   push_param_beats((PIC_PARAM_BEATS*PARAM_W)'(pic), PIC_PARAM_BEATS, K_PIC);
 
   // samples
-  read_planes($sformatf("%s/recon_%04d.yuv", dir, picture), bd_luma, 1'b0);
-  read_planes($sformatf("%s/deblocked_%04d.yuv", dir, picture), bd_luma, 1'b1);
+  read_planes($sformatf("%s/recon_%04d.yuv", dir, picture), bd_luma, dump_planes);
+  for (int y = 0; y < height; y++) begin
+    for (int x = 0; x < width; x++) begin
+      luma_in[y][x] = dump_planes[0][y][x];
+    end
+  end
+  for (int c = 0; c < 2; c++) begin
+    for (int y = 0; y < height / 2; y++) begin
+      for (int x = 0; x < width / 2; x++) begin
+        chroma_in[c][y][x] = dump_planes[c + 1][y][x];
+      end
+    end
+  end
+  read_planes($sformatf("%s/deblocked_%04d.yuv", dir, picture), bd_luma, dump_planes);
+  for (int y = 0; y < height; y++) begin
+    for (int x = 0; x < width; x++) begin
+      expected_luma[y][x] = dump_planes[0][y][x];
+    end
+  end
+  for (int c = 0; c < 2; c++) begin
+    for (int y = 0; y < height / 2; y++) begin
+      for (int x = 0; x < width / 2; x++) begin
+        expected_chroma[c][y][x] = dump_planes[c + 1][y][x];
+      end
+    end
+  end
 
   // lf stream, each CTU after the parameters of its slice segment
   read_records({dir, "/lf.txt"}, picture, records);
+  lf_pending.delete();
   foreach (records[index]) begin
     split_line(records[index], words);
     if (words.size() == 0) continue;
@@ -233,15 +157,12 @@ task automatic load_model_picture(input string dir, input int picture);
           rec = '0;
           rec.kind = K_SLICE;
           rec.payload = LF_PAYLOAD_W'(beat);
-          lf_queue.push_back(rec);
+          lf_pending.push_back(rec);
         end
         rec = '0;
         rec.kind = K_CTU;
         rec.payload = LF_PAYLOAD_W'(info);
-        lf_queue.push_back(rec);
-        ctu_order.push_back(int'(info.addr_rs));
-        ctbs[info.ctb_y][info.ctb_x].concealed = int'(info.concealed);
-        build_model_recon(info);
+        lf_pending.push_back(rec);
       end
       "sao": begin
         sao_param_t sao;
@@ -262,7 +183,7 @@ task automatic load_model_picture(input string dir, input int picture);
         rec.kind = K_DATA;
         rec.beat_kind = LF_SAO;
         rec.payload = LF_PAYLOAD_W'(sao);
-        lf_queue.push_back(rec);
+        lf_pending.push_back(rec);
       end
       "tu": begin
         lf_tu_t tu;
@@ -273,7 +194,7 @@ task automatic load_model_picture(input string dir, input int picture);
         rec.kind = K_DATA;
         rec.beat_kind = LF_TU;
         rec.payload = LF_PAYLOAD_W'(tu);
-        lf_queue.push_back(rec);
+        lf_pending.push_back(rec);
       end
       "cu": begin
         lf_cu_t cu;
@@ -287,12 +208,18 @@ task automatic load_model_picture(input string dir, input int picture);
         rec.kind = K_DATA;
         rec.beat_kind = LF_CU;
         rec.payload = LF_PAYLOAD_W'(cu);
-        lf_queue.push_back(rec);
+        lf_pending.push_back(rec);
       end
       "ctu_end": begin
         rec.kind = K_CTU_END;
-        lf_queue.push_back(rec);
+        lf_pending.push_back(rec);
+        foreach (lf_pending[k]) lf_queue.push_back(lf_pending[k]);
+        lf_pending.delete();
+        ctu_order.push_back(int'(info.addr_rs));
+        ctbs[info.ctb_y][info.ctb_x].concealed = int'(info.concealed);
+        build_model_recon(info);
       end
+      "abort": lf_pending.delete();
       default: begin
       end
     endcase
@@ -307,8 +234,10 @@ task automatic load_model_picture(input string dir, input int picture);
     recon_queue.push_back(recon_rec);
   end
 
-  // motion edges
+  // motion edges; a concealed CTU has none in the dump and gets four empty beats
   read_records({dir, "/edges.txt"}, picture, records);
+  edge_pending.delete();
+  edge_beats = 0;
   foreach (records[index]) begin
     split_line(records[index], words);
     if (words.size() == 0) continue;
@@ -321,7 +250,9 @@ task automatic load_model_picture(input string dir, input int picture);
         info.addr_rs = ctb_addr_t'(field(words, 4));
         edge_rec.kind = K_CTU;
         edge_rec.payload = EDGE_PAYLOAD_W'(info);
-        edge_queue.push_back(edge_rec);
+        edge_pending.delete();
+        edge_pending.push_back(edge_rec);
+        edge_beats = 0;
       end
       "v_pu", "v_mv", "h_pu", "h_mv": begin
         logic [127:0] bits;
@@ -330,12 +261,23 @@ task automatic load_model_picture(input string dir, input int picture);
         edge_rec.beat_kind = words[0] == "v_pu" ? EDGE_V_PU : words[0] == "v_mv" ? EDGE_V_MV
                            : words[0] == "h_pu" ? EDGE_H_PU : EDGE_H_MV;
         edge_rec.payload = EDGE_PAYLOAD_W'(bits);
-        edge_queue.push_back(edge_rec);
+        edge_pending.push_back(edge_rec);
+        edge_beats++;
       end
       "ctu_end": begin
+        for (int beat = edge_beats; beat < 4; beat++) begin
+          edge_rec = '0;
+          edge_rec.kind = K_DATA;
+          edge_rec.beat_kind = edge_beat_e'(beat);
+          edge_pending.push_back(edge_rec);
+        end
+        edge_rec = '0;
         edge_rec.kind = K_CTU_END;
-        edge_queue.push_back(edge_rec);
+        edge_pending.push_back(edge_rec);
+        foreach (edge_pending[k]) edge_queue.push_back(edge_pending[k]);
+        edge_pending.delete();
       end
+      "abort": edge_pending.delete();
       default: begin
       end
     endcase

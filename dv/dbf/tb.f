@@ -1,5 +1,4 @@
 -F ../../rtl/common.f
 -F ../../rtl/dbf/nv_dbf.f
-tb_nv_dbf.sv
-ref_dbf.c
 +incdir+.
+tb_nv_dbf.sv

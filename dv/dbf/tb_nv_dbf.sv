@@ -51,6 +51,7 @@ module tb_nv_dbf;
 
   `include "bench_util.svh"
   `include "dbf_stimulus.svh"
+  `include "model_dump.svh"
   `include "dbf_model.svh"
 
   int pic_beats;
@@ -141,55 +142,26 @@ module tb_nv_dbf;
     int changed;
     string model_dir;
     int model_picture;
-    if (!$value$plusargs("width=%d", width)) width = 200;
-    if (!$value$plusargs("height=%d", height)) height = 120;
-    if (!$value$plusargs("log2ctb=%d", log2_ctb)) log2_ctb = 6;
-    if (!$value$plusargs("bd=%d", bd_luma)) bd_luma = 8;
     if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 20;
-    // QpY goes down to -QpBdOffsetY in 10-bit streams
-    if (!$value$plusargs("qp_min=%d", qp_min)) qp_min = 15;
-    // level steps between CUs, in 8-bit units
-    if (!$value$plusargs("contrast=%d", contrast)) contrast = 24;
-    bd_chroma = bd_luma;
-    cb_offset = rand_range(-6, 6);
-    cr_offset = rand_range(-6, 6);
-    size = 1 << log2_ctb;
-    width_ctbs = (width + size - 1) / size;
-    height_ctbs = (height + size - 1) / size;
     errors = 0;
     lf_valid = 1'b0;
     edge_valid = 1'b0;
     recon_valid = 1'b0;
     dbk_ready = 1'b0;
 
-    if ($value$plusargs("model=%s", model_dir)) begin
-      // one picture of a clip, expected samples from the reference model's deblocked picture
-      if (!$value$plusargs("pic=%d", model_picture)) model_picture = 0;
-      load_model_picture(model_dir, model_picture);
-      width_ctbs = (width + size - 1) / size;
-      height_ctbs = (height + size - 1) / size;
-      $display("model dumps %s, picture %0d", model_dir, model_picture);
-      if (errors != 0) begin
-        $display("TEST FAILED: the model's dumps could not be read (make top-model-refs writes them)");
-        $finish;
-      end
-    end else begin
-      build_picture('0);
-      fill_samples();
-      build_recon();
-      run_reference();
-      for (int y = 0; y < height; y++) begin
-        for (int x = 0; x < width; x++) begin
-          expected_luma[y][x] = ref_get_luma(x, y);
-        end
-      end
-      for (int c = 0; c < 2; c++) begin
-        for (int y = 0; y < height / 2; y++) begin
-          for (int x = 0; x < width / 2; x++) begin
-            expected_chroma[c][y][x] = ref_get_chroma(c, x, y);
-          end
-        end
-      end
+    // one picture of a clip, expected samples from the reference model's deblocked picture
+    if (!$value$plusargs("model=%s", model_dir)) begin
+      $display("TEST FAILED: no +model directory given");
+      $finish;
+    end
+    if (!$value$plusargs("pic=%d", model_picture)) model_picture = 0;
+    load_model_picture(model_dir, model_picture, '0);
+    width_ctbs = (width + size - 1) / size;
+    height_ctbs = (height + size - 1) / size;
+    $display("model dumps %s, picture %0d", model_dir, model_picture);
+    if (errors != 0) begin
+      $display("TEST FAILED: the model's dumps could not be read (make top-model-refs writes them)");
+      $finish;
     end
 
     changed = 0;

@@ -1,15 +1,3 @@
-import "DPI-C" function void sao_init(input int w, input int h, input int log2, input int bdl, input int bdc,
-                                       input int tiles);
-import "DPI-C" function void sao_set_sample(input int c, input int x, input int y, input int value);
-import "DPI-C" function int sao_get_sample(input int c, input int x, input int y);
-import "DPI-C" function void sao_set_ctb(input int cx, input int cy, input int c, input int type_idx,
-                                          input int band, input int eo_class, input int o0, input int o1,
-                                          input int o2, input int o3);
-import "DPI-C" function void sao_set_ctb_info(input int cx, input int cy, input int keep_low, input int keep_high,
-                                               input int slice, input int addr_ts, input int across_slices,
-                                               input int tile);
-import "DPI-C" function void sao_run();
-
 // written memory of both write ports
 byte memory[longint];
 int p010;
@@ -162,7 +150,7 @@ function automatic int compare_copy();
             int c = plane == 0 ? 0 : 1 + x % 2;
             int sx = plane == 0 ? x : x / 2;
             int seen = read_copy_sample(c, sx, y);
-            int expected = sao_get_sample(c, sx, y);
+            int expected = expected_sample(c, sx, y);
             if (seen != expected) tile_errors++;
           end
         end

@@ -5,5 +5,3 @@
 +incdir+../dbf
 tb_nv_sao.sv
 tb_dbf_sao.sv
-ref_sao.c
-../dbf/ref_dbf.c

@@ -3,7 +3,7 @@ module tb_dbf_sao;
   import nv_axi_pkg::*;
   import nv_dbf_pkg::*;
 
-  localparam int MAX_W = 512;
+  localparam int MAX_W = 1024;
   localparam int MAX_H = 512;
   localparam int WATCHDOG_CYCLES = 4_000_000;
   localparam longint LUMA_BASE = 40'h10_0000_0000 >> 4;
@@ -11,7 +11,7 @@ module tb_dbf_sao;
   localparam longint MF_BASE = LUMA_BASE + 40'h20_0000;
   localparam longint REF_LUMA_BASE = LUMA_BASE + 40'h40_0000;
   localparam longint REF_CHROMA_BASE = LUMA_BASE + 40'h50_0000;
-  localparam int PITCH = 1024;
+  localparam int PITCH = 2048;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -121,6 +121,8 @@ module tb_dbf_sao;
   `include "bench_util.svh"
   `include "dbf_stimulus.svh"
   `include "sao_bench.svh"
+  `include "model_dump.svh"
+  `include "dbf_model.svh"
 
   // one intra motion-field entry per 16x16 block inside the picture
   task automatic build_mf();
@@ -155,6 +157,10 @@ module tb_dbf_sao;
     end
   endtask
 
+  function automatic int expected_sample(int c, int x, int y);
+    return dump_planes[c][y][x];
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && pic_done_valid) done_seen++;
   end
@@ -162,20 +168,9 @@ module tb_dbf_sao;
   initial begin
     int mismatches;
     pic_param_t host;
-    if (!$value$plusargs("width=%d", width)) width = 200;
-    if (!$value$plusargs("height=%d", height)) height = 120;
-    if (!$value$plusargs("log2ctb=%d", log2_ctb)) log2_ctb = 6;
-    if (!$value$plusargs("bd=%d", bd_luma)) bd_luma = 8;
+    string model_dir;
+    int model_picture;
     if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 20;
-    bd_chroma = bd_luma;
-    qp_min = 15;
-    contrast = 24;
-    p010 = bd_luma > 8;
-    cb_offset = rand_range(-6, 6);
-    cr_offset = rand_range(-6, 6);
-    size = 1 << log2_ctb;
-    width_ctbs = (width + size - 1) / size;
-    height_ctbs = (height + size - 1) / size;
     errors = 0;
     done_seen = 0;
     lf_valid = 1'b0;
@@ -191,6 +186,12 @@ module tb_dbf_sao;
     pic_rsp = '0;
     mfw_rsp = '0;
 
+    // one picture of a clip: the model's reconstructed picture and streams in, its SAO picture expected
+    if (!$value$plusargs("model=%s", model_dir)) begin
+      $display("TEST FAILED: no +model directory given");
+      $finish;
+    end
+    if (!$value$plusargs("pic=%d", model_picture)) model_picture = 0;
     host = '0;
     host.job = job_t'(3);
     host.luma_base = addr_t'(LUMA_BASE);
@@ -199,50 +200,18 @@ module tb_dbf_sao;
     host.ref_luma_base = addr_t'(REF_LUMA_BASE);
     host.ref_chroma_base = addr_t'(REF_CHROMA_BASE);
     host.pitch = pitch_t'(PITCH);
-    host.p010 = 1'(bd_luma > 8);
-    build_picture(host);
-    fill_samples();
-    build_recon();
+    load_model_picture(model_dir, model_picture, host);
+    p010 = bd_luma > 8 || bd_chroma > 8;
+    width_ctbs = (width + size - 1) / size;
+    height_ctbs = (height + size - 1) / size;
     build_mf();
-    run_reference();
-    // SAO of the reference's deblocked picture
-    sao_init(width, height, log2_ctb, bd_luma, bd_chroma, 1);
-    for (int y = 0; y < height; y++) begin
-      for (int x = 0; x < width; x++) begin
-        sao_set_sample(0, x, y, ref_get_luma(x, y));
-      end
+    read_planes($sformatf("%s/sao_%04d.yuv", model_dir, model_picture), bd_luma, dump_planes);
+    $display("model dumps %s, picture %0d: %0dx%0d CTB %0d, %0d-bit", model_dir, model_picture, width, height,
+             size, bd_luma);
+    if (errors != 0) begin
+      $display("TEST FAILED: the model's dumps could not be read (make top-model-refs writes them)");
+      $finish;
     end
-    for (int c = 0; c < 2; c++) begin
-      for (int y = 0; y < height / 2; y++) begin
-        for (int x = 0; x < width / 2; x++) begin
-          sao_set_sample(c + 1, x, y, ref_get_chroma(c, x, y));
-        end
-      end
-    end
-    for (int cy = 0; cy < height_ctbs; cy++) begin
-      for (int cx = 0; cx < width_ctbs; cx++) begin
-        sao_param_t sao;
-        logic [63:0] keep;
-        sao = ctbs[cy][cx].concealed ? '0 : ctbs[cy][cx].sao;
-        sao_set_ctb(cx, cy, 0, int'(sao.luma.type_idx), int'(sao.luma.band_position), int'(sao.luma.eo_class),
-                    int'(sao.luma.offset_0), int'(sao.luma.offset_1), int'(sao.luma.offset_2), int'(sao.luma.offset_3));
-        sao_set_ctb(cx, cy, 1, int'(sao.cb.type_idx), int'(sao.cb.band_position), int'(sao.cb.eo_class),
-                    int'(sao.cb.offset_0), int'(sao.cb.offset_1), int'(sao.cb.offset_2), int'(sao.cb.offset_3));
-        sao_set_ctb(cx, cy, 2, int'(sao.cr.type_idx), int'(sao.cr.band_position), int'(sao.cr.eo_class),
-                    int'(sao.cr.offset_0), int'(sao.cr.offset_1), int'(sao.cr.offset_2), int'(sao.cr.offset_3));
-        keep = '0;
-        for (int row = 0; row < size / 8; row++) begin
-          for (int col = 0; col < size / 8; col++) begin
-            int x4 = (cx * size + 8 * col) / 4;
-            int y4 = (cy * size + 8 * row) / 4;
-            if (x4 < width / 4 && y4 < height / 4) keep[8 * row + col] = 1'(keep_map[y4][x4]);
-          end
-        end
-        sao_set_ctb_info(cx, cy, int'(keep[31:0]), int'(keep[63:32]), cy * width_ctbs + cx, cy * width_ctbs + cx,
-                         ctbs[cy][cx].across, 0);
-      end
-    end
-    sao_run();
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -260,7 +229,7 @@ module tb_dbf_sao;
       for (int y = 0; y < (c ? height / 2 : height); y++) begin
         for (int x = 0; x < (c ? width / 2 : width); x++) begin
           automatic int seen = read_sample(c, x, y);
-          automatic int expected = sao_get_sample(c, x, y);
+          automatic int expected = expected_sample(c, x, y);
           if (seen != expected) begin
             if (mismatches < 20) $error("plane %0d (%0d,%0d) = %0d, expected %0d", c, x, y, seen, expected);
             mismatches++;

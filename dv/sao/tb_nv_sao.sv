@@ -103,6 +103,12 @@ module tb_nv_sao;
 
   `include "bench_util.svh"
   `include "sao_bench.svh"
+  `include "../dbf/model_dump.svh"
+  `include "sao_model.svh"
+
+  function automatic int expected_sample(int c, int x, int y);
+    return expected[c][y][x];
+  endfunction
 
   task automatic push_samples(int chroma, int x_start, int x_end, int y_start, int y_end);
     for (int y = y_start; y < y_end; y++) begin
@@ -172,7 +178,6 @@ module tb_nv_sao;
           int value;
           value = ((x * 3 + y * 5) % 200 + rand_range(-3, 3)) << (bd_luma - 8);
           pic_in[c][y][x] = value < 0 ? 0 : (value > (1 << bd_luma) - 1 ? (1 << bd_luma) - 1 : value);
-          sao_set_sample(c, x, y, pic_in[c][y][x]);
         end
       end
     end
@@ -202,30 +207,12 @@ module tb_nv_sao;
         ctb.slice_addr_rs = ctb_addr_t'(slice_addr);
         ctb.lf_across_slices = 1'(across);
         ctb.tile_idx = '0;
-        for (int c = 0; c < 3; c++) begin
-          sao_comp_t comp;
-          comp.type_idx = 2'($urandom_range(2));
-          comp.band_position = 5'($urandom_range(31));
-          comp.eo_class = 2'($urandom_range(3));
-          comp.offset_0 = 6'(rand_range(-7, 7));
-          comp.offset_1 = 6'(rand_range(-7, 7));
-          comp.offset_2 = 6'(rand_range(-7, 7));
-          comp.offset_3 = 6'(rand_range(-7, 7));
-          if (c == 0) ctb.sao.luma = comp;
-          else if (c == 1) ctb.sao.cb = comp;
-          else ctb.sao.cr = comp;
-        end
-        // chroma components share the type and edge class
-        ctb.sao.cr.type_idx = ctb.sao.cb.type_idx;
-        ctb.sao.cr.eo_class = ctb.sao.cb.eo_class;
-        for (int c = 0; c < 3; c++) begin
-          sao_comp_t comp;
-          comp = c == 0 ? ctb.sao.luma : (c == 1 ? ctb.sao.cb : ctb.sao.cr);
-          sao_set_ctb(cx, cy, c, int'(comp.type_idx), int'(comp.band_position), int'(comp.eo_class),
-                      int'(comp.offset_0), int'(comp.offset_1), int'(comp.offset_2), int'(comp.offset_3));
-        end
+        // SAO off: random offsets whose type is 0, so the written picture must equal the input
+        ctb.sao = sao_param_t'({$urandom, $urandom, $urandom, $urandom});
+        ctb.sao.luma.type_idx = 2'd0;
+        ctb.sao.cb.type_idx = 2'd0;
+        ctb.sao.cr.type_idx = 2'd0;
         mask.keep = $urandom_range(7) == 0 ? {$urandom, $urandom} : 64'd0;
-        sao_set_ctb_info(cx, cy, int'(mask.keep[31:0]), int'(mask.keep[63:32]), slice_addr, addr, across, 0);
 
         info = '0;
         info.ctb_x = CTB_X_W'(cx);
@@ -341,10 +328,9 @@ module tb_nv_sao;
       for (int y = 0; y < (c ? height / 2 : height); y++) begin
         for (int x = 0; x < (c ? width / 2 : width); x++) begin
           int seen = read_sample(c, x, y);
-          int expected = sao_get_sample(c, x, y);
-          if (seen != expected) begin
+          if (seen != expected[c][y][x]) begin
             if (mismatches < 3000) $error("plane %0d (%0d,%0d) = %0d, expected %0d (input %0d)", c, x, y, seen,
-                                        expected, pic_in[c][y][x]);
+                                        expected[c][y][x], pic_in[c][y][x]);
             mismatches++;
           end
         end
@@ -366,6 +352,8 @@ module tb_nv_sao;
 
   initial begin
     int changed;
+    string model_dir;
+    int model_picture;
     if (!$value$plusargs("width=%d", width)) width = 200;
     if (!$value$plusargs("height=%d", height)) height = 120;
     if (!$value$plusargs("log2ctb=%d", log2_ctb)) log2_ctb = 6;
@@ -390,17 +378,37 @@ module tb_nv_sao;
     pic_rsp = '0;
     mfw_rsp = '0;
 
-    sao_init(width, height, log2_ctb, bd_luma, bd_luma, 1);
-    build();
-    sao_run();
-    changed = 0;
-    for (int y = 0; y < height; y++) begin
-      for (int x = 0; x < width; x++) begin
-        if (sao_get_sample(0, x, y) != pic_in[0][y][x]) changed++;
+    if ($value$plusargs("model=%s", model_dir)) begin
+      // one picture of a clip: the model's deblocked picture in, its SAO picture expected
+      if (!$value$plusargs("pic=%d", model_picture)) model_picture = 0;
+      load_model_picture(model_dir, model_picture);
+      $display("model dumps %s, picture %0d", model_dir, model_picture);
+      if (errors != 0) begin
+        $display("TEST FAILED: the model's dumps could not be read (make top-model-refs writes them)");
+        $finish;
+      end
+    end else begin
+      // a random picture with SAO off, for the write-out, the copy, the motion field and the write budget
+      build();
+      for (int c = 0; c < 3; c++) begin
+        for (int y = 0; y < (c ? height / 2 : height); y++) begin
+          for (int x = 0; x < (c ? width / 2 : width); x++) begin
+            expected[c][y][x] = pic_in[c][y][x];
+          end
+        end
       end
     end
-    $display("%0dx%0d CTB %0d, %0d-bit: the reference changes %0d luma samples", width, height, size, bd_luma, changed);
-    if (changed == 0) begin
+    changed = 0;
+    for (int c = 0; c < 3; c++) begin
+      for (int y = 0; y < (c ? height / 2 : height); y++) begin
+        for (int x = 0; x < (c ? width / 2 : width); x++) begin
+          if (expected[c][y][x] != pic_in[c][y][x]) changed++;
+        end
+      end
+    end
+    $display("%0dx%0d CTB %0d, %0d-bit: the expected picture changes %0d samples", width, height, size,
+             bd_luma, changed);
+    if (changed == 0 && model_dir.len() != 0) begin
       $error("the test picture has no SAO change");
       errors++;
     end
