@@ -6,7 +6,7 @@ module tb_job_queue #(
 
   import tb_nv_pkg::*;
 
-  localparam int unsigned MAX_CLIPS = 48;
+  localparam int unsigned MAX_CLIPS = 400;
   localparam int unsigned STREAM_CTX_STRIDE = 32'h0004_0000;
   localparam int unsigned DESC_BYTES = 32;
 
@@ -51,6 +51,8 @@ module tb_job_queue #(
   int unsigned     split_buffers = 1;
   bit              unaligned_buffers = 1'b0;
   bit              use_irq = 1'b0;
+  bit              full_job_record = 1'b1;
+  bit              same_tag = 1'b0;
   string           cases_dir = "../../dv/tests/cases";
   string           ref_dir = "ref";
   string           out_dir = "out";
@@ -76,6 +78,10 @@ module tb_job_queue #(
     if (split_buffers < 1) split_buffers = 1;
     if ($test$plusargs("unaligned")) unaligned_buffers = 1'b1;
     if ($test$plusargs("irq")) use_irq = 1'b1;
+    // JOB_W0..W11 only, for the register map before the reference copy
+    if ($test$plusargs("short_job_record")) full_job_record = 1'b0;
+    // every job with tag 0, which the decoder only echoes; for a single clean clip only, as records match by tag
+    if ($test$plusargs("same_tag")) same_tag = 1'b1;
     void'($value$plusargs("damage=%s", damage));
     void'($value$plusargs("model=%s", model_dir));
     if ($test$plusargs("refs_model")) refs_from_model = 1'b1;
@@ -176,6 +182,33 @@ module tb_job_queue #(
     au_last[c].push_back(size);
   endfunction
 
+  // a host that knows its access units from the container gives them in NAME.jobs, one byte range a line
+  function automatic void read_jobs(input int unsigned c, input string path);
+    int fd;
+    int unsigned first;
+    int unsigned last;
+    string line;
+    fd = $fopen(path, "r");
+    if (fd == 0) return;
+    au_first[c].delete();
+    au_last[c].delete();
+    while ($fgets(line, fd) > 0) begin
+      if ($sscanf(line, "%d %d", first, last) != 2 || last < first || last > clip_bytes[c].size()) begin
+        fail($sformatf("%s: line not understood: %s", path, line));
+        continue;
+      end
+      au_first[c].push_back(first);
+      au_last[c].push_back(last);
+    end
+    $fclose(fd);
+  endfunction
+
+  // jobs lost to a reset: their windows go and nothing more is expected of them
+  function automatic void forget_pending();
+    foreach (pending[i]) tb_nv_vdec.u_mem.remove_windows(int'(pending[i]));
+    pending.delete();
+  endfunction
+
   // byte offset of the first VCL NAL unit's start code in an access unit
   function automatic int unsigned first_vcl(input int unsigned c, input int unsigned unit);
     int unsigned i = au_first[c][unit];
@@ -217,6 +250,7 @@ module tb_job_queue #(
       return;
     end
     split_units(c);
+    read_jobs(c, {cases_dir, "/", name, ".jobs"});
     path = {ref_dir, "/", name, ".info"};
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -261,12 +295,17 @@ module tb_job_queue #(
     end
     while ($fgets(line, fd) > 0) begin
       model_pic_t pic;
-      logic [31:0] field [5];
-      if ($sscanf(line, "pic %h %h %h %h %h", field[0], field[1], field[2], field[3], field[4]) == 5) begin
+      logic [31:0] field [8];
+      int count = $sscanf(line, "pic %h %h %h %h %h %h %h %h", field[0], field[1], field[2], field[3], field[4],
+                          field[5], field[6], field[7]);
+      if (count == 5 || count == 8) begin
         pic.poc = int'(signed'(field[1]));
         pic.damaged = field[2][0];
         pic.concealed = int'(field[3]);
         pic.output_flag = field[4][0];
+        pic.width = count == 8 ? int'(field[5]) : 0;
+        pic.height = count == 8 ? int'(field[6]) : 0;
+        pic.depth = count == 8 ? int'(field[7]) : 0;
         model_pics[c].push_back(pic);
       end else if (line.len() > 1) begin
         fail($sformatf("%s: line not understood: %s", path, line));
@@ -333,6 +372,10 @@ module tb_job_queue #(
             error_log[i].bit_offset == model_errs[c][m].bit_offset) begin
           found = 1'b1;
           used[i] = 1'b1;
+          if (error_log[i].stream != jobs[job].stream)
+            fail($sformatf("%s: record %s of tag %h carries stream %0d, the job's stream is %0d", clip_name[c],
+                           class_name(error_log[i].err_class), error_log[i].tag, error_log[i].stream,
+                           jobs[job].stream));
         end
       end
       if (!found)
@@ -427,7 +470,11 @@ module tb_job_queue #(
     job.luma = next_pic;
     job.chroma = round_up(job.luma + longint'(job.pitch) * job.max_height + 4096, 4096);
     job.mf = round_up(job.chroma + longint'(job.pitch) * job.max_height / 2 + 4096, 4096);
-    next_pic = round_up(job.mf + mf_pitch * (job.max_height / 16) + 4096, 65536);
+    // tiled reference copy: rows of 8x32-byte tiles, luma plane then CbCr plane
+    job.ref_luma_size = 8 * job.pitch * ((job.max_height + 7) / 8);
+    job.ref_chroma_size = 8 * job.pitch * ((job.max_height + 15) / 16);
+    job.ref_copy = round_up(job.mf + mf_pitch * (job.max_height / 16) + 4096, 4096);
+    next_pic = round_up(job.ref_copy + job.ref_luma_size + job.ref_chroma_size + 4096, 65536);
   endfunction
 
   // 64 bytes per 64 columns for each row of 16x16 blocks
@@ -435,9 +482,9 @@ module tb_job_queue #(
     return longint'(64 * ((job.max_width + 63) / 64)) * ((job.max_height + 15) / 16);
   endfunction
 
-  // job record into JOB_W0..W11, then JOB_COMMIT
+  // job record into JOB_W0..W15, then JOB_COMMIT
   task automatic commit(inout host_job_t job);
-    logic [31:0] word [12];
+    logic [31:0] word [16];
     word[0] = {16'(job.tag), 8'(job.flags), 4'd0, 4'(job.stream)};
     word[1] = job.desc[31:0];
     word[2] = {24'd0, job.desc[39:32]};
@@ -449,8 +496,12 @@ module tb_job_queue #(
     word[8] = {24'd0, job.mf[39:32]};
     word[9] = {16'd0, 16'(job.pitch)};
     word[10] = {16'(job.max_height), 16'(job.max_width)};
-    word[11] = 32'd0;
-    for (int i = 0; i < 12; i++) reg_write(REG_JOB_W0 + 16'(4 * i), word[i]);
+    word[11] = job.ref_copy[31:0];
+    word[12] = {24'd0, job.ref_copy[39:32]};
+    word[13] = job.ref_luma_size;
+    word[14] = job.ref_chroma_size;
+    word[15] = 32'd0;
+    for (int i = 0; i < (full_job_record ? 16 : 12); i++) reg_write(REG_JOB_W0 + 16'(4 * i), word[i]);
     job.commit_cycle = now();
     reg_write(REG_JOB_COMMIT, 32'd1);
     if (first_commit == 0) first_commit = job.commit_cycle;
@@ -463,7 +514,7 @@ module tb_job_queue #(
     host_job_t job;
     job.clip = c;
     job.unit = unit;
-    job.tag = next_tag;
+    job.tag = same_tag ? 0 : next_tag;
     next_tag = (next_tag + 1) & 32'hffff;
     job.stream = clip_stream[c];
     job.flags = flags;
@@ -478,6 +529,10 @@ module tb_job_queue #(
     tb_nv_vdec.u_mem.add_window(job.chroma, job.chroma + longint'(job.pitch) * job.max_height / 2, int'(index),
                                 16'h0001);
     tb_nv_vdec.u_mem.add_window(job.mf, job.mf + mf_bytes(job), int'(index), 16'h0002);
+    tb_nv_vdec.u_mem.add_window(job.ref_copy, job.ref_copy + job.ref_luma_size + job.ref_chroma_size, int'(index),
+                                16'h0001);
+    tb_nv_vdec.u_mem.add_output_buffer(job.luma, job.luma + longint'(job.pitch) * job.max_height);
+    tb_nv_vdec.u_mem.add_output_buffer(job.chroma, job.chroma + longint'(job.pitch) * job.max_height / 2);
     commit(job);
     jobs.push_back(job);
     pending.push_back(index);
@@ -626,7 +681,9 @@ module tb_job_queue #(
     if (rec.tag != jobs[index].tag || rec.stream != jobs[index].stream)
       fail($sformatf("completion tag %h stream %0d, expected tag %h stream %0d (jobs complete in commit order)",
                      rec.tag, rec.stream, jobs[index].tag, jobs[index].stream));
-    if (rec.status != jobs[index].expect_status)
+    // a damaged clip can lose a picture, which the model's picture list then leaves out
+    if (rec.status != jobs[index].expect_status &&
+        !(jobs[index].clip < num_clips && clip_model[jobs[index].clip] && rec.status == DONE_NO_PICTURE))
       fail($sformatf("tag %h: status %0d, expected %0d", rec.tag, rec.status, jobs[index].expect_status));
     if (jobs[index].expect_clean && (rec.damaged || rec.errors != 0 || rec.concealed != 0))
       fail($sformatf("tag %h of a clean clip: damaged %0d, %0d errors, %0d concealed CTUs", rec.tag, rec.damaged,
@@ -642,7 +699,19 @@ module tb_job_queue #(
         int unsigned bps = clip_depth[c] > 8 ? 2 : 1;
         int unsigned missing [2];
         int unsigned repeated [2];
-        if (coded_w != clip_coded_width[c] || coded_h != clip_coded_height[c])
+        bit other_size = 1'b0;
+        // a damaged stream can switch to another picture size, which only the model's dump tells
+        if (clip_model[c] && clip_decoded[c] < model_pics[c].size() && model_pics[c][clip_decoded[c]].width != 0 &&
+            (model_pics[c][clip_decoded[c]].width != clip_coded_width[c] ||
+             model_pics[c][clip_decoded[c]].height != clip_coded_height[c] ||
+             (model_pics[c][clip_decoded[c]].depth > 8) != (clip_depth[c] > 8))) begin
+          coded_w = model_pics[c][clip_decoded[c]].width;
+          coded_h = model_pics[c][clip_decoded[c]].height;
+          bps = model_pics[c][clip_decoded[c]].depth > 8 ? 2 : 1;
+          other_size = 1'b1;
+          $display("[%0d] tag %h: the model decodes this picture at %0dx%0d", now(), rec.tag, coded_w, coded_h);
+        end
+        if (!other_size && (coded_w != clip_coded_width[c] || coded_h != clip_coded_height[c]))
           fail($sformatf("tag %h: the conformance window %0d,%0d,%0d,%0d makes a %0dx%0d picture of %0dx%0d, not %0dx%0d",
                          rec.tag, rec.conf_left, rec.conf_right, rec.conf_top, rec.conf_bottom, clip_width[c],
                          clip_height[c], coded_w, coded_h, clip_coded_width[c], clip_coded_height[c]));
@@ -823,6 +892,17 @@ module tb_job_queue #(
     clip_output[c]++;
   endtask
 
+  // a clip that shares its stream with an earlier clip of the list starts once that clip's last unit is committed,
+  // so its NEW_SEQUENCE job lands in the middle of the other streams' runs
+  function automatic bit ready_to_submit(input int unsigned clips [$], input int unsigned k);
+    int unsigned c = clips[k];
+    if (clip_next_unit[c] >= au_first[c].size()) return 1'b0;
+    for (int unsigned i = 0; i < k; i++)
+      if (clip_stream[clips[i]] == clip_stream[c] && clip_next_unit[clips[i]] < au_first[clips[i]].size())
+        return 1'b0;
+    return 1'b1;
+  endfunction
+
   // commits every access unit of the clips (round robin when interleaved) and collects all records
   task automatic run_clips(input int unsigned clips [$], input bit interleave, input longint unsigned budget);
     int unsigned remaining = 0;
@@ -840,7 +920,7 @@ module tb_job_queue #(
           pick = 0;
           while (clip_next_unit[clips[pick]] >= au_first[clips[pick]].size()) pick++;
         end else begin
-          while (clip_next_unit[clips[pick % clips.size()]] >= au_first[clips[pick % clips.size()]].size()) pick++;
+          while (!ready_to_submit(clips, pick % clips.size())) pick++;
           pick = pick % clips.size();
           turn = pick + 1;
         end

@@ -9,6 +9,7 @@ module nv_resid_parse
   input  tu_cmd_t               i_cmd,
   input  logic                  i_bank,
   output logic                  o_idle,
+  output logic                  o_bins_done,
   output logic                  o_done,
   // picture parameters
   input  logic                  i_ts_enabled,
@@ -39,11 +40,9 @@ module nv_resid_parse
 
   typedef enum logic [4:0] {
     P_IDLE,
-    P_START,
     P_TS,
     P_LAST_X,
     P_LAST_Y,
-    P_LAST_SUFFIX,
     P_SUFFIX_X,
     P_SUFFIX_Y,
     P_LOCATE,
@@ -89,10 +88,6 @@ module nv_resid_parse
   logic [2:0]             suffix_x_nxt;
   logic [2:0]             suffix_y_r;
   logic [2:0]             suffix_y_nxt;
-  logic [5:0]             last_sb_r;
-  logic [5:0]             last_sb_nxt;
-  logic [3:0]             last_pos_r;
-  logic [3:0]             last_pos_nxt;
   logic [5:0]             sb_r;
   logic [5:0]             sb_nxt;
   logic [63:0]            csbf_r;
@@ -151,6 +146,8 @@ module nv_resid_parse
   logic [GROUP_IDX_W:0]   groups_nxt;
   logic                   err_seen_r;
   logic                   err_seen_nxt;
+  logic                   bins_done_r;
+  logic                   bins_done_nxt;
   logic                   err_valid_r;
   logic                   err_valid_nxt;
   logic [7:0]             err_detail_r;
@@ -171,38 +168,12 @@ module nv_resid_parse
 
   // block geometry
   logic [2:0] log2_size;
-  logic [1:0] grid_log2;
   logic [3:0] last_cmax;
-  logic [5:0] group_yx;
-  logic [2:0] group_x;
-  logic [2:0] group_y;
-  logic [2:0] grid_last;
-  logic [1:0] prev_csbf;
 
   assign log2_size = cmd_r.log2_size < 3'd2 ? 3'd2 : (cmd_r.log2_size > 3'd5 ? 3'd5 : cmd_r.log2_size);
-  assign grid_log2 = 2'(log2_size - 3'd2);
   assign last_cmax = 4'({log2_size, 1'b0} - 4'd1);
-  assign group_yx  = GRID[grid_log2][scan_r][sb_r];
-  assign group_x   = group_yx[2:0];
-  assign group_y   = group_yx[5:3];
-  assign grid_last = 3'((1 << grid_log2) - 1);
-
-  always_comb begin
-    prev_csbf = '0;
-    if (group_x < grid_last) begin
-      prev_csbf[0] = csbf_r[{group_y, group_x + 3'd1}];
-    end
-    if (group_y < grid_last) begin
-      prev_csbf[1] = csbf_r[{group_y + 3'd1, group_x}];
-    end
-  end
 
   // context indices
-  function automatic logic [CTX_IDX_W-1:0] sig_ctx(input logic [3:0] n);
-    return CTX_IDX_W'(CTX_SIG_COEFF) +
-           CTX_IDX_W'(sig_ctx_inc(log2_size, chroma_r, scan_r, group_x, group_y, POS4[scan_r][n], prev_csbf));
-  endfunction
-
   function automatic logic [CTX_IDX_W-1:0] gt1_ctx(input logic [1:0] set, input logic [1:0] g);
     return CTX_IDX_W'(CTX_GREATER1) + (chroma_r ? CTX_IDX_W'(16) : '0) + CTX_IDX_W'({set, g});
   endfunction
@@ -230,30 +201,30 @@ module nv_resid_parse
     return count > 5'd4 ? 5'd4 : count;
   endfunction
 
-  // last position (7.4.9.11), with the vertical scan swapping the axes
-  logic [4:0] last_x_raw;
-  logic [4:0] last_y_raw;
-  logic [4:0] last_x;
-  logic [4:0] last_y;
-  logic       last_outside;
+  // last position and the group that holds it
+  logic                 last_outside;
+  logic [5:0]           locate_sb;
+  logic [3:0]           locate_pos;
+  logic [5:0]           locate_yx;
+  logic [CTX_IDX_W-1:0] locate_sig_ctx;
 
-  function automatic logic [4:0] last_value(input logic [3:0] prefix, input logic [2:0] suffix);
-    logic [4:0] v;
-    if (prefix > 4'd3) begin
-      v = 5'((5'd1 << ((prefix >> 1) - 4'd1)) * (5'd2 + 5'(prefix[0])) + 5'(suffix));
-    end else begin
-      v = 5'(prefix);
-    end
-    return v;
-  endfunction
-
-  always_comb begin
-    last_x_raw   = last_value(prefix_x_r, suffix_x_r);
-    last_y_raw   = last_value(prefix_y_r, suffix_y_r);
-    last_x       = scan_r == SCAN_VERT ? last_y_raw : last_x_raw;
-    last_y       = scan_r == SCAN_VERT ? last_x_raw : last_y_raw;
-    last_outside = (6'(last_x) >> log2_size) != '0 || (6'(last_y) >> log2_size) != '0;
-  end
+  nv_resid_last u_last (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_used(state_r == P_LOCATE),
+    .i_log2_size(log2_size),
+    .i_chroma(chroma_r),
+    .i_scan(scan_r),
+    .i_prefix_x(prefix_x_r),
+    .i_prefix_y(prefix_y_r),
+    .i_suffix_x(suffix_x_r),
+    .i_suffix_y(suffix_y_r),
+    .o_outside(last_outside),
+    .o_sb(locate_sb),
+    .o_pos(locate_pos),
+    .o_yx(locate_yx),
+    .o_sig_ctx(locate_sig_ctx)
+  );
 
   // scan pattern of 7.4.9.11
   scan_e cmd_scan;
@@ -269,20 +240,63 @@ module nv_resid_parse
     end
   end
 
-  // coefficient bookkeeping of the sub-block
-  logic [3:0] sig_high;
-  logic [3:0] sig_low;
-  logic [4:0] sig_count;
-  logic [3:0] sig_next;
+  // geometry of the block that starts
+  logic [2:0] start_log2;
+  logic       start_chroma;
+
+  assign start_log2   = i_cmd.log2_size < 3'd2 ? 3'd2 : (i_cmd.log2_size > 3'd5 ? 3'd5 : i_cmd.log2_size);
+  assign start_chroma = i_cmd.comp != COMP_Y;
+
+  // geometry, contexts and significance of the sub-block
+  logic [5:0]           group_yx;
+  logic [CTX_IDX_W-1:0] csbf_ctx;
+  logic [CTX_IDX_W-1:0] sig_ctx_first;
+  logic [CTX_IDX_W-1:0] sig_ctx_next;
+  logic [3:0]           sig_high;
+  logic [3:0]           sig_low;
+  logic [4:0]           sig_count;
+  logic [3:0]           sig_next;
+  logic [15:0]          sig_end_zero;
+  logic [15:0]          sig_end_one;
+  logic [3:0]           sig_high_zero;
+  logic [3:0]           sig_high_one;
+  logic [4:0]           sig_count_zero;
+  logic [4:0]           sig_count_one;
+
+  nv_resid_group u_group (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_used(state_r inside {P_SB_START, P_CSBF, P_SIG, P_GT1_START, P_GT1, P_GT2, P_SIGN, P_GROUP_END}),
+    .i_log2_size(log2_size),
+    .i_chroma(chroma_r),
+    .i_scan(scan_r),
+    .i_sb(sb_r),
+    .i_csbf(csbf_r),
+    .i_sig(sig_r),
+    .i_n(n_r),
+    .i_infer_dc(infer_dc_r),
+    .i_pos(pos_r),
+    .o_yx(group_yx),
+    .o_csbf_ctx(csbf_ctx),
+    .o_sig_ctx_first(sig_ctx_first),
+    .o_sig_ctx_next(sig_ctx_next),
+    .o_sig_high(sig_high),
+    .o_sig_low(sig_low),
+    .o_sig_count(sig_count),
+    .o_sig_next(sig_next),
+    .o_end_zero(sig_end_zero),
+    .o_end_one(sig_end_one),
+    .o_end_high_zero(sig_high_zero),
+    .o_end_high_one(sig_high_one),
+    .o_end_count_zero(sig_count_zero),
+    .o_end_count_one(sig_count_one)
+  );
+
+  // levels still to be read
   logic [4:0] need_next;
   logic [3:0] need_first;
 
-  assign sig_high   = highest_index(sig_r, 5'd16);
-  assign sig_low    = lowest_index(sig_r);
-  assign sig_count  = count_ones(sig_r);
-  assign sig_next   = highest_index(sig_r, {1'b0, pos_r});
-  assign need_next  = highest_below(need_r, {1'b0, pos_r});
-
+  assign need_next = highest_below(need_r, {1'b0, pos_r});
 
   // levels, Rice parameter and the signed group
   logic [15:0]               rem_need;
@@ -299,8 +313,8 @@ module nv_resid_parse
     .SUFFIX_W(SUFFIX_W)
   ) u_level (
     .i_scan(scan_r),
-    .i_group_x(group_x),
-    .i_group_y(group_y),
+    .i_group_x(group_yx[2:0]),
+    .i_group_y(group_yx[5:3]),
     .i_sig(sig_r),
     .i_gt1(gt1_r),
     .i_g1_found(g1_found_r),
@@ -329,14 +343,24 @@ module nv_resid_parse
   assign need_first       = highest_index(rem_need, 5'd16);
   assign short_suffix_len = 5'(rice_cur);
 
-  // the header that replaces the one received
-  tu_header_t header;
+  // the header that replaces the one received, counting a group stored in the same cycle
+  tu_header_t           header;
+  logic [GROUP_IDX_W:0] groups_out;
+
+  assign groups_out = groups_r + (GROUP_IDX_W+1)'(state_r == P_GROUP_END);
 
   always_comb begin
     header.cmd            = cmd_r;
     header.transform_skip = ts_r;
-    header.num_groups     = groups_r > 7'd31 ? 5'd31 : 5'(groups_r);
+    header.num_groups     = groups_out > 7'd31 ? 5'd31 : 5'(groups_out);
   end
+
+  // the greater-1 flags start after the last significance flag
+  logic [4:0] sig_count_end;
+  logic [1:0] gt1_set_start;
+
+  assign sig_count_end = bin ? sig_count_one : sig_count_zero;
+  assign gt1_set_start = ((sb_r == '0 || chroma_r) ? 2'd0 : 2'd2) + 2'(c1_r == '0);
 
   // values the parse steps derive from the current bin
   logic       hide;
@@ -346,6 +370,10 @@ module nv_resid_parse
   assign hide    = i_sdh_enabled && !cmd_r.transquant_bypass && (sig_high - sig_low > 4'd3);
   assign g_after = (c1_r == '0 || bin) ? 2'd0 : (c1_r == 2'd3 ? 2'd3 : c1_r + 2'd1);
   assign total   = prefix_r + i_bin_count - 5'(!bin);
+
+  logic [3:0] prefix_y_now;
+
+  assign prefix_y_now = bin_idx_r + 4'(bin);
 
   // a level is complete: it commits in the next cycle while the next level's prefix is requested
   state_e   after_level_state;
@@ -370,8 +398,6 @@ module nv_resid_parse
     prefix_y_nxt    = prefix_y_r;
     suffix_x_nxt    = suffix_x_r;
     suffix_y_nxt    = suffix_y_r;
-    last_sb_nxt     = last_sb_r;
-    last_pos_nxt    = last_pos_r;
     sb_nxt          = sb_r;
     csbf_nxt        = csbf_r;
     n_nxt           = n_r;
@@ -401,6 +427,7 @@ module nv_resid_parse
     commit_sat_nxt  = 1'b0;
     groups_nxt      = groups_r;
     err_seen_nxt    = err_seen_r;
+    bins_done_nxt   = bins_done_r;
     err_valid_nxt   = 1'b0;
     err_detail_nxt  = err_detail_r;
     err_class_nxt   = err_class_r;
@@ -439,20 +466,18 @@ module nv_resid_parse
           ts_nxt     = 1'b0;
           groups_nxt = '0;
           err_seen_nxt = 1'b0;
-          state_nxt  = P_START;
-        end
-      end
-
-      P_START: begin
-        bin_idx_nxt = '0;
-        csbf_nxt    = '0;
-        c1_nxt      = 2'd1;
-        if (i_ts_enabled && !cmd_r.transquant_bypass && log2_size == 3'd2) begin
-          req_nxt   = regular(CTX_IDX_W'(CTX_TRANSFORM_SKIP) + CTX_IDX_W'(chroma_r));
-          state_nxt = P_TS;
-        end else begin
-          req_nxt   = regular(CTX_IDX_W'(CTX_LAST_X_PREFIX) + CTX_IDX_W'(last_ctx_inc(log2_size, chroma_r, 4'd0)));
-          state_nxt = P_LAST_X;
+          bins_done_nxt = 1'b0;
+          bin_idx_nxt = '0;
+          csbf_nxt    = '0;
+          c1_nxt      = 2'd1;
+          if (i_ts_enabled && !i_cmd.transquant_bypass && start_log2 == 3'd2) begin
+            req_nxt   = regular(CTX_IDX_W'(CTX_TRANSFORM_SKIP) + CTX_IDX_W'(start_chroma));
+            state_nxt = P_TS;
+          end else begin
+            req_nxt   = regular(CTX_IDX_W'(CTX_LAST_X_PREFIX) +
+                                CTX_IDX_W'(last_ctx_inc(start_log2, start_chroma, 4'd0)));
+            state_nxt = P_LAST_X;
+          end
         end
       end
 
@@ -486,23 +511,19 @@ module nv_resid_parse
             req_nxt = regular(CTX_IDX_W'(CTX_LAST_Y_PREFIX) +
                               CTX_IDX_W'(last_ctx_inc(log2_size, chroma_r, bin_idx_r + 4'd1)));
           end else begin
-            prefix_y_nxt = bin_idx_r + 4'(bin);
-            state_nxt    = P_LAST_SUFFIX;
+            prefix_y_nxt = prefix_y_now;
+            suffix_x_nxt = '0;
+            suffix_y_nxt = '0;
+            if (prefix_x_r > 4'd3) begin
+              req_nxt   = bypass(BIN_BYPASS, 5'(prefix_x_r[3:1]) - 5'd1);
+              state_nxt = P_SUFFIX_X;
+            end else if (prefix_y_now > 4'd3) begin
+              req_nxt   = bypass(BIN_BYPASS, 5'(prefix_y_now[3:1]) - 5'd1);
+              state_nxt = P_SUFFIX_Y;
+            end else begin
+              state_nxt = P_LOCATE;
+            end
           end
-        end
-      end
-
-      P_LAST_SUFFIX: begin
-        suffix_x_nxt = '0;
-        suffix_y_nxt = '0;
-        if (prefix_x_r > 4'd3) begin
-          req_nxt   = bypass(BIN_BYPASS, 5'(prefix_x_r[3:1]) - 5'd1);
-          state_nxt = P_SUFFIX_X;
-        end else if (prefix_y_r > 4'd3) begin
-          req_nxt   = bypass(BIN_BYPASS, 5'(prefix_y_r[3:1]) - 5'd1);
-          state_nxt = P_SUFFIX_Y;
-        end else begin
-          state_nxt = P_LOCATE;
         end
       end
 
@@ -525,25 +546,34 @@ module nv_resid_parse
         end
       end
 
+      // the last group starts in the same cycle: its flag is inferred and its last position is significant
       P_LOCATE: begin
-        if (last_outside) begin
-          // only a corrupt prefix and suffix land here; the scan starts at the last group
-          last_sb_nxt  = 6'((1 << (2 * grid_log2)) - 1);
-          last_pos_nxt = 4'd15;
-          if (!err_seen_r) begin
-            err_seen_nxt    = 1'b1;
-            err_valid_nxt   = 1'b1;
-            err_class_nxt   = ERR_SYNTAX_RANGE;
-            err_detail_nxt  = DETAIL_LAST_POSITION;
-            err_bit_pos_nxt = bit_pos_r;
-          end
-        end else begin
-          last_sb_nxt  = GRID_INDEX[grid_log2][scan_r][{last_y[4:2], last_x[4:2]} & 6'(((1 << grid_log2) - 1) * 9)];
-          last_pos_nxt = POS4_INDEX[scan_r][{last_y[1:0], last_x[1:0]}];
+        if (last_outside && !err_seen_r) begin
+          err_seen_nxt    = 1'b1;
+          err_valid_nxt   = 1'b1;
+          err_class_nxt   = ERR_SYNTAX_RANGE;
+          err_detail_nxt  = DETAIL_LAST_POSITION;
+          err_bit_pos_nxt = bit_pos_r;
         end
-        sb_nxt    = last_outside ? 6'((1 << (2 * grid_log2)) - 1)
-                                 : GRID_INDEX[grid_log2][scan_r][{last_y[4:2], last_x[4:2]} & 6'(((1 << grid_log2) - 1) * 9)];
-        state_nxt = P_SB_START;
+        sb_nxt       = locate_sb;
+        sig_nxt      = 16'(1) << locate_pos;
+        gt1_nxt      = '0;
+        g1_found_nxt = 1'b0;
+        gt2_nxt      = 1'b0;
+        infer_dc_nxt = 1'b0;
+        csbf_nxt[locate_yx] = 1'b1;
+        if (locate_pos == '0) begin
+          ctx_set_nxt  = chroma_r || locate_sb == '0 ? 2'd0 : 2'd2;
+          c1_nxt       = 2'd1;
+          pos_nxt      = '0;
+          gt1_left_nxt = 4'd1;
+          req_nxt      = regular(gt1_ctx(chroma_r || locate_sb == '0 ? 2'd0 : 2'd2, 2'd1));
+          state_nxt    = P_GT1;
+        end else begin
+          n_nxt     = locate_pos - 4'd1;
+          req_nxt   = regular(locate_sig_ctx);
+          state_nxt = P_SIG;
+        end
       end
 
       P_SB_START: begin
@@ -552,23 +582,13 @@ module nv_resid_parse
         g1_found_nxt = 1'b0;
         gt2_nxt      = 1'b0;
         infer_dc_nxt = 1'b0;
-        if (sb_r == last_sb_r) begin
-          csbf_nxt[group_yx] = 1'b1;
-          sig_nxt[last_pos_r] = 1'b1;
-          if (last_pos_r == '0) begin
-            state_nxt = P_GT1_START;
-          end else begin
-            n_nxt     = last_pos_r - 4'd1;
-            req_nxt   = regular(sig_ctx(last_pos_r - 4'd1));
-            state_nxt = P_SIG;
-          end
-        end else if (sb_r != '0) begin
-          req_nxt   = regular(CTX_IDX_W'(CTX_CODED_SUB_BLOCK) + CTX_IDX_W'({chroma_r, prev_csbf != '0}));
+        if (sb_r != '0) begin
+          req_nxt   = regular(csbf_ctx);
           state_nxt = P_CSBF;
         end else begin
           csbf_nxt[group_yx] = 1'b1;
           n_nxt     = 4'd15;
-          req_nxt   = regular(sig_ctx(4'd15));
+          req_nxt   = regular(sig_ctx_first);
           state_nxt = P_SIG;
         end
       end
@@ -579,7 +599,7 @@ module nv_resid_parse
           if (bin) begin
             infer_dc_nxt = 1'b1;
             n_nxt        = 4'd15;
-            req_nxt      = regular(sig_ctx(4'd15));
+            req_nxt      = regular(sig_ctx_first);
             state_nxt    = P_SIG;
           end else if (sb_r == '0) begin
             state_nxt = P_TU_END;
@@ -594,14 +614,21 @@ module nv_resid_parse
         if (ack) begin
           sig_nxt[n_r] = bin;
           infer_dc_nxt = infer_dc_r && !bin;
-          if (n_r == '0) begin
-            state_nxt = P_GT1_START;
-          end else if (n_r == 4'd1 && infer_dc_r && !bin) begin
-            sig_nxt[0] = 1'b1;
-            state_nxt  = P_GT1_START;
+          if (n_r == '0 || (n_r == 4'd1 && infer_dc_r && !bin)) begin
+            sig_nxt = bin ? sig_end_one : sig_end_zero;
+            if (sig_count_end == '0) begin
+              state_nxt = P_GT1_START;
+            end else begin
+              ctx_set_nxt  = gt1_set_start;
+              c1_nxt       = 2'd1;
+              pos_nxt      = bin ? sig_high_one : sig_high_zero;
+              gt1_left_nxt = sig_count_end > 5'(GT1_MAX) ? 4'(GT1_MAX) : 4'(sig_count_end);
+              req_nxt      = regular(gt1_ctx(gt1_set_start, 2'd1));
+              state_nxt    = P_GT1;
+            end
           end else begin
             n_nxt   = n_r - 4'd1;
-            req_nxt = regular(sig_ctx(n_r - 4'd1));
+            req_nxt = regular(sig_ctx_next);
           end
         end
       end
@@ -783,7 +810,14 @@ module nv_resid_parse
           err_detail_nxt  = DETAIL_LEVEL_RANGE;
           err_bit_pos_nxt = bit_pos_r;
         end
-        if (sb_r == '0) begin
+        if (sb_r == '0 && i_space) begin
+          o_rec_valid     = 1'b1;
+          o_rec.kind      = K_DATA;
+          o_rec.beat_kind = TU_HEADER;
+          o_rec.payload   = TU_PAYLOAD_W'(header);
+          o_done          = 1'b1;
+          state_nxt       = P_IDLE;
+        end else if (sb_r == '0) begin
           state_nxt = P_TU_END;
         end else begin
           sb_nxt    = sb_r - 6'd1;
@@ -808,11 +842,18 @@ module nv_resid_parse
     endcase
   end
 
+  // the block's last bin: no state that follows reads the ring
+  logic bins_end;
+
+  assign bins_end    = state_nxt == P_TU_END || state_nxt == P_IDLE ||
+                       (state_nxt inside {P_GROUP_END, P_REM_DRAIN} && sb_nxt == '0);
+  assign o_bins_done = state_r != P_IDLE && !bins_done_r && bins_end;
+
   assign o_idle        = state_r == P_IDLE;
   assign o_bin_req     = req_r;
   assign o_group_addr  = {bank_r, groups_r[GROUP_IDX_W-1:0]};
   assign o_group       = group;
-  assign o_rec_groups  = groups_r;
+  assign o_rec_groups  = groups_out;
   assign o_rec_bank    = bank_r;
   assign o_err_valid   = err_valid_r;
   assign o_err_detail  = err_detail_r;
@@ -827,12 +868,14 @@ module nv_resid_parse
       commit_r    <= 1'b0;
       err_valid_r <= 1'b0;
       err_seen_r  <= 1'b0;
+      bins_done_r <= 1'b0;
     end else begin
       state_r     <= state_nxt;
       req_r       <= req_nxt;
       commit_r    <= commit_nxt;
       err_valid_r <= err_valid_nxt;
       err_seen_r  <= err_seen_nxt;
+      bins_done_r <= bins_done_nxt || o_bins_done;
     end
   end
 
@@ -848,8 +891,6 @@ module nv_resid_parse
     prefix_y_r    <= prefix_y_nxt;
     suffix_x_r    <= suffix_x_nxt;
     suffix_y_r    <= suffix_y_nxt;
-    last_sb_r     <= last_sb_nxt;
-    last_pos_r    <= last_pos_nxt;
     sb_r          <= sb_nxt;
     csbf_r        <= csbf_nxt;
     n_r           <= n_nxt;
