@@ -712,9 +712,9 @@ module nv_inter #(
   endproperty
   assert property (p_done_free);
 
-  // the sequencer runs at most 16 records ahead of the read-out, so PU numbers never wrap past it
+  // 16 PU headers queued and one in the read-out, so the PU numbers never wrap past the read-out
   property p_pu_window;
-    @(posedge i_clk) disable iff (!i_rst_n) 5'(pu_seq_r - pu_freed_r) <= 5'd16;
+    @(posedge i_clk) disable iff (!i_rst_n) 5'(pu_seq_r - pu_freed_r) <= 5'd17;
   endproperty
   assert property (p_pu_window);
 `endif

@@ -61,9 +61,8 @@ module nv_inter_cache
   typedef enum logic [2:0] {
     L_IDLE,
     L_FOOTPRINT,
-    L_NEXT,
-    L_MULTIPLY,
-    L_ADD,
+    L_PRODUCT,
+    L_START,
     L_TILE,
     L_RELEASE
   } lookup_state_e;
@@ -73,8 +72,13 @@ module nv_inter_cache
   logic [1:0]                    walk_r;
   logic [1:0]                    tile_row_r;
   logic [1:0]                    tile_col_r;
-  logic [24:0]                   product_r;
+  logic [24:0]                   product_r [2][2];
+  addr_t                         row_start [2][2];
   addr_t                         row_addr_r;
+  logic                          walk_found;
+  logic [1:0]                    walk_first;
+  logic                          walk_more;
+  logic [1:0]                    walk_next;
   logic [DPB_SIZE-1:0]           release_left_r;
   pic_id_t [DPB_SIZE-1:0]        release_id_r;
 
@@ -90,6 +94,37 @@ module nv_inter_cache
   assign cur_plane = walk_r[0];
   assign cur_list  = walk_r[1] ? cur_block.l1 : cur_block.l0;
   assign cur_fp    = fp_r[cur_r][walk_r[1]][walk_r[0]];
+
+  // the list and plane walked first, and the one after the current, skipping unused and grey lists
+  always_comb begin
+    walk_found = 1'b0;
+    walk_first = '0;
+    walk_more  = 1'b0;
+    walk_next  = '0;
+    for (int k = 3; k >= 0; k--) begin
+      if (fp_r[cur_r][k / 2][k % 2].used) begin
+        walk_found = 1'b1;
+        walk_first = 2'(k);
+        if (2'(k) > walk_r) begin
+          walk_more = 1'b1;
+          walk_next = 2'(k);
+        end
+      end
+    end
+  end
+
+  // first tile row of each list and plane
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      for (int p = 0; p < 2; p++) begin
+        /* verilator lint_off UNUSEDSIGNAL */
+        block_list_t bl;
+        /* verilator lint_on UNUSEDSIGNAL */
+        bl = l == 0 ? cur_block.l0 : cur_block.l1;
+        row_start[l][p] = (p == 1 ? bl.chroma_base : bl.luma_base) + addr_t'({product_r[l][p], 3'd0});
+      end
+    end
+  end
   assign cur_young = cur_r != tail_r;
 
   // footprints of the block: clamped first and last sample of each list in each plane
@@ -311,24 +346,17 @@ module nv_inter_cache
           end
         end
         L_FOOTPRINT: begin
-          state_r <= L_NEXT;
+          state_r <= L_PRODUCT;
         end
-        L_NEXT: begin
-          if (cur_fp.used) begin
-            state_r <= L_MULTIPLY;
-          end else if (walk_r == 2'd3) begin
-            state_r <= L_IDLE;
-          end
+        L_PRODUCT: begin
+          state_r <= L_START;
         end
-        L_MULTIPLY: begin
-          state_r <= L_ADD;
-        end
-        L_ADD: begin
-          state_r <= L_TILE;
+        L_START: begin
+          state_r <= walk_found ? L_TILE : L_IDLE;
         end
         L_TILE: begin
-          if (tile_done && tile_last) begin
-            state_r <= walk_r == 2'd3 ? L_IDLE : L_NEXT;
+          if (tile_done && tile_last && !walk_more) begin
+            state_r <= L_IDLE;
           end
         end
         L_RELEASE: begin
@@ -353,28 +381,32 @@ module nv_inter_cache
       fp_r[cur_r] <= fp_nxt;
       walk_r      <= '0;
     end
-    if (state_r == L_NEXT && !cur_fp.used) begin
-      walk_r <= walk_r + 1'b1;
+    if (state_r == L_PRODUCT) begin
+      for (int l = 0; l < 2; l++) begin
+        for (int p = 0; p < 2; p++) begin
+          product_r[l][p] <= 25'(l == 0 ? cur_block.l0.pitch : cur_block.l1.pitch) * 25'(fp_r[cur_r][l][p].ty0);
+        end
+      end
     end
-    if (state_r == L_MULTIPLY) begin
-      product_r  <= 25'(cur_list.pitch) * 25'(cur_fp.ty0);
+    if (state_r == L_START) begin
+      walk_r     <= walk_first;
+      row_addr_r <= row_start[walk_first[1]][walk_first[0]];
       tile_row_r <= '0;
       tile_col_r <= '0;
     end
-    if (state_r == L_ADD) begin
-      row_addr_r <= (cur_plane ? cur_list.chroma_base : cur_list.luma_base) + addr_t'({product_r, 3'd0});
-    end
     if (tile_done) begin
       map_r[cur_r][walk_r[1]][walk_r[0]][{tile_row_r, tile_col_r}] <= line[PLINE_W-1:0];
-      if (tile_col_r == cur_fp.cols) begin
+      if (tile_last) begin
+        walk_r     <= walk_next;
+        row_addr_r <= row_start[walk_next[1]][walk_next[0]];
+        tile_row_r <= '0;
+        tile_col_r <= '0;
+      end else if (tile_col_r == cur_fp.cols) begin
         tile_col_r <= '0;
         tile_row_r <= tile_row_r + 1'b1;
         row_addr_r <= row_addr_r + addr_t'({cur_list.pitch, 3'd0});
       end else begin
         tile_col_r <= tile_col_r + 1'b1;
-      end
-      if (tile_last) begin
-        walk_r <= walk_r + 1'b1;
       end
     end
     if (tile_done) begin
@@ -451,7 +483,7 @@ module nv_inter_cache
       if (tile_done) begin
         mask_r[cur_r][walk_r[1]][walk_r[0]][line[PLINE_W-1:0]] <= 1'b1;
       end
-      if ((state_r == L_NEXT && !cur_fp.used && walk_r == 2'd3) || (tile_done && tile_last && walk_r == 2'd3)) begin
+      if ((state_r == L_START && !walk_found) || (tile_done && tile_last && !walk_more)) begin
         slot_ready_r[cur_r] <= 1'b1;
       end
       for (int p = 0; p < 2; p++) begin

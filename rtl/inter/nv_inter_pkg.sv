@@ -12,7 +12,7 @@ package nv_inter_pkg;
   // prediction blocks
   localparam int unsigned BLOCK_W     = 32;
   localparam int unsigned BLOCK_H     = 16;
-  localparam int unsigned BLOCK_SLOTS = 8;
+  localparam int unsigned BLOCK_SLOTS = 16;
   localparam int unsigned SLOT_IDX_W  = $clog2(BLOCK_SLOTS);
 
   // reference cache: 8 sets of 16 ways, a set per plane and low bit of tile y and tile x
