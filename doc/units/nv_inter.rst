@@ -1,78 +1,159 @@
 nv_inter
 --------
 
-nv_inter forms the inter prediction of every PU on the mv stream and sends it to nv_intra on the ipred stream.
-A PU is processed as up to four passes, luma list 0, luma list 1, chroma list 0 and chroma list 1, each over the
-whole PU (at most 64x64 luma). A pass gathers the reference rows it needs into rows of a window ring, from a line
-cache where it can and from memory where it must, filters them at 8 samples a cycle and weights the result into a
-prediction buffer, from which the read-out sends the PU in raster order. The fetch runs several passes ahead of
-the filter, and the read-out of a plane overlaps the filtering of the next.
+nv_inter forms the inter prediction of every PU on the mv stream and sends it to nv_intra on the ipred stream. It
+reads reference samples from the tiled reference copy of each picture (see the memory formats, tiled reference
+copy) through a 32 KB reference cache. A PU is cut into prediction blocks of at most 32 luma samples wide and 16
+luma rows high, each carrying both lists and its chroma. The lookup finds every tile of a block's filter
+footprint in the cache, locks the lines and reads the missing tiles, several blocks ahead of the filters. A luma
+filter and a chroma filter then work through the block side by side, list 0 before list 1, each followed by its
+own weighting stage that writes a PU buffer. The read-out sends a PU once both planes of all its blocks are
+written.
 
-Fetch
+The unit has these parts:
+
+* the sequencer (``nv_inter``), which keeps the picture and slice records and the explicit weights, queues the
+  framing records and PU headers for the read-out and cuts each PU into blocks;
+* the cache (``nv_inter_cache``): tags, line state, the block table, the lookup, the reads and fills and the
+  release of picture numbers;
+* two filter paths, each a filter (``nv_inter_filter``) and a weighting stage (``nv_inter_weight``) with the list 0
+  buffer and the PU buffer of its plane;
+* the read-out (``nv_inter_out``).
+
+Prediction blocks
+~~~~~~~~~~~~~~~~~
+
+The sequencer cuts a PU in raster order into blocks of 32x16 luma samples, the last column and row taking what is
+left (a 48x64 PU gives blocks of 32x16 and 16x16, a 12x16 PU one block). A block records its position in the PU,
+the absolute position of its top left sample, the picture geometry and format, the weights and, per list, the
+reference's picture number, plane bases, pitch, motion vector and in-flight job. Its footprint in a list and plane
+is the set of tiles holding the samples the interpolation reads, from xInt - 3 to xInt + w + 3 and yInt - 3 to
+yInt + h + 3 for luma, and from xIntC - 1 to xIntC + w/2 + 1 and yIntC - 1 to yIntC + h/2 + 1 for chroma, each
+coordinate clamped to the plane as 8.5.3.3.3 clamps it. A vector far outside the picture therefore reads the edge
+tiles only. A footprint spans at most 4 tile columns and 4 tile rows of luma and 4 columns and 3 rows of CbCr, so
+a bi-predicted block needs at most 56 lines. A grey reference (``ref_entry_t.grey``) has no footprint.
+
+Reference cache
+~~~~~~~~~~~~~~~
+
+A line holds one tile, 8 rows of 32 bytes. The 128 lines form 8 sets of 16 ways. The set is chosen by the plane,
+bit 0 of the tile row and bit 0 of the tile column, and the tag holds the picture number (``pic_id``), the
+remaining bits of the tile column and the tile row, and a valid bit. Each line also has a ready bit (its data is
+in the RAM) and a lock count. The data sits in four RAMs of 256 words by 256 bits, one per plane and tile-column
+parity, so the filter of a plane reads the two adjacent tiles of a row in one cycle and the two filters never
+share a RAM.
+
+=================== =============================================== =====================================
+storage             contents                                        size
+=================== =============================================== =====================================
+data RAMs           tile rows of the lines, whole words             4 x 256 x 256 bit (32 KB), 1R1W
+tags and state      picture number, tile x and y, valid, ready,     128 lines in registers
+                    lock count, pictures waiting on the fill
+block table         16 blocks: geometry, weights, lists, footprints, registers
+                    the line of each footprint tile, the lines
+                    each job holds
+list 0 buffers      list 0 result of a bi-predicted block at        64 x 136 bit (luma), 32 x 136 bit
+                    17-bit precision                                (chroma)
+PU buffers          weighted samples of two PUs                     1024 x 80 bit (luma), 512 x 80 bit
+                                                                    (chroma)
+weights             ``weight_t`` of the slice, index 16 x list +    32 x 62 bit
+                    ref_idx
+=================== =============================================== =====================================
+
+The lookup takes one block at a time into a free slot of the block table. It computes the four footprints in one
+cycle, the byte address of the first tile row of each in the next two, and then visits one tile a cycle, list 0
+luma, list 0 chroma, list 1 luma and list 1 chroma. A tile whose tag matches is a hit, also while its fill is
+still in flight, so requests for one tile are merged. A miss takes a way with a zero lock count, an invalid way
+first and otherwise the next from a rotating pointer of the set, writes the tag, clears the ready bit and queues
+one read. Either way the line's lock count goes up by one and the line is recorded in the block's map and in the
+mask of lines its job holds.
+
+Reads
 ~~~~~
 
-A pass covers rows y0 to y0 + rows - 1 of the reference plane, with y0 = yInt - 3 and rows = h + 7 for luma, and
-y0 = yIntC - 1 and rows = h/2 + 3 for the interleaved CbCr plane. Each row uses the clamped row, so rows above or
-below the picture repeat its edge rows, and each covers the clamped first to last sample the pass needs, at most
-six 32-byte beats. The window is a ring of 170 rows of six beats. A pass takes the next ``rows`` rows of the ring
-when its fetch starts and returns them when its last weighted sample is written, so the fetch starts a pass as
-soon as the previous one has been looked up and the ring has room. Two 71-row luma passes fit at once, and the
-passes of several small PUs are gathered ahead of the filter (up to eight queued passes).
+A queued miss is read as one aligned 8-beat burst at ``base + 8 x pitch x ty + 256 x tx`` of its plane. Reads go
+to the reference IDs 8 to 15 (``sub_id`` 0 to 7) in turn, skipping an ID that has six reads outstanding, so up
+to 48 are in flight and no ID holds a long queue behind one slow read. A read reserves its line before it is
+issued, so read data has no ready. Each ID keeps the lines of its reads in order, the memory returns the reads of
+one ID in order, and each beat is written as it arrives into row ``beat`` of its line. The line becomes ready
+after its last beat.
 
-The line cache holds 32-byte beats of reference rows, tagged by DPB slot, plane, row and column. Beats of even and
-odd column address sit in two banks of 64 sets of 4 ways, the set chosen by the row's five low bits and the
-column's second bit. All beats of a row are looked up in one cycle. Beats that hit outside the span from the
-first to the last miss are copied from the cache into the window, one a cycle. The span is read from memory as
-one burst, or two where it crosses a 4 KB page, so horizontally adjacent misses share a read; each missed beat
-takes a line (round robin in its set) and fills it when the data returns, provided the line still has that tag.
-Beats that hit inside the span are read again rather than split the burst, because reads in flight, not bytes,
-bound the unit. The window holds every beat a pass needs until the pass is filtered, so lines are never locked
-and any line may be replaced. The tags are forgotten at each new picture, because a DPB slot may then hold
-another picture. Reads go out on the eight reference IDs in turn, skipping an ID with six reads outstanding, so
-up to 48 are in flight, and every beat is written into the window as it arrives, whatever the order between IDs.
-A row is ready once all its beats are in the window. A reference still being written (``ref_pic_t.in_flight``
-and its job equal to ``wm.job``) is read only for rows below ``wm.sample_rows`` (for chroma row r, luma rows up
-to 2r + 2); cached lines were read under the same rule. A grey reference (``ref_entry_t.grey``) is not fetched.
+A reference that is still being written (``ref_pic_t.in_flight`` with its job equal to ``i_wm.job`` while
+``i_wm.active``) is read only when every row of the tile is below ``i_wm.sample_rows``. A luma tile of tile row
+``ty`` needs ``sample_rows >= 8 ty + 8``, and a CbCr tile needs ``sample_rows >= 16 ty + 16`` because chroma row
+``r`` covers luma rows 2r and 2r + 1. The miss at the head of the queue waits until this holds.
 
-================ =========================================================== ======================================
-memory           contents                                                    size
-================ =========================================================== ======================================
-window           a ring of 170 rows x 3 slots, even beats of a row in one    2 banks x 512 x 256 bit (32 KB)
-                 bank and odd beats in the other
-line cache       32-byte beats of reference rows                             2 banks x 256 x 256 bit (16 KB)
-line tags        slot, plane, row and column of each line, with valid and    512 x 20 bit in registers, a store
-                 filled flags                                                per way
-first-list       list 0 result of a bi-predicted plane at 14-bit precision   1024 x 128 bit
-buffer           (64 luma rows, then 32 chroma rows, of 8 words)
-final buffer     weighted samples of the PU                                  1024 x 80 bit
-weights          ``weight_t`` of the slice, index 16 x list + ref_idx        32 x 62 bit
-================ =========================================================== ======================================
+A read answered with SLVERR or DECERR writes its errored beats as zeros, makes the line ready so the waiting
+blocks go on, and clears the tag's valid bit, so the next lookup of the tile misses and reads it again. The
+line records which pictures (jobs) looked it up while its fill was in flight, and the error gives one BUS event
+for each of them, at the CTB of the block that missed. nv_ctl counts the event against the job, which marks the
+picture damaged.
 
-Filter
-~~~~~~
-
-The filter walks the pass in strips of 8 output samples (8 luma samples, or 4 Cb and 4 Cr samples interleaved),
-and in each strip down the window rows. For a row it reads two adjacent beats, one from each bank, and picks 16
-samples, each at its own clamped column, so vectors far outside the picture read replicated edge samples. The
-horizontal 8-tap (luma) or 4-tap (chroma) filter of 8.5.3.3.3 gives 8 values that enter an 8-row window, and once
-the window is full every row gives 8 outputs of the vertical filter. The shifts are those of the standard
-(BitDepth - 8 after the first stage, 6 after the second when both fractions are non-zero, 14 - BitDepth at an
-integer position), so the outputs are the standard's predSamplesLX. P010 samples are taken from the upper 10
-bits of each 16-bit word, and a grey reference gives 1 << (BitDepth - 1) at every position.
-
-Weighting and read-out
-~~~~~~~~~~~~~~~~~~~~~~
-
-The default weighted prediction of 8.5.3.3.4.2 and the explicit one of 8.5.3.3.4.3 are applied per sample.
-Explicit weighting is used when the slice carries weights and weighted_pred_flag (P) or weighted_bipred_flag (B)
-is set; the offsets of ``weight_t`` are scaled by 1 << (BitDepth - 8) here. For a bi-predicted plane the list 0
-pass keeps its values in the first-list buffer and the list 1 pass combines them. The read-out takes the records
-of the output queue in order: framing records go out as they are, a PU sends its IPRED_PU beat, then its luma
-rows once the filter has finished the luma plane, then its chroma rows once chroma is finished. The filter does
-not start a plane of the next PU until the read-out has emptied that plane.
-
-Streams
+Locking
 ~~~~~~~
+
+A block's lines stay locked from its lookup until its filter has read the last row of its job in that plane (a
+job is one list of the block in one plane). The filter of a plane reads a row only once both lines of the row are
+ready.
+
+Lines held by blocks other than the oldest unfiltered block (young lines: a lock count above the oldest block's
+own holds of the line) are capped at 128 - 56 = 72 in all and at 16 - 8 = 8 in any set, 56 being the largest
+footprint of a block and 8 the most it takes in one set (at most 2 columns by 2 rows of one parity per list and
+plane). The lookup of a young block waits before it takes a line that would become young beyond either cap. The
+lookup of the oldest block never waits for the caps.
+
+The unit cannot deadlock:
+
+* blocks are looked up, filtered and read out in the order of the mv stream, and no step of a block waits for a
+  later block;
+* the oldest block finds a free way for every miss, because in a set it needs at most 8 lines besides the ones it
+  holds and the young lines leave at least 8 ways that only it can hold or that are unlocked
+  (``p_oldest_finds_line``);
+* a young block that waits for the caps or for a way waits for older blocks to release lines, and they need
+  nothing from it: their reads are queued ahead of its own and their fills complete;
+* the miss queue drains as long as IDs have credits, which fills return, and the watermark of a reference being
+  written only rises, since its writer is downstream and fed by blocks already filtered;
+* a filter path waits for the lines of the block at its head, which are locked and being filled, and for the
+  read-out to finish the PU two before its block's PU, which needs only nv_intra to take the ipred stream.
+
+``p_young_cap`` and ``p_young_set_cap`` check the caps every cycle, ``p_victim_free`` that a miss never takes a
+locked line, and ``p_unlock_held`` that no line is unlocked before it is ready.
+
+Filters and weighting
+~~~~~~~~~~~~~~~~~~~~~
+
+Each filter walks its job in strips of 8 output samples (8 luma samples, or 4 Cb and 4 Cr samples interleaved) and
+in each strip down the footprint rows, one row a cycle. The luma and chroma filters run side by side on the same
+block, so a block costs about its luma filter time. The pipeline has seven stages:
+
+=========== ====================================================================================================
+stage       work
+=========== ====================================================================================================
+0           clamped row and first column, the tiles and lines of the row, readiness, RAM addresses, the byte
+            offset of each of 16 samples in the two tiles
+1           RAM read; pick 16 samples (P010 words shifted down by 6)
+2           horizontal products, 8 lanes by 8 taps (4 for chroma)
+3           horizontal sums and the shift by BitDepth - 8; the sample itself at an integer position
+4           vertical window of 8 rows and vertical products
+5           vertical sums and the shifts of 8.5.3.3.3, giving predSamplesLX
+6           output register
+=========== ====================================================================================================
+
+predSamplesLX are kept in 17 bits: at half-sample positions in both directions a 10-bit reference gives values
+up to 33,247, which 16 bits would wrap. A grey reference gives 1 << (BitDepth - 1) at every position. The
+weighting stage has three stages (products, sum with rounding and offsets and shift, clip) and applies
+8.5.3.3.4.3 to every sample. The default weighting of 8.5.3.3.4.2 is the same formula with unit weights, zero
+offsets and a zero denominator. Explicit weighting is used when the slice carries weights and weighted_pred_flag
+(P) or weighted_bipred_flag (B) is set, and the offsets of ``weight_t`` are scaled by 1 << (BitDepth - 8). List 0
+of a bi-predicted block goes to the list 0 buffer and list 1 combines with it, also when both lists use the same
+picture.
+
+PU buffers and read-out
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The PU buffers of each plane have two halves, used by alternate PUs. A filter path starts a block only when its
+PU is at most one ahead of the PU being read out, and the read-out sends a PU once both paths have finished its
+last block. Blocks of later PUs are looked up while earlier PUs are filtered and read out.
 
 ============ =================================================================================================
 record       content
@@ -87,8 +168,16 @@ K_ABORT,
 K_PIC_END
 ============ =================================================================================================
 
-Reference addresses assume 32-byte aligned luma and chroma bases (the pitch is a multiple of 64), a chroma plane
-of height/2 rows, and a reference picture of the current picture's size.
+Picture numbers
+~~~~~~~~~~~~~~~
+
+Lines are tagged by the picture number of their reference, so they stay valid from picture to picture. When the
+picture-start record carries releases (``pic_param_t.release_valid`` and ``release_id``), the sequencer queues a
+release behind the blocks of the previous picture. The lookup takes it in order, compares one released number a
+cycle with every tag, clears the valid bit of the lines that match, and reports the number on ``o_release`` in the
+next cycle. A line that a block still holds keeps its data and lock, and only new lookups miss it. A number that
+nv_hdr hands out again after ``o_release`` therefore never meets an old line. The last beat of the next
+picture-start record waits until the queued release has been taken.
 
 Ports
 ~~~~~
@@ -101,80 +190,55 @@ o_ref_rd_req_*, i_ref_rd_data_*    out   reference reads, sub_id 0..7 for IDs 8.
 i_wm                               in    watermarks from nv_sao
 o_ipred_valid, i_ipred_ready,      out   ipred stream to nv_intra
 o_ipred
-o_err_valid, o_err                 out   error events
+o_release                          out   ``pic_release_t``: a picture number whose lines are dropped, one a cycle
+o_err_valid, o_err                 out   error events (class BUS)
 ================================== ===== =========================================================================
 
-Depths and deadlock freedom
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Depths
+~~~~~~
 
 ================ ===== ==========================================================================================
 FIFO             depth reason
 ================ ===== ==========================================================================================
-mv input         4     the sequencer takes a record a cycle except while it queues a PU's passes
-fetch queue      2     passes waiting for ring room; the sequencer forms a pass a cycle
-filter queue     8     passes fetched ahead of the filter: two PUs of four passes
-output queue     4     framing records and PU headers; a full queue only holds the sequencer
-pending reads    8     per ID, of which the six credits of that ID are used
-copies           2     line copies read from the cache and waiting for their window bank
+mv input         4     the sequencer takes a record a cycle except while it cuts a PU into blocks
+blocks           2     blocks and releases waiting for a slot of the block table
+block table      16    blocks looked up ahead of the filters (15 reads in flight on average in perf_bi16)
+output queue     16    framing records and PU headers ahead of the read-out
+misses           4     reads waiting for the watermark and a credit
+fills            6     per ID, one for each credit
+weighting jobs   4     per path, jobs started by the filter and not yet weighted
+BUS events       4     errored fills waiting to be reported, one event a cycle per picture
 ================ ===== ==========================================================================================
-
-Reads are issued only with their window slots free, and read data has no ready, so memory never waits for the
-unit. The fetch waits only for ring room, which the filter returns as it finishes each pass, for a free read
-credit and for the watermark; the first record of a new picture waits until the fetch has gathered every queued
-pass, which needs nothing from the records behind it; the filter starts a
-pass only after its fetch has started, so it waits only for rows already requested, and for the read-out to
-empty a plane; the read-out waits for the filter and for
-nv_intra. nv_intra consumes the ipred stream in the order it is produced, so the chain always advances.
-
-Errors
-~~~~~~
-
-A bus error on a reference read is reported as class BUS, once per pass, with the CTB of the PU being sequenced;
-the beat's samples are used as zero.
 
 Status
 ~~~~~~
 
-Built: the datapath above in both builds. The architecture's reference cache is built as a 16 KB line cache in
-front of a 32 KB window rather than as one 32 KB cache with locked lines, and a pass covers a whole PU rather than
-a block of at most 32x32, so the rule on locked lines has no counterpart; the assertions p_window_bound and
-p_ring_bound check instead that a pass never holds more rows or beats than the ring gives it. Chroma passes follow
-the luma passes of a PU rather than running beside them.
+Built: the datapath above in both builds. The lines of a job are unlocked together once its filter has read the
+job's last row, so a line whose last row is read by an earlier strip stays locked to the end of the job. The block
+table and the tags are registers (about 22 Kbit for the table), where a register file would be smaller. The unit
+has not yet been synthesized or timed, so the pipeline above is the design intent, not a measured 320 MHz result.
+The top-level tests cannot pass through this unit until nv_sao writes the tiled reference copy and nv_hdr puts
+its addresses in the DPB, and nv_hdr has no ``i_release`` input yet, so ``o_release`` is wired to nothing.
 
-Measured in ``make test-inter`` (cycles printed in each test's log) under its memory model: three 64x64
-bi-predicted 10-bit PUs in 6,564 cycles including start-up (bi64_10bit), about 2,000 cycles each against the
-filter's own 1,700; a 64x64 CTB of sixteen 16x16 bi-predicted 10-bit PUs in 6,301 cycles (small_bi, 934 reads);
-the clip b8_hier_200x120 (9 pictures of 8 CTBs, 1,224 PUs) in 228,316 cycles, about 3,200 cycles a CTB, and
-p8_200x120 (48 CTBs) in 97,965, about 2,000. CTBs of small PUs stay bound by the 48 reads in flight and miss the
-2,300 cycles a CTB that the architecture allows; a reference layout that returns several rows in one burst would
-be needed for that budget to hold (see the design review's read budget).
+``make test-inter`` runs the unit testbench under its memory model (reads returned after 50 to 400 cycles, in
+order per ID and out of order between IDs, 20 % backpressure on requests and on the ipred stream). Expected
+samples come from the reference model: its ``--predict`` mode for the directed tests and its ``ipred.txt`` dump
+for the clips. The figures are the cycles from the first record to the last sample over ten 64x64 CTBs of a
+10-bit picture, divided by ten, and the target is at most 2,300 cycles a CTB.
 
-Tested by ``make test-inter``. Both testbenches model the memory with a latency of 50 to 400 cycles per read,
-20 % request backpressure, reads of one ID in order and beats of different IDs returned interleaved in random
-order, and put 20 % backpressure on the output. Expected samples come from dv/inter/ref_inter.c, a C
-implementation of 8.5.3.3.3 and 8.5.3.3.4 written for these testbenches by the unit's designer and called
-through DPI, since the reference model dumps no prediction samples. tb_nv_inter_model (the ``clip_*`` tests, on
-every inter clip of dv/tests/cases) drives the unit with the reference model's PU transactions, slice parameters
-and weights, serves the reads from the model's decoded reference pictures, and checks every sample against the C
-implementation; for PUs of skipped CUs, which have no residual, it also checks them against the model's
-reconstruction. tb_nv_inter holds the directed and random cases:
+================ ============================================================ ========= =====================
+test             case                                                         cycles    tile reads a CTB
+                                                                              a CTB
+================ ============================================================ ========= =====================
+perf_bi16        sixteen 16x16 bi-predicted PUs, one motion for all           2,166     125
+perf_bi8         sixty-four 8x8 bi-predicted PUs, fractional motion           2,635     127
+perf_pu64        one 64x64 bi-predicted PU                                    2,245     126
+perf_random      sixteen 16x16 bi-predicted PUs, random motion of up to 64    3,076     248
+                 luma samples per PU
+================ ============================================================ ========= =====================
 
-============= ===================================================================================================
-test          checks
-============= ===================================================================================================
-basic8        40 random PUs of every size (including 4x8, 8x4, 12x16, 16x4 and 64x64), uni- and bi-predicted,
-              NV12 8-bit, vectors within 24 samples of the picture
-p010_weighted the same in P010 10-bit with explicit weights and offsets
-far_same_pic  bi-prediction with both lists on one picture and vectors up to 8,192 samples outside it
-bi64_10bit    three 64x64 bi-predicted 10-bit PUs with fractional vectors
-grey          PUs with one or both lists on a grey reference
-watermark     a reference in flight under a climbing watermark; no row at or above it is read
-bus_error     two reads answered with SLVERR: BUS reported, no hang (samples not compared)
-reset_mid     reset in the middle of a PU, then the picture again from the first cycle after reset
-random_state  basic8 from a random initial state of the unit
-small_bi      a CTB of sixteen 16x16 bi-predicted 10-bit PUs, the read-bound case; prints its cycles
-abort         a CTB ended by K_ABORT after three PUs, then an ordinary CTB; records in order
-============= ===================================================================================================
-
-Not tested yet: CTB sizes other than 64 for the PU position, and pictures whose width is not a multiple of 16
-(a chroma plane width that is not a multiple of 8).
+perf_bi8 is over the target. Its luma filter needs about 2,050 cycles a CTB (64 PUs, two lists of 15 rows and
+a gap each), so it must run with almost no wait. It waits about 420 cycles a CTB for fills (12 reads in flight on
+average, as the 16 blocks looked up ahead hold few new tiles each) and about 160 for the read-out, because only
+two PUs fit the PU buffers. perf_random is over the target because it reads twice as many tiles with little
+reuse, as the architecture's read budget expects.

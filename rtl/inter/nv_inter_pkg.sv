@@ -29,7 +29,7 @@ package nv_inter_pkg;
   localparam int unsigned BANK_ADDR_W  = $clog2(BANK_WORDS);
   localparam int unsigned TX_W         = 8;
   localparam int unsigned TY_W         = 9;
-  localparam int unsigned LOCK_W       = 5;
+  localparam int unsigned LOCK_W       = 6;
   localparam int unsigned MAP_TILES    = 16;
 
   // one block of each list may lock 16 luma and 12 chroma lines, at most four of each list in a set
