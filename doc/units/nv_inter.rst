@@ -215,8 +215,13 @@ Status
 
 Built: the datapath above in both builds. The lines of a job are unlocked together once its filter has read the
 job's last row, so a line whose last row is read by an earlier strip stays locked to the end of the job. The block
-table and the tags are registers (about 22 Kbit for the table), where a register file would be smaller. The unit
-has not yet been synthesized or timed, so the pipeline above is the design intent, not a measured 320 MHz result.
+table and the tags are registers (about 22 Kbit for the table), where a register file would be smaller.
+
+The unit was synthesized alone for the ASAP7 slow corner at 3,125 ps, with the RAM wrappers left as black boxes
+whose pins were given 40 % and 60 % of the period: about 215,000 cells, 46,600 of them registers, and the clock
+met with 94 ps to spare by the synthesis estimate of the layout. The latest path runs from the filter's job
+register through the readiness check of stage 0 to a data RAM's read enable. This is an estimate before layout,
+not a signed-off timing; the unit has not been placed and routed.
 The top-level tests cannot pass through this unit until nv_sao writes the tiled reference copy and nv_hdr puts
 its addresses in the DPB, and nv_hdr has no ``i_release`` input yet, so ``o_release`` is wired to nothing.
 

@@ -856,7 +856,7 @@ module tb_nv_inter;
           end
         end
         figure_ctbs  = 10;
-        figure_limit = test == "perf_bi16" ? 2300 : 0;
+        figure_limit = test == "perf_bi16" || test == "perf_pu64" ? 2300 : 0;
       end
       default: begin
         $error("unknown test %s", test);

@@ -47,11 +47,11 @@ module nv_inter_cache
   // pictures whose blocks wait for a line's fill, so an errored fill damages each of them
   logic [MAX_JOBS-1:0]           waiting_r [LINES];
 
-  // blocks looked up and not yet filtered
-  block_t                        blk_r [BLOCK_SLOTS];
-  footprint_t                    fp_r [BLOCK_SLOTS][2][2];
-  line_map_t                     map_r [BLOCK_SLOTS][2][2];
-  logic [PLANE_LINES-1:0]        mask_r [BLOCK_SLOTS][2][2];
+  // blocks looked up and not yet filtered; every slot is read at once, so these are registers, not RAM
+  block_t [BLOCK_SLOTS-1:0]                          blk_r;
+  footprint_t [BLOCK_SLOTS-1:0][1:0][1:0]            fp_r;
+  line_map_t [BLOCK_SLOTS-1:0][1:0][1:0]             map_r;
+  logic [BLOCK_SLOTS-1:0][1:0][1:0][PLANE_LINES-1:0] mask_r;
   logic [BLOCK_SLOTS-1:0]        slot_valid_r;
   logic [BLOCK_SLOTS-1:0]        slot_ready_r;
   logic [1:0]                    slot_done_r [BLOCK_SLOTS];
@@ -128,7 +128,7 @@ module nv_inter_cache
   assign cur_young = cur_r != tail_r;
 
   // footprints of the block: clamped first and last sample of each list in each plane
-  footprint_t fp_nxt [2][2];
+  footprint_t [1:0][1:0] fp_nxt;
 
   always_comb begin
     for (int l = 0; l < 2; l++) begin
