@@ -236,8 +236,13 @@ module tb_nv_inter;
     int    fd;
     string kind;
     $fclose(model_fd);
-    if ($system($sformatf("../../build/model/nv_model --predict %s/predict_in.txt %s/predict_out.txt", work, work))
-        != 0) begin
+    // the test runs in the build folder's inter folder, and the model is built beside it
+    if ($system("make -s -C ../.. model BUILD=$(cd .. && pwd) > /dev/null") != 0) begin
+      $error("the reference model does not build");
+      errors++;
+      return;
+    end
+    if ($system($sformatf("../model/nv_model --predict %s/predict_in.txt %s/predict_out.txt", work, work)) != 0) begin
       $error("the reference model failed on %s/predict_in.txt", work);
       errors++;
       return;
