@@ -47,7 +47,7 @@ module nv_inter_cache
   // pictures whose blocks wait for a line's fill, so an errored fill damages each of them
   logic [MAX_JOBS-1:0]           waiting_r [LINES];
 
-  // blocks looked up and not yet filtered; every slot is read at once, so these are registers, not RAM
+  // blocks looked up and not yet filtered, in registers because every slot is read at once
   block_t [BLOCK_SLOTS-1:0]                          blk_r;
   footprint_t [BLOCK_SLOTS-1:0][1:0][1:0]            fp_r;
   line_map_t [BLOCK_SLOTS-1:0][1:0][1:0]             map_r;
@@ -237,7 +237,7 @@ module nv_inter_cache
 
   assign line = {set, hit ? hit_way : victim_way};
 
-  // lines locked by blocks behind the oldest, per set, registered; the lookup adds what it took last cycle
+  // young lines per set are registered, so the lookup adds the line it took in the last cycle
   logic [LINES-1:0]     young_line;
   logic [WAY_W:0]       young_set_r [SETS];
   logic [LINE_W:0]      young_total_r;
@@ -659,7 +659,7 @@ module nv_inter_cache
     end
   end
 
-  // fill writes, one beat a cycle; an errored beat is written as zeros
+  // fill writes, an errored beat as zeros
   logic              wr_valid_r;
   logic [1:0]        wr_bank_r;
   logic [BANK_ADDR_W-1:0] wr_addr_r;

@@ -110,7 +110,7 @@ module nv_inter_filter
   assign stage0 = '{grey: job_r.grey, bytes2: job_r.bytes2, frac_x: job_r.frac_x, frac_y: job_r.frac_y,
                     bit_depth: job_r.bit_depth, row: row_r, strip: strip_r, last: last_issue};
 
-  // stage 1: the two tile rows arrive from the banks; pick the sixteen samples
+  // stage 1: sixteen samples from the two tile rows
   logic         s1_valid_r;
   stage_t       s1_r;
   logic         s1_swap_r;
@@ -157,7 +157,7 @@ module nv_inter_filter
     end
   end
 
-  // stage 3: horizontal sums; an integer position passes the sample
+  // stage 3: horizontal sums, or the sample itself at an integer position
   logic               s3_valid_r;
   stage_t             s3_r;
   logic signed [17:0] h_product_r [LANES][TAPS];

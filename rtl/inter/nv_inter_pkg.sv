@@ -32,7 +32,7 @@ package nv_inter_pkg;
   localparam int unsigned LOCK_W       = 6;
   localparam int unsigned MAP_TILES    = 16;
 
-  // one block of each list may lock 16 luma and 12 chroma lines, at most four of each list in a set
+  // a block locks at most 16 luma and 12 chroma lines a list, and at most four a list in one set
   localparam int unsigned FOOTPRINT_MAX = 56;
   localparam int unsigned SET_FOOTPRINT = 8;
   localparam int unsigned YOUNG_CAP     = LINES - FOOTPRINT_MAX;
