@@ -92,9 +92,11 @@ picture damaged.
 Locking
 ~~~~~~~
 
-A block's lines stay locked from its lookup until its filter has read the last row of its job in that plane (a
-job is one list of the block in one plane). The filter of a plane reads a row only once both lines of the row are
-ready.
+A line is locked by each job that holds it (a job is one list of a block in one plane) from the lookup until the
+filter has read the last row of the line that the job uses. The filter works out that row as it goes: it is the
+last footprint row in the line's tile row, in the last strip that reads the line's tile column. The filter of a
+plane reads a row only once both lines of the row are ready. ``p_unlocked_by_rows`` checks that no line is left
+locked when a job ends.
 
 Lines held by blocks other than the oldest unfiltered block (young lines: a lock count above the oldest block's
 own holds of the line) are capped at 128 - 56 = 72 in all and at 16 - 8 = 8 in any set, 56 being the largest
@@ -213,9 +215,8 @@ BUS events       4     errored fills waiting to be reported, one event a cycle p
 Status
 ~~~~~~
 
-Built: the datapath above in both builds. The lines of a job are unlocked together once its filter has read the
-job's last row, so a line whose last row is read by an earlier strip stays locked to the end of the job. The block
-table and the tags are registers (about 22 Kbit for the table), where a register file would be smaller.
+Built: the datapath above in both builds. The block table and the tags are registers (about 22 Kbit for the
+table), where a register file would be smaller.
 
 The unit was synthesized alone for the ASAP7 slow corner at 3,125 ps, with the RAM wrappers left as black boxes
 whose pins were given 40 % and 60 % of the period: about 215,000 cells, 46,600 of them registers, and the clock
@@ -235,10 +236,10 @@ for the clips. The figures are the cycles from the first record to the last samp
 test             case                                                         cycles    tile reads a CTB
                                                                               a CTB
 ================ ============================================================ ========= =====================
-perf_bi16        sixteen 16x16 bi-predicted PUs, one motion for all           2,166     125
-perf_bi8         sixty-four 8x8 bi-predicted PUs, fractional motion           2,635     127
-perf_pu64        one 64x64 bi-predicted PU                                    2,245     126
-perf_random      sixteen 16x16 bi-predicted PUs, random motion of up to 64    3,076     248
+perf_bi16        sixteen 16x16 bi-predicted PUs, one motion for all           2,180     125
+perf_bi8         sixty-four 8x8 bi-predicted PUs, fractional motion           2,622     127
+perf_pu64        one 64x64 bi-predicted PU                                    2,238     126
+perf_random      sixteen 16x16 bi-predicted PUs, random motion of up to 64    3,069     248
                  luma samples per PU
 ================ ============================================================ ========= =====================
 

@@ -393,6 +393,8 @@ module nv_inter #(
   footprint_t                  slot_fp [BLOCK_SLOTS][2][2];
   line_map_t                   slot_map [BLOCK_SLOTS][2][2];
   logic [1:0]                  unlock_valid;
+  logic [1:0][PLANE_LINES-1:0] unlock_lines;
+  logic [1:0]                  unlock_end;
   logic [SLOT_IDX_W-1:0]       unlock_slot [2];
   logic [1:0]                  unlock_list;
   logic [1:0]                  unlock_last;
@@ -418,6 +420,8 @@ module nv_inter #(
     .o_slot_fp(slot_fp),
     .o_slot_map(slot_map),
     .i_unlock_valid(unlock_valid),
+    .i_unlock_lines(unlock_lines),
+    .i_unlock_end(unlock_end),
     .i_unlock_slot(unlock_slot),
     .i_unlock_list(unlock_list),
     .i_unlock_last(unlock_last),
@@ -471,6 +475,7 @@ module nv_inter #(
     logic                  start;
     logic                  filter_busy;
     logic                  reads_done;
+    logic                  line_unlock;
     logic                  job_ready;
     filter_job_t           fjob;
     weigh_job_t            wjob;
@@ -589,6 +594,8 @@ module nv_inter #(
       .i_rd_even(rd_even[p]),
       .i_rd_odd(rd_odd[p]),
       .o_reads_done(reads_done),
+      .o_unlock_valid(line_unlock),
+      .o_unlock_lines(unlock_lines[p]),
       .o_valid(f_valid),
       .o_row(f_row),
       .o_strip(f_strip),
@@ -634,7 +641,7 @@ module nv_inter #(
       end
     end
 
-    // the lines of a job are unlocked once the filter has read their last row
+    // a job's lines are unlocked as the filter reads their last rows, and the job is over after its last row
     always_ff @(posedge i_clk) begin
       if (start) begin
         run_slot_r <= slot_r;
@@ -643,7 +650,8 @@ module nv_inter #(
       end
     end
 
-    assign unlock_valid[p] = reads_done;
+    assign unlock_valid[p] = reads_done || line_unlock;
+    assign unlock_end[p]   = reads_done;
     assign unlock_slot[p]  = run_slot_r;
     assign unlock_list[p]  = run_list_r;
     assign unlock_last[p]  = run_last_r;

@@ -14,6 +14,8 @@ module nv_inter_cache
   output footprint_t                    o_slot_fp [BLOCK_SLOTS][2][2],
   output line_map_t                     o_slot_map [BLOCK_SLOTS][2][2],
   input  logic [1:0]                    i_unlock_valid,
+  input  logic [1:0][PLANE_LINES-1:0]   i_unlock_lines,
+  input  logic [1:0]                    i_unlock_end,
   input  logic [SLOT_IDX_W-1:0]         i_unlock_slot [2],
   input  logic [1:0]                    i_unlock_list,
   input  logic [1:0]                    i_unlock_last,
@@ -430,9 +432,11 @@ module nv_inter_cache
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
+      // lines whose last row was read, and at the end of the job whatever it still holds
       unlock[p] = '0;
       if (i_unlock_valid[p]) begin
-        unlock[p][p * PLANE_LINES +: PLANE_LINES] = mask_r[i_unlock_slot[p]][i_unlock_list[p]][p];
+        unlock[p][p * PLANE_LINES +: PLANE_LINES] = mask_r[i_unlock_slot[p]][i_unlock_list[p]][p]
+                                                    & (i_unlock_end[p] ? '1 : i_unlock_lines[p]);
       end
     end
   end
@@ -488,8 +492,9 @@ module nv_inter_cache
       end
       for (int p = 0; p < 2; p++) begin
         if (i_unlock_valid[p]) begin
-          mask_r[i_unlock_slot[p]][i_unlock_list[p]][p] <= '0;
-          if (i_unlock_last[p]) begin
+          mask_r[i_unlock_slot[p]][i_unlock_list[p]][p] <= mask_r[i_unlock_slot[p]][i_unlock_list[p]][p]
+                                                           & ~unlock[p][p * PLANE_LINES +: PLANE_LINES];
+          if (i_unlock_end[p] && i_unlock_last[p]) begin
             slot_done_r[i_unlock_slot[p]][p] <= 1'b1;
           end
         end
@@ -852,6 +857,15 @@ module nv_inter_cache
       ((unlock[0] | unlock[1]) & ~ready_r) == '0;
   endproperty
   assert property (p_unlock_held);
+
+  // every line of a job is unlocked by the read of its last row, so nothing is left for the end of the job
+  for (genvar p = 0; p < 2; p++) begin : g_unlock_rows
+    property p_unlocked_by_rows;
+      @(posedge i_clk) disable iff (!i_rst_n) (i_unlock_valid[p] && i_unlock_end[p]) |->
+        (mask_r[i_unlock_slot[p]][i_unlock_list[p]][p] & ~i_unlock_lines[p]) == '0;
+    endproperty
+    assert property (p_unlocked_by_rows);
+  end
 
   property p_fill_expected;
     @(posedge i_clk) disable iff (!i_rst_n) i_data_valid |-> fill_valid[i_data.sub_id];

@@ -17,6 +17,8 @@ module nv_inter_filter
   input  logic [255:0]           i_rd_even,
   input  logic [255:0]           i_rd_odd,
   output logic                   o_reads_done,
+  output logic                   o_unlock_valid,
+  output logic [PLANE_LINES-1:0] o_unlock_lines,
   output logic                   o_valid,
   output logic [3:0]             o_row,
   output logic [1:0]             o_strip,
@@ -65,6 +67,25 @@ module nv_inter_filter
   assign line_a      = map_r[{tile_row, tile_col}];
   assign line_b      = map_r[{tile_row, 2'(tile_col + 1'b1)}];
   assign lines_ready = job_r.grey || (i_line_ready[line_a] && (!second_used || i_line_ready[line_b]));
+
+  // a line is unlocked with its last row once no later strip reads its tile column
+  logic signed [POS_W-1:0] next_first_x;
+  logic [X_W+2:0]          next_first_byte;
+  logic [TX_W-1:0]         next_first_tile;
+  logic [Y_W-1:0]          next_cy;
+  logic                    last_strip;
+  logic                    tile_row_end;
+  logic                    done_a;
+  logic                    done_b;
+
+  assign next_first_x    = first_x + POS_W'(CHROMA ? 4 : 8);
+  assign next_first_byte = (X_W + 3)'(clamp_x(next_first_x, job_r.plane_w)) << (int'(CHROMA) + int'(job_r.bytes2));
+  assign next_first_tile = TX_W'(next_first_byte >> 5);
+  assign next_cy         = clamp_y(y + POS_W'(1), job_r.plane_h);
+  assign last_strip      = strip_r == 2'(job_r.strips - 1'b1);
+  assign tile_row_end    = row_r == job_r.rows - 1'b1 || (next_cy >> 3) != (cy >> 3);
+  assign done_a          = tile_row_end && (last_strip || next_first_tile != first_tile);
+  assign done_b          = tile_row_end && second_used && (last_strip || next_first_tile > first_tile + 1'b1);
 
   assign issue      = active_r && lines_ready;
   assign last_issue = row_r == job_r.rows - 1'b1 && strip_r == 2'(job_r.strips - 1'b1);
@@ -229,6 +250,8 @@ module nv_inter_filter
   logic [1:0] out_strip_r;
   inter_row_t out_r;
   logic       reads_done_r;
+  logic       unlock_valid_r;
+  logic [PLANE_LINES-1:0] unlock_lines_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -241,7 +264,9 @@ module nv_inter_filter
       out_valid_r  <= 1'b0;
       out_last_r   <= 1'b0;
       reads_done_r <= 1'b0;
+      unlock_valid_r <= 1'b0;
     end else begin
+      unlock_valid_r <= issue && !job_r.grey && (done_a || done_b);
       if (i_start) begin
         active_r <= 1'b1;
       end else if (issue && last_issue) begin
@@ -272,6 +297,10 @@ module nv_inter_filter
         row_r <= row_r + 1'b1;
       end
     end
+    unlock_lines_r <= '0;
+    if (issue && !job_r.grey) begin
+      unlock_lines_r <= (done_a ? PLANE_LINES'(1) << line_a : '0) | (done_b ? PLANE_LINES'(1) << line_b : '0);
+    end
     s1_r      <= stage0;
     s1_swap_r <= first_tile[0];
     for (int k = 0; k < TAPS_IN; k++) begin
@@ -299,7 +328,9 @@ module nv_inter_filter
     out_r       <= v_nxt;
   end
 
-  assign o_reads_done = reads_done_r;
+  assign o_reads_done   = reads_done_r;
+  assign o_unlock_valid = unlock_valid_r;
+  assign o_unlock_lines = unlock_lines_r;
   assign o_valid      = out_valid_r;
   assign o_row        = out_row_r;
   assign o_strip      = out_strip_r;
