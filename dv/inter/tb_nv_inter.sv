@@ -210,6 +210,7 @@ module tb_nv_inter;
     int      first_pu;
     int      pus;
     logic    after_previous;
+    int      abort_after;
   } job_t_tb;
 
   job_t_tb jobs [$];
@@ -391,7 +392,9 @@ module tb_nv_inter;
     end
   end
 
-  // output check
+  // output check: framing records and PU headers in the order sent, then each PU's samples
+  rec_kind_e kind_q [$];
+  int        ctb_q [$];
   int  checked;
   int  out_pu;
   int  beat_index;
@@ -419,6 +422,29 @@ module tb_nv_inter;
     end
     if (i_rst_n && released.valid) begin
       releases.push_back(int'(released.pic_id));
+    end
+    if (i_rst_n && checking && ipred_valid && ipred_ready && (ipred.kind != K_DATA || ipred.beat_kind == IPRED_PU))
+    begin
+      if (kind_q.size() == 0) begin
+        $error("record of kind %0d beyond those sent", ipred.kind);
+        errors++;
+      end else begin
+        rec_kind_e want;
+        want = kind_q.pop_front();
+        if (ipred.kind != want) begin
+          $error("record of kind %0d where %0d was sent", ipred.kind, want);
+          errors++;
+        end else if (want == K_CTU) begin
+          ctu_info_t info;
+          int        ctb;
+          info = ctu_info_t'(ipred.payload[CTU_INFO_W-1:0]);
+          ctb  = ctb_q.pop_front();
+          if (int'(info.ctb_x) != ctb % 256 || int'(info.ctb_y) != ctb / 256) begin
+            $error("CTU record of CTB %0d,%0d where %0d,%0d was sent", info.ctb_x, info.ctb_y, ctb % 256, ctb / 256);
+            errors++;
+          end
+        end
+      end
     end
     if (i_rst_n && checking && ipred_valid && ipred_ready) begin
       if (ipred.kind == K_PIC_END) begin
@@ -559,6 +585,7 @@ module tb_nv_inter;
       if (pus[i].ctb_x != ctb_x || pus[i].ctb_y != ctb_y) begin
         ctu_info_t info;
         if (ctb_x >= 0) begin
+          kind_q.push_back(K_CTU_END);
           send(K_CTU_END, '0);
         end
         ctb_x = pus[i].ctb_x;
@@ -567,13 +594,25 @@ module tb_nv_inter;
         info.job   = 4'(jobs[j].job);
         info.ctb_x = CTB_X_W'(ctb_x);
         info.ctb_y = CTB_Y_W'(ctb_y);
+        kind_q.push_back(K_CTU);
+        ctb_q.push_back(ctb_x + 256 * ctb_y);
         send(K_CTU, MV_PAYLOAD_W'(info));
       end
+      kind_q.push_back(K_DATA);
       send(K_DATA, MV_PAYLOAD_W'(pus[i].pu));
+      // an aborted CTU ends with the abort record instead of its end record
+      if (i - jobs[j].first_pu == jobs[j].abort_after) begin
+        kind_q.push_back(K_ABORT);
+        send(K_ABORT, '0);
+        ctb_x = -1;
+        ctb_y = -1;
+      end
     end
     if (ctb_x >= 0) begin
+      kind_q.push_back(K_CTU_END);
       send(K_CTU_END, '0);
     end
+    kind_q.push_back(K_PIC_END);
     send(K_PIC_END, '0);
   endtask
 
@@ -589,6 +628,7 @@ module tb_nv_inter;
     jb.in_flight_slot = -1;
     jb.release_valid  = '0;
     jb.after_previous = 1'b0;
+    jb.abort_after    = -1;
     jb.luma_denom     = 0;
     jb.chroma_denom   = 0;
     jb.first_pu       = pus.size();
@@ -821,6 +861,17 @@ module tb_nv_inter;
         add_pu(j, 0, 0, 64, 64, 1, 0, 0, 0, 8, 8, 0, 0);
         add_pu(j, 64, 0, 64, 64, 1, 0, 0, 0, 0, 0, 0, 0);
       end
+      "abort": begin
+        make_picture(0, 128, 64, 8, 91, 1);
+        make_picture(1, 128, 64, 8, 92, 0);
+        j = new_job(128, 64, 8, '{0, 1});
+        jobs[j].abort_after = 2;
+        for (int n = 0; n < 6; n++) begin
+          add_pu(j, 16 * n + (n >= 3 ? 16 : 0), 8, 16, 16, 1, n % 2, 0, 1, 5 * n - 7, 3 - n, 2 * n, -n);
+        end
+        j = new_job(128, 64, 8, '{1, 0});
+        random_pus(j, 8, 40, 2, 1'b0);
+      end
       "bus_error": begin
         // four pictures, each sent once the last is out, must each read the failing tile again; two more
         // sent right behind them may share a failing read, and each still gets its event
@@ -929,6 +980,8 @@ module tb_nv_inter;
       repeat (3) @(posedge i_clk);
       in_pu      = 1'b0;
       out_pu     = 0;
+      kind_q.delete();
+      ctb_q.delete();
       checked    = 0;
       pic_ends   = 0;
       checking   = 1'b1;
@@ -965,6 +1018,10 @@ module tb_nv_inter;
         $error("BUS event %0d names job %0d, expected %0d", i, bus_jobs[i], jobs[i].job);
         errors++;
       end
+    end
+    if (kind_q.size() != 0) begin
+      $error("%0d records sent never came out", kind_q.size());
+      errors++;
     end
     if (releases != expect_releases) begin
       $error("released %p, expected %p", releases, expect_releases);
