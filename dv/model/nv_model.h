@@ -91,6 +91,9 @@ class BitReader {
   bool byte_aligned() const { return (pos_ & 7) == 0; }
   size_t pos() const { return pos_; }
   void seek(size_t p) { pos_ = p; }
+  // first bit of the element read last, which header error records give
+  size_t element_start() const { return elem_; }
+  void mark(size_t p) { elem_ = p; }
   size_t size_bits() const { return nal_->rbsp.size() * 8; }
   bool more_rbsp_data() const;
   // escaped byte position from the start of the NAL unit, counting removed bytes before pos
@@ -100,6 +103,7 @@ class BitReader {
  private:
   const NalUnit *nal_ = nullptr;
   size_t pos_ = 0;
+  size_t elem_ = 0;
 };
 
 // parameter sets
@@ -337,6 +341,7 @@ struct Dumps {
   std::string stages;  // directory for reconstructed, deblocked and SAO pictures
   FILE *memory = nullptr;  // every decoded picture in decode order, NV12 or P010, uncropped
   FILE *motion = nullptr;  // the motion field of every picture in decode order
+  FILE *ctu_map = nullptr;
 };
 
 // one dump record: a kind word, then fields in hex, each masked to its width in the RTL package
@@ -362,6 +367,7 @@ class Decoder {
   FILE *out_yuv = nullptr;
   bool skip_loop_filter = false;  // to compare with ffmpeg -skip_loop_filter all
   std::string per_pic_dir;
+  std::vector<size_t> job_starts;  // stream byte offsets where the host's jobs begin; empty without jobs
   int pictures_decoded = 0;
   int errors = 0;
 
@@ -389,12 +395,17 @@ class Decoder {
   void write_stage(const char *stage);
   void write_memory_format();
   void write_motion_field();
+  void begin_job();
+  void end_job();
+  void conceal_lost_picture();
   std::vector<std::pair<std::string, std::vector<Field>>> pending_slice_;
 
   Dumps dumps_;
   Vps vps_[16];
   Sps sps_[16];
   Pps pps_[64];
+  std::vector<uint8_t> pending_pps_[64];  // a PPS that came before its SPS, parsed when a slice names it
+  NalUnit pending_pps_nal_[64];
 
   // current picture state
   std::shared_ptr<Picture> cur_;
@@ -426,6 +437,17 @@ class Decoder {
   std::vector<std::shared_ptr<Picture>> dpb_;
   std::vector<std::shared_ptr<Picture>> pending_output_;
   int decode_count_ = 0;
+  std::shared_ptr<Picture> last_decoded_;
+  std::vector<uint8_t> sps_rbsp_[16];
+  std::vector<uint8_t> active_sps_rbsp_;
+  int cur_poc_lsb_ = 0;
+
+  // job state when the host's jobs are given
+  size_t job_index_ = 0;
+  size_t job_end_nal_ = SIZE_MAX;
+  bool job_pic_started_ = false;
+  bool job_vcl_seen_ = false;
+  bool job_header_ok_ = false;
 
  public:
   // reference lists of the current slice

@@ -34,6 +34,7 @@ module nv_ctl_jobs (
     input nv_pkg::job_t i_err_count_job,
     output logic o_job_done_valid,
     output nv_pkg::job_t o_job_done,
+    output logic o_job_done_damaged,
     output logic o_fe_active,
     output nv_pkg::job_t o_fe_job_current,
     output nv_pkg::stream_t [nv_pkg::MAX_JOBS-1:0] o_slot_stream,
@@ -97,6 +98,7 @@ module nv_ctl_jobs (
   logic [SLOTS-1:0] fe_done_r;
   logic [SLOTS-1:0] finished_r;
   logic [SLOTS-1:0] expired_r;
+  logic [SLOTS-1:0] killed_r;
   logic [SLOTS-1:0] info_seen_r;
   stream_t [SLOTS-1:0] stream_r;
   tag_t [SLOTS-1:0] tag_r;
@@ -185,6 +187,7 @@ module nv_ctl_jobs (
   logic [31:0] luma_bytes_r;
   logic [31:0] chroma_bytes_r;
   logic [31:0] mf_bytes_r;
+  logic [32:0] ref_bytes_r;
   logic [16:0] chroma_rows;
   logic [10:0] mf_cols;
   logic [10:0] mf_rows;
@@ -208,12 +211,15 @@ module nv_ctl_jobs (
       luma_bytes_r   <= 32'(rec_data.rec.pitch) * 32'(rec_data.rec.max_height);
       chroma_bytes_r <= 32'(rec_data.rec.pitch) * 32'(chroma_rows);
       mf_bytes_r     <= 32'({mf_blocks, 8'd0});
+      ref_bytes_r    <= {1'b0, rec_data.rec.ref_luma_size} + {1'b0, rec_data.rec.ref_chroma_size};
     end
     if (fe_load_done) begin
       bounds_r.luma_lo      <= loaded_r.rec.luma_base;
       bounds_r.luma_hi      <= loaded_r.rec.luma_base + ADDR_W'(luma_bytes_r);
       bounds_r.chroma_lo    <= loaded_r.rec.chroma_base;
       bounds_r.chroma_hi    <= loaded_r.rec.chroma_base + ADDR_W'(chroma_bytes_r);
+      bounds_r.ref_lo       <= loaded_r.rec.ref_base;
+      bounds_r.ref_hi       <= loaded_r.rec.ref_base + ADDR_W'(ref_bytes_r);
       bounds_r.mf_lo        <= loaded_r.rec.mf_base;
       bounds_r.mf_hi        <= loaded_r.rec.mf_base + ADDR_W'(mf_bytes_r);
       bounds_r.context_lo   <= context_lo;
@@ -377,7 +383,7 @@ module nv_ctl_jobs (
   logic [MAX_JOBS-1:0] slot_damaged_r;
 
   assign info    = info_seen_r[head_r] ? info_data : '0;
-  assign status  = expired_r[head_r] ? DONE_ABORTED : info.status;
+  assign status  = killed_r[head_r] ? DONE_ABORTED : info.status;
   assign damaged = conceal_count_r[head_r] != '0 || info.uses_damaged_ref || (info.ref_jobs & slot_damaged_r) != '0;
 
   always_comb begin
@@ -403,6 +409,7 @@ module nv_ctl_jobs (
   logic [8*32-1:0] comp_record_r;
   logic job_done_valid_r;
   job_t job_done_r;
+  logic job_done_damaged_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -424,6 +431,7 @@ module nv_ctl_jobs (
         record[7], record[6], record[5], record[4], record[3], record[2], record[1], record[0]
       };
       job_done_r <= head_r;
+      job_done_damaged_r <= damaged;
     end
   end
 
@@ -431,6 +439,7 @@ module nv_ctl_jobs (
   assign o_comp_record    = comp_record_r;
   assign o_job_done_valid = job_done_valid_r;
   assign o_job_done       = job_done_r;
+  assign o_job_done_damaged = job_done_damaged_r;
 
   // oldest job still in the front end
   assign o_fe_active      = started_r[fe_cur_r] && !fe_done_r[fe_cur_r];
@@ -467,6 +476,7 @@ module nv_ctl_jobs (
       fe_done_r      <= '0;
       finished_r     <= '0;
       expired_r      <= '0;
+      killed_r       <= '0;
       info_seen_r    <= '0;
     end else begin
       count_r       <= count_nxt;
@@ -528,8 +538,10 @@ module nv_ctl_jobs (
       if (i_pic_done_valid) begin
         finished_r[i_pic_done] <= 1'b1;
       end
+      // only a job still in the front end is ended; one in the back end completes as decoded
       if (expire) begin
         expired_r[check2_slot_r] <= 1'b1;
+        killed_r[check2_slot_r]  <= !fe_done_r[check2_slot_r];
       end
       if (complete) begin
         started_r[head_r]  <= 1'b0;
@@ -540,6 +552,7 @@ module nv_ctl_jobs (
         fe_done_r[tail_r]   <= 1'b0;
         finished_r[tail_r]  <= 1'b0;
         expired_r[tail_r]   <= 1'b0;
+        killed_r[tail_r]    <= 1'b0;
         info_seen_r[tail_r] <= 1'b0;
       end
     end
