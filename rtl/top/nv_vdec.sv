@@ -187,9 +187,6 @@ module nv_vdec #(
   logic ipred_valid;
   logic ipred_ready;
   nv_pkg::ipred_rec_t ipred;
-  // picture numbers whose cache lines are dropped, for nv_hdr to hand out again; nv_hdr has no input for them yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  /* verilator lint_on UNUSEDSIGNAL */
   logic resid_valid;
   logic resid_ready;
   nv_pkg::resid_rec_t resid;
