@@ -171,7 +171,9 @@ Residual handoff
 ~~~~~~~~~~~~~~~~
 
 A TU header whose block needs bins (cbf or pcm) is pushed, and the parser then waits until the tu register slice
-is empty, one more cycle, and ``i_resid_busy`` low, before it presents another request. Headers with cbf 0 need no
+is empty and ``i_resid_busy`` is low before it presents another request. nv_resid drops busy in the cycle of its
+last bin. While the tree waits, its two step copies stand for busy and idle instead of the two bin values, and
+busy selects between them as a returned bin would, so the next request can follow in the next cycle. Headers with cbf 0 need no
 wait. PCM follows pcm_flag (``BIN_TERMINATE``) with ``BIN_ALIGN`` for pcm_alignment_zero_bit, one PCM header per
 component (nv_resid reads the samples), and ``BIN_INIT_ENGINE`` after the last one.
 
@@ -351,12 +353,19 @@ the testbench for split and skip contexts and the most probable modes):
    * - abort_conceal, watchdog, kill
      - abort mid-CTU, concealment before the next segment and at the picture end, watchdog and kill with an
        outstanding request
-   * - end_of_slice, entry_mismatch, syntax_range, init_errors
-     - END_OF_SLICE, RBSP_LEFTOVER, SYNTAX_RANGE, CABAC_OFFSET and a skipped segment
+   * - end_of_slice, end_of_picture, entry_mismatch, syntax_range, init_errors
+     - END_OF_SLICE at the next segment and at the picture end, RBSP_LEFTOVER, SYNTAX_RANGE, CABAC_OFFSET and a
+       skipped segment, each record naming the CTU the standard's syntax belongs to
+   * - wide
+     - 4096x32 picture of 16x16 CTBs: 256 CTB columns through the position walker, the neighbour line (split
+       contexts from the line at every column) and above-right availability at the last column
    * - ``*_bp``
      - the same with random output backpressure, bin stalls, longer busy periods and a random start state
 
 Not tested: tile rows, 10-bit SAO offsets, the CTU_BITS limit, RBSP_LEFTOVER from ``BIN_FINISH``, a kill between
 segments, pictures of several slices with tiles and WPP together, and the bins-per-cycle figure, which needs the
-top level. The parser spends non-bin cycles on record emission and on each wait for nv_resid (about four cycles per
-coded block), which counts against the 1.0 bins per cycle target and has not been measured.
+top level (``make perf-bins``). Every test prints its worst CTU in cycles from K_CTU to K_CTU_END on the lf stream.
+
+The parser still spends cycles without a request on record emission (a TU header, a CU record, the end of a CU),
+on the hand-over of a coded block to nv_resid (about two cycles), and on single steps of the quad trees and the
+intra mode derivation. These count against the bins-per-cycle target except where a record waits for room.

@@ -23,7 +23,19 @@ four-entry output queue that drives the tu stream.
    * - ``nv_resid``
      - input queue, parameter capture, busy, bank ownership, record queue, error event
    * - ``nv_resid_parse``
-     - the residual_coding state machine and its bin requests
+     - the registers of the residual_coding state machine, the updates common to every state, the bin request
+       and the end of the block's bins
+   * - ``nv_resid_step_head``
+     - next state for transform_skip_flag and the last position (prefixes, suffixes, locating the last group)
+   * - ``nv_resid_step_flags``
+     - next state for coded_sub_block_flag, sig_coeff_flag, the greater-1 and greater-2 flags, the signs, the group
+       store and the header record
+   * - ``nv_resid_step_level``
+     - next state for coeff_abs_level_remaining
+   * - ``nv_resid_last``
+     - last position, its group and scan position, and the context of the flag below it
+   * - ``nv_resid_group``
+     - sub-block position, coded_sub_block_flag and sig_coeff_flag contexts, and the significance summaries
    * - ``nv_resid_level``
      - base levels, the level of coeff_abs_level_remaining, the Rice parameter, signed groups with sign hiding
    * - ``nv_resid_pcm``
@@ -46,7 +58,11 @@ Ports
      - tu stream from nv_ctu
    * - ``o_busy``
      - out
-     - a header that needs bins has been taken and its parse has not finished (registered)
+     - a header that needs bins has been taken and not all of its bins are decoded; low from the cycle of the
+       block's last bin
+   * - ``o_held``
+     - out
+     - the parse waits for room in the record queue
    * - ``o_bin_req``, ``i_bin_rsp``
      - out, in
      - bin interface to nv_cabac, the request from registers
@@ -148,10 +164,14 @@ registers in the cycle after the level's last bin, while the next level's prefix
 parameter is forwarded from that computation to the next level's suffix length.
 
 A prefix of at most three ones takes exactly cRiceParam suffix bits, so its suffix is requested straight away. A
-longer prefix costs one cycle to form the suffix length. Each coded sub-block costs three cycles without a
-request (group start, the start of the greater-1 flags, the store of the group) and one more once its last level
-is complete. Each block adds four (start, last-position suffix, locating the last group, the header push). The unit test ``basic`` (``make test-resid``) measures 11,153 bins in 10,305 busy cycles, 1.08 bins a
-cycle, on its random blocks. That is not a figure for real streams, which the top-level tests measure.
+longer prefix costs one cycle to form the suffix length. The first request of a block is formed from the
+command in the cycle the parse takes it, the last-position suffix is requested with the last prefix bin, and the
+greater-1 flags start with the last significance flag. Locating the last group costs one cycle without a request
+per block. Each later sub-block costs one cycle to start and one to store the group, and one more once its last
+level is complete. The header of the last group is pushed in the cycle its group is stored.
+
+The unit test ``basic`` (``make test-resid``) measures 17,245 bins in 15,073 busy cycles on its random blocks,
+and every test prints its worst block. That is not a figure for real streams, which the top-level tests measure.
 
 Sign data hiding follows clause 7.3.8.11. When sign_data_hiding_enabled_flag is set, the block is not
 transquant-bypassed and the sub-block's first and last significant scan positions are more than 3 apart, the sign
@@ -166,9 +186,11 @@ Busy
 ~~~~
 
 ``o_busy`` rises at the edge that takes a header that needs bins into the input queue, and stays high while any
-such header is queued or being parsed. It falls in the cycle after the parse of the last one has pushed its
-record, which is at most a few cycles after its last bin. nv_ctu issues no bin request while busy is high or in
-the cycle after it hands over such a header, so the two requesters of nv_cabac never overlap.
+such header is queued or has bins left. It falls in the cycle of the last bin of the last one, decided from the
+parse's next state, so nv_ctu can present its next request in the following cycle while the parse stores the
+last group and pushes its header. nv_ctu issues no bin request while busy is high or while such a header is still
+in its output register, so the two requesters of nv_cabac never overlap. PCM blocks keep busy until the last
+sample is read.
 
 Queues and deadlock
 ~~~~~~~~~~~~~~~~~~~

@@ -38,168 +38,21 @@ module nv_resid_parse
   output logic [BITPOS_W-1:0]   o_err_bit_pos
 );
 
-  typedef enum logic [4:0] {
-    P_IDLE,
-    P_TS,
-    P_LAST_X,
-    P_LAST_Y,
-    P_SUFFIX_X,
-    P_SUFFIX_Y,
-    P_LOCATE,
-    P_SB_START,
-    P_CSBF,
-    P_SIG,
-    P_GT1_START,
-    P_GT1,
-    P_GT2,
-    P_SIGN,
-    P_REM_PREFIX,
-    P_REM_SETUP,
-    P_REM_SUFFIX,
-    P_REM_DRAIN,
-    P_GROUP_END,
-    P_TU_END
-  } state_e;
-
-  localparam int unsigned SUFFIX_W = 20;
-
-  // state
-  state_e                 state_r;
-  state_e                 state_nxt;
-  bin_req_t               req_r;
-  bin_req_t               req_nxt;
-  tu_cmd_t                cmd_r;
-  tu_cmd_t                cmd_nxt;
-  logic                   bank_r;
-  logic                   bank_nxt;
-  logic                   chroma_r;
-  logic                   chroma_nxt;
-  scan_e                  scan_r;
-  scan_e                  scan_nxt;
-  logic                   ts_r;
-  logic                   ts_nxt;
-  logic [3:0]             bin_idx_r;
-  logic [3:0]             bin_idx_nxt;
-  logic [3:0]             prefix_x_r;
-  logic [3:0]             prefix_x_nxt;
-  logic [3:0]             prefix_y_r;
-  logic [3:0]             prefix_y_nxt;
-  logic [2:0]             suffix_x_r;
-  logic [2:0]             suffix_x_nxt;
-  logic [2:0]             suffix_y_r;
-  logic [2:0]             suffix_y_nxt;
-  logic [5:0]             sb_r;
-  logic [5:0]             sb_nxt;
-  logic [63:0]            csbf_r;
-  logic [63:0]            csbf_nxt;
-  logic [3:0]             n_r;
-  logic [3:0]             n_nxt;
-  logic [15:0]            sig_r;
-  logic [15:0]            sig_nxt;
-  logic                   infer_dc_r;
-  logic                   infer_dc_nxt;
-  logic [1:0]             c1_r;
-  logic [1:0]             c1_nxt;
-  logic [1:0]             ctx_set_r;
-  logic [1:0]             ctx_set_nxt;
-  logic [3:0]             gt1_left_r;
-  logic [3:0]             gt1_left_nxt;
-  logic [3:0]             pos_r;
-  logic [3:0]             pos_nxt;
-  logic [15:0]            gt1_r;
-  logic [15:0]            gt1_nxt;
-  logic                   g1_found_r;
-  logic                   g1_found_nxt;
-  logic [3:0]             g1_pos_r;
-  logic [3:0]             g1_pos_nxt;
-  logic                   gt2_r;
-  logic                   gt2_nxt;
-  logic                   hidden_r;
-  logic                   hidden_nxt;
-  logic [15:0]            signs_r;
-  logic [15:0]            signs_nxt;
-  logic [4:0]             sign_left_r;
-  logic [4:0]             sign_left_nxt;
-  logic [15:0]            need_r;
-  logic [15:0]            need_nxt;
-  logic [15:0][LEVEL_W-1:0] abs_r;
-  logic [15:0][LEVEL_W-1:0] abs_nxt;
-  logic [2:0]             rice_r;
-  logic [2:0]             rice_nxt;
-  logic [4:0]             prefix_r;
-  logic [4:0]             prefix_nxt;
-  logic [SUFFIX_W-1:0]    suffix_r;
-  logic [SUFFIX_W-1:0]    suffix_nxt;
-  logic [4:0]             left_r;
-  logic [4:0]             left_nxt;
-  logic                   commit_r;
-  logic                   commit_nxt;
-  logic [3:0]             commit_pos_r;
-  logic [3:0]             commit_pos_nxt;
-  logic [4:0]             commit_prefix_r;
-  logic [4:0]             commit_prefix_nxt;
-  logic [SUFFIX_W-1:0]    commit_suffix_r;
-  logic [SUFFIX_W-1:0]    commit_suffix_nxt;
-  logic                   commit_sat_r;
-  logic                   commit_sat_nxt;
-  logic [GROUP_IDX_W:0]   groups_r;
-  logic [GROUP_IDX_W:0]   groups_nxt;
-  logic                   err_seen_r;
-  logic                   err_seen_nxt;
-  logic                   bins_done_r;
-  logic                   bins_done_nxt;
-  logic                   err_valid_r;
-  logic                   err_valid_nxt;
-  logic [7:0]             err_detail_r;
-  logic [7:0]             err_detail_nxt;
-  err_class_e             err_class_r;
-  err_class_e             err_class_nxt;
-  logic [BITPOS_W-1:0]    bit_pos_r;
-  logic [BITPOS_W-1:0]    bit_pos_nxt;
-  logic [BITPOS_W-1:0]    err_bit_pos_r;
-  logic [BITPOS_W-1:0]    err_bit_pos_nxt;
+  parse_t parse_r;
+  parse_t parse_base;
+  parse_t parse_nxt;
+  parse_t next_head;
+  parse_t next_flags;
+  parse_t next_level;
 
   // bin response
   logic ack;
-  logic bin;
 
-  assign ack = req_r.valid && i_bin_ack;
-  assign bin = i_bin_value[0];
+  assign ack = parse_r.req.valid && i_bin_ack;
 
-  // block geometry
   logic [2:0] log2_size;
-  logic [3:0] last_cmax;
 
-  assign log2_size = cmd_r.log2_size < 3'd2 ? 3'd2 : (cmd_r.log2_size > 3'd5 ? 3'd5 : cmd_r.log2_size);
-  assign last_cmax = 4'({log2_size, 1'b0} - 4'd1);
-
-  // context indices
-  function automatic logic [CTX_IDX_W-1:0] gt1_ctx(input logic [1:0] set, input logic [1:0] g);
-    return CTX_IDX_W'(CTX_GREATER1) + (chroma_r ? CTX_IDX_W'(16) : '0) + CTX_IDX_W'({set, g});
-  endfunction
-
-  function automatic bin_req_t regular(input logic [CTX_IDX_W-1:0] ctx);
-    bin_req_t r;
-    r       = '0;
-    r.valid = 1'b1;
-    r.op    = BIN_REGULAR;
-    r.ctx   = ctx;
-    r.count = 5'd1;
-    return r;
-  endfunction
-
-  function automatic bin_req_t bypass(input bin_op_e op, input logic [4:0] count);
-    bin_req_t r;
-    r       = '0;
-    r.valid = 1'b1;
-    r.op    = op;
-    r.count = count;
-    return r;
-  endfunction
-
-  function automatic logic [4:0] at_most_four(input logic [4:0] count);
-    return count > 5'd4 ? 5'd4 : count;
-  endfunction
+  assign log2_size = block_log2(parse_r.cmd.log2_size);
 
   // last position and the group that holds it
   logic                 last_outside;
@@ -211,41 +64,20 @@ module nv_resid_parse
   nv_resid_last u_last (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_used(state_r == P_LOCATE),
+    .i_used(parse_r.state == P_LOCATE),
     .i_log2_size(log2_size),
-    .i_chroma(chroma_r),
-    .i_scan(scan_r),
-    .i_prefix_x(prefix_x_r),
-    .i_prefix_y(prefix_y_r),
-    .i_suffix_x(suffix_x_r),
-    .i_suffix_y(suffix_y_r),
+    .i_chroma(parse_r.chroma),
+    .i_scan(parse_r.scan),
+    .i_prefix_x(parse_r.prefix_x),
+    .i_prefix_y(parse_r.prefix_y),
+    .i_suffix_x(parse_r.suffix_x),
+    .i_suffix_y(parse_r.suffix_y),
     .o_outside(last_outside),
     .o_sb(locate_sb),
     .o_pos(locate_pos),
     .o_yx(locate_yx),
     .o_sig_ctx(locate_sig_ctx)
   );
-
-  // scan pattern of 7.4.9.11
-  scan_e cmd_scan;
-
-  always_comb begin
-    cmd_scan = SCAN_DIAG;
-    if (i_cmd.intra && (i_cmd.log2_size == 3'd2 || (i_cmd.log2_size == 3'd3 && i_cmd.comp == COMP_Y))) begin
-      if (i_cmd.intra_mode >= 6'd6 && i_cmd.intra_mode <= 6'd14) begin
-        cmd_scan = SCAN_VERT;
-      end else if (i_cmd.intra_mode >= 6'd22 && i_cmd.intra_mode <= 6'd30) begin
-        cmd_scan = SCAN_HORIZ;
-      end
-    end
-  end
-
-  // geometry of the block that starts
-  logic [2:0] start_log2;
-  logic       start_chroma;
-
-  assign start_log2   = i_cmd.log2_size < 3'd2 ? 3'd2 : (i_cmd.log2_size > 3'd5 ? 3'd5 : i_cmd.log2_size);
-  assign start_chroma = i_cmd.comp != COMP_Y;
 
   // geometry, contexts and significance of the sub-block
   logic [5:0]           group_yx;
@@ -266,16 +98,16 @@ module nv_resid_parse
   nv_resid_group u_group (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_used(state_r inside {P_SB_START, P_CSBF, P_SIG, P_GT1_START, P_GT1, P_GT2, P_SIGN, P_GROUP_END}),
+    .i_used(parse_r.state inside {P_SB_START, P_CSBF, P_SIG, P_GT1_START, P_GT1, P_GT2, P_SIGN, P_GROUP_END}),
     .i_log2_size(log2_size),
-    .i_chroma(chroma_r),
-    .i_scan(scan_r),
-    .i_sb(sb_r),
-    .i_csbf(csbf_r),
-    .i_sig(sig_r),
-    .i_n(n_r),
-    .i_infer_dc(infer_dc_r),
-    .i_pos(pos_r),
+    .i_chroma(parse_r.chroma),
+    .i_scan(parse_r.scan),
+    .i_sb(parse_r.sb),
+    .i_csbf(parse_r.csbf),
+    .i_sig(parse_r.sig),
+    .i_n(parse_r.n),
+    .i_infer_dc(parse_r.infer_dc),
+    .i_pos(parse_r.pos),
     .o_yx(group_yx),
     .o_csbf_ctx(csbf_ctx),
     .o_sig_ctx_first(sig_ctx_first),
@@ -292,12 +124,6 @@ module nv_resid_parse
     .o_end_count_one(sig_count_one)
   );
 
-  // levels still to be read
-  logic [4:0] need_next;
-  logic [3:0] need_first;
-
-  assign need_next = highest_below(need_r, {1'b0, pos_r});
-
   // levels, Rice parameter and the signed group
   logic [15:0]               rem_need;
   logic [15:0][LEVEL_W-1:0]  rem_base;
@@ -305,31 +131,30 @@ module nv_resid_parse
   logic [2:0]                rice_commit;
   logic [2:0]                rice_cur;
   logic [4:0]                rem_suffix_len;
-  logic [4:0]                short_suffix_len;
   group_t                    group;
   logic                      group_range_error;
 
   nv_resid_level #(
-    .SUFFIX_W(SUFFIX_W)
+    .SUFFIX_W(REM_SUFFIX_W)
   ) u_level (
-    .i_scan(scan_r),
+    .i_scan(parse_r.scan),
     .i_group_x(group_yx[2:0]),
     .i_group_y(group_yx[5:3]),
-    .i_sig(sig_r),
-    .i_gt1(gt1_r),
-    .i_g1_found(g1_found_r),
-    .i_g1_pos(g1_pos_r),
-    .i_gt2(gt2_r),
-    .i_hidden(hidden_r),
-    .i_signs(signs_r),
-    .i_abs(abs_r),
-    .i_commit(commit_r),
-    .i_commit_pos(commit_pos_r),
-    .i_commit_prefix(commit_prefix_r),
-    .i_commit_suffix(commit_suffix_r),
-    .i_commit_sat(commit_sat_r),
-    .i_rice(rice_r),
-    .i_prefix(prefix_r),
+    .i_sig(parse_r.sig),
+    .i_gt1(parse_r.gt1),
+    .i_g1_found(parse_r.g1_found),
+    .i_g1_pos(parse_r.g1_pos),
+    .i_gt2(parse_r.gt2),
+    .i_hidden(parse_r.hidden),
+    .i_signs(parse_r.signs),
+    .i_abs(parse_r.abs),
+    .i_commit(parse_r.commit),
+    .i_commit_pos(parse_r.commit_pos),
+    .i_commit_prefix(parse_r.commit_prefix),
+    .i_commit_suffix(parse_r.commit_suffix),
+    .i_commit_sat(parse_r.commit_sat),
+    .i_rice(parse_r.rice),
+    .i_prefix(parse_r.prefix),
     .o_rem_need(rem_need),
     .o_rem_base(rem_base),
     .o_level(rem_level_sat),
@@ -340,598 +165,178 @@ module nv_resid_parse
     .o_range_error(group_range_error)
   );
 
-  assign need_first       = highest_index(rem_need, 5'd16);
-  assign short_suffix_len = 5'(rice_cur);
-
-  // the header that replaces the one received, counting a group stored in the same cycle
-  tu_header_t           header;
-  logic [GROUP_IDX_W:0] groups_out;
-
-  assign groups_out = groups_r + (GROUP_IDX_W+1)'(state_r == P_GROUP_END);
-
+  // updates of every state: request taken, level committed, truncation seen
   always_comb begin
-    header.cmd            = cmd_r;
-    header.transform_skip = ts_r;
-    header.num_groups     = groups_out > 7'd31 ? 5'd31 : 5'(groups_out);
-  end
-
-  // the greater-1 flags start after the last significance flag
-  logic [4:0] sig_count_end;
-  logic [1:0] gt1_set_start;
-
-  assign sig_count_end = bin ? sig_count_one : sig_count_zero;
-  assign gt1_set_start = ((sb_r == '0 || chroma_r) ? 2'd0 : 2'd2) + 2'(c1_r == '0);
-
-  // values the parse steps derive from the current bin
-  logic       hide;
-  logic [1:0] g_after;
-  logic [4:0] total;
-
-  assign hide    = i_sdh_enabled && !cmd_r.transquant_bypass && (sig_high - sig_low > 4'd3);
-  assign g_after = (c1_r == '0 || bin) ? 2'd0 : (c1_r == 2'd3 ? 2'd3 : c1_r + 2'd1);
-  assign total   = prefix_r + i_bin_count - 5'(!bin);
-
-  logic [3:0] prefix_y_now;
-
-  assign prefix_y_now = bin_idx_r + 4'(bin);
-
-  // a level is complete: it commits in the next cycle while the next level's prefix is requested
-  state_e   after_level_state;
-  bin_req_t after_level_req;
-
-  always_comb begin
-    after_level_state = need_next[4] ? P_REM_PREFIX : P_REM_DRAIN;
-    after_level_req   = need_next[4] ? bypass(BIN_BYPASS_UNARY, 5'd4) : '0;
-  end
-
-  // parse
-  always_comb begin
-    state_nxt       = state_r;
-    req_nxt         = req_r;
-    cmd_nxt         = cmd_r;
-    bank_nxt        = bank_r;
-    chroma_nxt      = chroma_r;
-    scan_nxt        = scan_r;
-    ts_nxt          = ts_r;
-    bin_idx_nxt     = bin_idx_r;
-    prefix_x_nxt    = prefix_x_r;
-    prefix_y_nxt    = prefix_y_r;
-    suffix_x_nxt    = suffix_x_r;
-    suffix_y_nxt    = suffix_y_r;
-    sb_nxt          = sb_r;
-    csbf_nxt        = csbf_r;
-    n_nxt           = n_r;
-    sig_nxt         = sig_r;
-    infer_dc_nxt    = infer_dc_r;
-    c1_nxt          = c1_r;
-    ctx_set_nxt     = ctx_set_r;
-    gt1_left_nxt    = gt1_left_r;
-    pos_nxt         = pos_r;
-    gt1_nxt         = gt1_r;
-    g1_found_nxt    = g1_found_r;
-    g1_pos_nxt      = g1_pos_r;
-    gt2_nxt         = gt2_r;
-    hidden_nxt      = hidden_r;
-    signs_nxt       = signs_r;
-    sign_left_nxt   = sign_left_r;
-    need_nxt        = need_r;
-    abs_nxt         = abs_r;
-    rice_nxt        = rice_r;
-    prefix_nxt      = prefix_r;
-    suffix_nxt      = suffix_r;
-    left_nxt        = left_r;
-    commit_nxt      = 1'b0;
-    commit_pos_nxt  = commit_pos_r;
-    commit_prefix_nxt = commit_prefix_r;
-    commit_suffix_nxt = commit_suffix_r;
-    commit_sat_nxt  = 1'b0;
-    groups_nxt      = groups_r;
-    err_seen_nxt    = err_seen_r;
-    bins_done_nxt   = bins_done_r;
-    err_valid_nxt   = 1'b0;
-    err_detail_nxt  = err_detail_r;
-    err_class_nxt   = err_class_r;
-    err_bit_pos_nxt = err_bit_pos_r;
-    bit_pos_nxt     = ack ? i_bin_bit_pos : bit_pos_r;
-    o_group_we      = 1'b0;
-    o_rec_valid     = 1'b0;
-    o_rec           = '0;
-    o_done          = 1'b0;
+    parse_base            = parse_r;
+    parse_base.commit     = 1'b0;
+    parse_base.commit_sat = 1'b0;
+    parse_base.err_valid  = 1'b0;
+    parse_base.bit_pos    = ack ? i_bin_bit_pos : parse_r.bit_pos;
 
     if (ack) begin
-      req_nxt.valid = 1'b0;
+      parse_base.req.valid = 1'b0;
     end
 
-    if (commit_r) begin
-      abs_nxt[commit_pos_r] = rem_level_sat;
-      rice_nxt = rice_commit;
+    if (parse_r.commit) begin
+      parse_base.abs[parse_r.commit_pos] = rem_level_sat;
+      parse_base.rice = rice_commit;
     end
 
     // the NAL unit ended inside one of this block's reads
-    if (ack && i_bin_error && !err_seen_r) begin
-      err_seen_nxt    = 1'b1;
-      err_valid_nxt   = 1'b1;
-      err_class_nxt   = ERR_TRUNCATED;
-      err_detail_nxt  = '0;
-      err_bit_pos_nxt = i_bin_bit_pos;
+    if (ack && i_bin_error && !parse_r.err_seen) begin
+      parse_base.err_seen    = 1'b1;
+      parse_base.err_valid   = 1'b1;
+      parse_base.err_class   = ERR_TRUNCATED;
+      parse_base.err_detail  = '0;
+      parse_base.err_bit_pos = i_bin_bit_pos;
     end
-
-    unique case (state_r)
-      P_IDLE: begin
-        if (i_start) begin
-          cmd_nxt    = i_cmd;
-          bank_nxt   = i_bank;
-          chroma_nxt = i_cmd.comp != COMP_Y;
-          scan_nxt   = cmd_scan;
-          ts_nxt     = 1'b0;
-          groups_nxt = '0;
-          err_seen_nxt = 1'b0;
-          bins_done_nxt = 1'b0;
-          bin_idx_nxt = '0;
-          csbf_nxt    = '0;
-          c1_nxt      = 2'd1;
-          if (i_ts_enabled && !i_cmd.transquant_bypass && start_log2 == 3'd2) begin
-            req_nxt   = regular(CTX_IDX_W'(CTX_TRANSFORM_SKIP) + CTX_IDX_W'(start_chroma));
-            state_nxt = P_TS;
-          end else begin
-            req_nxt   = regular(CTX_IDX_W'(CTX_LAST_X_PREFIX) +
-                                CTX_IDX_W'(last_ctx_inc(start_log2, start_chroma, 4'd0)));
-            state_nxt = P_LAST_X;
-          end
-        end
-      end
-
-      P_TS: begin
-        if (ack) begin
-          ts_nxt    = bin;
-          req_nxt   = regular(CTX_IDX_W'(CTX_LAST_X_PREFIX) + CTX_IDX_W'(last_ctx_inc(log2_size, chroma_r, 4'd0)));
-          state_nxt = P_LAST_X;
-        end
-      end
-
-      P_LAST_X: begin
-        if (ack) begin
-          if (bin && bin_idx_r + 4'd1 < last_cmax) begin
-            bin_idx_nxt = bin_idx_r + 4'd1;
-            req_nxt = regular(CTX_IDX_W'(CTX_LAST_X_PREFIX) +
-                              CTX_IDX_W'(last_ctx_inc(log2_size, chroma_r, bin_idx_r + 4'd1)));
-          end else begin
-            prefix_x_nxt = bin_idx_r + 4'(bin);
-            bin_idx_nxt  = '0;
-            req_nxt      = regular(CTX_IDX_W'(CTX_LAST_Y_PREFIX) + CTX_IDX_W'(last_ctx_inc(log2_size, chroma_r, 4'd0)));
-            state_nxt    = P_LAST_Y;
-          end
-        end
-      end
-
-      P_LAST_Y: begin
-        if (ack) begin
-          if (bin && bin_idx_r + 4'd1 < last_cmax) begin
-            bin_idx_nxt = bin_idx_r + 4'd1;
-            req_nxt = regular(CTX_IDX_W'(CTX_LAST_Y_PREFIX) +
-                              CTX_IDX_W'(last_ctx_inc(log2_size, chroma_r, bin_idx_r + 4'd1)));
-          end else begin
-            prefix_y_nxt = prefix_y_now;
-            suffix_x_nxt = '0;
-            suffix_y_nxt = '0;
-            if (prefix_x_r > 4'd3) begin
-              req_nxt   = bypass(BIN_BYPASS, 5'(prefix_x_r[3:1]) - 5'd1);
-              state_nxt = P_SUFFIX_X;
-            end else if (prefix_y_now > 4'd3) begin
-              req_nxt   = bypass(BIN_BYPASS, 5'(prefix_y_now[3:1]) - 5'd1);
-              state_nxt = P_SUFFIX_Y;
-            end else begin
-              state_nxt = P_LOCATE;
-            end
-          end
-        end
-      end
-
-      P_SUFFIX_X: begin
-        if (ack) begin
-          suffix_x_nxt = i_bin_value[2:0];
-          if (prefix_y_r > 4'd3) begin
-            req_nxt   = bypass(BIN_BYPASS, 5'(prefix_y_r[3:1]) - 5'd1);
-            state_nxt = P_SUFFIX_Y;
-          end else begin
-            state_nxt = P_LOCATE;
-          end
-        end
-      end
-
-      P_SUFFIX_Y: begin
-        if (ack) begin
-          suffix_y_nxt = i_bin_value[2:0];
-          state_nxt    = P_LOCATE;
-        end
-      end
-
-      // the last group starts in the same cycle: its flag is inferred and its last position is significant
-      P_LOCATE: begin
-        if (last_outside && !err_seen_r) begin
-          err_seen_nxt    = 1'b1;
-          err_valid_nxt   = 1'b1;
-          err_class_nxt   = ERR_SYNTAX_RANGE;
-          err_detail_nxt  = DETAIL_LAST_POSITION;
-          err_bit_pos_nxt = bit_pos_r;
-        end
-        sb_nxt       = locate_sb;
-        sig_nxt      = 16'(1) << locate_pos;
-        gt1_nxt      = '0;
-        g1_found_nxt = 1'b0;
-        gt2_nxt      = 1'b0;
-        infer_dc_nxt = 1'b0;
-        csbf_nxt[locate_yx] = 1'b1;
-        if (locate_pos == '0) begin
-          ctx_set_nxt  = chroma_r || locate_sb == '0 ? 2'd0 : 2'd2;
-          c1_nxt       = 2'd1;
-          pos_nxt      = '0;
-          gt1_left_nxt = 4'd1;
-          req_nxt      = regular(gt1_ctx(chroma_r || locate_sb == '0 ? 2'd0 : 2'd2, 2'd1));
-          state_nxt    = P_GT1;
-        end else begin
-          n_nxt     = locate_pos - 4'd1;
-          req_nxt   = regular(locate_sig_ctx);
-          state_nxt = P_SIG;
-        end
-      end
-
-      P_SB_START: begin
-        sig_nxt      = '0;
-        gt1_nxt      = '0;
-        g1_found_nxt = 1'b0;
-        gt2_nxt      = 1'b0;
-        infer_dc_nxt = 1'b0;
-        if (sb_r != '0) begin
-          req_nxt   = regular(csbf_ctx);
-          state_nxt = P_CSBF;
-        end else begin
-          csbf_nxt[group_yx] = 1'b1;
-          n_nxt     = 4'd15;
-          req_nxt   = regular(sig_ctx_first);
-          state_nxt = P_SIG;
-        end
-      end
-
-      P_CSBF: begin
-        if (ack) begin
-          csbf_nxt[group_yx] = bin;
-          if (bin) begin
-            infer_dc_nxt = 1'b1;
-            n_nxt        = 4'd15;
-            req_nxt      = regular(sig_ctx_first);
-            state_nxt    = P_SIG;
-          end else if (sb_r == '0) begin
-            state_nxt = P_TU_END;
-          end else begin
-            sb_nxt    = sb_r - 6'd1;
-            state_nxt = P_SB_START;
-          end
-        end
-      end
-
-      P_SIG: begin
-        if (ack) begin
-          sig_nxt[n_r] = bin;
-          infer_dc_nxt = infer_dc_r && !bin;
-          if (n_r == '0 || (n_r == 4'd1 && infer_dc_r && !bin)) begin
-            sig_nxt = bin ? sig_end_one : sig_end_zero;
-            if (sig_count_end == '0) begin
-              state_nxt = P_GT1_START;
-            end else begin
-              ctx_set_nxt  = gt1_set_start;
-              c1_nxt       = 2'd1;
-              pos_nxt      = bin ? sig_high_one : sig_high_zero;
-              gt1_left_nxt = sig_count_end > 5'(GT1_MAX) ? 4'(GT1_MAX) : 4'(sig_count_end);
-              req_nxt      = regular(gt1_ctx(gt1_set_start, 2'd1));
-              state_nxt    = P_GT1;
-            end
-          end else begin
-            n_nxt   = n_r - 4'd1;
-            req_nxt = regular(sig_ctx_next);
-          end
-        end
-      end
-
-      P_GT1_START: begin
-        if (sig_count == '0) begin
-          if (sb_r == '0) begin
-            state_nxt = P_TU_END;
-          end else begin
-            sb_nxt    = sb_r - 6'd1;
-            state_nxt = P_SB_START;
-          end
-        end else begin
-          ctx_set_nxt  = ((sb_r == '0 || chroma_r) ? 2'd0 : 2'd2) + 2'(c1_r == '0);
-          c1_nxt       = 2'd1;
-          pos_nxt      = sig_high;
-          gt1_left_nxt = sig_count > 5'(GT1_MAX) ? 4'(GT1_MAX) : 4'(sig_count);
-          req_nxt      = regular(gt1_ctx(((sb_r == '0 || chroma_r) ? 2'd0 : 2'd2) + 2'(c1_r == '0), 2'd1));
-          state_nxt    = P_GT1;
-        end
-      end
-
-      P_GT1: begin
-        if (ack) begin
-          gt1_nxt[pos_r] = bin;
-          c1_nxt         = g_after;
-          gt1_left_nxt   = gt1_left_r - 4'd1;
-          if (bin && !g1_found_r) begin
-            g1_found_nxt = 1'b1;
-            g1_pos_nxt   = pos_r;
-          end
-          if (gt1_left_r > 4'd1) begin
-            pos_nxt = sig_next;
-            req_nxt = regular(gt1_ctx(ctx_set_r, g_after));
-          end else if (bin || g1_found_r) begin
-            req_nxt   = regular(CTX_IDX_W'(CTX_GREATER2) + CTX_IDX_W'({chroma_r, ctx_set_r}));
-            state_nxt = P_GT2;
-          end else begin
-            hidden_nxt    = hide;
-            signs_nxt     = '0;
-            sign_left_nxt = sig_count - 5'(hide);
-            req_nxt       = bypass(BIN_BYPASS, at_most_four(sig_count - 5'(hide)));
-            state_nxt     = P_SIGN;
-          end
-        end
-      end
-
-      // the sign flags follow straight on, one request per four of them
-      P_GT2: begin
-        if (ack) begin
-          gt2_nxt = bin;
-          hidden_nxt    = hide;
-          signs_nxt     = '0;
-          sign_left_nxt = sig_count - 5'(hide);
-          req_nxt       = bypass(BIN_BYPASS, at_most_four(sig_count - 5'(hide)));
-          state_nxt     = P_SIGN;
-        end
-      end
-
-      P_SIGN: begin
-        if (ack) begin
-          signs_nxt     = 16'((signs_r << i_bin_count) | 16'(i_bin_value[3:0]));
-          sign_left_nxt = sign_left_r - i_bin_count;
-          if (sign_left_r > i_bin_count) begin
-            req_nxt = bypass(BIN_BYPASS, at_most_four(sign_left_r - i_bin_count));
-          end else begin
-            // base levels and the levels that carry coeff_abs_level_remaining are known from registers
-            abs_nxt  = rem_base;
-            need_nxt = rem_need;
-            rice_nxt = '0;
-            if (rem_need == '0) begin
-              state_nxt = P_GROUP_END;
-            end else begin
-              pos_nxt    = need_first;
-              prefix_nxt = '0;
-              req_nxt    = bypass(BIN_BYPASS_UNARY, 5'd4);
-              state_nxt  = P_REM_PREFIX;
-            end
-          end
-        end
-      end
-
-      P_REM_PREFIX: begin
-        if (ack) begin
-          prefix_nxt = total;
-          suffix_nxt = '0;
-          if (!bin && prefix_r == '0) begin
-            // a prefix of at most three ones takes exactly cRiceParam suffix bits
-            if (short_suffix_len == '0) begin
-              commit_nxt        = 1'b1;
-              commit_pos_nxt    = pos_r;
-              commit_prefix_nxt = total;
-              commit_suffix_nxt = '0;
-              commit_sat_nxt    = 1'b0;
-              pos_nxt           = need_next[3:0];
-              prefix_nxt        = '0;
-              req_nxt           = after_level_req;
-              state_nxt         = after_level_state;
-            end else begin
-              left_nxt  = short_suffix_len;
-              req_nxt   = bypass(BIN_BYPASS, at_most_four(short_suffix_len));
-              state_nxt = P_REM_SUFFIX;
-            end
-          end else if (!bin) begin
-            state_nxt = P_REM_SETUP;
-          end else if (total >= 5'(PREFIX_MAX)) begin
-            // no legal level has this many prefix ones; the level saturates and the parse goes on
-            if (!err_seen_r) begin
-              err_seen_nxt    = 1'b1;
-              err_valid_nxt   = 1'b1;
-              err_class_nxt   = ERR_SYNTAX_RANGE;
-              err_detail_nxt  = DETAIL_LEVEL_PREFIX;
-              err_bit_pos_nxt = i_bin_bit_pos;
-            end
-            commit_nxt        = 1'b1;
-            commit_pos_nxt    = pos_r;
-            commit_prefix_nxt = '0;
-            commit_suffix_nxt = '0;
-            commit_sat_nxt    = 1'b1;
-            pos_nxt           = need_next[3:0];
-            prefix_nxt        = '0;
-            req_nxt           = after_level_req;
-            state_nxt         = after_level_state;
-          end else begin
-            req_nxt = bypass(BIN_BYPASS_UNARY, 5'd4);
-          end
-        end
-      end
-
-      P_REM_SETUP: begin
-        left_nxt = rem_suffix_len;
-        if (rem_suffix_len == '0) begin
-          commit_nxt        = 1'b1;
-          commit_pos_nxt    = pos_r;
-          commit_prefix_nxt = prefix_r;
-          commit_suffix_nxt = '0;
-          commit_sat_nxt    = 1'b0;
-          pos_nxt           = need_next[3:0];
-          prefix_nxt        = '0;
-          req_nxt           = after_level_req;
-          state_nxt         = after_level_state;
-        end else begin
-          req_nxt   = bypass(BIN_BYPASS, at_most_four(rem_suffix_len));
-          state_nxt = P_REM_SUFFIX;
-        end
-      end
-
-      P_REM_SUFFIX: begin
-        if (ack) begin
-          suffix_nxt = SUFFIX_W'((suffix_r << i_bin_count) | SUFFIX_W'(i_bin_value[3:0]));
-          left_nxt   = left_r - i_bin_count;
-          if (left_r > i_bin_count) begin
-            req_nxt = bypass(BIN_BYPASS, at_most_four(left_r - i_bin_count));
-          end else begin
-            commit_nxt        = 1'b1;
-            commit_pos_nxt    = pos_r;
-            commit_prefix_nxt = prefix_r;
-            commit_suffix_nxt = SUFFIX_W'((suffix_r << i_bin_count) | SUFFIX_W'(i_bin_value[3:0]));
-            commit_sat_nxt    = 1'b0;
-            pos_nxt           = need_next[3:0];
-            prefix_nxt        = '0;
-            req_nxt           = after_level_req;
-            state_nxt         = after_level_state;
-          end
-        end
-      end
-
-      P_REM_DRAIN: begin
-        state_nxt = P_GROUP_END;
-      end
-
-      P_GROUP_END: begin
-        o_group_we = 1'b1;
-        groups_nxt = groups_r + 1'b1;
-        if (group_range_error && !err_seen_r) begin
-          err_seen_nxt    = 1'b1;
-          err_valid_nxt   = 1'b1;
-          err_class_nxt   = ERR_SYNTAX_RANGE;
-          err_detail_nxt  = DETAIL_LEVEL_RANGE;
-          err_bit_pos_nxt = bit_pos_r;
-        end
-        if (sb_r == '0 && i_space) begin
-          o_rec_valid     = 1'b1;
-          o_rec.kind      = K_DATA;
-          o_rec.beat_kind = TU_HEADER;
-          o_rec.payload   = TU_PAYLOAD_W'(header);
-          o_done          = 1'b1;
-          state_nxt       = P_IDLE;
-        end else if (sb_r == '0) begin
-          state_nxt = P_TU_END;
-        end else begin
-          sb_nxt    = sb_r - 6'd1;
-          state_nxt = P_SB_START;
-        end
-      end
-
-      P_TU_END: begin
-        if (i_space) begin
-          o_rec_valid     = 1'b1;
-          o_rec.kind      = K_DATA;
-          o_rec.beat_kind = TU_HEADER;
-          o_rec.payload   = TU_PAYLOAD_W'(header);
-          o_done          = 1'b1;
-          state_nxt       = P_IDLE;
-        end
-      end
-
-      default: begin
-        state_nxt = P_IDLE;
-      end
-    endcase
   end
+
+  // transform_skip_flag and the last position
+  nv_resid_step_head u_head (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_err_seen(parse_r.err_seen),
+    .i_bit_pos(parse_r.bit_pos),
+    .i_base(parse_base),
+    .i_start(i_start),
+    .i_cmd(i_cmd),
+    .i_bank(i_bank),
+    .i_ts_enabled(i_ts_enabled),
+    .i_ack(ack),
+    .i_bin_value(i_bin_value[2:0]),
+    .i_last_outside(last_outside),
+    .i_locate_sb(locate_sb),
+    .i_locate_pos(locate_pos),
+    .i_locate_yx(locate_yx),
+    .i_locate_sig_ctx(locate_sig_ctx),
+    .o_state(next_head)
+  );
+
+  // sub-block flags, signs, the group store and the record
+  logic                 flags_group_we;
+  logic                 flags_rec_valid;
+  tu_rec_t              flags_rec;
+  logic                 flags_done;
+
+  nv_resid_step_flags u_flags (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_err_seen(parse_r.err_seen),
+    .i_bit_pos(parse_r.bit_pos),
+    .i_base(parse_base),
+    .i_sdh_enabled(i_sdh_enabled),
+    .i_ack(ack),
+    .i_bin_value(i_bin_value),
+    .i_bin_count(i_bin_count),
+    .i_space(i_space),
+    .i_group_yx(group_yx),
+    .i_csbf_ctx(csbf_ctx),
+    .i_sig_ctx_first(sig_ctx_first),
+    .i_sig_ctx_next(sig_ctx_next),
+    .i_sig_high(sig_high),
+    .i_sig_low(sig_low),
+    .i_sig_count(sig_count),
+    .i_sig_next(sig_next),
+    .i_sig_end_zero(sig_end_zero),
+    .i_sig_end_one(sig_end_one),
+    .i_sig_high_zero(sig_high_zero),
+    .i_sig_high_one(sig_high_one),
+    .i_sig_count_zero(sig_count_zero),
+    .i_sig_count_one(sig_count_one),
+    .i_rem_need(rem_need),
+    .i_rem_base(rem_base),
+    .i_group_range_error(group_range_error),
+    .o_state(next_flags),
+    .o_group_we(flags_group_we),
+    .o_rec_valid(flags_rec_valid),
+    .o_rec(flags_rec),
+    .o_rec_groups(o_rec_groups),
+    .o_done(flags_done)
+  );
+
+  // coeff_abs_level_remaining
+  nv_resid_step_level u_rem (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_err_seen(parse_r.err_seen),
+    .i_base(parse_base),
+    .i_ack(ack),
+    .i_bin_value(i_bin_value),
+    .i_bin_count(i_bin_count),
+    .i_bin_bit_pos(i_bin_bit_pos),
+    .i_rice_cur(rice_cur),
+    .i_suffix_len(rem_suffix_len),
+    .o_state(next_level)
+  );
+
+  // the step of the current state
+  logic in_head;
+  logic in_flags;
+  logic in_level;
+
+  assign in_head  = parse_r.state inside {P_IDLE, P_TS, P_LAST_X, P_LAST_Y, P_SUFFIX_X, P_SUFFIX_Y, P_LOCATE};
+  assign in_flags = parse_r.state inside {P_SB_START, P_CSBF, P_SIG, P_GT1_START, P_GT1, P_GT2, P_SIGN, P_GROUP_END,
+                                          P_TU_END};
+  assign in_level = parse_r.state inside {P_REM_PREFIX, P_REM_SETUP, P_REM_SUFFIX, P_REM_DRAIN};
+
+  always_comb begin
+    if (in_head) begin
+      parse_nxt = next_head;
+    end else if (in_flags) begin
+      parse_nxt = next_flags;
+    end else if (in_level) begin
+      parse_nxt = next_level;
+    end else begin
+      parse_nxt       = parse_base;
+      parse_nxt.state = P_IDLE;
+    end
+  end
+
+  assign o_group_we  = in_flags && flags_group_we;
+  assign o_rec_valid = in_flags && flags_rec_valid;
+  assign o_rec       = flags_rec;
+  assign o_done      = in_flags && flags_done;
 
   // the block's last bin: no state that follows reads the ring
   logic bins_end;
 
-  assign bins_end    = state_nxt == P_TU_END || state_nxt == P_IDLE ||
-                       (state_nxt inside {P_GROUP_END, P_REM_DRAIN} && sb_nxt == '0);
-  assign o_bins_done = state_r != P_IDLE && !bins_done_r && bins_end;
+  assign bins_end    = parse_nxt.state == P_TU_END || parse_nxt.state == P_IDLE ||
+                       (parse_nxt.state inside {P_GROUP_END, P_REM_DRAIN} && parse_nxt.sb == '0);
+  assign o_bins_done = parse_r.state != P_IDLE && !parse_r.bins_done && bins_end;
 
-  assign o_idle        = state_r == P_IDLE;
-  assign o_bin_req     = req_r;
-  assign o_group_addr  = {bank_r, groups_r[GROUP_IDX_W-1:0]};
+  assign o_idle        = parse_r.state == P_IDLE;
+  assign o_bin_req     = parse_r.req;
+  assign o_group_addr  = {parse_r.bank, parse_r.groups[GROUP_IDX_W-1:0]};
   assign o_group       = group;
-  assign o_rec_groups  = groups_out;
-  assign o_rec_bank    = bank_r;
-  assign o_err_valid   = err_valid_r;
-  assign o_err_detail  = err_detail_r;
-  assign o_err_class   = err_class_r;
-  assign o_err_bit_pos = err_bit_pos_r;
+  assign o_rec_bank    = parse_r.bank;
+  assign o_err_valid   = parse_r.err_valid;
+  assign o_err_detail  = parse_r.err_detail;
+  assign o_err_class   = parse_r.err_class;
+  assign o_err_bit_pos = parse_r.err_bit_pos;
 
-  // control state
+  // control fields are reset, the datapath fields are written before they are read within a block
   always_ff @(posedge i_clk) begin
+    parse_r           <= parse_nxt;
+    parse_r.bins_done <= parse_nxt.bins_done || o_bins_done;
     if (!i_rst_n) begin
-      state_r     <= P_IDLE;
-      req_r       <= '0;
-      commit_r    <= 1'b0;
-      err_valid_r <= 1'b0;
-      err_seen_r  <= 1'b0;
-      bins_done_r <= 1'b0;
-    end else begin
-      state_r     <= state_nxt;
-      req_r       <= req_nxt;
-      commit_r    <= commit_nxt;
-      err_valid_r <= err_valid_nxt;
-      err_seen_r  <= err_seen_nxt;
-      bins_done_r <= bins_done_nxt || o_bins_done;
+      parse_r.state     <= P_IDLE;
+      parse_r.req       <= '0;
+      parse_r.commit    <= 1'b0;
+      parse_r.err_valid <= 1'b0;
+      parse_r.err_seen  <= 1'b0;
+      parse_r.bins_done <= 1'b0;
     end
-  end
-
-  // datapath: every field is written before it is read within a block
-  always_ff @(posedge i_clk) begin
-    cmd_r         <= cmd_nxt;
-    bank_r        <= bank_nxt;
-    chroma_r      <= chroma_nxt;
-    scan_r        <= scan_nxt;
-    ts_r          <= ts_nxt;
-    bin_idx_r     <= bin_idx_nxt;
-    prefix_x_r    <= prefix_x_nxt;
-    prefix_y_r    <= prefix_y_nxt;
-    suffix_x_r    <= suffix_x_nxt;
-    suffix_y_r    <= suffix_y_nxt;
-    sb_r          <= sb_nxt;
-    csbf_r        <= csbf_nxt;
-    n_r           <= n_nxt;
-    sig_r         <= sig_nxt;
-    infer_dc_r    <= infer_dc_nxt;
-    c1_r          <= c1_nxt;
-    ctx_set_r     <= ctx_set_nxt;
-    gt1_left_r    <= gt1_left_nxt;
-    pos_r         <= pos_nxt;
-    gt1_r         <= gt1_nxt;
-    g1_found_r    <= g1_found_nxt;
-    g1_pos_r      <= g1_pos_nxt;
-    gt2_r         <= gt2_nxt;
-    hidden_r      <= hidden_nxt;
-    signs_r       <= signs_nxt;
-    sign_left_r   <= sign_left_nxt;
-    need_r        <= need_nxt;
-    abs_r         <= abs_nxt;
-    rice_r        <= rice_nxt;
-    prefix_r      <= prefix_nxt;
-    suffix_r      <= suffix_nxt;
-    left_r        <= left_nxt;
-    commit_pos_r  <= commit_pos_nxt;
-    commit_prefix_r <= commit_prefix_nxt;
-    commit_suffix_r <= commit_suffix_nxt;
-    commit_sat_r  <= commit_sat_nxt;
-    groups_r      <= groups_nxt;
-    err_detail_r  <= err_detail_nxt;
-    err_class_r   <= err_class_nxt;
-    err_bit_pos_r <= err_bit_pos_nxt;
-    bit_pos_r     <= bit_pos_nxt;
   end
 
 `ifndef SYNTHESIS
   property p_request_held;
-    @(posedge i_clk) disable iff (!i_rst_n) (req_r.valid && !i_bin_ack) |=> $stable(req_r);
+    @(posedge i_clk) disable iff (!i_rst_n) (parse_r.req.valid && !i_bin_ack) |=> $stable(parse_r.req);
   endproperty
   assert property (p_request_held);
 
   property p_start_when_idle;
-    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == P_IDLE;
+    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> parse_r.state == P_IDLE;
   endproperty
   assert property (p_start_when_idle);
 
@@ -941,9 +346,14 @@ module nv_resid_parse
   assert property (p_push_with_space);
 
   property p_group_count;
-    @(posedge i_clk) disable iff (!i_rst_n) o_group_we |-> groups_r < 7'(MAX_GROUPS);
+    @(posedge i_clk) disable iff (!i_rst_n) o_group_we |-> parse_r.groups < 7'(MAX_GROUPS);
   endproperty
   assert property (p_group_count);
+
+  property p_one_step;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot({in_head, in_flags, in_level});
+  endproperty
+  assert property (p_one_step);
 `endif
 
 endmodule

@@ -218,4 +218,116 @@ package nv_resid_pkg;
     return ctx_offset + 5'(bin_idx >> ctx_shift);
   endfunction
 
+  // states of the block parse
+  typedef enum logic [4:0] {
+    P_IDLE,
+    P_TS,
+    P_LAST_X,
+    P_LAST_Y,
+    P_SUFFIX_X,
+    P_SUFFIX_Y,
+    P_LOCATE,
+    P_SB_START,
+    P_CSBF,
+    P_SIG,
+    P_GT1_START,
+    P_GT1,
+    P_GT2,
+    P_SIGN,
+    P_REM_PREFIX,
+    P_REM_SETUP,
+    P_REM_SUFFIX,
+    P_REM_DRAIN,
+    P_GROUP_END,
+    P_TU_END
+  } parse_state_e;
+
+  localparam int unsigned REM_SUFFIX_W = 20;
+
+  // registers of the block parse
+  typedef struct packed {
+    parse_state_e                state;
+    nv_pkg::bin_req_t            req;
+    nv_pkg::tu_cmd_t             cmd;
+    logic                        bank;
+    logic                        chroma;
+    scan_e                       scan;
+    logic                        ts;
+    logic [3:0]                  bin_idx;
+    logic [3:0]                  prefix_x;
+    logic [3:0]                  prefix_y;
+    logic [2:0]                  suffix_x;
+    logic [2:0]                  suffix_y;
+    logic [5:0]                  sb;
+    logic [63:0]                 csbf;
+    logic [3:0]                  n;
+    logic [15:0]                 sig;
+    logic                        infer_dc;
+    logic [1:0]                  c1;
+    logic [1:0]                  ctx_set;
+    logic [3:0]                  gt1_left;
+    logic [3:0]                  pos;
+    logic [15:0]                 gt1;
+    logic                        g1_found;
+    logic [3:0]                  g1_pos;
+    logic                        gt2;
+    logic                        hidden;
+    logic [15:0]                 signs;
+    logic [4:0]                  sign_left;
+    logic [15:0]                 need;
+    logic [15:0][LEVEL_W-1:0]    abs;
+    logic [2:0]                  rice;
+    logic [4:0]                  prefix;
+    logic [REM_SUFFIX_W-1:0]     suffix;
+    logic [4:0]                  left;
+    logic                        commit;
+    logic [3:0]                  commit_pos;
+    logic [4:0]                  commit_prefix;
+    logic [REM_SUFFIX_W-1:0]     commit_suffix;
+    logic                        commit_sat;
+    logic [GROUP_IDX_W:0]        groups;
+    logic                        err_seen;
+    logic                        bins_done;
+    logic                        err_valid;
+    logic [7:0]                  err_detail;
+    nv_pkg::err_class_e          err_class;
+    logic [nv_pkg::BITPOS_W-1:0] bit_pos;
+    logic [nv_pkg::BITPOS_W-1:0] err_bit_pos;
+  } parse_t;
+
+  // requests of the block parse
+  function automatic nv_pkg::bin_req_t regular(input logic [nv_pkg::CTX_IDX_W-1:0] ctx);
+    nv_pkg::bin_req_t r;
+    r       = '0;
+    r.valid = 1'b1;
+    r.op    = nv_pkg::BIN_REGULAR;
+    r.ctx   = ctx;
+    r.count = 5'd1;
+    return r;
+  endfunction
+
+  function automatic nv_pkg::bin_req_t bypass(input nv_pkg::bin_op_e op, input logic [4:0] count);
+    nv_pkg::bin_req_t r;
+    r       = '0;
+    r.valid = 1'b1;
+    r.op    = op;
+    r.count = count;
+    return r;
+  endfunction
+
+  function automatic logic [4:0] at_most_four(input logic [4:0] count);
+    return count > 5'd4 ? 5'd4 : count;
+  endfunction
+
+  function automatic logic [nv_pkg::CTX_IDX_W-1:0] gt1_ctx(input logic chroma, input logic [1:0] set,
+                                                           input logic [1:0] g);
+    return nv_pkg::CTX_IDX_W'(nv_pkg::CTX_GREATER1) + (chroma ? nv_pkg::CTX_IDX_W'(16) : '0) +
+           nv_pkg::CTX_IDX_W'({set, g});
+  endfunction
+
+  // transform block size as the parse uses it, 4x4 to 32x32
+  function automatic logic [2:0] block_log2(input logic [2:0] log2_size);
+    return log2_size < 3'd2 ? 3'd2 : (log2_size > 3'd5 ? 3'd5 : log2_size);
+  endfunction
+
 endpackage
