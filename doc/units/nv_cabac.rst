@@ -246,6 +246,16 @@ invariant is checked after every cycle.
    * - ``random_state``
      - ``long`` from a random initial state of every register of nv_cabac
 
+The suite ``dv/cabac/model`` replays the reference model's bins of every clip of ``dv/tests/cases`` (test
+``model``, one per clip, reading ``bins.txt`` and ``slices.txt`` of ``nv_model --dump``). The testbench encoder
+writes the slice data from the model's bins, consecutive bypass bins go out in requests of up to four, and every
+returned bin is compared with the model and ivlCurrRange with the model's value after each regular, bypass,
+non-final terminate and initialization step. The dump has no record of the WPP and dependent-slice stores, so
+the testbench places ``BIN_SAVE_WPP`` after the second CTU of each row, ``BIN_SAVE_DEP`` after each segment, and
+a load wherever the model starts a row or a segment without a context initialization. The dumps must exist
+first, so the suite runs after ``make top-model-refs`` as ``dv/bin/run_suite cabac/model build``, not in
+``make test-cabac``. Each replay prints its worst CTU, from one end_of_slice_segment_flag to the next.
+
 The proof in ``dv/formal/cabac`` (``run_proof``) shows with SymbiYosys by k-induction that the regular engine's
 single-step decision and renormalization give the same range, offset, bin and bit count as the one-bit loop for
 every legal state and window, and that the four-bin bypass equals four single bypass steps. The engine is
@@ -255,7 +265,7 @@ Status
 ~~~~~~
 
 Built: all three engines, every request of the bin interface, context initialization, the WPP and
-dependent-slice stores, the trailing-bit check and the error reports. All tests listed above pass, and the proof
-passes. The bin traces of the reference model are not yet run, because the model does not dump them yet. A data
+dependent-slice stores, the trailing-bit check and the error reports. All tests listed above pass, the 62 model
+replays pass, and the proof passes. A data
 port showing a job-end marker is not expected and stalls every request that reads the ring. Line and branch
 coverage has not been measured.

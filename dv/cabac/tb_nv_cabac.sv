@@ -51,6 +51,8 @@ module tb_nv_cabac;
     int      pos = -1;
     int      nal;
     bit      check_ctx;
+    int      exp_range = -1;
+    bit      ctu_end;
     int      exp_state [NUM_CTX];
     int      exp_mps [NUM_CTX];
   endclass
@@ -152,6 +154,16 @@ module tb_nv_cabac;
     r.count = n;
     r.rcount = n;
     v = $urandom_range(0, (1 << n) - 1);
+    r.value = v;
+    for (int i = n - 1; i >= 0; i--) enc.encode_bypass((v >> i) & 1);
+    expected_bins += n;
+  endfunction
+
+  function automatic void gen_bypass_value(int n, int v);
+    op_rec r;
+    r = new_op(BIN_BYPASS);
+    r.count = n;
+    r.rcount = n;
     r.value = v;
     for (int i = n - 1; i >= 0; i--) enc.encode_bypass((v >> i) & 1);
     expected_bins += n;
@@ -555,6 +567,14 @@ module tb_nv_cabac;
 
   // contexts after a whole-set operation, and the updated one after each regular bin
   op_rec pending_ctx_check;
+  int    pending_range = -1;
+
+  // cycles and bins of each CTU of a model replay, from one end_of_slice_segment_flag to the next
+  int ctu_start_cycle = 0;
+  int ctu_start_bins = 0;
+  int worst_ctu_cycles = 0;
+  int worst_ctu_bins = 0;
+  int ctu_count = 0;
   int    pending_regular_ctx;
   int    pending_regular_state;
   int    pending_regular_mps;
@@ -589,6 +609,11 @@ module tb_nv_cabac;
         end
         pending_ctx_check = null;
       end
+      if (pending_range >= 0 && int'(dut.range_r) != pending_range) begin
+        $error("op %0d: ivlCurrRange %0d, the model has %0d", op_idx - 1, dut.range_r, pending_range);
+        errors++;
+      end
+      pending_range = -1;
       if (dut.live_r && !(dut.range_r >= 256 && dut.range_r <= 510 && dut.offset_r < dut.range_r)) begin
         $error("engine invariant broken: range %0d offset %0d", dut.range_r, dut.offset_r);
         errors++;
@@ -609,6 +634,16 @@ module tb_nv_cabac;
       if (acked) begin
         check_rsp(ops[op_idx], rsp, int'(dring.bit_pos), int'(dring.removed));
         if (ops[op_idx].check_ctx) pending_ctx_check = ops[op_idx];
+        pending_range = ops[op_idx].exp_range;
+        if (ops[op_idx].ctu_end) begin
+          ctu_count++;
+          if (cycle - ctu_start_cycle > worst_ctu_cycles) begin
+            worst_ctu_cycles = cycle - ctu_start_cycle;
+            worst_ctu_bins = seen_bins - ctu_start_bins;
+          end
+          ctu_start_cycle = cycle + 1;
+          ctu_start_bins = seen_bins;
+        end
         op_idx <= op_idx + 1;
       end
       if (acked || (!req_r.valid && op_idx < ops.size())) begin
@@ -676,10 +711,240 @@ module tb_nv_cabac;
       errors++;
     end
     $display("%0d requests, %0d bins, %0d NAL units in %0d cycles", ops.size(), expected_bins, nals.size(), cycle);
+    if (ctu_count > 0) begin
+      $display("worst CTU %0d cycles for %0d bins, of %0d CTUs", worst_ctu_cycles, worst_ctu_bins, ctu_count);
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
   end
+
+  // replay of the reference model's bins of one clip (bins.txt and slices.txt of nv_model --dump). The model
+  // gives every bin and ivlCurrRange after it, the testbench encoder writes the slice data, and the WPP and
+  // dependent-slice storage points, which the dump leaves out, follow clause 9.3.2 from the slice structure.
+  typedef struct {
+    int op;
+    int a;
+    int b;
+    int range;
+  } model_step_t;
+
+  typedef struct {
+    int ts;
+    bit dependent;
+    int width_ctbs;
+    bit sync;
+    bit tiles;
+    bit pcm;
+  } model_segment_t;
+
+  function automatic void split_words(string line, ref string words[$]);
+    int start;
+    words.delete();
+    start = -1;
+    for (int i = 0; i <= line.len(); i++) begin
+      if (i == line.len() || line[i] == " " || line[i] == "\n" || line[i] == "\t") begin
+        if (start >= 0) words.push_back(line.substr(start, i - 1));
+        start = -1;
+      end else if (start < 0) begin
+        start = i;
+      end
+    end
+  endfunction
+
+  function automatic bit read_model(string dir, ref model_step_t steps[$], ref model_segment_t segs[$]);
+    int fd;
+    string line;
+    string words[$];
+    model_segment_t pic;
+    fd = $fopen({dir, "/slices.txt"}, "r");
+    if (fd == 0) begin
+      $error("cannot open %s/slices.txt: run make top-model-refs first", dir);
+      return 0;
+    end
+    pic = '{default: 0};
+    while ($fgets(line, fd)) begin
+      split_words(line, words);
+      if (words.size() > 45 && words[0] == "pic") begin
+        pic.width_ctbs = words[5].atohex();
+        pic.pcm = words[16].atohex() != 0;
+        pic.sync = words[38].atohex() != 0;
+        pic.tiles = words[44].atohex() != 0;
+      end else if (words.size() > 4 && words[0] == "slice") begin
+        model_segment_t seg;
+        seg = pic;
+        seg.ts = words[2].atohex();
+        seg.dependent = words[4].atohex() != 0;
+        segs.push_back(seg);
+      end
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/bins.txt"}, "r");
+    if (fd == 0) begin
+      $error("cannot open %s/bins.txt: run make top-model-refs first", dir);
+      return 0;
+    end
+    while ($fgets(line, fd)) begin
+      model_step_t st;
+      int offset;
+      if ($sscanf(line, "%h %h %h %h %h", st.op, st.a, st.b, st.range, offset) != 5) begin
+        $error("unparsed line in %s/bins.txt: %s", dir, line);
+        $fclose(fd);
+        return 0;
+      end
+      steps.push_back(st);
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  function automatic void build_model(string dir);
+    model_step_t    steps[$];
+    model_segment_t segs[$];
+    model_segment_t seg;
+    int  i;
+    int  seg_idx;
+    int  ts;
+    bit  in_segment;
+    bit  eos_zero;
+    bit  subset_end;
+    bit  pcm_end;
+    bit  after_init;
+    op_rec r;
+    if (!read_model(dir, steps, segs)) begin
+      errors++;
+      return;
+    end
+    seg_idx = -1;
+    in_segment = 0;
+    eos_zero = 0;
+    subset_end = 0;
+    pcm_end = 0;
+    after_init = 0;
+    i = 0;
+    while (i < steps.size()) begin
+      model_step_t st;
+      st = steps[i];
+      if (!in_segment) begin
+        seg_idx++;
+        if (seg_idx >= segs.size()) begin
+          $error("the bins of %s run past its %0d slice segments", dir, segs.size());
+          errors++;
+          return;
+        end
+        seg = segs[seg_idx];
+        if (seg.tiles && seg.sync) begin
+          $error("%s: tiles with WPP are not replayed", dir);
+          errors++;
+          return;
+        end
+        begin_nal();
+        ts = seg.ts;
+        in_segment = 1;
+        // a segment that starts without a context initialization takes stored contexts
+        if (st.op == 6) begin
+          gen_ctx_op(seg.sync && ts % seg.width_ctbs == 0 ? BIN_LOAD_WPP : BIN_LOAD_DEP);
+        end
+      end
+      unique case (st.op)
+        5: begin
+          gen_init_ctx_at(st.a >= 128 ? st.a - 256 : st.a, st.b);
+          after_init = 1;
+        end
+        6: begin
+          if (subset_end && !after_init) gen_ctx_op(BIN_LOAD_WPP);
+          gen_init_engine();
+          ops[$].exp_range = st.range;
+          subset_end = 0;
+          pcm_end = 0;
+          after_init = 0;
+        end
+        0: begin
+          gen_regular(st.a, st.b[0], 0, st.a, st.a);
+          ops[$].exp_range = st.range;
+          eos_zero = 0;
+        end
+        1: begin
+          int n;
+          int v;
+          n = 0;
+          v = 0;
+          while (i < steps.size() && steps[i].op == 1 && n < 4) begin
+            v = (v << 1) | steps[i].b[0];
+            n++;
+            i++;
+          end
+          i--;
+          gen_bypass_value(n, v);
+          ops[$].exp_range = steps[i].range;
+          eos_zero = 0;
+        end
+        3: begin
+          bit pcm_flag;
+          pcm_flag = 0;
+          if (seg.pcm && !eos_zero) begin
+            // pcm_flag 1 is followed by alignment and PCM samples, pcm_flag 0 by prev_intra_luma_pred_flag
+            if (st.b != 0) pcm_flag = i + 2 < steps.size() && steps[i + 1].op == 'hb && steps[i + 2].op == 4;
+            else pcm_flag = i + 1 < steps.size() && steps[i + 1].op == 0 && steps[i + 1].a == CTX_PREV_INTRA_LUMA;
+          end
+          if (eos_zero) begin
+            // end_of_subset_one_bit after the last CTU of a row or tile
+            gen_terminate(st.b[0]);
+            subset_end = 1;
+            eos_zero = 0;
+          end else if (pcm_flag) begin
+            gen_terminate(st.b[0]);
+            if (st.b == 0) ops[$].exp_range = st.range;
+            pcm_end = st.b != 0;
+          end else begin
+            // end_of_slice_segment_flag; the WPP store follows the second CTU of a row
+            if (seg.sync && seg.width_ctbs > 1 && ts % seg.width_ctbs == 1) gen_ctx_op(BIN_SAVE_WPP);
+            gen_terminate(st.b[0]);
+            ops[$].ctu_end = 1;
+            if (st.b != 0) begin
+              gen_ctx_op(BIN_SAVE_DEP);
+              if (i + 1 < steps.size() && steps[i + 1].op == 'hb) i++;
+              enc.align_zero();
+              gen_finish(0);
+              end_nal(0, 0);
+              in_segment = 0;
+            end else begin
+              ops[$].exp_range = st.range;
+              ts++;
+              eos_zero = 1;
+            end
+          end
+        end
+        4: begin
+          r = new_op(BIN_RAW);
+          r.count = st.a;
+          r.rcount = st.a;
+          r.value = st.b;
+          enc.put_raw(st.b, st.a);
+          r.pos = out_pos();
+        end
+        'hb: begin
+          gen_align(0);
+        end
+        default: begin
+          $error("%s: bins.txt operation %0h is not replayed", dir, st.op);
+          errors++;
+          return;
+        end
+      endcase
+      if (st.op != 3) eos_zero = eos_zero && st.op == 'hb;
+      i++;
+    end
+    if (in_segment) begin
+      $error("%s: the last slice segment has no end_of_slice_segment_flag", dir);
+      errors++;
+    end
+    if (seg_idx + 1 != segs.size()) begin
+      $error("%s: bins of %0d slice segments, slices.txt has %0d", dir, seg_idx + 1, segs.size());
+      errors++;
+    end
+    $display("model replay of %s: %0d steps, %0d slice segments", dir, steps.size(), segs.size());
+  endfunction
 
   function automatic void build_scenario(string name);
     throttle = 0;
@@ -725,6 +990,16 @@ module tb_nv_cabac;
         throttle = 1;
         use_gaps = 1;
         gen_segment(0, 2, 0, 300, 1, 0);
+      end
+      "model": begin
+        string dir;
+        throttle = 1;
+        if (!$value$plusargs("model=%s", dir)) begin
+          $error("test model needs +model=DIR");
+          errors++;
+        end else begin
+          build_model(dir);
+        end
       end
       default: begin
         $error("unknown test %s", name);
