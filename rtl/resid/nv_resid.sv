@@ -75,7 +75,7 @@ module nv_resid #(
   ) u_in (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push_valid(i_tu_cmd_valid && i_rst_n),
+    .i_push_valid(i_tu_cmd_valid && i_rst_n && !direct),
     .o_push_ready(in_ready),
     .i_push_data(i_tu_cmd),
     .o_pop_valid(in_valid),
@@ -137,10 +137,14 @@ module nv_resid #(
   localparam int unsigned CTU_SLICE_LSB = ctu_field_lsb(2);
 
   tu_cmd_t                in_cmd;
+  tu_cmd_t                push_cmd;
+  tu_cmd_t                start_cmd;
+  logic                   direct;
   logic [PARAM_IDX_W-1:0] in_beat_index;
   logic [PARAM_W-1:0]     in_beat_word;
 
   assign in_cmd        = tu_cmd_t'(in_rec.payload[CMD_MSB -: $bits(tu_cmd_t)]);
+  assign push_cmd      = tu_cmd_t'(i_tu_cmd.payload[CMD_MSB -: $bits(tu_cmd_t)]);
   assign in_beat_index = in_rec.payload[PARAM_W +: PARAM_IDX_W];
   assign in_beat_word  = in_rec.payload[PARAM_W-1:0];
 
@@ -219,8 +223,8 @@ module nv_resid #(
   nv_resid_parse u_parse (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_start(parse_start && !in_cmd.pcm),
-    .i_cmd(in_cmd),
+    .i_start(parse_start && !start_cmd.pcm),
+    .i_cmd(start_cmd),
     .i_bank(bank_sel_r),
     .o_idle(block_idle),
     .o_bins_done(block_bins_done),
@@ -258,8 +262,8 @@ module nv_resid #(
   nv_resid_pcm u_pcm (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_start(parse_start && in_cmd.pcm),
-    .i_cmd(in_cmd),
+    .i_start(parse_start && start_cmd.pcm),
+    .i_cmd(start_cmd),
     .o_idle(pcm_idle),
     .o_done(pcm_done),
     .i_pcm_depth_luma(pcm_luma_r),
@@ -298,9 +302,14 @@ module nv_resid #(
   assign queue_space     = queue_count != ($clog2(QUEUE_DEPTH+1))'(QUEUE_DEPTH);
   assign head_needs_bins = in_rec.kind == K_DATA && in_rec.beat_kind == TU_HEADER && (in_cmd.cbf || in_cmd.pcm);
 
+  // a header that needs bins starts straight from the input when the queue is empty, a cycle earlier
+  assign direct    = i_tu_cmd_valid && o_tu_cmd_ready && push_needs_bins && !in_valid && parse_idle &&
+                     (push_cmd.pcm || !bank_busy_r[bank_sel_r]);
+  assign start_cmd = direct ? push_cmd : in_cmd;
+
   // the head is forwarded, or starts a parse once a bank is free
   always_comb begin
-    parse_start = 1'b0;
+    parse_start = direct;
     pass_push   = 1'b0;
     in_pop      = 1'b0;
     if (parse_idle && in_valid) begin
@@ -374,7 +383,7 @@ module nv_resid #(
     if (bank_free) begin
       bank_busy_nxt[bank_free_id] = 1'b0;
     end
-    if (parse_start && !in_cmd.pcm) begin
+    if (parse_start && !start_cmd.pcm) begin
       bank_busy_nxt[bank_sel_r] = 1'b1;
       bank_sel_nxt = !bank_sel_r;
     end
@@ -444,6 +453,12 @@ module nv_resid #(
     @(posedge i_clk) disable iff (!i_rst_n) int'(pending_r) <= IN_DEPTH + 1;
   endproperty
   assert property (p_pending_bound);
+
+  // a direct start never overtakes a queued record
+  property p_direct_in_order;
+    @(posedge i_clk) disable iff (!i_rst_n) direct |-> (!in_valid && !in_pop && parse_idle);
+  endproperty
+  assert property (p_direct_in_order);
 
   property p_one_block_source;
     @(posedge i_clk) disable iff (!i_rst_n) !(parse_bin_req.valid && pcm_bin_req.valid) && !(block_done && pcm_done);
