@@ -69,9 +69,6 @@ package nv_ctu_pkg;
     T_MPM_IDX,
     T_REM_HI,
     T_REM_LO,
-    T_MODE_CAND,
-    T_MODE_SORT,
-    T_MODE_DERIVE,
     T_CHROMA_0,
     T_CHROMA_1,
     T_CU_EMIT,
@@ -216,11 +213,8 @@ package nv_ctu_pkg;
     part_mode_e               part;
     logic                     intra_split;
     logic [3:0]               prev_flag;
-    logic                     mpm;
     logic [3:0][5:0]          luma_mode;
     logic [5:0]               chroma_mode;
-    logic [2:0][5:0]          cand;
-    logic [2:0][5:0]          cand_sorted;
     // prediction unit
     logic [1:0]               pu_idx;
     logic [5:0]               pu_x;

@@ -46,6 +46,7 @@ module nv_ctu_step_cu
   logic [6:0]  pb_size;
   logic [5:0]  cand_a;
   logic [5:0]  cand_b;
+  logic [2:0][5:0] cand;
   logic [2:0][5:0] sorted;
   logic [5:0]  mode;
   logic [5:0]  chroma_pick;
@@ -93,6 +94,37 @@ module nv_ctu_step_cu
     cand_a = (xpb == 6'd0 && !i_nb.avail_left) ? MODE_DC : s.row_mode[ypb[5:2]];
     cand_b = ypb == 6'd0 ? MODE_DC : s.col_mode[xpb[5:2]];
 
+    // candModeList of 8.4.2 and its ascending order
+    if (cand_a == cand_b) begin
+      if (cand_a < 6'd2) begin
+        cand = {MODE_VER, MODE_DC, MODE_PLANAR};
+      end else begin
+        cand[0] = cand_a;
+        cand[1] = 6'd2 + ((cand_a + 6'd29) & 6'd31);
+        cand[2] = 6'd2 + ((cand_a - 6'd2 + 6'd1) & 6'd31);
+      end
+    end else begin
+      cand[0] = cand_a;
+      cand[1] = cand_b;
+      if (cand_a != MODE_PLANAR && cand_b != MODE_PLANAR) begin
+        cand[2] = MODE_PLANAR;
+      end else if (cand_a != MODE_DC && cand_b != MODE_DC) begin
+        cand[2] = MODE_DC;
+      end else begin
+        cand[2] = MODE_VER;
+      end
+    end
+    sorted = cand;
+    if (sorted[0] > sorted[1]) begin
+      {sorted[0], sorted[1]} = {sorted[1], sorted[0]};
+    end
+    if (sorted[0] > sorted[2]) begin
+      {sorted[0], sorted[2]} = {sorted[2], sorted[0]};
+    end
+    if (sorted[1] > sorted[2]) begin
+      {sorted[1], sorted[2]} = {sorted[2], sorted[1]};
+    end
+
 
     qp_bd = 9'(6 * (int'(i_cfg.bit_depth_luma) - 8));
     nx = 7'd0;
@@ -100,7 +132,6 @@ module nv_ctu_step_cu
     mode = '0;
     chroma_pick = '0;
     qp_sum = '0;
-    sorted = '0;
     qp_pred_now = '0;
     cu_data = '0;
     pred_cu = '0;
@@ -541,69 +572,19 @@ module nv_ctu_step_cu
           n.cnt = s.cnt + 3'd1;
         end
       end
-      T_MPM_IDX: begin
-        n.mpm = 1'b1;
-        n.acc = i_rsp_count == 3'd1 ? 18'd0 : (i_rsp_value[0] ? 18'd2 : 18'd1);
-        n.phase = T_MODE_CAND;
-      end
-      T_REM_HI: begin
-        n.mpm = 1'b0;
-        n.acc = 18'(i_rsp_value[3:0]);
-        n.phase = T_REM_LO;
-      end
-      T_REM_LO: begin
-        n.acc = {13'd0, s.acc[3:0], b};
-        n.phase = T_MODE_CAND;
-      end
-      T_MODE_CAND: begin
-        if (cand_a == cand_b) begin
-          if (cand_a < 6'd2) begin
-            n.cand = {MODE_VER, MODE_DC, MODE_PLANAR};
-          end else begin
-            n.cand[0] = cand_a;
-            n.cand[1] = 6'd2 + ((cand_a + 6'd29) & 6'd31);
-            n.cand[2] = 6'd2 + ((cand_a - 6'd2 + 6'd1) & 6'd31);
-          end
+      // the mode is derived in the cycle of its last bin, from candidates formed from registers
+      T_MPM_IDX, T_REM_LO: begin
+        if (s.phase == T_MPM_IDX) begin
+          mode = i_rsp_count == 3'd1 ? cand[0] : (i_rsp_value[0] ? cand[2] : cand[1]);
         end else begin
-          n.cand[0] = cand_a;
-          n.cand[1] = cand_b;
-          if (cand_a != MODE_PLANAR && cand_b != MODE_PLANAR) begin
-            n.cand[2] = MODE_PLANAR;
-          end else if (cand_a != MODE_DC && cand_b != MODE_DC) begin
-            n.cand[2] = MODE_DC;
-          end else begin
-            n.cand[2] = MODE_VER;
-          end
-        end
-        n.phase = s.mpm ? T_MODE_DERIVE : T_MODE_SORT;
-      end
-      T_MODE_SORT: begin
-        // rem_intra_luma_pred_mode counts past the candidates in ascending order
-        sorted = s.cand;
-        if (sorted[0] > sorted[1]) begin
-          {sorted[0], sorted[1]} = {sorted[1], sorted[0]};
-        end
-        if (sorted[0] > sorted[2]) begin
-          {sorted[0], sorted[2]} = {sorted[2], sorted[0]};
-        end
-        if (sorted[1] > sorted[2]) begin
-          {sorted[1], sorted[2]} = {sorted[2], sorted[1]};
-        end
-        n.cand_sorted = sorted;
-        n.phase = T_MODE_DERIVE;
-      end
-      T_MODE_DERIVE: begin
-        if (s.mpm) begin
-          mode = s.acc[1:0] == 2'd0 ? s.cand[0] : (s.acc[1:0] == 2'd1 ? s.cand[1] : s.cand[2]);
-        end else begin
-          mode = s.acc[5:0];
-          if (mode >= s.cand_sorted[0]) begin
+          mode = {s.acc[3:0], b};
+          if (mode >= sorted[0]) begin
             mode = mode + 6'd1;
           end
-          if (mode >= s.cand_sorted[1]) begin
+          if (mode >= sorted[1]) begin
             mode = mode + 6'd1;
           end
-          if (mode >= s.cand_sorted[2]) begin
+          if (mode >= sorted[2]) begin
             mode = mode + 6'd1;
           end
         end
@@ -623,6 +604,10 @@ module nv_ctu_step_cu
           n.cnt = s.cnt + 3'd1;
           n.phase = s.prev_flag[s.cnt[1:0] + 2'd1] ? T_MPM_IDX : T_REM_HI;
         end
+      end
+      T_REM_HI: begin
+        n.acc = 18'(i_rsp_value[3:0]);
+        n.phase = T_REM_LO;
       end
       T_CHROMA_0: begin
         if (b) begin
