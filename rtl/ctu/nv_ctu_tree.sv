@@ -116,8 +116,81 @@ module nv_ctu_tree
 
   assign bin_one = state_r.phase == T_RESID_WAIT ? !i_resid_busy : i_rsp_value[0];
 
+  // a step that lands on a decision without bins or records (tree node, next node, CU start) takes that
+  // decision too, so the request behind it goes out one cycle earlier
+  tree_state_t after_zero;
+  tree_state_t after_one;
+  logic        skip_zero;
+  logic        skip_one;
+  logic [3:0]  after_pushes [2];
+
+  function automatic logic decision(input tree_phase_e phase);
+    return phase inside {T_CQT_NODE, T_CQT_NEXT, T_CU_START, T_TT_NODE, T_TT_NEXT};
+  endfunction
+
+  assign skip_zero = decision(next_if_zero.phase);
+  assign skip_one  = decision(next_if_one.phase);
+
+  nv_ctu_tree_step u_after_zero (
+    .i_state(next_if_zero),
+    .i_cfg(i_cfg),
+    .i_nb(i_nb),
+    .i_start(1'b0),
+    .i_rsp_ack(1'b0),
+    .i_rsp_error(1'b0),
+    .i_rsp_value(4'd0),
+    .i_rsp_count(3'd1),
+    .i_cu_ready(i_cu_ready),
+    .i_pred_ready(i_pred_ready),
+    .i_lf_ready(i_lf_ready),
+    .i_tu_ready(i_tu_ready),
+    .i_tu_empty(i_tu_empty),
+    .i_resid_busy(1'b1),
+    .o_state(after_zero),
+    .o_cu_push(after_pushes[0][0]),
+    .o_cu(),
+    .o_pred_push(after_pushes[0][1]),
+    .o_pred(),
+    .o_lf_push(after_pushes[0][2]),
+    .o_lf(),
+    .o_tu_push(after_pushes[0][3]),
+    .o_tu(),
+    .o_stall()
+  );
+
+  nv_ctu_tree_step u_after_one (
+    .i_state(next_if_one),
+    .i_cfg(i_cfg),
+    .i_nb(i_nb),
+    .i_start(1'b0),
+    .i_rsp_ack(1'b0),
+    .i_rsp_error(1'b0),
+    .i_rsp_value(4'd0),
+    .i_rsp_count(3'd1),
+    .i_cu_ready(i_cu_ready),
+    .i_pred_ready(i_pred_ready),
+    .i_lf_ready(i_lf_ready),
+    .i_tu_ready(i_tu_ready),
+    .i_tu_empty(i_tu_empty),
+    .i_resid_busy(1'b1),
+    .o_state(after_one),
+    .o_cu_push(after_pushes[1][0]),
+    .o_cu(),
+    .o_pred_push(after_pushes[1][1]),
+    .o_pred(),
+    .o_lf_push(after_pushes[1][2]),
+    .o_lf(),
+    .o_tu_push(after_pushes[1][3]),
+    .o_tu(),
+    .o_stall()
+  );
+
   always_comb begin
-    state_nxt = bin_one ? next_if_one : next_if_zero;
+    if (bin_one) begin
+      state_nxt = skip_one ? after_one : next_if_one;
+    end else begin
+      state_nxt = skip_zero ? after_zero : next_if_zero;
+    end
     if (i_abort) begin
       state_nxt.phase = T_IDLE;
       state_nxt.req = '0;
@@ -168,6 +241,12 @@ module nv_ctu_tree
     @(posedge i_clk) disable iff (!i_rst_n) o_bin_req.valid |-> !i_resid_busy;
   endproperty
   assert property (p_no_req_while_busy);
+
+  // a decision step pushes nothing
+  property p_decision_no_push;
+    @(posedge i_clk) disable iff (!i_rst_n) !(skip_zero && after_pushes[0] != '0) && !(skip_one && after_pushes[1] != '0);
+  endproperty
+  assert property (p_decision_no_push);
 
   property p_pushes_bin_free;
     @(posedge i_clk) disable iff (!i_rst_n)
