@@ -577,7 +577,7 @@ module nv_ctu_step_cu
         if (s.phase == T_MPM_IDX) begin
           mode = i_rsp_count == 3'd1 ? cand[0] : (i_rsp_value[0] ? cand[2] : cand[1]);
         end else begin
-          mode = {s.acc[3:0], b};
+          mode = {1'b0, s.acc[3:0], b};
           if (mode >= sorted[0]) begin
             mode = mode + 6'd1;
           end

@@ -65,6 +65,7 @@ module nv_resid #(
   logic [$clog2(IN_DEPTH+1)-1:0] in_count;
 
   logic in_ready;
+  logic direct;
 
   // the queue takes nothing while in reset
   assign o_tu_cmd_ready = in_ready && i_rst_n;
@@ -139,7 +140,6 @@ module nv_resid #(
   tu_cmd_t                in_cmd;
   tu_cmd_t                push_cmd;
   tu_cmd_t                start_cmd;
-  logic                   direct;
   logic [PARAM_IDX_W-1:0] in_beat_index;
   logic [PARAM_W-1:0]     in_beat_word;
 
