@@ -315,6 +315,7 @@ struct Dumps {
   FILE *mv = nullptr;
   FILE *mf = nullptr;
   FILE *resid = nullptr;
+  FILE *ipred = nullptr;
   FILE *pictures = nullptr;
   FILE *edges = nullptr;
   FILE *nals = nullptr;
