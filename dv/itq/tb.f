@@ -1,4 +1,5 @@
 -F ../../rtl/common.f
 -F ../../rtl/itq/nv_itq.f
+../mvd/tb_dump_pkg.sv
 tb_nv_itq.sv
-itq_model.c
+tb_nv_itq_model.sv

@@ -26,7 +26,8 @@ package tb_dump_pkg;
     for (int i = 0; i <= line.len(); i++) begin
       byte c;
       c = i < line.len() ? line[i] : " ";
-      if (c == " " || c == "\n" || c == "\r") begin
+      // separators by code, so that no escape sequence is needed
+      if (c == 8'd32 || c == 8'd9 || c == 8'd10 || c == 8'd13) begin
         if (token.len() != 0) begin
           if (kind.len() == 0) begin
             kind = token;
