@@ -88,15 +88,15 @@ Output records
      - ``comp``, ``x``, ``y``, ``log2_size`` copied from the header; ``zero`` for a block without rows;
        ``pcm`` for PCM samples
    * - RESID_ROW
-     - eight residuals of one row, residual i in bits ``[16 i +: 16]``; a block of 4x4 sends one beat per row
-       with four residuals in the low half and zeros in the high half
+     - eight residuals in raster order, residual i in bits ``[16 i +: 16]``; a 4x4 block sends rows 2i and 2i + 1
+       in one beat, the even row in the low half
    * - RESID_ROW of PCM
      - the sample shifted left by BitDepth - PcmBitDepth of its component (clause 8.4.4.1), unsigned in 16 bits;
-       a 4x4 chroma block of an 8x8 PCM CU arrives as two TU_PCM beats and leaves as four rows
+       each TU_PCM beat becomes one beat, so a 4x4 chroma block of an 8x8 PCM CU leaves as two beats
    * - K_CTU and the other framing records
      - as received
 
-The residual rows of a block leave in raster order, 2^log2_size rows of 2^log2_size / 8 beats (one beat for 4x4).
+The residual beats of a block leave in raster order, 2^(2 log2_size - 3) beats (two for 4x4).
 A residual is saturated to 16 bits after the final shift. The standard does not clip there, but a value beyond
 the 16-bit range already saturates the reconstruction clip of nv_intra, so the picture is the same.
 
@@ -138,14 +138,18 @@ Inverse transform
 ~~~~~~~~~~~~~~~~~
 
 Both passes use one engine, ``nv_itq_pass``. It takes eight inputs of one column (or row) a cycle, inputs k0 to
-k0 + 7 of the N-point vector, and finishes the vector after N / 8 cycles (one cycle for N of 4 or 8). Its 128
+k0 + 7 of the N-point vector, and finishes the vector after N / 8 cycles (one cycle for N of 8). A 4x4 block
+goes through at the same rate: each beat holds two 4-point vectors, inputs 0 to 3 and 4 to 7, whose products
+are placed in matrix columns 0 to 3 and 8 to 11, so the two never mix in the accumulators and come out as
+outputs 0 to 3 and 4 to 7. Its 128
 multipliers form the products of the eight inputs with the first 16 columns of the transform matrix, whose
 entries come from a constant table built at elaboration (the N-point matrix is every (32/N)-th row of the
 32-point one). Two accumulators per output keep the sums over even and over odd input rows apart. Because row k
 of the matrix is symmetric for even k and antisymmetric for odd k, output n is even + odd and output N - 1 - n is
 even - odd, so 16 columns give all 32 outputs. The DST of 4x4 intra luma uses its own table and no mirror.
 
-Transform skip and bypass blocks use the identity. Their inputs skip the multipliers as x x 128 and go straight
+A 4x4 DCT takes output 3 - n from the mirror of column n of its vector, and the DST adds its two sums without
+a mirror. Transform skip and bypass blocks use the identity. Their inputs skip the multipliers as x x 128 and go straight
 into the accumulator of their own output.
 
 .. list-table::
@@ -179,7 +183,12 @@ standard for 4x4 blocks (tsShift = 7), the only size Main and Main 10 allow. Byp
 TransCoeffLevel.
 
 The engine is pipelined in five register stages: input, products, accumulators, results and a drain that
-rounds, shifts and clips eight results a cycle. A new vector may complete only when the drain of the previous
+rounds, shifts and clips eight results a cycle. By logic depth each stage fits the 3,125 ps clock at the slow
+corner: a product is a 16 x 8 multiply by a table constant (about 1.5 ns with the table select), an accumulator
+adds four products and its old value in a carry-save tree and one carry-propagate add (about 2 ns), the result
+stage is one 30-bit add, and the drain is one rounding add, a shift of at most 15 and a saturation. The scaler
+likewise has one multiply in each of its two multiply stages (m x levelScale, 8 x 7 bits, and the coefficient
+times that scale, 16 x 15 bits). These figures are reasoned, not synthesized. A new vector may complete only when the drain of the previous
 one has ended, so a block whose vectors are shorter than those of the block before it starts one or two cycles
 late.
 
@@ -194,7 +203,9 @@ the smaller blocks before it.
 
 The transpose buffer is eight banks of 512 words of 16 bits, four slots of 32x32. Sample (row, column) sits in
 bank (row + column) mod 8 at word row x 4 + column / 8, so eight rows of one column (column pass) and eight
-columns of one row (row pass) each touch every bank once. With four slots the column pass runs ahead of the row
+columns of one row (row pass) each touch every bank once. A 4x4 block sits in bank 4 (row mod 2) +
+(row + column) mod 4 at word row x 4 instead, so that the column pass writes two columns and the row pass reads
+two rows in one cycle. With four slots the column pass runs ahead of the row
 pass by up to three blocks, which keeps both busy in a CTU of 32x32 luma and 16x16 chroma blocks.
 
 The row pass reads a beat only with a credit for its output beat in the 16-entry row queue, so the engine never
@@ -228,11 +239,28 @@ at the head of the row queue always belong to the transformed block at the head 
 Performance
 ~~~~~~~~~~~
 
-A fully coded 64x64 CTU of four 32x32 luma and eight 16x16 chroma blocks takes 782 cycles in steady state with
-the input at a beat a cycle and the output always ready (test ``throughput``, ``make test-itq``). That is the
-768 coefficient beats of the budget plus the 14 framing and RESID_TU records, which share the one output beat a
-cycle. The passes themselves run at 8 coefficients a cycle on blocks of 8x8 and larger and at 4 on 4x4 blocks,
-so a CTU coded entirely in 4x4 blocks takes about twice the budget.
+The passes run at 8 coefficients a cycle for every block size, and the column pass of a block runs while the
+row pass of the blocks before it drains, up to three blocks ahead. Measured in steady state with the input at a
+beat a cycle and the output always ready (``make test-itq``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Test
+     - Cycles per 64x64 CTU
+     - Content
+   * - ``throughput``
+     - 782
+     - four 32x32 luma and eight 16x16 chroma blocks, fully coded: the 768 coefficient beats of the budget and
+       the 14 framing and RESID_TU records, which share the one output beat a cycle
+   * - ``throughput_small``
+     - 1,154
+     - 256 4x4 luma and 128 4x4 chroma blocks, fully coded: two input and three output beats a block, the
+       worst case of the stage
+
+Both tests use transquant-bypass blocks, which take the same cycles in the passes as transformed blocks and
+give their coefficients back as the residual.
 
 Errors and assertions
 ~~~~~~~~~~~~~~~~~~~~~
@@ -246,12 +274,12 @@ build.
 Verification
 ~~~~~~~~~~~~
 
-``dv/itq`` drives the tu stream with random gaps and takes the resid stream with random backpressure. The
-expected records come from ``itq_model.c``, called through DPI. It is the designer's own implementation of the
-scaling process and the inverse transforms written from clauses 7.3.4, 7.4.5, 8.6.2 and 8.6.4 of the standard,
-as plain matrix products with no shared code or structure with the RTL. It checks its own 4-point and 8-point
-matrices and the near-orthogonality of the 32-point one before each test. The reference model's dumps replace
-these expected values once it is ready.
+``dv/itq/tb_nv_itq_model.sv`` runs the reference model on a clip (``dv/mvd/model_dump.sh``), drives the tu
+stream from the model's ``tu.txt`` with the K_PIC and scaling-list beats of ``slices.txt``, and compares every
+record of the resid stream with ``resid.txt``. Inputs have 20 % random gaps and the output 20 % random stalls
+unless a test sets others. The clip tests (``clip_*``) cover every clip of ``dv/tests/cases``: flat, default and
+coded scaling lists, transform skip, transquant bypass, PCM, every block size and QP range of the clips, 8 and
+10 bits. ``dv/itq/tb_nv_itq.sv`` holds the two throughput tests.
 
 .. list-table::
    :header-rows: 1
@@ -259,33 +287,29 @@ these expected values once it is ready.
 
    * - Test
      - Checks
-   * - ``flat``
-     - 120 random blocks of every size and component, flat scaling, DCT and DST, sparse groups
-   * - ``lists``
-     - three pictures with random scaling lists, 8 and 10 bits, all sizes including 16x16 and 32x32 DC
-   * - ``skip_bypass``
-     - transform skip, transquant bypass of every size, empty blocks
-   * - ``clipping``
-     - coefficients at -32768 and 32767 with the highest qP, saturating the scaler and the intermediate clip
-   * - ``pcm_abort``
-     - PCM blocks of every size with PCM bit depths below the sample bit depth, aborts inside a block and inside
-       PCM samples
-   * - ``throughput``
-     - fully coded CTUs at a beat a cycle, at most 782 cycles per CTU
+   * - ``clip_*``
+     - every record of the resid stream of one clip
    * - ``backpressure``
-     - PCM, empty and coded blocks with 60 % input gaps and 70 % output stalls
+     - writer_pcm_bypass with 60 % input gaps and 70 % output stalls
+   * - ``abort_intra``, ``abort_inter``
+     - a copy of intra8_200x120 (b8_scaling_tskip) truncated in its second (third) access unit by
+       ``dv/top/damage_clip.py``, so that the stream holds K_ABORT records
    * - ``reset_mid``
-     - reset in the middle of a picture, then a new picture from the first cycle after reset
+     - intra8_scaling with a reset after 2,500 cycles, then the whole clip again from the first cycle after it
    * - ``random_state``
-     - the ``lists`` test from a random start state of the unit
+     - writer_scaling_lists from a random start state of the unit
+   * - ``throughput``, ``throughput_small``
+     - the figures above, every record checked (the residual of a bypass block is its coefficients)
+
+No clip reaches the saturation of the scaler or of the intermediate clip, so those paths are not checked by the
+suite. ``abort_intra`` fails and is listed in ``dv/known_issues``: the model's tu dump leaves out the TU headers
+of the CU that the abort cuts, while its resid dump keeps their records.
 
 Status
 ~~~~~~
 
 Built: scaling with flat factors and scaling lists expanded from the coded bytes, transform skip, transquant
-bypass, the 4x4 DST, the 4- to 32-point inverse DCT in two overlapped passes with a transpose buffer, PCM
-sample alignment, and the output ordering. Every test above passes. Not done: the 32x32 chroma lists and
-transform skip above 4x4 (range extensions only), 4x4 blocks at 8 coefficients a cycle, and comparison against
-the reference model's dumps. The pass engine alone was synthesized once at the slow corner outside the project's
-targets and met 3,125 ps by the synthesis tool's layout estimate; the unit as a whole, with its RAMs, has not
-been synthesized.
+bypass, the 4x4 DST, the 4- to 32-point inverse DCT in two overlapped passes at 8 coefficients a cycle for every
+size, PCM sample alignment, and the output ordering. Every test above passes except ``abort_intra``. Not done:
+the 32x32 chroma lists and transform skip above 4x4 (range extensions only). The unit has not been synthesized;
+its timing rests on the logic depth given above.
