@@ -48,8 +48,13 @@ list is then formed, combined bi-predictive candidates are added one pair a cycl
 reached, zero candidates follow, and 8x4 and 4x8 PUs lose list 1. A PU of a CU of size 8 with a parallel merge
 level above 4 uses the CU's shared list. An AMVP vector is the predictor plus mvd, wrapped to 16 bits.
 
-The main sequence then sends the PU on the mv stream and writes its motion into the store, one 4x4 unit a cycle.
-Intra CUs write nothing. A concealed CTB sends one PU of zero motion from the concealment slot (or grey), clipped
+The main sequence sends the PU on the mv stream in the cycle of its result and hands its motion to the store
+writer, and the next inter PU of the cu stream starts in that same cycle, so back-to-back PUs take 16 cycles
+each. The writer puts the motion into the store one 4x4 unit a cycle while the next PU is derived. A read of the
+next PU that falls inside the rectangle of the PU being written takes the writer's motion instead of the store,
+and the store read is not made, because the RAM leaves a read of a word being written undefined. The same
+rectangle is added to the inter map that the derivation sees. A PU whose result arrives while the writer is
+still busy (the PU before it had more than 16 units) waits for it. Intra CUs write nothing. A concealed CTB sends one PU of zero motion from the concealment slot (or grey), clipped
 to the picture, and stores nothing.
 
 Collocated prefetch
@@ -60,14 +65,16 @@ collocated picture is missing, nv_mvd reads the collocated picture's entries for
 CTB's first column to one column right of it (clipped to the picture), on its mf port. The layout is the one
 nv_sao writes: a 16-byte entry per 16x16 block, ``mf_entry_t`` in its low 84 bits, row y16 at
 mf_base + y16 x ceil(width/64) x 64, entry x16 at 16 x x16. A row is one burst of up to three beats, split at a
-4 KB page. A picture still in flight (``ref_pic_t.in_flight`` and its job equal to the watermark's) is read only
+4 KB page. The prefetch of a CTB starts while the end-of-CTB pass of the CTB before it runs, as soon as the CTB's
+K_CTU is at the head of the cu stream; no K_SLICE can come between, so the slice and its collocated picture are
+those of the CTB before. A bus error of such a prefetch is reported with the address of the CTB it belongs to. A picture still in flight (``ref_pic_t.in_flight`` and its job equal to the watermark's) is read only
 once ``wm.mf_rows`` covers the CTB row or the picture's bottom. The CTB's PUs wait for the prefetch. Beats with
 a bus error are stored as zero, which reads as intra.
 
 End-of-CTB pass
 ~~~~~~~~~~~~~~~
 
-At K_CTU_END a pass reads the CTB's units in raster order, one a cycle, with the column buffer at the first column
+At K_CTU_END, once the writer is idle, a pass reads the CTB's units in raster order, one a cycle, with the column buffer at the first column
 and the line at the first row. It compares each unit with its left and upper neighbour on the 8x8 grid by the
 bS 1 rule of 8.7.2.4 (different reference pictures or number of vectors, or a component difference of 4 or
 more quarter samples, with the pairing rules for bi-prediction); a side that is intra gives 0. It writes the
@@ -140,12 +147,22 @@ address; the entries read as intra. Syntax values (merge_idx, ref_idx, mvd range
 Status
 ~~~~~~
 
-Built: everything above, for CTB sizes 16, 32 and 64, in both builds. Each CTB waits for its own prefetch, and
-a PU's store write takes one cycle per 4x4 unit, so a CTB of one 64x64 PU costs about 16 + 256 + 256 cycles plus
-the prefetch latency. In ``make test-mvd`` the clip b8_hier_200x120 (72 CTBs, 1,224 PUs, collocated reads with
-40 to 300 cycles of latency, 20 % backpressure on every output) takes 71,117 cycles, about 990 a CTB. By count,
-the worst CTB (128 PUs of 8x4) takes about 2,800 cycles, above the 2,300-cycle average the architecture allows a
-stage; ordinary CTBs hold far fewer PUs.
+Built: everything above, for CTB sizes 16, 32 and 64, in both builds. PUs follow each other at 16 cycles and
+the collocated prefetch of a CTB overlaps the end-of-CTB pass of the one before, but that pass (256 cycles for a
+64x64 CTB) still follows the CTB's last PU. Measured by the ``throughput`` test (``make test-mvd``), in steady
+state with the outputs always ready and the collocated reads at 20 to 120 cycles of latency:
+
+================================= ============== =========================================
+CTB                               cycles per CTB target (16 a PU and 32 more)
+================================= ============== =========================================
+128 PUs of 8x4                    2,317          2,080
+20 PUs (8 of 16x8, 12 of 16x16)   603            352
+================================= ============== =========================================
+
+The test fails and is listed in ``dv/known_issues``. Overlapping the pass with the next CTB's PUs needs a second
+CTU store and inter map, and the next CTB's left neighbours from the first store while the pass writes the
+column buffer. MV scaling runs in three pipeline stages per scaler and the distance scale factor comes from a
+table, so the longest stage is one 16 x 16 multiply; this is reasoned from logic depth, not synthesized.
 
 Tested by ``make test-mvd``. Two testbenches are used. tb_nv_mvd_model (dv/mvd/tb_nv_mvd_model.sv) runs the
 reference model on a clip (dv/mvd/model_dump.sh), drives the unit with the model's cu transactions and slice
@@ -174,6 +191,9 @@ ctb32         a 48x64 P picture of 32x32 CTBs: a CTB 16 samples wide in the pict
 col_wm_error  b_slice with the collocated picture in flight under a climbing watermark (no read before the CTB's
               rows are covered) and a bus error on the last row read (one BUS event, the PUs unchanged)
 random_state  b_slice from a random initial state of the unit
+throughput    six CTBs of 128 8x4 AMVP PUs and six of 20 PUs with temporal prediction on, every PU's vector
+              taken from the PU before it or its neighbours, so that the reads of a PU still being written are
+              checked; prints the cycles per CTB
 ============= ===================================================================================================
 
 The assertion p_pu_cycles checks the 16-cycle derivation of every PU in these runs. Not tested yet: concealed
