@@ -12,13 +12,16 @@ Clip1(prediction + residual) at eight samples a cycle.
 The unit has these parts:
 
 * three input FIFOs and a sequencer that walks the CTU's records in decoding order;
-* two CTB buffers (``nv_intra_ctb_buf``), one being reconstructed while the other is sent to nv_dbf;
+* two CTB buffers (``nv_intra_ctb_buf``) with their port selection and busy flags (``nv_intra_ctb_pair``), one
+  being reconstructed while the other is sent to nv_dbf;
+* the decoded and intra maps of the CTB (``nv_intra_map``);
+* the copy of inter prediction samples into the buffer (``nv_intra_inter``);
 * the neighbour store (``nv_intra_nbr``): the above-row line for the whole picture width, the left column of the
   CTB to the left, the corner samples, and the copy-out that refreshes them at the end of each CTU;
 * two reference builders (``nv_intra_ref``) that gather, substitute and filter the references of the next intra
   block while the current one is reconstructed;
-* the block datapath (``nv_intra_tu``): the predictor (``nv_intra_pred``), a prediction queue and the
-  reconstruction stage;
+* the block datapath (``nv_intra_tu``): the predictor (``nv_intra_pred``), a prediction queue, a queue of two
+  blocks waiting for reconstruction and the reconstruction stage;
 * the output side (``nv_intra_out``), which streams finished CTBs as the recon stream.
 
 Ports
@@ -68,7 +71,10 @@ record layouts leave a choice, the unit takes them as follows.
    * - ``pred_tu_t.intra_mode``
      - the final mode of the block's component (IntraPredModeY or IntraPredModeC), 0 to 34
    * - ``pred_tu_t.cbf``
-     - must equal ``!zero`` of the paired RESID_TU (asserted)
+     - must equal ``!zero`` of the paired RESID_TU (asserted); the unit takes a block's ``zero`` from it, so that
+       the block can start before its RESID_TU reaches the head of the resid stream
+   * - RESID_ROW of a 4x4 block
+     - rows 2i and 2i + 1 in one beat, the even row in the low half
    * - ``ipred_pu_t.x``, ``y``, ``w``, ``h``
      - luma position and size of the PU in the CTB; a PU may extend past the picture edge (concealment)
    * - IPRED_SAMPLE, luma
@@ -96,8 +102,10 @@ decoded and intra maps, and loads the corners. Then it takes the CU records:
 * An inter or skip PRED_CU waits until the block in reconstruction is written, then copies the PUs from the ipred
   stream into the buffer at a beat a cycle and marks the CU as decoded and not intra.
 * A PRED_TU enters a one-deep dispatch slot. An intra block starts its reference builder there. The block leaves
-  the slot for the datapath when the previous block is written, its RESID_TU is at the head of the resid stream,
-  and, for intra, its references are ready.
+  the slot for the datapath as soon as the predictor no longer reads the parameters of the block before it, the
+  reconstruction queue has room, and, for intra, its references are ready. Its prediction is then issued while
+  the blocks before it are still being reconstructed. The reconstruction stage takes each block's RESID_TU from
+  the resid stream when it starts that block.
 * K_CTU_END, once every block is written and resid and ipred show K_CTU_END too, starts the copy-out and then
   hands the buffer to the output side.
 
@@ -173,9 +181,9 @@ the bilinear strong smoothing of a 32x32 block when strong_intra_smoothing_enabl
 pass the flatness test, else [1 2 1]. A DC block sums its 2N references in two cycles. An angular block with a
 negative angle projects the side references onto the main one, four a cycle, with invAngle.
 
-A builder may start while another block is reconstructed only when that block is of another plane and is not an
-inter block. A block of the same plane may hold the builder's neighbours, and an inter block holds the buffer's
-read port.
+A builder may start only when no block of its plane and no inter block with a residual is waiting for
+reconstruction or being reconstructed after this cycle. A block of the same plane may hold the builder's
+neighbours, and an inter block holds the buffer's read port while its prediction is read back.
 
 Prediction and reconstruction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -191,8 +199,12 @@ positions, the gather of taps from the references, and the arithmetic.
 
 Predictions enter an eight-entry queue with credits. The reconstruction stage takes a prediction beat and a
 residual beat, adds and clips them to the component's bit depth, and writes the row segment into the CTB buffer.
-A block with ``zero`` takes no residual beats, and a PCM block takes the residual beats as samples. Inter blocks
-fill the same queue from reads of the buffer.
+A block with ``zero`` takes no residual beats, and a PCM block takes the residual beats as samples. A 4x4 block
+takes one residual beat for two rows. Inter blocks fill the same queue from reads of the buffer.
+
+The angular stage multiplies two 10-bit references by 5-bit weights and adds them, and planar adds four such
+products and the rounding term; by logic depth both fit 3,125 ps at the slow corner with the edge filters and
+the clip behind them, planar with the least margin. These are reasoned figures, not synthesized ones.
 
 Copy-out and output
 ~~~~~~~~~~~~~~~~~~~
@@ -235,6 +247,9 @@ Queues and deadlock
    * - prediction queue
      - 8
      - covers the three-stage predictor and the buffer read; credits keep it from overflowing
+   * - reconstruction queue
+     - 2
+     - the block being reconstructed and the one whose prediction is issued behind it
    * - output command
      - 4
      - CTB hand-overs and picture ends; the sequencer waits for room
@@ -268,11 +283,11 @@ Performance
 
 The recon and ipred streams move eight samples a cycle, and within a block prediction and reconstruction run at
 eight samples a cycle (four for 4x4). Each intra block adds the reference reads (N + 1 cycles for an NxN block),
-one to three cycles of filtering, DC sum or projection, and four cycles of pipeline fill. The reference work
-overlaps the previous block when the two are of different planes, so it is hidden for chroma blocks and for the
-luma block after them, but not inside a run of 4x4 luma blocks, where each block waits for the one before it. A
-new prediction beat bypasses the prediction queue when the queue is empty. Measured with the inputs at a beat a
-cycle and the output always ready (``make test-intra``):
+one to three cycles of filtering, DC sum or projection, and the three predictor stages. The reference work of a
+block overlaps the block before it when the two are of different planes, and its prediction overlaps the
+reconstruction of the block before it. Inside a run of 4x4 luma blocks each block still waits for the one before
+it to be written before its references are read. Measured with the inputs at a beat a cycle and the output
+always ready (``make test-intra``):
 
 .. list-table::
    :header-rows: 1
@@ -282,27 +297,32 @@ cycle and the output always ready (``make test-intra``):
      - Cycles per 64x64 CTU
      - Content
    * - ``throughput``
-     - 1,021
+     - 1,000
      - intra, CUs of 16x16 to 64x64, transform blocks of 16x16 and 32x32
    * - ``throughput_small``
-     - 2,371
-     - intra, mostly 8x8 CUs with 4x4 blocks
+     - 4,320
+     - intra, 8x8 CUs of four 4x4 luma blocks with 4x4 chroma blocks
 
-Both miss the 768-cycle budget of the architecture. Inter CUs with a residual cost two passes, the ipred copy and
-the read-add-write of each coded block. The second test also exceeds the 2,300-cycle stage limit and fails, and
-is listed as a known issue.
+Both miss the 768-cycle budget of the architecture, and the second the 2,300-cycle stage limit; it fails and is
+listed as a known issue. A 4x4 luma block takes 14 cycles from the last row of the block before it to its own
+last row (the builder's five reads and its last step, the promotion, the three predictor stages and four rows),
+and only the chroma blocks overlap it. Meeting the limit needs the reconstructed samples of a block forwarded to
+the builder of the next one, and two rows of a 4x4 block written a cycle, which the bank layout of the CTB buffer
+does not allow today. Inter CUs with a residual cost two passes, the ipred copy and the read-add-write of each
+coded block.
 
 Verification
 ~~~~~~~~~~~~
 
-``dv/intra`` generates pictures of random CTUs: coding quadtrees split at random and at the picture edges,
-intra CUs of 2Nx2N and NxN with random modes for every block, transform trees down to 4x4 with random cbf, inter
-CUs with one or two PUs of random samples, skip CUs, PCM CUs, and random residuals including values that clip.
-It drives the three streams with random gaps and takes the recon stream with random backpressure. The expected
-CTBs come from ``intra_model.c``, called through DPI. It is the designer's own implementation of clauses 6.4.1
-and 8.4.4.2.1 to 8.4.4.2.6 and of the reconstruction, which keeps whole picture planes and finds availability by
-z-scan order and the CTU flags, with no shared code or structure with the RTL. The reference model's dumps
-replace these expected values once it is ready.
+``dv/intra/tb_nv_intra_model.sv`` runs the reference model on a clip (``dv/mvd/model_dump.sh``). It drives the
+pred stream from ``pred.txt`` with the K_PIC beats of ``slices.txt``, the resid stream from ``resid.txt`` and the
+ipred stream from ``ipred.txt``, and compares every recon record with the CTBs of ``recon_NNNN.yuv``, the model's
+pictures before deblocking. Inputs have 20 % random gaps and the output 20 % random stalls unless a test sets
+others. The clip tests (``clip_*``) cover every clip of ``dv/tests/cases``: all intra modes the encoder chose,
+4x4 to 32x32 blocks, strong smoothing, constrained intra prediction, PCM, transquant bypass, inter, skip and AMP
+CUs, CTB sizes 16 to 64, partial CTBs at the picture edges, 8 and 10 bits. ``dv/intra/tb_nv_intra.sv`` holds the
+two throughput tests, which generate random intra CTUs and check the record kinds, the K_CTU records and their
+count, not the samples.
 
 .. list-table::
    :header-rows: 1
@@ -310,30 +330,20 @@ replace these expected values once it is ready.
 
    * - Test
      - Checks
-   * - ``intra``
-     - 8-bit picture of 32x32 CTBs, intra only, down to 4x4 blocks, partial CTBs at both edges
-   * - ``large_blocks``
-     - 10-bit picture of 64x64 CTBs with 32x32 blocks and strong smoothing, partial CTBs
-   * - ``strong``
-     - smooth references (small residuals) so that strong smoothing is taken
-   * - ``strong_edge``
-     - PCM neighbours of one value with one sample raised so that the strong-smoothing flatness sum of a 32x32
-       block is exactly at the limit in one picture and one below it in the next
-   * - ``mixed``
-     - intra, inter, skip and PCM CUs; a 10-bit luma and 9-bit chroma picture and an 8-bit picture of 16x16 CTBs
-   * - ``constrained``
-     - constrained intra prediction with inter and PCM neighbours and random CTU neighbour flags
-   * - ``abort``
-     - aborts inside a CTU, including one inside a block's residual, followed by the same CTU again
-   * - ``throughput``, ``throughput_small``
-     - full-rate streams, at most 2,300 cycles per CTU
-   * - ``backpressure``
-     - intra, inter, PCM and aborted CTUs under constrained intra prediction, with 60 % input gaps and 70 % output
-       stalls
+   * - ``clip_*``
+     - every recon record of one clip
+   * - ``backpressure``, ``backpressure_inter``
+     - writer_pcm_bypass and b8_amp with 60 % input gaps and 70 % output stalls
    * - ``reset_mid``
-     - reset in the middle of a picture, then a new picture from the first cycle after reset
+     - intra8_cip with a reset after 4,000 cycles, then the whole clip again from the first cycle after it
    * - ``random_state``
-     - the ``mixed`` test from a random start state of the unit
+     - b8_cip from a random start state of the unit
+   * - ``throughput``, ``throughput_small``
+     - the figures above
+
+No test sends an aborted CTU now. The directed cases of the earlier testbench (strong smoothing exactly at its
+flatness limit, aborts inside a block's residual, random neighbour flags) were dropped with the designer's C
+reference that gave their expected values, and are not covered by the clips.
 
 Status
 ~~~~~~
@@ -341,11 +351,7 @@ Status
 Built: all 35 intra modes for luma and chroma, reference availability and substitution, the [1 2 1] filter and
 strong smoothing, the DC and angular edge filters, constrained intra prediction, the above line in SRAM with
 intra flags, the left column and corners, reconstruction of intra, inter, skip, PCM and bypass CUs, the double
-CTB buffer, the recon stream and abort handling. The ``amp`` test sends 16x16 inter CUs with asymmetric
-parts in every position of 64x64 CTBs, so a 12-wide part ends at the CTB's right edge. All tests pass except
-``throughput_small``. Not done: the
-768-cycle budget (measured figures above), a faster path for runs of 4x4 blocks, and comparison against the
-reference model's dumps. The predictor, the reference builder and the block datapath were each synthesized
-once at the slow corner outside the project's targets and met 3,125 ps by the synthesis tool's layout estimate,
-the reference builder with only a few picoseconds to spare on its one-cycle sum of 32 DC references. The unit
-as a whole, with its RAMs, has not been synthesized.
+CTB buffer, the recon stream and abort handling. All tests pass except ``throughput_small``. Not done: the
+768-cycle budget and the 2,300-cycle limit for CTUs of 4x4 blocks (figures above). The unit has not been
+synthesized since the predictor, the reference builder and the block datapath were each synthesized once at the
+slow corner outside the project's targets.

@@ -1,4 +1,5 @@
 -F ../../rtl/common.f
 -F ../../rtl/intra/nv_intra.f
+../mvd/tb_dump_pkg.sv
 tb_nv_intra.sv
-intra_model.c
+tb_nv_intra_model.sv

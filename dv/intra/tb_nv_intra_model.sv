@@ -1,0 +1,519 @@
+module tb_nv_intra_model;
+  import nv_pkg::*;
+  import tb_dump_pkg::*;
+
+  localparam longint WATCHDOG_CYCLES = 20_000_000;
+  localparam int unsigned WIDE_W = 512;
+
+  typedef logic [WIDE_W-1:0] wide_t;
+
+  logic       clk;
+  logic       rst_n;
+  logic       pred_valid;
+  logic       pred_ready;
+  pred_rec_t  pred;
+  logic       resid_valid;
+  logic       resid_ready;
+  resid_rec_t resid;
+  logic       ipred_valid;
+  logic       ipred_ready;
+  ipred_rec_t ipred;
+  logic       recon_valid;
+  logic       recon_ready;
+  recon_rec_t recon;
+  logic       err_valid;
+  err_event_t err;
+
+  nv_intra #(
+    .NUM_STREAMS(16),
+    .MAX_PIC_WIDTH(4096),
+    .MAX_PIC_HEIGHT(2176),
+    .MAX_BIT_DEPTH(10)
+  ) dut (
+    .i_clk(clk),
+    .i_rst_n(rst_n),
+    .i_pred_valid(pred_valid),
+    .o_pred_ready(pred_ready),
+    .i_pred(pred),
+    .i_resid_valid(resid_valid),
+    .o_resid_ready(resid_ready),
+    .i_resid(resid),
+    .i_ipred_valid(ipred_valid),
+    .o_ipred_ready(ipred_ready),
+    .i_ipred(ipred),
+    .o_recon_valid(recon_valid),
+    .i_recon_ready(recon_ready),
+    .o_recon(recon),
+    .o_err_valid(err_valid),
+    .o_err(err)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  pred_rec_t  pred_q[$];
+  resid_rec_t resid_q[$];
+  ipred_rec_t ipred_q[$];
+  recon_rec_t expect_q[$];
+  int         errors;
+  int         checked;
+  int         expected;
+  longint     cycle;
+  int         gap;
+  int         stall;
+  string      clip;
+  string      dump;
+  string      damage;
+  string      model_clip;
+  int         reset_at;
+
+  rec_t slice_recs[$];
+  rec_t pred_recs[$];
+  rec_t resid_recs[$];
+  rec_t ipred_recs[$];
+
+  // the current picture of recon_NNNN.yuv
+  int        pic_w;
+  int        pic_h;
+  int        log2_ctb;
+  logic [15:0] planes[3][$];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $error("watchdog: %0d recon records still expected", expect_q.size());
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // drivers with random gaps
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pred_valid  <= 1'b0;
+      resid_valid <= 1'b0;
+      ipred_valid <= 1'b0;
+    end else begin
+      if (!pred_valid || pred_ready) begin
+        pred_valid <= 1'b0;
+        if (pred_q.size() > 0 && $urandom_range(99) >= gap) begin
+          pred       <= pred_q.pop_front();
+          pred_valid <= 1'b1;
+        end
+      end
+      if (!resid_valid || resid_ready) begin
+        resid_valid <= 1'b0;
+        if (resid_q.size() > 0 && $urandom_range(99) >= gap) begin
+          resid       <= resid_q.pop_front();
+          resid_valid <= 1'b1;
+        end
+      end
+      if (!ipred_valid || ipred_ready) begin
+        ipred_valid <= 1'b0;
+        if (ipred_q.size() > 0 && $urandom_range(99) >= gap) begin
+          ipred       <= ipred_q.pop_front();
+          ipred_valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // monitor
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      recon_ready <= 1'b0;
+    end else begin
+      recon_ready <= $urandom_range(99) >= stall;
+      if (recon_valid && recon_ready) begin
+        if (expect_q.size() == 0) begin
+          $error("unexpected recon record kind %0d", recon.kind);
+          errors++;
+        end else begin
+          recon_rec_t want;
+          want = expect_q.pop_front();
+          checked++;
+          if (recon !== want) begin
+            errors++;
+            if (errors <= 20) begin
+              $error("recon record %0d: got kind %0d payload %h, want kind %0d payload %h", checked, recon.kind,
+                     recon.payload, want.kind, want.payload);
+            end
+          end
+        end
+      end
+      if (err_valid) begin
+        $error("unexpected error event class %0d", err.err_class);
+        errors++;
+      end
+    end
+  end
+
+  // fields of a dump record packed most significant first; the widths must add up to the RTL struct
+  function automatic wide_t pack_wide(input rec_t r, input int widths[$], input int total, input string what);
+    wide_t v;
+    int sum;
+    v   = '0;
+    sum = 0;
+    if (r.values.size() != widths.size()) begin
+      $error("%s record with %0d fields, %0d expected", what, r.values.size(), widths.size());
+      errors++;
+      return '0;
+    end
+    for (int i = 0; i < widths.size(); i++) begin
+      v = (v << widths[i]) | (wide_t'(r.values[i]) & ((wide_t'(1) << widths[i]) - 1));
+      sum += widths[i];
+    end
+    if (sum != total) begin
+      $error("%s record of %0d bits, the RTL struct has %0d", what, sum, total);
+      errors++;
+    end
+    return v;
+  endfunction
+
+  function automatic logic is_frame(input string kind);
+    return kind == "ctu" || kind == "ctu_end" || kind == "abort" || kind == "pic_end";
+  endfunction
+
+  function automatic rec_kind_e frame_kind(input string kind);
+    case (kind)
+      "ctu":     return K_CTU;
+      "ctu_end": return K_CTU_END;
+      "abort":   return K_ABORT;
+      default:   return K_PIC_END;
+    endcase
+  endfunction
+
+  function automatic wide_t frame_payload(input rec_t r);
+    if (r.kind == "ctu") begin
+      return pack_wide(r, '{JOB_W, CTB_X_W, CTB_Y_W, CTB_ADDR_W, CTB_ADDR_W, CTB_ADDR_W, 9, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1,
+                            1}, $bits(ctu_info_t), "ctu");
+    end
+    return pack_wide(r, '{32}, 32, r.kind);
+  endfunction
+
+  function automatic void push_pred(rec_kind_e kind, pred_beat_e beat_kind, wide_t payload);
+    pred_rec_t rec;
+    rec.kind      = kind;
+    rec.beat_kind = beat_kind;
+    rec.payload   = FRAME_W'(payload);
+    pred_q.push_back(rec);
+  endfunction
+
+  function automatic void push_resid(rec_kind_e kind, resid_beat_e beat_kind, wide_t payload);
+    resid_rec_t rec;
+    rec.kind      = kind;
+    rec.beat_kind = beat_kind;
+    rec.payload   = (8*RESID_W)'(payload);
+    resid_q.push_back(rec);
+  endfunction
+
+  function automatic void push_ipred(rec_kind_e kind, ipred_beat_e beat_kind, wide_t payload);
+    ipred_rec_t rec;
+    rec.kind      = kind;
+    rec.beat_kind = beat_kind;
+    rec.payload   = SAMPLE_PAYLOAD_W'(payload);
+    ipred_q.push_back(rec);
+  endfunction
+
+  function automatic void expect_recon(rec_kind_e kind, logic [SAMPLE_PAYLOAD_W-1:0] payload);
+    recon_rec_t rec;
+    rec.kind    = kind;
+    rec.payload = payload;
+    expect_q.push_back(rec);
+    expected++;
+  endfunction
+
+  // K_PIC beats with the fields nv_intra reads
+  function automatic void picture_beats(input rec_t pic_rec);
+    pic_param_t pic;
+    logic [PIC_PARAM_BEATS*PARAM_W-1:0] flat;
+    param_beat_t beat;
+    // slices.txt: POC, p010, then pic_param_t from width on
+    pic = '0;
+    pic.poc                    = poc_t'(pic_rec.values[0]);
+    pic.width                  = X_W'(pic_rec.values[2]);
+    pic.height                 = Y_W'(pic_rec.values[3]);
+    pic.width_ctbs             = CTB_X_W'(pic_rec.values[4]);
+    pic.height_ctbs            = CTB_Y_W'(pic_rec.values[5]);
+    pic.log2_ctb               = 3'(pic_rec.values[7]);
+    pic.bit_depth_luma         = 4'(pic_rec.values[13]);
+    pic.bit_depth_chroma       = 4'(pic_rec.values[14]);
+    pic.strong_intra_smoothing = pic_rec.values[24][0];
+    pic.constrained_intra_pred = pic_rec.values[25][0];
+    flat = '0;
+    flat[$bits(pic_param_t)-1:0] = pic;
+    for (int i = 0; i < PIC_PARAM_BEATS; i++) begin
+      beat       = '0;
+      beat.aux   = AUX_ENTRY;
+      beat.index = PARAM_IDX_W'(i);
+      beat.word  = flat[PARAM_W*i +: PARAM_W];
+      push_pred(K_PIC, PRED_CU, wide_t'(beat));
+    end
+  endfunction
+
+  // recon_NNNN.yuv: planar, uncropped, 16-bit little endian when either bit depth is above 8
+  function automatic logic read_picture(input int index, input logic wide);
+    int fd;
+    string name;
+    name = $sformatf("%s/recon_%04d.yuv", dump, index);
+    fd = $fopen(name, "rb");
+    if (fd == 0) begin
+      $error("cannot open %s", name);
+      errors++;
+      return 1'b0;
+    end
+    for (int c = 0; c < 3; c++) begin
+      int count;
+      planes[c].delete();
+      count = c == 0 ? pic_w * pic_h : (pic_w / 2) * (pic_h / 2);
+      for (int i = 0; i < count; i++) begin
+        int low;
+        int high;
+        low  = $fgetc(fd);
+        high = wide ? $fgetc(fd) : 0;
+        if (low < 0 || high < 0) begin
+          $error("%s ends early", name);
+          errors++;
+          $fclose(fd);
+          return 1'b0;
+        end
+        planes[c].push_back(16'(low | (high << 8)));
+      end
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  function automatic int sample_at(input int c, input int x, input int y);
+    int w;
+    int h;
+    w = c == 0 ? pic_w : pic_w / 2;
+    h = c == 0 ? pic_h : pic_h / 2;
+    if (x >= w || y >= h) begin
+      return 0;
+    end
+    return int'(planes[c][y * w + x]);
+  endfunction
+
+  // the recon records of one CTB: luma rows of 8, then chroma rows of 4 Cb and 4 Cr interleaved
+  function automatic void expect_ctb(input rec_t ctu_rec);
+    int size;
+    int base_x;
+    int base_y;
+    logic [SAMPLE_PAYLOAD_W-1:0] payload;
+    size   = 1 << log2_ctb;
+    base_x = int'(ctu_rec.values[1]) << log2_ctb;
+    base_y = int'(ctu_rec.values[2]) << log2_ctb;
+    expect_recon(K_CTU, SAMPLE_PAYLOAD_W'(frame_payload(ctu_rec)));
+    for (int y = 0; y < size; y++) begin
+      for (int x0 = 0; x0 < size; x0 += 8) begin
+        payload = '0;
+        for (int i = 0; i < 8; i++) begin
+          payload[SAMPLE_W*i +: SAMPLE_W] = SAMPLE_W'(sample_at(0, base_x + x0 + i, base_y + y));
+        end
+        expect_recon(K_DATA, payload);
+      end
+    end
+    for (int y = 0; y < size / 2; y++) begin
+      for (int x0 = 0; x0 < size / 2; x0 += 4) begin
+        payload = '0;
+        for (int i = 0; i < 4; i++) begin
+          payload[SAMPLE_W*(2*i) +: SAMPLE_W]   = SAMPLE_W'(sample_at(1, base_x / 2 + x0 + i, base_y / 2 + y));
+          payload[SAMPLE_W*(2*i+1) +: SAMPLE_W] = SAMPLE_W'(sample_at(2, base_x / 2 + x0 + i, base_y / 2 + y));
+        end
+        expect_recon(K_DATA, payload);
+      end
+    end
+    expect_recon(K_CTU_END, '0);
+  endfunction
+
+  task automatic load();
+    rec_t pic_recs[$];
+    int   p;
+    rec_t open_ctu;
+    pred_q.delete();
+    resid_q.delete();
+    ipred_q.delete();
+    expect_q.delete();
+    expected = 0;
+
+    read_file({dump, "/slices.txt"}, slice_recs);
+    read_file({dump, "/pred.txt"}, pred_recs);
+    read_file({dump, "/resid.txt"}, resid_recs);
+    read_file({dump, "/ipred.txt"}, ipred_recs);
+    if (slice_recs.size() == 0 || pred_recs.size() == 0 || resid_recs.size() == 0 || ipred_recs.size() == 0) begin
+      $error("a dump of %s is missing or empty", model_clip);
+      errors++;
+      return;
+    end
+    foreach (slice_recs[i]) begin
+      if (slice_recs[i].kind == "pic") begin
+        pic_recs.push_back(slice_recs[i]);
+      end
+    end
+
+    // pred stream and the expected CTBs, picture by picture
+    p = -1;
+    foreach (pred_recs[i]) begin
+      rec_t r;
+      r = pred_recs[i];
+      if (r.kind == "pic") begin
+        p++;
+        if (p >= pic_recs.size()) begin
+          $error("pred.txt has more pictures than slices.txt");
+          errors++;
+          return;
+        end
+        pic_w    = int'(pic_recs[p].values[2]);
+        pic_h    = int'(pic_recs[p].values[3]);
+        log2_ctb = int'(pic_recs[p].values[7]);
+        if (!read_picture(p, pic_recs[p].values[13] > 8 || pic_recs[p].values[14] > 8)) begin
+          return;
+        end
+        picture_beats(pic_recs[p]);
+      end else if (is_frame(r.kind)) begin
+        push_pred(frame_kind(r.kind), PRED_CU, frame_payload(r));
+        if (r.kind == "ctu") begin
+          open_ctu = r;
+        end else if (r.kind == "ctu_end") begin
+          expect_ctb(open_ctu);
+        end else if (r.kind == "pic_end") begin
+          expect_recon(K_PIC_END, '0);
+        end
+      end else if (r.kind == "cu") begin
+        push_pred(K_DATA, PRED_CU, pack_wide(r, '{6, 6, 3, 2, 3, 1, 6, 6, 6, 6, 6}, $bits(pred_cu_t), "pred cu"));
+      end else if (r.kind == "tu") begin
+        push_pred(K_DATA, PRED_TU, pack_wide(r, '{2, 6, 6, 3, 6, 1}, $bits(pred_tu_t), "pred tu"));
+      end else begin
+        $error("pred.txt: unknown record %s", r.kind);
+        errors++;
+      end
+    end
+
+    foreach (resid_recs[i]) begin
+      rec_t r;
+      r = resid_recs[i];
+      if (r.kind == "pic") begin
+        continue;
+      end else if (is_frame(r.kind)) begin
+        push_resid(frame_kind(r.kind), RESID_TU, frame_payload(r));
+      end else if (r.kind == "tu") begin
+        push_resid(K_DATA, RESID_TU, pack_wide(r, '{2, 6, 6, 3, 1, 1}, $bits(resid_tu_t), "resid tu"));
+      end else if (r.kind == "row") begin
+        push_resid(K_DATA, RESID_ROW, pack_wide(r, '{16, 16, 16, 16, 16, 16, 16, 16}, 8 * RESID_W, "row"));
+      end else begin
+        $error("resid.txt: unknown record %s", r.kind);
+        errors++;
+      end
+    end
+
+    foreach (ipred_recs[i]) begin
+      rec_t r;
+      r = ipred_recs[i];
+      if (r.kind == "pic") begin
+        continue;
+      end else if (is_frame(r.kind)) begin
+        push_ipred(frame_kind(r.kind), IPRED_PU, frame_payload(r));
+      end else if (r.kind == "pu") begin
+        push_ipred(K_DATA, IPRED_PU, pack_wide(r, '{6, 6, 7, 7, 1}, $bits(ipred_pu_t), "ipred pu"));
+      end else if (r.kind == "sample") begin
+        push_ipred(K_DATA, IPRED_SAMPLE, pack_wide(r, '{SAMPLE_W, SAMPLE_W, SAMPLE_W, SAMPLE_W, SAMPLE_W, SAMPLE_W,
+                                                          SAMPLE_W, SAMPLE_W}, 8 * SAMPLE_W, "sample"));
+      end else begin
+        $error("ipred.txt: unknown record %s", r.kind);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic run_to_end();
+    int idle;
+    idle = 0;
+    while (idle < 400) begin
+      @(posedge clk);
+      if (expect_q.size() == 0 && pred_q.size() == 0 && resid_q.size() == 0 && ipred_q.size() == 0) begin
+        idle++;
+      end else begin
+        idle = 0;
+      end
+    end
+  endtask
+
+  // +clip=FILE, +dump=DIR; +damage=MODE:UNIT damages a copy of the clip first (dv/top/damage_clip.py);
+  // +gap and +stall set the input gaps and output stalls in percent; +reset_at=N resets the unit after N
+  // cycles and then sends the whole clip again from the first cycle after reset
+  initial begin
+    errors   = 0;
+    checked  = 0;
+    expected = 0;
+    cycle    = 0;
+    gap      = 20;
+    stall    = 20;
+    reset_at = 0;
+    rst_n    = 1'b0;
+    if (!$value$plusargs("clip=%s", clip)) begin
+      $error("no +clip");
+      errors++;
+    end
+    dump = "model_dump";
+    void'($value$plusargs("dump=%s", dump));
+    void'($value$plusargs("gap=%d", gap));
+    void'($value$plusargs("stall=%d", stall));
+    void'($value$plusargs("reset_at=%d", reset_at));
+    model_clip = clip;
+    if (errors == 0 && $value$plusargs("damage=%s", damage)) begin
+      int colon;
+      colon = -1;
+      for (int i = 0; i < damage.len(); i++) begin
+        if (damage[i] == ":") begin
+          colon = i;
+        end
+      end
+      model_clip = {dump, ".hevc"};
+      if (colon < 0 || $system($sformatf("python3 ../../dv/top/damage_clip.py %s %s %s %s", clip, model_clip,
+                                         damage.substr(0, colon - 1), damage.substr(colon + 1, damage.len() - 1))) != 0) begin
+        $error("no damaged copy of %s made with %s", clip, damage);
+        errors++;
+      end
+    end
+    if (errors == 0 && $system($sformatf("../../dv/mvd/model_dump.sh %s %s %s", model_clip, dump,
+                                         model_clip == clip ? "" : "damaged")) != 0) begin
+      $error("the reference model did not run on %s", model_clip);
+      errors++;
+    end
+    if (errors == 0) begin
+      load();
+    end
+    $display("%s: %0d pred, %0d resid, %0d ipred records in, %0d recon records expected", model_clip, pred_q.size(),
+             resid_q.size(), ipred_q.size(), expected);
+
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    if (reset_at > 0) begin
+      repeat (reset_at) @(posedge clk);
+      if (expect_q.size() == 0) begin
+        $error("the clip ended before the reset at cycle %0d", reset_at);
+        errors++;
+      end
+      rst_n   = 1'b0;
+      checked = 0;
+      load();
+      repeat (3) @(posedge clk);
+      rst_n = 1'b1;
+    end
+    run_to_end();
+
+    if (expect_q.size() != 0) begin
+      $error("%0d expected records never came", expect_q.size());
+      errors++;
+    end
+    $display("checked %0d records", checked);
+    if (errors == 0 && checked > 0 && checked == expected) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule
