@@ -198,8 +198,8 @@ arrays are written from the highest index down. Files written with ``--dump DIR`
    * - ``ipred.txt``
      - nv_intra
      - ``pu`` (``ipred_pu_t``) of each inter PU, then ``sample`` beats of its prediction as the ipred stream
-       carries them: luma rows of 8 samples, then chroma rows of 4 Cb and 4 Cr interleaved; no records for
-       concealed CTUs
+       carries them: luma rows of 8 samples, then chroma rows of 4 Cb and 4 Cr interleaved; a concealed CTU
+       has one CTB-sized PU with the samples of the concealment copy, zero outside the picture
    * - ``errors.txt``
      - nv_ctl
      - ``err``

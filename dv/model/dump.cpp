@@ -71,6 +71,27 @@ void SliceDecoder::dump_concealed(int upto_ts) {
     record(dumps_.lf, "cu", {{0, 6}, {0, 6}, {l2, 3}, {sh_.slice_qp, 7}, {0, 1}, {0, 1}, {0, 1}});
     record(dumps_.mv, "pu", {{0, 6}, {0, 6}, {n, 7}, {n, 7}, {1, 1}, {0, 1}, {ref == nullptr, 1}, {ref ? ref->poc : 0, 32},
                              {0, 1}, {0, 32}, {0, 4}, {0, 4}, {0, 16}, {0, 16}, {0, 16}, {0, 16}, {1, 1}});
+    if (dumps_.ipred) {
+      // the copy that conceal() makes, as the prediction of one CTB-sized PU; zero outside the picture
+      int x0 = (rs % part_.w_ctbs) << l2, y0 = (rs / part_.w_ctbs) << l2;
+      auto value = [&](int c, int x, int y) -> long long {
+        if (x >= pic_.cw(c) || y >= pic_.ch(c)) return 0;
+        return ref ? ref->at(c, x, y) : 1 << ((c ? sps_.bit_depth_chroma : sps_.bit_depth_luma) - 1);
+      };
+      record(dumps_.ipred, "pu", {{0, 6}, {0, 6}, {n, 7}, {n, 7}, {1, 1}});
+      for (int y = 0; y < n; y++)
+        for (int x = 0; x < n; x += 8) {
+          std::vector<Field> f;
+          for (int k = 7; k >= 0; k--) f.push_back({value(0, x0 + x + k, y0 + y), 10});
+          record(dumps_.ipred, "sample", f);
+        }
+      for (int y = 0; y < n / 2; y++)
+        for (int x = 0; x < n / 2; x += 4) {
+          std::vector<Field> f;
+          for (int k = 7; k >= 0; k--) f.push_back({value(1 + k % 2, x0 / 2 + x + k / 2, y0 / 2 + y), 10});
+          record(dumps_.ipred, "sample", f);
+        }
+    }
     if (dumps_.mf) {
       int x0 = (rs % part_.w_ctbs) << l2, y0 = (rs / part_.w_ctbs) << l2;
       for (int y = y0; y < std::min(y0 + n, sps_.height); y += 16)
