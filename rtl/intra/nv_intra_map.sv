@@ -48,6 +48,14 @@ module nv_intra_map
     return mask;
   endfunction
 
+  logic [15:0][15:0] pcm_mark;
+  logic [15:0][15:0] inter_mark;
+  logic [15:0][15:0] block_mark;
+
+  assign pcm_mark   = i_cu_take && i_cu_mode == PRED_PCM ? region_mask(i_cu_x, i_cu_y, i_cu_log2) : '0;
+  assign inter_mark = i_inter_done ? region_mask(i_inter_x, i_inter_y, i_inter_log2) : '0;
+  assign block_mark = i_block_done ? region_mask(i_block_x[5:2], i_block_y[5:2], i_block_log2) : '0;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       decoded_r <= '0;
@@ -58,20 +66,14 @@ module nv_intra_map
         intra_r   <= '0;
       end
       if (i_cu_take && cu_intra) begin
-        intra_r <= (intra_r & ~region_mask(i_cu_x, i_cu_y, i_cu_log2))
-                 | (cu_intra ? region_mask(i_cu_x, i_cu_y, i_cu_log2) : '0);
-        if (i_cu_mode == PRED_PCM) begin
-          decoded_r <= decoded_r | region_mask(i_cu_x, i_cu_y, i_cu_log2);
-        end
+        intra_r <= intra_r | region_mask(i_cu_x, i_cu_y, i_cu_log2);
       end
       if (i_cu_take && !cu_intra) begin
         intra_r <= intra_r & ~region_mask(i_cu_x, i_cu_y, i_cu_log2);
       end
-      if (i_inter_done) begin
-        decoded_r <= decoded_r | region_mask(i_inter_x, i_inter_y, i_inter_log2);
-      end
-      if (i_block_done) begin
-        decoded_r <= decoded_r | region_mask(i_block_x[5:2], i_block_y[5:2], i_block_log2);
+      // a PCM CU can be taken in the cycle in which an intra block is written, so the marks are merged
+      if (!i_clear) begin
+        decoded_r <= decoded_r | pcm_mark | inter_mark | block_mark;
       end
     end
   end
