@@ -338,12 +338,15 @@ count, not the samples.
      - intra8_cip with a reset after 4,000 cycles, then the whole clip again from the first cycle after it
    * - ``random_state``
      - b8_cip from a random start state of the unit
+   * - ``abort_intra``, ``abort_inter``
+     - a copy of intra8_200x120 (b8_scaling_tskip) truncated in its second (third) access unit by
+       ``dv/top/damage_clip.py``: K_ABORT on every stream, then concealed CTUs
    * - ``throughput``, ``throughput_small``
      - the figures above
 
-No test sends an aborted CTU now. The directed cases of the earlier testbench (strong smoothing exactly at its
-flatness limit, aborts inside a block's residual, random neighbour flags) were dropped with the designer's C
-reference that gave their expected values, and are not covered by the clips.
+The directed cases of the earlier testbench for strong smoothing exactly at its flatness limit and for random
+neighbour flags were dropped with the designer's C reference that gave their expected values. The clips reach
+strong smoothing and the neighbour flags of slices, tiles and WPP, but not those two corners.
 
 Status
 ~~~~~~
