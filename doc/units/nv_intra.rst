@@ -203,8 +203,9 @@ A block with ``zero`` takes no residual beats, and a PCM block takes the residua
 takes one residual beat for two rows. Inter blocks fill the same queue from reads of the buffer.
 
 The angular stage multiplies two 10-bit references by 5-bit weights and adds them, and planar adds four such
-products and the rounding term; by logic depth both fit 3,125 ps at the slow corner with the edge filters and
-the clip behind them, planar with the least margin. These are reasoned figures, not synthesized ones.
+products and the rounding term, with the edge filters and the clip behind them. Synthesized alone at the slow
+corner with a 3,125 ps clock and no port delays, outside the project's synthesis flow, ``nv_intra_pred`` met
+the clock by the synthesis tool's layout estimate, with its longest path in that third stage.
 
 Copy-out and output
 ~~~~~~~~~~~~~~~~~~~
@@ -355,6 +356,5 @@ Built: all 35 intra modes for luma and chroma, reference availability and substi
 strong smoothing, the DC and angular edge filters, constrained intra prediction, the above line in SRAM with
 intra flags, the left column and corners, reconstruction of intra, inter, skip, PCM and bypass CUs, the double
 CTB buffer, the recon stream and abort handling. All tests pass except ``throughput_small``. Not done: the
-768-cycle budget and the 2,300-cycle limit for CTUs of 4x4 blocks (figures above). The unit has not been
-synthesized since the predictor, the reference builder and the block datapath were each synthesized once at the
-slow corner outside the project's targets.
+768-cycle budget and the 2,300-cycle limit for CTUs of 4x4 blocks (figures above). The unit as a whole, with
+its RAMs, has not been synthesized.
