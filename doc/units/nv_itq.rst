@@ -283,7 +283,8 @@ stream from the model's ``tu.txt`` with the K_PIC and scaling-list beats of ``sl
 record of the resid stream with ``resid.txt``. Inputs have 20 % random gaps and the output 20 % random stalls
 unless a test sets others. The clip tests (``clip_*``) cover every clip of ``dv/tests/cases``: flat, default and
 coded scaling lists, transform skip, transquant bypass, PCM, every block size and QP range of the clips, 8 and
-10 bits. ``dv/itq/tb_nv_itq.sv`` holds the two throughput tests.
+10 bits. ``dv/itq/tb_nv_itq.sv`` holds the throughput tests and one directed test whose expected values are
+worked out by hand from clauses 8.6.2 and 8.6.4.2.
 
 .. list-table::
    :header-rows: 1
@@ -304,9 +305,11 @@ coded scaling lists, transform skip, transquant bypass, PCM, every block size an
      - writer_scaling_lists from a random start state of the unit
    * - ``throughput``, ``throughput_small``
      - the figures above, every record checked (the residual of a bypass block is its coefficients)
+   * - ``saturation``
+     - inter blocks of every size with only a DC level of 32767, -32768 or -20000 at the highest qP, 8 and 10 bits:
+       the scaled level saturates, and every residual is 256 or -256 (1024 or -1024)
 
-No clip reaches the saturation of the scaler or of the intermediate clip, so those paths are not checked by the
-suite. ``abort_intra`` fails and is listed in ``dv/known_issues``: the model's tu dump leaves out the TU headers
+No test reaches the intermediate clip of the column pass. ``abort_intra`` fails and is listed in ``dv/known_issues``: the model's tu dump leaves out the TU headers
 of the CU that the abort cuts, while its resid dump keeps their records.
 
 Status

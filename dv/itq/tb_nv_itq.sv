@@ -205,6 +205,43 @@ module tb_nv_itq;
     end
   endfunction
 
+  // an inter block with only a DC level at the highest qP and flat scaling: the scaled level saturates at
+  // 32767 or -32768 (8.6.2), the column pass gives (64 d + 64) >> 7 = 16384 or -16384 down column 0, and the
+  // row pass (64 g + 2^(s - 1)) >> s with s = 20 - BitDepth in every position: 256 or -256 for 8 bits,
+  // 1024 or -1024 for 10 bits
+  function automatic void add_dc_tu(int log2_size, int depth, int level);
+    int size;
+    int value;
+    tu_header_t header;
+    resid_tu_t  tu_out;
+    tu_coeff_t  group;
+    logic [8*RESID_W-1:0] payload;
+    size  = 1 << log2_size;
+    value = (level > 0 ? 1 : -1) * (depth == 8 ? 256 : 1024);
+    header = '0;
+    header.cmd.comp       = COMP_Y;
+    header.cmd.log2_size  = 3'(log2_size);
+    header.cmd.cbf        = 1'b1;
+    header.cmd.qp         = QP_W'(51 + 6 * (depth - 8));
+    header.num_groups     = 5'd1;
+    push_rec(K_DATA, TU_HEADER, TU_PAYLOAD_W'(header));
+    tu_out           = '0;
+    tu_out.comp      = COMP_Y;
+    tu_out.log2_size = 3'(log2_size);
+    expect_rec(K_DATA, RESID_TU, (8*RESID_W)'(tu_out));
+    group = '0;
+    group.last     = 1'b1;
+    group.coeff[0] = 16'(level);
+    push_rec(K_DATA, TU_COEFF, TU_PAYLOAD_W'(group));
+    for (int k = 0; k < size * size; k += 8) begin
+      payload = '0;
+      for (int i = 0; i < 8; i++) begin
+        payload[16*i +: 16] = 16'(value);
+      end
+      expect_rec(K_DATA, RESID_ROW, payload);
+    end
+  endfunction
+
   task automatic run_to_end();
     int idle;
     idle = 0;
@@ -230,49 +267,68 @@ module tb_nv_itq;
       test_name = "throughput";
     end
 
-    // fully coded CTUs at a beat a cycle: four 32x32 luma and eight 16x16 chroma blocks, or every block 4x4
-    // (256 luma and 128 chroma blocks)
-    add_picture(8, 8);
-    for (int c = 0; c < 6; c++) begin
-      add_frame(K_CTU);
-      if (test_name == "throughput_small") begin
-        for (int q = 0; q < 64; q++) begin
-          for (int b = 0; b < 4; b++) begin
-            add_tu(COMP_Y, 2);
-          end
-          add_tu(COMP_CB, 2);
-          add_tu(COMP_CR, 2);
+    if (test_name == "saturation") begin
+      in_gap    = 30;
+      out_stall = 30;
+      for (int depth = 8; depth <= 10; depth += 2) begin
+        add_picture(depth, depth);
+        add_frame(K_CTU);
+        for (int log2_size = 2; log2_size <= 5; log2_size++) begin
+          add_dc_tu(log2_size, depth, 32767);
+          add_dc_tu(log2_size, depth, -32768);
+          add_dc_tu(log2_size, depth, -20000);
         end
-      end else begin
-        for (int q = 0; q < 4; q++) begin
-          add_tu(COMP_Y, 5);
-          add_tu(COMP_CB, 4);
-          add_tu(COMP_CR, 4);
-        end
+        add_frame(K_CTU_END);
+        add_frame(K_PIC_END);
       end
-      add_frame(K_CTU_END);
-    end
-    add_frame(K_PIC_END);
-
-    repeat (5) @(posedge clk);
-    rst_n = 1'b1;
-    run_to_end();
-
-    begin
-      longint per_ctu;
-      // steady state between the second and the last CTU
-      per_ctu = (ctu_end_cycles[5] - ctu_end_cycles[1]) / 4;
-      if (test_name == "throughput_small") begin
-        $display("throughput: %0d cycles per 64x64 CTU of 4x4 blocks (stage limit 2300)", per_ctu);
-        if (per_ctu > 2300) begin
-          $error("CTU takes %0d cycles, more than the 2300-cycle stage limit", per_ctu);
-          errors++;
+      repeat (5) @(posedge clk);
+      rst_n = 1'b1;
+      run_to_end();
+    end else begin
+      // fully coded CTUs at a beat a cycle: four 32x32 luma and eight 16x16 chroma blocks, or every block 4x4
+      // (256 luma and 128 chroma blocks)
+      add_picture(8, 8);
+      for (int c = 0; c < 6; c++) begin
+        add_frame(K_CTU);
+        if (test_name == "throughput_small") begin
+          for (int q = 0; q < 64; q++) begin
+            for (int b = 0; b < 4; b++) begin
+              add_tu(COMP_Y, 2);
+            end
+            add_tu(COMP_CB, 2);
+            add_tu(COMP_CR, 2);
+          end
+        end else begin
+          for (int q = 0; q < 4; q++) begin
+            add_tu(COMP_Y, 5);
+            add_tu(COMP_CB, 4);
+            add_tu(COMP_CR, 4);
+          end
         end
-      end else begin
-        $display("throughput: %0d cycles per fully coded 64x64 CTU (768 coefficient beats and 14 records)", per_ctu);
-        if (per_ctu > 782) begin
-          $error("CTU takes %0d cycles, more than its 782 output beats", per_ctu);
-          errors++;
+        add_frame(K_CTU_END);
+      end
+      add_frame(K_PIC_END);
+
+      repeat (5) @(posedge clk);
+      rst_n = 1'b1;
+      run_to_end();
+
+      begin
+        longint per_ctu;
+        // steady state between the second and the last CTU
+        per_ctu = (ctu_end_cycles[5] - ctu_end_cycles[1]) / 4;
+        if (test_name == "throughput_small") begin
+          $display("throughput: %0d cycles per 64x64 CTU of 4x4 blocks (stage limit 2300)", per_ctu);
+          if (per_ctu > 2300) begin
+            $error("CTU takes %0d cycles, more than the 2300-cycle stage limit", per_ctu);
+            errors++;
+          end
+        end else begin
+          $display("throughput: %0d cycles per fully coded 64x64 CTU (768 coefficient beats and 14 records)", per_ctu);
+          if (per_ctu > 782) begin
+            $error("CTU takes %0d cycles, more than its 782 output beats", per_ctu);
+            errors++;
+          end
         end
       end
     end
