@@ -205,7 +205,8 @@ takes one residual beat for two rows. Inter blocks fill the same queue from read
 The angular stage multiplies two 10-bit references by 5-bit weights and adds them, and planar adds four such
 products and the rounding term, with the edge filters and the clip behind them. Synthesized alone at the slow
 corner with a 3,125 ps clock and no port delays, outside the project's synthesis flow, ``nv_intra_pred`` met
-the clock by the synthesis tool's layout estimate, with its longest path in that third stage.
+the clock by the synthesis tool's layout estimate, with its longest path in that third stage. ``nv_intra_ref``
+met it in the same way, with its longest path in the one-cycle sum of the DC references.
 
 Copy-out and output
 ~~~~~~~~~~~~~~~~~~~
