@@ -84,8 +84,10 @@ Register access
 The slave holds one write address, one write data and one read address in registers, each with its own ready, so
 the host may present AW and W in any order. A write is performed in the cycle after both have arrived, provided
 the previous write response has been taken, and BVALID rises in the next cycle. A read is performed in the cycle
-after its address arrived, provided the previous read data has been taken, and RVALID rises in the next cycle.
-Reads and writes are independent. A read and a write performed in the same cycle see the registers as they were
+after its address arrived, provided the previous read data has been taken. It takes the addressed word of each
+register group (control, job staging, context bases, completion head, error head, counters) into registers, the
+next cycle selects the group, and RVALID rises in the cycle after that. The read mux is split this way to keep
+each stage to a few levels of logic at 320 MHz. Reads and writes are independent. A read and a write performed in the same cycle see the registers as they were
 before the write. The protection bits are ignored. Every ready is low while ``i_rst_n`` is low, and all three are
 high in the first cycle after reset.
 
@@ -101,7 +103,10 @@ counts. A commit finds the queue full when 16 jobs are queued or running, and a 
 its slot only from the next cycle.
 
 While ENABLE is set and the front-end record is free, the next queued job is read from the RAM, its windows are
-computed in two cycles, and the bounds pulse and the front-end record appear together. The header record of a
+computed in two cycles (the buffer sizes, with their 16 x 16 products and the sum of the two reference-copy
+planes, in the first, the 40-bit window ends in the second), and the bounds pulse and the front-end record appear
+together. The windows are those of the register map: luma, chroma, reference copy (JOB_W11 to JOB_W14), motion
+field and context area. The header record of a
 job is loaded only after nv_bsdma has taken the front-end record. Clearing ENABLE stops further loads. A record
 already presented stays valid. The context base handed out has its low 12 bits cleared.
 
@@ -164,10 +169,16 @@ has finished and the completion FIFO is full, so waiting for completion room nev
 job is kept in a RAM, and one slot is checked per cycle in turn, so an expiry is seen about 20 cycles after it
 happens at the latest. A started job that has not finished and whose active time reaches JOB_LIMIT (not 0) expires once:
 
-* its completion status becomes ABORTED,
-* a WATCHDOG record (source 12, detail 2) is written and IRQ bit 4 is set,
-* if it has not left the front end, ``o_kill`` names it. nv_bsdma, nv_hdr and nv_ctu then end it, and it
-  finishes through the usual ``pic_done`` or ``pic_info``. A job in the back end is not touched.
+* a WATCHDOG record (source 12, detail 2) is written, or counted as dropped when the error FIFO is full, and IRQ
+  bit 4 is set,
+* if it has not left the front end, ``o_kill`` names it and its completion status becomes ABORTED. nv_bsdma,
+  nv_hdr and nv_ctu then end it, and it finishes through the usual ``pic_done`` or ``pic_info``,
+* if it has left the front end, nothing else happens: the back end finishes it and it completes with the status
+  that nv_hdr reported.
+
+The kill and the record follow the expiry by about 25 cycles (``limit_queued``, ``limit_back`` and ``limit_full``
+tests, which check the 20,000-cycle bound of the interface specification and print the figure). No other job is
+named by the kill, so a job of another stream queued behind the expired one runs unchanged.
 
 JOB_LIMIT is read live, so a change applies to running jobs.
 
@@ -217,7 +228,10 @@ Error manager
 ~~~~~~~~~~~~~
 
 Every source (the eleven unit ports and nv_ctl's CTU watchdog, job limit and concealment control) has a
-two-entry queue. A round-robin takes one event a cycle. The record is built in the next cycle with the stream,
+two-entry queue. A FIFO of source masks, one entry for each cycle in which events arrived, keeps their arrival
+order. One event is taken a cycle: the oldest, and among the events of one cycle the lowest-numbered source, so
+records follow the order of the events and those of one cycle are in unit order. The FIFO holds 28 masks, one for
+each event the source queues can hold, so it never fills. The record is built in the next cycle with the stream,
 tag and POC of the event's job slot, and pushed into the error FIFO, or dropped and counted when the FIFO holds 64
 records. An event that finds its source queue full is dropped and counted as well. ERR_DROPPED adds every drop,
 IRQ bit 2 is set for it, and IRQ bit 1 is set for every record pushed. Decoding never waits for the error
@@ -271,8 +285,11 @@ Buffer depths
      - the register map
    * - error queue, per source
      - 2
-     - a unit may raise events in two consecutive cycles while the round-robin serves others. An event beyond
+     - a unit may raise events in two consecutive cycles while older events are served. An event beyond
        that is dropped and counted, never waited for.
+   * - error arrival order
+     - 28
+     - one mask for each event the fourteen source queues can hold
    * - register write and read slots
      - 1 each
      - one register access of each kind is in flight at a time, which AXI4-Lite hosts expect
@@ -325,7 +342,7 @@ records with random readiness.
        completion field, ``job_done`` order
    * - errors
      - 70 events into 64 places (order, contents, ERR_DROPPED 6, IRQ bits 1 and 2), all eleven sources in one
-       cycle, saturation and write of ERR_DROPPED, error counts in the completion records
+       cycle recorded in unit order, saturation and write of ERR_DROPPED, error counts in the completion records
    * - irq
      - ``o_irq`` against IRQ_ENABLE, W1C of single bits, FATAL from a back-end WATCHDOG event and not from
        nv_hdr, COMPLETION
@@ -334,8 +351,19 @@ records with random readiness.
        300 and JOB_LIMIT 2,000: no abort, kill, record or interrupt, and the job completes decoded. Then the same
        stall without the hold expires the watchdog with an abort of that job and a WATCHDOG record.
    * - job_limit
-     - expiry in the front end (kill, record, ABORTED), in the back end (record only, ABORTED), next job
-       unaffected
+     - expiry in the front end (kill, record, ABORTED), in the back end (record only, status as reported),
+       next job unaffected
+   * - limit_queued
+     - expiry in the front end with a job of another stream queued behind it: kill and record within 20,000
+       cycles of the expiry, the first job ABORTED with its concealed count, the second one complete and clean,
+       with no kill, abort or record
+   * - limit_back
+     - expiry of a job that has left the front end while a job of another stream is in it: record within
+       20,000 cycles, no kill or abort, the first job completes as decoded with one error, the second one clean
+   * - limit_full
+     - a job-limit expiry and then a CTU watchdog expiry while the error FIFO holds 64 records: kill and abort
+       within 20,000 cycles, each record counted in ERR_DROPPED, IRQ bits 2 and 4 and ``o_irq``, the 64 earlier
+       records unchanged, error counts in both completion records
    * - conceal
      - answers for a gap, a segment behind the expected CTU (SLICE_ORDER record), the picture's end and a new
        picture, concealed counts and the damaged flag

@@ -93,6 +93,9 @@ package tb_nv_pkg;
     longint unsigned luma;
     longint unsigned chroma;
     longint unsigned mf;
+    longint unsigned ref_copy;
+    int unsigned     ref_luma_size;
+    int unsigned     ref_chroma_size;
     int unsigned     pitch;
     int unsigned     max_width;
     int unsigned     max_height;
@@ -119,6 +122,9 @@ package tb_nv_pkg;
     bit          damaged;
     int unsigned concealed;
     bit          output_flag;
+    int unsigned width;
+    int unsigned height;
+    int unsigned depth;
   } model_pic_t;
 
   typedef struct {
