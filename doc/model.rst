@@ -226,11 +226,6 @@ arrays are written from the highest index down. Files written with ``--dump DIR`
      - nv_itq, nv_intra
      - ``tu`` (``resid_tu_t``), then ``row`` beats of 8 residuals in raster order (rows 2i and 2i + 1 for a
        4x4 block), or the PCM samples for a PCM block
-   * - ``ipred.txt``
-     - nv_intra
-     - ``pu`` (``ipred_pu_t``) of each inter PU, then ``sample`` beats of its prediction as the ipred stream
-       carries them: luma rows of 8 samples, then chroma rows of 4 Cb and 4 Cr interleaved; a concealed CTU
-       has one CTB-sized PU with the samples of the concealment copy, zero outside the picture
    * - ``errors.txt``
      - nv_ctl
      - ``err``
@@ -241,7 +236,7 @@ arrays are written from the highest index down. Files written with ``--dump DIR`
      - statistics
      - CtbAddrInTs, CtbAddrInRs and slice-data bits of each decoded CTU
 
-The stream files (cu, tu, pred, lf, mv, mf, resid, edges, ipred) are framed like the RTL streams: ``pic`` (POC),
+The stream files (cu, tu, pred, lf, mv, mf, resid, edges) are framed like the RTL streams: ``pic`` (POC),
 ``ctu`` (``ctu_info_t``), the CTU's records, ``ctu_end`` or ``abort``, and ``pic_end`` (POC). Concealed CTUs
 appear where the front end issues them, before the next segment's first CTU and at the picture end, with
 ``concealed`` set and ``slice_addr_rs`` all ones. Their records are one inter CU of the CTB size (``pu`` with

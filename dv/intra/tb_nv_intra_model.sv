@@ -71,6 +71,7 @@ module tb_nv_intra_model;
   rec_t pred_recs[$];
   rec_t resid_recs[$];
   rec_t ipred_recs[$];
+  rec_t mv_recs[$];
 
   // the current picture of recon_NNNN.yuv
   int        pic_w;
@@ -341,7 +342,8 @@ module tb_nv_intra_model;
     read_file({dump, "/pred.txt"}, pred_recs);
     read_file({dump, "/resid.txt"}, resid_recs);
     read_file({dump, "/ipred.txt"}, ipred_recs);
-    if (slice_recs.size() == 0 || pred_recs.size() == 0 || resid_recs.size() == 0 || ipred_recs.size() == 0) begin
+    read_file({dump, "/mv.txt"}, mv_recs);
+    if (slice_recs.size() == 0 || pred_recs.size() == 0 || resid_recs.size() == 0 || mv_recs.size() == 0) begin
       $error("a dump of %s is missing or empty", model_clip);
       errors++;
       return;
@@ -407,20 +409,89 @@ module tb_nv_intra_model;
       end
     end
 
-    foreach (ipred_recs[i]) begin
-      rec_t r;
-      r = ipred_recs[i];
-      if (r.kind == "pic") begin
-        continue;
-      end else if (is_frame(r.kind)) begin
-        push_ipred(frame_kind(r.kind), IPRED_PU, frame_payload(r));
-      end else if (r.kind == "pu") begin
-        push_ipred(K_DATA, IPRED_PU, pack_wide(r, '{6, 6, 7, 7, 1}, $bits(ipred_pu_t), "ipred pu"));
-      end else if (r.kind == "sample") begin
-        push_ipred(K_DATA, IPRED_SAMPLE, pack_wide(r, '{SAMPLE_W, SAMPLE_W, SAMPLE_W, SAMPLE_W, SAMPLE_W, SAMPLE_W,
-                                                          SAMPLE_W, SAMPLE_W}, 8 * SAMPLE_W, "sample"));
-      end else begin
-        $error("ipred.txt: unknown record %s", r.kind);
+    // the ipred stream: framing and PU geometry from mv.txt, samples from ipred.txt in the same order; a
+    // concealed CTU's one PU is the concealment copy, which is its reconstruction in recon_NNNN.yuv
+    begin
+      int  next_ipred;
+      int  pic_index;
+      logic concealed;
+      int  ctb_x;
+      int  ctb_y;
+      next_ipred = 0;
+      pic_index  = -1;
+      concealed  = 1'b0;
+      foreach (mv_recs[i]) begin
+        rec_t r;
+        r = mv_recs[i];
+        if (r.kind == "pic") begin
+          pic_index++;
+          pic_w    = int'(pic_recs[pic_index].values[2]);
+          pic_h    = int'(pic_recs[pic_index].values[3]);
+          log2_ctb = int'(pic_recs[pic_index].values[7]);
+          if (!read_picture(pic_index, pic_recs[pic_index].values[13] > 8 || pic_recs[pic_index].values[14] > 8)) begin
+            return;
+          end
+        end else if (is_frame(r.kind)) begin
+          push_ipred(frame_kind(r.kind), IPRED_PU, frame_payload(r));
+          if (r.kind == "ctu") begin
+            concealed = r.values[7][0];
+            ctb_x     = int'(r.values[1]);
+            ctb_y     = int'(r.values[2]);
+          end
+        end else if (r.kind == "pu") begin
+          ipred_pu_t pu;
+          int w;
+          int h;
+          pu = '0;
+          pu.x          = 6'(r.values[0]);
+          pu.y          = 6'(r.values[1]);
+          pu.w          = 7'(r.values[2]);
+          pu.h          = 7'(r.values[3]);
+          pu.last_in_cu = r.values[16][0];
+          w = int'(pu.w);
+          h = int'(pu.h);
+          push_ipred(K_DATA, IPRED_PU, wide_t'(pu));
+          if (!concealed && (next_ipred >= ipred_recs.size() || ipred_recs[next_ipred].values.size() != w * h * 3 / 2)) begin
+            $error("ipred.txt: no prediction of %0d samples for PU %0d", w * h * 3 / 2, next_ipred);
+            errors++;
+            return;
+          end
+          for (int y = 0; y < h; y++) begin
+            for (int x0 = 0; x0 < w; x0 += 8) begin
+              logic [SAMPLE_PAYLOAD_W-1:0] payload;
+              payload = '0;
+              for (int k = 0; k < 8 && x0 + k < w; k++) begin
+                payload[SAMPLE_W*k +: SAMPLE_W] = concealed
+                  ? SAMPLE_W'(sample_at(0, (ctb_x << log2_ctb) + x0 + k, (ctb_y << log2_ctb) + y))
+                  : SAMPLE_W'(ipred_recs[next_ipred].values[y * w + x0 + k]);
+              end
+              push_ipred(K_DATA, IPRED_SAMPLE, wide_t'(payload));
+            end
+          end
+          for (int y = 0; y < h / 2; y++) begin
+            for (int x0 = 0; x0 < w / 2; x0 += 4) begin
+              logic [SAMPLE_PAYLOAD_W-1:0] payload;
+              payload = '0;
+              for (int k = 0; k < 4 && x0 + k < w / 2; k++) begin
+                for (int c = 0; c < 2; c++) begin
+                  payload[SAMPLE_W*(2*k+c) +: SAMPLE_W] = concealed
+                    ? SAMPLE_W'(sample_at(1 + c, ((ctb_x << log2_ctb) >> 1) + x0 + k, ((ctb_y << log2_ctb) >> 1) + y))
+                    : SAMPLE_W'(ipred_recs[next_ipred].values[w * h + 2 * (y * (w / 2) + x0 + k) + c]);
+                end
+              end
+              push_ipred(K_DATA, IPRED_SAMPLE, wide_t'(payload));
+            end
+          end
+          if (!concealed) begin
+            next_ipred++;
+          end
+        end else begin
+          $error("mv.txt: unknown record %s", r.kind);
+          errors++;
+        end
+      end
+      if (next_ipred != ipred_recs.size()) begin
+        $error("ipred.txt holds %0d predictions, mv.txt %0d PUs outside concealed CTUs", ipred_recs.size(), next_ipred);
         errors++;
       end
     end

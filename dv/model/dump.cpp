@@ -82,27 +82,6 @@ void SliceDecoder::dump_concealed(int upto_ts) {
     record(dumps_.lf, "cu", {{0, 6}, {0, 6}, {l2, 3}, {sh_.slice_qp, 7}, {0, 1}, {0, 1}, {0, 1}});
     record(dumps_.mv, "pu", {{0, 6}, {0, 6}, {n, 7}, {n, 7}, {1, 1}, {0, 1}, {ref == nullptr, 1}, {ref ? ref->poc : 0, 32},
                              {0, 1}, {0, 32}, {0, 4}, {0, 4}, {0, 16}, {0, 16}, {0, 16}, {0, 16}, {1, 1}});
-    if (dumps_.ipred) {
-      // the copy that conceal() makes, as the prediction of one CTB-sized PU; zero outside the picture
-      int x0 = (rs % part_.w_ctbs) << l2, y0 = (rs / part_.w_ctbs) << l2;
-      auto value = [&](int c, int x, int y) -> long long {
-        if (x >= pic_.cw(c) || y >= pic_.ch(c)) return 0;
-        return ref ? ref->at(c, x, y) : 1 << ((c ? sps_.bit_depth_chroma : sps_.bit_depth_luma) - 1);
-      };
-      record(dumps_.ipred, "pu", {{0, 6}, {0, 6}, {n, 7}, {n, 7}, {1, 1}});
-      for (int y = 0; y < n; y++)
-        for (int x = 0; x < n; x += 8) {
-          std::vector<Field> f;
-          for (int k = 7; k >= 0; k--) f.push_back({value(0, x0 + x + k, y0 + y), 10});
-          record(dumps_.ipred, "sample", f);
-        }
-      for (int y = 0; y < n / 2; y++)
-        for (int x = 0; x < n / 2; x += 4) {
-          std::vector<Field> f;
-          for (int k = 7; k >= 0; k--) f.push_back({value(1 + k % 2, x0 / 2 + x + k / 2, y0 / 2 + y), 10});
-          record(dumps_.ipred, "sample", f);
-        }
-    }
     if (dumps_.mf) {
       int x0 = (rs % part_.w_ctbs) << l2, y0 = (rs / part_.w_ctbs) << l2;
       for (int y = y0; y < std::min(y0 + n, sps_.height); y += 16)
@@ -114,8 +93,7 @@ void SliceDecoder::dump_concealed(int upto_ts) {
 }
 
 void SliceDecoder::dump_frame(const char *kind, int rs, int ts, bool first_in_slice, bool concealed) {
-  FILE *files[] = {dumps_.cu, dumps_.tu, dumps_.pred, dumps_.lf, dumps_.mv, dumps_.mf, dumps_.resid, dumps_.edges,
-                   dumps_.ipred};
+  FILE *files[] = {dumps_.cu, dumps_.tu, dumps_.pred, dumps_.lf, dumps_.mv, dumps_.mf, dumps_.resid, dumps_.edges};
   std::vector<Field> info;
   if (rs >= 0) info = ctu_info(rs, ts, concealed, first_in_slice);
   for (FILE *f : files) {
@@ -140,11 +118,9 @@ void SliceDecoder::flush_cu_dumps() {
   if (dumps_.tu) flush(dumps_.tu, tu_buf_);
   if (dumps_.cu) flush(dumps_.cu, cu_buf_);
   if (dumps_.mv) flush(dumps_.mv, mv_buf_);
-  if (dumps_.ipred) flush(dumps_.ipred, ipred_buf_);
   tu_buf_.clear();
   cu_buf_.clear();
   mv_buf_.clear();
-  ipred_buf_.clear();
 }
 
 // pred_cu_t
@@ -237,29 +213,6 @@ void SliceDecoder::dump_resid(int c, int xc, int yc, int log2, const int *res, b
     for (int k = 7; k >= 0; k--) f.push_back({res[i + k], 16});
     record(dumps_.resid, "row", f);
   }
-}
-
-// ipred_pu_t and the predicted samples of the PU: luma rows of 8, then chroma rows of 4 Cb and 4 Cr
-// interleaved, lowest sample last on the line
-void SliceDecoder::dump_ipred(int x0, int y0, int w, int h) {
-  if (!dumps_.ipred) return;
-  int mask = sps_.ctb_size - 1;
-  ipred_buf_.push_back({"pu", {{x0 & mask, 6}, {y0 & mask, 6}, {w, 7}, {h, 7}, {0, 1}}, 4});
-  for (int y = 0; y < h; y++)
-    for (int x = 0; x < w; x += 8) {
-      Rec r{"sample", {}, -1};
-      for (int k = 7; k >= 0; k--) r.fields.push_back({x + k < w ? pic_.at(0, x0 + x + k, y0 + y) : 0, 10});
-      ipred_buf_.push_back(r);
-    }
-  for (int y = 0; y < h / 2; y++)
-    for (int x = 0; x < w / 2; x += 4) {
-      Rec r{"sample", {}, -1};
-      for (int k = 7; k >= 0; k--) {
-        int xc = x + k / 2;
-        r.fields.push_back({xc < w / 2 ? pic_.at(1 + k % 2, x0 / 2 + xc, y0 / 2 + y) : 0, 10});
-      }
-      ipred_buf_.push_back(r);
-    }
 }
 
 // cu_pu_t and mv_pu_t

@@ -52,7 +52,6 @@ int main(int argc, char **argv) {
       dumps.ipred = open((dir + "/ipred.txt").c_str());
       dumps.mf = open((dir + "/mf.txt").c_str());
       dumps.resid = open((dir + "/resid.txt").c_str());
-      dumps.ipred = open((dir + "/ipred.txt").c_str());
       dumps.pictures = open((dir + "/pictures.txt").c_str());
       dumps.edges = open((dir + "/edges.txt").c_str());
       dumps.nals = open((dir + "/nals.txt").c_str());

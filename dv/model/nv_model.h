@@ -335,7 +335,6 @@ struct Dumps {
   FILE *ipred = nullptr;
   FILE *mf = nullptr;
   FILE *resid = nullptr;
-  FILE *ipred = nullptr;
   FILE *pictures = nullptr;
   FILE *edges = nullptr;
   FILE *nals = nullptr;

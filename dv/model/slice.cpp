@@ -694,7 +694,6 @@ void SliceDecoder::prediction_unit(int x0, int y0, int w, int h, int xcb, int yc
   for (int y = y0; y < y0 + h; y += 4) edge_v_[idx4(x0, y)] |= 2;
   for (int x = x0; x < x0 + w; x += 4) edge_h_[idx4(x, y0)] |= 2;
   inter_predict(x0, y0, w, h, mi);
-  dump_ipred(x0, y0, w, h);
   dump_pu(x0, y0, w, h, part_idx, merge, merge_idx, idc, ref_idx, mvd, mvp, mi);
 }
 

@@ -89,7 +89,6 @@ class SliceDecoder {
   void dump_tb(int c, int xc, int yc, int log2, bool cbf, int mode, const int16_t *coeff, bool ts,
                const std::vector<int> &groups);
   void dump_resid(int c, int xc, int yc, int log2, const int *res, bool zero, bool pcm);
-  void dump_ipred(int x0, int y0, int w, int h);
   void dump_pu(int x0, int y0, int w, int h, int part_idx, bool merge, int merge_idx, int idc, const int ref_idx[2],
                const int mvd[2][2], const int mvp[2], const MotionInfo &mi);
   void dump_mf(int rs);
@@ -100,7 +99,7 @@ class SliceDecoder {
     std::vector<Field> fields;
     int last_field;  // index of last_in_cu, or -1
   };
-  std::vector<Rec> tu_buf_, cu_buf_, mv_buf_, ipred_buf_;
+  std::vector<Rec> tu_buf_, cu_buf_, mv_buf_;
   std::vector<int> last_groups_;   // non-zero 4x4 groups of the last residual block, in parse order
   int intra_modes_[4] = {1, 1, 1, 1};
 
