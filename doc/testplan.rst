@@ -413,7 +413,7 @@ Status
 ------
 
 Built: the three bus-functional models, the job-queue driver with output order, cropping, the YUV file and the
-ffmpeg and model comparisons, the tests above, the two figures and the Verilator build.
+ffmpeg and model comparisons, the tests above, the two figures, the damage campaign and the Verilator build.
 
 The testbench was first run against a behavioural stand-in kept outside the repository, with deliberate faults
 in it, to see each control test fail on its fault. Against the design, ``make test-top`` passes every test
@@ -422,10 +422,22 @@ top level in about two thirds of the tests, and the others are design mismatches
 ``make top-verilate`` builds the testbench and the design in Verilator in about 16 minutes on 8 cores and
 passes the register test. No coverage has been collected.
 
+The tests added with the damage campaign were run one by one in the simulator against the design. These pass:
+streams_16_isolation, small_streams_4_isolation, class_syntax_range, class_cabac_offset, class_param_set,
+damage_model, lost_header, same_tag, trail_n_reference, bus_data, desc_loop, regs and unmapped. These fail and
+stand in the known-issues list with the reason: class_end_of_slice, class_rbsp_leftover, class_unsupported,
+class_ref_missing, class_slice_order, duplicate_first_slice, ctu_watchdog and regs_job_record. The whole CI suite
+has not been run in one go since.
+
 Not built
 ---------
 
 The model gives no completion fields beyond POC, damaged, concealed and PicOutputFlag, so the DPB slot, release
-mask, reorder and latency fields are checked only through the output order. The CTU watchdog, FATAL, commit and
-completion in one cycle, a pop in the cycle of a push, end-of-sequence NAL units, and the damage campaign of the
-requirements have no test yet.
+mask, reorder and latency fields are checked only through the output order. FATAL, commit and completion in one
+cycle, a pop in the cycle of a push, end-of-sequence NAL units, a full error FIFO during damage, a directed slice
+that runs over the next slice's address and a directed enlarged SPS have no test yet. No byte edit raises
+CTU_BITS (the largest CTU of the intra QP 22 clips takes about a tenth of the limit), so that class has no
+top-level test; it needs a writer stream with very large coefficient levels. The model does not write the tiled
+reference copy, which no test reads back yet, and ``+check_ref_reads`` stays off until the design reads
+references from the copy only. The source unit and detail byte of a record are compared nowhere, as the model
+gives neither.
