@@ -333,6 +333,7 @@ def compare_outputs(entry, log, out, jobs, data, by_tag, tag_job, pictures, scor
     design_yuv = os.path.join(out, "sim", log["batch"], "out", name + ".yuv")
     design = open(design_yuv, "rb").read() if os.path.exists(design_yuv) else b""
     decoded_tags = [c["tag"] for c in log["completions"] if c["status"] == 0]
+    model_yuv = open(os.path.join(out, "model", name, "out.yuv"), "rb").read()
     for o in log["outputs"]:
         c = by_tag.get(o["tag"])
         j = tag_job.get(o["tag"])
@@ -354,8 +355,15 @@ def compare_outputs(entry, log, out, jobs, data, by_tag, tag_job, pictures, scor
         ok = seen == reference
         score.add("undamaged pictures equal to ffmpeg's", ok)
         if not ok:
-            score.miss(entry, o["poc"], "-", "picture not marked damaged differs from ffmpeg's picture of the "
-                       "clean stream" if seen else "picture missing from the output file")
+            model = model_yuv[o["index"] * size:(o["index"] + 1) * size]
+            if not seen:
+                why = "picture missing from the output file"
+            elif model != reference:
+                why = ("picture not marked damaged differs from ffmpeg's picture of the clean stream, and so does "
+                       "the model's: no check of the specification finds this damage")
+            else:
+                why = "picture not marked damaged differs from ffmpeg's picture of the clean stream"
+            score.miss(entry, o["poc"], "-", why)
 
 
 def main():
@@ -370,10 +378,14 @@ def main():
     parser.add_argument("--model", default=os.path.join(ROOT, "build/model/nv_model"))
     parser.add_argument("--top-ref", default=os.path.join(ROOT, "build/top/ref"))
     parser.add_argument("--known", default="")
+    parser.add_argument("--score-only", action="store_true", help="score the logs of an earlier run again")
     args = parser.parse_args()
     out = os.path.abspath(args.out)
     start = time.time()
 
+    if args.score_only:
+        rescore(args, out, start)
+        return
     generated = run([sys.executable, os.path.join(ROOT, "dv/damage/generate.py"), "--seed", str(args.seed),
                      "--count", str(args.count), "--out", out, "--cases", os.path.join(ROOT, "dv/tests/cases"),
                      "--model", args.model, "--known", os.path.join(ROOT, "dv/known_issues")], text=True)
@@ -388,6 +400,7 @@ def main():
 
     score = Score()
     usable = []
+    prepared = []
     for entry in entries:
         problem = prepare(entry, out, args.model, args.top_ref)
         if problem:
@@ -395,6 +408,7 @@ def main():
             score.miss(entry, "-", "-", problem)
         else:
             usable.append(entry)
+    open(os.path.join(out, args.name + ".streams"), "w").write("".join(e["name"] + "\n" for e in usable))
 
     limits = {e["name"]: e["job_limit"] or JOB_LIMIT for e in usable}
     batches = [[e["name"] for e in usable[i:i + args.batch]] for i in range(0, len(usable), args.batch)]
@@ -407,9 +421,24 @@ def main():
         for stream_name, log in parse_log(os.path.join(folder, "sim.log")).items():
             log["batch"] = os.path.basename(folder)
             logs[stream_name] = log
+    report(args, out, score, usable, logs, entries, len(batches), time.time() - start)
+
+
+def rescore(args, out, start):
+    entries = {e["name"]: e for e in (json.loads(line) for line in open(os.path.join(out, "manifest.jsonl")))}
+    usable = [entries[n.strip()] for n in open(os.path.join(out, args.name + ".streams")) if n.strip()]
+    logs = {}
+    folders = sorted(os.listdir(os.path.join(out, "sim")))
+    for folder in folders:
+        for stream_name, log in parse_log(os.path.join(out, "sim", folder, "sim.log")).items():
+            log["batch"] = folder
+            logs[stream_name] = log
+    report(args, out, Score(), usable, logs, usable, len(folders), time.time() - start)
+
+
+def report(args, out, score, usable, logs, entries, batches, elapsed):
     for entry in usable:
         score_stream(entry, logs.get(entry["name"]), out, score)
-    elapsed = time.time() - start
 
     targets = {
         "damaged slices flagged": 0.95,
@@ -423,7 +452,7 @@ def main():
         "streams run to their end": 1.0,
     }
     lines = ["damage campaign %s: seed %d, %d streams, %d simulations of %d streams, %d at a time, %.0f s" % (
-        args.name, args.seed, len(entries), len(batches), args.batch, args.sims, elapsed)]
+        args.name, args.seed, len(entries), batches, args.batch, args.sims, elapsed)]
     missed = 0
     for figure, (hit, total) in sorted(score.count.items()):
         ratio = hit / total if total else 0.0
