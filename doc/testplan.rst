@@ -337,7 +337,9 @@ Three more figures are printed without a target: damaged slices flagged by the m
 checks can find), first records equal to the model's in every field, and completions whose error count equals
 their records. ``make damage-campaign`` runs all 1,000 streams of seed 1, four simulations at a time, and writes
 ``build/damage/campaign.txt``. ``make damage-ci`` runs the first five streams of each kind of the same draw (55
-streams) and passes when every target is met or when ``damage/ci`` stands in ``dv/known_issues``.
+streams) and passes when every target is met or when ``damage/ci`` stands in ``dv/known_issues``. One run of
+``make damage-ci`` with two simulations at a time (``DAMAGE_SIMS=2``) took 505 s, on a machine shared with other
+work (load average near 40 on 8 cores).
 
 Figures
 -------

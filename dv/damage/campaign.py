@@ -1,11 +1,8 @@
 #!/usr/bin/env python3
-"""Runs damaged streams at the top level and measures detection, location and recovery.
+"""Runs damaged streams at the top level and scores them against the reference model and ffmpeg.
 
-usage: campaign.py --seed N --count N --out DIR [--per-kind K] [--sims N] [--batch N] [--name NAME]
-
-The streams come from generate.py. Each is decoded by the reference model with the same job boundaries, then the
-testbench runs them in batches (+test=campaign), several simulations at once. The figures and the misses are
-printed at the end and written to DIR/NAME.txt. With --per-kind only the first K streams of each damage kind run.
+usage: campaign.py --out DIR [--seed N] [--count N] [--per-kind K] [--sims N] [--batch N] [--name NAME]
+                   [--known KEY] [--score-only]
 """
 import argparse
 import json

@@ -2,13 +2,6 @@
 """Makes damaged HEVC streams from the clean clips, reproducibly from a seed.
 
 usage: generate.py --seed N --count N --out DIR [--cases DIR] [--model BIN] [--known FILE]
-
-Each source clip (small pictures only, plus the multi-slice clip) is cut to its first two access units (the base
-stream) and decoded by ffmpeg and by the reference
-model, which must agree byte for byte. The damaged streams are written to DIR/streams as NAME.hevc with
-NAME.jobs (the byte range of each access unit of the base stream as it lies in the damaged stream, one job a
-line), and DIR/manifest.jsonl describes each one: kind, source, donor, the edit, and the damaged slices with the
-CTU where the damage starts.
 """
 import argparse
 import json
