@@ -1078,6 +1078,32 @@ module tb_nv_vdec #(
     u_jobs.check_error_counts();
   endtask
 
+  // the first access unit's SPS is edited to 64x96 (intra8_64x64_xor51-80), which the 64x64 buffers do not hold:
+  // an UNSUPPORTED record and no picture for it, no write outside the buffers, and the next units decode clean
+  task automatic test_sps_enlarged();
+    int unsigned c;
+    bit found = 1'b0;
+    u_jobs.setup_streams();
+    write_reg(REG_CTRL, 32'h1);
+    u_jobs.load_clip("intra8_64x64_xor51-80", 0, 1'b0, c);
+    if (u_jobs.au_first[c].size() == 0) return;
+    for (int unsigned unit = 0; unit < u_jobs.au_first[c].size(); unit++) begin
+      int unsigned index = u_jobs.jobs.size();
+      u_jobs.submit_next(c);
+      if (unit == 0) begin
+        u_jobs.jobs[index].expect_status = DONE_NO_PICTURE;
+        u_jobs.jobs[index].expect_clean = 1'b0;
+      end
+    end
+    drain(4000000, 1'b0);
+    foreach (u_jobs.error_log[i]) begin
+      err_rec_t err = u_jobs.error_log[i];
+      if (err.tag == u_jobs.jobs[0].tag && err.err_class == ERR_UNSUPPORTED && err.stream == 0) found = 1'b1;
+    end
+    if (!found) fail("no UNSUPPORTED record for an SPS larger than the job's buffers");
+    u_jobs.check_error_counts();
+  endtask
+
   task automatic report_ctu_figure();
     real per_ctu;
     real startup;
@@ -1137,6 +1163,7 @@ module tb_nv_vdec #(
       "ctu_watchdog":    test_ctu_watchdog();
       "bus_data":        test_bus_data();
       "desc_loop":       test_desc_loop();
+      "sps_enlarged":    test_sps_enlarged();
       "perf_ctu": begin
         test_decode(clips);
         report_ctu_figure();
