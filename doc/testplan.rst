@@ -252,6 +252,12 @@ use the small build (4 streams, 1920x1088, 8 bits).
        concealed whole with the previous POC plus one); the first slice of the second picture of
        ``b8_slices`` repeated inside its job; the first P picture of ``p10_72x40`` turned from TRAIL_R into
        TRAIL_N while later pictures reference it. All compared with the model
+   * - slice_overrun
+     - a flipped bit in the first slice of ``b8_slices`` makes it run into the second slice's first CTU without
+       end_of_slice_segment_flag (END_OF_SLICE), compared with the model
+   * - sps_enlarged
+     - the first SPS of ``intra8_64x64`` edited to 64x96 against 64x64 buffers: an UNSUPPORTED record for that
+       job, no picture and no write outside the buffers, and the later units decode clean
    * - same_tag
      - ``b8_wpp_ctu16`` with tag 0 on every job (``+same_tag``): a reference is taken as in flight by its queue
        slot, so the clip decodes equal to ffmpeg
