@@ -177,7 +177,13 @@ def model_pictures(out, name):
 class Score:
     def __init__(self):
         self.count = {}
+        self.kinds = {}
         self.misses = []
+
+    def kind(self, kind, column, passed):
+        row = self.kinds.setdefault(kind, {})
+        hit, total = row.get(column, (0, 0))
+        row[column] = (hit + (1 if passed else 0), total + 1)
 
     def add(self, figure, passed):
         hit, total = self.count.get(figure, (0, 0))
@@ -289,6 +295,8 @@ def score_stream(entry, log, out, score):
         picture = target["poc"]
         score.add("damaged slices flagged", bool(design))
         score.add("damaged slices flagged by the model", bool(expected))
+        score.kind(entry["kind"], "flagged", bool(design))
+        score.kind(entry["kind"], "model", bool(expected))
         if not design:
             why = "no record for the damaged slice"
             why += "; the model raises %s" % expected[0]["class"] if expected else "; the model raises none either"
@@ -301,6 +309,7 @@ def score_stream(entry, log, out, score):
         else:
             near = abs(first["ctu"] - target["ctu"]) <= 2
             score.add("flagged slices with the first record within 2 CTUs", near)
+            score.kind(entry["kind"], "near", near)
             if not near:
                 score.miss(entry, picture, target["nal_offset"], "first record %s at CTU %d, damage starts at CTU %d"
                            % (first["class"], first["ctu"], target["ctu"]))
@@ -463,6 +472,13 @@ def report(args, out, score, usable, logs, entries, batches, elapsed):
             figure, 100 * ratio, hit, total, 100 * target, "MET" if met else "MISSED"))
     if "watchdog expiries handled within 20,000 cycles" not in score.count:
         lines.append("FIGURE watchdog expiries handled within 20,000 cycles: no expiry seen")
+    lines.append("per kind: damaged slices flagged, flagged by the model, first record within 2 CTUs")
+    for kind, row in sorted(score.kinds.items()):
+        cells = []
+        for column in ("flagged", "model", "near"):
+            hit, total = row.get(column, (0, 0))
+            cells.append("%d of %d" % (hit, total))
+        lines.append("  %-18s %-12s %-12s %s" % (kind, cells[0], cells[1], cells[2]))
     lines.append("misses (%d):" % len(score.misses))
     lines += ["  " + m for m in score.misses]
     report = "\n".join(lines) + "\n"
