@@ -201,8 +201,9 @@ field. Every single-clip decode test of the full suite sets it.
      - the four 128-bit flag beats of each CTU
    * - error events
      - ``errors.txt``
-     - class, slice address, CTU address, NAL unit offset and bit offset of each event on the units' error
-       ports, in the order raised
+     - class, slice address, CTU address and bit offset of each event on the units' error ports, in the order
+       raised (the NAL unit offset of an event counts from its job, and the completion records are compared with
+       the job's offset added, as above)
 
 The job field of ``ctu_info_t`` is not compared, and neither are the parameter beats (K_PIC, K_SLICE, K_AUX)
 that the dumps do not hold. CTU ends, aborts and picture ends are compared by kind. Records left in a dump when

@@ -211,7 +211,7 @@ module tb_stream_check #(
     int start = -1;
     tokens.delete();
     for (int i = 0; i <= line.len(); i++) begin
-      if (i == line.len() || line[i] inside {" ", "\t", "\n", "\r"}) begin
+      if (i == line.len() || line[i] inside {8'h20, 8'h09, 8'h0a, 8'h0d}) begin
         if (start >= 0) tokens.push_back(line.substr(start, i - 1));
         start = -1;
       end else if (start < 0) begin
@@ -366,7 +366,8 @@ module tb_front_end_check (
     end
   end
 
-  // class, SliceAddrRs, CTU address, NAL unit offset and bit position; the model writes no detail code
+  // class, SliceAddrRs, CTU address and bit position; the model writes no detail code, and an event's NAL unit
+  // offset counts from its job's buffer where the model counts from the clip's start
   always @(posedge i_clk) begin
     if (enabled && !failed && i_rst_n) begin
       for (int s = 0; s < NUM_ERR_SRC; s++) begin
@@ -383,13 +384,14 @@ module tb_front_end_check (
             failed = 1'b1;
             $error("stream check: line not understood in %s: %s", path, line);
           end else if (field[0] != 32'(err[s].err_class) || field[2] != 32'(err[s].slice_addr) ||
-                       field[3] != 32'(err[s].ctb_addr) || field[4] != err[s].nal_offset ||
-                       field[5] != err[s].bit_offset) begin
+                       field[3] != 32'(err[s].ctb_addr) || field[5] != err[s].bit_offset) begin
             failed = 1'b1;
-            $error({"stream check: error event %0d from source %0d, POC %0d: expected class %0d, slice %0d, CTU %0d, ",
-                    "NAL unit at %0d, bit %0d; seen class %0d, slice %0d, CTU %0d, NAL unit at %0d, bit %0d"},
-                   events, s, int'(signed'(field[6])), field[0], field[2], field[3], field[4], field[5],
-                   err[s].err_class, err[s].slice_addr, err[s].ctb_addr, err[s].nal_offset, err[s].bit_offset);
+            $error("stream check: error event %0d from source %0d, POC %0d: %s", events, s, int'(signed'(field[6])),
+                   $sformatf("expected class %0d, slice %0d, CTU %0d, NAL unit at %0d, bit %0d; %s", field[0],
+                             field[2], field[3], field[4], field[5],
+                             $sformatf("seen class %0d, slice %0d, CTU %0d, NAL unit at %0d, bit %0d",
+                                       err[s].err_class, err[s].slice_addr, err[s].ctb_addr, err[s].nal_offset,
+                                       err[s].bit_offset)));
           end
         end
       end
