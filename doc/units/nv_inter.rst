@@ -223,8 +223,10 @@ whose pins were given 40 % and 60 % of the period: about 215,000 cells, 46,600 o
 met with 94 ps to spare by the synthesis estimate of the layout. The latest path runs from the filter's job
 register through the readiness check of stage 0 to a data RAM's read enable. This is an estimate before layout,
 not a signed-off timing; the unit has not been placed and routed.
-The top-level tests cannot pass through this unit until nv_sao writes the tiled reference copy and nv_hdr puts
-its addresses in the DPB, and nv_hdr has no ``i_release`` input yet, so ``o_release`` is wired to nothing.
+
+At the top level, with nv_sao writing the tiled reference copy, the clips b10_hier_72x40, b10_sao_tmvp,
+b8_hier_200x120, p8_200x120 and writer_weighted of ``make test-top-full`` were run alone and match ffmpeg. The
+rest of that suite was not run with this unit.
 
 ``make test-inter`` runs the unit testbench under its memory model (reads returned after 50 to 400 cycles, in
 order per ID and out of order between IDs, 20 % backpressure on requests and on the ipred stream). Expected
