@@ -226,7 +226,10 @@ not a signed-off timing; the unit has not been placed and routed.
 
 At the top level, with nv_sao writing the tiled reference copy, the clips b10_hier_72x40, b10_sao_tmvp,
 b8_hier_200x120, p8_200x120 and writer_weighted of ``make test-top-full`` were run alone and match ffmpeg. The
-rest of that suite was not run with this unit.
+rest of that suite was not run with this unit. ``make perf-ctu`` gave 2,485 cycles per 64x64 CTU over the 24
+inter clips (856 CTUs, 167 pictures, every picture matching), over the 2,300 target. It reported a gap of 1,856
+cycles from one picture's last sample write to the next picture's first, about 14 % of the total, and the
+remaining cycles come to about 2,125 per CTU. Which unit sets the gap was not analysed.
 
 ``make test-inter`` runs the unit testbench under its memory model (reads returned after 50 to 400 cycles, in
 order per ID and out of order between IDs, 20 % backpressure on requests and on the ipred stream). Expected
