@@ -211,8 +211,9 @@ arrays are written from the highest index down. Files written with ``--dump DIR`
      - ``pu`` (``mv_pu_t``)
    * - ``ipred.txt``
      - nv_inter
-     - ``ipred``: the predicted samples of each inter PU, in the order of the ``pu`` records of ``mv.txt``: its
-       luma rows, then its chroma rows as Cb and Cr pairs
+     - ``ipred``: the predicted samples of each inter PU, one for every ``pu`` record of ``mv.txt`` and in the
+       same order (a concealed CTU's PU included, none for a CU cut by an abort): its luma rows, then its chroma
+       rows as Cb and Cr pairs
    * - ``mf.txt``
      - nv_sao
      - ``mf`` (``mf_entry_t``), one per 16x16 block inside the picture, raster order in the CTB

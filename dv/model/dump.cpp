@@ -17,14 +17,24 @@ void record(FILE *f, const char *kind, std::initializer_list<Field> fields) {
 }
 
 // predicted samples of an inter PU: its luma rows, then its chroma rows as Cb and Cr pairs
-void dump_ipred(FILE *f, const Picture &pic, int x, int y, int w, int h) {
-  if (!f) return;
-  fputs("ipred", f);
+static std::string ipred_line(const Picture &pic, int x, int y, int w, int h) {
+  std::string line = "ipred";
+  char word[16];
   for (int j = 0; j < h; j++)
-    for (int i = 0; i < w; i++) fprintf(f, " %x", pic.at(0, x + i, y + j));
+    for (int i = 0; i < w; i++) {
+      snprintf(word, sizeof word, " %x", pic.at(0, x + i, y + j));
+      line += word;
+    }
   for (int j = 0; j < h / 2; j++)
-    for (int i = 0; i < w / 2; i++) fprintf(f, " %x %x", pic.at(1, x / 2 + i, y / 2 + j), pic.at(2, x / 2 + i, y / 2 + j));
-  fputc('\n', f);
+    for (int i = 0; i < w / 2; i++) {
+      snprintf(word, sizeof word, " %x %x", pic.at(1, x / 2 + i, y / 2 + j), pic.at(2, x / 2 + i, y / 2 + j));
+      line += word;
+    }
+  return line + "\n";
+}
+
+void dump_ipred(FILE *f, const Picture &pic, int x, int y, int w, int h) {
+  if (f) fputs(ipred_line(pic, x, y, w, h).c_str(), f);
 }
 
 // ctu_info_t of the RTL package, fields in declaration order
@@ -82,6 +92,21 @@ void SliceDecoder::dump_concealed(int upto_ts) {
     record(dumps_.lf, "cu", {{0, 6}, {0, 6}, {l2, 3}, {sh_.slice_qp, 7}, {0, 1}, {0, 1}, {0, 1}});
     record(dumps_.mv, "pu", {{0, 6}, {0, 6}, {n, 7}, {n, 7}, {1, 1}, {0, 1}, {ref == nullptr, 1}, {ref ? ref->poc : 0, 32},
                              {0, 1}, {0, 32}, {0, 4}, {0, 4}, {0, 16}, {0, 16}, {0, 16}, {0, 16}, {1, 1}});
+    if (dumps_.ipred) {
+      // the whole CTB at zero motion, edge samples repeated past the picture, or mid-grey without a reference
+      int x0 = (rs % part_.w_ctbs) << l2, y0 = (rs / part_.w_ctbs) << l2;
+      Picture grey, pred;
+      grey.alloc(sps_.width, sps_.height, sps_.bit_depth_luma, sps_.bit_depth_chroma);
+      pred.alloc(x0 + n, y0 + n, sps_.bit_depth_luma, sps_.bit_depth_chroma);
+      InterPrediction ip;
+      ip.x = x0;
+      ip.y = y0;
+      ip.w = ip.h = n;
+      ip.pred[0] = true;
+      ip.ref[0] = ref ? ref : &grey;
+      predict_inter_samples(ip, pred);
+      fputs(ipred_line(pred, x0, y0, n, n).c_str(), dumps_.ipred);
+    }
     if (dumps_.mf) {
       int x0 = (rs % part_.w_ctbs) << l2, y0 = (rs / part_.w_ctbs) << l2;
       for (int y = y0; y < std::min(y0 + n, sps_.height); y += 16)
@@ -118,6 +143,9 @@ void SliceDecoder::flush_cu_dumps() {
   if (dumps_.tu) flush(dumps_.tu, tu_buf_);
   if (dumps_.cu) flush(dumps_.cu, cu_buf_);
   if (dumps_.mv) flush(dumps_.mv, mv_buf_);
+  if (dumps_.ipred)
+    for (auto &line : ipred_buf_) fputs(line.c_str(), dumps_.ipred);
+  ipred_buf_.clear();
   tu_buf_.clear();
   cu_buf_.clear();
   mv_buf_.clear();
@@ -245,7 +273,8 @@ void SliceDecoder::dump_pu(int x0, int y0, int w, int h, int part_idx, bool merg
                         {mvp[1], 1},
                         {0, 1}},
                        21});
-  if (!cu_intra_) dump_ipred(dumps_.ipred, pic_, x0, y0, w, h);
+  // kept with the CU's mv records, so a CU cut by an abort leaves neither
+  if (!cu_intra_ && dumps_.ipred) ipred_buf_.push_back(ipred_line(pic_, x0, y0, w, h));
   if (dumps_.mv && !cu_intra_) {
     auto ref_poc = [&](int l) -> long long { return mi.pred[l] ? dec_.ref_list_[l][mi.ref_idx[l]]->poc : 0; };
     auto grey = [&](int l) -> long long { return mi.pred[l] ? dec_.ref_list_[l][mi.ref_idx[l]]->missing : 0; };

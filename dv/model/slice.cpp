@@ -156,6 +156,7 @@ void SliceDecoder::decode_segment_data(const NalUnit &nal, const SliceHeader &sh
       tu_buf_.clear();
       cu_buf_.clear();
       mv_buf_.clear();
+      ipred_buf_.clear();
       dump_frame("abort");
       ctb_slice_addr_[rs] = -1;
       ctb_slice_idx_[rs] = -1;

@@ -100,6 +100,7 @@ class SliceDecoder {
     int last_field;  // index of last_in_cu, or -1
   };
   std::vector<Rec> tu_buf_, cu_buf_, mv_buf_;
+  std::vector<std::string> ipred_buf_;
   std::vector<int> last_groups_;   // non-zero 4x4 groups of the last residual block, in parse order
   int intra_modes_[4] = {1, 1, 1, 1};
 
