@@ -219,9 +219,10 @@ Built: the datapath above in both builds. The block table and the tags are regis
 table), where a register file would be smaller.
 
 The unit was synthesized alone for the ASAP7 slow corner at 3,125 ps, with the RAM wrappers left as black boxes
-whose pins were given 40 % and 60 % of the period: about 215,000 cells, 46,600 of them registers, and the clock
-met with 94 ps to spare by the synthesis estimate of the layout. The latest path runs from the filter's job
-register through the readiness check of stage 0 to a data RAM's read enable. This is an estimate before layout,
+whose pins were given 40 % and 60 % of the period: about 218,000 cells, 46,800 of them registers, and the clock
+met with 30 ps to spare by the synthesis estimate of the layout. The latest path runs from a filter's row
+counter through the clamp and the readiness check of stage 0 to a data RAM's read enable, so that stage is the
+first to split if layout misses. This is an estimate before layout,
 not a signed-off timing; the unit has not been placed and routed.
 
 At the top level, with nv_sao writing the tiled reference copy, the clips b10_hier_72x40, b10_sao_tmvp,
