@@ -2,8 +2,8 @@ nv_inter
 --------
 
 nv_inter forms the inter prediction of every PU on the mv stream and sends it to nv_intra on the ipred stream. It
-reads reference samples from the tiled reference copy of each picture (see the memory formats, tiled reference
-copy) through a 32 KB reference cache. A PU is cut into prediction blocks of at most 32 luma samples wide and 16
+reads reference samples from the tiled reference copy of each picture (see Picture and motion-field formats)
+through a 32 KB reference cache. A PU is cut into prediction blocks of at most 32 luma samples wide and 16
 luma rows high, each carrying both lists and its chroma. The lookup finds every tile of a block's filter
 footprint in the cache, locks the lines and reads the missing tiles, several blocks ahead of the filters. A luma
 filter and a chroma filter then work through the block side by side, list 0 before list 1, each followed by its
