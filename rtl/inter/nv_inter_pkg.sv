@@ -12,7 +12,7 @@ package nv_inter_pkg;
   // prediction blocks
   localparam int unsigned BLOCK_W     = 32;
   localparam int unsigned BLOCK_H     = 16;
-  localparam int unsigned BLOCK_SLOTS = 8;
+  localparam int unsigned BLOCK_SLOTS = 16;
   localparam int unsigned SLOT_IDX_W  = $clog2(BLOCK_SLOTS);
 
   // reference cache: 8 sets of 16 ways, a set per plane and low bit of tile y and tile x
@@ -29,10 +29,10 @@ package nv_inter_pkg;
   localparam int unsigned BANK_ADDR_W  = $clog2(BANK_WORDS);
   localparam int unsigned TX_W         = 8;
   localparam int unsigned TY_W         = 9;
-  localparam int unsigned LOCK_W       = 5;
+  localparam int unsigned LOCK_W       = 6;
   localparam int unsigned MAP_TILES    = 16;
 
-  // one block of each list may lock 16 luma and 12 chroma lines, at most four of each list in a set
+  // a block locks at most 16 luma and 12 chroma lines a list, and at most four a list in one set
   localparam int unsigned FOOTPRINT_MAX = 56;
   localparam int unsigned SET_FOOTPRINT = 8;
   localparam int unsigned YOUNG_CAP     = LINES - FOOTPRINT_MAX;
