@@ -206,8 +206,15 @@ field. Every single-clip decode test of the full suite sets it.
        the job's offset added, as above)
 
 The job field of ``ctu_info_t`` is not compared, and neither are the parameter beats (K_PIC, K_SLICE, K_AUX)
-that the dumps do not hold. CTU ends, aborts and picture ends are compared by kind. Records left in a dump when
-the simulation ends fail the test. The tu_cmd, resid, ipred, recon and dbk streams are not checked.
+that the dumps do not hold. CTU ends, aborts and picture ends are compared by kind. The records of a CTU are held
+until its end, and those of an aborted CTU are not compared, because every unit drops them and the design may
+send more of them before it finds the error than the model dumps. Records left in a dump when the simulation ends
+fail the test. The tu_cmd, resid, ipred, recon and dbk streams are not checked.
+
+The check was run with the writer streams, b8_amp, b8_slices, b8_wpp_ctu16 and the damaged clips
+intra8_64x64_truncate1 and intra8_200x120_flip1, and found their clean streams equal to the model's dumps. At
+concealed CTUs it fails on differences listed in the known issues, two of them in the model's dumps. The other
+tests of the full suite have not been run with it.
 
 Tests
 -----

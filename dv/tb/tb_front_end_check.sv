@@ -266,10 +266,82 @@ module tb_stream_check #(
     end
   end
 
+  // records of the CTU in progress, compared at its end; an aborted CTU's records are dropped by every unit, so
+  // the design and the model may stop it at different records and only the abort itself is compared
+  bit           in_ctu = 1'b0;
+  string        pending_word [$];
+  int unsigned  pending_count [$];
+  string        pending_names [$];
+  logic [127:0] pending_values [$];
+  bit           pending_skipped [$];
+
+  function automatic void flush_pending();
+    int unsigned base = 0;
+    foreach (pending_word[k]) begin
+      if (failed) break;
+      names.delete();
+      values.delete();
+      skipped.delete();
+      for (int unsigned i = base; i < base + pending_count[k]; i++) begin
+        names.push_back(pending_names[i]);
+        values.push_back(pending_values[i]);
+        skipped.push_back(pending_skipped[i]);
+      end
+      base += pending_count[k];
+      check(pending_word[k]);
+    end
+    pending_word.delete();
+    pending_count.delete();
+    pending_names.delete();
+    pending_values.delete();
+    pending_skipped.delete();
+  endfunction
+
+  function automatic void skip_to_abort();
+    string tokens [$];
+    records++;
+    forever begin
+      if (!next_line(tokens)) begin
+        fail($sformatf("abort record after the end of %s", path));
+        return;
+      end
+      if (tokens[0] == "abort") return;
+      if (tokens[0] inside {"ctu", "ctu_end", "pic_end"}) begin
+        fail($sformatf("record kind %s expected, abort seen", tokens[0]));
+        return;
+      end
+    end
+  endfunction
+
   always @(posedge i_clk) begin
     if (enabled && !failed && i_rst_n && i_valid && i_ready) begin
       automatic string word = decode(i_kind, i_beat_kind, i_payload);
-      if (word != "") check(word);
+      if (word == "ctu") begin
+        check(word);
+        in_ctu = 1'b1;
+      end else if (word == "ctu_end") begin
+        flush_pending();
+        if (!failed) check(word);
+        in_ctu = 1'b0;
+      end else if (word == "abort") begin
+        pending_word.delete();
+        pending_count.delete();
+        pending_names.delete();
+        pending_values.delete();
+        pending_skipped.delete();
+        skip_to_abort();
+        in_ctu = 1'b0;
+      end else if (word != "" && in_ctu && word != "pic_end") begin
+        pending_word.push_back(word);
+        pending_count.push_back(names.size());
+        foreach (names[i]) begin
+          pending_names.push_back(names[i]);
+          pending_values.push_back(values[i]);
+          pending_skipped.push_back(skipped[i]);
+        end
+      end else if (word != "") begin
+        check(word);
+      end
     end
   end
 
