@@ -94,8 +94,11 @@ Errors
 
 Each error found produces one record in the error FIFO with the stream, tag, POC, slice segment address, CTU
 address, NAL unit byte offset in the job, RBSP bit offset in the NAL unit, class, source unit and a detail code.
-Decoding never waits for room in the error FIFO. A record for a full FIFO is dropped and counted in
-ERR_DROPPED, and IRQ_STATUS.ERROR_DROPPED is set.
+Records are written in the order in which the units raise their errors. Each unit works through the jobs in
+order, so the records of one source unit are in job order, but the front-end units can work on neighbouring
+jobs at once and the records of different units may interleave across jobs. Decoding never waits for room in
+the error FIFO. A record for a full FIFO is dropped and counted in ERR_DROPPED, and IRQ_STATUS.ERROR_DROPPED is
+set.
 
 ================ ===== ==========================================================================================
 class            value raised when

@@ -652,14 +652,18 @@ module tb_nv_vdec #(
     end
     expect_reg(REG_ERR_W0, 32'd0, 32'h1, "ERR_W0 valid of an empty FIFO");
     expect_reg(REG_STATUS, 32'd0, 32'h007f_0000, "error records held after popping all");
+    // each unit works through the jobs in order, but neighbouring jobs meet in different units, so records
+    // are in job order per source unit only
     begin
-      int unsigned last_job = 0;
+      int last_job[int unsigned];
       foreach (u_jobs.error_log[i]) begin
         int job_index = -1;
+        int unsigned source = u_jobs.error_log[i].source;
         foreach (u_jobs.jobs[j]) if (u_jobs.jobs[j].tag == u_jobs.error_log[i].tag) job_index = j;
         if (job_index < 0) fail($sformatf("error record with unknown tag %h", u_jobs.error_log[i].tag));
-        else if (job_index < last_job) fail($sformatf("error record of tag %h out of job order", u_jobs.error_log[i].tag));
-        else last_job = job_index;
+        else if (last_job.exists(source) && job_index < last_job[source])
+          fail($sformatf("error record of tag %h from source %0d out of job order", u_jobs.error_log[i].tag, source));
+        else last_job[source] = job_index;
       end
     end
     if (u_jobs.error_log.size() > 0 && u_jobs.error_log[0].tag != u_jobs.jobs[0].tag)
