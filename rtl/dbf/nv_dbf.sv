@@ -30,9 +30,7 @@ module nv_dbf
   localparam int unsigned EDGE_DEPTH  = 8;
   localparam int unsigned CMD_DEPTH   = 8;
 
-  // ---------------------------------------------------------------------------
   // input FIFOs
-  // ---------------------------------------------------------------------------
 
   logic        recon_valid;
   logic        recon_pop;
@@ -89,9 +87,7 @@ module nv_dbf
     .o_count()
   );
 
-  // ---------------------------------------------------------------------------
   // set tracking: a CTU takes a set at collection and gives it back after write-out
-  // ---------------------------------------------------------------------------
 
   logic [1:0]      free_r;
   logic [1:0]      collected_r;
@@ -191,9 +187,7 @@ module nv_dbf
     end
   end
 
-  // ---------------------------------------------------------------------------
   // loader: the recon stream into the CTB area of the working store
-  // ---------------------------------------------------------------------------
 
   typedef enum logic [1:0] {
     L_IDLE,
@@ -296,9 +290,7 @@ module nv_dbf
     end
   end
 
-  // ---------------------------------------------------------------------------
   // working store: two sets of eight luma and eight chroma banks
-  // ---------------------------------------------------------------------------
 
   logic [7:0]          engine_luma_rd_en;
   logic [7:0][7:0]     engine_luma_rd_addr;
@@ -395,9 +387,7 @@ module nv_dbf
     end
   end
 
-  // ---------------------------------------------------------------------------
   // filter engine and write-out
-  // ---------------------------------------------------------------------------
 
   nv_dbf_engine #(
     .MAX_PIC_WIDTH(MAX_PIC_WIDTH),

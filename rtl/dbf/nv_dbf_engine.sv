@@ -80,9 +80,7 @@ module nv_dbf_engine
   logic                column_wr_en;
   column_entry_t       column_wr_data;
 
-  // ---------------------------------------------------------------------------
   // counters
-  // ---------------------------------------------------------------------------
 
   logic [5:0] step_r;
   logic [2:0] luma_line_r;
@@ -191,12 +189,9 @@ module nv_dbf_engine
     end
   end
 
-  // in the vertical pass the luma position walks the CTB's 4-row segments down one edge column;
-  // in the horizontal pass it walks the 4-column groups along one edge row, from the left neighbour's
-  // last group (0) to the CTB's last group (groups)
-  // ---------------------------------------------------------------------------
-  // luma issue
-  // ---------------------------------------------------------------------------
+  // luma issue: the vertical pass walks the CTB's 4-row segments down one edge column, the horizontal
+  // pass the 4-column groups along one edge row, from the left neighbour's last group (0) to the CTB's
+  // last group (groups)
 
   logic [2:0]  luma_column;
   logic [3:0]  luma_segment;
@@ -267,10 +262,8 @@ module nv_dbf_engine
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // prefill: rows above from the row buffers, columns on the left from the column buffers.
-  // The chroma column reads take odd steps so that their bank writes miss the chroma row writes.
-  // ---------------------------------------------------------------------------
+  // prefill: rows above from the row buffers, columns on the left from the column buffers; the chroma
+  // column reads take odd steps so that their bank writes miss the chroma row writes
 
   logic [5:0]  prefill_step;
   logic        prefill_row_luma;
@@ -293,9 +286,7 @@ module nv_dbf_engine
                               && chroma_col_group < 5'(chroma_groups);
   assign prefill_side       = state_r == E_PREFILL && prefill_step < 6'(chroma_groups);
 
-  // ---------------------------------------------------------------------------
   // write-back: the CTB's bottom rows to the row buffers, its right columns to the column buffers
-  // ---------------------------------------------------------------------------
 
   logic        wb_row_luma;
   logic        wb_row_chroma;
@@ -315,9 +306,7 @@ module nv_dbf_engine
   assign wb_col_chroma = state_r == E_WRITEBACK && !last_col && step_r[0]
                          && 5'(step_r >> 1) < 5'(chroma_groups);
 
-  // ---------------------------------------------------------------------------
   // bank reads
-  // ---------------------------------------------------------------------------
 
   always_comb begin
     logic [6:0] row;
@@ -389,9 +378,7 @@ module nv_dbf_engine
     end
   end
 
-  // ---------------------------------------------------------------------------
   // read stage: bank data into filter lines
-  // ---------------------------------------------------------------------------
 
   logic               luma_rd_valid_r;
   logic               luma_rd_vertical_r;
@@ -491,9 +478,7 @@ module nv_dbf_engine
     end
   end
 
-  // ---------------------------------------------------------------------------
   // filters
-  // ---------------------------------------------------------------------------
 
   logic                     luma_out_valid;
   sample_t [3:0][7:0]       luma_out_line;
@@ -542,9 +527,7 @@ module nv_dbf_engine
   assign luma_written   = luma_out_valid;
   assign chroma_written = chroma_out_valid;
 
-  // ---------------------------------------------------------------------------
   // bank writes: filter results, and at prefill the neighbour rows and columns
-  // ---------------------------------------------------------------------------
 
   logic [4:0]  prefill_step_r;
   logic        prefill_row_luma_r;
@@ -602,9 +585,7 @@ module nv_dbf_engine
     .o_chroma_wr_data(o_chroma_wr_data)
   );
 
-  // ---------------------------------------------------------------------------
   // neighbour memories
-  // ---------------------------------------------------------------------------
 
   // the CTB's bottom blocks for the CTB below, written during the vertical pass
   logic [2:0] bottom_block;

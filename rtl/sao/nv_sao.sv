@@ -44,9 +44,7 @@ module nv_sao
   localparam int unsigned MF_DEPTH   = 8;
   localparam int unsigned PIC_DEPTH  = 2;
 
-  // ---------------------------------------------------------------------------
   // input FIFOs
-  // ---------------------------------------------------------------------------
 
   logic      dbk_valid;
   logic      dbk_pop;
@@ -85,9 +83,7 @@ module nv_sao
     .o_count()
   );
 
-  // ---------------------------------------------------------------------------
   // SAO of the deblocked areas
-  // ---------------------------------------------------------------------------
 
   logic        region_dbk_pop;
   logic        pic_valid;
@@ -119,9 +115,7 @@ module nv_sao
     .o_out(out_beat)
   );
 
-  // ---------------------------------------------------------------------------
   // pictures in flight: one descriptor for each side and the job for pic_done
-  // ---------------------------------------------------------------------------
 
   logic      pic_valid_r;
   logic      pic_push;
@@ -216,9 +210,7 @@ module nv_sao
     .o_count()
   );
 
-  // ---------------------------------------------------------------------------
   // picture samples to byte commands
-  // ---------------------------------------------------------------------------
 
   logic      pix_cmd_valid;
   logic      pix_cmd_ready;
@@ -396,9 +388,7 @@ module nv_sao
   // the descriptor leaves once the picture's end has entered the writer
   assign pix_desc_pop = out_valid && out_ready && out_beat.kind == OUT_PIC_END;
 
-  // ---------------------------------------------------------------------------
   // motion field: a CTU's entries are held until its end, then written row by row
-  // ---------------------------------------------------------------------------
 
   typedef enum logic [2:0] {
     M_IDLE,
@@ -577,9 +567,7 @@ module nv_sao
 
   assign mf_desc_pop = mf_state_r == M_END && mf_cmd_ready;
 
-  // ---------------------------------------------------------------------------
   // completion and watermarks of the oldest picture in flight
-  // ---------------------------------------------------------------------------
 
   logic [1:0]   pix_finished_r;
   logic [1:0]   copy_finished_r;

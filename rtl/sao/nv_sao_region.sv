@@ -119,9 +119,7 @@ module nv_sao_region
     return chroma ? 7'((x - origin) << 1) : 7'(x - origin);
   endfunction
 
-  // ---------------------------------------------------------------------------
   // CTB information: current, left, above and above-left
-  // ---------------------------------------------------------------------------
 
   ctb_sao_t    cur_r;
   ctb_sao_t    above_r;
@@ -160,9 +158,7 @@ module nv_sao_region
     .i_wr_data({cur_r, above_r})
   );
 
-  // ---------------------------------------------------------------------------
   // row and column buffers of deblocked samples
-  // ---------------------------------------------------------------------------
 
   logic                     row_rd_en;
   logic [ROW_AW-1:0]        row_rd_addr;
@@ -252,9 +248,7 @@ module nv_sao_region
     .i_wr_data(col_wr_data)
   );
 
-  // ---------------------------------------------------------------------------
   // window: rows y-1, y and y+1 around the output row, and the row being received
-  // ---------------------------------------------------------------------------
 
   sample_t [LANES-1:0] above_row_r;
   sample_t [LANES-1:0] middle_row_r;
@@ -306,9 +300,7 @@ module nv_sao_region
   assign flush_start  = state_r == R_FLUSH && !compute_busy_r;
   assign flush_done   = state_r == R_FLUSH && !compute_busy_r && !(last_row && below_y_r != (Y_W + 1)'(region_y_end) + 1'b1);
 
-  // ---------------------------------------------------------------------------
   // SAO lanes
-  // ---------------------------------------------------------------------------
 
   // the lanes are cut in two stages: operands and offset, then the add and the clip
   typedef logic signed [12:0] offset_t;
@@ -531,9 +523,7 @@ module nv_sao_region
     .o_count(out_count)
   );
 
-  // ---------------------------------------------------------------------------
   // control
-  // ---------------------------------------------------------------------------
 
   always_comb begin
     o_dbk_pop = 1'b0;
