@@ -252,6 +252,12 @@ use the small build (4 streams, 1920x1088, 8 bits).
        concealed whole with the previous POC plus one); the first slice of the second picture of
        ``b8_slices`` repeated inside its job; the first P picture of ``p10_72x40`` turned from TRAIL_R into
        TRAIL_N while later pictures reference it. All compared with the model
+   * - slice_overrun
+     - a flipped bit in the first slice of ``b8_slices`` makes it run into the second slice's first CTU without
+       end_of_slice_segment_flag (END_OF_SLICE), compared with the model
+   * - sps_enlarged
+     - the first SPS of ``intra8_64x64`` edited to 64x96 against 64x64 buffers: an UNSUPPORTED record for that
+       job, no picture and no write outside the buffers, and the later units decode clean
    * - same_tag
      - ``b8_wpp_ctu16`` with tag 0 on every job (``+same_tag``): a reference is taken as in flight by its queue
        slot, so the clip decodes equal to ffmpeg
@@ -337,7 +343,9 @@ Three more figures are printed without a target: damaged slices flagged by the m
 checks can find), first records equal to the model's in every field, and completions whose error count equals
 their records. ``make damage-campaign`` runs all 1,000 streams of seed 1, four simulations at a time, and writes
 ``build/damage/campaign.txt``. ``make damage-ci`` runs the first five streams of each kind of the same draw (55
-streams) and passes when every target is met or when ``damage/ci`` stands in ``dv/known_issues``.
+streams) and passes when every target is met or when ``damage/ci`` stands in ``dv/known_issues``. One run of
+``make damage-ci`` with two simulations at a time (``DAMAGE_SIMS=2``) took 505 s, on a machine shared with other
+work (load average near 40 on 8 cores).
 
 Figures
 -------
@@ -413,7 +421,7 @@ Status
 ------
 
 Built: the three bus-functional models, the job-queue driver with output order, cropping, the YUV file and the
-ffmpeg and model comparisons, the tests above, the two figures and the Verilator build.
+ffmpeg and model comparisons, the tests above, the two figures, the damage campaign and the Verilator build.
 
 The testbench was first run against a behavioural stand-in kept outside the repository, with deliberate faults
 in it, to see each control test fail on its fault. Against the design, ``make test-top`` passes every test
@@ -422,10 +430,22 @@ top level in about two thirds of the tests, and the others are design mismatches
 ``make top-verilate`` builds the testbench and the design in Verilator in about 16 minutes on 8 cores and
 passes the register test. No coverage has been collected.
 
+The tests added with the damage campaign were run one by one in the simulator against the design. These pass:
+streams_16_isolation, small_streams_4_isolation, class_syntax_range, class_cabac_offset, class_param_set,
+damage_model, lost_header, same_tag, trail_n_reference, bus_data, desc_loop, regs and unmapped. These fail and
+stand in the known-issues list with the reason: class_end_of_slice, class_rbsp_leftover, class_unsupported,
+class_ref_missing, class_slice_order, duplicate_first_slice, ctu_watchdog and regs_job_record. The whole CI suite
+has not been run in one go since.
+
 Not built
 ---------
 
 The model gives no completion fields beyond POC, damaged, concealed and PicOutputFlag, so the DPB slot, release
-mask, reorder and latency fields are checked only through the output order. The CTU watchdog, FATAL, commit and
-completion in one cycle, a pop in the cycle of a push, end-of-sequence NAL units, and the damage campaign of the
-requirements have no test yet.
+mask, reorder and latency fields are checked only through the output order. FATAL, commit and completion in one
+cycle, a pop in the cycle of a push, end-of-sequence NAL units, a full error FIFO during damage, a directed slice
+that runs over the next slice's address and a directed enlarged SPS have no test yet. No byte edit raises
+CTU_BITS (the largest CTU of the intra QP 22 clips takes about a tenth of the limit), so that class has no
+top-level test; it needs a writer stream with very large coefficient levels. The model does not write the tiled
+reference copy, which no test reads back yet, and ``+check_ref_reads`` stays off until the design reads
+references from the copy only. The source unit and detail byte of a record are compared nowhere, as the model
+gives neither.

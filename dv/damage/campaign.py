@@ -1,11 +1,8 @@
 #!/usr/bin/env python3
-"""Runs damaged streams at the top level and measures detection, location and recovery.
+"""Runs damaged streams at the top level and scores them against the reference model and ffmpeg.
 
-usage: campaign.py --seed N --count N --out DIR [--per-kind K] [--sims N] [--batch N] [--name NAME]
-
-The streams come from generate.py. Each is decoded by the reference model with the same job boundaries, then the
-testbench runs them in batches (+test=campaign), several simulations at once. The figures and the misses are
-printed at the end and written to DIR/NAME.txt. With --per-kind only the first K streams of each damage kind run.
+usage: campaign.py --out DIR [--seed N] [--count N] [--per-kind K] [--sims N] [--batch N] [--name NAME]
+                   [--known KEY] [--score-only]
 """
 import argparse
 import json
@@ -180,7 +177,13 @@ def model_pictures(out, name):
 class Score:
     def __init__(self):
         self.count = {}
+        self.kinds = {}
         self.misses = []
+
+    def kind(self, kind, column, passed):
+        row = self.kinds.setdefault(kind, {})
+        hit, total = row.get(column, (0, 0))
+        row[column] = (hit + (1 if passed else 0), total + 1)
 
     def add(self, figure, passed):
         hit, total = self.count.get(figure, (0, 0))
@@ -292,6 +295,8 @@ def score_stream(entry, log, out, score):
         picture = target["poc"]
         score.add("damaged slices flagged", bool(design))
         score.add("damaged slices flagged by the model", bool(expected))
+        score.kind(entry["kind"], "flagged", bool(design))
+        score.kind(entry["kind"], "model", bool(expected))
         if not design:
             why = "no record for the damaged slice"
             why += "; the model raises %s" % expected[0]["class"] if expected else "; the model raises none either"
@@ -304,6 +309,7 @@ def score_stream(entry, log, out, score):
         else:
             near = abs(first["ctu"] - target["ctu"]) <= 2
             score.add("flagged slices with the first record within 2 CTUs", near)
+            score.kind(entry["kind"], "near", near)
             if not near:
                 score.miss(entry, picture, target["nal_offset"], "first record %s at CTU %d, damage starts at CTU %d"
                            % (first["class"], first["ctu"], target["ctu"]))
@@ -333,6 +339,7 @@ def compare_outputs(entry, log, out, jobs, data, by_tag, tag_job, pictures, scor
     design_yuv = os.path.join(out, "sim", log["batch"], "out", name + ".yuv")
     design = open(design_yuv, "rb").read() if os.path.exists(design_yuv) else b""
     decoded_tags = [c["tag"] for c in log["completions"] if c["status"] == 0]
+    model_yuv = open(os.path.join(out, "model", name, "out.yuv"), "rb").read()
     for o in log["outputs"]:
         c = by_tag.get(o["tag"])
         j = tag_job.get(o["tag"])
@@ -354,8 +361,15 @@ def compare_outputs(entry, log, out, jobs, data, by_tag, tag_job, pictures, scor
         ok = seen == reference
         score.add("undamaged pictures equal to ffmpeg's", ok)
         if not ok:
-            score.miss(entry, o["poc"], "-", "picture not marked damaged differs from ffmpeg's picture of the "
-                       "clean stream" if seen else "picture missing from the output file")
+            model = model_yuv[o["index"] * size:(o["index"] + 1) * size]
+            if not seen:
+                why = "picture missing from the output file"
+            elif model != reference:
+                why = ("picture not marked damaged differs from ffmpeg's picture of the clean stream, and so does "
+                       "the model's: no check of the specification finds this damage")
+            else:
+                why = "picture not marked damaged differs from ffmpeg's picture of the clean stream"
+            score.miss(entry, o["poc"], "-", why)
 
 
 def main():
@@ -370,10 +384,14 @@ def main():
     parser.add_argument("--model", default=os.path.join(ROOT, "build/model/nv_model"))
     parser.add_argument("--top-ref", default=os.path.join(ROOT, "build/top/ref"))
     parser.add_argument("--known", default="")
+    parser.add_argument("--score-only", action="store_true", help="score the logs of an earlier run again")
     args = parser.parse_args()
     out = os.path.abspath(args.out)
     start = time.time()
 
+    if args.score_only:
+        rescore(args, out, start)
+        return
     generated = run([sys.executable, os.path.join(ROOT, "dv/damage/generate.py"), "--seed", str(args.seed),
                      "--count", str(args.count), "--out", out, "--cases", os.path.join(ROOT, "dv/tests/cases"),
                      "--model", args.model, "--known", os.path.join(ROOT, "dv/known_issues")], text=True)
@@ -388,6 +406,7 @@ def main():
 
     score = Score()
     usable = []
+    prepared = []
     for entry in entries:
         problem = prepare(entry, out, args.model, args.top_ref)
         if problem:
@@ -395,6 +414,7 @@ def main():
             score.miss(entry, "-", "-", problem)
         else:
             usable.append(entry)
+    open(os.path.join(out, args.name + ".streams"), "w").write("".join(e["name"] + "\n" for e in usable))
 
     limits = {e["name"]: e["job_limit"] or JOB_LIMIT for e in usable}
     batches = [[e["name"] for e in usable[i:i + args.batch]] for i in range(0, len(usable), args.batch)]
@@ -407,9 +427,24 @@ def main():
         for stream_name, log in parse_log(os.path.join(folder, "sim.log")).items():
             log["batch"] = os.path.basename(folder)
             logs[stream_name] = log
+    report(args, out, score, usable, logs, entries, len(batches), time.time() - start)
+
+
+def rescore(args, out, start):
+    entries = {e["name"]: e for e in (json.loads(line) for line in open(os.path.join(out, "manifest.jsonl")))}
+    usable = [entries[n.strip()] for n in open(os.path.join(out, args.name + ".streams")) if n.strip()]
+    logs = {}
+    folders = sorted(os.listdir(os.path.join(out, "sim")))
+    for folder in folders:
+        for stream_name, log in parse_log(os.path.join(out, "sim", folder, "sim.log")).items():
+            log["batch"] = folder
+            logs[stream_name] = log
+    report(args, out, Score(), usable, logs, usable, len(folders), time.time() - start)
+
+
+def report(args, out, score, usable, logs, entries, batches, elapsed):
     for entry in usable:
         score_stream(entry, logs.get(entry["name"]), out, score)
-    elapsed = time.time() - start
 
     targets = {
         "damaged slices flagged": 0.95,
@@ -423,7 +458,7 @@ def main():
         "streams run to their end": 1.0,
     }
     lines = ["damage campaign %s: seed %d, %d streams, %d simulations of %d streams, %d at a time, %.0f s" % (
-        args.name, args.seed, len(entries), len(batches), args.batch, args.sims, elapsed)]
+        args.name, args.seed, len(entries), batches, args.batch, args.sims, elapsed)]
     missed = 0
     for figure, (hit, total) in sorted(score.count.items()):
         ratio = hit / total if total else 0.0
@@ -437,6 +472,13 @@ def main():
             figure, 100 * ratio, hit, total, 100 * target, "MET" if met else "MISSED"))
     if "watchdog expiries handled within 20,000 cycles" not in score.count:
         lines.append("FIGURE watchdog expiries handled within 20,000 cycles: no expiry seen")
+    lines.append("per kind: damaged slices flagged, flagged by the model, first record within 2 CTUs")
+    for kind, row in sorted(score.kinds.items()):
+        cells = []
+        for column in ("flagged", "model", "near"):
+            hit, total = row.get(column, (0, 0))
+            cells.append("%d of %d" % (hit, total))
+        lines.append("  %-18s %-12s %-12s %s" % (kind, cells[0], cells[1], cells[2]))
     lines.append("misses (%d):" % len(score.misses))
     lines += ["  " + m for m in score.misses]
     report = "\n".join(lines) + "\n"
