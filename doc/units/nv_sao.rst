@@ -105,6 +105,7 @@ Status
 
 Built: SAO, NV12 and P010 write-out, the tiled reference copy, the motion-field write, watermarks and pic_done,
 for CTB sizes 16, 32 and 64, with several tile columns and rows.
+
 ``make test-sao`` takes one picture of a clip of the project's test cases from the reference model's dumps
 (``make top-model-refs``): the deblocked picture goes in as nv_dbf would write it, with the CTB records of the
 lf dump and the PCM and bypass blocks as the mask, and the model's SAO picture is expected, in the output and in
