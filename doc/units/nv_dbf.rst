@@ -105,7 +105,8 @@ Built: the whole unit as described, for CTB sizes 16, 32 and 64 and 8- and 10-bi
 columns and rows.
 
 ``make test-dbf`` feeds one picture of a clip of the project's test cases from the reference model's dumps
-(slices, lf, edges and the reconstructed picture, as written by ``make top-model-refs``) and compares every
+(slices, lf, edges and the reconstructed picture, which the testbench has the model write when the test
+starts) and compares every
 deblocked sample with the model's deblocked picture of the same dump. Every sample must be written exactly once
 and the CTUs must leave in stream order. The pictures are picture 2 of writer_qp_delta (10 bits, QpY down to -12
 and large steps, which fails with the earlier 13-bit filter arithmetic), intra10_64x64, intra8_200x120 with 60 %

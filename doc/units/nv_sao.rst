@@ -106,8 +106,8 @@ Status
 Built: SAO, NV12 and P010 write-out, the tiled reference copy, the motion-field write, watermarks and pic_done,
 for CTB sizes 16, 32 and 64, with several tile columns and rows.
 
-``make test-sao`` takes one picture of a clip of the project's test cases from the reference model's dumps
-(``make top-model-refs``): the deblocked picture goes in as nv_dbf would write it, with the CTB records of the
+``make test-sao`` takes one picture of a clip of the project's test cases from the reference model's dumps,
+which the testbench has the model write when the test starts: the deblocked picture goes in as nv_dbf would write it, with the CTB records of the
 lf dump and the PCM and bypass blocks as the mask, and the model's SAO picture is expected, in the output and in
 the reference copy. The pictures cover 8 and 10 bits, CTB sizes 16, 32 and 64 with partial CTBs at the right
 and bottom edges (intra8_200x120, b10_sao_tmvp), dependent slices, PCM and bypass blocks, WPP, concealed CTUs,

@@ -106,3 +106,36 @@ task automatic read_planes(input string path, input int depth, ref int samples[3
   end
   $fclose(file);
 endtask
+
+// the model's dumps of +clip (damaged first with +damage=MODE:UNIT) into folder +dump, made by the model
+// at test time
+task automatic run_model(output string dir);
+  string clip;
+  string damage;
+  string model_clip;
+  dir = "";
+  if (!$value$plusargs("clip=%s", clip) || !$value$plusargs("dump=%s", dir)) begin
+    $error("a model test needs +clip and +dump");
+    errors++;
+    return;
+  end
+  model_clip = clip;
+  if ($value$plusargs("damage=%s", damage)) begin
+    int colon = -1;
+    for (int k = 0; k < damage.len(); k++) begin
+      if (damage[k] == ":") colon = k;
+    end
+    model_clip = {dir, ".hevc"};
+    if (colon < 0 || $system($sformatf("python3 ../../dv/top/damage_clip.py %s %s %s %s", clip, model_clip,
+                                       damage.substr(0, colon - 1), damage.substr(colon + 1, damage.len() - 1))) != 0) begin
+      $error("no damaged copy of %s made with %s", clip, damage);
+      errors++;
+      return;
+    end
+  end
+  if ($system($sformatf("../../dv/mvd/model_dump.sh %s %s %s", model_clip, dir,
+                        model_clip == clip ? "" : "damaged")) != 0) begin
+    $error("the reference model did not run on %s", model_clip);
+    errors++;
+  end
+endtask

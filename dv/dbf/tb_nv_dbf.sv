@@ -150,17 +150,14 @@ module tb_nv_dbf;
     dbk_ready = 1'b0;
 
     // one picture of a clip, expected samples from the reference model's deblocked picture
-    if (!$value$plusargs("model=%s", model_dir)) begin
-      $display("TEST FAILED: no +model directory given");
-      $finish;
-    end
+    run_model(model_dir);
     if (!$value$plusargs("pic=%d", model_picture)) model_picture = 0;
     load_model_picture(model_dir, model_picture, '0);
     width_ctbs = (width + size - 1) / size;
     height_ctbs = (height + size - 1) / size;
     $display("model dumps %s, picture %0d", model_dir, model_picture);
     if (errors != 0) begin
-      $display("TEST FAILED: the model's dumps could not be read (make top-model-refs writes them)");
+      $display("TEST FAILED: no dumps of the reference model");
       $finish;
     end
 

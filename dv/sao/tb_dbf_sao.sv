@@ -187,10 +187,7 @@ module tb_dbf_sao;
     mfw_rsp = '0;
 
     // one picture of a clip: the model's reconstructed picture and streams in, its SAO picture expected
-    if (!$value$plusargs("model=%s", model_dir)) begin
-      $display("TEST FAILED: no +model directory given");
-      $finish;
-    end
+    run_model(model_dir);
     if (!$value$plusargs("pic=%d", model_picture)) model_picture = 0;
     host = '0;
     host.job = job_t'(3);
@@ -209,7 +206,7 @@ module tb_dbf_sao;
     $display("model dumps %s, picture %0d: %0dx%0d CTB %0d, %0d-bit", model_dir, model_picture, width, height,
              size, bd_luma);
     if (errors != 0) begin
-      $display("TEST FAILED: the model's dumps could not be read (make top-model-refs writes them)");
+      $display("TEST FAILED: no dumps of the reference model");
       $finish;
     end
 

@@ -378,13 +378,14 @@ module tb_nv_sao;
     pic_rsp = '0;
     mfw_rsp = '0;
 
-    if ($value$plusargs("model=%s", model_dir)) begin
+    if ($test$plusargs("clip=")) begin
+      run_model(model_dir);
       // one picture of a clip: the model's deblocked picture in, its SAO picture expected
       if (!$value$plusargs("pic=%d", model_picture)) model_picture = 0;
       load_model_picture(model_dir, model_picture);
       $display("model dumps %s, picture %0d", model_dir, model_picture);
       if (errors != 0) begin
-        $display("TEST FAILED: the model's dumps could not be read (make top-model-refs writes them)");
+        $display("TEST FAILED: no dumps of the reference model");
         $finish;
       end
     end else begin
