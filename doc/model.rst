@@ -407,8 +407,8 @@ differ only after the in-loop filters (with the filters off the model matches ff
        pcm_loop_filter_disabled_flag and pcm_flag are both 1 or whose cu_transquant_bypass_flag is 1, for
        every colour component. The model leaves them unchanged and matches libde265 on writer_pcm_bypass.
    * - writer_slices_dependent
-     - the slice-flag rule above, and one Cb and one Cr sample at a CTB corner
-   * - writer_ctb16 (also)
+     - the slice-flag rule above, and one Cb and one Cr sample at a CTB corner (the case below)
+   * - writer_ctb16, writer_slices_dependent
      - chroma SAO at a few corners of 8x8 chroma CTBs (16x16 CTBs), in the last chroma column or the last two
        chroma rows. The model matches libde265 there. No clause has been tied to this difference, and streams
        with 16x16 CTBs and chroma SAO off match ffmpeg.
