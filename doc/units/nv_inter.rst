@@ -54,8 +54,8 @@ block table         16 blocks: geometry, weights, lists, footprints, registers
                     each job holds
 list 0 buffers      list 0 result of a bi-predicted block at        64 x 136 bit (luma), 32 x 136 bit
                     17-bit precision                                (chroma)
-PU buffers          weighted samples of two PUs                     1024 x 80 bit (luma), 512 x 80 bit
-                                                                    (chroma)
+PU buffers          weighted samples of up to eight PUs, 128 luma   1024 x 80 bit (luma), 512 x 80 bit
+                    rows of 8 beats                                 (chroma)
 weights             ``weight_t`` of the slice, index 16 x list +    32 x 62 bit
                     ref_idx
 =================== =============================================== =====================================
@@ -99,27 +99,34 @@ plane reads a row only once both lines of the row are ready. ``p_unlocked_by_row
 locked when a job ends.
 
 Lines held by blocks other than the oldest unfiltered block (young lines: a lock count above the oldest block's
-own holds of the line) are capped at 128 - 56 = 72 in all and at 16 - 8 = 8 in any set, 56 being the largest
-footprint of a block and 8 the most it takes in one set (at most 2 columns by 2 rows of one parity per list and
-plane). The lookup of a young block waits before it takes a line that would become young beyond either cap. The
-lookup of the oldest block never waits for the caps.
+own holds of the line) are capped by the needs of the blocks ahead. The need of a block is worked out from its
+footprints when it is looked up. Its set need is, for the worse plane, the sum over its lists of the tiles of one
+column and row parity, (n + 1) / 2 x (m + 1) / 2 rounded down for a footprint of n by m tiles, and its total need
+is the number of tiles of all its footprints. Both are at most 8 and 56. Before a young block walks its tiles, the
+lookup takes the largest set need and the largest total need of the other blocks in the table, and the block then
+waits before it takes a line that would make the young lines more than 16 minus that set need in its set or more
+than 128 minus that total need in all. The lookup of the oldest block never waits for the caps. A bi-predicted
+8x8 block needs 2 lines a set and at most 16 in all, so the caps are 14 and 112 where such blocks are ahead,
+against 8 and 72 for blocks of 32x16.
 
 The unit cannot deadlock:
 
 * blocks are looked up, filtered and read out in the order of the mv stream, and no step of a block waits for a
   later block;
-* the oldest block finds a free way for every miss, because in a set it needs at most 8 lines besides the ones it
-  holds and the young lines leave at least 8 ways that only it can hold or that are unlocked
+* the oldest block finds a free way for every miss. Every young line that it does not hold was taken by a block
+  behind it under a cap that left its set need free, and lines are only released in between. In a set it needs
+  at most its set need, counting the lines it holds, so the free ways cover its misses
   (``p_oldest_finds_line``);
 * a young block that waits for the caps or for a way waits for older blocks to release lines, and they need
   nothing from it: their reads are queued ahead of its own and their fills complete;
 * the miss queue drains as long as IDs have credits, which fills return, and the watermark of a reference being
   written only rises, since its writer is downstream and fed by blocks already filtered;
 * a filter path waits for the lines of the block at its head, which are locked and being filled, and for the
-  read-out to finish the PU two before its block's PU, which needs only nv_intra to take the ipred stream.
+  read-out to free rows of the PU buffers, which needs only nv_intra to take the ipred stream.
 
-``p_young_cap`` and ``p_young_set_cap`` check the caps every cycle, ``p_victim_free`` that a miss never takes a
-locked line, and ``p_unlock_held`` that no line is unlocked before it is ready.
+``p_young_cap`` and ``p_young_set_cap`` check every cycle that the young lines leave the oldest block's own needs
+free, ``p_need_bound`` that no need exceeds 8 and 56, ``p_victim_free`` that a miss never takes a locked line,
+and ``p_unlock_held`` that no line is unlocked before it is ready.
 
 Filters and weighting
 ~~~~~~~~~~~~~~~~~~~~~
@@ -153,9 +160,13 @@ picture.
 PU buffers and read-out
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The PU buffers of each plane have two halves, used by alternate PUs. A filter path starts a block only when its
-PU is at most one ahead of the PU being read out, and the read-out sends a PU once both paths have finished its
-last block. Blocks of later PUs are looked up while earlier PUs are filtered and read out.
+The PU buffers form a ring of 128 luma rows of 8 beats (64 rows in the chroma buffer). The sequencer gives each
+PU its height in rows, starting where the previous PU ended, so the buffers hold two 64x64 PUs or sixteen 8x8
+PUs. A PU's beat of row r and strip i is at row (base + r) mod 128 (CbCr at (base / 2 + r) mod 64). A filter path
+starts a block only when its PU ends within 128 rows of the first row not yet given back by the read-out and is at
+most seven PUs ahead of the PU being read out, which keeps one finished bit per plane for each of eight PUs. The
+read-out sends a PU once both paths have finished its last block and then gives back its rows. Blocks of later
+PUs are looked up while earlier PUs are filtered and read out.
 
 ============ =================================================================================================
 record       content

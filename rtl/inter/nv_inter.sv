@@ -131,11 +131,14 @@ module nv_inter #(
   logic [DPB_SIZE-1:0]    release_valid_r;
   pic_id_t [DPB_SIZE-1:0] release_id_r;
 
-  // PU buffers are used in turn, so a PU is filtered only once the read-out has finished the PU two before it
-  logic [4:0] pu_seq_r;
-  logic [4:0] pu_freed_r;
-  logic       pu_free;
-  logic       pu_free_half;
+  // PU buffer rows are taken in PU order and given back by the read-out in the same order
+  logic [4:0]           pu_seq_r;
+  logic [4:0]           pu_freed_r;
+  logic [PU_ROW_W-1:0]  pu_row_r;
+  logic [PU_ROW_W-1:0]  pu_row_freed_r;
+  logic                 pu_free;
+  logic [6:0]           pu_free_rows;
+  logic [PU_SLOT_W-1:0] pu_free_slot;
 
   // blocks of the PU, 32x16 luma at most
   logic       block_push;
@@ -159,7 +162,8 @@ module nv_inter #(
     pu_y = (Y_W'(ctu_r.ctb_y) << pic.log2_ctb) + Y_W'(pu_r.y);
     block_nxt                  = '0;
     block_nxt.pu_seq           = pu_seq_r;
-    block_nxt.half             = pu_seq_r[0];
+    block_nxt.pu_base          = pu_row_r[6:2];
+    block_nxt.pu_end           = pu_row_r + PU_ROW_W'(pu_r.h);
     block_nxt.last_of_pu       = last_col && last_row;
     block_nxt.x                = bx_r;
     block_nxt.y                = by_r;
@@ -306,7 +310,8 @@ module nv_inter #(
         if (out_q_ready) begin
           out_q_push       = 1'b1;
           out_q_data.is_pu = 1'b1;
-          out_q_data.half  = pu_seq_r[0];
+          out_q_data.pu_slot = pu_seq_r[PU_SLOT_W-1:0];
+          out_q_data.pu_base = pu_row_r[6:2];
           out_q_data.rec   = '{kind: K_DATA, beat_kind: IPRED_PU, payload: SAMPLE_PAYLOAD_W'(pu_head)};
           state_nxt        = I_BLOCKS;
         end
@@ -331,6 +336,8 @@ module nv_inter #(
       release_held_r <= 1'b0;
       pu_seq_r       <= '0;
       pu_freed_r     <= '0;
+      pu_row_r       <= '0;
+      pu_row_freed_r <= '0;
     end else begin
       state_r <= state_nxt;
       if (state_r == I_RELEASE && block_push) begin
@@ -339,10 +346,12 @@ module nv_inter #(
         release_held_r <= 1'b0;
       end
       if (pu_free) begin
-        pu_freed_r <= pu_freed_r + 1'b1;
+        pu_freed_r     <= pu_freed_r + 1'b1;
+        pu_row_freed_r <= pu_row_freed_r + PU_ROW_W'(pu_free_rows);
       end
       if (state_r == I_BLOCKS && block_push && last_col && last_row) begin
         pu_seq_r <= pu_seq_r + 1'b1;
+        pu_row_r <= pu_row_r + PU_ROW_W'(pu_r.h);
       end
     end
   end
@@ -445,10 +454,10 @@ module nv_inter #(
   );
 
   // luma and chroma paths: each filters the blocks in order, list 0 then list 1
-  logic [1:0]                      luma_done_r;
-  logic [1:0]                      chroma_done_r;
+  logic [PU_WINDOW-1:0]            luma_done_r;
+  logic [PU_WINDOW-1:0]            chroma_done_r;
   logic [1:0]                      plane_done;
-  logic [1:0]                      plane_half;
+  logic [1:0][PU_SLOT_W-1:0]       plane_slot;
   logic [1:0][LANES*SAMPLE_W-1:0]  final_q;
   logic                            luma_rd_en;
   logic [$clog2(FINAL_LUMA_DEPTH)-1:0]   luma_rd_addr;
@@ -472,6 +481,7 @@ module nv_inter #(
     logic                  list;
     logic                  bi;
     logic                  last_list;
+    logic                  pu_room;
     logic                  start;
     logic                  filter_busy;
     logic                  reads_done;
@@ -492,7 +502,8 @@ module nv_inter #(
     assign fp        = slot_fp[slot_r][list][p];
     assign bi        = blk.l0.used && blk.l1.used;
     assign last_list = list || !blk.l1.used;
-    assign start     = slot_ready[p][slot_r] && !filter_busy && job_ready && 5'(blk.pu_seq - pu_freed_r) < 5'd2;
+    assign pu_room   = 5'(blk.pu_seq - pu_freed_r) < 5'(PU_WINDOW) && PU_ROW_W'(blk.pu_end - pu_row_freed_r) <= PU_ROW_W'(PU_ROWS);
+    assign start     = slot_ready[p][slot_r] && !filter_busy && job_ready && pu_room;
 
     always_comb begin
       logic [3:0]  bit_depth;
@@ -534,7 +545,8 @@ module nv_inter #(
       wjob            = '0;
       wjob.first      = bi && !list;
       wjob.second     = bi && list;
-      wjob.half       = blk.half;
+      wjob.pu_slot    = blk.pu_seq[PU_SLOT_W-1:0];
+      wjob.row0       = p == 1 ? 7'(6'(blk.y >> 1) + {blk.pu_base, 1'b0}) : 7'(blk.y) + {blk.pu_base, 2'b0};
       wjob.x          = blk.x;
       wjob.y          = blk.y;
       wjob.plane_done = blk.last_of_pu && last_list;
@@ -620,7 +632,7 @@ module nv_inter #(
       .i_values(f_values),
       .i_done(f_done),
       .o_plane_done(plane_done[p]),
-      .o_plane_half(plane_half[p]),
+      .o_plane_slot(plane_slot[p]),
       .i_rd_en(p == 1 ? chroma_rd_en : luma_rd_en),
       .i_rd_addr(p == 1 ? FINAL_W'(chroma_rd_addr) : FINAL_W'(luma_rd_addr)),
       .o_rd_data(final_q[p]),
@@ -663,16 +675,16 @@ module nv_inter #(
       luma_done_r   <= '0;
       chroma_done_r <= '0;
     end else begin
-      for (int h = 0; h < 2; h++) begin
-        if (plane_done[0] && plane_half[0] == h[0]) begin
-          luma_done_r[h] <= 1'b1;
-        end else if (pu_free && pu_free_half == h[0]) begin
-          luma_done_r[h] <= 1'b0;
+      for (int i = 0; i < PU_WINDOW; i++) begin
+        if (plane_done[0] && plane_slot[0] == PU_SLOT_W'(i)) begin
+          luma_done_r[i] <= 1'b1;
+        end else if (pu_free && pu_free_slot == PU_SLOT_W'(i)) begin
+          luma_done_r[i] <= 1'b0;
         end
-        if (plane_done[1] && plane_half[1] == h[0]) begin
-          chroma_done_r[h] <= 1'b1;
-        end else if (pu_free && pu_free_half == h[0]) begin
-          chroma_done_r[h] <= 1'b0;
+        if (plane_done[1] && plane_slot[1] == PU_SLOT_W'(i)) begin
+          chroma_done_r[i] <= 1'b1;
+        end else if (pu_free && pu_free_slot == PU_SLOT_W'(i)) begin
+          chroma_done_r[i] <= 1'b0;
         end
       end
     end
@@ -687,7 +699,8 @@ module nv_inter #(
     .i_luma_done(luma_done_r),
     .i_chroma_done(chroma_done_r),
     .o_free(pu_free),
-    .o_free_half(pu_free_half),
+    .o_free_slot(pu_free_slot),
+    .o_free_rows(pu_free_rows),
     .o_luma_rd_en(luma_rd_en),
     .o_luma_rd_addr(luma_rd_addr),
     .i_luma_rd_data(final_q[0]),
@@ -715,8 +728,8 @@ module nv_inter #(
 
   // a plane of a PU is never finished over one the read-out has not yet sent
   property p_done_free;
-    @(posedge i_clk) disable iff (!i_rst_n) (plane_done[0] |-> !luma_done_r[plane_half[0]])
-      and (plane_done[1] |-> !chroma_done_r[plane_half[1]]);
+    @(posedge i_clk) disable iff (!i_rst_n) (plane_done[0] |-> !luma_done_r[plane_slot[0]])
+      and (plane_done[1] |-> !chroma_done_r[plane_slot[1]]);
   endproperty
   assert property (p_done_free);
 
@@ -725,6 +738,12 @@ module nv_inter #(
     @(posedge i_clk) disable iff (!i_rst_n) 5'(pu_seq_r - pu_freed_r) <= 5'd17;
   endproperty
   assert property (p_pu_window);
+
+  // the read-out gives back no more rows than were taken
+  property p_pu_rows;
+    @(posedge i_clk) disable iff (!i_rst_n) PU_ROW_W'(pu_row_r - pu_row_freed_r) <= PU_ROW_W'(17 * 64);
+  endproperty
+  assert property (p_pu_rows);
 `endif
 
 endmodule

@@ -239,6 +239,66 @@ module nv_inter_cache
 
   assign line = {set, hit ? hit_way : victim_way};
 
+  // lines a block can need in one set and in all, from its footprints
+  logic [3:0]           need_set_r [BLOCK_SLOTS];
+  logic [5:0]           need_total_r [BLOCK_SLOTS];
+  logic [3:0]           need_set_nxt;
+  logic [5:0]           need_total_nxt;
+  logic [3:0]           older_set_max;
+  logic [5:0]           older_total_max;
+  logic [WAY_W:0]       set_cap_r;
+  logic [LINE_W:0]      total_cap_r;
+
+  always_comb begin
+    need_total_nxt = '0;
+    need_set_nxt   = '0;
+    for (int p = 0; p < 2; p++) begin
+      logic [3:0] plane_set;
+      plane_set = '0;
+      for (int l = 0; l < 2; l++) begin
+        if (fp_r[cur_r][l][p].used) begin
+          plane_set      += 4'(3'(fp_r[cur_r][l][p].cols[1] + 1'b1) * 3'(fp_r[cur_r][l][p].rows[1] + 1'b1));
+          need_total_nxt += 6'(3'(fp_r[cur_r][l][p].cols + 1'b1) * 3'(fp_r[cur_r][l][p].rows + 1'b1));
+        end
+      end
+      if (plane_set > need_set_nxt) begin
+        need_set_nxt = plane_set;
+      end
+    end
+  end
+
+  // a young block leaves room in every set for the largest need of the blocks ahead of it, because any of them
+  // becomes the oldest before it and then looks up without waiting for the caps
+  always_comb begin
+    older_set_max   = '0;
+    older_total_max = '0;
+    for (int k = 0; k < BLOCK_SLOTS; k++) begin
+      if (slot_valid_r[k] && SLOT_IDX_W'(k) != cur_r) begin
+        if (need_set_r[k] > older_set_max) begin
+          older_set_max = need_set_r[k];
+        end
+        if (need_total_r[k] > older_total_max) begin
+          older_total_max = need_total_r[k];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == L_IDLE && i_block_valid && o_block_ready) begin
+      need_set_r[head_r]   <= 4'(SET_FOOTPRINT);
+      need_total_r[head_r] <= 6'(FOOTPRINT_MAX);
+    end
+    if (state_r == L_PRODUCT) begin
+      need_set_r[cur_r]   <= need_set_nxt;
+      need_total_r[cur_r] <= need_total_nxt;
+    end
+    if (state_r == L_START) begin
+      set_cap_r   <= (WAY_W + 1)'(WAYS) - (WAY_W + 1)'(older_set_max);
+      total_cap_r <= (LINE_W + 1)'(LINES) - (LINE_W + 1)'(older_total_max);
+    end
+  end
+
   // young lines per set are registered, so the lookup adds the line it took in the last cycle
   logic [LINES-1:0]     young_line;
   logic [WAY_W:0]       young_set_r [SETS];
@@ -260,8 +320,7 @@ module nv_inter_cache
   assign young_set_now   = young_set_r[set] + (WAY_W + 1)'(took_young_r && took_set_r == set);
   assign young_total_now = young_total_r + (LINE_W + 1)'(took_young_r);
   assign new_young       = cur_young && (!hit || !young_line[line]);
-  assign cap_stall       = new_young && (young_total_now >= (LINE_W + 1)'(YOUNG_CAP)
-                                         || young_set_now >= (WAY_W + 1)'(YOUNG_SET_CAP));
+  assign cap_stall       = new_young && (young_total_now >= total_cap_r || young_set_now >= set_cap_r);
   assign tile_done       = state_r == L_TILE && !cap_stall && (hit || (victim_found && miss_ready));
   assign miss_push       = tile_done && !hit;
   assign tile_last       = tile_col_r == cur_fp.cols && tile_row_r == cur_fp.rows;
@@ -829,13 +888,21 @@ module nv_inter_cache
   end
 
   property p_young_cap;
-    @(posedge i_clk) disable iff (!i_rst_n) young_count <= (LINE_W + 1)'(YOUNG_CAP);
+    @(posedge i_clk) disable iff (!i_rst_n) slot_valid_r[tail_r] |->
+      young_count <= (LINE_W + 1)'(LINES) - (LINE_W + 1)'(need_total_r[tail_r]);
   endproperty
   assert property (p_young_cap);
 
+  property p_need_bound;
+    @(posedge i_clk) disable iff (!i_rst_n) state_r == L_PRODUCT |->
+      (need_total_nxt <= 6'(FOOTPRINT_MAX) && need_set_nxt <= 4'(SET_FOOTPRINT));
+  endproperty
+  assert property (p_need_bound);
+
   for (genvar s = 0; s < SETS; s++) begin : g_set_cap
     property p_young_set_cap;
-      @(posedge i_clk) disable iff (!i_rst_n) $countones(young_line[s * WAYS +: WAYS]) <= YOUNG_SET_CAP;
+      @(posedge i_clk) disable iff (!i_rst_n) slot_valid_r[tail_r] |->
+        $countones(young_line[s * WAYS +: WAYS]) <= WAYS - int'(need_set_r[tail_r]);
     endproperty
     assert property (p_young_set_cap);
   end

@@ -7,10 +7,11 @@ module nv_inter_out
   input  logic                                  i_job_valid,
   output logic                                  o_job_pop,
   input  out_job_t                              i_job,
-  input  logic [1:0]                            i_luma_done,
-  input  logic [1:0]                            i_chroma_done,
+  input  logic [PU_WINDOW-1:0]                  i_luma_done,
+  input  logic [PU_WINDOW-1:0]                  i_chroma_done,
   output logic                                  o_free,
-  output logic                                  o_free_half,
+  output logic [PU_SLOT_W-1:0]                  o_free_slot,
+  output logic [6:0]                            o_free_rows,
   output logic                                  o_luma_rd_en,
   output logic [$clog2(FINAL_LUMA_DEPTH)-1:0]   o_luma_rd_addr,
   input  logic [LANES*SAMPLE_W-1:0]             i_luma_rd_data,
@@ -29,26 +30,27 @@ module nv_inter_out
     O_PLANE
   } out_state_e;
 
-  out_state_e out_state_r;
-  ipred_pu_t  out_pu_r;
-  logic       out_half_r;
-  logic       out_chroma_r;
-  logic [5:0] out_row_r;
-  logic [2:0] out_strip_r;
-  logic       o1_valid_r;
-  logic       o1_last_r;
-  logic       o1_chroma_r;
-  logic [5:0] o1_row_r;
-  logic [2:0] o1_strip_r;
-  logic       out_stall;
-  logic       out_issue;
-  logic [5:0] out_rows;
-  logic [2:0] out_strips;
-  logic       out_last;
-  logic       plane_finish;
-  logic       read_chroma;
-  logic [5:0] read_row;
-  logic [2:0] read_strip;
+  out_state_e           out_state_r;
+  ipred_pu_t            out_pu_r;
+  logic [PU_SLOT_W-1:0] out_slot_r;
+  logic [4:0]           out_base_r;
+  logic                 out_chroma_r;
+  logic [5:0]           out_row_r;
+  logic [2:0]           out_strip_r;
+  logic                 o1_valid_r;
+  logic                 o1_last_r;
+  logic                 o1_chroma_r;
+  logic [5:0]           o1_row_r;
+  logic [2:0]           o1_strip_r;
+  logic                 out_stall;
+  logic                 out_issue;
+  logic [5:0]           out_rows;
+  logic [2:0]           out_strips;
+  logic                 out_last;
+  logic                 plane_finish;
+  logic                 read_chroma;
+  logic [5:0]           read_row;
+  logic [2:0]           read_strip;
 
   assign out_rows     = out_chroma_r ? 6'((out_pu_r.h >> 1) - 1'b1) : 6'(out_pu_r.h - 1'b1);
   assign out_strips   = 3'((out_pu_r.w - 1'b1) >> 3);
@@ -63,9 +65,9 @@ module nv_inter_out
   assign read_strip  = out_stall ? o1_strip_r : out_strip_r;
 
   assign o_luma_rd_en     = (out_issue || out_stall) && !read_chroma;
-  assign o_luma_rd_addr   = {out_half_r, read_row, read_strip};
+  assign o_luma_rd_addr   = {7'(7'(read_row) + {out_base_r, 2'b0}), read_strip};
   assign o_chroma_rd_en   = (out_issue || out_stall) && read_chroma;
-  assign o_chroma_rd_addr = {out_half_r, read_row[4:0], read_strip};
+  assign o_chroma_rd_addr = {6'(read_row + {out_base_r, 1'b0}), read_strip};
 
   always_comb begin
     o_job_pop = 1'b0;
@@ -98,7 +100,7 @@ module nv_inter_out
           end
         end
         O_WAIT: begin
-          if (i_luma_done[out_half_r] && i_chroma_done[out_half_r]) begin
+          if (i_luma_done[out_slot_r] && i_chroma_done[out_slot_r]) begin
             out_state_r <= O_PLANE;
           end
         end
@@ -120,7 +122,8 @@ module nv_inter_out
   always_ff @(posedge i_clk) begin
     if (o_job_pop) begin
       out_pu_r   <= ipred_pu_t'(i_job.rec.payload[$bits(ipred_pu_t)-1:0]);
-      out_half_r <= i_job.half;
+      out_slot_r <= i_job.pu_slot;
+      out_base_r <= i_job.pu_base;
     end
     if (out_state_r != O_PLANE || plane_finish) begin
       out_row_r   <= '0;
@@ -141,10 +144,11 @@ module nv_inter_out
   end
 
   assign o_free      = plane_finish && o1_chroma_r;
-  assign o_free_half = out_half_r;
+  assign o_free_slot = out_slot_r;
+  assign o_free_rows = out_pu_r.h;
 
   logic unused_bits;
-  assign unused_bits = ^{out_pu_r.x, out_pu_r.y, out_pu_r.last_in_cu, read_row[5]};
+  assign unused_bits = ^{out_pu_r.x, out_pu_r.y, out_pu_r.last_in_cu};
 
 `ifndef SYNTHESIS
   // the register slice takes a beat only when it has room

@@ -35,17 +35,19 @@ package nv_inter_pkg;
   // a block locks at most 16 luma and 12 chroma lines a list, and at most four a list in one set
   localparam int unsigned FOOTPRINT_MAX = 56;
   localparam int unsigned SET_FOOTPRINT = 8;
-  localparam int unsigned YOUNG_CAP     = LINES - FOOTPRINT_MAX;
-  localparam int unsigned YOUNG_SET_CAP = WAYS - SET_FOOTPRINT;
 
   localparam int unsigned REF_IDS     = 8;
   localparam int unsigned ID_CREDITS  = 6;
 
-  // prediction buffers of a PU, two PUs in turn
+  // PU buffers: a ring of 128 luma rows of 8 beats, each PU taking its height in rows
   localparam int unsigned FINAL_LUMA_DEPTH   = 1024;
   localparam int unsigned FINAL_CHROMA_DEPTH = 512;
   localparam int unsigned FIRST_LUMA_DEPTH   = 64;
   localparam int unsigned FIRST_CHROMA_DEPTH = 32;
+  localparam int unsigned PU_ROWS            = FINAL_LUMA_DEPTH / 8;
+  localparam int unsigned PU_ROW_W           = 11;
+  localparam int unsigned PU_WINDOW          = 8;
+  localparam int unsigned PU_SLOT_W          = $clog2(PU_WINDOW);
 
   typedef logic signed [INTER_W-1:0] inter_t;
   typedef inter_t [LANES-1:0]        inter_row_t;
@@ -68,7 +70,8 @@ package nv_inter_pkg;
   typedef struct packed {
     logic                    release_rec;
     logic [4:0]              pu_seq;
-    logic                    half;
+    logic [4:0]              pu_base;
+    logic [PU_ROW_W-1:0]     pu_end;
     logic                    last_of_pu;
     logic [5:0]              x;
     logic [5:0]              y;
@@ -129,7 +132,8 @@ package nv_inter_pkg;
   typedef struct packed {
     logic                    second;
     logic                    first;
-    logic                    half;
+    logic [PU_SLOT_W-1:0]    pu_slot;
+    logic [6:0]              row0;
     logic [5:0]              x;
     logic [5:0]              y;
     logic                    plane_done;
@@ -214,9 +218,10 @@ package nv_inter_pkg;
 
   // a record for the read-out: a framing record, or a PU header whose samples follow
   typedef struct packed {
-    logic       is_pu;
-    logic       half;
-    ipred_rec_t rec;
+    logic                 is_pu;
+    logic [PU_SLOT_W-1:0] pu_slot;
+    logic [4:0]           pu_base;
+    ipred_rec_t           rec;
   } out_job_t;
 
 endpackage

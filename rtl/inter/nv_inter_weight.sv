@@ -17,7 +17,7 @@ module nv_inter_weight
   input  inter_row_t                       i_values,
   input  logic                             i_done,
   output logic                             o_plane_done,
-  output logic                             o_plane_half,
+  output logic [PU_SLOT_W-1:0]             o_plane_slot,
   input  logic                             i_rd_en,
   input  logic [$clog2(FINAL_DEPTH)-1:0]   i_rd_addr,
   output logic [LANES*SAMPLE_W-1:0]        o_rd_data,
@@ -170,10 +170,9 @@ module nv_inter_weight
     end
     w3_job_r <= w2_job_r;
     if (CHROMA) begin
-      w3_addr_r <= FINAL_W'({w2_job_r.half, 5'(5'(w2_job_r.y >> 1) + 5'(w2_row_r)),
-                             3'(3'(w2_job_r.x >> 3) + 3'(w2_strip_r))});
+      w3_addr_r <= FINAL_W'({6'(6'(w2_job_r.row0) + 6'(w2_row_r)), 3'(3'(w2_job_r.x >> 3) + 3'(w2_strip_r))});
     end else begin
-      w3_addr_r <= FINAL_W'({w2_job_r.half, 6'(w2_job_r.y + 6'(w2_row_r)), 3'(3'(w2_job_r.x >> 3) + 3'(w2_strip_r))});
+      w3_addr_r <= FINAL_W'({7'(w2_job_r.row0 + 7'(w2_row_r)), 3'(3'(w2_job_r.x >> 3) + 3'(w2_strip_r))});
     end
   end
 
@@ -191,7 +190,7 @@ module nv_inter_weight
   );
 
   assign o_plane_done = w3_valid_r && w3_last_r && w3_job_r.plane_done;
-  assign o_plane_half = w3_job_r.half;
+  assign o_plane_slot = w3_job_r.pu_slot;
   assign o_idle       = job_count == '0 && !w1_valid_r && !w2_valid_r && !w3_valid_r;
 
   logic unused_bits;
