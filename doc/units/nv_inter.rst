@@ -234,14 +234,24 @@ whose pins were given 40 % and 60 % of the period: about 218,000 cells, 46,800 o
 met with 30 ps to spare by the synthesis estimate of the layout. The latest path runs from a filter's row
 counter through the clamp and the readiness check of stage 0 to a data RAM's read enable, so that stage is the
 first to split if layout misses. This is an estimate before layout,
-not a signed-off timing; the unit has not been placed and routed.
+not a signed-off timing; the unit has not been placed and routed. That synthesis predates the ring of PU buffer
+rows and the caps taken from the needs of the blocks ahead, which have not been synthesized. They add a 16-way
+maximum of 4-bit and 6-bit needs that is registered at the start of a block's walk, an 11-bit compare to the
+filter start of each path and a 7-bit add before the PU buffer addresses.
 
 At the top level, with nv_sao writing the tiled reference copy, the clips b10_hier_72x40, b10_sao_tmvp,
 b8_hier_200x120, p8_200x120 and writer_weighted of ``make test-top-full`` were run alone and match ffmpeg. The
-rest of that suite was not run with this unit. ``make perf-ctu`` gave 2,485 cycles per 64x64 CTU over the 24
-inter clips (856 CTUs, 167 pictures, every picture matching), over the 2,300 target. It reported a gap of 1,856
-cycles from one picture's last sample write to the next picture's first, about 14 % of the total, and the
-remaining cycles come to about 2,125 per CTU. Which unit sets the gap was not analysed.
+rest of that suite was not run with this unit. With the ring of PU buffer rows and the caps from the blocks'
+needs, b8_hier_200x120 and b10_hier_72x40 of that suite were run again and pass.
+
+``make perf-ctu`` gave 2,485.1 cycles per 64x64 CTU over the 24 inter clips (856 CTUs, 167 pictures, every
+picture matching) before those two changes, over the 2,300 target, and that is the best figure measured. It
+reported a gap of 1,856 cycles from one picture's last sample write to the next picture's first, about 14 % of
+the total, and the remaining cycles come to about 2,125 per CTU. Which unit sets the gap was not analysed. After
+the changes, ``make perf-ctu`` was started once and the simulator was stopped by the machine running out of
+memory after 3 of the 24 clips (157,870 cycles), so it printed no figure. The target is missed after a second
+attempt. The unit figures below suggest the per-CTU part drops where blocks are small, while the gap between
+pictures is untouched.
 
 ``make test-inter`` runs the unit testbench under its memory model (reads returned after 50 to 400 cycles, in
 order per ID and out of order between IDs, 20 % backpressure on requests and on the ipred stream). Expected
@@ -253,15 +263,16 @@ for the clips. The figures are the cycles from the first record to the last samp
 test             case                                                         cycles    tile reads a CTB
                                                                               a CTB
 ================ ============================================================ ========= =====================
-perf_bi16        sixteen 16x16 bi-predicted PUs, one motion for all           2,180     125
-perf_bi8         sixty-four 8x8 bi-predicted PUs, fractional motion           2,622     127
-perf_pu64        one 64x64 bi-predicted PU                                    2,238     126
-perf_random      sixteen 16x16 bi-predicted PUs, random motion of up to 64    3,069     248
+perf_bi16        sixteen 16x16 bi-predicted PUs, one motion for all           1,583     124
+perf_bi8         sixty-four 8x8 bi-predicted PUs, fractional motion           2,118     127
+perf_pu64        one 64x64 bi-predicted PU                                    2,253     126
+perf_random      sixteen 16x16 bi-predicted PUs, random motion of up to 64    2,688     247
                  luma samples per PU
 ================ ============================================================ ========= =====================
 
-perf_bi8 is over the target. Its luma filter needs about 2,050 cycles a CTB (64 PUs, two lists of 15 rows and
-a gap each), so it must run with almost no wait. It waits about 420 cycles a CTB for fills (12 reads in flight on
-average, as the 16 blocks looked up ahead hold few new tiles each) and about 160 for the read-out, because only
-two PUs fit the PU buffers. perf_random is over the target because it reads twice as many tiles with little
-reuse, as the architecture's read budget expects.
+The luma filter of perf_bi8 needs about 2,050 cycles a CTB (64 PUs, two lists of 15 rows and a gap each), so it
+must run with almost no wait. With caps of 8 young lines a set, the lookup held about 12 reads in flight and the
+filter waited about 420 cycles a CTB for fills. It reached 2,594 with the ring of PU buffer rows alone and 2,118
+once the caps follow the needs of the blocks ahead. Widening the block table to 32 slots changed nothing with the
+fixed caps, so the table stays at 16. perf_random is over the target because it reads twice as many tiles with
+little reuse, as the architecture's read budget expects.
