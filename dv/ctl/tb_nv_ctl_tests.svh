@@ -482,8 +482,20 @@ task automatic t_watchdog_held();
       data[0] && data[4:1] == 4'(ERR_WATCHDOG) && data[23:16] == 8'd1 && data[31:24] == 8'(NUM_ERR_SRC),
       $sformatf("watchdog record W0 %08h", data));
   jobs[d].errors = 1;
+
+  // the same CTU expires once, however long it takes to be concealed
+  wait_cycles(1000);
+  check(abort_log.size() == 1, $sformatf("%0d CTU watchdog expiries for one CTU", abort_log.size()));
+  expect_reg(R_STATUS, 32'h007F_0000, 32'h0001_0000, "one WATCHDOG record for one CTU");
+
+  // the next CTU is watched again
+  pulse_progress(d, 1, 1'b1, 1'b0);
+  wait_cycles(340);
+  check(abort_log.size() == 2 && int'(abort_log[1]) == jobs[d].slot, "CTU watchdog not armed by the next CTU");
+  expect_reg(R_STATUS, 32'h007F_0000, 32'h0002_0000, "a WATCHDOG record for the next CTU");
+  jobs[d].errors = 2;
   wr(R_CTU_LIMIT, 0);
-  pulse_progress(d, 1, 1'b1, 1'b1);
+  pulse_progress(d, 2, 1'b1, 1'b1);
   pulse_pic_done(d);
   wait_for(20, job_done_seen, "completion after the watchdog");
   check_completion(d);

@@ -123,17 +123,26 @@ module nv_ctl_sup (
   logic watchdog_valid_r;
   err_event_t watchdog_r;
 
-  assign expire  = i_fe_active && !i_fe_held && i_ctu_limit != '0 && count_r >= i_ctu_limit;
+  // one expiry per CTU: the watchdog is armed again by the next progress pulse or front-end job
+  logic armed_r;
+
+  assign expire  = armed_r && i_fe_active && !i_fe_held && i_ctu_limit != '0 && count_r >= i_ctu_limit;
   assign restart = i_progress_valid || watched_r != i_fe_job || expire;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r          <= '0;
       watched_r        <= '0;
+      armed_r          <= 1'b1;
       abort_valid_r    <= 1'b0;
       watchdog_valid_r <= 1'b0;
     end else begin
       watched_r <= i_fe_job;
+      if (i_progress_valid || watched_r != i_fe_job) begin
+        armed_r <= 1'b1;
+      end else if (expire) begin
+        armed_r <= 1'b0;
+      end
       if (restart) begin
         count_r <= '0;
       end else if (i_fe_active && !i_fe_held && count_r != '1) begin
