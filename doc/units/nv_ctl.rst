@@ -186,12 +186,15 @@ JOB_LIMIT is read live, so a change applies to running jobs.
 CTU watchdog
 ~~~~~~~~~~~~
 
-The watchdog counts cycles while a job is in the front end (started and not left) and ``i_fe_held`` is low. It
-restarts at every progress pulse, when the oldest job in the front end changes and after an expiry. When the
-count reaches CTU_LIMIT (not 0), ``o_ctu_abort`` names the oldest job in the front end, a WATCHDOG record
-(source 11, detail 1, CTU address the next expected CTU) is written and IRQ bit 4 is set. A CTU expires once:
-after an expiry the watchdog waits for the next progress pulse or front-end job before it can expire again, so
-the CTU that was aborted may take as long as its concealment needs without further records.
+The watchdog times the CTU that the front end is working on. A CTU starts at its slice's concealment query (the
+first CTU of a slice) or at the previous CTU's progress pulse, and the watchdog counts its cycles while the job is
+in the front end (started and not left) and ``i_fe_held`` is low. Parsing a job's headers before its first slice is
+not counted, because no CTU is in work, and a front end stuck there is left to the job limit. The count restarts at
+every progress pulse and query, when the oldest job in the front end changes and after an expiry. When the count
+reaches CTU_LIMIT (not 0), ``o_ctu_abort`` names the oldest job in the front end, a WATCHDOG record (source 11,
+detail 1, CTU address the next expected CTU) is written and IRQ bit 4 is set. A CTU expires once: after an expiry
+the watchdog waits for the next progress pulse or front-end job before it can expire again, so the CTU that was
+aborted may take as long as its concealment needs without further records.
 
 ``i_fe_held`` is high while the front end waits on a full output stream. Those cycles are never counted, so a
 front end stopped behind a back end that holds finished pictures, while the host is slow to read completions,
@@ -354,7 +357,8 @@ records with random readiness.
      - completion FIFO full, two finished jobs waiting, the front-end job held for 3,000 cycles with CTU_LIMIT
        300 and JOB_LIMIT 2,000: no abort, kill, record or interrupt, and the job completes decoded. Then the same
        stall without the hold expires the watchdog with an abort of that job and a WATCHDOG record, once in
-       1,000 further cycles for that CTU, and again for the next CTU after its progress pulse.
+       1,000 further cycles for that CTU, and again for the next CTU after its progress pulse. A last job
+       waits 900 cycles before its first slice without an expiry, and expires on the first CTU after the query.
    * - job_limit
      - expiry in the front end (kill, record, ABORTED), in the back end (record only, status as reported),
        next job unaffected

@@ -499,6 +499,36 @@ task automatic t_watchdog_held();
   pulse_pic_done(d);
   wait_for(20, job_done_seen, "completion after the watchdog");
   check_completion(d);
+
+  // a job's headers before its first slice are not timed; its first CTU is, from the slice's query
+  begin
+    int e;
+    conceal_rsp_t rsp;
+    e = jobs.size();
+    wr(R_CTU_LIMIT, 300);
+    commit_job(7, 16'hE, refused);
+    wait_started(e);
+    pulse_pic_info(e, DONE_DECODED);
+    wait_cycles(900);
+    check(abort_log.size() == 2, "CTU watchdog expired before the first slice");
+    query(e, 0, 4, 1'b0, rsp);
+    wait_cycles(340);
+    check(abort_log.size() == 3 && int'(abort_log[2]) == jobs[e].slot,
+          "CTU watchdog did not expire on the first CTU of a slice");
+    jobs[e].errors = 1;
+    wr(R_CTU_LIMIT, 0);
+    for (int a = 0; a < 4; a++) pulse_progress(e, a, 1'b1, 1'b0);
+    pulse_progress(e, 0, 1'b0, 1'b1);
+    pulse_pic_done(e);
+    wait_for(21, job_done_seen, "completion after the first-slice expiry");
+    while (1) begin
+      err_rec_t r;
+      logic valid;
+      pop_error(r, valid);
+      if (!valid) break;
+    end
+    check_completion(e);
+  end
 endtask
 
 // job limit in the front end and in the back end

@@ -123,21 +123,42 @@ module nv_ctl_sup (
   logic watchdog_valid_r;
   err_event_t watchdog_r;
 
+  // a CTU is timed from its slice's query or the previous CTU's progress pulse, so header parsing is not counted
+  logic watching_r;
+  logic watching_nxt;
+  logic fe_query;
+
+  assign fe_query = query && i_conceal_query.job == i_fe_job;
+
+  always_comb begin
+    watching_nxt = watching_r;
+    if (watched_r != i_fe_job || (i_progress_valid && i_progress_pic_end)) begin
+      watching_nxt = 1'b0;
+    end
+    if (fe_query || progress_ctu) begin
+      watching_nxt = 1'b1;
+    end
+  end
+
   // one expiry per CTU: the watchdog is armed again by the next progress pulse or front-end job
   logic armed_r;
+  logic counting;
 
-  assign expire  = armed_r && i_fe_active && !i_fe_held && i_ctu_limit != '0 && count_r >= i_ctu_limit;
-  assign restart = i_progress_valid || watched_r != i_fe_job || expire;
+  assign counting = watching_r && i_fe_active && !i_fe_held;
+  assign expire   = armed_r && counting && i_ctu_limit != '0 && count_r >= i_ctu_limit;
+  assign restart  = i_progress_valid || fe_query || watched_r != i_fe_job || expire;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r          <= '0;
       watched_r        <= '0;
       armed_r          <= 1'b1;
+      watching_r       <= 1'b0;
       abort_valid_r    <= 1'b0;
       watchdog_valid_r <= 1'b0;
     end else begin
-      watched_r <= i_fe_job;
+      watched_r  <= i_fe_job;
+      watching_r <= watching_nxt;
       if (i_progress_valid || watched_r != i_fe_job) begin
         armed_r <= 1'b1;
       end else if (expire) begin
@@ -145,7 +166,7 @@ module nv_ctl_sup (
       end
       if (restart) begin
         count_r <= '0;
-      end else if (i_fe_active && !i_fe_held && count_r != '1) begin
+      end else if (counting && count_r != '1) begin
         count_r <= count_r + 1'b1;
       end
       // a residual syntax error aborts the slice as well; nv_ctu takes aborts only from here
@@ -174,12 +195,12 @@ module nv_ctl_sup (
   assign o_watchdog        = watchdog_r;
 
 `ifndef SYNTHESIS
-  property p_no_count_while_held;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_fe_held && !restart) |=> $stable(
+  property p_no_count_while_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) (!counting && !restart) |=> $stable(
         count_r
     );
   endproperty
-  assert property (p_no_count_while_held);
+  assert property (p_no_count_while_idle);
 
   property p_rsp_after_query;
     @(posedge i_clk) disable iff (!i_rst_n) o_conceal_rsp_valid |-> $past(
