@@ -76,16 +76,8 @@ module nv_hdr_slice
     SH_ST_SPS,
     SH_ST_IDX,
     SH_SAO_LUMA,
-    SH_NUM_LT_SPS,
-    SH_NUM_LT_PICS,
+    SH_LT,
     SH_TMVP,
-    SH_LT_IDX,
-    SH_LT_LSB,
-    SH_LT_READ,
-    SH_LT_MSB,
-    SH_LT_MSB_FLAG,
-    SH_LT_USED,
-    SH_LT_NEXT,
     SH_OVERRIDE,
     SH_QP,
     SH_SAO_CHROMA,
@@ -97,17 +89,9 @@ module nv_hdr_slice
     SH_MOD_ENTRY,
     SH_COL_L0,
     SH_WT_LUMA_DENOM,
+    SH_PWT,
     SH_COL_IDX,
     SH_MERGE,
-    SH_WT_CHROMA_DENOM,
-    SH_WT_LUMA_FLAGS,
-    SH_WT_CHROMA_FLAGS,
-    SH_WT_ENTRY,
-    SH_WT_DL,
-    SH_WT_DC,
-    SH_WT_STORE,
-    SH_WT_OL,
-    SH_WT_OC,
     SH_CB,
     SH_DBK_OVERRIDE,
     SH_LF_ACROSS,
@@ -115,7 +99,6 @@ module nv_hdr_slice
     SH_DBK_DISABLE,
     SH_BETA,
     SH_TC,
-    SH_OFFSET_LEN,
     SH_ENTRY,
     SH_EXT_SKIP,
     SH_ALIGN0
@@ -145,20 +128,6 @@ module nv_hdr_slice
   logic [15:0]             sh_poc_lsb_nxt;
   poc_t                    sh_poc_r;
   poc_t                    sh_poc_nxt;
-  logic [3:0]              lt_sps_count_r;
-  logic [3:0]              lt_sps_count_nxt;
-  logic [4:0]              lt_total_r;
-  logic [4:0]              lt_total_nxt;
-  logic [3:0]              lt_index_r;
-  logic [3:0]              lt_index_nxt;
-  poc_t [15:0]             lt_poc_r;
-  poc_t [15:0]             lt_poc_nxt;
-  logic [15:0]             lt_used_r;
-  logic [15:0]             lt_used_nxt;
-  logic [15:0]             lt_msb_r;
-  logic [15:0]             lt_msb_nxt;
-  poc_t                    lt_cycle_r;
-  poc_t                    lt_cycle_nxt;
   logic                    sh_tmvp_r;
   logic                    sh_tmvp_nxt;
   logic                    sh_sao_luma_r;
@@ -209,24 +178,12 @@ module nv_hdr_slice
   logic signed [3:0]       sh_tc_nxt;
   logic                    sh_lf_across_r;
   logic                    sh_lf_across_nxt;
-  logic [8:0]              sh_num_entry_r;
-  logic [8:0]              sh_num_entry_nxt;
-  logic [4:0]              sh_offset_len_r;
-  logic [4:0]              sh_offset_len_nxt;
   logic                    indep_valid_r;
   logic                    indep_valid_nxt;
   logic [8:0]              loop_r;
   logic [8:0]              loop_nxt;
   logic                    list_sel_r;
   logic                    list_sel_nxt;
-  logic [15:0]             wt_luma_flags_r;
-  logic [15:0]             wt_luma_flags_nxt;
-  logic [15:0]             wt_chroma_flags_r;
-  logic [15:0]             wt_chroma_flags_nxt;
-  logic                    wt_comp_r;
-  logic                    wt_comp_nxt;
-  weight_t                 wt_r;
-  weight_t                 wt_nxt;
   logic [4:0]              num_curr_r;
   logic [4:0]              num_curr_nxt;
   logic                    done_r;
@@ -248,14 +205,41 @@ module nv_hdr_slice
   poc_t                    poc_calc;
   logic [4:0]              curr_count;
   logic [5:0]              st_idx_bits;
-  logic [5:0]              lt_idx_bits;
   logic [5:0]              entry_bits;
   logic signed [7:0]       qp_bd_offset;
-  logic [11:0]             max_entry;
-  logic signed [8:0]       chroma_weight;
-  logic signed [12:0]      chroma_offset;
-  logic signed [12:0]      chroma_sum;
-  logic signed [11:0]      chroma_clipped;
+  logic                    entry_start;
+  logic                    entry_done;
+  logic                    entry_fail;
+  err_class_e              entry_fail_class;
+  logic [7:0]              entry_fail_detail;
+  logic                    entry_rd_valid;
+  rd_kind_e                entry_rd_kind;
+  logic [5:0]              entry_rd_width;
+  logic [8:0]              num_entry;
+  logic [4:0]              offset_len;
+  logic                    lt_clear;
+  logic                    lt_start;
+  logic                    lt_done;
+  logic                    lt_fail;
+  logic [7:0]              lt_fail_detail;
+  logic                    lt_rd_valid;
+  rd_kind_e                lt_rd_kind;
+  logic [5:0]              lt_rd_width;
+  logic                    lt_ram_en;
+  logic [PS_RAM_AW-1:0]    lt_ram_addr;
+  logic [4:0]              lt_total;
+  poc_t [15:0]             lt_poc;
+  logic [15:0]             lt_used;
+  logic [15:0]             lt_msb;
+  logic                    pwt_start;
+  logic                    pwt_done;
+  logic                    pwt_fail;
+  logic [7:0]              pwt_fail_detail;
+  logic [2:0]              pwt_luma_denom;
+  logic [2:0]              pwt_chroma_denom;
+  logic                    pwt_rd_valid;
+  rd_kind_e                pwt_rd_kind;
+  logic [5:0]              pwt_rd_width;
 
   function automatic logic [5:0] ceil_log2(input logic [7:0] value);
     logic [5:0] result;
@@ -302,28 +286,10 @@ module nv_hdr_slice
   end
 
   assign curr_count   = popcount16(i_rps_used0, i_rps_num_neg) + popcount16(i_rps_used1, i_rps_num_pos) +
-                        popcount16(lt_used_r, lt_total_r);
+                        popcount16(lt_used, lt_total);
   assign st_idx_bits  = ceil_log2(8'(i_ctx.num_st_rps));
-  assign lt_idx_bits  = ceil_log2(8'(i_ctx.num_lt_sps));
   assign entry_bits   = ceil_log2(8'(num_curr_r));
   assign qp_bd_offset = 8'(6 * (32'(i_ctx.bit_depth_luma) - 8));
-
-  always_comb begin
-    if (i_ctx.tiles_enabled && i_ctx.entropy_coding_sync) begin
-      max_entry = 12'(32'(i_ctx.num_tile_cols_minus1 + 5'd1) * 32'(i_ctx.height_ctbs) - 32'd1);
-    end else if (i_ctx.tiles_enabled) begin
-      max_entry = 12'(32'(i_ctx.num_tile_cols_minus1 + 5'd1) * 32'(i_ctx.num_tile_rows_minus1 + 5'd1) - 32'd1);
-    end else begin
-      max_entry = 12'(i_ctx.height_ctbs) - 12'd1;
-    end
-  end
-
-  // explicit chroma weight and offset of the current component, 7-56
-  assign chroma_weight  = 9'((32'sd1 <<< sh_chroma_denom_r) + $signed(i_rd_value));
-  assign chroma_offset  = 13'(32'sd128 - ((32'sd128 * 32'($signed(wt_comp_r ? wt_r.cr_weight : wt_r.cb_weight)))
-                                          >>> sh_chroma_denom_r));
-  assign chroma_sum     = chroma_offset + $signed(i_rd_value[12:0]);
-  assign chroma_clipped = chroma_sum < -13'sd128 ? -12'sd128 : chroma_sum > 13'sd127 ? 12'sd127 : 12'(chroma_sum);
 
   assign o_rps_idx = state_r == SH_ST_IDX ? 7'(i_rd_value) :
                      state_r == SH_ST_SPS && i_rd_value[0] ? 7'd0 : i_ctx.num_st_rps;
@@ -340,13 +306,6 @@ module nv_hdr_slice
     sh_output_nxt = sh_output_r;
     sh_poc_lsb_nxt = sh_poc_lsb_r;
     sh_poc_nxt = sh_poc_r;
-    lt_sps_count_nxt = lt_sps_count_r;
-    lt_total_nxt = lt_total_r;
-    lt_index_nxt = lt_index_r;
-    lt_poc_nxt = lt_poc_r;
-    lt_used_nxt = lt_used_r;
-    lt_msb_nxt = lt_msb_r;
-    lt_cycle_nxt = lt_cycle_r;
     sh_tmvp_nxt = sh_tmvp_r;
     sh_sao_luma_nxt = sh_sao_luma_r;
     sh_sao_chroma_nxt = sh_sao_chroma_r;
@@ -372,15 +331,9 @@ module nv_hdr_slice
     sh_beta_nxt = sh_beta_r;
     sh_tc_nxt = sh_tc_r;
     sh_lf_across_nxt = sh_lf_across_r;
-    sh_num_entry_nxt = sh_num_entry_r;
-    sh_offset_len_nxt = sh_offset_len_r;
     indep_valid_nxt = indep_valid_r;
     loop_nxt = loop_r;
     list_sel_nxt = list_sel_r;
-    wt_luma_flags_nxt = wt_luma_flags_r;
-    wt_chroma_flags_nxt = wt_chroma_flags_r;
-    wt_comp_nxt = wt_comp_r;
-    wt_nxt = wt_r;
     num_curr_nxt = num_curr_r;
     done_nxt = done_r;
     done_nxt  = 1'b0;
@@ -390,14 +343,16 @@ module nv_hdr_slice
     skip       = 1'b0;
     drop       = 1'b0;
     o_rd_valid = 1'b0;
+    pwt_start  = 1'b0;
+    lt_clear   = 1'b0;
+    lt_start   = 1'b0;
     o_rd_kind  = RD_U;
     o_rd_width = 6'd1;
     o_rps_start = 1'b0;
     o_rps_load  = 1'b0;
     o_ram_en    = 1'b0;
     o_ram_addr  = PS_RAM_AW'(PS_RAM_SPS + SPS_W_LT);
-    o_weight_we = 1'b0;
-    o_entry_we  = 1'b0;
+    entry_start = 1'b0;
 
     case (state_r)
       SH_IDLE: begin
@@ -410,8 +365,6 @@ module nv_hdr_slice
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
           sh_first_nxt      = i_rd_value[0];
-          sh_num_entry_nxt  = '0;
-          sh_offset_len_nxt = '0;
           sh_no_output_nxt  = 1'b0;
           sh_dependent_nxt = 1'b0;
           sh_addr_nxt      = '0;
@@ -519,9 +472,7 @@ module nv_hdr_slice
         end
       end
       SH_POC_LSB: begin
-        lt_total_nxt     = '0;
-        lt_sps_count_nxt = '0;
-        lt_used_nxt      = '0;
+        lt_clear = 1'b1;
         sh_tmvp_nxt      = 1'b0;
         if (nal_is_idr) begin
           sh_poc_lsb_nxt = '0;
@@ -583,99 +534,27 @@ module nv_hdr_slice
         if (i_rps_fail) begin
           fail = 1'b1;
         end else if (i_rps_done || loop_r == 9'd1) begin
-          lt_cycle_nxt = '0;
-          lt_index_nxt = '0;
           if (loop_r == 9'd1) begin
             state_nxt = SH_SAO_LUMA;
           end else if (i_ctx.long_term_present) begin
-            state_nxt = i_ctx.num_lt_sps != '0 ? SH_NUM_LT_SPS : SH_NUM_LT_PICS;
+            lt_start  = 1'b1;
+            state_nxt = SH_LT;
           end else begin
             state_nxt = i_ctx.temporal_mvp_enabled ? SH_TMVP : SH_SAO_LUMA;
           end
         end
       end
-      SH_NUM_LT_SPS: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail             = i_rd_value > 32'(i_ctx.num_lt_sps) || i_rd_value > 32'd16;
-          lt_sps_count_nxt = i_rd_value[3:0];
-          state_nxt        = SH_NUM_LT_PICS;
-        end
-      end
-      SH_NUM_LT_PICS: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          if (i_rd_value + 32'(lt_sps_count_r) + 32'(i_rps_num_neg) + 32'(i_rps_num_pos) > 32'd16) begin
-            fail = 1'b1;
-          end else begin
-            lt_total_nxt = 5'(i_rd_value) + 5'(lt_sps_count_r);
-            state_nxt    = i_rd_value + 32'(lt_sps_count_r) == '0 ? (i_ctx.temporal_mvp_enabled ? SH_TMVP : SH_SAO_LUMA) :
-                           lt_sps_count_r != '0 ? SH_LT_IDX : SH_LT_LSB;
-          end
-        end
-      end
-      SH_LT_IDX: begin
-        o_rd_valid = lt_idx_bits != '0;
-        o_rd_width = lt_idx_bits;
-        if (i_rd_done || lt_idx_bits == '0) begin
-          if (lt_idx_bits != '0 && i_rd_value >= 32'(i_ctx.num_lt_sps)) begin
-            fail = 1'b1;
-          end else begin
-            o_ram_en   = 1'b1;
-            o_ram_addr = PS_RAM_AW'(PS_RAM_SPS + SPS_W_LT) + PS_RAM_AW'(lt_idx_bits == '0 ? 2'd0 : i_rd_value[4:3]);
-            loop_nxt     = lt_idx_bits == '0 ? '0 : 9'(i_rd_value[2:0]);
-            state_nxt    = SH_LT_READ;
-          end
-        end
-      end
-      SH_LT_READ: begin
-        lt_poc_nxt[lt_index_r]  = 32'(i_ram_rdata[32*loop_r[2:0] +: 16]);
-        lt_used_nxt[lt_index_r] = i_ram_rdata[32*loop_r[2:0] + 16];
-        state_nxt               = SH_LT_MSB_FLAG;
-      end
-      SH_LT_LSB: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'(i_ctx.log2_max_poc_lsb);
-        if (i_rd_done) begin
-          lt_poc_nxt[lt_index_r] = i_rd_value;
-          state_nxt              = SH_LT_USED;
-        end
-      end
-      SH_LT_USED: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          lt_used_nxt[lt_index_r] = i_rd_value[0];
-          state_nxt               = SH_LT_MSB_FLAG;
-        end
-      end
-      SH_LT_MSB_FLAG: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          lt_msb_nxt[lt_index_r] = i_rd_value[0];
-          if (lt_index_r == '0 || 5'(lt_index_r) == 5'(lt_sps_count_r)) begin
-            lt_cycle_nxt = '0;
-          end
-          state_nxt = i_rd_value[0] ? SH_LT_MSB : SH_LT_NEXT;
-        end
-      end
-      SH_LT_MSB: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          lt_cycle_nxt = lt_cycle_r + i_rd_value;
-          lt_poc_nxt[lt_index_r] = sh_poc_r - ((lt_cycle_r + i_rd_value) << i_ctx.log2_max_poc_lsb) -
-                                   (sh_poc_r & lsb_mask) + lt_poc_r[lt_index_r];
-          state_nxt = SH_LT_NEXT;
-        end
-      end
-      SH_LT_NEXT: begin
-        lt_index_nxt = lt_index_r + 4'd1;
-        if (5'(lt_index_r) + 5'd1 == lt_total_r) begin
+      // long-term pictures in their own parser
+      SH_LT: begin
+        o_rd_valid = lt_rd_valid;
+        o_rd_kind  = lt_rd_kind;
+        o_rd_width = lt_rd_width;
+        o_ram_en   = lt_ram_en;
+        o_ram_addr = lt_ram_addr;
+        if (lt_fail) begin
+          fail = 1'b1;
+        end else if (lt_done) begin
           state_nxt = i_ctx.temporal_mvp_enabled ? SH_TMVP : SH_SAO_LUMA;
-        end else begin
-          state_nxt = 5'(lt_index_r) + 5'd1 < 5'(lt_sps_count_r) ? SH_LT_IDX : SH_LT_LSB;
         end
       end
       SH_TMVP: begin
@@ -833,116 +712,26 @@ module nv_hdr_slice
         end
       end
 
-      // pred_weight_table( )
+      // pred_weight_table( ) in its own parser
       SH_WT_LUMA_DENOM: begin
-        list_sel_nxt = 1'b0;
-        loop_nxt     = '0;
         if (!((i_ctx.weighted_pred && sh_type_r == SLICE_P) || (i_ctx.weighted_bipred && sh_type_r == SLICE_B))) begin
           state_nxt = SH_MERGE;
         end else begin
-          o_rd_valid = 1'b1;
-          o_rd_kind  = RD_UE;
-          if (i_rd_done) begin
-            fail              = i_rd_value > 32'd7;
-            sh_luma_denom_nxt = i_rd_value[2:0];
-            sh_weights_nxt    = 1'b1;
-            state_nxt         = SH_WT_CHROMA_DENOM;
-          end
+          pwt_start      = 1'b1;
+          sh_weights_nxt = 1'b1;
+          state_nxt      = SH_PWT;
         end
       end
-      SH_WT_CHROMA_DENOM: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SE;
-        if (i_rd_done) begin
-          fail = $signed(i_rd_value) + $signed({29'd0, sh_luma_denom_r}) > 32'sd7 ||
-                 $signed(i_rd_value) + $signed({29'd0, sh_luma_denom_r}) < 32'sd0;
-          sh_chroma_denom_nxt = 3'(i_rd_value + 32'(sh_luma_denom_r));
-          state_nxt           = SH_WT_LUMA_FLAGS;
-        end
-      end
-      SH_WT_LUMA_FLAGS, SH_WT_CHROMA_FLAGS: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'(list_sel_r ? sh_num_l1_r : sh_num_l0_r);
-        if (i_rd_done) begin
-          if (state_r == SH_WT_LUMA_FLAGS) begin
-            wt_luma_flags_nxt = 16'(i_rd_value << (6'd16 - o_rd_width));
-            state_nxt         = SH_WT_CHROMA_FLAGS;
-          end else begin
-            wt_chroma_flags_nxt = 16'(i_rd_value << (6'd16 - o_rd_width));
-            loop_nxt            = '0;
-            state_nxt           = SH_WT_ENTRY;
-          end
-        end
-      end
-      // flags are MSB first: entry i at bit 15-i
-      SH_WT_ENTRY: begin
-        wt_nxt             = '0;
-        wt_nxt.luma_weight = 9'(32'd1 << sh_luma_denom_r);
-        wt_nxt.cb_weight   = 9'(32'd1 << sh_chroma_denom_r);
-        wt_nxt.cr_weight   = 9'(32'd1 << sh_chroma_denom_r);
-        wt_comp_nxt        = 1'b0;
-        state_nxt = wt_luma_flags_r[15] ? SH_WT_DL : wt_chroma_flags_r[15] ? SH_WT_DC : SH_WT_STORE;
-      end
-      SH_WT_DL: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SE;
-        if (i_rd_done) begin
-          fail               = $signed(i_rd_value) < -32'sd128 || $signed(i_rd_value) > 32'sd127;
-          wt_nxt.luma_weight = 9'((32'sd1 <<< sh_luma_denom_r) + $signed(i_rd_value));
-          state_nxt          = SH_WT_OL;
-        end
-      end
-      SH_WT_OL: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SE;
-        if (i_rd_done) begin
-          fail               = $signed(i_rd_value) < -32'sd128 || $signed(i_rd_value) > 32'sd127;
-          wt_nxt.luma_offset = 11'(i_rd_value);
-          state_nxt          = wt_chroma_flags_r[15] ? SH_WT_DC : SH_WT_STORE;
-        end
-      end
-      SH_WT_DC: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SE;
-        if (i_rd_done) begin
-          fail = $signed(i_rd_value) < -32'sd128 || $signed(i_rd_value) > 32'sd127;
-          if (wt_comp_r) begin
-            wt_nxt.cr_weight = chroma_weight;
-          end else begin
-            wt_nxt.cb_weight = chroma_weight;
-          end
-          state_nxt = SH_WT_OC;
-        end
-      end
-      SH_WT_OC: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SE;
-        if (i_rd_done) begin
-          fail = $signed(i_rd_value) < -32'sd512 || $signed(i_rd_value) > 32'sd511;
-          if (wt_comp_r) begin
-            wt_nxt.cr_offset = chroma_clipped;
-            state_nxt = SH_WT_STORE;
-          end else begin
-            wt_nxt.cb_offset = chroma_clipped;
-            wt_comp_nxt = 1'b1;
-            state_nxt   = SH_WT_DC;
-          end
-        end
-      end
-      SH_WT_STORE: begin
-        o_weight_we       = 1'b1;
-        wt_luma_flags_nxt   = {wt_luma_flags_r[14:0], 1'b0};
-        wt_chroma_flags_nxt = {wt_chroma_flags_r[14:0], 1'b0};
-        loop_nxt            = loop_r + 9'd1;
-        state_nxt           = SH_WT_ENTRY;
-        if (loop_r + 9'd1 == 9'(list_sel_r ? sh_num_l1_r : sh_num_l0_r)) begin
-          loop_nxt = '0;
-          if (!list_sel_r && sh_type_r == SLICE_B) begin
-            list_sel_nxt = 1'b1;
-            state_nxt    = SH_WT_LUMA_FLAGS;
-          end else begin
-            state_nxt = SH_MERGE;
-          end
+      SH_PWT: begin
+        o_rd_valid = pwt_rd_valid;
+        o_rd_kind  = pwt_rd_kind;
+        o_rd_width = pwt_rd_width;
+        if (pwt_fail) begin
+          fail = 1'b1;
+        end else if (pwt_done) begin
+          sh_luma_denom_nxt   = pwt_luma_denom;
+          sh_chroma_denom_nxt = pwt_chroma_denom;
+          state_nxt           = SH_MERGE;
         end
       end
 
@@ -1024,43 +813,20 @@ module nv_hdr_slice
           end
         end
       end
+      // entry points in their own parser
       SH_NUM_ENTRY: begin
-        sh_num_entry_nxt  = '0;
-        sh_offset_len_nxt = '0;
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          sh_num_entry_nxt = i_rd_value[8:0];
-          loop_nxt         = '0;
-          // the entry-point RAM holds 512 offsets, fewer than tiles with WPP can need in the largest pictures
-          if (i_rd_value > 32'(max_entry)) begin
-            fail = 1'b1;
-          end else if (i_rd_value >= 32'(MAX_ENTRY)) begin
-            fail       = 1'b1;
-            fail_class = ERR_UNSUPPORTED;
-          end
-          state_nxt = i_rd_value != '0 ? SH_OFFSET_LEN :
-                      i_ctx.slice_header_extension_present ? SH_EXT_LEN : SH_ALIGN1;
-        end
-      end
-      SH_OFFSET_LEN: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail              = i_rd_value > 32'd31;
-          sh_offset_len_nxt = i_rd_value[4:0];
-          state_nxt         = SH_ENTRY;
-        end
+        entry_start = 1'b1;
+        state_nxt   = SH_ENTRY;
       end
       SH_ENTRY: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'(sh_offset_len_r) + 6'd1;
-        if (i_rd_done) begin
-          o_entry_we = 1'b1;
-          loop_nxt     = loop_r + 9'd1;
-          if (loop_r + 9'd1 == sh_num_entry_r) begin
-            state_nxt = i_ctx.slice_header_extension_present ? SH_EXT_LEN : SH_ALIGN1;
-          end
+        o_rd_valid = entry_rd_valid;
+        o_rd_kind  = entry_rd_kind;
+        o_rd_width = entry_rd_width;
+        if (entry_fail) begin
+          fail       = 1'b1;
+          fail_class = entry_fail_class;
+        end else if (entry_done) begin
+          state_nxt = i_ctx.slice_header_extension_present ? SH_EXT_LEN : SH_ALIGN1;
         end
       end
       SH_EXT_LEN: begin
@@ -1132,12 +898,90 @@ module nv_hdr_slice
   assign o_drop        = drop;
   assign o_fail        = fail && state_r != SH_IDLE;
   assign o_fail_class  = fail_class;
-  assign o_fail_detail = state_r == SH_ST_WAIT ? i_rps_fail_detail : 8'd64 + 8'(state_r);
+  assign o_fail_detail = state_r == SH_ST_WAIT ? i_rps_fail_detail :
+                         state_r == SH_PWT ? pwt_fail_detail :
+                         state_r == SH_LT ? lt_fail_detail :
+                         state_r == SH_ENTRY ? entry_fail_detail : 8'd64 + 8'(state_r);
 
-  assign o_weight_index = {list_sel_r, loop_r[3:0]};
-  assign o_weight       = wt_r;
-  assign o_entry_index  = loop_r;
-  assign o_entry        = i_rd_value;
+  nv_hdr_entry u_entry (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_clear(state_r == SH_FIRST && i_rd_done),
+    .i_start(entry_start),
+    .i_abort(i_abort),
+    .i_tiles_enabled(i_ctx.tiles_enabled),
+    .i_entropy_coding_sync(i_ctx.entropy_coding_sync),
+    .i_num_tile_cols_minus1(i_ctx.num_tile_cols_minus1),
+    .i_num_tile_rows_minus1(i_ctx.num_tile_rows_minus1),
+    .i_height_ctbs(i_ctx.height_ctbs),
+    .o_done(entry_done),
+    .o_fail(entry_fail),
+    .o_fail_class(entry_fail_class),
+    .o_fail_detail(entry_fail_detail),
+    .o_rd_valid(entry_rd_valid),
+    .o_rd_kind(entry_rd_kind),
+    .o_rd_width(entry_rd_width),
+    .i_rd_done(i_rd_done),
+    .i_rd_value(i_rd_value),
+    .o_entry_we(o_entry_we),
+    .o_entry_index(o_entry_index),
+    .o_entry(o_entry),
+    .o_num_entry(num_entry),
+    .o_offset_len(offset_len)
+  );
+
+  nv_hdr_lt u_lt (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_clear(lt_clear),
+    .i_start(lt_start),
+    .i_abort(i_abort),
+    .i_num_lt_sps(i_ctx.num_lt_sps),
+    .i_log2_max_poc_lsb(i_ctx.log2_max_poc_lsb),
+    .i_num_neg(i_rps_num_neg),
+    .i_num_pos(i_rps_num_pos),
+    .i_poc(sh_poc_r),
+    .i_lsb_mask(lsb_mask),
+    .o_done(lt_done),
+    .o_fail(lt_fail),
+    .o_fail_detail(lt_fail_detail),
+    .o_rd_valid(lt_rd_valid),
+    .o_rd_kind(lt_rd_kind),
+    .o_rd_width(lt_rd_width),
+    .i_rd_done(i_rd_done),
+    .i_rd_value(i_rd_value),
+    .o_ram_en(lt_ram_en),
+    .o_ram_addr(lt_ram_addr),
+    .i_ram_rdata(i_ram_rdata),
+    .o_total(lt_total),
+    .o_poc(lt_poc),
+    .o_used(lt_used),
+    .o_msb(lt_msb)
+  );
+
+  nv_hdr_pwt u_pwt (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_start(pwt_start),
+    .i_abort(i_abort),
+    .i_b_slice(sh_type_r == SLICE_B),
+    .i_num_l0(sh_num_l0_r),
+    .i_num_l1(sh_num_l1_r),
+    .o_done(pwt_done),
+    .o_fail(pwt_fail),
+    .o_fail_detail(pwt_fail_detail),
+    .o_luma_denom(pwt_luma_denom),
+    .o_chroma_denom(pwt_chroma_denom),
+    .o_rd_valid(pwt_rd_valid),
+    .o_rd_kind(pwt_rd_kind),
+    .o_rd_width(pwt_rd_width),
+    .i_rd_done(i_rd_done),
+    .i_rd_value(i_rd_value),
+    .o_weight_we(o_weight_we),
+    .o_weight_index(o_weight_index),
+    .o_weight(o_weight)
+  );
+
 
   always_comb begin
     o_hdr              = '0;
@@ -1150,10 +994,10 @@ module nv_hdr_slice
     o_hdr.slice_type   = sh_type_r;
     o_hdr.output_flag  = sh_output_r;
     o_hdr.poc          = sh_poc_r;
-    o_hdr.lt_total     = lt_total_r;
-    o_hdr.lt_poc       = lt_poc_r;
-    o_hdr.lt_used      = lt_used_r;
-    o_hdr.lt_msb       = lt_msb_r;
+    o_hdr.lt_total     = lt_total;
+    o_hdr.lt_poc       = lt_poc;
+    o_hdr.lt_used      = lt_used;
+    o_hdr.lt_msb       = lt_msb;
     o_hdr.tmvp         = sh_tmvp_r;
     o_hdr.sao_luma     = sh_sao_luma_r;
     o_hdr.sao_chroma   = sh_sao_chroma_r;
@@ -1178,8 +1022,8 @@ module nv_hdr_slice
     o_hdr.beta         = sh_beta_r;
     o_hdr.tc           = sh_tc_r;
     o_hdr.lf_across    = sh_lf_across_r;
-    o_hdr.num_entry    = sh_num_entry_r;
-    o_hdr.offset_len   = sh_offset_len_r;
+    o_hdr.num_entry    = num_entry;
+    o_hdr.offset_len   = offset_len;
     o_hdr.num_curr     = num_curr_r;
   end
 
@@ -1210,13 +1054,6 @@ module nv_hdr_slice
     sh_output_r <= sh_output_nxt;
     sh_poc_lsb_r <= sh_poc_lsb_nxt;
     sh_poc_r <= sh_poc_nxt;
-    lt_sps_count_r <= lt_sps_count_nxt;
-    lt_total_r <= lt_total_nxt;
-    lt_index_r <= lt_index_nxt;
-    lt_poc_r <= lt_poc_nxt;
-    lt_used_r <= lt_used_nxt;
-    lt_msb_r <= lt_msb_nxt;
-    lt_cycle_r <= lt_cycle_nxt;
     sh_tmvp_r <= sh_tmvp_nxt;
     sh_sao_luma_r <= sh_sao_luma_nxt;
     sh_sao_chroma_r <= sh_sao_chroma_nxt;
@@ -1242,12 +1079,6 @@ module nv_hdr_slice
     sh_beta_r <= sh_beta_nxt;
     sh_tc_r <= sh_tc_nxt;
     sh_lf_across_r <= sh_lf_across_nxt;
-    sh_num_entry_r <= sh_num_entry_nxt;
-    sh_offset_len_r <= sh_offset_len_nxt;
-    wt_luma_flags_r <= wt_luma_flags_nxt;
-    wt_chroma_flags_r <= wt_chroma_flags_nxt;
-    wt_comp_r <= wt_comp_nxt;
-    wt_r <= wt_nxt;
     num_curr_r <= num_curr_nxt;
   end
 
