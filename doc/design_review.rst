@@ -24,11 +24,11 @@ First review
      - high
      - Prediction blocks of at most 32x32 luma per list, and lines locked for blocks not yet filtered never
        exceed half the cache.
-     - nv_inter as built keeps no locks: a window ring holds each pass's reference rows until they are
-       filtered, so any cache line may be replaced, and the bound is asserted on the window instead
-       (p_window_bound, p_ring_bound). Test bi64_10bit in the nv_inter suite (64x64 bi-predicted 10-bit PU with
-       fractional motion); 10-bit B clips at the top level (b10_hier_72x40 and b10_aq_qp_delta pass,
-       b10_sao_tmvp does not yet).
+     - nv_inter splits PUs into blocks of at most 32x16 luma per list (finding 14 tightened the bound) and
+       locks lines only until the vertical filter has passed their last row; assertions p_young_cap,
+       p_young_set_cap and p_oldest_finds_line in the reference cache. nv_inter suite perf_pu64 (one 64x64
+       bi-predicted 10-bit PU with fractional motion); 10-bit B clips at the top level (b10_hier_72x40,
+       b10_aq_qp_delta, b10_sao_tmvp).
    * - 2
      - With all 48 reference reads on one ID, in-order return makes every fill wait behind the slowest read,
        and a 64x64 bi-predicted CTU takes about 1,500 cycles of reads alone.
@@ -156,10 +156,9 @@ Second review
        bi-predicted PU needs 464 row reads, and sixteen 16x16 bi-predicted PUs about 1,088, which at 48 reads
        in flight is 5,100 cycles for a CTU.
      - high
-     - Open. nv_inter merges horizontally adjacent misses into one burst a row and reuses cached lines, but
-       stays bound by reads in flight: a CTU of sixteen 16x16 bi-predicted PUs takes 6,301 cycles in its own
-       test. A tiled reference copy written by nv_sao is the candidate fix, not taken yet.
-     - the CTU-cycle figure on inter clips with small bi-predicted PUs (not passing yet).
+     - The tiled reference copy and the 2D-tiled reference cache of the third review below.
+     - nv_inter suite perf_bi16 (sixteen 16x16 bi-predicted 10-bit PUs, within 2,300 cycles) and perf_bi8;
+       the CTU-cycle figure of make perf-ctu (still over the target, see the README).
    * - S3
      - A slow host leaves the completion FIFO full, clean pictures back up into the front end, and the CTU
        watchdog aborts a clean slice.
@@ -189,3 +188,57 @@ Second review
        interface specification states, and is marked damaged.
      - nv_hdr suite (lost_header); top-level test lost_header (the only slice header of the second picture
        names a PPS never received), compared with the model's whole-picture concealment.
+
+Tiled reference path
+--------------------
+
+The reference reads were redesigned after the CTU-cycle figure was missed: nv_sao writes a tiled reference
+copy of every picture and nv_inter reads it through the 32 KB 2D-tiled reference cache. One reviewer read the
+requirements and the changed plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 14
+     - With blocks of 32x32 per list a bi-predicted 10-bit block needs 60 to 80 lines against a lock limit of
+       64, so the oldest block is never admitted and nv_inter hangs. A 64x64 bi-predicted PU keeps only 13 to
+       19 reads in flight.
+     - high
+     - Blocks of at most 32x16 luma per list, lines released as the vertical filter passes their last row, the
+       oldest block always admitted and the blocks behind it capped at 128 lines less one footprint, counted
+       per set too, lookup ahead of the filters.
+     - nv_inter suite perf_pu64 (one 64x64 bi-predicted 10-bit PU) and perf_bi8 (a CTB of 8x8 bi-predicted
+       PUs with fractional motion), each printing its cycles; assertions p_young_cap, p_young_set_cap and
+       p_oldest_finds_line on the lock counts.
+   * - 15
+     - Tags dropped only on DPB slot reuse let a freed picture number pass to another stream's picture while
+       its lines are still valid, so one stream decodes from another's tiles with no record.
+     - high
+     - A picture leaving every DPB sends the release of its number in the next picture-start record, nv_inter
+       drops those lines and acknowledges, and nv_hdr hands the number out again only after that.
+     - nv_inter suite release_reuse (a released number reused by another picture while its lines are cached:
+       no stale hit); nv_hdr suite numbers_reused and numbers_new_sequence (a number is reused only after its
+       acknowledgement). A top-level test with two streams that reuse a number while its lines are cached is
+       not built.
+   * - 16
+     - A tile read answered with SLVERR stays cached as zeros, and later pictures hit it with no record and no
+       damaged flag.
+     - high
+     - An errored fill is never marked valid, one BUS event is raised for each picture waiting on it, and that
+       picture is marked damaged, so its dependants inherit the flag.
+     - nv_inter suite bus_error (SLVERR on one tile read, then several pictures referencing the same tile:
+       each re-reads it and raises its own event); the damaged flags of dependants through nv_hdr's
+       damage_from_dpb and damage_in_flight tests.
+   * - 17
+     - A flipped bit turning TRAIL_R into TRAIL_N would have let a picture skip its copy and still be
+       referenced, so nv_inter read memory nobody wrote.
+     - high
+     - Every picture gets the tiled copy, concealed CTUs included.
+     - top-level test trail_n_reference (a P picture of p10_72x40 whose nal_unit_type is flipped, referenced
+       later, compared with the model).
