@@ -2,8 +2,8 @@ nv_inter
 --------
 
 nv_inter forms the inter prediction of every PU on the mv stream and sends it to nv_intra on the ipred stream. It
-reads reference samples from the tiled reference copy of each picture (see the memory formats, tiled reference
-copy) through a 32 KB reference cache. A PU is cut into prediction blocks of at most 32 luma samples wide and 16
+reads reference samples from the tiled reference copy of each picture (see Picture and motion-field formats)
+through a 32 KB reference cache. A PU is cut into prediction blocks of at most 32 luma samples wide and 16
 luma rows high, each carrying both lists and its chroma. The lookup finds every tile of a block's filter
 footprint in the cache, locks the lines and reads the missing tiles, several blocks ahead of the filters. A luma
 filter and a chroma filter then work through the block side by side, list 0 before list 1, each followed by its
@@ -219,12 +219,18 @@ Built: the datapath above in both builds. The block table and the tags are regis
 table), where a register file would be smaller.
 
 The unit was synthesized alone for the ASAP7 slow corner at 3,125 ps, with the RAM wrappers left as black boxes
-whose pins were given 40 % and 60 % of the period: about 215,000 cells, 46,600 of them registers, and the clock
-met with 94 ps to spare by the synthesis estimate of the layout. The latest path runs from the filter's job
-register through the readiness check of stage 0 to a data RAM's read enable. This is an estimate before layout,
+whose pins were given 40 % and 60 % of the period: about 218,000 cells, 46,800 of them registers, and the clock
+met with 30 ps to spare by the synthesis estimate of the layout. The latest path runs from a filter's row
+counter through the clamp and the readiness check of stage 0 to a data RAM's read enable, so that stage is the
+first to split if layout misses. This is an estimate before layout,
 not a signed-off timing; the unit has not been placed and routed.
-The top-level tests cannot pass through this unit until nv_sao writes the tiled reference copy and nv_hdr puts
-its addresses in the DPB, and nv_hdr has no ``i_release`` input yet, so ``o_release`` is wired to nothing.
+
+At the top level, with nv_sao writing the tiled reference copy, the clips b10_hier_72x40, b10_sao_tmvp,
+b8_hier_200x120, p8_200x120 and writer_weighted of ``make test-top-full`` were run alone and match ffmpeg. The
+rest of that suite was not run with this unit. ``make perf-ctu`` gave 2,485 cycles per 64x64 CTU over the 24
+inter clips (856 CTUs, 167 pictures, every picture matching), over the 2,300 target. It reported a gap of 1,856
+cycles from one picture's last sample write to the next picture's first, about 14 % of the total, and the
+remaining cycles come to about 2,125 per CTU. Which unit sets the gap was not analysed.
 
 ``make test-inter`` runs the unit testbench under its memory model (reads returned after 50 to 400 cycles, in
 order per ID and out of order between IDs, 20 % backpressure on requests and on the ipred stream). Expected
