@@ -170,8 +170,8 @@ traffic                                     direction ID    outstanding reads
 bitstream data and the look-ahead scan      read      0     8
 descriptors and the parameter-set store     read      1     4
 collocated motion field                     read      2     4
-reference samples                           read      8-15  6 per ID, 48 in all
-picture samples                             write     0
+reference samples (tiled reference copy)     read      8-15  6 per ID, 48 in all
+picture samples and tiled reference copy    write     0
 motion field                                write     1
 parameter-set store                         write     2
 =========================================== ========= ===== =====================
@@ -181,8 +181,8 @@ the write response. Parameter-set reads wait for outstanding parameter-set write
 being written wait until that picture's acknowledged rows pass the rows they need.
 
 Each write is checked against the buffers of the job it belongs to: its luma, chroma and motion-field buffers
-(base to base + pitch x largest height, or the motion-field size of the largest picture) and its stream's
-context area. A beat outside them is sent with WSTRB 0 and raises one BUS record per burst. A SLVERR or DECERR
+(base to base + pitch x largest height, or the motion-field size of the largest picture), its reference copy
+(ref_base to ref_base + the two plane sizes) and its stream's context area. A beat outside them is sent with WSTRB 0 and raises one BUS record per burst. A SLVERR or DECERR
 on a descriptor or parameter-set read ends the job's bitstream there. On bitstream data, reference or motion
 field reads the data is used as zeros and the job continues.
 
