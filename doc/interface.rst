@@ -170,7 +170,7 @@ traffic                                     direction ID    outstanding reads
 bitstream data and the look-ahead scan      read      0     8
 descriptors and the parameter-set store     read      1     4
 collocated motion field                     read      2     4
-reference samples (tiled reference copy)     read      8-15  6 per ID, 48 in all
+reference samples (tiled reference copy)    read      8-15  6 per ID, 48 in all
 picture samples and tiled reference copy    write     0
 motion field                                write     1
 parameter-set store                         write     2
