@@ -178,8 +178,9 @@ Substitution runs as the reads arrive. Each unavailable sample takes the last av
 end the samples before the first available one take its value, or 1 << (BitDepth - 1) when none was available.
 Then, for luma only, the filter of clause 8.4.4.2.3 is applied in one cycle when the mode and size call for it:
 the bilinear strong smoothing of a 32x32 block when strong_intra_smoothing_enabled_flag is set and both sides
-pass the flatness test, else [1 2 1]. A DC block sums its 2N references in two cycles. An angular block with a
-negative angle projects the side references onto the main one, four a cycle, with invAngle.
+pass the flatness test, else [1 2 1]. A DC block sums its 2N references in three cycles: groups of eight, the
+group sums, and the division. An angular block with a negative angle projects the side references onto the main
+one, four a cycle, with invAngle.
 
 A builder may start only when no block of its plane and no inter block with a residual is waiting for
 reconstruction or being reconstructed after this cycle. A block of the same plane may hold the builder's
@@ -203,10 +204,12 @@ A block with ``zero`` takes no residual beats, and a PCM block takes the residua
 takes one residual beat for two rows. Inter blocks fill the same queue from reads of the buffer.
 
 The angular stage multiplies two 10-bit references by 5-bit weights and adds them, and planar adds four such
-products and the rounding term, with the edge filters and the clip behind them. Synthesized alone at the slow
-corner with a 3,125 ps clock and no port delays, outside the project's synthesis flow, ``nv_intra_pred`` met
-the clock by the synthesis tool's layout estimate, with its longest path in that third stage. ``nv_intra_ref``
-met it in the same way, with its longest path in the one-cycle sum of the DC references.
+products and the rounding term, with the edge filters and the clip behind them. In the whole build
+(``make synth``) the one-cycle sum of the DC references missed the clock by 603 ps, so it now takes two
+cycles. Synthesized alone with the script and constraints of ``make synth`` (syn/nv_vdec.sdc, slow corner,
+RAMs as macros), nv_intra then meets the 3,125 ps clock by the synthesis estimate of the layout, with about
+100 ps to spare and its longest path from the builder select into the predictor's third stage. The whole build
+did not synthesize at the time (a RAM of another unit over the macro limit).
 
 Copy-out and output
 ~~~~~~~~~~~~~~~~~~~
@@ -285,7 +288,7 @@ Performance
 
 The recon and ipred streams move eight samples a cycle, and within a block prediction and reconstruction run at
 eight samples a cycle (four for 4x4). Each intra block adds the reference reads (N + 1 cycles for an NxN block),
-one to three cycles of filtering, DC sum or projection, and the three predictor stages. The reference work of a
+one to four cycles of filtering, DC sum or projection, and the three predictor stages. The reference work of a
 block overlaps the block before it when the two are of different planes, and its prediction overlaps the
 reconstruction of the block before it. Inside a run of 4x4 luma blocks each block still waits for the one before
 it to be written before its references are read. Measured with the inputs at a beat a cycle and the output
@@ -302,7 +305,7 @@ always ready (``make test-intra``):
      - 1,000
      - intra, CUs of 16x16 to 64x64, transform blocks of 16x16 and 32x32
    * - ``throughput_small``
-     - 4,320
+     - 4,334
      - intra, 8x8 CUs of four 4x4 luma blocks with 4x4 chroma blocks
 
 Both miss the 768-cycle budget of the architecture, and the second the 2,300-cycle stage limit; it fails and is
@@ -361,5 +364,5 @@ Built: all 35 intra modes for luma and chroma, reference availability and substi
 strong smoothing, the DC and angular edge filters, constrained intra prediction, the above line in SRAM with
 intra flags, the left column and corners, reconstruction of intra, inter, skip, PCM and bypass CUs, the double
 CTB buffer, the recon stream and abort handling. All tests pass except ``throughput_small``. Not done: the
-768-cycle budget and the 2,300-cycle limit for CTUs of 4x4 blocks (figures above). The unit as a whole, with
-its RAMs, has not been synthesized.
+768-cycle budget and the 2,300-cycle limit for CTUs of 4x4 blocks (figures above). Not run: layout, and timing
+inside the whole build since the DC sum was split.

@@ -188,11 +188,10 @@ corner: a product is a 16 x 8 multiply by a table constant (about 1.5 ns with th
 adds four products and its old value in a carry-save tree and one carry-propagate add (about 2 ns), the result
 stage is one 30-bit add, and the drain is one rounding add, a shift of at most 15 and a saturation. The scaler
 likewise has one multiply in each of its two multiply stages (m x levelScale, 8 x 7 bits, and the coefficient
-times that scale, 16 x 15 bits). Synthesized alone at the slow corner with a 3,125 ps clock and no port
-delays, outside the project's synthesis flow, ``nv_itq_pass`` met the clock with its longest path in the
-product stage, and ``nv_itq_dequant`` (with the scaling store as a black box) met it with its longest path
-through the rounding shift and clip, both by the synthesis tool's layout estimate and with the area traded for
-the spare time. A new vector may complete only when the drain of the previous
+times that scale, 16 x 15 bits). Synthesized alone with the script and constraints of ``make synth``
+(syn/nv_vdec.sdc, slow corner, RAMs as macros), nv_itq meets the 3,125 ps clock by the synthesis estimate of
+the layout, with its longest path in the product stage of the row pass; the synthesis trades any spare time
+for area. The whole build did not synthesize at the time (a RAM of another unit over the macro limit). A new vector may complete only when the drain of the previous
 one has ended, so a block whose vectors are shorter than those of the block before it starts one or two cycles
 late.
 
@@ -318,5 +317,5 @@ Status
 Built: scaling with flat factors and scaling lists expanded from the coded bytes, transform skip, transquant
 bypass, the 4x4 DST, the 4- to 32-point inverse DCT in two overlapped passes at 8 coefficients a cycle for every
 size, PCM sample alignment, and the output ordering. Every test above passes except ``abort_intra``. Not done:
-the 32x32 chroma lists and transform skip above 4x4 (range extensions only). The unit as a whole, with its
-RAMs, has not been synthesized.
+the 32x32 chroma lists and transform skip above 4x4 (range extensions only). Not run: layout, and timing inside
+the whole build.

@@ -162,9 +162,10 @@ CTB                               cycles per CTB target (16 a PU and 32 more)
 The test fails and is listed in ``dv/known_issues``. Overlapping the pass with the next CTB's PUs needs a second
 CTU store and inter map, and the next CTB's left neighbours from the first store while the pass writes the
 column buffer. MV scaling runs in three pipeline stages per scaler and the distance scale factor comes from a
-table, so the longest stage is one 16 x 16 multiply. Synthesized alone at the slow corner with a 3,125 ps clock
-and no port delays, outside the project's synthesis flow, ``nv_mvd_scale`` met the clock by the synthesis
-tool's layout estimate, with its longest path through that multiply.
+table, so the longest stage is one 16 x 16 multiply. Synthesized alone with the script and constraints of
+``make synth`` (syn/nv_vdec.sdc, slow corner, RAMs as macros), nv_mvd meets the 3,125 ps clock by the synthesis
+estimate of the layout, with its longest path in the set-up of the per-slice reference table. The whole build
+did not synthesize at the time (a RAM of another unit over the macro limit), and layout was not run.
 
 Tested by ``make test-mvd``. Two testbenches are used. tb_nv_mvd_model (dv/mvd/tb_nv_mvd_model.sv) runs the
 reference model on a clip (dv/mvd/model_dump.sh), drives the unit with the model's cu transactions and slice

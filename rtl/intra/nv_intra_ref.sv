@@ -39,6 +39,7 @@ module nv_intra_ref
     ST_FILTER = 4'd4,
     ST_DC_SUM = 4'd5,
     ST_DC_DIV = 4'd6,
+    ST_DC_ADD = 4'd9,
     ST_PROJ   = 4'd7,
     ST_DONE   = 4'd8
   } state_e;
@@ -84,6 +85,8 @@ module nv_intra_ref
   pix_t        dc_r;
   logic [SW+5:0] dc_top_r;
   logic [SW+5:0] dc_left_r;
+  logic [3:0][SW+2:0] dc_top_part_r;
+  logic [3:0][SW+2:0] dc_left_part_r;
   logic [5:0]  proj_k_r;
   logic [5:0]  proj_count_r;
 
@@ -230,6 +233,9 @@ module nv_intra_ref
         state_nxt = project ? ST_PROJ : ST_DONE;
       end
       ST_DC_SUM: begin
+        state_nxt = ST_DC_ADD;
+      end
+      ST_DC_ADD: begin
         state_nxt = ST_DC_DIV;
       end
       ST_DC_DIV: begin
@@ -381,19 +387,30 @@ module nv_intra_ref
       proj_count_r <= project ? 6'(-((int'(size) * int'(angle)) >>> 5)) : '0;
     end
 
+    // the DC sum takes two cycles, groups of eight references and then the four group sums, to keep the
+    // adder tree within one clock
     if (state_r == ST_DC_SUM) begin
-      logic [SW+5:0] top_total;
-      logic [SW+5:0] left_total;
-      top_total  = '0;
-      left_total = '0;
-      for (int k = 1; k <= 32; k++) begin
-        if (k <= int'(size)) begin
-          top_total  = top_total + (SW+6)'(top_r[k]);
-          left_total = left_total + (SW+6)'(left_r[k]);
+      for (int g = 0; g < 4; g++) begin
+        logic [SW+2:0] top_group;
+        logic [SW+2:0] left_group;
+        top_group  = '0;
+        left_group = '0;
+        for (int k = 8 * g + 1; k <= 8 * g + 8; k++) begin
+          if (k <= int'(size)) begin
+            top_group  = top_group + (SW+3)'(top_r[k]);
+            left_group = left_group + (SW+3)'(left_r[k]);
+          end
         end
+        dc_top_part_r[g]  <= top_group;
+        dc_left_part_r[g] <= left_group;
       end
-      dc_top_r  <= top_total;
-      dc_left_r <= left_total;
+    end
+
+    if (state_r == ST_DC_ADD) begin
+      dc_top_r  <= (SW+6)'(dc_top_part_r[0]) + (SW+6)'(dc_top_part_r[1]) + (SW+6)'(dc_top_part_r[2])
+                 + (SW+6)'(dc_top_part_r[3]);
+      dc_left_r <= (SW+6)'(dc_left_part_r[0]) + (SW+6)'(dc_left_part_r[1]) + (SW+6)'(dc_left_part_r[2])
+                 + (SW+6)'(dc_left_part_r[3]);
     end
 
     if (state_r == ST_DC_DIV) begin
