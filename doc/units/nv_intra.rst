@@ -322,9 +322,8 @@ Verification
 ``dv/intra/tb_nv_intra_model.sv`` runs the reference model on a clip (``dv/mvd/model_dump.sh``). It drives the
 pred stream from ``pred.txt`` with the K_PIC beats of ``slices.txt`` and the resid stream from ``resid.txt``, and
 compares every recon record with the CTBs of ``recon_NNNN.yuv``, the model's pictures before deblocking. The
-ipred stream takes its framing and PU geometry from ``mv.txt`` and the samples of each PU from ``ipred.txt``, in
-the same order. A concealed CTU has no prediction in ``ipred.txt``, and its one CTB-sized PU carries the
-concealment copy, which is the CTB of ``recon_NNNN.yuv`` (zero outside the picture). Inputs have 20 % random gaps and the output 20 % random stalls unless a test sets
+ipred stream takes its framing and PU geometry from ``mv.txt`` and the samples of each PU, the CTB-sized PU of
+a concealed CTU included, from ``ipred.txt``, in the same order. Inputs have 20 % random gaps and the output 20 % random stalls unless a test sets
 others. The clip tests (``clip_*``) cover every clip of ``dv/tests/cases``: all intra modes the encoder chose,
 4x4 to 32x32 blocks, strong smoothing, constrained intra prediction, PCM, transquant bypass, inter, skip and AMP
 CUs, CTB sizes 16 to 64, partial CTBs at the picture edges, 8 and 10 bits. ``dv/intra/tb_nv_intra.sv`` holds the
@@ -351,9 +350,7 @@ count, not the samples.
    * - ``throughput``, ``throughput_small``
      - the figures above
 
-``abort_inter`` fails and is listed in ``dv/known_issues``: the model's mv dump leaves out the PUs of the CU that
-the abort cuts, while its ipred dump keeps their predictions, so the samples of every later PU are taken from the
-wrong prediction. The directed cases of the earlier testbench for strong smoothing exactly at its flatness limit and for random
+The directed cases of the earlier testbench for strong smoothing exactly at its flatness limit and for random
 neighbour flags were dropped with the designer's C reference that gave their expected values. The clips reach
 strong smoothing and the neighbour flags of slices, tiles and WPP, but not those two corners.
 

@@ -409,35 +409,18 @@ module tb_nv_intra_model;
       end
     end
 
-    // the ipred stream: framing and PU geometry from mv.txt, samples from ipred.txt in the same order; a
-    // concealed CTU's one PU is the concealment copy, which is its reconstruction in recon_NNNN.yuv
+    // the ipred stream: framing and PU geometry from mv.txt, the samples of each PU from ipred.txt in the
+    // same order
     begin
-      int  next_ipred;
-      int  pic_index;
-      logic concealed;
-      int  ctb_x;
-      int  ctb_y;
+      int next_ipred;
       next_ipred = 0;
-      pic_index  = -1;
-      concealed  = 1'b0;
       foreach (mv_recs[i]) begin
         rec_t r;
         r = mv_recs[i];
         if (r.kind == "pic") begin
-          pic_index++;
-          pic_w    = int'(pic_recs[pic_index].values[2]);
-          pic_h    = int'(pic_recs[pic_index].values[3]);
-          log2_ctb = int'(pic_recs[pic_index].values[7]);
-          if (!read_picture(pic_index, pic_recs[pic_index].values[13] > 8 || pic_recs[pic_index].values[14] > 8)) begin
-            return;
-          end
+          continue;
         end else if (is_frame(r.kind)) begin
           push_ipred(frame_kind(r.kind), IPRED_PU, frame_payload(r));
-          if (r.kind == "ctu") begin
-            concealed = r.values[7][0];
-            ctb_x     = int'(r.values[1]);
-            ctb_y     = int'(r.values[2]);
-          end
         end else if (r.kind == "pu") begin
           ipred_pu_t pu;
           int w;
@@ -451,7 +434,7 @@ module tb_nv_intra_model;
           w = int'(pu.w);
           h = int'(pu.h);
           push_ipred(K_DATA, IPRED_PU, wide_t'(pu));
-          if (!concealed && (next_ipred >= ipred_recs.size() || ipred_recs[next_ipred].values.size() != w * h * 3 / 2)) begin
+          if (next_ipred >= ipred_recs.size() || ipred_recs[next_ipred].values.size() != w * h * 3 / 2) begin
             $error("ipred.txt: no prediction of %0d samples for PU %0d", w * h * 3 / 2, next_ipred);
             errors++;
             return;
@@ -461,9 +444,7 @@ module tb_nv_intra_model;
               logic [SAMPLE_PAYLOAD_W-1:0] payload;
               payload = '0;
               for (int k = 0; k < 8 && x0 + k < w; k++) begin
-                payload[SAMPLE_W*k +: SAMPLE_W] = concealed
-                  ? SAMPLE_W'(sample_at(0, (ctb_x << log2_ctb) + x0 + k, (ctb_y << log2_ctb) + y))
-                  : SAMPLE_W'(ipred_recs[next_ipred].values[y * w + x0 + k]);
+                payload[SAMPLE_W*k +: SAMPLE_W] = SAMPLE_W'(ipred_recs[next_ipred].values[y * w + x0 + k]);
               end
               push_ipred(K_DATA, IPRED_SAMPLE, wide_t'(payload));
             end
@@ -474,24 +455,21 @@ module tb_nv_intra_model;
               payload = '0;
               for (int k = 0; k < 4 && x0 + k < w / 2; k++) begin
                 for (int c = 0; c < 2; c++) begin
-                  payload[SAMPLE_W*(2*k+c) +: SAMPLE_W] = concealed
-                    ? SAMPLE_W'(sample_at(1 + c, ((ctb_x << log2_ctb) >> 1) + x0 + k, ((ctb_y << log2_ctb) >> 1) + y))
-                    : SAMPLE_W'(ipred_recs[next_ipred].values[w * h + 2 * (y * (w / 2) + x0 + k) + c]);
+                  payload[SAMPLE_W*(2*k+c) +: SAMPLE_W] =
+                    SAMPLE_W'(ipred_recs[next_ipred].values[w * h + 2 * (y * (w / 2) + x0 + k) + c]);
                 end
               end
               push_ipred(K_DATA, IPRED_SAMPLE, wide_t'(payload));
             end
           end
-          if (!concealed) begin
-            next_ipred++;
-          end
+          next_ipred++;
         end else begin
           $error("mv.txt: unknown record %s", r.kind);
           errors++;
         end
       end
       if (next_ipred != ipred_recs.size()) begin
-        $error("ipred.txt holds %0d predictions, mv.txt %0d PUs outside concealed CTUs", ipred_recs.size(), next_ipred);
+        $error("ipred.txt holds %0d predictions, mv.txt %0d PUs", ipred_recs.size(), next_ipred);
         errors++;
       end
     end
