@@ -212,7 +212,7 @@ send more of them before it finds the error than the model dumps. Records left i
 fail the test. The tu_cmd, resid, ipred, recon and dbk streams are not checked.
 
 The check was run on the writer streams compared with the model or added with it (17), writer_tiles_uniform,
-writer_tiles_explicit, intra8_64x64, b8_amp, b8_slices, b8_wpp_ctu16 and the damaged clips
+writer_tiles_explicit, writer_inter_b, writer_weighted, intra8_64x64, b8_amp, b8_slices, b8_wpp_ctu16 and the damaged clips
 intra8_64x64_truncate1, intra8_200x120_flip1, p8_200x120_truncate2 and b8_hier_200x120_flip3. Every stream
 was equal to the model's dumps up to the first concealed CTU. At concealed CTUs the check fails on the
 differences listed in the known issues, two of which lie in the model's dumps. The other tests of the full suite
