@@ -434,9 +434,14 @@ module nv_inter_cache
 
   always_ff @(posedge i_clk) begin
     if (state_r == L_IDLE && i_block_valid && o_block_ready) begin
-      cur_r         <= head_r;
-      blk_r[head_r] <= i_block;
-      release_id_r  <= i_release_id;
+      cur_r        <= head_r;
+      release_id_r <= i_release_id;
+    end
+    // slot by slot, so that the table stays registers and is not taken for a memory
+    for (int s = 0; s < BLOCK_SLOTS; s++) begin
+      if (state_r == L_IDLE && i_block_valid && o_block_ready && head_r == SLOT_IDX_W'(s)) begin
+        blk_r[s] <= i_block;
+      end
     end
     if (state_r == L_FOOTPRINT) begin
       fp_r[cur_r] <= fp_nxt;
