@@ -76,7 +76,8 @@ motion_edge  nv_mvd       nv_dbf       K_CTU, four 128-bit beats of PU-edge and 
                                        4-sample segment of the vertical and horizontal 8x8 grid, K_CTU_END
 mf           nv_mvd       nv_sao       K_CTU, one ``mf_entry_t`` per 16x16 block in raster order, K_CTU_END
 resid        nv_itq       nv_intra     K_CTU, per TU one RESID_TU (``zero`` when it has no rows), then its rows
-                                       of 8 residuals a beat (4 in the low half for a 4x4 block)
+                                       of 8 residuals a beat (rows 2i and 2i + 1 of a 4x4 block in one beat, the
+                                       even row in the low half)
 ipred        nv_inter     nv_intra     K_CTU, per inter PU one IPRED_PU, its luma rows, then its CbCr rows
 recon        nv_intra     nv_dbf       K_CTU, the CTB's luma rows and then its interleaved CbCr rows, 8 samples
                                        a beat, K_CTU_END; an aborted CTU never reaches it
