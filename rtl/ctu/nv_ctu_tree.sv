@@ -116,20 +116,33 @@ module nv_ctu_tree
 
   assign bin_one = state_r.phase == T_RESID_WAIT ? !i_resid_busy : i_rsp_value[0];
 
-  // a step that lands on a decision without bins or records (tree node, next node, CU start) takes that
-  // decision too, so the request behind it goes out one cycle earlier
+  // a step that lands on a decision without bins (tree node, next node, CU start) takes that decision too,
+  // and a step that pushed nothing also takes a record phase behind it, so neither costs a cycle of its own.
+  // The records of the second step then depend on the bin and are selected with it.
   tree_state_t after_zero;
   tree_state_t after_one;
   logic        skip_zero;
   logic        skip_one;
   logic [3:0]  after_pushes [2];
+  cu_rec_t     after_cu [2];
+  pred_rec_t   after_pred [2];
+  lf_rec_t     after_lf [2];
+  tu_rec_t     after_tu [2];
+  logic        after_stall [2];
+  logic [3:0]  first_pushes [2];
 
   function automatic logic decision(input tree_phase_e phase);
     return phase inside {T_CQT_NODE, T_CQT_NEXT, T_CU_START, T_TT_NODE, T_TT_NEXT};
   endfunction
 
-  assign skip_zero = decision(next_if_zero.phase);
-  assign skip_one  = decision(next_if_one.phase);
+  function automatic logic record_phase(input tree_phase_e phase);
+    return phase inside {T_SAO_EMIT, T_CU_EMIT, T_PU_EMIT, T_TU_Y, T_TU_CB, T_TU_CR, T_CU_END};
+  endfunction
+
+  assign first_pushes[0] = {cu_push[0], pred_push[0], lf_push[0], tu_push[0]};
+  assign first_pushes[1] = {cu_push[1], pred_push[1], lf_push[1], tu_push[1]};
+  assign skip_zero = decision(next_if_zero.phase) || (record_phase(next_if_zero.phase) && first_pushes[0] == '0);
+  assign skip_one  = decision(next_if_one.phase) || (record_phase(next_if_one.phase) && first_pushes[1] == '0);
 
   nv_ctu_tree_step u_after_zero (
     .i_state(next_if_zero),
@@ -147,15 +160,15 @@ module nv_ctu_tree
     .i_tu_empty(i_tu_empty),
     .i_resid_busy(1'b1),
     .o_state(after_zero),
-    .o_cu_push(after_pushes[0][0]),
-    .o_cu(),
-    .o_pred_push(after_pushes[0][1]),
-    .o_pred(),
-    .o_lf_push(after_pushes[0][2]),
-    .o_lf(),
-    .o_tu_push(after_pushes[0][3]),
-    .o_tu(),
-    .o_stall()
+    .o_cu_push(after_pushes[0][3]),
+    .o_cu(after_cu[0]),
+    .o_pred_push(after_pushes[0][2]),
+    .o_pred(after_pred[0]),
+    .o_lf_push(after_pushes[0][1]),
+    .o_lf(after_lf[0]),
+    .o_tu_push(after_pushes[0][0]),
+    .o_tu(after_tu[0]),
+    .o_stall(after_stall[0])
   );
 
   nv_ctu_tree_step u_after_one (
@@ -174,15 +187,15 @@ module nv_ctu_tree
     .i_tu_empty(i_tu_empty),
     .i_resid_busy(1'b1),
     .o_state(after_one),
-    .o_cu_push(after_pushes[1][0]),
-    .o_cu(),
-    .o_pred_push(after_pushes[1][1]),
-    .o_pred(),
-    .o_lf_push(after_pushes[1][2]),
-    .o_lf(),
-    .o_tu_push(after_pushes[1][3]),
-    .o_tu(),
-    .o_stall()
+    .o_cu_push(after_pushes[1][3]),
+    .o_cu(after_cu[1]),
+    .o_pred_push(after_pushes[1][2]),
+    .o_pred(after_pred[1]),
+    .o_lf_push(after_pushes[1][1]),
+    .o_lf(after_lf[1]),
+    .o_tu_push(after_pushes[1][0]),
+    .o_tu(after_tu[1]),
+    .o_stall(after_stall[1])
   );
 
   always_comb begin
@@ -197,16 +210,24 @@ module nv_ctu_tree
     end
   end
 
-  // record pushes never depend on the bin, so either copy serves
-  assign o_cu_push = cu_push[0] && !i_abort;
-  assign o_cu = cu_rec[0];
-  assign o_pred_push = pred_push[0] && !i_abort;
-  assign o_pred = pred_rec[0];
-  assign o_lf_push = lf_push[0] && !i_abort;
-  assign o_lf = lf_rec[0];
-  assign o_tu_push = tu_push[0] && !i_abort;
-  assign o_tu = tu_rec[0];
-  assign o_stall = stall[0];
+  // the first step's records never depend on the bin, so either copy serves; a second step's records do
+  logic [3:0] pushes;
+  logic       late;
+  logic       late_stall;
+
+  assign late       = bin_one ? skip_one : skip_zero;
+  assign pushes     = first_pushes[0] | (late ? (bin_one ? after_pushes[1] : after_pushes[0]) : '0);
+  assign late_stall = late && (bin_one ? after_stall[1] : after_stall[0]);
+
+  assign o_cu_push = pushes[3] && !i_abort;
+  assign o_cu = first_pushes[0][3] ? cu_rec[0] : (bin_one ? after_cu[1] : after_cu[0]);
+  assign o_pred_push = pushes[2] && !i_abort;
+  assign o_pred = first_pushes[0][2] ? pred_rec[0] : (bin_one ? after_pred[1] : after_pred[0]);
+  assign o_lf_push = pushes[1] && !i_abort;
+  assign o_lf = first_pushes[0][1] ? lf_rec[0] : (bin_one ? after_lf[1] : after_lf[0]);
+  assign o_tu_push = pushes[0] && !i_abort;
+  assign o_tu = first_pushes[0][0] ? tu_rec[0] : (bin_one ? after_tu[1] : after_tu[0]);
+  assign o_stall = stall[0] || late_stall;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -242,11 +263,12 @@ module nv_ctu_tree
   endproperty
   assert property (p_no_req_while_busy);
 
-  // a decision step pushes nothing
-  property p_decision_no_push;
-    @(posedge i_clk) disable iff (!i_rst_n) !(skip_zero && after_pushes[0] != '0) && !(skip_one && after_pushes[1] != '0);
+  // a stream takes one record a cycle
+  property p_one_push_per_stream;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      !(skip_zero && (first_pushes[0] & after_pushes[0]) != '0) && !(skip_one && (first_pushes[1] & after_pushes[1]) != '0);
   endproperty
-  assert property (p_decision_no_push);
+  assert property (p_one_push_per_stream);
 
   property p_pushes_bin_free;
     @(posedge i_clk) disable iff (!i_rst_n)
