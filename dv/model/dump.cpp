@@ -16,6 +16,17 @@ void record(FILE *f, const char *kind, std::initializer_list<Field> fields) {
   record(f, kind, std::vector<Field>(fields));
 }
 
+// predicted samples of an inter PU: its luma rows, then its chroma rows as Cb and Cr pairs
+void dump_ipred(FILE *f, const Picture &pic, int x, int y, int w, int h) {
+  if (!f) return;
+  fputs("ipred", f);
+  for (int j = 0; j < h; j++)
+    for (int i = 0; i < w; i++) fprintf(f, " %x", pic.at(0, x + i, y + j));
+  for (int j = 0; j < h / 2; j++)
+    for (int i = 0; i < w / 2; i++) fprintf(f, " %x %x", pic.at(1, x / 2 + i, y / 2 + j), pic.at(2, x / 2 + i, y / 2 + j));
+  fputc('\n', f);
+}
+
 // ctu_info_t of the RTL package, fields in declaration order
 std::vector<Field> SliceDecoder::ctu_info(int rs, int ts, bool concealed, bool first_in_slice) {
   int w = part_.w_ctbs;
@@ -189,7 +200,7 @@ void SliceDecoder::dump_tb(int c, int xc, int yc, int log2, bool cbf, int mode, 
   if (dumps_.lf && c == 0) record(dumps_.lf, "tu", {{xl & mask, 6}, {yl & mask, 6}, {log2, 3}, {cbf, 1}});
 }
 
-// resid_tu_t and rows of 8 residuals (4 for a 4x4 block)
+// resid_tu_t and beats of 8 residuals in raster order (two rows of a 4x4 block)
 void SliceDecoder::dump_resid(int c, int xc, int yc, int log2, const int *res, bool zero, bool pcm) {
   if (!dumps_.resid) return;
   int mask = sps_.ctb_size - 1;
@@ -197,13 +208,11 @@ void SliceDecoder::dump_resid(int c, int xc, int yc, int log2, const int *res, b
   record(dumps_.resid, "tu",
          {{c, 2}, {(c ? xc * 2 : xc) & mask, 6}, {(c ? yc * 2 : yc) & mask, 6}, {log2, 3}, {zero, 1}, {pcm, 1}});
   if (zero) return;
-  int per = n < 8 ? 4 : 8;
-  for (int y = 0; y < n; y++)
-    for (int x = 0; x < n; x += per) {
-      std::vector<Field> f;
-      for (int k = 7; k >= 0; k--) f.push_back({k < per ? res[y * n + x + k] : 0, 16});
-      record(dumps_.resid, "row", f);
-    }
+  for (int i = 0; i < n * n; i += 8) {
+    std::vector<Field> f;
+    for (int k = 7; k >= 0; k--) f.push_back({res[i + k], 16});
+    record(dumps_.resid, "row", f);
+  }
 }
 
 // cu_pu_t and mv_pu_t
@@ -236,6 +245,7 @@ void SliceDecoder::dump_pu(int x0, int y0, int w, int h, int part_idx, bool merg
                         {mvp[1], 1},
                         {0, 1}},
                        21});
+  if (!cu_intra_) dump_ipred(dumps_.ipred, pic_, x0, y0, w, h);
   if (dumps_.mv && !cu_intra_) {
     auto ref_poc = [&](int l) -> long long { return mi.pred[l] ? dec_.ref_list_[l][mi.ref_idx[l]]->poc : 0; };
     auto grey = [&](int l) -> long long { return mi.pred[l] ? dec_.ref_list_[l][mi.ref_idx[l]]->missing : 0; };

@@ -3,25 +3,17 @@ module tb_nv_sao;
   import nv_axi_pkg::*;
   import nv_dbf_pkg::*;
 
-  import "DPI-C" function void sao_init(input int w, input int h, input int log2, input int bdl, input int bdc,
-                                         input int tiles);
-  import "DPI-C" function void sao_set_sample(input int c, input int x, input int y, input int value);
-  import "DPI-C" function int sao_get_sample(input int c, input int x, input int y);
-  import "DPI-C" function void sao_set_ctb(input int cx, input int cy, input int c, input int type_idx,
-                                            input int band, input int eo_class, input int o0, input int o1,
-                                            input int o2, input int o3);
-  import "DPI-C" function void sao_set_ctb_info(input int cx, input int cy, input int keep_low, input int keep_high,
-                                                 input int slice, input int addr_ts, input int across_slices,
-                                                 input int tile);
-  import "DPI-C" function void sao_run();
-
   localparam int MAX_W = 2048;
   localparam int MAX_H = 512;
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam longint LUMA_BASE = 40'h10_0000_0000 >> 4;
   localparam longint CHROMA_BASE = LUMA_BASE + 40'h10_0000;
   localparam longint MF_BASE = LUMA_BASE + 40'h20_0000;
+  localparam longint REF_LUMA_BASE = LUMA_BASE + 40'h40_0000;
+  localparam longint REF_CHROMA_BASE = LUMA_BASE + 40'h50_0000;
   localparam int PITCH = 2048;
+  // write beats of the output and the reference copy for a 10-bit 64x64 CTU
+  localparam int BEAT_BUDGET = 768;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -96,8 +88,7 @@ module tb_nv_sao;
   int height;
   int log2_ctb;
   int size;
-  int bd;
-  int p010;
+  int bd_luma;
   int width_ctbs;
   int height_ctbs;
   int stall_percent;
@@ -105,14 +96,18 @@ module tb_nv_sao;
   int job;
 
   int pic_in[3][MAX_H][MAX_W];
-  byte memory[longint];
 
   dbk_rec_t dbk_queue[$];
   mf_rec_t mf_queue[$];
   mf_entry_t mf_sent[longint];
 
-  function automatic int rand_range(int low, int high);
-    return low + int'($urandom_range(high - low));
+  `include "bench_util.svh"
+  `include "sao_bench.svh"
+  `include "../dbf/model_dump.svh"
+  `include "sao_model.svh"
+
+  function automatic int expected_sample(int c, int x, int y);
+    return expected[c][y][x];
   endfunction
 
   task automatic push_samples(int chroma, int x_start, int x_end, int y_start, int y_end);
@@ -154,14 +149,16 @@ module tb_nv_sao;
     pic.chroma_base = addr_t'(CHROMA_BASE);
     pic.mf_base = addr_t'(MF_BASE);
     pic.pitch = pitch_t'(PITCH);
+    pic.ref_luma_base = addr_t'(REF_LUMA_BASE);
+    pic.ref_chroma_base = addr_t'(REF_CHROMA_BASE);
     pic.p010 = 1'(p010);
     pic.width = X_W'(width);
     pic.height = Y_W'(height);
     pic.width_ctbs = CTB_X_W'(width_ctbs);
     pic.height_ctbs = CTB_Y_W'(height_ctbs);
     pic.log2_ctb = 3'(log2_ctb);
-    pic.bit_depth_luma = 4'(bd);
-    pic.bit_depth_chroma = 4'(bd);
+    pic.bit_depth_luma = 4'(bd_luma);
+    pic.bit_depth_chroma = 4'(bd_luma);
     for (int index = 0; index < PIC_PARAM_BEATS; index++) begin
       dbk_rec_t rec;
       param_beat_t beat;
@@ -179,9 +176,8 @@ module tb_nv_sao;
       for (int y = 0; y < (c ? height / 2 : height); y++) begin
         for (int x = 0; x < (c ? width / 2 : width); x++) begin
           int value;
-          value = ((x * 3 + y * 5) % 200 + rand_range(-3, 3)) << (bd - 8);
-          pic_in[c][y][x] = value < 0 ? 0 : (value > (1 << bd) - 1 ? (1 << bd) - 1 : value);
-          sao_set_sample(c, x, y, pic_in[c][y][x]);
+          value = ((x * 3 + y * 5) % 200 + rand_range(-3, 3)) << (bd_luma - 8);
+          pic_in[c][y][x] = value < 0 ? 0 : (value > (1 << bd_luma) - 1 ? (1 << bd_luma) - 1 : value);
         end
       end
     end
@@ -211,30 +207,12 @@ module tb_nv_sao;
         ctb.slice_addr_rs = ctb_addr_t'(slice_addr);
         ctb.lf_across_slices = 1'(across);
         ctb.tile_idx = '0;
-        for (int c = 0; c < 3; c++) begin
-          sao_comp_t comp;
-          comp.type_idx = 2'($urandom_range(2));
-          comp.band_position = 5'($urandom_range(31));
-          comp.eo_class = 2'($urandom_range(3));
-          comp.offset_0 = 6'(rand_range(-7, 7));
-          comp.offset_1 = 6'(rand_range(-7, 7));
-          comp.offset_2 = 6'(rand_range(-7, 7));
-          comp.offset_3 = 6'(rand_range(-7, 7));
-          if (c == 0) ctb.sao.luma = comp;
-          else if (c == 1) ctb.sao.cb = comp;
-          else ctb.sao.cr = comp;
-        end
-        // chroma components share the type and edge class
-        ctb.sao.cr.type_idx = ctb.sao.cb.type_idx;
-        ctb.sao.cr.eo_class = ctb.sao.cb.eo_class;
-        for (int c = 0; c < 3; c++) begin
-          sao_comp_t comp;
-          comp = c == 0 ? ctb.sao.luma : (c == 1 ? ctb.sao.cb : ctb.sao.cr);
-          sao_set_ctb(cx, cy, c, int'(comp.type_idx), int'(comp.band_position), int'(comp.eo_class),
-                      int'(comp.offset_0), int'(comp.offset_1), int'(comp.offset_2), int'(comp.offset_3));
-        end
+        // SAO off: random offsets whose type is 0, so the written picture must equal the input
+        ctb.sao = sao_param_t'({$urandom, $urandom, $urandom, $urandom});
+        ctb.sao.luma.type_idx = 2'd0;
+        ctb.sao.cb.type_idx = 2'd0;
+        ctb.sao.cr.type_idx = 2'd0;
         mask.keep = $urandom_range(7) == 0 ? {$urandom, $urandom} : 64'd0;
-        sao_set_ctb_info(cx, cy, int'(mask.keep[31:0]), int'(mask.keep[63:32]), slice_addr, addr, across, 0);
 
         info = '0;
         info.ctb_x = CTB_X_W'(cx);
@@ -300,10 +278,7 @@ module tb_nv_sao;
     end
   endtask
 
-  // ---------------------------------------------------------------------------
-  // drivers and the write memory
-  // ---------------------------------------------------------------------------
-
+  // drivers
   task automatic drive_dbk();
     while (dbk_queue.size() > 0) begin
       dbk_valid <= $urandom_range(99) >= stall_percent;
@@ -314,116 +289,9 @@ module tb_nv_sao;
     dbk_valid <= 1'b0;
   endtask
 
-  task automatic drive_mf();
-    while (mf_queue.size() > 0) begin
-      mf_valid <= $urandom_range(99) >= stall_percent;
-      mf <= mf_queue[0];
-      @(posedge clk);
-      if (mf_valid && mf_ready) void'(mf_queue.pop_front());
-    end
-    mf_valid <= 1'b0;
-  endtask
-
-  // one write port: requests and beats in order, a response some cycles after a burst's last beat
-  mem_wr_req_t pic_reqs[$];
-  mem_wr_req_t mfw_reqs[$];
-  int pic_beat_index;
-  int mfw_beat_index;
-  int pic_pending[$];
-  int mfw_pending[$];
-  int pic_bursts;
-  int mfw_bursts;
-
-  // beats may come before their request; they wait here
-  mem_wr_data_t pic_beats[$];
-  mem_wr_data_t mfw_beats[$];
-
-  task automatic write_beat(ref mem_wr_req_t reqs[$], ref int beat_index, input mem_wr_data_t data,
-                            ref int pending[$], ref int bursts);
-    mem_wr_req_t req;
-    longint address;
-    req = reqs[0];
-    address = longint'(req.addr) + 32 * beat_index;
-    if (req.addr[4:0] != 5'd0) begin
-      $error("write request not 32-byte aligned: %h", req.addr);
-      errors++;
-    end
-    if ((longint'(req.addr) >> 12) != ((longint'(req.addr) + 32 * (int'(req.len) + 1) - 1) >> 12)) begin
-      $error("write burst crosses 4 KB: %h len %0d", req.addr, req.len);
-      errors++;
-    end
-    for (int k = 0; k < 32; k++) begin
-      if (data.strb[k]) memory[address + k] = data.data[8 * k +: 8];
-    end
-    if (data.last != (beat_index == int'(req.len))) begin
-      $error("WLAST %0d on beat %0d of a %0d-beat burst", data.last, beat_index, int'(req.len) + 1);
-      errors++;
-    end
-    if (beat_index == int'(req.len)) begin
-      void'(reqs.pop_front());
-      beat_index = 0;
-      pending.push_back(rand_range(2, 40));
-      bursts++;
-    end else begin
-      beat_index++;
-    end
-  endtask
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      pic_req_ready <= $urandom_range(99) >= stall_percent;
-      pic_data_ready <= $urandom_range(99) >= stall_percent;
-      mfw_req_ready <= $urandom_range(99) >= stall_percent;
-      mfw_data_ready <= $urandom_range(99) >= stall_percent;
-      if (pic_req_valid && pic_req_ready) pic_reqs.push_back(pic_req);
-      if (mfw_req_valid && mfw_req_ready) mfw_reqs.push_back(mfw_req);
-      if (pic_data_valid && pic_data_ready) pic_beats.push_back(pic_data);
-      if (mfw_data_valid && mfw_data_ready) mfw_beats.push_back(mfw_data);
-      while (pic_beats.size() > 0 && pic_reqs.size() > 0) begin
-        write_beat(pic_reqs, pic_beat_index, pic_beats.pop_front(), pic_pending, pic_bursts);
-      end
-      while (mfw_beats.size() > 0 && mfw_reqs.size() > 0) begin
-        write_beat(mfw_reqs, mfw_beat_index, mfw_beats.pop_front(), mfw_pending, mfw_bursts);
-      end
-      pic_rsp_valid <= 1'b0;
-      mfw_rsp_valid <= 1'b0;
-      if (pic_pending.size() > 0) begin
-        if (pic_pending[0] == 0) begin
-          void'(pic_pending.pop_front());
-          pic_rsp_valid <= 1'b1;
-        end else begin
-          pic_pending[0]--;
-        end
-      end
-      if (mfw_pending.size() > 0) begin
-        if (mfw_pending[0] == 0) begin
-          void'(mfw_pending.pop_front());
-          mfw_rsp_valid <= 1'b1;
-        end else begin
-          mfw_pending[0]--;
-        end
-      end
-    end
-  end
-
   // rows below the watermark must be in memory already
   int last_rows;
   int done_seen;
-
-  function automatic int read_sample(int c, int x, int y);
-    longint base = c == 0 ? LUMA_BASE : CHROMA_BASE;
-    longint address;
-    int value;
-    if (c == 0) address = base + longint'(y) * PITCH + (p010 ? 2 * x : x);
-    else address = base + longint'(y) * PITCH + (p010 ? 4 * x + 2 * (c - 1) : 2 * x + (c - 1));
-    if (p010) begin
-      if (!memory.exists(address) || !memory.exists(address + 1)) return -1;
-      value = (int'(memory[address + 1]) & 255) * 256 + (int'(memory[address]) & 255);
-      return value >> (16 - bd);
-    end
-    if (!memory.exists(address)) return -1;
-    return int'(memory[address]) & 255;
-  endfunction
 
   always @(posedge clk) begin
     if (rst_n && wm.active && int'(wm.sample_rows) != last_rows && int'(wm.sample_rows) <= height) begin
@@ -431,6 +299,10 @@ module tb_nv_sao;
         for (int x = 0; x < width; x += 7) begin
           if (read_sample(0, x, y) < 0) begin
             $error("watermark %0d passed row %0d before sample %0d was written", wm.sample_rows, y, x);
+            errors++;
+          end
+          if (read_copy_sample(0, x, y) < 0 || read_copy_sample(1, x / 2, y / 2) < 0) begin
+            $error("watermark %0d passed row %0d before sample %0d of the copy was written", wm.sample_rows, y, x);
             errors++;
           end
         end
@@ -456,15 +328,15 @@ module tb_nv_sao;
       for (int y = 0; y < (c ? height / 2 : height); y++) begin
         for (int x = 0; x < (c ? width / 2 : width); x++) begin
           int seen = read_sample(c, x, y);
-          int expected = sao_get_sample(c, x, y);
-          if (seen != expected) begin
+          if (seen != expected[c][y][x]) begin
             if (mismatches < 3000) $error("plane %0d (%0d,%0d) = %0d, expected %0d (input %0d)", c, x, y, seen,
-                                        expected, pic_in[c][y][x]);
+                                        expected[c][y][x], pic_in[c][y][x]);
             mismatches++;
           end
         end
       end
     end
+    mismatches += compare_copy();
     foreach (mf_sent[address]) begin
       logic [127:0] value;
       for (int k = 0; k < 16; k++) begin
@@ -480,12 +352,14 @@ module tb_nv_sao;
 
   initial begin
     int changed;
+    string model_dir;
+    int model_picture;
     if (!$value$plusargs("width=%d", width)) width = 200;
     if (!$value$plusargs("height=%d", height)) height = 120;
     if (!$value$plusargs("log2ctb=%d", log2_ctb)) log2_ctb = 6;
-    if (!$value$plusargs("bd=%d", bd)) bd = 8;
+    if (!$value$plusargs("bd=%d", bd_luma)) bd_luma = 8;
     if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 20;
-    p010 = bd > 8;
+    p010 = bd_luma > 8;
     job = 5;
     size = 1 << log2_ctb;
     width_ctbs = (width + size - 1) / size;
@@ -504,17 +378,37 @@ module tb_nv_sao;
     pic_rsp = '0;
     mfw_rsp = '0;
 
-    sao_init(width, height, log2_ctb, bd, bd, 1);
-    build();
-    sao_run();
-    changed = 0;
-    for (int y = 0; y < height; y++) begin
-      for (int x = 0; x < width; x++) begin
-        if (sao_get_sample(0, x, y) != pic_in[0][y][x]) changed++;
+    if ($value$plusargs("model=%s", model_dir)) begin
+      // one picture of a clip: the model's deblocked picture in, its SAO picture expected
+      if (!$value$plusargs("pic=%d", model_picture)) model_picture = 0;
+      load_model_picture(model_dir, model_picture);
+      $display("model dumps %s, picture %0d", model_dir, model_picture);
+      if (errors != 0) begin
+        $display("TEST FAILED: the model's dumps could not be read (make top-model-refs writes them)");
+        $finish;
+      end
+    end else begin
+      // a random picture with SAO off, for the write-out, the copy, the motion field and the write budget
+      build();
+      for (int c = 0; c < 3; c++) begin
+        for (int y = 0; y < (c ? height / 2 : height); y++) begin
+          for (int x = 0; x < (c ? width / 2 : width); x++) begin
+            expected[c][y][x] = pic_in[c][y][x];
+          end
+        end
       end
     end
-    $display("%0dx%0d CTB %0d, %0d-bit: the reference changes %0d luma samples", width, height, size, bd, changed);
-    if (changed == 0) begin
+    changed = 0;
+    for (int c = 0; c < 3; c++) begin
+      for (int y = 0; y < (c ? height / 2 : height); y++) begin
+        for (int x = 0; x < (c ? width / 2 : width); x++) begin
+          if (expected[c][y][x] != pic_in[c][y][x]) changed++;
+        end
+      end
+    end
+    $display("%0dx%0d CTB %0d, %0d-bit: the expected picture changes %0d samples", width, height, size,
+             bd_luma, changed);
+    if (changed == 0 && model_dir.len() != 0) begin
       $error("the test picture has no SAO change");
       errors++;
     end
@@ -533,6 +427,17 @@ module tb_nv_sao;
       errors++;
     end
     compare();
+    // beats of both writes per 64x64 CTU, measured on the picture's area
+    begin
+      longint per_ctu_tenths;
+      per_ctu_tenths = longint'(pic_beat_count) * 40960 / (longint'(width) * longint'(height));
+      $display("FIGURE write beats per 64x64 CTU: %0d.%0d (%0d beats, %0d-bit, budget %0d for 10 bits)",
+               per_ctu_tenths / 10, per_ctu_tenths % 10, pic_beat_count, bd_luma, BEAT_BUDGET);
+      if ($test$plusargs("budget") && per_ctu_tenths > 10 * BEAT_BUDGET) begin
+        $error("write beats per CTU over the budget of %0d", BEAT_BUDGET);
+        errors++;
+      end
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

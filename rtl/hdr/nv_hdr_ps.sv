@@ -27,6 +27,8 @@ module nv_hdr_ps
   output logic [5:0]               o_rd_width,
   input  logic                     i_rd_done,
   input  logic [31:0]              i_rd_value,
+  input  logic                     i_tail_ok,
+  input  logic                     i_tail_bad,
   // short-term RPS sets of an SPS
   output logic                     o_rps_start,
   output logic [6:0]               o_rps_idx,
@@ -57,51 +59,44 @@ module nv_hdr_ps
 
   typedef enum logic [6:0] {
     PS_IDLE,
-    V_ID, V_FLAGS, V_MAX_LAYERS, V_SUB, V_NEST, V_RES, V_DONE,
-    T_SPACE, T_TIER, T_PROFILE, T_COMPAT, T_FLAGS, T_FLAGS2, T_LEVEL, T_SUBFLAGS, T_SUBRES, T_SUBLAYER,
-    K_SKIP,
-    S_VPS, S_SUB, S_NEST, S_ID, S_CHROMA, S_WIDTH, S_HEIGHT, S_CONF_FLAG, S_CONF,
+    V_WAIT, S_TAIL,
+    S_VPS, S_SUB, S_NEST, S_PTL, S_ID, S_CHROMA, S_WIDTH, S_HEIGHT, S_CONF_FLAG, S_CONF,
     S_BD_LUMA, S_BD_CHROMA, S_POC_LSB, S_ORDER_FLAG, S_DEC_BUF, S_REORDER, S_LATENCY,
     S_MIN_CB, S_DIFF_CB, S_MIN_TB, S_DIFF_TB, S_TH_INTER, S_TH_INTRA, S_SCALING_EN, S_SCALING_PRESENT,
     S_AMP, S_SAO, S_PCM, S_PCM_BD, S_PCM_MIN, S_PCM_DIFF, S_PCM_LF, S_NUM_RPS, S_RPS, S_RPS_WAIT,
     S_LT_PRESENT, S_NUM_LT, S_LT_LSB, S_LT_USED, S_TMVP, S_STRONG, S_VUI_PRESENT,
     S_VUI_WAIT,
     S_EXT, S_EXT_FLAGS, S_RANGE_EXT, S_STOP, S_DERIVE, S_DERIVE_SIZE, S_STAGE_MAIN, S_FLUSH_COUNT, S_FLUSH_LT,
-    P_ID, P_SPS, P_FLAGS1, P_REF_L0, P_REF_L1, P_INIT_QP, P_FLAGS2, P_DIFF_QP, P_CB, P_CR, P_FLAGS3,
-    P_TILE_COLS, P_TILE_ROWS, P_UNIFORM, P_COL_W, P_ROW_H, P_LF_TILES, P_LF_SLICES, P_DBK_CTRL,
-    P_DBK_OVERRIDE, P_DBK_DISABLE, P_BETA, P_TC, P_SCALING, P_LISTS_MOD, P_MERGE, P_EXT_HDR, P_EXT,
-    P_STOP, P_STAGE,
-    S_SCALING_WAIT, P_SCALING_WAIT,
-    W_START, W_WAIT,
+    P_WAIT, P_STAGE,
+    S_SCALING_WAIT,
+    W_RUN,
     PS_FINISH
   } ps_state_e;
 
   ps_state_e               state_r;
   ps_state_e               state_nxt;
-  ps_state_e               ret_r;
-  ps_state_e               ret_nxt;
   logic                    is_sps_r;
   logic                    is_sps_nxt;
   sps_rec_t                sps_r;
   sps_rec_t                sps_nxt;
-  pps_rec_t                pps_r;
-  pps_rec_t                pps_nxt;
-  logic [MAX_TILE_COLS-1:0][7:0] col_w_r;
-  logic [MAX_TILE_COLS-1:0][7:0] col_w_nxt;
-  logic [MAX_TILE_ROWS-1:0][7:0] row_h_r;
-  logic [MAX_TILE_ROWS-1:0][7:0] row_h_nxt;
+  pps_rec_t                pps;
+  logic [MAX_TILE_COLS-1:0][7:0] col_w;
+  logic [MAX_TILE_ROWS-1:0][7:0] row_h;
+  logic                    pps_start;
+  logic                    pps_done;
+  logic                    pps_fail;
+  err_class_e              pps_fail_class;
+  logic [7:0]              pps_fail_detail;
+  logic                    pps_rd_valid;
+  rd_kind_e                pps_rd_kind;
+  logic [5:0]              pps_rd_width;
+  logic                    pps_scaling_start;
   logic [5:0]              id_r;
   logic [5:0]              id_nxt;
   logic [2:0]              sub_layers_r;
   logic [2:0]              sub_layers_nxt;
-  logic [13:0]             sub_flags_r;
-  logic [13:0]             sub_flags_nxt;
   logic [6:0]              count_r;
   logic [6:0]              count_nxt;
-  logic [7:0]              skip_r;
-  logic [7:0]              skip_nxt;
-  logic                    profile_ok_r;
-  logic                    profile_ok_nxt;
   logic [15:0]             conf_r;
   logic [15:0]             conf_nxt;
   word_t                   acc_r;
@@ -113,18 +108,46 @@ module nv_hdr_ps
   logic [3:0]              acc_word_nxt;
   logic [2:0]              write_step_r;
   logic [2:0]              write_step_nxt;
-  logic                    mem_error_r;
-  logic                    mem_error_nxt;
   logic                    done_r;
   logic                    done_nxt;
   logic                    ok_r;
   logic                    ok_nxt;
+  logic                    ext_other_r;
+  logic                    ext_other_nxt;
+  logic                    hrd_start;
+  logic                    vps_start;
+  logic                    vps_done;
+  logic [3:0]              vps_id;
+  logic                    vps_fail;
+  err_class_e              vps_fail_class;
+  logic [7:0]              vps_fail_detail;
+  logic                    vps_rd_valid;
+  rd_kind_e                vps_rd_kind;
+  logic [5:0]              vps_rd_width;
+  logic [2:0]              vps_sub_layers;
+  logic                    vps_ptl_start;
+  logic                    vps_hrd_start;
+  logic                    vps_hrd_common;
+  logic                    ptl_start;
+  logic                    ptl_done;
+  logic                    ptl_profile_ok;
+  logic                    ptl_fail;
+  logic [7:0]              ptl_fail_detail;
+  logic                    ptl_rd_valid;
+  rd_kind_e                ptl_rd_kind;
+  logic [5:0]              ptl_rd_width;
+  logic                    hrd_done;
+  logic                    hrd_fail;
+  logic [7:0]              hrd_fail_detail;
+  logic                    hrd_rd_valid;
+  rd_kind_e                hrd_rd_kind;
+  logic [5:0]              hrd_rd_width;
+  logic                    vui_hrd_start;
 
   logic                    fail;
   logic                    scaling_start;
   logic                    vui_start;
   logic                    vui_done;
-  logic                    vui_stop;
   logic                    vui_fail;
   logic [7:0]              vui_fail_detail;
   logic                    vui_rd_valid;
@@ -150,7 +173,9 @@ module nv_hdr_ps
   logic [15:0]             size_minus1;
   logic [4:0]              addr_bits;
   addr_t                   slot_base;
-  logic [6:0]              total_words;
+  logic                    psw_start;
+  logic                    psw_done;
+  logic                    psw_ok;
 
   assign stage_scaling = PS_RAM_AW'(PS_RAM_STAGE) + (is_sps_r ? PS_RAM_AW'(SPS_W_SCALING) : PS_RAM_AW'(PPS_W_SCALING));
   assign log2_ctb      = sps_r.log2_ctb;
@@ -182,24 +207,21 @@ module nv_hdr_ps
 
   always_comb begin
     state_nxt           = state_r;
-    ret_nxt             = ret_r;
     is_sps_nxt          = is_sps_r;
     sps_nxt             = sps_r;
-    pps_nxt             = pps_r;
-    col_w_nxt           = col_w_r;
-    row_h_nxt           = row_h_r;
+    pps_start           = 1'b0;
     id_nxt              = id_r;
     sub_layers_nxt      = sub_layers_r;
-    sub_flags_nxt       = sub_flags_r;
     count_nxt           = count_r;
-    skip_nxt            = skip_r;
-    profile_ok_nxt      = profile_ok_r;
     conf_nxt            = conf_r;
     acc_word_nxt        = acc_word_r;
     write_step_nxt      = write_step_r;
-    mem_error_nxt       = mem_error_r;
     done_nxt            = 1'b0;
     ok_nxt              = ok_r;
+    ext_other_nxt       = ext_other_r;
+    hrd_start           = vps_hrd_start;
+    vps_start           = 1'b0;
+    ptl_start           = vps_ptl_start;
     fail                = 1'b0;
     scaling_start       = 1'b0;
     vui_start           = 1'b0;
@@ -214,179 +236,49 @@ module nv_hdr_ps
     o_ram_we            = 1'b0;
     o_ram_addr          = '0;
     o_ram_wdata         = '0;
-    o_wr_start          = 1'b0;
-    o_wr_addr           = slot_base;
-    o_wr_words          = '0;
-    o_wr_ram_base       = PS_RAM_AW'(PS_RAM_STAGE);
+    psw_start           = 1'b0;
     acc_clear           = 1'b0;
     acc_put             = 1'b0;
     acc_slot            = count_r[2:0];
     acc_value           = '0;
-    total_words         = '0;
 
     case (state_r)
       PS_IDLE: begin
         if (i_start) begin
           is_sps_nxt  = i_nal_type == NAL_SPS;
           sps_nxt     = '0;
-          pps_nxt     = '0;
-          col_w_nxt   = '0;
-          row_h_nxt   = '0;
           ok_nxt      = 1'b0;
-          mem_error_nxt = 1'b0;
           acc_clear   = 1'b1;
-          state_nxt   = i_nal_type == NAL_VPS ? V_ID : i_nal_type == NAL_SPS ? S_VPS : P_ID;
+          pps_start   = i_nal_type != NAL_VPS && i_nal_type != NAL_SPS;
+          vps_start   = i_nal_type == NAL_VPS;
+          state_nxt   = i_nal_type == NAL_VPS ? V_WAIT : i_nal_type == NAL_SPS ? S_VPS : P_WAIT;
         end
       end
 
-      // video parameter set: checked up to its profile, tier and level
-      V_ID: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd4;
-        if (i_rd_done) begin
-          id_nxt    = 6'(i_rd_value[3:0]);
-          state_nxt = V_FLAGS;
-        end
-      end
-      V_FLAGS: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd2;
-        if (i_rd_done) begin
-          state_nxt = V_MAX_LAYERS;
-        end
-      end
-      V_MAX_LAYERS: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd6;
-        if (i_rd_done) begin
-          state_nxt = V_SUB;
-        end
-      end
-      V_SUB: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd3;
-        if (i_rd_done) begin
-          fail           = i_rd_value > 32'd6;
-          sub_layers_nxt = i_rd_value[2:0];
-          state_nxt      = V_NEST;
-        end
-      end
-      V_NEST: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          state_nxt = V_RES;
-        end
-      end
-      V_RES: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd16;
-        if (i_rd_done) begin
-          fail      = i_rd_value[15:0] != 16'hffff;
-          ret_nxt   = V_DONE;
-          state_nxt = T_SPACE;
-        end
-      end
-      V_DONE: begin
-        ok_nxt    = 1'b1;
-        state_nxt = PS_FINISH;
-      end
-
-      // profile_tier_level( 1, max_sub_layers_minus1 )
-      T_SPACE: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd2;
-        if (i_rd_done) begin
-          fail      = i_rd_value[1:0] != 2'd0;
-          state_nxt = T_TIER;
-        end
-      end
-      T_TIER: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          state_nxt = T_PROFILE;
-        end
-      end
-      T_PROFILE: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd5;
-        if (i_rd_done) begin
-          profile_ok_nxt = i_rd_value[4:0] == 5'd1 || i_rd_value[4:0] == 5'd2 || i_rd_value[4:0] == 5'd4;
-          state_nxt      = T_COMPAT;
-        end
-      end
-      T_COMPAT: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd32;
-        if (i_rd_done) begin
-          // compatibility flags 1, 2 and 4 are bits 30, 29 and 27 of the field
-          if (i_rd_value[30] || i_rd_value[29] || i_rd_value[27]) begin
-            profile_ok_nxt = 1'b1;
-          end
-          state_nxt = T_FLAGS;
-        end
-      end
-      T_FLAGS: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SKIP;
-        o_rd_width = 6'd32;
-        if (i_rd_done) begin
-          state_nxt = T_FLAGS2;
-        end
-      end
-      T_FLAGS2: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SKIP;
-        o_rd_width = 6'd16;
-        if (i_rd_done) begin
-          state_nxt = T_LEVEL;
-        end
-      end
-      T_LEVEL: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd8;
-        if (i_rd_done) begin
-          count_nxt = '0;
-          state_nxt = sub_layers_r == '0 ? ret_r : T_SUBFLAGS;
-        end
-      end
-      T_SUBFLAGS: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'({sub_layers_r, 1'b0});
-        if (i_rd_done) begin
-          // profile present flag of sub-layer i at bit 13-2i, level present at 12-2i
-          sub_flags_nxt = 14'(i_rd_value << (6'd14 - 6'({sub_layers_r, 1'b0})));
-          state_nxt     = T_SUBRES;
-        end
-      end
-      T_SUBRES: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SKIP;
-        o_rd_width = 6'd16 - 6'({sub_layers_r, 1'b0});
-        if (i_rd_done) begin
-          state_nxt = T_SUBLAYER;
-        end
-      end
-      T_SUBLAYER: begin
-        if (count_r == 7'(sub_layers_r)) begin
-          state_nxt = ret_r;
-        end else begin
-          skip_nxt  = (sub_flags_r[13] ? 8'd88 : 8'd0) + (sub_flags_r[12] ? 8'd8 : 8'd0);
-          sub_flags_nxt = {sub_flags_r[11:0], 2'b00};
-          count_nxt = count_r + 7'd1;
-          state_nxt = K_SKIP;
+      // video parameter set in its own parser, with profile_tier_level( ) and hrd_parameters( ) here
+      V_WAIT: begin
+        o_rd_valid = hrd_rd_valid | ptl_rd_valid | vps_rd_valid;
+        o_rd_kind  = hrd_rd_valid ? hrd_rd_kind : ptl_rd_valid ? ptl_rd_kind : vps_rd_kind;
+        o_rd_width = hrd_rd_valid ? hrd_rd_width : ptl_rd_valid ? ptl_rd_width : vps_rd_width;
+        if (vps_fail) begin
+          fail       = 1'b1;
+          fail_class = vps_fail_class;
+        end else if (ptl_fail || hrd_fail) begin
+          fail = 1'b1;
+        end else if (vps_done) begin
+          id_nxt    = 6'(vps_id);
+          ok_nxt    = 1'b1;
+          state_nxt = PS_FINISH;
         end
       end
 
-      K_SKIP: begin
-        if (skip_r == '0) begin
-          state_nxt = T_SUBLAYER;
-        end else begin
-          o_rd_valid = 1'b1;
-          o_rd_kind  = RD_SKIP;
-          o_rd_width = skip_r > 8'd32 ? 6'd32 : 6'(skip_r);
-          if (i_rd_done) begin
-            skip_nxt = skip_r - 8'(o_rd_width);
-          end
+      // rbsp_alignment_zero_bits and the end of the NAL unit
+      S_TAIL: begin
+        if (i_tail_ok) begin
+          state_nxt = S_DERIVE;
+        end else if (i_tail_bad) begin
+          fail       = 1'b1;
+          fail_class = ERR_RBSP_LEFTOVER;
         end
       end
 
@@ -412,14 +304,24 @@ module nv_hdr_ps
       S_NEST: begin
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
-          ret_nxt   = S_ID;
-          state_nxt = T_SPACE;
+          ptl_start = 1'b1;
+          state_nxt = S_PTL;
+        end
+      end
+      S_PTL: begin
+        o_rd_valid = ptl_rd_valid;
+        o_rd_kind  = ptl_rd_kind;
+        o_rd_width = ptl_rd_width;
+        if (ptl_fail) begin
+          fail = 1'b1;
+        end else if (ptl_done) begin
+          state_nxt = S_ID;
         end
       end
       S_ID: begin
         o_rd_valid = 1'b1;
         o_rd_kind  = RD_UE;
-        if (!profile_ok_r) begin
+        if (!ptl_profile_ok) begin
           o_rd_valid = 1'b0;
           fail       = 1'b1;
           fail_class = ERR_UNSUPPORTED;
@@ -802,30 +704,33 @@ module nv_hdr_ps
         end
       end
 
-      // vui_parameters( ) in its own parser, checked and dropped
+      // vui_parameters( ) and its hrd_parameters( ) in their own parsers, checked and dropped
       S_VUI_WAIT: begin
-        o_rd_valid = vui_rd_valid;
-        o_rd_kind  = vui_rd_kind;
-        o_rd_width = vui_rd_width;
-        if (vui_fail) begin
+        o_rd_valid = hrd_rd_valid ? 1'b1 : vui_rd_valid;
+        o_rd_kind  = hrd_rd_valid ? hrd_rd_kind : vui_rd_kind;
+        o_rd_width = hrd_rd_valid ? hrd_rd_width : vui_rd_width;
+        hrd_start  = vui_hrd_start;
+        if (vui_fail || hrd_fail) begin
           fail = 1'b1;
         end else if (vui_done) begin
-          state_nxt = vui_stop ? S_DERIVE : S_EXT;
+          state_nxt = S_EXT;
         end
       end
 
-      // range extension tools are refused, other extensions are not parsed
+      // range extension tools are refused; the data of other extensions is ignored, and with it the trailing bits
       S_EXT: begin
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
-          state_nxt = i_rd_value[0] ? S_EXT_FLAGS : S_STOP;
+          ext_other_nxt = 1'b0;
+          state_nxt     = i_rd_value[0] ? S_EXT_FLAGS : S_STOP;
         end
       end
       S_EXT_FLAGS: begin
         o_rd_valid = 1'b1;
         o_rd_width = 6'd8;
         if (i_rd_done) begin
-          state_nxt = i_rd_value[7] ? S_RANGE_EXT : S_DERIVE;
+          ext_other_nxt = i_rd_value[6:0] != '0;
+          state_nxt     = i_rd_value[7] ? S_RANGE_EXT : (i_rd_value[6:0] != '0 ? S_DERIVE : S_STOP);
         end
       end
       S_RANGE_EXT: begin
@@ -836,26 +741,26 @@ module nv_hdr_ps
             fail       = 1'b1;
             fail_class = ERR_UNSUPPORTED;
           end
-          state_nxt = S_DERIVE;
+          state_nxt = ext_other_r ? S_DERIVE : S_STOP;
         end
       end
       S_STOP: begin
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
           fail      = !i_rd_value[0];
-          state_nxt = S_DERIVE;
+          state_nxt = S_TAIL;
         end
       end
       S_DERIVE: begin
-        sps_nxt.width_ctbs  = width_ctbs_calc[7:0];
-        sps_nxt.height_ctbs = height_ctbs_calc[7:0];
+        sps_nxt.width_ctbs  = width_ctbs_calc[CTB_X_W-1:0];
+        sps_nxt.height_ctbs = height_ctbs_calc[CTB_Y_W-1:0];
         sps_nxt.size_ctbs   = width_ctbs_calc * height_ctbs_calc;
         if ((16'(sps_r.width) & ((16'd1 << sps_r.log2_min_cb) - 16'd1)) != '0 ||
             (16'(sps_r.height) & ((16'd1 << sps_r.log2_min_cb) - 16'd1)) != '0 ||
             32'(sps_r.conf_left) + 32'(sps_r.conf_right) >= 32'(sps_r.width) ||
             32'(sps_r.conf_top) + 32'(sps_r.conf_bottom) >= 32'(sps_r.height)) begin
           fail = 1'b1;
-        end else if (width_ctbs_calc > 16'd255 || height_ctbs_calc > 16'd255) begin
+        end else if (width_ctbs_calc >= 16'd1 << CTB_X_W || height_ctbs_calc >= 16'd1 << CTB_Y_W) begin
           fail       = 1'b1;
           fail_class = ERR_UNSUPPORTED;
         end
@@ -874,239 +779,30 @@ module nv_hdr_ps
         write_step_nxt = write_step_r + 3'd1;
         if (write_step_r[0]) begin
           write_step_nxt = '0;
-          state_nxt      = W_START;
+          psw_start      = 1'b1;
+          state_nxt      = W_RUN;
         end
       end
 
-      // picture parameter set
-      P_ID: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail           = i_rd_value > 32'd63;
-          pps_nxt.pps_id = i_rd_value[5:0];
-          id_nxt         = i_rd_value[5:0];
-          state_nxt      = P_SPS;
-        end
-      end
-      P_SPS: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail           = i_rd_value > 32'd15;
-          pps_nxt.sps_id = i_rd_value[3:0];
-          state_nxt      = P_FLAGS1;
-        end
-      end
-      P_FLAGS1: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd7;
-        if (i_rd_done) begin
-          pps_nxt.dependent_slices    = i_rd_value[6];
-          pps_nxt.output_flag_present = i_rd_value[5];
-          pps_nxt.num_extra_bits      = i_rd_value[4:2];
-          pps_nxt.sign_data_hiding    = i_rd_value[1];
-          pps_nxt.cabac_init_present  = i_rd_value[0];
-          state_nxt = P_REF_L0;
-        end
-      end
-      P_REF_L0, P_REF_L1: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value > 32'd14;
-          if (state_r == P_REF_L0) begin
-            pps_nxt.num_ref_l0_default_minus1 = i_rd_value[3:0];
-            state_nxt = P_REF_L1;
-          end else begin
-            pps_nxt.num_ref_l1_default_minus1 = i_rd_value[3:0];
-            state_nxt = P_INIT_QP;
-          end
-        end
-      end
-      // the bit-depth dependent limit is checked with the SPS at activation
-      P_INIT_QP: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SE;
-        if (i_rd_done) begin
-          fail = $signed(i_rd_value) < -32'sd62 || $signed(i_rd_value) > 32'sd25;
-          pps_nxt.init_qp_minus26 = 7'(i_rd_value);
-          state_nxt = P_FLAGS2;
-        end
-      end
-      P_FLAGS2: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd3;
-        if (i_rd_done) begin
-          pps_nxt.constrained_intra_pred = i_rd_value[2];
-          pps_nxt.transform_skip_enabled = i_rd_value[1];
-          pps_nxt.cu_qp_delta_enabled    = i_rd_value[0];
-          state_nxt = i_rd_value[0] ? P_DIFF_QP : P_CB;
-        end
-      end
-      P_DIFF_QP: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value > 32'd3;
-          pps_nxt.diff_cu_qp_delta_depth = i_rd_value[2:0];
-          state_nxt = P_CB;
-        end
-      end
-      P_CB, P_CR: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SE;
-        if (i_rd_done) begin
-          fail = $signed(i_rd_value) < -32'sd12 || $signed(i_rd_value) > 32'sd12;
-          if (state_r == P_CB) begin
-            pps_nxt.cb_qp_offset = 5'(i_rd_value);
-            state_nxt = P_CR;
-          end else begin
-            pps_nxt.cr_qp_offset = 5'(i_rd_value);
-            state_nxt = P_FLAGS3;
-          end
-        end
-      end
-      P_FLAGS3: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd6;
-        if (i_rd_done) begin
-          pps_nxt.slice_chroma_qp_offsets_present = i_rd_value[5];
-          pps_nxt.weighted_pred                   = i_rd_value[4];
-          pps_nxt.weighted_bipred                 = i_rd_value[3];
-          pps_nxt.transquant_bypass_enabled       = i_rd_value[2];
-          pps_nxt.tiles_enabled                   = i_rd_value[1];
-          pps_nxt.entropy_coding_sync             = i_rd_value[0];
-          pps_nxt.uniform_spacing                 = 1'b1;
-          pps_nxt.loop_filter_across_tiles        = 1'b1;
-          state_nxt = i_rd_value[1] ? P_TILE_COLS : P_LF_SLICES;
-        end
-      end
-      P_TILE_COLS, P_TILE_ROWS: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          if (state_r == P_TILE_COLS) begin
-            fail = i_rd_value > 32'(MAX_TILE_COLS - 1);
-            pps_nxt.num_tile_cols_minus1 = i_rd_value[4:0];
-            state_nxt = P_TILE_ROWS;
-          end else begin
-            fail = i_rd_value > 32'(MAX_TILE_ROWS - 1) || (i_rd_value == '0 && pps_r.num_tile_cols_minus1 == '0);
-            pps_nxt.num_tile_rows_minus1 = i_rd_value[4:0];
-            state_nxt = P_UNIFORM;
-          end
-        end
-      end
-      P_UNIFORM: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          pps_nxt.uniform_spacing = i_rd_value[0];
-          count_nxt = '0;
-          if (i_rd_value[0]) begin
-            state_nxt = P_LF_TILES;
-          end else begin
-            state_nxt = pps_r.num_tile_cols_minus1 != '0 ? P_COL_W :
-                        pps_r.num_tile_rows_minus1 != '0 ? P_ROW_H : P_LF_TILES;
-          end
-        end
-      end
-      P_COL_W, P_ROW_H: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail      = i_rd_value > 32'd255;
-          count_nxt = count_r + 7'd1;
-          if (state_r == P_COL_W) begin
-            col_w_nxt[count_r[4:0]] = i_rd_value[7:0];
-            if (count_r + 7'd1 == 7'(pps_r.num_tile_cols_minus1)) begin
-              count_nxt = '0;
-              state_nxt = pps_r.num_tile_rows_minus1 != '0 ? P_ROW_H : P_LF_TILES;
-            end
-          end else begin
-            row_h_nxt[count_r[4:0]] = i_rd_value[7:0];
-            if (count_r + 7'd1 == 7'(pps_r.num_tile_rows_minus1)) begin
-              state_nxt = P_LF_TILES;
-            end
-          end
-        end
-      end
-      P_LF_TILES, P_LF_SLICES, P_DBK_CTRL, P_DBK_OVERRIDE, P_DBK_DISABLE, P_LISTS_MOD, P_EXT_HDR: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          case (state_r)
-            P_LF_TILES: begin
-              pps_nxt.loop_filter_across_tiles = i_rd_value[0];
-              state_nxt = P_LF_SLICES;
-            end
-            P_LF_SLICES: begin
-              pps_nxt.loop_filter_across_slices = i_rd_value[0];
-              state_nxt = P_DBK_CTRL;
-            end
-            P_DBK_CTRL: begin
-              state_nxt = i_rd_value[0] ? P_DBK_OVERRIDE : P_SCALING;
-            end
-            P_DBK_OVERRIDE: begin
-              pps_nxt.deblocking_override_enabled = i_rd_value[0];
-              state_nxt = P_DBK_DISABLE;
-            end
-            P_DBK_DISABLE: begin
-              pps_nxt.deblocking_disabled = i_rd_value[0];
-              state_nxt = i_rd_value[0] ? P_SCALING : P_BETA;
-            end
-            P_LISTS_MOD: begin
-              pps_nxt.lists_modification_present = i_rd_value[0];
-              state_nxt = P_MERGE;
-            end
-            default: begin
-              pps_nxt.slice_header_extension_present = i_rd_value[0];
-              state_nxt = P_EXT;
-            end
-          endcase
-        end
-      end
-      P_BETA, P_TC: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SE;
-        if (i_rd_done) begin
-          fail = $signed(i_rd_value) < -32'sd6 || $signed(i_rd_value) > 32'sd6;
-          if (state_r == P_BETA) begin
-            pps_nxt.beta_offset_div2 = 4'(i_rd_value);
-            state_nxt = P_TC;
-          end else begin
-            pps_nxt.tc_offset_div2 = 4'(i_rd_value);
-            state_nxt = P_SCALING;
-          end
-        end
-      end
-      P_SCALING: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          pps_nxt.scaling_list_present = i_rd_value[0];
-          scaling_start = i_rd_value[0];
-          state_nxt     = i_rd_value[0] ? P_SCALING_WAIT : P_LISTS_MOD;
-        end
-      end
-      P_MERGE: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value > 32'd4;
-          pps_nxt.log2_parallel_merge_level = 3'(i_rd_value[2:0] + 3'd2);
-          state_nxt = P_EXT_HDR;
-        end
-      end
-      P_EXT: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
+      // picture parameter set in its own parser, scaling_list_data( ) here
+      P_WAIT: begin
+        o_rd_valid    = scaling_rd_valid ? 1'b1 : pps_rd_valid;
+        o_rd_kind     = scaling_rd_valid ? scaling_rd_kind : pps_rd_kind;
+        o_rd_width    = scaling_rd_valid ? scaling_rd_width : pps_rd_width;
+        o_ram_en      = scaling_ram_en;
+        o_ram_we      = scaling_ram_we;
+        o_ram_addr    = scaling_ram_addr;
+        o_ram_wdata   = scaling_ram_wdata;
+        scaling_start = pps_scaling_start;
+        if (pps_fail) begin
+          fail       = 1'b1;
+          fail_class = pps_fail_class;
+        end else if (scaling_fail) begin
+          fail = 1'b1;
+        end else if (pps_done) begin
+          id_nxt         = pps.pps_id;
           write_step_nxt = '0;
-          state_nxt = i_rd_value[0] ? P_STAGE : P_STOP;
-        end
-      end
-      P_STOP: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          fail      = !i_rd_value[0];
-          state_nxt = P_STAGE;
+          state_nxt      = P_STAGE;
         end
       end
       P_STAGE: begin
@@ -1114,19 +810,20 @@ module nv_hdr_ps
         o_ram_we   = 1'b1;
         o_ram_addr = PS_RAM_AW'(PS_RAM_STAGE) + PS_RAM_AW'(write_step_r);
         case (write_step_r)
-          3'd0:    o_ram_wdata = word_t'(pps_r);
-          3'd1:    o_ram_wdata = word_t'(col_w_r);
-          default: o_ram_wdata = word_t'(row_h_r);
+          3'd0:    o_ram_wdata = word_t'(pps);
+          3'd1:    o_ram_wdata = word_t'(col_w);
+          default: o_ram_wdata = word_t'(row_h);
         endcase
         write_step_nxt = write_step_r + 3'd1;
         if (write_step_r == 3'd2) begin
           write_step_nxt = '0;
-          state_nxt      = W_START;
+          psw_start      = 1'b1;
+          state_nxt      = W_RUN;
         end
       end
 
       // scaling_list_data( ) in its own parser
-      S_SCALING_WAIT, P_SCALING_WAIT: begin
+      S_SCALING_WAIT: begin
         o_rd_valid = scaling_rd_valid;
         o_rd_kind  = scaling_rd_kind;
         o_rd_width = scaling_rd_width;
@@ -1137,67 +834,15 @@ module nv_hdr_ps
         if (scaling_fail) begin
           fail = 1'b1;
         end else if (scaling_done) begin
-          state_nxt = state_r == S_SCALING_WAIT ? S_AMP : P_LISTS_MOD;
+          state_nxt = S_AMP;
         end
       end
 
-      // record write, in runs of words that were built
-      W_START: begin
-        if (is_sps_r) begin
-          case (write_step_r)
-            3'd0: begin
-              o_wr_words    = 7'(SPS_W_RPS);
-              o_wr_start    = 1'b1;
-            end
-            3'd1: begin
-              o_wr_words    = sps_r.num_st_rps;
-              o_wr_addr     = slot_base + ADDR_W'(SPS_W_RPS * WORD_BYTES);
-              o_wr_ram_base = PS_RAM_AW'(PS_RAM_STAGE + SPS_W_RPS);
-              o_wr_start    = sps_r.num_st_rps != '0;
-            end
-            3'd2: begin
-              o_wr_words    = 7'(SPS_W_SCALING - SPS_W_LT);
-              o_wr_addr     = slot_base + ADDR_W'(SPS_W_LT * WORD_BYTES);
-              o_wr_ram_base = PS_RAM_AW'(PS_RAM_STAGE + SPS_W_LT);
-              o_wr_start    = 1'b1;
-            end
-            default: begin
-              o_wr_words    = 7'(SCALING_WORDS);
-              o_wr_addr     = slot_base + ADDR_W'(SPS_W_SCALING * WORD_BYTES);
-              o_wr_ram_base = PS_RAM_AW'(PS_RAM_STAGE + SPS_W_SCALING);
-              o_wr_start    = sps_r.scaling_list_enabled;
-            end
-          endcase
-          total_words = 7'd4;
-        end else begin
-          if (write_step_r == 3'd0) begin
-            o_wr_words = 7'(PPS_W_SCALING);
-            o_wr_start = 1'b1;
-          end else begin
-            o_wr_words    = 7'(SCALING_WORDS);
-            o_wr_addr     = slot_base + ADDR_W'(PPS_W_SCALING * WORD_BYTES);
-            o_wr_ram_base = PS_RAM_AW'(PS_RAM_STAGE + PPS_W_SCALING);
-            o_wr_start    = pps_r.scaling_list_present;
-          end
-          total_words = 7'd2;
-        end
-        write_step_nxt = write_step_r + 3'd1;
-        if (o_wr_start) begin
-          state_nxt = W_WAIT;
-        end else if (7'(write_step_r) + 7'd1 == total_words) begin
-          ok_nxt    = !mem_error_r;
+      // record write in its own unit
+      W_RUN: begin
+        if (psw_done) begin
+          ok_nxt    = psw_ok;
           state_nxt = PS_FINISH;
-        end
-      end
-      W_WAIT: begin
-        if (i_mem_done) begin
-          mem_error_nxt = mem_error_r || i_mem_error;
-          if ((is_sps_r && write_step_r == 3'd4) || (!is_sps_r && write_step_r == 3'd2)) begin
-            ok_nxt    = !(mem_error_r || i_mem_error);
-            state_nxt = PS_FINISH;
-          end else begin
-            state_nxt = W_START;
-          end
         end
       end
 
@@ -1223,9 +868,32 @@ module nv_hdr_ps
   assign o_fail               = fail && state_r != PS_IDLE;
   assign o_fail_class         = fail_class;
   assign o_fail_detail        = state_r == S_RPS_WAIT ? i_rps_fail_detail :
-                                state_r == S_SCALING_WAIT || state_r == P_SCALING_WAIT ? 8'd128 + scaling_fail_detail :
+                                scaling_fail ? 8'd128 + scaling_fail_detail :
+                                vps_fail ? vps_fail_detail :
+                                ptl_fail ? ptl_fail_detail :
+                                pps_fail ? pps_fail_detail :
+                                hrd_fail ? hrd_fail_detail :
                                 state_r == S_VUI_WAIT ? vui_fail_detail :
                                 8'(state_r);
+
+  nv_hdr_psw u_psw (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_start(psw_start),
+    .i_is_sps(is_sps_r),
+    .i_slot_base(slot_base),
+    .i_num_st_rps(sps_r.num_st_rps),
+    .i_sps_scaling(sps_r.scaling_list_enabled),
+    .i_pps_scaling(pps.scaling_list_present),
+    .o_done(psw_done),
+    .o_ok(psw_ok),
+    .o_wr_start(o_wr_start),
+    .o_wr_addr(o_wr_addr),
+    .o_wr_words(o_wr_words),
+    .o_wr_ram_base(o_wr_ram_base),
+    .i_mem_done(i_mem_done),
+    .i_mem_error(i_mem_error)
+  );
 
   nv_hdr_vui u_vui (
     .i_clk(i_clk),
@@ -1234,7 +902,8 @@ module nv_hdr_ps
     .i_abort(i_abort),
     .o_busy(),
     .o_done(vui_done),
-    .o_stop(vui_stop),
+    .o_hrd_start(vui_hrd_start),
+    .i_hrd_done(hrd_done),
     .o_fail(vui_fail),
     .o_fail_detail(vui_fail_detail),
     .o_rd_valid(vui_rd_valid),
@@ -1242,6 +911,87 @@ module nv_hdr_ps
     .o_rd_width(vui_rd_width),
     .i_rd_done(i_rd_done),
     .i_rd_value(i_rd_value)
+  );
+
+  nv_hdr_vps u_vps (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_start(vps_start),
+    .i_abort(i_abort),
+    .o_done(vps_done),
+    .o_id(vps_id),
+    .o_fail(vps_fail),
+    .o_fail_class(vps_fail_class),
+    .o_fail_detail(vps_fail_detail),
+    .o_rd_valid(vps_rd_valid),
+    .o_rd_kind(vps_rd_kind),
+    .o_rd_width(vps_rd_width),
+    .i_rd_done(i_rd_done),
+    .i_rd_value(i_rd_value),
+    .i_tail_ok(i_tail_ok),
+    .i_tail_bad(i_tail_bad),
+    .o_sub_layers(vps_sub_layers),
+    .o_ptl_start(vps_ptl_start),
+    .i_ptl_done(ptl_done),
+    .o_hrd_start(vps_hrd_start),
+    .o_hrd_common(vps_hrd_common),
+    .i_hrd_done(hrd_done)
+  );
+
+  nv_hdr_ptl u_ptl (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_start(ptl_start),
+    .i_max_sub_layers_minus1(is_sps_r ? sub_layers_r : vps_sub_layers),
+    .i_abort(i_abort),
+    .o_done(ptl_done),
+    .o_profile_ok(ptl_profile_ok),
+    .o_fail(ptl_fail),
+    .o_fail_detail(ptl_fail_detail),
+    .o_rd_valid(ptl_rd_valid),
+    .o_rd_kind(ptl_rd_kind),
+    .o_rd_width(ptl_rd_width),
+    .i_rd_done(i_rd_done),
+    .i_rd_value(i_rd_value)
+  );
+
+  nv_hdr_hrd u_hrd (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_start(hrd_start),
+    .i_common(is_sps_r || vps_hrd_common),
+    .i_max_sub_layers_minus1(is_sps_r ? sps_r.max_sub_layers_minus1 : vps_sub_layers),
+    .i_abort(i_abort),
+    .o_busy(),
+    .o_done(hrd_done),
+    .o_fail(hrd_fail),
+    .o_fail_detail(hrd_fail_detail),
+    .o_rd_valid(hrd_rd_valid),
+    .o_rd_kind(hrd_rd_kind),
+    .o_rd_width(hrd_rd_width),
+    .i_rd_done(i_rd_done),
+    .i_rd_value(i_rd_value)
+  );
+
+  nv_hdr_pps u_pps (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_start(pps_start),
+    .i_abort(i_abort),
+    .o_done(pps_done),
+    .o_fail(pps_fail),
+    .o_fail_class(pps_fail_class),
+    .o_fail_detail(pps_fail_detail),
+    .o_rd_valid(pps_rd_valid),
+    .o_rd_kind(pps_rd_kind),
+    .o_rd_width(pps_rd_width),
+    .i_rd_done(i_rd_done),
+    .i_rd_value(i_rd_value),
+    .o_scaling_start(pps_scaling_start),
+    .i_scaling_done(scaling_done),
+    .o_pps(pps),
+    .o_col_w(col_w),
+    .o_row_h(row_h)
   );
 
   nv_hdr_scaling u_scaling (
@@ -1272,26 +1022,20 @@ module nv_hdr_ps
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r             <= PS_IDLE;
-      ret_r               <= PS_IDLE;
       done_r              <= 1'b0;
       ok_r                <= 1'b0;
       count_r             <= '0;
-      skip_r              <= '0;
       write_step_r        <= '0;
       acc_word_r          <= '0;
-      mem_error_r         <= 1'b0;
       is_sps_r            <= 1'b0;
       sub_layers_r        <= '0;
     end else begin
       state_r             <= state_nxt;
-      ret_r               <= ret_nxt;
       done_r              <= done_nxt;
       ok_r                <= ok_nxt;
       count_r             <= count_nxt;
-      skip_r              <= skip_nxt;
       write_step_r        <= write_step_nxt;
       acc_word_r          <= acc_word_nxt;
-      mem_error_r         <= mem_error_nxt;
       is_sps_r            <= is_sps_nxt;
       sub_layers_r        <= sub_layers_nxt;
     end
@@ -1299,12 +1043,8 @@ module nv_hdr_ps
 
   always_ff @(posedge i_clk) begin
     sps_r          <= sps_nxt;
-    pps_r          <= pps_nxt;
-    col_w_r        <= col_w_nxt;
-    row_h_r        <= row_h_nxt;
     id_r           <= id_nxt;
-    sub_flags_r    <= sub_flags_nxt;
-    profile_ok_r   <= profile_ok_nxt;
+    ext_other_r    <= ext_other_nxt;
     conf_r         <= conf_nxt;
   end
 
