@@ -29,7 +29,7 @@ Structure
      - one slice segment: context and engine initialization, substreams, CTU framing, end of segment, errors,
        abort
    * - ``nv_ctu_tree``
-     - the coding-tree parser: one state register and two next-state copies
+     - the coding-tree parser: one state register, two next-state copies and a second step behind each
    * - ``nv_ctu_tree_step``
      - next state for one value of the bin in flight, built from the three modules below
    * - ``nv_ctu_step_cu``
@@ -147,6 +147,14 @@ equal to 0 and once equal to 1, and selects with ``rsp.value[0]``, so the path f
 register is one multiplexer. Each next state carries its own next request, computed by ``nv_ctu_step_req`` from the
 state it enters. Phases that emit records issue no bin, and phases that read bins emit no record.
 
+Behind each copy sits a second step. When a copy lands on a decision that needs no bin (``T_CQT_NODE``,
+``T_CQT_NEXT``, ``T_CU_START``, ``T_TT_NODE``, ``T_TT_NEXT``), the second step takes it in the same cycle. When a
+copy that pushed nothing lands on a record phase (``T_SAO_EMIT``, ``T_CU_EMIT``, ``T_PU_EMIT``, ``T_TU_Y``,
+``T_TU_CB``, ``T_TU_CR``, ``T_CU_END``), the second step emits those records in the same cycle, or holds in the
+phase while a stream has no room. The records of a second step depend on the bin and are selected with it, so they
+reach the output register slices one multiplexer after the bin. Both second steps start from registers and the
+constant bin of their copy, so the bin still only selects.
+
 The coding quad tree runs on a 4-level split stack that holds the child index of each depth. A node splits on
 split_cu_flag, or without a flag when it crosses the right or bottom picture edge and is larger than the minimum
 coding block. A child that starts outside the picture is skipped. The transform tree uses the same scheme with
@@ -159,7 +167,9 @@ that clause 9.3.4.2.2 names, so one register per row and column gives CtDepth, c
 registers are loaded from the neighbour line at each CTU start.
 
 Intra modes follow clause 8.4.2 with the candidates at (xPb - 1, yPb) and (xPb, yPb - 1). A candidate is DC when it
-is unavailable, not intra, PCM, or above the CTB. The chroma mode follows table 8-2 for 4:2:0.
+is unavailable, not intra, PCM, or above the CTB. The candidate list and its ascending order are formed from
+registers while the mode's bins are read, and the mode is derived in the cycle of its last bin (mpm_idx or the
+last bit of rem_intra_luma_pred_mode). The chroma mode follows table 8-2 for 4:2:0.
 
 QP derivation follows clause 8.6.1. A quantization group starts at every quad-tree node of size
 Log2MinCuQpDeltaSize or more, where CuQpDeltaVal and IsCuQpDeltaCoded are cleared. qPY_PREV is SliceQpY at the
@@ -366,6 +376,8 @@ Not tested: tile rows, 10-bit SAO offsets, the CTU_BITS limit, RBSP_LEFTOVER fro
 segments, pictures of several slices with tiles and WPP together, and the bins-per-cycle figure, which needs the
 top level (``make perf-bins``). Every test prints its worst CTU in cycles from K_CTU to K_CTU_END on the lf stream.
 
-The parser still spends cycles without a request on record emission (a TU header, a CU record, the end of a CU),
-on the hand-over of a coded block to nv_resid (about two cycles), and on single steps of the quad trees and the
-intra mode derivation. These count against the bins-per-cycle target except where a record waits for room.
+The parser still spends cycles without a request on the hand-over of a coded block to nv_resid (the TU header
+leaves the output register slice, then nv_resid starts, about two cycles), on a decision or record phase that
+follows another one, and on the steps between CTUs in ``nv_ctu_decode``. These count against the bins-per-cycle
+target except where a record waits for room. ``make perf-bins`` measures 1.211 bins per busy cycle on the intra
+QP 22 clips.

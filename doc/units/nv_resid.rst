@@ -8,11 +8,12 @@ the stream passes through it in order. A TU header whose ``cbf`` is set is repla
 header is followed by the samples of its component. nv_resid fetches its bins from nv_cabac over the bin interface
 while nv_ctu waits.
 
-An input queue holds the records from nv_ctu. The parse takes a coded block from the head of the queue, issues
-bin requests, and writes each finished coefficient group to a group store of two banks. The PCM reader takes a
-PCM header instead and reads its samples. An ordered record queue carries forwarded records, finished TU headers
-and PCM beats. The output stage streams each TU header followed by its groups read back from the store, into a
-four-entry output queue that drives the tu stream.
+An input queue holds the records from nv_ctu. A header that needs bins and finds the queue empty and the parse idle
+starts the parse straight from the input, without entering the queue. The parse takes a coded block from the head
+of the queue, issues bin requests, and writes each finished coefficient group to a group store of two banks. The
+PCM reader takes a PCM header instead and reads its samples. An ordered record queue carries forwarded records,
+finished TU headers and PCM beats. The output stage streams each TU header followed by its groups read back from
+the store, into a four-entry output queue that drives the tu stream.
 
 .. list-table::
    :header-rows: 1
