@@ -41,6 +41,8 @@ module nv_ctu_tree
   tree_state_t state_nxt;
   tree_state_t next_if_zero;
   tree_state_t next_if_one;
+  tree_state_t advance_zero;
+  tree_state_t advance_one;
   logic [3:0]  value_zero;
   logic [3:0]  value_one;
   logic        bin_one;
@@ -76,6 +78,7 @@ module nv_ctu_tree
     .i_tu_empty(i_tu_empty),
     .i_resid_busy(1'b1),
     .o_state(next_if_zero),
+    .o_advance(advance_zero),
     .o_cu_push(cu_push[0]),
     .o_cu(cu_rec[0]),
     .o_pred_push(pred_push[0]),
@@ -103,6 +106,7 @@ module nv_ctu_tree
     .i_tu_empty(i_tu_empty),
     .i_resid_busy(1'b0),
     .o_state(next_if_one),
+    .o_advance(advance_one),
     .o_cu_push(cu_push[1]),
     .o_cu(cu_rec[1]),
     .o_pred_push(pred_push[1]),
@@ -117,8 +121,9 @@ module nv_ctu_tree
   assign bin_one = state_r.phase == T_RESID_WAIT ? !i_resid_busy : i_rsp_value[0];
 
   // a step that lands on a decision without bins (tree node, next node, CU start) takes that decision too,
-  // and a step that pushed nothing also takes a record phase behind it, so neither costs a cycle of its own.
-  // The records of the second step then depend on the bin and are selected with it.
+  // and a bin step also takes a record phase behind it, so neither costs a cycle of its own. The second step
+  // starts from the state after an acknowledged bin without error; the acknowledge and the error select at
+  // the end, and the records of the second step are selected with the bin.
   tree_state_t after_zero;
   tree_state_t after_one;
   logic        skip_zero;
@@ -130,6 +135,9 @@ module nv_ctu_tree
   tu_rec_t     after_tu [2];
   logic        after_stall [2];
   logic [3:0]  first_pushes [2];
+  logic        advancing;
+
+  assign advancing = !(state_r.req.valid && (!i_rsp_ack || i_rsp_error));
 
   function automatic logic decision(input tree_phase_e phase);
     return phase inside {T_CQT_NODE, T_CQT_NEXT, T_CU_START, T_TT_NODE, T_TT_NEXT};
@@ -141,11 +149,15 @@ module nv_ctu_tree
 
   assign first_pushes[0] = {cu_push[0], pred_push[0], lf_push[0], tu_push[0]};
   assign first_pushes[1] = {cu_push[1], pred_push[1], lf_push[1], tu_push[1]};
-  assign skip_zero = decision(next_if_zero.phase) || (record_phase(next_if_zero.phase) && first_pushes[0] == '0);
-  assign skip_one  = decision(next_if_one.phase) || (record_phase(next_if_one.phase) && first_pushes[1] == '0);
+  // the second step emits records only after a step that emits none
+  logic first_quiet;
+
+  assign first_quiet = !record_phase(state_r.phase) && state_r.phase != T_PCM_EMIT;
+  assign skip_zero   = decision(advance_zero.phase) || (record_phase(advance_zero.phase) && first_quiet);
+  assign skip_one    = decision(advance_one.phase) || (record_phase(advance_one.phase) && first_quiet);
 
   nv_ctu_tree_step u_after_zero (
-    .i_state(next_if_zero),
+    .i_state(advance_zero),
     .i_cfg(i_cfg),
     .i_nb(i_nb),
     .i_start(1'b0),
@@ -160,6 +172,7 @@ module nv_ctu_tree
     .i_tu_empty(i_tu_empty),
     .i_resid_busy(1'b1),
     .o_state(after_zero),
+    .o_advance(),
     .o_cu_push(after_pushes[0][3]),
     .o_cu(after_cu[0]),
     .o_pred_push(after_pushes[0][2]),
@@ -172,7 +185,7 @@ module nv_ctu_tree
   );
 
   nv_ctu_tree_step u_after_one (
-    .i_state(next_if_one),
+    .i_state(advance_one),
     .i_cfg(i_cfg),
     .i_nb(i_nb),
     .i_start(1'b0),
@@ -187,6 +200,7 @@ module nv_ctu_tree
     .i_tu_empty(i_tu_empty),
     .i_resid_busy(1'b1),
     .o_state(after_one),
+    .o_advance(),
     .o_cu_push(after_pushes[1][3]),
     .o_cu(after_cu[1]),
     .o_pred_push(after_pushes[1][2]),
@@ -200,9 +214,9 @@ module nv_ctu_tree
 
   always_comb begin
     if (bin_one) begin
-      state_nxt = skip_one ? after_one : next_if_one;
+      state_nxt = skip_one && advancing ? after_one : next_if_one;
     end else begin
-      state_nxt = skip_zero ? after_zero : next_if_zero;
+      state_nxt = skip_zero && advancing ? after_zero : next_if_zero;
     end
     if (i_abort) begin
       state_nxt.phase = T_IDLE;
@@ -215,7 +229,7 @@ module nv_ctu_tree
   logic       late;
   logic       late_stall;
 
-  assign late       = bin_one ? skip_one : skip_zero;
+  assign late       = advancing && (bin_one ? skip_one : skip_zero);
   assign pushes     = first_pushes[0] | (late ? (bin_one ? after_pushes[1] : after_pushes[0]) : '0);
   assign late_stall = late && (bin_one ? after_stall[1] : after_stall[0]);
 

@@ -17,6 +17,7 @@ module nv_ctu_tree_step
   input  logic               i_tu_empty,
   input  logic               i_resid_busy,
   output tree_state_t        o_state,
+  output tree_state_t        o_advance,
   output logic               o_cu_push,
   output cu_rec_t            o_cu,
   output logic               o_pred_push,
@@ -103,21 +104,21 @@ module nv_ctu_tree_step
   );
 
   nv_ctu_step_req u_req (
-    .i_phase(next_state.phase),
-    .i_x(next_state.x),
-    .i_y(next_state.y),
-    .i_depth(next_state.depth),
-    .i_row_depth(next_state.row_depth),
-    .i_col_depth(next_state.col_depth),
-    .i_row_skip(next_state.row_skip),
-    .i_col_skip(next_state.col_skip),
-    .i_sao_comp(next_state.sao_comp),
-    .i_acc(next_state.acc[5:0]),
-    .i_cnt(next_state.cnt),
-    .i_list(next_state.list),
-    .i_eg_k(next_state.eg_k),
-    .i_tt_log2(next_state.tt_log2),
-    .i_tt_depth(next_state.tt_depth),
+    .i_phase(advance.phase),
+    .i_x(advance.x),
+    .i_y(advance.y),
+    .i_depth(advance.depth),
+    .i_row_depth(advance.row_depth),
+    .i_col_depth(advance.col_depth),
+    .i_row_skip(advance.row_skip),
+    .i_col_skip(advance.col_skip),
+    .i_sao_comp(advance.sao_comp),
+    .i_acc(advance.acc[5:0]),
+    .i_cnt(advance.cnt),
+    .i_list(advance.list),
+    .i_eg_k(advance.eg_k),
+    .i_tt_log2(advance.tt_log2),
+    .i_tt_depth(advance.tt_depth),
     .i_avail_left(i_nb.avail_left),
     .i_avail_up(i_nb.avail_up),
     .i_bit_depth_luma(i_cfg.cu.bit_depth_luma),
@@ -138,10 +139,26 @@ module nv_ctu_tree_step
   assign hold = i_state.req.valid && !i_rsp_ack;
   assign failed = i_state.req.valid && i_rsp_ack && i_rsp_error;
 
+  // the state after an acknowledged bin without error, which the request and a second step start from; an error
+  // or an unacknowledged request only selects at the end
+  tree_state_t advance;
+
+  assign advance = cu_group ? cu_next : tu_next;
+
   always_comb begin
-    next_state = cu_group ? cu_next : tu_next;
+    o_advance = advance;
+    o_advance.req = next_req;
+    o_advance.qp_prime_y = QP_W'(9'(i_state.qp_y) + 9'(6 * (int'(i_cfg.tu.bit_depth_luma) - 8)));
+    o_advance.qp_prime_cb = chroma_qp_prime(i_state.qp_y, i_cfg.qp.cb_offset, i_cfg.qp.bit_depth_chroma);
+    o_advance.qp_prime_cr = chroma_qp_prime(i_state.qp_y, i_cfg.qp.cr_offset, i_cfg.qp.bit_depth_chroma);
+  end
+
+  always_comb begin
+    next_state = advance;
+    next_state.req = next_req;
     if (failed) begin
       next_state = i_state;
+      next_state.req = '0;
       next_state.phase = T_ERROR;
       // operations that read no bins name their class in the value field
       next_state.err_class = i_state.phase inside {T_PCM_ALIGN, T_PCM_INIT} ? err_class_e'(i_rsp_value) : ERR_TRUNCATED;
@@ -149,7 +166,6 @@ module nv_ctu_tree_step
                             SE_QP_DELTA : elem_of(i_state.phase);
     end
     o_state = next_state;
-    o_state.req = next_req;
     if (hold) begin
       o_state = i_state;
     end
