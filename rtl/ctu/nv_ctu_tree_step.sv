@@ -32,6 +32,9 @@ module nv_ctu_tree_step
   tree_state_t cu_next;
   tree_state_t tu_next;
   tree_state_t next_state;
+  // the state after an acknowledged bin without error, which the request and a second step start from; an error
+  // or an unacknowledged request only selects at the end
+  tree_state_t advance;
   bin_req_t    next_req;
   logic        cu_group;
   logic        cu_stall;
@@ -138,10 +141,6 @@ module nv_ctu_tree_step
                                             T_RESID_WAIT, T_TT_NEXT});
   assign hold = i_state.req.valid && !i_rsp_ack;
   assign failed = i_state.req.valid && i_rsp_ack && i_rsp_error;
-
-  // the state after an acknowledged bin without error, which the request and a second step start from; an error
-  // or an unacknowledged request only selects at the end
-  tree_state_t advance;
 
   assign advance = cu_group ? cu_next : tu_next;
 
