@@ -266,6 +266,7 @@ Status
 
 Built: all three engines, every request of the bin interface, context initialization, the WPP and
 dependent-slice stores, the trailing-bit check and the error reports. All tests listed above pass, the 62 model
-replays pass, and the proof passes. A data
+replays pass, and the proof passes. The same-cycle bin loop misses 320 MHz by the synthesis estimate (see
+the nv_ctu document for its figures). A data
 port showing a job-end marker is not expected and stalls every request that reads the ring. Line and branch
 coverage has not been measured.

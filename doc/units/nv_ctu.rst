@@ -379,5 +379,10 @@ top level (``make perf-bins``). Every test prints its worst CTU in cycles from K
 The parser still spends cycles without a request on the hand-over of a coded block to nv_resid (the TU header
 leaves the output register slice, then nv_resid starts, about two cycles), on a decision or record phase that
 follows another one, and on the steps between CTUs in ``nv_ctu_decode``. These count against the bins-per-cycle
-target except where a record waits for room. ``make perf-bins`` measures 1.211 bins per busy cycle on the intra
+target except where a record waits for room. ``make perf-bins`` measures 1.212 bins per busy cycle on the intra
 QP 22 clips.
+
+The regular-bin loop runs from the request register through nv_cabac and back into the tree state. By the
+synthesis estimate of ``make synth`` (large build, slow corner, 320 MHz) it does not close: the worst paths of
+nv_ctu are the request from ``u_decode.req_r`` to ``o_bin_req`` (-66 ps) and the returned bin count to the tree
+state (-43 ps), with -10 ps in nv_cabac and -16 ps in nv_resid. The loop has not yet been retimed.
