@@ -8,7 +8,7 @@ SEED   ?= 1
 export SIM SIM_VERILATE SIM_ELAB SIM_ARGS
 
 
-.PHONY: all ci lint elab test formal mutants mutants-draw $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix test-,$(UNITS) top)
+.PHONY: all ci lint elab test test-cabac-model formal mutants mutants-draw $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix test-,$(UNITS) top)
 
 all: lint test elab
 
@@ -29,11 +29,14 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab-$*
 	$(ELAB) --top nv_vdec $(ELAB_RULES) -F rtl/nv_vdec_$*.f
 
-# test: every unit's suite, then the top-level suite
-test: $(addprefix test-,$(UNITS) top)
+# test: every unit's suite, then the top-level suite and the arithmetic decoder's replay of the model's bins
+test: $(addprefix test-,$(UNITS) top) test-cabac-model
 
 $(addprefix test-,$(UNITS) top): test-%:
 	dv/bin/run_suite $* $(BUILD)
+
+test-cabac-model: top-model-refs
+	dv/bin/run_suite cabac/model $(BUILD)
 
 # proofs: the ring's ordering (bounded, depth in the unit's document) and the single-step renormalization
 formal:
