@@ -70,9 +70,10 @@ First review
        on descriptor and parameter-set reads end the job's bitstream; at most 64 descriptors a job; handling
        does not depend on room in the error FIFO; waiting for completion room does not count.
      - nv_bsdma suite (desc_error, desc_limit); nv_ctl suite (job_limit in the front end and the back end,
-       errors with a full error FIFO); top-level tests err_fifo_full, job_limit, queue_full (descriptor DECERR)
-       and desc_loop (two descriptors pointing at each other: one BUS record with detail 3, no picture). A full
-       error FIFO during damage has no top-level test yet.
+       errors with a full error FIFO); top-level tests err_fifo_full, job_limit, ctu_watchdog, queue_full
+       (descriptor DECERR) and desc_loop (two descriptors pointing at each other: one BUS record with detail 3,
+       no picture). A full error FIFO during damage has no top-level test yet, and the damage campaign found a
+       truncated slice header after which the job never completes (see the known issues).
    * - 7
      - A bit flip early in one of 17 one-row slices desynchronizes CABAC, and end_of_slice_segment_flag comes
        out 1 on about 0.5 % of CTUs, so the slice runs over the CTUs of the next.
@@ -80,7 +81,8 @@ First review
      - A look-ahead scanner gives nv_hdr the next segment's address, which bounds the slice in decode.
      - nv_hdr suite (segments: the next segment's address from the look-ahead); at the top level the damage
        campaign flips slice data of b8_slices (two slices a picture) and compares the records and concealed CTUs
-       with the model. A directed top-level test of a slice running over the next one is not built yet.
+       with the model, and top-level test slice_overrun runs the first slice of a b8_slices picture into the
+       second one's first CTU.
    * - 8
      - A flipped bit enlarges pic_height_in_luma_samples from 720 to 976, every range check passes, and the
        next IDR writes 480 KB past its buffers into another stream's pictures.
@@ -89,7 +91,8 @@ First review
        nv_axi drops and records any write beat outside the job's buffers.
      - nv_hdr suite (sps_too_big: refused with no write); nv_axi suite (bounds); the memory model's
        out-of-bounds check in every top-level test and in the damage campaign (SPS flips, swapped and spliced
-       parameter sets, spliced IDR pictures). A directed top-level test of an enlarged SPS is not built yet.
+       parameter sets, spliced IDR pictures); top-level test sps_enlarged (an SPS edited to 64x96 against
+       64x64 buffers: UNSUPPORTED, no picture, no write outside the buffers).
    * - 9
      - Expanded 4:2:0 scaling lists take 4,064 bytes against a 2 KB PPS slot, and an SPS with lists, 64
        short-term RPS and 32 long-term entries exceeds 4 KB.

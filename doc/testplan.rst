@@ -347,6 +347,24 @@ streams) and passes when every target is met or when ``damage/ci`` stands in ``d
 ``make damage-ci`` with two simulations at a time (``DAMAGE_SIMS=2``) took 505 s, on a machine shared with other
 work (load average near 40 on 8 cores).
 
+``make damage-campaign`` was run once, four simulations at a time, on a machine with a load average of 60 to 95 on
+8 cores. It was stopped after 87 minutes with 726 of the 1,000 streams run, and those were scored with
+``campaign.py --score-only``. The figures below are from that partial run and miss their targets. Most slices
+that are not flagged carry damage that the model does not find either (84.2 % are flagged by the model).
+
+=================================================== ======================= ===============
+figure (make damage-campaign, 726 streams)          measured                target
+=================================================== ======================= ===============
+damaged slices flagged                              85.2 % (600 of 704)     at least 95 %
+flagged slices with the first record within 2 CTUs  82.7 % (496 of 600)     at least 90 %
+watchdog expiries handled within 20,000 cycles      31 of 31                every one
+pictures with every CTU written exactly once        1,032 of 1,083          every one
+jobs completed within their bound                   1,294 of 1,295          every one
+pictures concealed and marked as the model does     923 of 1,081            every one
+undamaged pictures equal to ffmpeg's                319 of 337              every one
+streams with no write outside the job's buffers     726 of 726              every one
+=================================================== ======================= ===============
+
 Figures
 -------
 
@@ -432,7 +450,8 @@ passes the register test. No coverage has been collected.
 
 The tests added with the damage campaign were run one by one in the simulator against the design. These pass:
 streams_16_isolation, small_streams_4_isolation, class_syntax_range, class_cabac_offset, class_param_set,
-damage_model, lost_header, same_tag, trail_n_reference, bus_data, desc_loop, regs and unmapped. These fail and
+damage_model, lost_header, same_tag, trail_n_reference, bus_data, desc_loop, sps_enlarged, regs and unmapped.
+These fail and
 stand in the known-issues list with the reason: class_end_of_slice, class_rbsp_leftover, class_unsupported,
 class_ref_missing, class_slice_order, duplicate_first_slice, ctu_watchdog and regs_job_record. The whole CI suite
 has not been run in one go since.
@@ -442,8 +461,8 @@ Not built
 
 The model gives no completion fields beyond POC, damaged, concealed and PicOutputFlag, so the DPB slot, release
 mask, reorder and latency fields are checked only through the output order. FATAL, commit and completion in one
-cycle, a pop in the cycle of a push, end-of-sequence NAL units, a full error FIFO during damage, a directed slice
-that runs over the next slice's address and a directed enlarged SPS have no test yet. No byte edit raises
+cycle, a pop in the cycle of a push, end-of-sequence NAL units and a full error FIFO during damage have no test
+yet. No byte edit raises
 CTU_BITS (the largest CTU of the intra QP 22 clips takes about a tenth of the limit), so that class has no
 top-level test; it needs a writer stream with very large coefficient levels. The model does not write the tiled
 reference copy, which no test reads back yet, and ``+check_ref_reads`` stays off until the design reads
