@@ -349,7 +349,7 @@ work (load average near 40 on 8 cores).
 
 ``make damage-campaign`` was run once, four simulations at a time, on a machine with a load average of 60 to 95 on
 8 cores. It was stopped after 87 minutes with 726 of the 1,000 streams run, and those were scored with
-``campaign.py --score-only``. The figures below are from that partial run and miss their targets. Most slices
+``campaign.py --score-only``, and ``campaign.py --resume`` runs the batches left unfinished. The figures below are from that partial run and miss their targets. Most slices
 that are not flagged carry damage that the model does not find either (84.2 % are flagged by the model).
 
 =================================================== ======================= ===============
@@ -453,7 +453,7 @@ streams_16_isolation, small_streams_4_isolation, class_syntax_range, class_cabac
 damage_model, lost_header, same_tag, trail_n_reference, bus_data, desc_loop, sps_enlarged, regs and unmapped.
 These fail and
 stand in the known-issues list with the reason: class_end_of_slice, class_rbsp_leftover, class_unsupported,
-class_ref_missing, class_slice_order, duplicate_first_slice, ctu_watchdog and regs_job_record. The whole CI suite
+class_ref_missing, class_slice_order, duplicate_first_slice, ctu_watchdog, slice_overrun and regs_job_record. The whole CI suite
 has not been run in one go since.
 
 Not built

@@ -385,12 +385,16 @@ def main():
     parser.add_argument("--top-ref", default=os.path.join(ROOT, "build/top/ref"))
     parser.add_argument("--known", default="")
     parser.add_argument("--score-only", action="store_true", help="score the logs of an earlier run again")
+    parser.add_argument("--resume", action="store_true", help="run the batches that an earlier run left unfinished")
     args = parser.parse_args()
     out = os.path.abspath(args.out)
     start = time.time()
 
     if args.score_only:
         rescore(args, out, start)
+        return
+    if args.resume:
+        resume(args, out, start)
         return
     generated = run([sys.executable, os.path.join(ROOT, "dv/damage/generate.py"), "--seed", str(args.seed),
                      "--count", str(args.count), "--out", out, "--cases", os.path.join(ROOT, "dv/tests/cases"),
@@ -428,6 +432,23 @@ def main():
             log["batch"] = os.path.basename(folder)
             logs[stream_name] = log
     report(args, out, score, usable, logs, entries, len(batches), time.time() - start)
+
+
+def resume(args, out, start):
+    entries = {e["name"]: e for e in (json.loads(line) for line in open(os.path.join(out, "manifest.jsonl")))}
+    usable = [entries[n.strip()] for n in open(os.path.join(out, args.name + ".streams")) if n.strip()]
+    limits = {e["name"]: e["job_limit"] or JOB_LIMIT for e in usable}
+    batches = [[e["name"] for e in usable[i:i + args.batch]] for i in range(0, len(usable), args.batch)]
+    todo = []
+    for number, names in enumerate(batches):
+        log = os.path.join(out, "sim", "batch%03d" % number, "sim.log")
+        ended = parse_log(log) if os.path.exists(log) else {}
+        if not all(ended.get(n, {}).get("ended") for n in names):
+            todo.append((number, names))
+    print("resuming %d of %d batches" % (len(todo), len(batches)), flush=True)
+    with ThreadPoolExecutor(max_workers=args.sims) as pool:
+        list(pool.map(lambda b: simulate(b[0], b[1], limits, out), todo))
+    rescore(args, out, start)
 
 
 def rescore(args, out, start):
