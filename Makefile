@@ -51,6 +51,7 @@ mutants-draw:
 clean:
 	rm -rf $(BUILD)
 
+include syn/synth.mk
 -include dv/model/model.mk
 -include dv/top/top.mk
 -include dv/damage/damage.mk

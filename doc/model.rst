@@ -50,6 +50,10 @@ Usage
      - ``pictures.txt`` alone (below)
    * - ``--no-loop-filter``
      - skips deblocking and SAO, to compare with ``ffmpeg -skip_loop_filter all`` when looking for a mismatch
+   * - ``--predict IN OUT``
+     - runs only the inter prediction of the decoder (8.5.3.3.3 and 8.5.3.3.4) on the pictures and PUs of the
+       text file IN and writes an ``ipred`` record per PU to OUT; the record formats of IN are listed at the top
+       of predict.cpp. Unit tests use it for references and motion that no clip holds
    * - ``--stats``
      - counts of the coding tools met (part modes, transform skip, sign hiding, SAO types, explicit weights,
        temporal candidates, substreams and others), used to confirm what a clip covers
@@ -205,6 +209,11 @@ arrays are written from the highest index down. Files written with ``--dump DIR`
    * - ``mv.txt``
      - nv_inter
      - ``pu`` (``mv_pu_t``)
+   * - ``ipred.txt``
+     - nv_inter
+     - ``ipred``: the predicted samples of each inter PU, one for every ``pu`` record of ``mv.txt`` and in the
+       same order (a concealed CTU's PU included, none for a CU cut by an abort): its luma rows, then its chroma
+       rows as Cb and Cr pairs
    * - ``mf.txt``
      - nv_sao
      - ``mf`` (``mf_entry_t``), one per 16x16 block inside the picture, raster order in the CTB
@@ -216,8 +225,8 @@ arrays are written from the highest index down. Files written with ``--dump DIR`
        inter where the motion rule of 8.7.2.4 gives 1
    * - ``resid.txt``
      - nv_itq, nv_intra
-     - ``tu`` (``resid_tu_t``), then ``row`` beats of 8 residuals (4 in the low half for a 4x4 block), or the
-       PCM samples for a PCM block
+     - ``tu`` (``resid_tu_t``), then ``row`` beats of 8 residuals in raster order (rows 2i and 2i + 1 for a
+       4x4 block), or the PCM samples for a PCM block
    * - ``errors.txt``
      - nv_ctl
      - ``err``
