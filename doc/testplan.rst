@@ -106,7 +106,7 @@ a window for parameter-set writes.
 
 Each job also gets a tiled reference copy of 8 x pitch x ceil(H / 8) bytes of luma and 8 x pitch x
 ceil(H / 16) bytes of CbCr for its largest height H, 4 KB aligned, named in JOB_W11 to JOB_W14. The driver writes
-JOB_W12 to JOB_W15 only with ``+ref_copy``, because the design does not yet map them (see the known issues). A
+all 16 words, or JOB_W0 to JOB_W11 only with ``+short_job_record``. A
 clip may come with ``NAME.jobs`` beside it, one byte range per line, which then replaces the access-unit split, as
 a host does that knows its access units from the container. In an interleaved run a clip that shares its stream
 with an earlier clip of the list starts after that clip's last commit, so its NEW_SEQUENCE job arrives in the
@@ -245,8 +245,6 @@ use the small build (4 streams, 1920x1088, 8 bits).
    * - desc_loop
      - two descriptors pointing at each other without LAST: one BUS record with detail 3 and completion with no
        picture
-   * - regs_job_record
-     - the register test with all 16 words of the job record (``+ref_copy``)
    * - lost_header, duplicate_first_slice, trail_n_reference
      - the only slice header of the second picture of ``p10_72x40`` names a PPS never received (the picture is
        concealed whole with the previous POC plus one); the first slice of the second picture of
@@ -453,7 +451,7 @@ streams_16_isolation, small_streams_4_isolation, class_syntax_range, class_cabac
 damage_model, lost_header, same_tag, trail_n_reference, bus_data, desc_loop, sps_enlarged, regs and unmapped.
 These fail and
 stand in the known-issues list with the reason: class_end_of_slice, class_rbsp_leftover, class_unsupported,
-class_ref_missing, class_slice_order, duplicate_first_slice, ctu_watchdog, slice_overrun and regs_job_record. The whole CI suite
+class_ref_missing, class_slice_order, duplicate_first_slice, ctu_watchdog and slice_overrun. The whole CI suite
 has not been run in one go since.
 
 Not built
