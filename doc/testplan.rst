@@ -446,13 +446,14 @@ top level in about two thirds of the tests, and the others are design mismatches
 ``make top-verilate`` builds the testbench and the design in Verilator in about 16 minutes on 8 cores and
 passes the register test. No coverage has been collected.
 
-The tests added with the damage campaign were run one by one in the simulator against the design. These pass:
-streams_16_isolation, small_streams_4_isolation, class_syntax_range, class_cabac_offset, class_param_set,
-damage_model, lost_header, same_tag, trail_n_reference, bus_data, desc_loop, sps_enlarged, regs and unmapped.
-These fail and
-stand in the known-issues list with the reason: class_end_of_slice, class_rbsp_leftover, class_unsupported,
-class_ref_missing, class_slice_order, duplicate_first_slice, ctu_watchdog and slice_overrun. The whole CI suite
-has not been run in one go since.
+The tests added with the damage campaign were run one by one in the simulator, last against the design as
+merged from main at the end of the work (ctu_watchdog and regs on the same design, regs_job_record folded into
+regs). These pass: streams_16_isolation, small_streams_4_isolation, class_syntax_range, class_cabac_offset,
+class_end_of_slice, class_param_set, damage_model, lost_header, duplicate_first_slice, same_tag,
+trail_n_reference, bus_data, desc_loop, sps_enlarged, slice_overrun, regs and unmapped. These fail and stand in
+the known-issues list with the reason: class_rbsp_leftover, class_unsupported, class_ref_missing,
+class_slice_order and ctu_watchdog. The whole CI suite has not been run in one go. The damage campaign figures
+below come from the design as merged from main before that last merge.
 
 Not built
 ---------
