@@ -54,8 +54,8 @@ block table         16 blocks: geometry, weights, lists, footprints, registers
                     each job holds
 list 0 buffers      list 0 result of a bi-predicted block at        64 x 136 bit (luma), 32 x 136 bit
                     17-bit precision                                (chroma)
-PU buffers          weighted samples of two PUs                     1024 x 80 bit (luma), 512 x 80 bit
-                                                                    (chroma)
+PU buffers          weighted samples of up to eight PUs, 128 luma   1024 x 80 bit (luma), 512 x 80 bit
+                    rows of 8 beats                                 (chroma)
 weights             ``weight_t`` of the slice, index 16 x list +    32 x 62 bit
                     ref_idx
 =================== =============================================== =====================================
@@ -99,27 +99,34 @@ plane reads a row only once both lines of the row are ready. ``p_unlocked_by_row
 locked when a job ends.
 
 Lines held by blocks other than the oldest unfiltered block (young lines: a lock count above the oldest block's
-own holds of the line) are capped at 128 - 56 = 72 in all and at 16 - 8 = 8 in any set, 56 being the largest
-footprint of a block and 8 the most it takes in one set (at most 2 columns by 2 rows of one parity per list and
-plane). The lookup of a young block waits before it takes a line that would become young beyond either cap. The
-lookup of the oldest block never waits for the caps.
+own holds of the line) are capped by the needs of the blocks ahead. The need of a block is worked out from its
+footprints when it is looked up. Its set need is, for the worse plane, the sum over its lists of the tiles of one
+column and row parity, (n + 1) / 2 x (m + 1) / 2 rounded down for a footprint of n by m tiles, and its total need
+is the number of tiles of all its footprints. Both are at most 8 and 56. Before a young block walks its tiles, the
+lookup takes the largest set need and the largest total need of the other blocks in the table, and the block then
+waits before it takes a line that would make the young lines more than 16 minus that set need in its set or more
+than 128 minus that total need in all. The lookup of the oldest block never waits for the caps. A bi-predicted
+8x8 block needs 2 lines a set and at most 16 in all, so the caps are 14 and 112 where such blocks are ahead,
+against 8 and 72 for blocks of 32x16.
 
 The unit cannot deadlock:
 
 * blocks are looked up, filtered and read out in the order of the mv stream, and no step of a block waits for a
   later block;
-* the oldest block finds a free way for every miss, because in a set it needs at most 8 lines besides the ones it
-  holds and the young lines leave at least 8 ways that only it can hold or that are unlocked
+* the oldest block finds a free way for every miss. Every young line that it does not hold was taken by a block
+  behind it under a cap that left its set need free, and lines are only released in between. In a set it needs
+  at most its set need, counting the lines it holds, so the free ways cover its misses
   (``p_oldest_finds_line``);
 * a young block that waits for the caps or for a way waits for older blocks to release lines, and they need
   nothing from it: their reads are queued ahead of its own and their fills complete;
 * the miss queue drains as long as IDs have credits, which fills return, and the watermark of a reference being
   written only rises, since its writer is downstream and fed by blocks already filtered;
 * a filter path waits for the lines of the block at its head, which are locked and being filled, and for the
-  read-out to finish the PU two before its block's PU, which needs only nv_intra to take the ipred stream.
+  read-out to free rows of the PU buffers, which needs only nv_intra to take the ipred stream.
 
-``p_young_cap`` and ``p_young_set_cap`` check the caps every cycle, ``p_victim_free`` that a miss never takes a
-locked line, and ``p_unlock_held`` that no line is unlocked before it is ready.
+``p_young_cap`` and ``p_young_set_cap`` check every cycle that the young lines leave the oldest block's own needs
+free, ``p_need_bound`` that no need exceeds 8 and 56, ``p_victim_free`` that a miss never takes a locked line,
+and ``p_unlock_held`` that no line is unlocked before it is ready.
 
 Filters and weighting
 ~~~~~~~~~~~~~~~~~~~~~
@@ -153,9 +160,13 @@ picture.
 PU buffers and read-out
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The PU buffers of each plane have two halves, used by alternate PUs. A filter path starts a block only when its
-PU is at most one ahead of the PU being read out, and the read-out sends a PU once both paths have finished its
-last block. Blocks of later PUs are looked up while earlier PUs are filtered and read out.
+The PU buffers form a ring of 128 luma rows of 8 beats (64 rows in the chroma buffer). The sequencer gives each
+PU its height in rows, starting where the previous PU ended, so the buffers hold two 64x64 PUs or sixteen 8x8
+PUs. A PU's beat of row r and strip i is at row (base + r) mod 128 (CbCr at (base / 2 + r) mod 64). A filter path
+starts a block only when its PU ends within 128 rows of the first row not yet given back by the read-out and is at
+most seven PUs ahead of the PU being read out, which keeps one finished bit per plane for each of eight PUs. The
+read-out sends a PU once both paths have finished its last block and then gives back its rows. Blocks of later
+PUs are looked up while earlier PUs are filtered and read out.
 
 ============ =================================================================================================
 record       content
@@ -223,14 +234,24 @@ whose pins were given 40 % and 60 % of the period: about 218,000 cells, 46,800 o
 met with 30 ps to spare by the synthesis estimate of the layout. The latest path runs from a filter's row
 counter through the clamp and the readiness check of stage 0 to a data RAM's read enable, so that stage is the
 first to split if layout misses. This is an estimate before layout,
-not a signed-off timing; the unit has not been placed and routed.
+not a signed-off timing; the unit has not been placed and routed. That synthesis predates the ring of PU buffer
+rows and the caps taken from the needs of the blocks ahead, which have not been synthesized. They add a 16-way
+maximum of 4-bit and 6-bit needs that is registered at the start of a block's walk, an 11-bit compare to the
+filter start of each path and a 7-bit add before the PU buffer addresses.
 
 At the top level, with nv_sao writing the tiled reference copy, the clips b10_hier_72x40, b10_sao_tmvp,
 b8_hier_200x120, p8_200x120 and writer_weighted of ``make test-top-full`` were run alone and match ffmpeg. The
-rest of that suite was not run with this unit. ``make perf-ctu`` gave 2,485 cycles per 64x64 CTU over the 24
-inter clips (856 CTUs, 167 pictures, every picture matching), over the 2,300 target. It reported a gap of 1,856
-cycles from one picture's last sample write to the next picture's first, about 14 % of the total, and the
-remaining cycles come to about 2,125 per CTU. Which unit sets the gap was not analysed.
+rest of that suite was not run with this unit. With the ring of PU buffer rows and the caps from the blocks'
+needs, b8_hier_200x120 and b10_hier_72x40 of that suite were run again and pass.
+
+``make perf-ctu`` gave 2,485.1 cycles per 64x64 CTU over the 24 inter clips (856 CTUs, 167 pictures, every
+picture matching) before those two changes, over the 2,300 target, and that is the best figure measured. It
+reported a gap of 1,856 cycles from one picture's last sample write to the next picture's first, about 14 % of
+the total, and the remaining cycles come to about 2,125 per CTU. Which unit sets the gap was not analysed. After
+the changes, ``make perf-ctu`` was started once and the simulator was stopped by the machine running out of
+memory after 3 of the 24 clips (157,870 cycles), so it printed no figure. The target is missed after a second
+attempt. The unit figures below suggest the per-CTU part drops where blocks are small, while the gap between
+pictures is untouched.
 
 ``make test-inter`` runs the unit testbench under its memory model (reads returned after 50 to 400 cycles, in
 order per ID and out of order between IDs, 20 % backpressure on requests and on the ipred stream). Expected
@@ -242,15 +263,16 @@ for the clips. The figures are the cycles from the first record to the last samp
 test             case                                                         cycles    tile reads a CTB
                                                                               a CTB
 ================ ============================================================ ========= =====================
-perf_bi16        sixteen 16x16 bi-predicted PUs, one motion for all           2,180     125
-perf_bi8         sixty-four 8x8 bi-predicted PUs, fractional motion           2,622     127
-perf_pu64        one 64x64 bi-predicted PU                                    2,238     126
-perf_random      sixteen 16x16 bi-predicted PUs, random motion of up to 64    3,069     248
+perf_bi16        sixteen 16x16 bi-predicted PUs, one motion for all           1,583     124
+perf_bi8         sixty-four 8x8 bi-predicted PUs, fractional motion           2,118     127
+perf_pu64        one 64x64 bi-predicted PU                                    2,253     126
+perf_random      sixteen 16x16 bi-predicted PUs, random motion of up to 64    2,688     247
                  luma samples per PU
 ================ ============================================================ ========= =====================
 
-perf_bi8 is over the target. Its luma filter needs about 2,050 cycles a CTB (64 PUs, two lists of 15 rows and
-a gap each), so it must run with almost no wait. It waits about 420 cycles a CTB for fills (12 reads in flight on
-average, as the 16 blocks looked up ahead hold few new tiles each) and about 160 for the read-out, because only
-two PUs fit the PU buffers. perf_random is over the target because it reads twice as many tiles with little
-reuse, as the architecture's read budget expects.
+The luma filter of perf_bi8 needs about 2,050 cycles a CTB (64 PUs, two lists of 15 rows and a gap each), so it
+must run with almost no wait. With caps of 8 young lines a set, the lookup held about 12 reads in flight and the
+filter waited about 420 cycles a CTB for fills. It reached 2,594 with the ring of PU buffer rows alone and 2,118
+once the caps follow the needs of the blocks ahead. Widening the block table to 32 slots changed nothing with the
+fixed caps, so the table stays at 16. perf_random is over the target because it reads twice as many tiles with
+little reuse, as the architecture's read budget expects.
