@@ -447,12 +447,12 @@ top level in about two thirds of the tests, and the others are design mismatches
 passes the register test. No coverage has been collected.
 
 The tests added with the damage campaign were run one by one in the simulator, last against the design as
-merged from main at the end of the work (ctu_watchdog and regs on the same design, regs_job_record folded into
-regs). These pass: streams_16_isolation, small_streams_4_isolation, class_syntax_range, class_cabac_offset,
+merged from main at the end of the work (ctu_watchdog and class_slice_order after the very last merge,
+regs_job_record folded into regs). These pass: ctu_watchdog, streams_16_isolation, small_streams_4_isolation, class_syntax_range, class_cabac_offset,
 class_end_of_slice, class_param_set, damage_model, lost_header, duplicate_first_slice, same_tag,
 trail_n_reference, bus_data, desc_loop, sps_enlarged, slice_overrun, regs and unmapped. These fail and stand in
 the known-issues list with the reason: class_rbsp_leftover, class_unsupported, class_ref_missing,
-class_slice_order and ctu_watchdog. The whole CI suite has not been run in one go. The damage campaign figures
+and class_slice_order. The whole CI suite has not been run in one go. The damage campaign figures
 below come from the design as merged from main before that last merge.
 
 Not built
