@@ -106,7 +106,7 @@ a window for parameter-set writes.
 
 Each job also gets a tiled reference copy of 8 x pitch x ceil(H / 8) bytes of luma and 8 x pitch x
 ceil(H / 16) bytes of CbCr for its largest height H, 4 KB aligned, named in JOB_W11 to JOB_W14. The driver writes
-JOB_W12 to JOB_W15 only with ``+ref_copy``, because the design does not yet map them (see the known issues). A
+all 16 words, or JOB_W0 to JOB_W11 only with ``+short_job_record``. A
 clip may come with ``NAME.jobs`` beside it, one byte range per line, which then replaces the access-unit split, as
 a host does that knows its access units from the container. In an interleaved run a clip that shares its stream
 with an earlier clip of the list starts after that clip's last commit, so its NEW_SEQUENCE job arrives in the
@@ -245,8 +245,6 @@ use the small build (4 streams, 1920x1088, 8 bits).
    * - desc_loop
      - two descriptors pointing at each other without LAST: one BUS record with detail 3 and completion with no
        picture
-   * - regs_job_record
-     - the register test with all 16 words of the job record (``+ref_copy``)
    * - lost_header, duplicate_first_slice, trail_n_reference
      - the only slice header of the second picture of ``p10_72x40`` names a PPS never received (the picture is
        concealed whole with the previous POC plus one); the first slice of the second picture of
@@ -347,6 +345,24 @@ streams) and passes when every target is met or when ``damage/ci`` stands in ``d
 ``make damage-ci`` with two simulations at a time (``DAMAGE_SIMS=2``) took 505 s, on a machine shared with other
 work (load average near 40 on 8 cores).
 
+``make damage-campaign`` was run once, four simulations at a time, on a machine with a load average of 60 to 95 on
+8 cores. It was stopped after 87 minutes with 726 of the 1,000 streams run, and those were scored with
+``campaign.py --score-only``, and ``campaign.py --resume`` runs the batches left unfinished. The figures below are from that partial run and miss their targets. Most slices
+that are not flagged carry damage that the model does not find either (84.2 % are flagged by the model).
+
+=================================================== ======================= ===============
+figure (make damage-campaign, 726 streams)          measured                target
+=================================================== ======================= ===============
+damaged slices flagged                              85.2 % (600 of 704)     at least 95 %
+flagged slices with the first record within 2 CTUs  82.7 % (496 of 600)     at least 90 %
+watchdog expiries handled within 20,000 cycles      31 of 31                every one
+pictures with every CTU written exactly once        1,032 of 1,083          every one
+jobs completed within their bound                   1,294 of 1,295          every one
+pictures concealed and marked as the model does     923 of 1,081            every one
+undamaged pictures equal to ffmpeg's                319 of 337              every one
+streams with no write outside the job's buffers     726 of 726              every one
+=================================================== ======================= ===============
+
 Figures
 -------
 
@@ -430,20 +446,22 @@ top level in about two thirds of the tests, and the others are design mismatches
 ``make top-verilate`` builds the testbench and the design in Verilator in about 16 minutes on 8 cores and
 passes the register test. No coverage has been collected.
 
-The tests added with the damage campaign were run one by one in the simulator against the design. These pass:
-streams_16_isolation, small_streams_4_isolation, class_syntax_range, class_cabac_offset, class_param_set,
-damage_model, lost_header, same_tag, trail_n_reference, bus_data, desc_loop, regs and unmapped. These fail and
-stand in the known-issues list with the reason: class_end_of_slice, class_rbsp_leftover, class_unsupported,
-class_ref_missing, class_slice_order, duplicate_first_slice, ctu_watchdog and regs_job_record. The whole CI suite
-has not been run in one go since.
+The tests added with the damage campaign were run one by one in the simulator, last against the design as
+merged from main at the end of the work (ctu_watchdog and class_slice_order after the very last merge,
+regs_job_record folded into regs). These pass: ctu_watchdog, streams_16_isolation, small_streams_4_isolation, class_syntax_range, class_cabac_offset,
+class_end_of_slice, class_param_set, damage_model, lost_header, duplicate_first_slice, same_tag,
+trail_n_reference, bus_data, desc_loop, sps_enlarged, slice_overrun, regs and unmapped. These fail and stand in
+the known-issues list with the reason: class_rbsp_leftover, class_unsupported, class_ref_missing,
+and class_slice_order. The whole CI suite has not been run in one go. The damage campaign figures
+below come from the design as merged from main before that last merge.
 
 Not built
 ---------
 
 The model gives no completion fields beyond POC, damaged, concealed and PicOutputFlag, so the DPB slot, release
 mask, reorder and latency fields are checked only through the output order. FATAL, commit and completion in one
-cycle, a pop in the cycle of a push, end-of-sequence NAL units, a full error FIFO during damage, a directed slice
-that runs over the next slice's address and a directed enlarged SPS have no test yet. No byte edit raises
+cycle, a pop in the cycle of a push, end-of-sequence NAL units and a full error FIFO during damage have no test
+yet. No byte edit raises
 CTU_BITS (the largest CTU of the intra QP 22 clips takes about a tenth of the limit), so that class has no
 top-level test; it needs a writer stream with very large coefficient levels. The model does not write the tiled
 reference copy, which no test reads back yet, and ``+check_ref_reads`` stays off until the design reads
