@@ -525,6 +525,6 @@ cycle, a pop in the cycle of a push, end-of-sequence NAL units and a full error 
 yet. No byte edit raises
 CTU_BITS (the largest CTU of the intra QP 22 clips takes about a tenth of the limit), so that class has no
 top-level test; it needs a writer stream with very large coefficient levels. The model does not write the tiled
-reference copy, which no test reads back yet, and ``+check_ref_reads`` stays off until the design reads
-references from the copy only. The source unit and detail byte of a record are compared nowhere, as the model
+reference copy. The nv_sao suite compares the copy with the model's picture tile by tile, and every decode test
+at the top level runs with ``+check_ref_reads``, so a reference read of an output buffer fails it. The source unit and detail byte of a record are compared nowhere, as the model
 gives neither.

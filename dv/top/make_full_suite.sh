@@ -6,9 +6,9 @@ set -euo pipefail
 
 top=$(cd "$(dirname "$0")" && pwd)
 small="-GNUM_STREAMS=4 -GMAX_PIC_WIDTH=1920 -GMAX_PIC_HEIGHT=1088 -GMAX_BIT_DEPTH=8"
-clean="+cases=../../../dv/tests/cases +refs=../ref +out=../out"
+clean="+cases=../../../dv/tests/cases +refs=../ref +out=../out +check_ref_reads"
 model="$clean +model=../model"
-damaged="+cases=../damaged +refs=../model +out=../out +model=../model +refs_model"
+damaged="+cases=../damaged +refs=../model +out=../out +model=../model +refs_model +check_ref_reads"
 # clips where ffmpeg departs from the standard or refuses the stream take their pictures from the model
 modelled="+cases=../../../dv/tests/cases +refs=../model_pictures +out=../out +model=../model +refs_model"
 from_model=" $(tr '\n' ' ' < "$top/model_pictures") "
