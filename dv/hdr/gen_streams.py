@@ -22,10 +22,13 @@ import sys
 
 ERR_SYNTAX_RANGE = 0
 ERR_RBSP_LEFTOVER = 3
+ERR_TRUNCATED = 5
 ERR_REF_MISSING = 6
 ERR_PARAM_SET = 7
 ERR_SLICE_ORDER = 8
 ERR_UNSUPPORTED = 9
+
+CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'tests', 'cases')
 
 
 class Bits:
@@ -544,6 +547,34 @@ def duplicate_slice(outdir):
     write(outdir, 'duplicate_slice', units, damaged=damaged, adj=['err %d' % ERR_SLICE_ORDER])
 
 
+def split_units(data):
+    starts = []
+    i = 0
+    while i + 2 < len(data):
+        if data[i:i + 3] == b'\x00\x00\x01':
+            start = i
+            while start > 0 and data[start - 1] == 0 and (not starts or start - 1 > starts[-1][1]):
+                start -= 1
+            starts.append((start, i + 3))
+            i += 3
+        else:
+            i += 1
+    return [(data[s:starts[k + 1][0] if k + 1 < len(starts) else len(data)], h - s)
+            for k, (s, h) in enumerate(starts)]
+
+
+def truncated_header(outdir):
+    """The second slice of p10_weighted ends 4 bytes into its NAL unit, inside the slice's own st_ref_pic_set( )."""
+    with open(os.path.join(CASES, 'p10_weighted.hevc'), 'rb') as f:
+        units = split_units(f.read())
+    damaged = [u for u, _ in units]
+    slices = [k for k, (u, h) in enumerate(units) if (u[h] >> 1) & 0x3f < 32]
+    unit, header = units[slices[1]]
+    damaged[slices[1]] = unit[:header + 4]
+    write(outdir, 'truncated_header', [u for u, _ in units], damaged=damaged,
+          adj=['err %d' % ERR_TRUNCATED, 'drop 1', 'conceal 1 1 0'])
+
+
 def segments(outdir):
     """Several slices and dependent segments in tiled pictures, addresses converted to tile scan."""
     s = sps(width=128, height=96, log2_ctb=4, sets=[('explicit', [(-1, 1)], [])])
@@ -616,6 +647,7 @@ def main():
     lost_header(outdir)
     missing_ref(outdir)
     duplicate_slice(outdir)
+    truncated_header(outdir)
     segments(outdir)
     tb_sizes(outdir)
     hrd_vps(outdir)

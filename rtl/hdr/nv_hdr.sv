@@ -1158,6 +1158,7 @@ module nv_hdr #(
     .i_max_dec_minus1(rps_max_dec),
     .i_load_start(slice_rps_load),
     .i_commit(ps_rps_commit),
+    .i_abort(ps_abort),
     .o_done(rps_done),
     .o_fail(rps_fail),
     .o_fail_detail(rps_fail_detail),

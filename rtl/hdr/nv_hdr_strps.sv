@@ -13,6 +13,8 @@ module nv_hdr_strps
   input  logic                     i_load_start,
   // the set just parsed becomes the reference of the next one in an SPS
   input  logic                     i_commit,
+  // the NAL unit ended on a fault
+  input  logic                     i_abort,
   output logic                     o_done,
   output logic                     o_fail,
   output logic [7:0]               o_fail_detail,
@@ -543,6 +545,13 @@ module nv_hdr_strps
         state_nxt = R_IDLE;
       end
     endcase
+
+    // a set cut short by its NAL unit must stop reading, or the next NAL unit is read as its rest
+    if (i_abort) begin
+      state_nxt = R_IDLE;
+      done_nxt  = 1'b0;
+      fail_nxt  = 1'b0;
+    end
   end
 
   assign o_done        = done_r;
