@@ -302,7 +302,8 @@ RBSP_LEFTOVER a VPS or SPS has more than its alignment zero bits after rbsp_stop
 PARAM_SET     a first slice segment names a PPS that was not received, its PPS names an SPS that was not
               received, the SPS changes at a picture that is not IRAP, an SPS-dependent PPS limit fails
 SLICE_ORDER   a segment with first_slice_segment_in_pic_flag = 1 follows a started picture, a later
-              segment comes first, or a segment's PPS id or POC LSB differs from its picture's
+              segment comes first, a segment's address in tile scan is not after the previous segment's
+              (a repeated segment among them), or a segment's PPS id or POC LSB differs from its picture's
 REF_MISSING   an entry of RefPicSetStCurrBefore, StCurrAfter or LtCurr is not in the DPB or has another size
 UNSUPPORTED   the profile is not Main, Main 10 or a format range extensions profile without range
               extension tools, chroma_format_idc is not 1, a bit depth exceeds MAX_BIT_DEPTH, the
@@ -334,7 +335,7 @@ Status
 Built: every module above, with the behaviour this document describes. The unit is clean under the
 lint and slang front ends and passes the synthesis front-end check.
 
-Tested (make test-hdr, 66 tests, all passing): the testbench plays Annex B files through its own
+Tested (make test-hdr, 68 tests, all passing): the testbench plays Annex B files through its own
 emulation-prevention removal and ring model (data arriving a few bytes per cycle), feeds look-ahead
 records with random gaps, models the parameter-set memory with 4 to 40 cycles of latency and random
 backpressure, and checks every picture parameter, tile boundary, scaling-list byte, slice parameter,
@@ -357,7 +358,9 @@ with the completions seen so far. The suite runs:
   afterwards; an SPS larger than the job's buffers, refused with no write; a PPS whose tile columns
   outlive their SPS (PARAM_SET); a lost slice header concealed as a whole picture; a lost reference
   picture replaced by the concealment reference (REF_MISSING); a duplicated first slice in its job
-  (SLICE_ORDER); tiled pictures with several slices and dependent segments; VPSs with timing information
+  (SLICE_ORDER); b8_slices with a later slice segment repeated in its job (SLICE_ORDER, the copy skipped);
+  p10_weighted with its second slice cut 4 bytes into its NAL unit, inside the slice's st_ref_pic_set( )
+  (one TRUNCATED record, the picture concealed and the following pictures decoded); tiled pictures with several slices and dependent segments; VPSs with timing information
   and two hrd_parameters( ) over two sub-layers, one followed by a byte after its trailing bits
   (RBSP_LEFTOVER); SPSs whose VUI carries hrd_parameters( ), with a field out of range after it, a
   cpb_cnt_minus1 out of range (SYNTAX_RANGE) and a byte after the trailing bits; a picture of 4096 x 32

@@ -575,6 +575,15 @@ def truncated_header(outdir):
           adj=['err %d' % ERR_TRUNCATED, 'drop 1', 'conceal 1 1 0'])
 
 
+def repeated_segment(outdir):
+    """b8_slices with its NAL unit 6, the second slice segment of a picture, played twice: the copy's address is
+    not after the previous segment's."""
+    with open(os.path.join(CASES, 'b8_slices.hevc'), 'rb') as f:
+        units = [u for u, _ in split_units(f.read())]
+    damaged = units[:7] + [units[6]] + units[7:]
+    write(outdir, 'repeated_segment', units, damaged=damaged, adj=['err %d' % ERR_SLICE_ORDER])
+
+
 def segments(outdir):
     """Several slices and dependent segments in tiled pictures, addresses converted to tile scan."""
     s = sps(width=128, height=96, log2_ctb=4, sets=[('explicit', [(-1, 1)], [])])
@@ -648,6 +657,7 @@ def main():
     missing_ref(outdir)
     duplicate_slice(outdir)
     truncated_header(outdir)
+    repeated_segment(outdir)
     segments(outdir)
     tb_sizes(outdir)
     hrd_vps(outdir)

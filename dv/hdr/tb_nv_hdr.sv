@@ -1305,11 +1305,11 @@ module tb_nv_hdr #(
     end else if (i_rst_n && err_valid) begin
       if (exp_errors.size() != 0 && exp_errors[0] == int'(err.err_class)) begin
         void'(exp_errors.pop_front());
-        $display("expected error event class %0d detail %0d at NAL offset %0d bit %0d", err.err_class,
-                 err.detail, err.nal_offset, err.bit_offset);
+        $display("expected error event class %0d detail %0d at NAL offset %0d bit %0d, slice %0d CTU %0d",
+                 err.err_class, err.detail, err.nal_offset, err.bit_offset, err.slice_addr, err.ctb_addr);
       end else begin
-        $error("error event class %0d detail %0d at NAL offset %0d bit %0d", err.err_class, err.detail,
-               err.nal_offset, err.bit_offset);
+        $error("error event class %0d detail %0d at NAL offset %0d bit %0d, slice %0d CTU %0d", err.err_class,
+               err.detail, err.nal_offset, err.bit_offset, err.slice_addr, err.ctb_addr);
         errors++;
       end
     end

@@ -152,6 +152,8 @@ module nv_hdr #(
   logic                    seg_start;
   logic                    seg_done;
   ctb_addr_t               seg_ts;
+  ctb_addr_t               prev_segment_ts_r;
+  ctb_addr_t               prev_segment_ts_nxt;
   ctb_addr_t               end_ts;
 
   // parsed slice segment header and its parser
@@ -539,6 +541,7 @@ module nv_hdr #(
     pic_slot_nxt         = pic_slot_r;
     pic_slot_valid_nxt   = pic_slot_valid_r;
     pic_id_nxt           = pic_id_r;
+    prev_segment_ts_nxt  = prev_segment_ts_r;
     pic_damaged_nxt      = pic_damaged_r || (mark && mark_id == pic_id_r);
     ids_alloc            = 1'b0;
     ids_drop             = 1'b0;
@@ -890,7 +893,13 @@ module nv_hdr #(
       end
       H_SEG_WAIT: begin
         if (seg_done) begin
-          state_nxt = H_SLICE_EMIT;
+          if (!sh.first && seg_ts <= prev_segment_ts_r) begin
+            fail       = 1'b1;
+            fail_class = ERR_SLICE_ORDER;
+          end else begin
+            prev_segment_ts_nxt = seg_ts;
+            state_nxt           = H_SLICE_EMIT;
+          end
         end
       end
       H_SLICE_EMIT: begin
@@ -1508,6 +1517,7 @@ module nv_hdr #(
 
   always_ff @(posedge i_clk) begin
     job_r             <= job_nxt;
+    prev_segment_ts_r <= prev_segment_ts_nxt;
     slot_pic_r        <= slot_pic_nxt;
     pic_id_r          <= pic_id_nxt;
     nal_type_r        <= nal_type_nxt;
