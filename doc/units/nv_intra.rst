@@ -351,7 +351,7 @@ count, not the samples.
      - the figures above
 
 The directed cases of the earlier testbench for strong smoothing exactly at its flatness limit and for random
-neighbour flags were dropped with the designer's C reference that gave their expected values. The clips reach
+neighbour flags were dropped with the unit's own C reference that gave their expected values. The clips reach
 strong smoothing and the neighbour flags of slices, tiles and WPP, but not those two corners.
 
 Status
