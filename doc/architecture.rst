@@ -96,7 +96,11 @@ produced upstream, and its own document gives its FIFO depths and the argument.
 
 A concealed CTU is an ordinary CTU with ``ctu_info_t.concealed`` set: one CTB-sized inter CU with zero motion
 from the concealment reference (``pic_param_t.conceal_slot``, or mid-grey when ``conceal_grey``), no residual,
-no deblocking on its edges, SAO off, and motion stored as intra.
+no deblocking on its edges, SAO off, and motion stored as intra. The cu_pu_t of that CU is CTB-sized even at the
+picture edge, but its ``mv_pu_t`` (and so its inter prediction) covers only the part of the CTB inside the
+picture, because a coding unit never crosses the picture edge. A 64x64 CTB with 56 rows inside the picture
+therefore gives an ``mv_pu_t`` of w 64 and h 56. The PRED_CU of the CU has DC in every luma mode, as for any inter
+CU, its four motion_edge beats are zero and its LF_SAO is zero.
 
 Record details
 ~~~~~~~~~~~~~~

@@ -241,8 +241,10 @@ The stream files (cu, tu, pred, lf, mv, mf, resid, edges) are framed like the RT
 ``ctu`` (``ctu_info_t``), the CTU's records, ``ctu_end`` or ``abort``, and ``pic_end`` (POC). Concealed CTUs
 appear where the front end issues them, before the next segment's first CTU and at the picture end, with
 ``concealed`` set and ``slice_addr_rs`` all ones. Their records are one inter CU of the CTB size (``pu`` with
-inter_dir 1 and zero motion difference), a PRED_CU without PRED_TU, a zero LF_SAO, an LF_CU with the slice QP,
-a ``mv_pu_t`` with list 0 on the concealment reference, and zero motion-field entries. The field values follow
+inter_dir 1 and zero motion difference), a PRED_CU without PRED_TU and with DC luma modes, a zero LF_SAO of the
+21 fields of ``sao_param_t``, an LF_CU with the slice QP, a ``mv_pu_t`` with list 0 on the concealment reference
+and the size of the CTB's part inside the picture, its ``ipred`` record of that size, four zero motion_edge beats
+and zero motion-field entries. The field values follow
 the decisions of nv_ctu, nv_resid and nv_hdr where their documents make them:
 
 .. list-table::

@@ -83,36 +83,39 @@ void SliceDecoder::dump_concealed(int upto_ts) {
     if (ctb_slice_idx_[rs] >= 0) continue;
     dump_frame("ctu", rs, ts, false, true);
     int n = sps_.ctb_size, l2 = sps_.log2_ctb;
+    int x0 = (rs % part_.w_ctbs) << l2, y0 = (rs / part_.w_ctbs) << l2;
+    int w = std::min(n, sps_.width - x0), h = std::min(n, sps_.height - y0);
     Picture *ref = dec_.concealment_reference();
     record(dumps_.cu, "pu", {{0, 6}, {0, 6}, {l2, 3}, {0, 2}, {0, 3}, {0, 2}, {0, 6}, {0, 6}, {n, 7}, {n, 7}, {0, 1},
                              {0, 3}, {1, 2}, {0, 4}, {0, 4}, {0, 16}, {0, 16}, {0, 16}, {0, 16}, {0, 1}, {0, 1},
                              {1, 1}});
     record(dumps_.pred, "cu", {{0, 6}, {0, 6}, {l2, 3}, {0, 2}, {0, 3}, {0, 1}, {1, 6}, {1, 6}, {1, 6}, {1, 6}, {0, 6}});
-    record(dumps_.lf, "sao", std::vector<Field>(39, Field{0, 6}));
+    dump_sao(SaoParams());
     record(dumps_.lf, "cu", {{0, 6}, {0, 6}, {l2, 3}, {sh_.slice_qp, 7}, {0, 1}, {0, 1}, {0, 1}});
-    record(dumps_.mv, "pu", {{0, 6}, {0, 6}, {n, 7}, {n, 7}, {1, 1}, {0, 1}, {ref == nullptr, 1}, {ref ? ref->poc : 0, 32},
+
+    // the CU's part inside the picture
+    record(dumps_.mv, "pu", {{0, 6}, {0, 6}, {w, 7}, {h, 7}, {1, 1}, {0, 1}, {ref == nullptr, 1}, {ref ? ref->poc : 0, 32},
                              {0, 1}, {0, 32}, {0, 4}, {0, 4}, {0, 16}, {0, 16}, {0, 16}, {0, 16}, {1, 1}});
     if (dumps_.ipred) {
-      // the whole CTB at zero motion, edge samples repeated past the picture, or mid-grey without a reference
-      int x0 = (rs % part_.w_ctbs) << l2, y0 = (rs / part_.w_ctbs) << l2;
       Picture grey, pred;
       grey.alloc(sps_.width, sps_.height, sps_.bit_depth_luma, sps_.bit_depth_chroma);
-      pred.alloc(x0 + n, y0 + n, sps_.bit_depth_luma, sps_.bit_depth_chroma);
+      pred.alloc(x0 + w, y0 + h, sps_.bit_depth_luma, sps_.bit_depth_chroma);
       InterPrediction ip;
       ip.x = x0;
       ip.y = y0;
-      ip.w = ip.h = n;
+      ip.w = w;
+      ip.h = h;
       ip.pred[0] = true;
       ip.ref[0] = ref ? ref : &grey;
       predict_inter_samples(ip, pred);
-      fputs(ipred_line(pred, x0, y0, n, n).c_str(), dumps_.ipred);
+      fputs(ipred_line(pred, x0, y0, w, h).c_str(), dumps_.ipred);
     }
-    if (dumps_.mf) {
-      int x0 = (rs % part_.w_ctbs) << l2, y0 = (rs / part_.w_ctbs) << l2;
-      for (int y = y0; y < std::min(y0 + n, sps_.height); y += 16)
-        for (int x = x0; x < std::min(x0 + n, sps_.width); x += 16)
-          record(dumps_.mf, "mf", std::vector<Field>(10, Field{0, 1}));
-    }
+    if (dumps_.mf)
+      for (int y = y0; y < y0 + h; y += 16)
+        for (int x = x0; x < x0 + w; x += 16) record(dumps_.mf, "mf", std::vector<Field>(10, Field{0, 1}));
+
+    // no edge of a concealed CTB is flagged
+    if (dumps_.edges) write_edges({0, 0}, {0, 0}, {0, 0}, {0, 0});
     dump_frame("ctu_end");
   }
 }
@@ -300,14 +303,22 @@ void SliceDecoder::dump_pu(int x0, int y0, int w, int h, int part_idx, bool merg
   }
 }
 
+void SliceDecoder::write_edges(const EdgeBeat &v_pu, const EdgeBeat &v_mv, const EdgeBeat &h_pu,
+                               const EdgeBeat &h_mv) {
+  fprintf(dumps_.edges, "v_pu %016llx%016llx\n", v_pu[1], v_pu[0]);
+  fprintf(dumps_.edges, "v_mv %016llx%016llx\n", v_mv[1], v_mv[0]);
+  fprintf(dumps_.edges, "h_pu %016llx%016llx\n", h_pu[1], h_pu[0]);
+  fprintf(dumps_.edges, "h_mv %016llx%016llx\n", h_mv[1], h_mv[0]);
+}
+
 // motion_edge beats: bit 16 * c + s is edge column (row) c of the CTB's 8x8 grid, 4-sample segment s; PU beats
 // flag prediction and coding block edges, MV beats the edges of those where the motion rule of 8.7.2.4 gives 1
 // with both sides inter
 void SliceDecoder::dump_edges(int rs) {
   if (!dumps_.edges) return;
   int x0 = (rs % part_.w_ctbs) << sps_.log2_ctb, y0 = (rs / part_.w_ctbs) << sps_.log2_ctb;
+  EdgeBeat pu[2] = {{0, 0}, {0, 0}}, mv[2] = {{0, 0}, {0, 0}};
   for (int dir = 0; dir < 2; dir++) {
-    unsigned long long pu[2] = {0, 0}, mv[2] = {0, 0};
     for (int c = 0; c < (sps_.ctb_size >> 3); c++)
       for (int s = 0; s < (sps_.ctb_size >> 2); s++) {
         int x = dir == 0 ? x0 + 8 * c : x0 + 4 * s, y = dir == 0 ? y0 + 4 * s : y0 + 8 * c;
@@ -316,13 +327,12 @@ void SliceDecoder::dump_edges(int rs) {
         bool edge = ((dir == 0 ? edge_v_ : edge_h_)[idx4(x, y)] & 2) != 0;
         if (!edge) continue;
         int bit = 16 * c + s;
-        pu[bit >> 6] |= 1ull << (bit & 63);
+        pu[dir][bit >> 6] |= 1ull << (bit & 63);
         if (pred_mode_[idx4(x, y)] == 0 && pred_mode_[idx4(xp, yp)] == 0 && motion_bs(xp, yp, x, y))
-          mv[bit >> 6] |= 1ull << (bit & 63);
+          mv[dir][bit >> 6] |= 1ull << (bit & 63);
       }
-    fprintf(dumps_.edges, "%s %016llx%016llx\n", dir == 0 ? "v_pu" : "h_pu", pu[1], pu[0]);
-    fprintf(dumps_.edges, "%s %016llx%016llx\n", dir == 0 ? "v_mv" : "h_mv", mv[1], mv[0]);
   }
+  write_edges(pu[0], mv[0], pu[1], mv[1]);
 }
 
 // mf_entry_t per 16x16 block of the CTB inside the picture, raster order

@@ -235,7 +235,7 @@ void SliceDecoder::coding_tree_unit(int rs) {
   ctb_slice_idx_[rs] = slice_idx_;
   ctb_sao_[rs] = SaoParams();
   if (sh_.sao_luma || sh_.sao_chroma) parse_sao(rs % part_.w_ctbs, rs / part_.w_ctbs, rs);
-  dump_sao(rs);
+  dump_sao(ctb_sao_[rs]);
   coding_quadtree(x0, y0, sps_.log2_ctb, 0);
 }
 
@@ -292,9 +292,8 @@ void SliceDecoder::parse_sao(int rx, int ry, int rs) {
   ctb_sao_[rs] = p;
 }
 
-void SliceDecoder::dump_sao(int rs) {
+void SliceDecoder::dump_sao(const SaoParams &p) {
   if (!dumps_.lf) return;
-  const SaoParams &p = ctb_sao_[rs];
   std::vector<Field> f;
   for (int c = 2; c >= 0; c--) {
     f.push_back({p.type[c], 2});

@@ -69,7 +69,9 @@ class SliceDecoder {
   // deblocking support (filter.cpp)
   void compute_edges(int x0, int y0, int log2cb);
   int motion_bs(int xp, int yp, int xq, int yq) const;
+  using EdgeBeat = std::array<unsigned long long, 2>;
   void dump_edges(int rs);
+  void write_edges(const EdgeBeat &v_pu, const EdgeBeat &v_mv, const EdgeBeat &h_pu, const EdgeBeat &h_mv);
 
  public:
   Decoder &dec_;
@@ -92,7 +94,7 @@ class SliceDecoder {
   void dump_pu(int x0, int y0, int w, int h, int part_idx, bool merge, int merge_idx, int idc, const int ref_idx[2],
                const int mvd[2][2], const int mvp[2], const MotionInfo &mi);
   void dump_mf(int rs);
-  void dump_sao(int rs);
+  void dump_sao(const SaoParams &p);
   void flush_cu_dumps();
   struct Rec {
     std::string kind;
