@@ -238,7 +238,10 @@ arrays are written from the highest index down. Files written with ``--dump DIR`
      - CtbAddrInTs, CtbAddrInRs and slice-data bits of each decoded CTU
 
 The stream files (cu, tu, pred, lf, mv, mf, resid, edges) are framed like the RTL streams: ``pic`` (POC),
-``ctu`` (``ctu_info_t``), the CTU's records, ``ctu_end`` or ``abort``, and ``pic_end`` (POC). Concealed CTUs
+``ctu`` (``ctu_info_t``), the CTU's records, ``ctu_end`` or ``abort``, and ``pic_end`` (POC). A CTU cut by an
+abort keeps the tu, pred, lf and resid records of the transform blocks decoded before the failure, because the
+streams carry them ahead of K_ABORT, and the TU headers of the cut CU have no ``last_in_cu``. The PUs of the cut CU
+leave no cu, mv or ipred record. Concealed CTUs
 appear where the front end issues them, before the next segment's first CTU and at the picture end, with
 ``concealed`` set and ``slice_addr_rs`` all ones. Their records are one inter CU of the CTB size (``pu`` with
 inter_dir 1 and zero motion difference), a PRED_CU without PRED_TU and with DC luma modes, a zero LF_SAO of the

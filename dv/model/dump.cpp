@@ -133,13 +133,23 @@ void SliceDecoder::dump_frame(const char *kind, int rs, int ts, bool first_in_sl
   }
 }
 
-static void flush(FILE *f, std::vector<SliceDecoder::Rec> &buf) {
+static void flush(FILE *f, std::vector<SliceDecoder::Rec> &buf, bool cu_complete = true) {
   int last = -1;
   for (int i = 0; i < (int)buf.size(); i++)
     if (buf[i].last_field >= 0) last = i;
-  if (last >= 0) buf[last].fields[buf[last].last_field].value = 1;
+  if (last >= 0 && cu_complete) buf[last].fields[buf[last].last_field].value = 1;
   for (auto &r : buf) record(f, r.kind.c_str(), r.fields);
   buf.clear();
+}
+
+// the TU headers of a CU cut by an abort were sent before it, as were their residuals, so they stay without
+// last_in_cu; its PUs are dropped with their mv and ipred records
+void SliceDecoder::drop_cu_dumps() {
+  if (dumps_.tu) flush(dumps_.tu, tu_buf_, false);
+  tu_buf_.clear();
+  cu_buf_.clear();
+  mv_buf_.clear();
+  ipred_buf_.clear();
 }
 
 void SliceDecoder::flush_cu_dumps() {

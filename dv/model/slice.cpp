@@ -153,10 +153,7 @@ void SliceDecoder::decode_segment_data(const NalUnit &nal, const SliceHeader &sh
       if ((br_.pos() - ctu_start) * 3 > (size_t)raw_ctu_bits * 5) fail(ERR_CTU_BITS, "CTU %d too many bits", rs);
     } catch (const DecodeError &) {
       // the CTU in progress is dropped and concealed with the rest of the slice
-      tu_buf_.clear();
-      cu_buf_.clear();
-      mv_buf_.clear();
-      ipred_buf_.clear();
+      drop_cu_dumps();
       dump_frame("abort");
       ctb_slice_addr_[rs] = -1;
       ctb_slice_idx_[rs] = -1;

@@ -96,6 +96,7 @@ class SliceDecoder {
   void dump_mf(int rs);
   void dump_sao(const SaoParams &p);
   void flush_cu_dumps();
+  void drop_cu_dumps();
   struct Rec {
     std::string kind;
     std::vector<Field> fields;
