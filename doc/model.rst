@@ -159,9 +159,13 @@ The model decides these details where the specification leaves them open:
        flag, and the POC state is left alone. A stream that starts at a picture that is not IRAP decodes it with
        its references missing.
    * - bit offset of a record
-     - the first bit of the failing element for a header error, bit 16 (the first slice header bit) for a
-       segment refused by SLICE_ORDER in the header, and the position reached by the arithmetic decoder for a
-       slice-data error
+     - the first bit of the failing element for a header error, and the position reached by the arithmetic
+       decoder for a slice-data error. A segment refused by SLICE_ORDER as a missing or second first segment
+       names first_slice_segment_in_pic_flag (bit 16), and one that does not start after the previous segment
+       names its slice_segment_address
+   * - slice and CTU address of a record
+     - for a header error found once slice_segment_address is read, the failing segment's SliceAddrRs and
+       address (0 for a first segment); for a slice-data error, the slice and CTU being decoded
    * - POC of a record
      - the current picture's POC once the picture has started, 0 before (REF_MISSING included, which is found
        while the picture starts)

@@ -26,6 +26,11 @@ void Decoder::report_error(ErrClass c, const std::string &what, int ctb_addr) {
   errors++;
   if (dumps_.errors) {
     int slice = slice_dec_ ? slice_dec_->sh_.slice_addr_rs : 0;
+    // a header error names the segment once its address is known
+    if (!in_slice_data_ && hdr_segment_addr_ >= 0) {
+      slice = hdr_slice_addr_;
+      ctb_addr = hdr_segment_addr_;
+    }
     size_t bit = !cur_br_ ? 0 : in_slice_data_ ? cur_br_->pos() : cur_br_->element_start();
     fprintf(dumps_.errors, "err %x 0 %x %x %x %x %x # %s\n", (unsigned)c, slice, ctb_addr < 0 ? 0u : (unsigned)ctb_addr,
             (unsigned)cur_nal_offset_, (unsigned)bit, cur_ && pic_active_ ? (unsigned)cur_->poc : 0u, what.c_str());
@@ -47,6 +52,7 @@ void Decoder::decode_stream(const std::vector<uint8_t> &stream) {
     }
     cur_nal_offset_ = nal.offset;
     cur_br_ = nullptr;
+    hdr_segment_addr_ = hdr_slice_addr_ = -1;
     try {
       decode_nal(nal);
     } catch (const DecodeError &e) {
@@ -113,6 +119,11 @@ void Decoder::decode_nal(const NalUnit &nal) {
   if (skip_picture_) return;
   if (sh.dependent && slice_dec_->slice_aborted_) return;
   flush_slice_dump(part_.rs_to_ts[sh.segment_addr]);
+  if (part_.rs_to_ts[sh.segment_addr] < slice_dec_->next_expected_ts_) {
+    slice_dec_->slice_aborted_ = true;
+    br.mark(sh.addr_bit);
+    fail(ERR_SLICE_ORDER, "slice segment at CTU %d starts before the next expected CTU", sh.segment_addr);
+  }
   count(sh.slice_type == SLICE_I ? "slice_I" : sh.slice_type == SLICE_P ? "slice_P" : "slice_B");
   if (sh.dependent) count("slice_dependent");
   if (!sh.first_slice_in_pic) count("slice_not_first");

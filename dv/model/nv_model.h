@@ -226,6 +226,7 @@ struct SliceHeader {
   bool dependent = false;
   int segment_addr = 0;       // slice_segment_address (raster scan)
   int slice_addr_rs = 0;      // SliceAddrRs of the slice the segment belongs to
+  size_t addr_bit = 16;       // first bit of slice_segment_address, or of the header when it is absent
   int slice_type = SLICE_I;
   bool pic_output_flag = true;
   int poc_lsb = 0;
@@ -418,6 +419,9 @@ class Decoder {
   bool pic_active_ = false;
   bool skip_picture_ = false;
   bool in_slice_data_ = false;
+  // addresses of the segment whose header is being parsed, once slice_segment_address is read
+  int hdr_segment_addr_ = -1;
+  int hdr_slice_addr_ = -1;
   size_t cur_nal_offset_ = 0;
   const BitReader *cur_br_ = nullptr;
   BitReader hdr_br_;

@@ -459,9 +459,11 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
 
   sh.dependent = false;
   sh.segment_addr = 0;
+  sh.addr_bit = 16;
   if (!sh.first_slice_in_pic) {
     if (pps.dependent_slices) sh.dependent = br.flag("dependent_slice_segment_flag");
     sh.segment_addr = (int)br.u(ceil_log2(sps.size_ctbs), "slice_segment_address");
+    sh.addr_bit = br.element_start();
     if (sh.segment_addr >= sps.size_ctbs) fail(ERR_SYNTAX_RANGE, "slice_segment_address %d", sh.segment_addr);
   }
   if (sh.dependent) {
@@ -472,8 +474,13 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
     sh.no_output_of_prior_pics = keep.no_output_of_prior_pics;
     sh.dependent = true;
     sh.segment_addr = keep.segment_addr;
+    sh.addr_bit = keep.addr_bit;
   } else {
     sh.slice_addr_rs = sh.segment_addr;
+  }
+  hdr_segment_addr_ = sh.segment_addr;
+  hdr_slice_addr_ = sh.slice_addr_rs;
+  if (!sh.dependent) {
     for (int i = 0; i < pps.num_extra_slice_header_bits; i++) br.u(1, "slice_reserved_flag");
     sh.slice_type = (int)br.ue("slice_type", 2);
     sh.pic_output_flag = true;

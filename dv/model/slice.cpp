@@ -109,10 +109,6 @@ void SliceDecoder::decode_segment(const NalUnit &nal, const SliceHeader &sh) {
   int rs = sh.segment_addr;
   int ts = part_.rs_to_ts[rs];
   if (!sh.dependent) slice_aborted_ = false;
-  if (ts < next_expected_ts_) {
-    slice_aborted_ = true;
-    fail(ERR_SLICE_ORDER, "slice segment at CTU %d starts before the next expected CTU", rs);
-  }
   dump_concealed(ts);
   try {
     decode_segment_data(nal, sh, rs, ts);
