@@ -25,6 +25,8 @@ module tb_job_queue #(
   int unsigned     clip_frames [MAX_CLIPS];
   byte unsigned    clip_ref [MAX_CLIPS][];
   bit              clip_has_ref [MAX_CLIPS];
+  byte unsigned    clip_model_out [MAX_CLIPS][];
+  bit              clip_has_model_out [MAX_CLIPS];
   int              clip_out_fd [MAX_CLIPS];
   int unsigned     clip_next_unit [MAX_CLIPS];
   int unsigned     clip_done_units [MAX_CLIPS];
@@ -60,6 +62,8 @@ module tb_job_queue #(
   bit              refs_from_model = 1'b0;
   string           damage = "";
   int              damage_unit = -1;
+  string           damage_model = "";
+  int unsigned     damage_cut = 0;
 
   int unsigned     errors = 0;
   longint unsigned total_ctus = 0;
@@ -86,6 +90,8 @@ module tb_job_queue #(
     void'($value$plusargs("model=%s", model_dir));
     if ($test$plusargs("refs_model")) refs_from_model = 1'b1;
     void'($value$plusargs("damage_unit=%d", damage_unit));
+    // the model's decode of the same damage, made from the clip by the damage script
+    void'($value$plusargs("damage_model=%s", damage_model));
   end
 
   function automatic void fail(input string text);
@@ -243,6 +249,7 @@ module tb_job_queue #(
     model_errs[c].delete();
     clip_dpb[c].delete();
     clip_has_ref[c] = 1'b0;
+    clip_has_model_out[c] = 1'b0;
     clip_out_fd[c] = 0;
     path = {cases_dir, "/", name, ".hevc"};
     if (read_file(path, clip_bytes[c]) <= 0) begin
@@ -273,7 +280,16 @@ module tb_job_queue #(
       if (read_file(path, clip_ref[c]) < 0) fail($sformatf("cannot read %s", path));
       else clip_has_ref[c] = 1'b1;
     end
-    if (model_dir != "") load_model(c);
+    // the damaged clip's pictures that the model marks damaged are compared with the model's, the others with
+    // the reference
+    if (damage_model != "" && damage != "" && c == 0) begin
+      load_model(c, damage_model);
+      path = {damage_model, "/out.yuv"};
+      if (read_file(path, clip_model_out[c]) < 0) fail($sformatf("cannot read %s", path));
+      else clip_has_model_out[c] = 1'b1;
+    end else if (model_dir != "") begin
+      load_model(c, {model_dir, "/", name});
+    end
     path = {out_dir, "/", name, ".yuv"};
     clip_out_fd[c] = $fopen(path, "wb");
     if (clip_out_fd[c] == 0) fail($sformatf("cannot write %s", path));
@@ -283,11 +299,11 @@ module tb_job_queue #(
   endtask
 
   // the reference model's picture and error dumps of a clip
-  task automatic load_model(input int unsigned c);
+  task automatic load_model(input int unsigned c, input string dir);
     string path;
     string line;
     int fd;
-    path = {model_dir, "/", clip_name[c], "/pictures.txt"};
+    path = {dir, "/pictures.txt"};
     fd = $fopen(path, "r");
     if (fd == 0) begin
       fail($sformatf("cannot read %s (made by the model reference target)", path));
@@ -312,7 +328,7 @@ module tb_job_queue #(
       end
     end
     $fclose(fd);
-    path = {model_dir, "/", clip_name[c], "/errors.txt"};
+    path = {dir, "/errors.txt"};
     fd = $fopen(path, "r");
     if (fd == 0) begin
       fail($sformatf("cannot read %s", path));
@@ -341,7 +357,7 @@ module tb_job_queue #(
   endtask
 
   // a decoded completion against the model's picture of the same decode index
-  function automatic void check_model_picture(input int unsigned c, input comp_rec_t rec);
+  function automatic void check_model_picture(input int unsigned c, input int unsigned index, input comp_rec_t rec);
     int unsigned k = clip_decoded[c]++;
     model_pic_t pic;
     if (k >= model_pics[c].size()) begin
@@ -350,6 +366,7 @@ module tb_job_queue #(
       return;
     end
     pic = model_pics[c][k];
+    jobs[index].model_damaged = pic.damaged;
     if (rec.poc != pic.poc || rec.damaged != pic.damaged || rec.concealed != pic.concealed ||
         rec.output_flag != pic.output_flag)
       fail($sformatf("%s tag %h: POC %0d damaged %0d concealed %0d output %0d, the model has %0d %0d %0d %0d",
@@ -368,7 +385,7 @@ module tb_job_queue #(
         if (!found && !used[i] && job >= 0 && jobs[job].clip == c && error_log[i].err_class == model_errs[c][m].err_class &&
             error_log[i].poc == model_errs[c][m].poc && error_log[i].slice_addr == model_errs[c][m].slice_addr &&
             error_log[i].ctu_addr == model_errs[c][m].ctu_addr &&
-            au_first[c][jobs[job].unit] + error_log[i].nal_offset == model_errs[c][m].nal_offset &&
+            stream_offset(c, job, error_log[i].nal_offset) == model_errs[c][m].nal_offset &&
             error_log[i].bit_offset == model_errs[c][m].bit_offset) begin
           found = 1'b1;
           used[i] = 1'b1;
@@ -388,12 +405,20 @@ module tb_job_queue #(
       if (!used[i] && job >= 0 && jobs[job].clip == c)
         fail($sformatf("%s: record %s at POC %0d slice %0d CTU %0d NAL %0d bit %0d that the model does not raise",
                        clip_name[c], class_name(error_log[i].err_class), error_log[i].poc, error_log[i].slice_addr,
-                       error_log[i].ctu_addr, au_first[c][jobs[job].unit] + error_log[i].nal_offset,
+                       error_log[i].ctu_addr, stream_offset(c, job, error_log[i].nal_offset),
                        error_log[i].bit_offset));
     end
     if (clip_decoded[c] != model_pics[c].size())
       fail($sformatf("%s: %0d pictures decoded, the model decodes %0d", clip_name[c], clip_decoded[c],
                      model_pics[c].size()));
+  endfunction
+
+  // a NAL unit's offset in the clip as the model decodes it; a truncation moves the later access units back
+  function automatic int unsigned stream_offset(input int unsigned c, input int job, input int unsigned nal_offset);
+    int unsigned unit = jobs[job].unit;
+    int unsigned offset = au_first[c][unit] + nal_offset;
+    if (c == 0 && damage == "truncate" && damage_unit >= 0 && int'(unit) > damage_unit) offset -= damage_cut;
+    return offset;
   endfunction
 
   function automatic int job_of_tag(input int unsigned tag);
@@ -557,6 +582,7 @@ module tb_job_queue #(
       int unsigned vcl = first_vcl(c, unit);
       if (damage == "truncate") begin
         last = vcl + (last - vcl) / 2;
+        damage_cut = au_last[c][unit] - last;
       end else begin
         int unsigned at = vcl + (last - vcl) * 3 / 4;
         clip_bytes[c][at] = clip_bytes[c][at] ^ 8'h10;
@@ -735,7 +761,7 @@ module tb_job_queue #(
           startup_count++;
         end
         previous_last_write = tb_nv_vdec.u_mem.last_write(int'(index));
-        if (clip_model[c]) check_model_picture(c, rec);
+        if (clip_model[c]) check_model_picture(c, index, rec);
         picture_done(c, index, rec);
       end
     end
@@ -842,14 +868,19 @@ module tb_job_queue #(
     int unsigned low_bits = 0;
     string first_bad = "";
     bit compare = clip_has_ref[c];
+    bit from_model = 1'b0;
     foreach (completions[i]) if (completions[i].tag == job.tag && completions[i].stream == job.stream) rec = completions[i];
     left = rec.conf_left;
     top = rec.conf_top;
     // a picture marked damaged is concealed output and has no ffmpeg counterpart; every other picture must match
-    if (rec.damaged && !job.expect_clean && !refs_from_model) compare = 1'b0;
+    if (clip_has_model_out[c]) from_model = job.model_damaged;
+    else if (rec.damaged && !job.expect_clean && !refs_from_model) compare = 1'b0;
     if (clip_has_ref[c] && base + frame_bytes > clip_ref[c].size())
       fail($sformatf("%s: output picture %0d (POC %0d) beyond the %0d reference pictures", clip_name[c],
                      clip_output[c], poc, clip_frames[c]));
+    if (from_model && base + frame_bytes > clip_model_out[c].size())
+      fail($sformatf("%s: output picture %0d (POC %0d) beyond the model's %0d bytes of pictures", clip_name[c],
+                     clip_output[c], poc, clip_model_out[c].size()));
     for (int plane = 0; plane < 3; plane++) begin
       int unsigned pw = plane == 0 ? width : cw;
       int unsigned ph = plane == 0 ? height : ch;
@@ -869,7 +900,14 @@ module tb_job_queue #(
           for (int unsigned b = 0; b < bps; b++) begin
             logic [7:0] out = 8'(value >> (8 * b));
             if (clip_out_fd[c] != 0) $fwrite(clip_out_fd[c], "%c", out);
-            if (compare && base + offset < clip_ref[c].size() && clip_ref[c][base + offset] != out) begin
+            if (compare && from_model && base + offset < clip_model_out[c].size() &&
+                clip_model_out[c][base + offset] != out) begin
+              if (mismatches == 0)
+                first_bad = $sformatf("plane %0d x %0d y %0d byte %0d: the model has %h, seen %h", plane, x, y, b,
+                                      clip_model_out[c][base + offset], out);
+              mismatches++;
+            end else if (compare && !from_model && base + offset < clip_ref[c].size() &&
+                         clip_ref[c][base + offset] != out) begin
               if (mismatches == 0)
                 first_bad = $sformatf("plane %0d x %0d y %0d byte %0d: expected %h, seen %h", plane, x, y, b,
                                       clip_ref[c][base + offset], out);
@@ -888,7 +926,8 @@ module tb_job_queue #(
     if (low_bits != 0)
       fail($sformatf("%s POC %0d: %0d P010 samples with low bits set", clip_name[c], poc, low_bits));
     $display("[%0d] output %s picture %0d POC %0d tag %h: %s", now(), clip_name[c], clip_output[c], poc, job.tag,
-             !compare ? "not compared" : mismatches == 0 ? "matches" : "differs");
+             !compare ? "not compared" : mismatches == 0 ? (from_model ? "matches the model" : "matches")
+             : (from_model ? "differs from the model" : "differs"));
     clip_output[c]++;
   endtask
 

@@ -103,6 +103,7 @@ package tb_nv_pkg;
     int unsigned     expect_status;
     bit              expect_clean;
     bit              injected;
+    bit              model_damaged;
     longint unsigned commit_cycle;
     longint unsigned done_cycle;
   } host_job_t;

@@ -37,5 +37,7 @@ line() {
   line streams_16 "+test=decode +interleave +max_cycles=20000000 $model +clips=intra8_64x64,intra10_64x64,intra8_ctu16,intra8_cip,intra8_lossless,intra8_nosignhide,p8_crop_100x60,p10_72x40,b8_wpp_ctu16,b8_open_gop,b10_hier_72x40,p10_weighted,intra10_72x40,intra8_nosao_nodbk,b8_weighted,p8_200x120"
   line small_streams_4 "+test=decode +interleave +max_cycles=8000000 $model +clips=intra8_64x64,p8_crop_100x60,b8_wpp_ctu16,intra8_ctu16 $small"
   line damage_flip_intra "+test=damage +clips=intra8_200x120 +damage=flip +damage_unit=1 +max_cycles=8000000 $clean"
-  line damage_truncate_p8 "+test=damage +clips=p8_200x120 +damage=truncate +damage_unit=2 +max_cycles=8000000 $clean"
+  # the P pictures after the truncated one predict from it: those the model marks damaged are compared with the
+  # model's decode of the same cut
+  line damage_truncate_p8 "+test=damage +clips=p8_200x120 +damage=truncate +damage_unit=2 +max_cycles=8000000 $clean +damage_model=../model/p8_200x120_truncate2"
 } > "$top/full/suite"
