@@ -159,10 +159,11 @@ The model decides these details where the specification leaves them open:
        flag, and the POC state is left alone. A stream that starts at a picture that is not IRAP decodes it with
        its references missing.
    * - bit offset of a record
-     - the first bit of the failing element for a header error, and the position reached by the arithmetic
-       decoder for a slice-data error. A segment refused by SLICE_ORDER as a missing or second first segment
-       names first_slice_segment_in_pic_flag (bit 16), and one that does not start after the previous segment
-       names its slice_segment_address
+     - for a header error, the element that the Errors section of the interface specification names (the
+       first bit of the failing element, first_slice_segment_in_pic_flag for a missing or second first segment,
+       checked before the PPS id, and short_term_ref_pic_set_sps_flag of the picture's first segment for
+       REF_MISSING); slice_segment_address for a segment that does not start after the previous one; the
+       position reached by the arithmetic decoder for a slice-data error
    * - slice and CTU address of a record
      - for a header error found once slice_segment_address is read, the failing segment's SliceAddrRs and
        address (0 for a first segment); for a slice-data error, the slice and CTU being decoded

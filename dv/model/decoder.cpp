@@ -101,15 +101,9 @@ void Decoder::decode_nal(const NalUnit &nal) {
     if (slice_dec_ && pic_active_) slice_dec_->slice_aborted_ = true;
     throw;
   }
-  if (jobs && sh.first_slice_in_pic && job_pic_started_) {
-    br.mark(16);
-    fail(ERR_SLICE_ORDER, "a second first slice segment in the job");
-  } else if (sh.first_slice_in_pic) {
+  if (sh.first_slice_in_pic) {
     start_picture(nal, sh);
     if (jobs) job_pic_started_ = true;
-  } else if (!pic_active_ && !skip_picture_) {
-    br.mark(16);
-    fail(ERR_SLICE_ORDER, "slice segment without a first slice segment in the picture");
   } else if (sh.pps_id != pps_active_.id) {
     fail(ERR_SLICE_ORDER, "slice segment with a different PPS");
   } else if (jobs && pic_active_ && sh.poc_lsb != cur_poc_lsb_) {
@@ -243,6 +237,8 @@ void Decoder::start_picture(const NalUnit &nal, SliceHeader &sh) {
       if (e.pic) keep.push_back(e.pic);
       if (e.pic && !usable(e.pic)) e.pic = nullptr;
       if (!e.pic && (e.list == 0 || e.list == 1 || e.list == 3)) {
+        // named at the start of the picture's RPS syntax, whichever entry is missing
+        hdr_br_.mark(sh.rps_bit);
         report_error(ERR_REF_MISSING, "reference picture with POC " + std::to_string(e.poc) + " missing");
         reference_missing = true;
         e.pic = conceal_ref_ ? conceal_ref_ : generate_missing(e.poc, e.lt);

@@ -227,6 +227,7 @@ struct SliceHeader {
   int segment_addr = 0;       // slice_segment_address (raster scan)
   int slice_addr_rs = 0;      // SliceAddrRs of the slice the segment belongs to
   size_t addr_bit = 16;       // first bit of slice_segment_address, or of the header when it is absent
+  size_t rps_bit = 0;         // first bit of short_term_ref_pic_set_sps_flag
   int slice_type = SLICE_I;
   bool pic_output_flag = true;
   int poc_lsb = 0;

@@ -436,6 +436,10 @@ static void parse_pred_weight_table(BitReader &br, SliceHeader &sh) {
 
 void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader &sh) {
   sh.first_slice_in_pic = br.flag("first_slice_segment_in_pic_flag");
+  if (sh.first_slice_in_pic && !job_starts.empty() && job_pic_started_)
+    fail(ERR_SLICE_ORDER, "a second first slice segment in the job");
+  if (!sh.first_slice_in_pic && !pic_active_ && !skip_picture_)
+    fail(ERR_SLICE_ORDER, "slice segment without a first slice segment in the picture");
   if (nal.type >= NAL_BLA_W_LP && nal.type <= 23) sh.no_output_of_prior_pics = br.flag("no_output_of_prior_pics_flag");
   sh.pps_id = (int)br.ue("slice_pic_parameter_set_id", 63);
   if (!pps_[sh.pps_id].valid && !pending_pps_[sh.pps_id].empty()) {
@@ -497,6 +501,7 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
     if (!idr) {
       sh.poc_lsb = (int)br.u(sps.log2_max_poc_lsb, "slice_pic_order_cnt_lsb");
       sh.st_rps_sps_flag = br.flag("short_term_ref_pic_set_sps_flag");
+      sh.rps_bit = br.element_start();
       if (!sh.st_rps_sps_flag) {
         size_t start = br.pos();
         parse_st_rps(br, (int)sps.st_rps.size(), sps.st_rps, sh.st_rps);
