@@ -26,10 +26,10 @@ void Decoder::report_error(ErrClass c, const std::string &what, int ctb_addr) {
   errors++;
   if (dumps_.errors) {
     int slice = slice_dec_ ? slice_dec_->sh_.slice_addr_rs : 0;
-    // a header error names the segment once its address is known
-    if (!in_slice_data_ && hdr_segment_addr_ >= 0) {
-      slice = hdr_slice_addr_;
-      ctb_addr = hdr_segment_addr_;
+    // a header error names the segment once its address is known, and slice 0 and CTU 0 before
+    if (!in_slice_data_) {
+      slice = std::max(hdr_slice_addr_, 0);
+      ctb_addr = std::max(hdr_segment_addr_, 0);
     }
     size_t bit = !cur_br_ ? 0 : in_slice_data_ ? cur_br_->pos() : cur_br_->element_start();
     fprintf(dumps_.errors, "err %x 0 %x %x %x %x %x # %s\n", (unsigned)c, slice, ctb_addr < 0 ? 0u : (unsigned)ctb_addr,

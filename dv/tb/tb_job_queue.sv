@@ -63,6 +63,7 @@ module tb_job_queue #(
   string           damage = "";
   int              damage_unit = -1;
   string           damage_model = "";
+  bit              keep_errors = 1'b0;
   int unsigned     damage_cut = 0;
 
   int unsigned     errors = 0;
@@ -378,7 +379,8 @@ module tb_job_queue #(
   function automatic void check_model_errors(input int unsigned c);
     bit used [$];
     foreach (error_log[i]) used.push_back(1'b0);
-    for (int m = 0; m < model_errs[c].size(); m++) begin
+    // records held in the FIFO are checked by the test that keeps them
+    for (int m = 0; m < (keep_errors ? 0 : model_errs[c].size()); m++) begin
       bit found = 1'b0;
       foreach (error_log[i]) begin
         int job = job_of_tag(error_log[i].tag);
@@ -967,7 +969,7 @@ module tb_job_queue #(
         submit_next(c);
         remaining--;
       end
-      service(1'b0, got);
+      service(keep_errors, got);
       if (got == 0) repeat (32) @(posedge i_clk);
       if (now() - start > budget) begin
         fail($sformatf("%0d jobs still in flight after %0d cycles", pending.size(), budget));
@@ -978,7 +980,7 @@ module tb_job_queue #(
     begin
       int unsigned got;
       repeat (200) @(posedge i_clk);
-      service(1'b0, got);
+      service(keep_errors, got);
       if (got != 0) fail($sformatf("%0d completions after the last job completed", got));
     end
     foreach (clips[i]) begin

@@ -673,6 +673,83 @@ module tb_nv_vdec #(
     expect_reg(REG_ERR_DROPPED, 32'd0, '1, "ERR_DROPPED after a write of 0");
   endtask
 
+  // damaged clips decoded with no error record popped until the end: the FIFO holds the model's 64 oldest records
+  // and counts the rest, and decoding never waits for room. The clips are listed so that every record up to the
+  // 65th comes from the header parser, whose records follow job order
+  task automatic test_err_fifo_damage();
+    longint unsigned budget = 20000000;
+    int unsigned clips [$];
+    model_err_t model_order [$];
+    int unsigned model_clip [$];
+    int unsigned counted = 0;
+    logic [31:0] status;
+    logic [31:0] dropped;
+    logic [31:0] irq;
+    void'($value$plusargs("budget=%d", budget));
+    u_jobs.setup_streams();
+    write_reg(REG_CTRL, 32'h1);
+    load_clip_list(clips);
+    u_jobs.keep_errors = 1'b1;
+    u_jobs.run_clips(clips, 1'b0, budget);
+    foreach (clips[k]) begin
+      foreach (u_jobs.model_errs[clips[k]][m]) begin
+        model_order.push_back(u_jobs.model_errs[clips[k]][m]);
+        model_clip.push_back(clips[k]);
+      end
+    end
+    if (model_order.size() <= ERR_FIFO_DEPTH) begin
+      fail($sformatf("the clips raise %0d errors in the model, too few to fill the FIFO", model_order.size()));
+      return;
+    end
+
+    // counts
+    foreach (u_jobs.completions[i]) counted += u_jobs.completions[i].errors;
+    if (counted != model_order.size())
+      fail($sformatf("completion records count %0d errors, the model raises %0d", counted, model_order.size()));
+    foreach (u_jobs.jobs[j]) begin
+      int unsigned c = u_jobs.jobs[j].clip;
+      int unsigned unit = u_jobs.jobs[j].unit;
+      int unsigned expected = 0;
+      foreach (u_jobs.model_errs[c][m])
+        if (u_jobs.model_errs[c][m].nal_offset >= u_jobs.au_first[c][unit] &&
+            u_jobs.model_errs[c][m].nal_offset < u_jobs.au_last[c][unit]) expected++;
+      foreach (u_jobs.completions[i])
+        if (u_jobs.completions[i].tag == u_jobs.jobs[j].tag && u_jobs.completions[i].errors != expected)
+          fail($sformatf("%s unit %0d (tag %h): completion counts %0d errors, the model raises %0d",
+                         u_jobs.clip_name[c], unit, u_jobs.jobs[j].tag, u_jobs.completions[i].errors, expected));
+    end
+    read_reg(REG_STATUS, status);
+    read_reg(REG_ERR_DROPPED, dropped);
+    read_reg(REG_IRQ_STATUS, irq);
+    if (status[22:16] != 7'(ERR_FIFO_DEPTH))
+      fail($sformatf("STATUS %h: %0d error records held, expected %0d", status, status[22:16], ERR_FIFO_DEPTH));
+    if (dropped != model_order.size() - ERR_FIFO_DEPTH)
+      fail($sformatf("ERR_DROPPED %0d, expected %0d of the model's %0d records", dropped,
+                     model_order.size() - ERR_FIFO_DEPTH, model_order.size()));
+    if (!irq[IRQ_ERROR_DROPPED]) fail($sformatf("IRQ_STATUS %h: ERROR_DROPPED not set", irq));
+
+    // the held records, oldest first, field by field
+    for (int i = 0; i < ERR_FIFO_DEPTH; i++) begin
+      err_rec_t rec;
+      model_err_t want = model_order[i];
+      int job;
+      int unsigned c = model_clip[i];
+      u_jobs.read_error(rec);
+      job = u_jobs.job_of_tag(rec.tag);
+      if (job < 0 || u_jobs.jobs[job].clip != c || rec.stream != u_jobs.jobs[job].stream ||
+          rec.err_class != want.err_class || rec.poc != want.poc || rec.slice_addr != want.slice_addr ||
+          rec.ctu_addr != want.ctu_addr || u_jobs.stream_offset(c, job, rec.nal_offset) != want.nal_offset ||
+          rec.bit_offset != want.bit_offset)
+        fail($sformatf("held record %0d: class %s stream %0d tag %h POC %0d slice %0d CTU %0d NAL %0d bit %0d; %s",
+                       i, class_name(rec.err_class), rec.stream, rec.tag, rec.poc, rec.slice_addr, rec.ctu_addr,
+                       job < 0 ? rec.nal_offset : u_jobs.stream_offset(c, job, rec.nal_offset), rec.bit_offset,
+                       $sformatf("the model's record %0d is %s of %s (stream %0d) POC %0d slice %0d CTU %0d NAL %0d bit %0d",
+                                 i, class_name(want.err_class), u_jobs.clip_name[c], u_jobs.clip_stream[c], want.poc,
+                                 want.slice_addr, want.ctu_addr, want.nal_offset, want.bit_offset)));
+    end
+    expect_reg(REG_STATUS, 32'd0, 32'h007f_0000, "error records held after popping all");
+  endtask
+
   // an access unit of parameter sets only, then an SPS larger than the job's buffers
   task automatic test_params_only();
     int unsigned c;
@@ -1156,6 +1233,7 @@ module tb_nv_vdec #(
       "queue_full":      test_queue_full();
       "irq":             test_irq();
       "err_fifo_full":   test_err_fifo_full();
+      "err_fifo_damage": test_err_fifo_damage();
       "params_only":     test_params_only();
       "unsupported":     test_unsupported_depth();
       "job_limit":       test_job_limit();

@@ -30,10 +30,23 @@ for dir in "${dirs[@]}"; do
       failed=1
       continue
     fi
-    # a damaged clip takes the geometry of the clean clip it was made from (NAME_MODEUNIT)
+    # a damaged clip takes the geometry of the clean clip it was made from (NAME_MODEUNIT); a stream of a later
+    # folder without a clean clip (made to break a limit) takes the first picture of the model's own list
     base=${name%_*}
+    geometry=
     if [ ! -f "$refs/$name.info" ] && [ -f "$refs/$base.info" ]; then
       read -r width height depth _ coded_width coded_height < "$refs/$base.info"
+      geometry=yes
+    elif [ ! -f "$refs/$name.info" ] && [ "$dir" != "${dirs[0]}" ] &&
+         read -r _ _ _ _ _ _ hex_width hex_height hex_depth < "$out/$name/pictures.txt"; then
+      width=$((16#$hex_width))
+      height=$((16#$hex_height))
+      depth=$((16#$hex_depth))
+      coded_width=$width
+      coded_height=$height
+      geometry=yes
+    fi
+    if [ -n "$geometry" ]; then
       bytes=$(( (width * height + 2 * ((width + 1) / 2) * ((height + 1) / 2)) * (depth > 8 ? 2 : 1) ))
       size=$(stat -c %s "$out/$name/out.yuv")
       cp "$out/$name/out.yuv" "$out/$name.yuv"

@@ -19,6 +19,15 @@ TOP_CLASSES  := p8_crop_100x60:xor:50-80 intra8_64x64:set:87-ffff writer_intra_m
                 b8_slices:xor:1369-10 intra8_64x64:xor:51-80
 TOP_DAMAGED  += $(TOP_CLASSES)
 
+# byte edits of the other directed error tests: first_slice_segment_in_pic_flag cleared in the first segment of a
+# picture of b8_slices and set in the second
+TOP_EDITED   := b8_slices:xor:2388-80 b8_slices:xor:2822-80
+TOP_DAMAGED  += $(TOP_EDITED)
+
+# writer streams that break a limit on purpose (PROFILE:SEED), decoded as writer_PROFILE and compared with the model;
+# ctu_bits raises CTU_BITS, which no byte edit of a clip reaches
+TOP_WRITTEN  := ctu_bits:1
+
 .PHONY: top-refs top-model-refs top-iso test-top-full perf-ctu perf-bins top-verilate
 
 # ffmpeg's pictures of every clip, made at test time
@@ -33,6 +42,10 @@ top-model-refs: top-refs $(MODEL_BIN)
 	  set -- $$(echo $$spec | tr : ' '); \
 	  dv/top/damage_clip.py $(TOP_CASES)/$$1.hevc $(TOP_DIR)/damaged/$$1_$$2$$3.hevc $$2 $$3 || exit 1; \
 	done
+	for spec in $(TOP_WRITTEN); do \
+	  set -- $$(echo $$spec | tr : ' '); \
+	  dv/writer/hevc_writer.py --seed $$2 --profile $$1 --out $(TOP_DIR)/damaged/writer_$$1.hevc > /dev/null || exit 1; \
+	done
 	dv/top/model_refs.sh $(MODEL_BIN) $(TOP_CASES) $(TOP_DIR)/damaged -- $(TOP_DIR)/model $(TOP_DIR)/ref
 
 # clean and damaged clips in one folder, with ffmpeg's pictures for the clean ones and the model's for the damaged,
@@ -45,6 +58,10 @@ top-iso: top-model-refs
 	for spec in $(TOP_DAMAGED); do \
 	  set -- $$(echo $$spec | tr : ' '); \
 	  ln -sf $(abspath $(TOP_DIR))/model/$$1_$$2$$3.yuv $(abspath $(TOP_DIR))/model/$$1_$$2$$3.info $(TOP_ISO)/ref/; \
+	done
+	for spec in $(TOP_WRITTEN); do \
+	  set -- $$(echo $$spec | tr : ' '); \
+	  ln -sf $(abspath $(TOP_DIR))/model/writer_$$1.yuv $(abspath $(TOP_DIR))/model/writer_$$1.info $(TOP_ISO)/ref/; \
 	done
 
 test-top: top-iso

@@ -599,6 +599,9 @@ class PictureCoder:
 
     # residual coding (7.3.8.11, 9.3.4.2.4 to 9.3.4.2.7)
     def draw_level(self):
+        # no draw is taken when p_large is 0, so the committed streams keep their bytes
+        if self.draw.p_large and self.chance(self.draw.p_large):
+            return self.rng.randint(self.draw.max_level // 2, self.draw.max_level)
         r = self.rng.random()
         if r < 0.55 or self.draw.max_level == 1:
             return 1

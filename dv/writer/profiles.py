@@ -295,6 +295,18 @@ def tile_motion_apart(rng):
     return tile_motion(rng, across=False)
 
 
+def ctu_bits(rng):
+    # levels near the 16-bit limit in every coefficient make a 16x16 CTB take about twice the 5,120 bits that
+    # A.4.2 allows it, so the stream breaks that limit on purpose and is not a clean clip
+    sps = default_sps(width=48, height=32, log2_ctb=4, log2_min_cb=4, log2_max_tb=4, max_th_depth_intra=0,
+                      sao=False)
+    pps = default_pps(init_qp=30)
+    pics = plan_pictures(rng, sps, 2)
+    return [sequence(sps, [pps], pics, default_draw(p_split=[0.0], p_nxn=0.0, p_tskip=0.0, p_cbf_luma=1.0,
+                                                    p_cbf_chroma=1.0, density=1.0, last_power=0.01,
+                                                    max_level=30000, p_large=1.0))]
+
+
 def _variant(base, **options):
     """The profile base with extra slice options; the draw differs, since the seed takes the variant's name."""
     def profile(rng):
@@ -323,7 +335,7 @@ PROFILES = {f.__name__: f for f in (
     slices_dependent, pcm_bypass, qp_delta, deblock_sao, output_flags, conf_window, inter_basic, inter_ltr,
     inter_b, weighted, scaling_lists, sub_layers, pps_replace, ctb64_edges, bitdepth_mixed, bipred_same,
     wide_4096, tile_motion, tile_motion_apart, ctb16_across, output_flags_across, slices_dependent_across,
-    pcm_bypass_luma_sao, wpp_luma_sao, pps_replace_luma_sao)}
+    pcm_bypass_luma_sao, wpp_luma_sao, pps_replace_luma_sao, ctu_bits)}
 
 # profiles whose streams ffmpeg refuses by design; they are checked against the reference model alone
 with open(os.path.join(os.path.dirname(os.path.abspath(__file__)), "model_only")) as _f:

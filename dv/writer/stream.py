@@ -94,7 +94,7 @@ def default_draw(**fields):
     draw = NS(p_split=[0.7, 0.5, 0.4, 0.3], p_nxn=0.3, p_bypass=0.0, p_pcm=0.0, p_pcm_zero=0.0,
               p_tskip=0.3, p_cbf_luma=0.6, p_cbf_chroma=0.4, p_split_tu=0.4, density=0.3,
               last_power=3.0, max_level=200, p_skip=0.3, p_merge=0.4, p_intra_in_p=0.1, mvd_max=300,
-              p_root_cbf=0.7, p_sao=0.7, p_sao_merge=0.3)
+              p_root_cbf=0.7, p_sao=0.7, p_sao_merge=0.3, p_large=0.0)
     for name, value in fields.items():
         setattr(draw, name, value)
     return draw
