@@ -166,7 +166,8 @@ The model decides these details where the specification leaves them open:
        position reached by the arithmetic decoder for a slice-data error
    * - slice and CTU address of a record
      - for a header error found once slice_segment_address is read, the failing segment's SliceAddrRs and
-       address (0 for a first segment); for a slice-data error, the slice and CTU being decoded
+       address (0 for a first segment); slice 0 and CTU 0 for any other error outside slice data; for a
+       slice-data error, the slice and CTU being decoded
    * - POC of a record
      - the current picture's POC once the picture has started, 0 before (REF_MISSING included, which is found
        while the picture starts)
