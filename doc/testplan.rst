@@ -281,7 +281,10 @@ use the small build (4 streams, 1920x1088, 8 bits).
    * - streams_16, small_streams_4
      - clips on all streams of the build, jobs interleaved round robin, each stream's pictures equal to ffmpeg's
    * - damage_truncate, damage_flip_intra, damage_truncate_p8
-     - damaged access units as described above; every job completes, undamaged pictures match ffmpeg
+     - damaged access units as described above; every job completes, undamaged pictures match ffmpeg. In
+       damage_truncate_p8 the P pictures after the cut predict from it, so the completions and error records are
+       checked against the model's decode of the same cut (``+damage_model``), the pictures it marks damaged
+       against its pictures and the others against ffmpeg's
    * - streams_16_isolation, small_streams_4_isolation
      - 17 clips on the 16 streams of the large build and 5 clips on the 4 of the small one, interleaved a picture
        at a time. One clip is damaged (``intra8_64x64_truncate1``), every clip uses parameter sets of the same ids
@@ -289,13 +292,25 @@ use the small build (4 streams, 1920x1088, 8 bits).
        the middle of the run. Each clip's pictures, completions and error records must equal the model's decode of
        that clip alone, and the clean clips' pictures ffmpeg's
    * - class_syntax_range, class_cabac_offset, class_end_of_slice, class_rbsp_leftover, class_ref_missing,
-       class_param_set, class_slice_order, class_unsupported, damage_model
+       class_param_set, class_slice_order, class_unsupported, damage_model, class_ctu_bits
      - one clip for each error class that a byte edit raises (``TOP_CLASSES`` in ``dv/top/top.mk``:
        a flipped SPS bit, 0xFFFF at the start of slice data, a flipped slice-data bit, a flipped
        slice-header bit in a WPP picture, a dropped P slice, a dropped SPS, a repeated second slice, an SPS
-       bit that makes chroma_format_idc 0; TRUNCATED comes from ``damage_model``). Every record is matched
-       field by field with the model's (stream, POC, slice address, CTU address, NAL offset, bit offset,
-       class), and the pictures and completions too
+       bit that makes chroma_format_idc 0; TRUNCATED comes from ``damage_model``). CTU_BITS comes from the
+       writer's ``ctu_bits`` profile (``TOP_WRITTEN``), whose 16x16 CTUs take about 11,500 bits each against
+       5,120. Every record is matched field by field with the model's (stream, POC, slice address, CTU
+       address, NAL offset, bit offset, class), and the pictures and completions too. WATCHDOG and BUS have
+       the ctu_watchdog, job_limit, bus_data and desc_loop tests below
+   * - first_slice_flag_cleared, first_slice_flag_set
+     - first_slice_segment_in_pic_flag of ``b8_slices`` cleared in the first segment of its second picture
+       (both segments refused as SLICE_ORDER at bit 16, the picture concealed whole, and REF_MISSING in the
+       pictures that reference it) and set in the second segment of that picture (a second first segment in the
+       job), compared with the model
+   * - err_fifo_damage
+     - 16 damaged clips, one a stream, with no error record popped until the end: 72 errors in the model, so the
+       FIFO holds 64 records that equal the model's first 64 field by field, ERR_DROPPED is 8, ERROR_DROPPED
+       is set, each completion counts its job's errors as the model does, and every picture, damaged or not,
+       equals the model's. The first 70 records come from the header parser, whose records follow job order
    * - ctu_watchdog
      - CTU_LIMIT of 1,000 cycles on ``intra8_64x64``: one WATCHDOG record per picture from the CTU watchdog
        (source 11) with the stream, POC, slice 0 and CTU 0, IRQ bit 4, completion within 20,000 cycles of the
@@ -464,7 +479,7 @@ These are the points the suite is built to reach. They are not yet collected as 
    * - commit refused into a full queue
      - queue_full, irq
    * - error FIFO full, record dropped and counted
-     - err_fifo_full
+     - err_fifo_full, err_fifo_damage
    * - read and write of one register in one cycle
      - same_cycle, reset_traffic
    * - register access and commit in the first cycle after reset
@@ -521,10 +536,9 @@ Not built
 
 The model gives no completion fields beyond POC, damaged, concealed and PicOutputFlag, so the DPB slot, release
 mask, reorder and latency fields are checked only through the output order. FATAL, commit and completion in one
-cycle, a pop in the cycle of a push, end-of-sequence NAL units and a full error FIFO during damage have no test
-yet. No byte edit raises
-CTU_BITS (the largest CTU of the intra QP 22 clips takes about a tenth of the limit), so that class has no
-top-level test; it needs a writer stream with very large coefficient levels. The model does not write the tiled
+cycle, a pop in the cycle of a push and end-of-sequence NAL units have no test yet. No byte edit raises
+CTU_BITS (the largest CTU of the intra QP 22 clips takes about a tenth of the limit), so that class comes from
+a writer stream. The model does not write the tiled
 reference copy. The nv_sao suite compares the copy with the model's picture tile by tile, and every decode test
 at the top level runs with ``+check_ref_reads``, so a reference read of an output buffer fails it. The source unit and detail byte of a record are compared nowhere, as the model
 gives neither.
