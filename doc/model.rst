@@ -163,7 +163,8 @@ The model decides these details where the specification leaves them open:
        first bit of the failing element, first_slice_segment_in_pic_flag for a missing or second first segment,
        checked before the PPS id, and short_term_ref_pic_set_sps_flag of the picture's first segment for
        REF_MISSING); slice_segment_address for a segment that does not start after the previous one; the
-       position reached by the arithmetic decoder for a slice-data error
+       position reached by the arithmetic decoder for a slice-data error, and for CTU_BITS the position it had
+       reached when the CTU began
    * - slice and CTU address of a record
      - for a header error found once slice_segment_address is read, the failing segment's SliceAddrRs and
        address (0 for a first segment); slice 0 and CTU 0 for any other error outside slice data; for a

@@ -32,9 +32,11 @@ void Decoder::report_error(ErrClass c, const std::string &what, int ctb_addr) {
       ctb_addr = std::max(hdr_segment_addr_, 0);
     }
     size_t bit = !cur_br_ ? 0 : in_slice_data_ ? cur_br_->pos() : cur_br_->element_start();
+    if (record_bit_ >= 0) bit = (size_t)record_bit_;
     fprintf(dumps_.errors, "err %x 0 %x %x %x %x %x # %s\n", (unsigned)c, slice, ctb_addr < 0 ? 0u : (unsigned)ctb_addr,
             (unsigned)cur_nal_offset_, (unsigned)bit, cur_ && pic_active_ ? (unsigned)cur_->poc : 0u, what.c_str());
   }
+  record_bit_ = -1;
   fprintf(stderr, "error class %d: %s\n", (int)c, what.c_str());
 }
 

@@ -423,6 +423,8 @@ class Decoder {
   // addresses of the segment whose header is being parsed, once slice_segment_address is read
   int hdr_segment_addr_ = -1;
   int hdr_slice_addr_ = -1;
+  // bit position that the next record gives in place of the arithmetic decoder's
+  long long record_bit_ = -1;
   size_t cur_nal_offset_ = 0;
   const BitReader *cur_br_ = nullptr;
   BitReader hdr_br_;

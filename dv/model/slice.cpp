@@ -146,7 +146,11 @@ void SliceDecoder::decode_segment_data(const NalUnit &nal, const SliceHeader &sh
     try {
       coding_tree_unit(rs);
       // the limit of A.4.2 on the bits of one coding tree unit
-      if ((br_.pos() - ctu_start) * 3 > (size_t)raw_ctu_bits * 5) fail(ERR_CTU_BITS, "CTU %d too many bits", rs);
+      // the record names the CTU's first bit, whenever a decoder finds the excess
+      if ((br_.pos() - ctu_start) * 3 > (size_t)raw_ctu_bits * 5) {
+        dec_.record_bit_ = (long long)ctu_start;
+        fail(ERR_CTU_BITS, "CTU %d too many bits", rs);
+      }
     } catch (const DecodeError &) {
       // the CTU in progress is dropped and concealed with the rest of the slice
       drop_cu_dumps();
