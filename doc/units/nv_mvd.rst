@@ -13,23 +13,29 @@ Motion storage
 Motion is held per 4x4 unit as a ``motion_t`` record (84 bits): the prediction flags, reference indices, the
 reference pictures as DPB slot and grey flag, and both vectors. A list that is not used is kept zero, so records
 compare whole. Intra, concealed and never-written units have no record. A 256-bit map in registers marks the
-units of the current CTB that hold inter motion, and it also serves as the z-scan availability of 6.4.2 inside
-the CTB, because a unit is marked only once its PU has been derived.
+units of a CTB that hold inter motion, and it also serves as the z-scan availability of 6.4.2 inside the CTB,
+because a unit is marked only once its PU has been derived.
 
 ============ ========================================================== =====================================
 memory       contents                                                   size (large build)
 ============ ========================================================== =====================================
-CTU store    motion of the current CTB, word (row, column) of 4x4 units 256 x 84 bit
+CTU store    two banks, one for the CTB whose PUs are derived and one   2 x 256 x 84 bit
+             for the CTB in the end-of-CTB pass, word (row, column) of
+             4x4 units
+inter map    the units of each bank that hold inter motion              2 x 256 bit registers
 above line   bottom unit row of the last CTB written at each x          1024 x 84 bit
 column       right unit column of the last CTB written at each y, over  544 x 84 bit
 buffer       the full picture height
 corner       the above line's old entry at the CTB's last column        one 84-bit register
-prefetch     collocated entries of the CTB and one 16x16 column right   16 x 256 bit
+prefetch     two banks of collocated entries, each of a CTB and one     2 x 16 x 256 bit
+             16x16 column right of it
 ============ ========================================================== =====================================
 
-The column buffer is indexed by picture row, so the left neighbour of a CTB is found there whether it was decoded
-just before or a whole tile earlier. The above line is written at the end of each CTB, which would overwrite
-the above-left neighbour of the next CTB, so the old entry is kept in the corner register. A neighbour outside
+The two store banks and their maps alternate between CTBs. The PUs of a CTB write one bank, and at K_CTU_END
+that bank goes to the end-of-CTB pass while the next CTB takes the other. The column buffer is indexed by
+picture row, so the left neighbour of a CTB is found there whether it was decoded just before or a whole tile
+earlier. The pass writes the above line at the end of each CTB, which would overwrite the above-left neighbour
+of the next CTB, so the old entry is kept in the corner register. A neighbour outside
 the CTB is read from the line, the column buffer or the corner only when ``ctu_info_t`` says that CTB is
 available (same slice and tile) and the position lies inside the picture.
 
@@ -61,25 +67,42 @@ Collocated prefetch
 ~~~~~~~~~~~~~~~~~~~
 
 At each CTB of an inter slice with slice_temporal_mvp_enabled_flag, unless the CTB is concealed or the
-collocated picture is missing, nv_mvd reads the collocated picture's entries for the CTB's 16x16 rows, from the
-CTB's first column to one column right of it (clipped to the picture), on its mf port. The layout is the one
-nv_sao writes: a 16-byte entry per 16x16 block, ``mf_entry_t`` in its low 84 bits, row y16 at
+collocated picture is missing, the PUs read the collocated picture's entries for the CTB's 16x16 rows, from the
+CTB's first column to one column right of it (clipped to the picture). They are read on the mf port in the
+layout that nv_sao writes: a 16-byte entry per 16x16 block, ``mf_entry_t`` in its low 84 bits, row y16 at
 mf_base + y16 x ceil(width/64) x 64, entry x16 at 16 x x16. A row is one burst of up to three beats, split at a
-4 KB page. The prefetch of a CTB starts while the end-of-CTB pass of the CTB before it runs, as soon as the CTB's
-K_CTU is at the head of the cu stream; no K_SLICE can come between, so the slice and its collocated picture are
-those of the CTB before. A bus error of such a prefetch is reported with the address of the CTB it belongs to. A picture still in flight (``ref_pic_t.in_flight`` and its job equal to the watermark's) is read only
-once ``wm.mf_rows`` covers the CTB row or the picture's bottom. The CTB's PUs wait for the prefetch. Beats with
-a bus error are stored as zero, which reads as intra.
+4 KB page. Beats with a bus error are stored as zero, which reads as intra.
+
+The entries of a CTB are fetched while the CTB before it runs. Once the current CTB's own entries are in, the
+entries of the next CTB in raster order (the next column, or the first column of the next CTB row) are fetched
+into the other bank of the prefetch buffer, with the current slice's collocated picture. When the next K_CTU
+names that CTB, its PUs start at once. Any other K_CTU (a tile boundary, or a K_PIC or K_SLICE in between)
+finds no match. The guessed fetch is then dropped if it is still waiting for the watermark, or else allowed to
+finish, and the CTB's own entries are fetched before its PUs start. A picture still in flight
+(``ref_pic_t.in_flight`` and its job equal to the watermark's) is read only once ``wm.mf_rows`` covers the
+fetched CTB's row or the picture's bottom, for a guessed CTB as for any other.
 
 End-of-CTB pass
 ~~~~~~~~~~~~~~~
 
-At K_CTU_END, once the writer is idle, a pass reads the CTB's units in raster order, one a cycle, with the column buffer at the first column
-and the line at the first row. It compares each unit with its left and upper neighbour on the 8x8 grid by the
-bS 1 rule of 8.7.2.4 (different reference pictures or number of vectors, or a component difference of 4 or
-more quarter samples, with the pairing rules for bi-prediction); a side that is intra gives 0. It writes the
-bottom row into the line and the right column into the column buffer, and sends the top-left unit of each 16x16
-block inside the picture on the mf stream. A 64x64 CTB takes 256 cycles.
+At K_CTU_END, once the writer is idle and the pass of the CTB before has finished, the CTB's store bank goes to
+the pass, K_CTU_END goes out on the mv stream and the next CTB starts. The pass sends K_CTU on the motion_edge
+and mf streams, reads the CTB's units in raster order, one a cycle, with the column buffer at the first column
+and the line at the first row, and closes both streams with the four edge beats and K_CTU_END. It compares each
+unit with its left and upper neighbour on the 8x8 grid by the bS 1 rule of 8.7.2.4 (different reference
+pictures or number of vectors, or a component difference of 4 or more quarter samples, with the pairing rules
+for bi-prediction), and a side that is intra gives 0. It writes the bottom row into the line and the right
+column into the column buffer, and sends the top-left unit of each 16x16 block inside the picture on the mf
+stream. A 64x64 CTB takes 256 cycles of the pass, plus one for each cycle in which a PU read takes a port the
+pass needs.
+
+The next CTB's PUs run beside the pass and keep priority on every read port. When the CTB in the pass is the
+left neighbour, which is the usual case, its right column is not yet in the column buffer, so a left
+neighbour is read from the pass's store bank (through its inter map), and the above-left corner is read from
+the line until the pass has taken it into the corner register. A CTB that reads line entries the pass writes
+(the CTB in the pass is above it or above right, as in a picture or tile one or two CTBs wide) waits at K_CTU
+for the pass to finish, and so does a CTB in the same CTB row that is not the right neighbour. K_PIC and
+K_SLICE wait for the pass too, because the pass reads the picture's geometry and the slice's reference table.
 
 Streams
 ~~~~~~~
@@ -133,39 +156,66 @@ Depths and deadlock freedom
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The cu FIFO is 4 deep: nv_mvd takes a record whenever its sequence is ready for it and joins no other stream, so
-depth only smooths the hand-over. The outputs are register slices, and the unit waits on one output at a time;
-framing records wait until all three outputs can take them. The prefetch waits only for memory and the
+depth only smooths the hand-over. The outputs are register slices. The mv stream runs up to one CTB ahead of the
+motion_edge and mf streams, and the pass waits only on those two outputs, never on the mv stream, so a stalled
+nv_inter cannot hold back the CTB that nv_dbf and nv_sao need. K_PIC_END and the framing of an aborted CTB wait
+until the pass is idle and all three outputs can take them. The prefetch waits only for memory and the
 watermark. The watermark belongs to a picture that is ahead of this one in every stream, so its rows complete
 without anything from nv_mvd.
 
 Errors
 ~~~~~~
 
-A bus error on a collocated read is reported once per prefetch as class BUS with the CTB's slice and CTB
-address; the entries read as intra. Syntax values (merge_idx, ref_idx, mvd range) are checked by nv_ctu.
+A bus error on a collocated read is reported once per fetch as class BUS, with the slice and CTB address of the
+CTB that uses the entries, and the entries read as intra. A guessed fetch is reported when its CTB arrives, and
+not at all when it is dropped, because no CTB uses it. Syntax values (merge_idx, ref_idx, mvd range) are checked
+by nv_ctu.
+
+Structure
+~~~~~~~~~
+
+============== ================================================================================================
+module         contents
+============== ================================================================================================
+nv_mvd         input FIFO, output register slices, main sequence, PU edge flags, concealment
+nv_mvd_refs    picture and slice parameters, the slice's reference table (DPB slot, long-term flag and clipped
+               POC distance per index)
+nv_mvd_col     collocated fetch and prefetch of the next CTB, prefetch buffer, bus error events
+nv_mvd_pu      derivation of one PU, with nv_mvd_search (spatial and temporal searches) and nv_mvd_scale
+nv_mvd_store   CTU store banks and inter maps, PU writer, above line, column buffer, corner, neighbour reads
+nv_mvd_pass    end-of-CTB pass with the framing of the motion_edge and mf streams
+============== ================================================================================================
 
 Status
 ~~~~~~
 
-Built: everything above, for CTB sizes 16, 32 and 64, in both builds. PUs follow each other at 16 cycles and
-the collocated prefetch of a CTB overlaps the end-of-CTB pass of the one before, but that pass (256 cycles for a
-64x64 CTB) still follows the CTB's last PU. Measured by the ``throughput`` test (``make test-mvd``), in steady
-state with the outputs always ready and the collocated reads at 20 to 120 cycles of latency:
+Built: everything above, for CTB sizes 16, 32 and 64, in both builds. The target is 16 cycles a PU and at most
+32 more a CTB, with no idle cycle between the PUs of a CTB. Measured by the ``throughput`` test
+(``make test-mvd``), in steady state with the outputs always ready and the collocated reads at 20 to 120 cycles
+of latency:
 
-================================= ============== =========================================
-CTB                               cycles per CTB target (16 a PU and 32 more)
-================================= ============== =========================================
-128 PUs of 8x4                    2,317          2,080
-20 PUs (8 of 16x8, 12 of 16x16)   603            352
-================================= ============== =========================================
+=================================== ========== ======== =============================================
+measure                             measured   limit    unit
+=================================== ========== ======== =============================================
+CTB of 128 8x4 PUs                  2,051      2,080    cycles per CTB
+CTB of 20 PUs (8 of 16x8, 12 of     336        352      cycles per CTB
+16x16)
+gap between PUs of one CTB          16         16       cycles
+gap before the first PU of a CTB    36         48       cycles after the last PU of the CTB before
+=================================== ========== ======== =============================================
 
-The test fails and is listed in ``dv/known_issues``. Overlapping the pass with the next CTB's PUs needs a second
-CTU store and inter map, and the next CTB's left neighbours from the first store while the pass writes the
-column buffer. MV scaling runs in three pipeline stages per scaler and the distance scale factor comes from a
-table, so the longest stage is one 16 x 16 multiply. Synthesized alone with the script and constraints of
-``make synth`` (syn/nv_vdec.sdc, slow corner, RAMs as macros), nv_mvd meets the 3,125 ps clock by the synthesis
-estimate of the layout, with its longest path in the set-up of the per-slice reference table. The whole build
-did not synthesize at the time (a RAM of another unit over the macro limit), and layout was not run.
+A CTB is counted from the latest K_CTU_END of the CTB before on any of the three streams to its own latest
+K_CTU_END, so the pass is included. The first CTB of a picture is not counted, because no CTB before it runs
+while its entries are fetched. The test's CTBs form one CTB row, so none of them waits for the pass, as a CTB
+below or beside a narrow tile would (see End-of-CTB pass). The gap before the first PU of a CTB is its own
+16-cycle derivation, the writer finishing the last PU of the CTB before (the pass must wait for it, 16 cycles
+after a 16x16 PU) and the framing on the mv stream.
+
+MV scaling runs in three pipeline stages per scaler and the distance scale factor comes from a table, so the
+longest stage is one 16 x 16 multiply. nv_mvd has not been synthesized since the second store bank, the second
+prefetch bank and the overlapped pass were added. Before that, synthesized alone with the script and
+constraints of ``make synth`` (syn/nv_vdec.sdc, slow corner, RAMs as macros), it met the 3,125 ps clock by the
+synthesis estimate, with its longest path in the set-up of the per-slice reference table.
 
 Tested by ``make test-mvd``. Two testbenches are used. tb_nv_mvd_model (dv/mvd/tb_nv_mvd_model.sv) runs the
 reference model on a clip (dv/mvd/model_dump.sh), drives the unit with the model's cu transactions and slice
@@ -195,10 +245,12 @@ col_wm_error  b_slice with the collocated picture in flight under a climbing wat
               rows are covered) and a bus error on the last row read (one BUS event, the PUs unchanged)
 random_state  b_slice from a random initial state of the unit
 throughput    six CTBs of 128 8x4 AMVP PUs and six of 20 PUs with temporal prediction on, every PU's vector
-              taken from the PU before it or its neighbours, so that the reads of a PU still being written are
-              checked; prints the cycles per CTB
+              taken from the PU before it or its neighbours (the left CTB's while its pass runs), so that the
+              reads of a PU still being written and of a CTB in the pass are checked; all edge beats and mf
+              entries; prints and checks the figures of Status
 ============= ===================================================================================================
 
 The assertion p_pu_cycles checks the 16-cycle derivation of every PU in these runs. Not tested yet: concealed
 CTBs and aborted slices in a model-driven run (no damaged clip is used), references marked long-term that no
-motion-field entry shows, and pictures larger than 200x120.
+motion-field entry shows, pictures larger than 200x120, and a bus error on a prefetch of the next CTB (the
+directed error test has a single CTB, and no clip test injects errors).

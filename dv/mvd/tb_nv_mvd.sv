@@ -176,12 +176,31 @@ module tb_nv_mvd;
     mf_ready   <= i_rst_n && (full_rate || $urandom_range(99) < 70);
   end
 
-  // cycle of every CTU_END on the mv stream
-  longint ctu_end_cycles[$];
+  // cycle of every CTU_END on each stream, and of every PU with its place in the CTB
+  longint mv_end_cycles[$];
+  longint edge_end_cycles[$];
+  longint mf_end_cycles[$];
+  longint pu_cycles[$];
+  logic   pu_first[$];
+  logic   ctb_open;
 
   always @(posedge i_clk) begin
     if (mv_valid && mv_ready && mv.kind == K_CTU_END) begin
-      ctu_end_cycles.push_back(cycles);
+      mv_end_cycles.push_back(cycles);
+    end
+    if (edge_valid && edge_ready && edge_rec.kind == K_CTU_END) begin
+      edge_end_cycles.push_back(cycles);
+    end
+    if (mf_valid && mf_ready && mf.kind == K_CTU_END) begin
+      mf_end_cycles.push_back(cycles);
+    end
+    if (mv_valid && mv_ready && mv.kind == K_CTU) begin
+      ctb_open = 1'b1;
+    end
+    if (mv_valid && mv_ready && mv.kind == K_DATA) begin
+      pu_cycles.push_back(cycles);
+      pu_first.push_back(ctb_open);
+      ctb_open = 1'b0;
     end
   end
 
@@ -778,8 +797,63 @@ module tb_nv_mvd;
     send(K_PIC_END, '0);
   endtask
 
+  // every PU has the same motion, so only prediction-block edges are set
+  task automatic throughput_expect(input int ctbs, input logic small_pus);
+    for (int c = 0; c < ctbs; c++) begin
+      logic [127:0] v_pu;
+      logic [127:0] h_pu;
+      v_pu = '0;
+      h_pu = '0;
+      for (int e = 0; e < 8; e++) begin
+        if (small_pus || e % 2 == 0) begin
+          if (e > 0 || c > 0) begin
+            v_pu |= segs(e, 0, 15);
+          end
+          if (e > 0) begin
+            h_pu |= segs(e, 0, 15);
+          end
+        end
+      end
+      if (!small_pus) begin
+        h_pu |= segs(1, 0, 7) | segs(3, 0, 7);
+      end
+      exp_edge_q.push_back(v_pu);
+      exp_edge_q.push_back('0);
+      exp_edge_q.push_back(h_pu);
+      exp_edge_q.push_back('0);
+      for (int n = 0; n < 16; n++) begin
+        exp_mf_q.push_back(want_mf(1'b1, 2, 4, 0));
+      end
+    end
+  endtask
+
+  // steady state: from the first CTB's last CTU_END on any stream to the last CTB's
+  function automatic longint ctb_end(input int ctb);
+    longint last;
+    last = mv_end_cycles[ctb];
+    if (edge_end_cycles[ctb] > last) begin
+      last = edge_end_cycles[ctb];
+    end
+    if (mf_end_cycles[ctb] > last) begin
+      last = mf_end_cycles[ctb];
+    end
+    return last;
+  endfunction
+
   function automatic longint per_ctb(input int first, input int last);
-    return (ctu_end_cycles[last] - ctu_end_cycles[first]) / longint'(last - first);
+    return (ctb_end(last) - ctb_end(first)) / longint'(last - first);
+  endfunction
+
+  // the longest gap between two PUs of one CTB, and before the first PU of a CTB that is not the picture's first
+  function automatic longint pu_gap(input int first_pu, input int last_pu, input logic opening);
+    longint gap;
+    gap = 0;
+    for (int n = first_pu + 1; n <= last_pu; n++) begin
+      if (pu_first[n] == opening && pu_cycles[n] - pu_cycles[n - 1] > gap) begin
+        gap = pu_cycles[n] - pu_cycles[n - 1];
+      end
+    end
+    return gap;
   endfunction
 
   initial begin
@@ -792,6 +866,7 @@ module tb_nv_mvd;
     mf_seen    = 0;
     pic_ends   = 0;
     aborts     = 0;
+    ctb_open   = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "p_slice";
     end
@@ -815,6 +890,8 @@ module tb_nv_mvd;
           col_field[y][x] = '0;
         end
       end
+      throughput_expect(6, 1'b1);
+      throughput_expect(6, 1'b0);
       throughput_picture(6, 1'b1);
       throughput_picture(6, 1'b0);
     end else begin
@@ -825,13 +902,33 @@ module tb_nv_mvd;
     if (test_name == "throughput") begin
       longint small_ctb;
       longint large_ctb;
-      // steady state, from the end of the first CTB of each picture to the end of its last
-      small_ctb = per_ctb(0, 5);
-      large_ctb = per_ctb(6, 11);
+      longint inside_gap;
+      longint ctb_gap;
+      small_ctb  = per_ctb(0, 5);
+      large_ctb  = per_ctb(6, 11);
+      inside_gap = pu_gap(0, 6 * 128 - 1, 1'b0);
+      ctb_gap    = pu_gap(0, 6 * 128 - 1, 1'b1);
+      if (pu_gap(6 * 128, 6 * 128 + 6 * 20 - 1, 1'b0) > inside_gap) begin
+        inside_gap = pu_gap(6 * 128, 6 * 128 + 6 * 20 - 1, 1'b0);
+      end
+      if (pu_gap(6 * 128, 6 * 128 + 6 * 20 - 1, 1'b1) > ctb_gap) begin
+        ctb_gap = pu_gap(6 * 128, 6 * 128 + 6 * 20 - 1, 1'b1);
+      end
       $display("throughput: %0d cycles per CTB of 128 8x4 PUs (limit %0d), %0d cycles per CTB of 20 PUs (limit %0d)",
                small_ctb, 128 * 16 + FIXED_CYCLES, large_ctb, 20 * 16 + FIXED_CYCLES);
+      $display("throughput: PUs of one CTB at most %0d cycles apart (limit 16), first PU of a CTB at most %0d after the last of the CTB before (limit %0d)",
+               inside_gap, ctb_gap, 16 + FIXED_CYCLES);
       if (small_ctb > 128 * 16 + FIXED_CYCLES || large_ctb > 20 * 16 + FIXED_CYCLES) begin
         $error("a CTB takes more than 16 cycles a PU and %0d more", FIXED_CYCLES);
+        errors++;
+      end
+      if (inside_gap > 16 || ctb_gap > 16 + FIXED_CYCLES) begin
+        $error("idle cycles between PUs");
+        errors++;
+      end
+      if (mv_end_cycles.size() != 12 || edge_end_cycles.size() != 12 || mf_end_cycles.size() != 12) begin
+        $error("CTU_END records: %0d mv, %0d motion_edge, %0d mf", mv_end_cycles.size(), edge_end_cycles.size(),
+               mf_end_cycles.size());
         errors++;
       end
     end
@@ -840,7 +937,8 @@ module tb_nv_mvd;
         (test_name == "ctb32" ? pus_seen == 5 && edges_seen == 12 && mf_seen == 10 && aborts == 3 :
          test_name == "col_wm_error" ? pus_seen == 5 && mf_reads == 4 && bus_errors == 1 :
          test_name == "b_slice" ? pus_seen == 5 && mf_reads != 0 && mf_seen == 16 && edges_seen == 4 :
-         test_name == "throughput" ? pus_seen == 6 * 128 + 6 * 20 && mf_reads != 0
+         test_name == "throughput" ? pus_seen == 6 * 128 + 6 * 20 && mf_reads != 0 && edges_seen == 48
+                                     && mf_seen == 12 * 16
                                                : pus_seen == 11 && edges_seen == 12 && mf_seen == 48)) begin
       $display("TEST PASSED");
     end else begin

@@ -36,20 +36,15 @@ module nv_mvd #(
   localparam int unsigned COLUMN_DEPTH = (MAX_PIC_HEIGHT + CTB_MAX - 1) / CTB_MAX * UNITS;
   localparam int unsigned LINE_W       = $clog2(LINE_DEPTH);
   localparam int unsigned COLUMN_W     = $clog2(COLUMN_DEPTH);
-  localparam int unsigned PIC_BITS     = PIC_PARAM_BEATS * PARAM_W;
-  localparam int unsigned SLICE_BITS   = SLICE_PARAM_BEATS * PARAM_W;
 
   typedef enum logic [3:0] {
     M_IDLE,
     M_SETUP,
-    M_CTU_OPEN,
     M_COL_WAIT,
     M_CTU,
     M_PU,
     M_PU_OUT,
-    M_PASS,
-    M_EDGES,
-    M_CTU_CLOSE,
+    M_ABORT_OPEN,
     M_ABORT
   } mvd_state_e;
 
@@ -128,87 +123,62 @@ module nv_mvd #(
     .o_data(o_mf)
   );
 
-  // the whole parameter records are kept; this unit reads some of their fields
+  // picture and slice parameters
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [PIC_BITS-1:0]   pic_bits_r;
-  logic [SLICE_BITS-1:0] slice_bits_r;
-  pic_param_t            pic;
-  slice_param_t          slice;
-  ref_pic_t              setup_pic;
-  ctu_info_t             ctu_r;
-  cu_pu_t                pu_r;
-  ref_entry_t            col_entry;
+  pic_param_t   pic;
+  slice_param_t slice;
+  ctu_info_t    ctu_r;
+  ctu_info_t    pass_ctu_r;
+  cu_pu_t       pu_r;
+  ref_entry_t   col_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign pic   = pic_param_t'(pic_bits_r[$bits(pic_param_t)-1:0]);
-  assign slice = slice_param_t'(slice_bits_r[$bits(slice_param_t)-1:0]);
-
-  // per reference index: picture, long-term state and clipped POC distance
-  ref_info_t [1:0][MAX_REFS-1:0] refs_r;
-  logic                          no_backward_r;
-  logic [4:0]                    setup_r;
-  ref_entry_t                    setup_entry;
-  logic signed [POC_W-1:0]       setup_diff;
-  logic [4:0]                    setup_count;
-
-  assign setup_entry = setup_r[4] ? slice.list1[setup_r[3:0]] : slice.list0[setup_r[3:0]];
-  assign setup_pic   = pic.refs[setup_entry.slot];
-  assign setup_diff  = $signed(pic.poc) - $signed(setup_pic.poc);
-  assign setup_count = setup_r[4] ? slice.num_ref_idx_l1 : slice.num_ref_idx_l0;
-
-  // state
   mvd_state_e state_r;
   mvd_state_e state_nxt;
-  logic [UNITS*UNITS-1:0] inter_map_r;
+  logic       ctu_take;
+  ref_info_t [1:0][MAX_REFS-1:0] refs;
+  logic no_backward;
+  logic setup_last;
+
+  nv_mvd_refs u_refs (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_pic_beat(head_pop && head.kind == K_PIC && state_r == M_IDLE),
+    .i_slice_beat(head_pop && head.kind == K_SLICE && state_r == M_IDLE),
+    .i_beat(head_beat),
+    .i_setup(state_r == M_SETUP),
+    .o_setup_last(setup_last),
+    .o_pic(pic),
+    .o_slice(slice),
+    .o_refs(refs),
+    .o_no_backward(no_backward)
+  );
+
+  // CTB state
+  logic         ctu_open;
+  logic         bank_r;
   logic [127:0] v_pu_r;
   logic [127:0] h_pu_r;
-  logic [1:0]   edge_beat_r;
-  motion_t      corner_r;
-  motion_t      write_motion_r;
-  logic [3:0]   write_r_r;
-  logic [3:0]   write_k_r;
-  logic [3:0]   write_r_first;
-  logic [3:0]   write_r_last;
-  logic [3:0]   write_k_first;
-  logic [3:0]   write_k_last;
-
-  // the motion of a finished PU goes into the store one unit a cycle while the next PU is derived, and
-  // reads of that PU's units are answered from the writer's registers
-  logic         wr_active_r;
-  logic         wr_start;
-  logic         wr_last;
-  logic         wr_free;
-  logic [3:0]   wr_r_first_r;
-  logic [3:0]   wr_r_last_r;
-  logic [3:0]   wr_k_first_r;
-  logic [3:0]   wr_k_last_r;
-  logic         fwd_valid_r;
-  logic [7:0]   pu_rd_addr_r;
-  logic         fwd_hit;
-  logic [UNITS*UNITS-1:0] fwd_map;
-
-  // the next CTB's collocated prefetch, started while this CTB's pass runs
-  logic         col_early_r;
 
   logic [6:0]     ctb_size;
   logic [X_W-1:0] ctb_x0;
   logic [Y_W-1:0] ctb_y0;
   logic           slice_inter;
+  logic           slice_col;
   logic           col_needed;
-  logic           col_valid_r;
 
   assign ctb_size    = 7'd1 << pic.log2_ctb;
   assign ctb_x0      = X_W'(ctu_r.ctb_x) << pic.log2_ctb;
   assign ctb_y0      = Y_W'(ctu_r.ctb_y) << pic.log2_ctb;
   assign slice_inter = slice.slice_type != SLICE_I;
-  assign col_needed  = slice_inter && slice.temporal_mvp_enabled && !head_info.concealed && !col_entry.grey;
+  assign slice_col   = slice_inter && slice.temporal_mvp_enabled && !col_entry.grey;
+  assign col_needed  = slice_col && !head_info.concealed;
 
-  // collocated motion prefetch
-  logic      col_start;
-  logic      col_idle;
-  logic      col_ready;
-  logic      col_bus_error;
-  mf_entry_t col_rd_entry;
+  // collocated motion
+  logic       col_take_ok;
+  logic       col_ready;
+  logic       col_tmvp;
+  mf_entry_t  col_rd_entry;
   logic [4:0] col_rd_addr;
 
   assign col_entry = (slice.slice_type == SLICE_B && !slice.collocated_from_l0)
@@ -217,13 +187,18 @@ module nv_mvd #(
   nv_mvd_col u_col (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_start(col_start),
-    .o_idle(col_idle),
+    .i_head_ctu(state_r == M_IDLE && head_valid && head.kind == K_CTU),
+    .i_head(head_info),
+    .i_take(ctu_take),
+    .i_ctu(ctu_r),
+    .i_running(state_r == M_CTU || state_r == M_PU || state_r == M_PU_OUT),
+    .i_params(head_pop && (head.kind == K_PIC || head.kind == K_SLICE)),
+    .i_slice_col(slice_col),
+    .o_take_ok(col_take_ok),
     .o_ready(col_ready),
+    .o_tmvp(col_tmvp),
     .i_job(pic.job),
     .i_col_pic(pic.refs[col_entry.slot]),
-    .i_ctb_x(head_info.ctb_x),
-    .i_ctb_y(head_info.ctb_y),
     .i_log2_ctb(pic.log2_ctb),
     .i_width(pic.width),
     .i_height(pic.height),
@@ -236,7 +211,8 @@ module nv_mvd #(
     .i_rd_en(pu_rd_src == SRC_COL),
     .i_rd_addr(col_rd_addr),
     .o_rd_entry(col_rd_entry),
-    .o_bus_error(col_bus_error)
+    .o_err_valid(o_err_valid),
+    .o_err(o_err)
   );
 
   // PU derivation
@@ -245,11 +221,11 @@ module nv_mvd #(
   logic     pu_done;
   pu_job_t  pu_job;
   logic [9:0] pu_rd_addr;
-  nbr_src_e pu_src_r;
   motion_t  pu_rd_motion;
   motion_t  pu_motion;
   mv_pu_t   pu_out;
   mv_pu_t   pu_out_r;
+  logic [UNITS*UNITS-1:0] decoded;
 
   assign pu_job.cu    = head_pu;
   assign pu_job.ctb_x = ctu_r.ctb_x;
@@ -270,15 +246,15 @@ module nv_mvd #(
     .i_max_merge_cand(slice.max_num_merge_cand),
     .i_num_ref_l0(slice.num_ref_idx_l0),
     .i_num_ref_l1(slice.num_ref_idx_l1),
-    .i_tmvp(col_valid_r),
+    .i_tmvp(col_tmvp),
     .i_col_from_l0(slice.collocated_from_l0),
-    .i_no_backward(no_backward_r),
-    .i_refs(refs_r),
+    .i_no_backward(no_backward),
+    .i_refs(refs),
     .i_avail_left(ctu_r.avail_left),
     .i_avail_up(ctu_r.avail_up),
     .i_avail_up_left(ctu_r.avail_up_left),
     .i_avail_up_right(ctu_r.avail_up_right),
-    .i_decoded(inter_map_r | fwd_map),
+    .i_decoded(decoded),
     .o_rd_src(pu_rd_src),
     .o_rd_addr(pu_rd_addr),
     .i_rd_motion(pu_rd_motion),
@@ -288,26 +264,37 @@ module nv_mvd #(
     .o_pu(pu_out)
   );
 
-  // end-of-CTU pass
+  // end-of-CTB pass, overlapped with the next CTB's PUs
   logic    pass_start;
-  logic    pass_done;
+  logic    pass_idle;
+  logic    left_in_pass;
+  logic    pass_edge_valid;
+  edge_rec_t pass_edge;
+  logic    pass_mf_valid;
+  mf_rec_t pass_mf;
+  logic [UNITS*UNITS-1:0] pass_map;
+  logic    store_busy;
+  logic    line_busy;
+  logic    column_busy;
+  logic    pass_store_rd_en;
   logic [UNIT_IDX_W-1:0] pass_store_addr;
+  logic    pass_line_rd_en;
   logic [LINE_W-1:0]   pass_line_rd_addr;
+  logic    pass_column_rd_en;
   logic [COLUMN_W-1:0] pass_column_rd_addr;
-  logic                pass_line_wr_en;
+  logic    pass_line_wr_en;
   logic [LINE_W-1:0]   pass_line_wr_addr;
-  logic                pass_column_wr_en;
+  logic    pass_column_wr_en;
   logic [COLUMN_W-1:0] pass_column_wr_addr;
-  motion_t             pass_wr_data;
-  logic                pass_corner_en;
-  motion_t             pass_corner;
-  logic                pass_mf_valid;
-  mf_entry_t           pass_mf;
-  logic [127:0]        pass_v_mv;
-  logic [127:0]        pass_h_mv;
-  motion_t             store_q;
-  motion_t             line_q;
-  motion_t             column_q;
+  motion_t pass_wr_data;
+  logic    pass_corner_en;
+  motion_t pass_corner;
+  motion_t pass_store_q;
+  motion_t line_q;
+  motion_t column_q;
+
+  assign left_in_pass = !pass_idle && pass_ctu_r.ctb_y == ctu_r.ctb_y
+                        && (CTB_X_W + 1)'(pass_ctu_r.ctb_x) + 1'b1 == (CTB_X_W + 1)'(ctu_r.ctb_x);
 
   nv_mvd_pass #(
     .LINE_DEPTH(LINE_DEPTH),
@@ -316,18 +303,27 @@ module nv_mvd #(
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_start(pass_start),
-    .o_done(pass_done),
-    .i_ctb_x(ctu_r.ctb_x),
-    .i_ctb_y(ctu_r.ctb_y),
+    .o_idle(pass_idle),
+    .i_info(pass_ctu_r),
+    .i_ctb_x(pass_ctu_r.ctb_x),
+    .i_ctb_y(pass_ctu_r.ctb_y),
     .i_log2_ctb(pic.log2_ctb),
     .i_width(pic.width),
     .i_height(pic.height),
-    .i_inter_map(inter_map_r),
-    .i_refs(refs_r),
+    .i_inter_map(pass_map),
+    .i_refs(refs),
+    .i_v_pu(v_pu_r),
+    .i_h_pu(h_pu_r),
+    .i_store_busy(store_busy),
+    .i_line_busy(line_busy),
+    .i_column_busy(column_busy),
+    .o_store_rd_en(pass_store_rd_en),
     .o_store_addr(pass_store_addr),
-    .i_store_q(store_q),
+    .i_store_q(pass_store_q),
+    .o_line_rd_en(pass_line_rd_en),
     .o_line_rd_addr(pass_line_rd_addr),
     .i_line_q(line_q),
+    .o_column_rd_en(pass_column_rd_en),
     .o_column_rd_addr(pass_column_rd_addr),
     .i_column_q(column_q),
     .o_line_wr_en(pass_line_wr_en),
@@ -337,102 +333,64 @@ module nv_mvd #(
     .o_wr_data(pass_wr_data),
     .o_corner_en(pass_corner_en),
     .o_corner(pass_corner),
+    .o_edge_valid(pass_edge_valid),
+    .i_edge_ready(edge_in_ready),
+    .o_edge(pass_edge),
     .o_mf_valid(pass_mf_valid),
     .i_mf_ready(mf_in_ready),
-    .o_mf(pass_mf),
-    .o_v_mv(pass_v_mv),
-    .o_h_mv(pass_h_mv)
+    .o_mf(pass_mf)
   );
 
-  // CTU motion store, above line and column buffer
-  logic                  store_wr_en;
-  logic [UNIT_IDX_W-1:0] store_rd_addr;
-  logic [LINE_W-1:0]     line_rd_addr;
-  logic [COLUMN_W-1:0]   column_rd_addr;
-  logic                  in_pass;
+  // CTU store banks, above line, column buffer and the PU writer
+  logic wr_start;
+  logic wr_active;
+  logic wr_free;
 
-  assign in_pass        = state_r == M_PASS;
-  assign store_wr_en    = wr_active_r;
-  assign store_rd_addr  = in_pass ? pass_store_addr : UNIT_IDX_W'(pu_rd_addr);
-  assign line_rd_addr   = in_pass ? pass_line_rd_addr : LINE_W'(pu_rd_addr);
-  assign column_rd_addr = in_pass ? pass_column_rd_addr : COLUMN_W'(pu_rd_addr);
-
-  nv_ram_1r1w #(
-    .WIDTH(MOTION_W),
-    .DEPTH(UNITS * UNITS)
+  nv_mvd_store #(
+    .LINE_DEPTH(LINE_DEPTH),
+    .COLUMN_DEPTH(COLUMN_DEPTH)
   ) u_store (
     .i_clk(i_clk),
-    .i_rd_en(in_pass || (pu_rd_src == SRC_STORE && !fwd_map[UNIT_IDX_W'(pu_rd_addr)])),
-    .i_rd_addr(store_rd_addr),
-    .o_rd_data(store_q),
-    .i_wr_en(store_wr_en),
-    .i_wr_addr({write_r_r, write_k_r}),
-    .i_wr_data(write_motion_r)
+    .i_rst_n(i_rst_n),
+    .i_log2_ctb(pic.log2_ctb),
+    .i_width(pic.width),
+    .i_height(pic.height),
+    .i_ctb_x0(ctb_x0),
+    .i_ctb_y0(ctb_y0),
+    .i_bank(bank_r),
+    .i_ctu_open(ctu_open),
+    .i_pass_start(pass_start),
+    .i_left_in_pass(left_in_pass),
+    .i_wr_start(wr_start),
+    .i_wr_motion(pu_motion),
+    .i_wr_pu(pu_r),
+    .o_wr_active(wr_active),
+    .o_wr_free(wr_free),
+    .i_rd_src(pu_rd_src),
+    .i_rd_addr(pu_rd_addr),
+    .o_rd_motion(pu_rd_motion),
+    .o_decoded(decoded),
+    .o_pass_map(pass_map),
+    .o_store_busy(store_busy),
+    .o_line_busy(line_busy),
+    .o_column_busy(column_busy),
+    .i_pass_store_rd_en(pass_store_rd_en),
+    .i_pass_store_addr(pass_store_addr),
+    .o_pass_store_q(pass_store_q),
+    .i_pass_line_rd_en(pass_line_rd_en),
+    .i_pass_line_rd_addr(pass_line_rd_addr),
+    .o_line_q(line_q),
+    .i_pass_column_rd_en(pass_column_rd_en),
+    .i_pass_column_rd_addr(pass_column_rd_addr),
+    .o_column_q(column_q),
+    .i_line_wr_en(pass_line_wr_en),
+    .i_line_wr_addr(pass_line_wr_addr),
+    .i_column_wr_en(pass_column_wr_en),
+    .i_column_wr_addr(pass_column_wr_addr),
+    .i_wr_data(pass_wr_data),
+    .i_corner_en(pass_corner_en),
+    .i_corner(pass_corner)
   );
-
-  nv_ram_1r1w #(
-    .WIDTH(MOTION_W),
-    .DEPTH(LINE_DEPTH)
-  ) u_line (
-    .i_clk(i_clk),
-    .i_rd_en(in_pass || pu_rd_src == SRC_LINE),
-    .i_rd_addr(line_rd_addr),
-    .o_rd_data(line_q),
-    .i_wr_en(pass_line_wr_en),
-    .i_wr_addr(pass_line_wr_addr),
-    .i_wr_data(pass_wr_data)
-  );
-
-  nv_ram_1r1w #(
-    .WIDTH(MOTION_W),
-    .DEPTH(COLUMN_DEPTH)
-  ) u_column (
-    .i_clk(i_clk),
-    .i_rd_en(in_pass || pu_rd_src == SRC_COLUMN),
-    .i_rd_addr(column_rd_addr),
-    .o_rd_data(column_q),
-    .i_wr_en(pass_column_wr_en),
-    .i_wr_addr(pass_column_wr_addr),
-    .i_wr_data(pass_wr_data)
-  );
-
-  assign fwd_hit = fwd_valid_r && pu_rd_addr_r[7:4] >= wr_r_first_r && pu_rd_addr_r[7:4] <= wr_r_last_r
-                   && pu_rd_addr_r[3:0] >= wr_k_first_r && pu_rd_addr_r[3:0] <= wr_k_last_r;
-
-  always_comb begin
-    fwd_map = '0;
-    for (int row = 0; row < UNITS; row++) begin
-      for (int column = 0; column < UNITS; column++) begin
-        if (fwd_valid_r && 4'(row) >= wr_r_first_r && 4'(row) <= wr_r_last_r && 4'(column) >= wr_k_first_r
-            && 4'(column) <= wr_k_last_r) begin
-          fwd_map[row * UNITS + column] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    case (pu_src_r)
-      SRC_STORE:  pu_rd_motion = fwd_hit ? write_motion_r : store_q;
-      SRC_LINE:   pu_rd_motion = line_q;
-      SRC_COLUMN: pu_rd_motion = column_q;
-      SRC_CORNER: pu_rd_motion = corner_r;
-      default:    pu_rd_motion = '0;
-    endcase
-  end
-
-  // PU rectangle in 4x4 units, clipped to the picture
-  logic [X_W-1:0] pu_right;
-  logic [Y_W-1:0] pu_bottom;
-
-  assign pu_right      = ctb_x0 + X_W'(pu_r.pu_x) + X_W'(pu_r.pu_w);
-  assign pu_bottom     = ctb_y0 + Y_W'(pu_r.pu_y) + Y_W'(pu_r.pu_h);
-  assign write_k_first = pu_r.pu_x[5:2];
-  assign write_r_first = pu_r.pu_y[5:2];
-  assign write_k_last  = pu_right > pic.width ? 4'(((pic.width - ctb_x0) >> 2) - 1'b1)
-                                              : 4'(((7'(pu_r.pu_x) + pu_r.pu_w) >> 2) - 1'b1);
-  assign write_r_last  = pu_bottom > pic.height ? 4'(((pic.height - ctb_y0) >> 2) - 1'b1)
-                                                : 4'(((7'(pu_r.pu_y) + pu_r.pu_h) >> 2) - 1'b1);
 
   // prediction-block edges of a PU on the 8x8 grid
   function automatic logic [127:0] pb_edges(input logic [5:0] pos, input logic [5:0] along, input logic [6:0] length);
@@ -464,29 +422,38 @@ module nv_mvd #(
     conceal_pu.last_in_cu = 1'b1;
   end
 
+  // a CTB waits for the pass of the one before when that pass writes line entries it reads; a left
+  // neighbour is read from the pass's own bank instead
+  logic pass_blocks;
+  logic head_right_of_pass;
+
+  assign head_right_of_pass = pass_ctu_r.ctb_y == head_info.ctb_y
+                              && (CTB_X_W + 1)'(pass_ctu_r.ctb_x) + 1'b1 == (CTB_X_W + 1)'(head_info.ctb_x);
+  assign pass_blocks = !pass_idle && !head_right_of_pass
+                       && (pass_ctu_r.ctb_y == head_info.ctb_y
+                           || ((CTB_Y_W + 1)'(pass_ctu_r.ctb_y) + 1'b1 == (CTB_Y_W + 1)'(head_info.ctb_y)
+                               && (pass_ctu_r.ctb_x == head_info.ctb_x
+                                   || (CTB_X_W + 1)'(pass_ctu_r.ctb_x) == (CTB_X_W + 1)'(head_info.ctb_x) + 1'b1)));
+
   // main sequence
   logic all_ready;
   logic pu_inter;
-  logic col_early_start;
 
-  // the head is the next CTB's K_CTU, so the slice and its collocated picture stay
-  assign col_early_start = !col_early_r && head_valid && head.kind == K_CTU && col_idle && col_needed;
-
-  assign all_ready = mv_in_ready && edge_in_ready && mf_in_ready;
-  assign pu_inter  = head_pu.pred_mode == PRED_INTER || head_pu.pred_mode == PRED_SKIP;
-  assign wr_last   = wr_active_r && write_r_r == wr_r_last_r && write_k_r == wr_k_last_r;
-  assign wr_free   = !wr_active_r || wr_last;
+  assign all_ready  = mv_in_ready && edge_in_ready && mf_in_ready;
+  assign pu_inter   = head_pu.pred_mode == PRED_INTER || head_pu.pred_mode == PRED_SKIP;
+  assign ctu_take   = state_r == M_IDLE && head_valid && head.kind == K_CTU && mv_in_ready && col_take_ok
+                      && !pass_blocks;
+  assign ctu_open   = ctu_take;
 
   always_comb begin
     state_nxt  = state_r;
     head_pop   = 1'b0;
     mv_push    = 1'b0;
     mv_data    = '0;
-    edge_push  = 1'b0;
-    edge_data  = '0;
-    mf_push    = 1'b0;
-    mf_data    = '0;
-    col_start  = 1'b0;
+    edge_push  = pass_edge_valid;
+    edge_data  = pass_edge;
+    mf_push    = pass_mf_valid;
+    mf_data    = pass_mf;
     pu_start   = 1'b0;
     pass_start = 1'b0;
     wr_start   = 1'b0;
@@ -495,15 +462,23 @@ module nv_mvd #(
       M_IDLE: begin
         if (head_valid) begin
           case (head.kind)
-            K_PIC, K_AUX: begin
+            K_AUX: begin
               if (mv_in_ready) begin
                 head_pop = 1'b1;
                 mv_push  = 1'b1;
-                mv_data  = '{kind: head.kind, payload: MV_PAYLOAD_W'(head_beat)};
+                mv_data  = '{kind: K_AUX, payload: MV_PAYLOAD_W'(head_beat)};
+              end
+            end
+            // the pass reads the picture and slice parameters, so they change only once it is done
+            K_PIC: begin
+              if (mv_in_ready && pass_idle) begin
+                head_pop = 1'b1;
+                mv_push  = 1'b1;
+                mv_data  = '{kind: K_PIC, payload: MV_PAYLOAD_W'(head_beat)};
               end
             end
             K_SLICE: begin
-              if (mv_in_ready) begin
+              if (mv_in_ready && pass_idle) begin
                 head_pop = 1'b1;
                 mv_push  = 1'b1;
                 mv_data  = '{kind: K_SLICE, payload: MV_PAYLOAD_W'(head_beat)};
@@ -513,20 +488,15 @@ module nv_mvd #(
               end
             end
             K_CTU: begin
-              if (all_ready && (col_idle || col_early_r)) begin
+              if (ctu_take) begin
                 head_pop  = 1'b1;
                 mv_push   = 1'b1;
-                edge_push = 1'b1;
-                mf_push   = 1'b1;
                 mv_data   = '{kind: K_CTU, payload: MV_PAYLOAD_W'(head_info)};
-                edge_data = '{kind: K_CTU, beat_kind: EDGE_V_PU, payload: EDGE_PAYLOAD_W'(head_info)};
-                mf_data   = '{kind: K_CTU, payload: MF_PAYLOAD_W'(head_info)};
-                col_start = col_needed && !col_early_r;
                 state_nxt = col_needed ? M_COL_WAIT : M_CTU;
               end
             end
             K_PIC_END: begin
-              if (all_ready) begin
+              if (all_ready && pass_idle) begin
                 head_pop  = 1'b1;
                 mv_push   = 1'b1;
                 edge_push = 1'b1;
@@ -544,7 +514,7 @@ module nv_mvd #(
       end
 
       M_SETUP: begin
-        if (setup_r == 5'd31) begin
+        if (setup_last) begin
           state_nxt = M_IDLE;
         end
       end
@@ -573,17 +543,20 @@ module nv_mvd #(
                 state_nxt = M_PU;
               end
             end
+            // the CTB's bank goes to the pass, and the next CTB takes the other one
             K_CTU_END: begin
-              if (!wr_active_r) begin
+              if (!wr_active && pass_idle && mv_in_ready) begin
                 head_pop   = 1'b1;
+                mv_push    = 1'b1;
+                mv_data    = '{kind: K_CTU_END, payload: '0};
                 pass_start = 1'b1;
-                state_nxt  = M_PASS;
+                state_nxt  = M_IDLE;
               end
             end
             K_ABORT: begin
-              if (!wr_active_r) begin
+              if (!wr_active && pass_idle) begin
                 head_pop  = 1'b1;
-                state_nxt = M_ABORT;
+                state_nxt = M_ABORT_OPEN;
               end
             end
             default: begin
@@ -620,43 +593,14 @@ module nv_mvd #(
         end
       end
 
-      M_PASS: begin
-        col_start = col_early_start;
-        mf_push = pass_mf_valid && mf_in_ready;
-        mf_data = '{kind: K_DATA, payload: MF_PAYLOAD_W'(pass_mf)};
-        if (pass_done) begin
-          state_nxt = M_EDGES;
-        end
-      end
-
-      M_EDGES: begin
-        col_start = col_early_start;
-        if (edge_in_ready) begin
-          edge_push = 1'b1;
-          edge_data.kind      = K_DATA;
-          edge_data.beat_kind = edge_beat_e'(edge_beat_r);
-          case (edge_beat_e'(edge_beat_r))
-            EDGE_V_PU: edge_data.payload = EDGE_PAYLOAD_W'(v_pu_r);
-            EDGE_V_MV: edge_data.payload = EDGE_PAYLOAD_W'(pass_v_mv);
-            EDGE_H_PU: edge_data.payload = EDGE_PAYLOAD_W'(h_pu_r);
-            default:   edge_data.payload = EDGE_PAYLOAD_W'(pass_h_mv);
-          endcase
-          if (edge_beat_r == 2'd3) begin
-            state_nxt = M_CTU_CLOSE;
-          end
-        end
-      end
-
-      M_CTU_CLOSE: begin
-        col_start = col_early_start;
-        if (all_ready) begin
-          mv_push   = 1'b1;
+      // an aborted CTB sends K_CTU on the streams the pass would have framed, then K_ABORT on all three
+      M_ABORT_OPEN: begin
+        if (edge_in_ready && mf_in_ready) begin
           edge_push = 1'b1;
           mf_push   = 1'b1;
-          mv_data   = '{kind: K_CTU_END, payload: '0};
-          edge_data = '{kind: K_CTU_END, beat_kind: EDGE_V_PU, payload: '0};
-          mf_data   = '{kind: K_CTU_END, payload: '0};
-          state_nxt = M_IDLE;
+          edge_data = '{kind: K_CTU, beat_kind: EDGE_V_PU, payload: EDGE_PAYLOAD_W'(ctu_r)};
+          mf_data   = '{kind: K_CTU, payload: MF_PAYLOAD_W'(ctu_r)};
+          state_nxt = M_ABORT;
         end
       end
 
@@ -678,81 +622,25 @@ module nv_mvd #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r     <= M_IDLE;
-      setup_r     <= '0;
-      edge_beat_r <= '0;
-      inter_map_r <= '0;
-      pu_src_r    <= SRC_NONE;
-      col_valid_r <= 1'b0;
-      wr_active_r <= 1'b0;
-      fwd_valid_r <= 1'b0;
-      col_early_r <= 1'b0;
+      state_r <= M_IDLE;
+      bank_r  <= 1'b0;
     end else begin
-      // a missing collocated picture gives no temporal candidates
-      if (state_r == M_IDLE && head_valid && head.kind == K_CTU && head_pop) begin
-        col_valid_r <= col_needed;
-      end
-      state_r  <= state_nxt;
-      pu_src_r <= pu_rd_src;
-      if (state_r == M_SETUP) begin
-        setup_r <= setup_r + 1'b1;
-      end else begin
-        setup_r <= '0;
-      end
-      if (state_r == M_EDGES && edge_in_ready) begin
-        edge_beat_r <= edge_beat_r + 1'b1;
-      end
-      if (state_r == M_IDLE && head_valid && head.kind == K_CTU && head_pop) begin
-        inter_map_r <= '0;
-      end else if (wr_active_r) begin
-        inter_map_r[{write_r_r, write_k_r}] <= 1'b1;
-      end
-      if (state_r == M_IDLE && head_valid && head.kind == K_CTU && head_pop) begin
-        fwd_valid_r <= 1'b0;
-      end else if (wr_start) begin
-        fwd_valid_r <= 1'b1;
-      end
-      if (wr_start) begin
-        wr_active_r <= 1'b1;
-      end else if (wr_last) begin
-        wr_active_r <= 1'b0;
-      end
-      if (state_r == M_IDLE && head_valid && head.kind == K_CTU && head_pop) begin
-        col_early_r <= 1'b0;
-      end else if (col_start && state_r != M_IDLE) begin
-        col_early_r <= 1'b1;
-      end
-    end
-  end
-
-  // parameter capture and per-slice reference tables
-  always_ff @(posedge i_clk) begin
-    if (head_pop && head.kind == K_PIC && state_r == M_IDLE && 32'(head_beat.index) < PIC_PARAM_BEATS) begin
-      pic_bits_r[PARAM_W * head_beat.index +: PARAM_W] <= head_beat.word;
-    end
-    if (head_pop && head.kind == K_SLICE && state_r == M_IDLE && 32'(head_beat.index) < SLICE_PARAM_BEATS) begin
-      slice_bits_r[PARAM_W * head_beat.index +: PARAM_W] <= head_beat.word;
-    end
-    if (state_r == M_SETUP) begin
-      refs_r[setup_r[4]][setup_r[3:0]].pic       <= setup_entry;
-      refs_r[setup_r[4]][setup_r[3:0]].long_term <= setup_pic.long_term;
-      refs_r[setup_r[4]][setup_r[3:0]].poc_diff  <= setup_diff > 32'sd127 ? 8'sd127
-                                                  : setup_diff < -32'sd128 ? -8'sd128 : 8'(setup_diff);
-      if (setup_r == '0) begin
-        no_backward_r <= 1'b1;
-      end
-      if (5'(setup_r[3:0]) < setup_count && setup_diff < 0 && (setup_r[4] == 1'b0 || slice.slice_type == SLICE_B)) begin
-        no_backward_r <= 1'b0;
+      state_r <= state_nxt;
+      if (pass_start) begin
+        bank_r <= ~bank_r;
       end
     end
   end
 
   // CTU state
   always_ff @(posedge i_clk) begin
-    if (state_r == M_IDLE && head_valid && head.kind == K_CTU && head_pop) begin
+    if (ctu_take) begin
       ctu_r  <= head_info;
       v_pu_r <= '0;
       h_pu_r <= '0;
+    end
+    if (pass_start) begin
+      pass_ctu_r <= ctu_r;
     end
     if ((state_r == M_CTU || state_r == M_PU) && head_valid && head.kind == K_DATA && head_pop && !ctu_r.concealed) begin
       pu_r   <= head_pu;
@@ -763,58 +651,7 @@ module nv_mvd #(
     if (pu_done) begin
       pu_out_r <= pu_out;
     end
-    // the derivation keeps its motion until the next PU starts, which is never before the writer starts
-    if (wr_start) begin
-      write_motion_r <= pu_motion;
-      write_r_r      <= write_r_first;
-      write_k_r      <= write_k_first;
-      wr_r_first_r   <= write_r_first;
-      wr_r_last_r    <= write_r_last;
-      wr_k_first_r   <= write_k_first;
-      wr_k_last_r    <= write_k_last;
-    end else if (wr_active_r) begin
-      if (write_k_r == wr_k_last_r) begin
-        write_k_r <= wr_k_first_r;
-        write_r_r <= write_r_r + 1'b1;
-      end else begin
-        write_k_r <= write_k_r + 1'b1;
-      end
-    end
-    pu_rd_addr_r <= pu_rd_addr[7:0];
-    if (pass_corner_en) begin
-      corner_r <= pass_corner;
-    end
   end
-
-  // errors: a bus error on the collocated motion read
-  logic       err_valid_r;
-  err_event_t err_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_valid_r <= 1'b0;
-    end else begin
-      err_valid_r <= col_bus_error;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (col_bus_error) begin
-      err_r            <= '0;
-      err_r.err_class  <= ERR_BUS;
-      err_r.job        <= pic.job;
-      // an early prefetch belongs to the CTB whose K_CTU waits at the head
-      err_r.slice_addr <= col_early_r ? head_info.slice_addr_rs : ctu_r.slice_addr_rs;
-      err_r.ctb_addr   <= col_early_r ? head_info.addr_rs : ctu_r.addr_rs;
-    end
-  end
-
-  // the small build's line and column use fewer address bits
-  logic unused_bits;
-  assign unused_bits = ^{pu_rd_addr};
-
-  assign o_err_valid = err_valid_r;
-  assign o_err       = err_r;
 
 `ifndef SYNTHESIS
   property p_in_bound;
@@ -827,26 +664,20 @@ module nv_mvd #(
   endproperty
   assert property (p_pu_one);
 
-  property p_write_inside;
-    @(posedge i_clk) disable iff (!i_rst_n) store_wr_en |-> (write_r_r <= wr_r_last_r && write_k_r <= wr_k_last_r);
-  endproperty
-  assert property (p_write_inside);
-
   // a PU's motion is in the store before the end-of-CTB pass or an abort
   property p_writer_done;
-    @(posedge i_clk) disable iff (!i_rst_n) (pass_start || state_r == M_ABORT) |-> !wr_active_r;
+    @(posedge i_clk) disable iff (!i_rst_n) (pass_start || state_r == M_ABORT) |-> !wr_active;
   endproperty
   assert property (p_writer_done);
 
-  property p_writer_one;
-    @(posedge i_clk) disable iff (!i_rst_n) wr_start |-> wr_free;
+  // the edge and mf streams belong to the pass while it runs
+  property p_one_framer;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == M_ABORT_OPEN || state_r == M_ABORT || (state_r == M_IDLE && head_pop && head.kind == K_PIC_END))
+      |-> !(pass_edge_valid || pass_mf_valid);
   endproperty
-  assert property (p_writer_one);
+  assert property (p_one_framer);
 
-  property p_col_before_pu;
-    @(posedge i_clk) disable iff (!i_rst_n) pu_start |-> col_idle;
-  endproperty
-  assert property (p_col_before_pu);
 `endif
 
 endmodule

@@ -4,13 +4,22 @@ module nv_mvd_col
 (
   input  logic               i_clk,
   input  logic               i_rst_n,
-  input  logic               i_start,
-  output logic               o_idle,
+  // CTB sequence; of the CTU records only positions and addresses are read
+  input  logic               i_head_ctu,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  ctu_info_t          i_head,
+  input  logic               i_take,
+  input  ctu_info_t          i_ctu,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic               i_running,
+  input  logic               i_params,
+  input  logic               i_slice_col,
+  output logic               o_take_ok,
   output logic               o_ready,
+  output logic               o_tmvp,
+  // collocated picture
   input  job_t               i_job,
   input  ref_pic_t           i_col_pic,
-  input  logic [CTB_X_W-1:0] i_ctb_x,
-  input  logic [CTB_Y_W-1:0] i_ctb_y,
   input  logic [2:0]         i_log2_ctb,
   input  logic [X_W-1:0]     i_width,
   input  logic [Y_W-1:0]     i_height,
@@ -20,13 +29,15 @@ module nv_mvd_col
   output mem_rd_req_t        o_req,
   input  logic               i_data_valid,
   input  mem_rd_data_t       i_data,
+  // entries read by the PU derivation
   input  logic               i_rd_en,
   input  logic [4:0]         i_rd_addr,
   output mf_entry_t          o_rd_entry,
-  output logic               o_bus_error
+  output logic               o_err_valid,
+  output err_event_t         o_err
 );
 
-  localparam int unsigned BUF_DEPTH = 16;
+  localparam int unsigned BUF_DEPTH = 32;
   localparam int unsigned PEND_DEPTH = CREDITS_MOTION;
   localparam int unsigned ENTRY_BITS = 128;
 
@@ -44,6 +55,16 @@ module nv_mvd_col
   col_state_e state_r;
   col_state_e state_nxt;
 
+  logic               fetch_start;
+  logic               fetch_bank;
+  logic               fetch_cancel;
+  logic [CTB_X_W-1:0] fetch_x;
+  logic [CTB_Y_W-1:0] fetch_y;
+  logic               read_bank_r;
+  logic               bus_error;
+  logic               idle;
+  logic               waiting;
+
   // geometry of the CTU's motion rows
   logic [2:0]          rows_r;
   logic [1:0]          row_r;
@@ -60,6 +81,7 @@ module nv_mvd_col
   job_t                pic_job_r;
   job_t                job_r;
   logic                error_seen_r;
+  logic                bank_r;
 
   logic [8:0]  x16_base;
   logic [8:0]  y16_base;
@@ -72,14 +94,14 @@ module nv_mvd_col
   logic [Y_W:0] ctb_bottom;
 
   assign n16         = 5'd1 << (i_log2_ctb - 3'd4);
-  assign x16_base    = 9'(i_ctb_x) << (i_log2_ctb - 3'd4);
-  assign y16_base    = 9'(i_ctb_y) << (i_log2_ctb - 3'd4);
+  assign x16_base    = 9'(fetch_x) << (i_log2_ctb - 3'd4);
+  assign y16_base    = 9'(fetch_y) << (i_log2_ctb - 3'd4);
   assign row_entries = 9'((i_width + 13'd15) >> 4);
   assign rows_in_pic = 9'((i_height + 12'd15) >> 4);
   assign col_entries = row_entries - x16_base;
   assign entries     = col_entries < 9'(n16) + 9'd1 ? col_entries : 9'(n16) + 9'd1;
   assign rows        = rows_in_pic - y16_base < 9'(n16) ? 3'(rows_in_pic - y16_base) : 3'(n16);
-  assign ctb_bottom  = (Y_W + 1)'(i_ctb_y + 1'b1) << i_log2_ctb;
+  assign ctb_bottom  = (Y_W + 1)'(fetch_y + 1'b1) << i_log2_ctb;
 
   // beats of one row and of the burst that stays inside a 4 KB page
   logic [2:0]  row_beats;
@@ -133,12 +155,15 @@ module nv_mvd_col
     state_nxt = state_r;
     case (state_r)
       C_IDLE: begin
-        if (i_start) begin
+        if (fetch_start) begin
           state_nxt = C_WAIT;
         end
       end
+      // a prefetch of a CTB that does not come next is dropped while it has read nothing
       C_WAIT: begin
-        if (rows_r == '0) begin
+        if (fetch_cancel) begin
+          state_nxt = C_IDLE;
+        end else if (rows_r == '0) begin
           state_nxt = C_DRAIN;
         end else if (!wm_block) begin
           state_nxt = C_ISSUE;
@@ -168,7 +193,7 @@ module nv_mvd_col
       if (i_data_valid) begin
         beat_in_r <= i_data.last ? '0 : beat_in_r + 1'b1;
       end
-      if (state_r == C_IDLE && i_start) begin
+      if (state_r == C_IDLE && fetch_start) begin
         error_seen_r <= 1'b0;
       end else if (i_data_valid && i_data.error) begin
         error_seen_r <= 1'b1;
@@ -177,11 +202,12 @@ module nv_mvd_col
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == C_IDLE && i_start) begin
+    if (state_r == C_IDLE && fetch_start) begin
       mf_base_r     <= i_col_pic.mf_base;
       in_flight_r   <= i_col_pic.in_flight;
       pic_job_r     <= i_col_pic.job;
       job_r         <= i_job;
+      bank_r        <= fetch_bank;
       rows_r        <= rows;
       row_r         <= '0;
       beat_r        <= '0;
@@ -206,14 +232,14 @@ module nv_mvd_col
     end
   end
 
-  // prefetch buffer: word {row, beat}, two entries a word
-  logic [3:0]  wr_addr;
-  logic [3:0]  rd_addr;
+  // prefetch buffer: word {bank, row, beat}, two entries a word
+  logic [4:0]  wr_addr;
+  logic [4:0]  rd_addr;
   logic [255:0] rd_word;
   logic        rd_half_r;
 
-  assign wr_addr = pend_head.dest + 4'(beat_in_r);
-  assign rd_addr = i_rd_addr[4:1];
+  assign wr_addr = {bank_r, pend_head.dest + 4'(beat_in_r)};
+  assign rd_addr = {read_bank_r, i_rd_addr[4:1]};
 
   nv_ram_1r1w #(
     .WIDTH(256),
@@ -233,19 +259,157 @@ module nv_mvd_col
   end
 
   assign o_rd_entry  = mf_entry_t'(rd_half_r ? rd_word[ENTRY_BITS +: $bits(mf_entry_t)] : rd_word[0 +: $bits(mf_entry_t)]);
-  assign o_idle      = state_r == C_IDLE;
+  assign idle      = state_r == C_IDLE;
+  assign waiting   = state_r == C_WAIT;
 
   logic unused_bits;
   assign unused_bits = ^{i_wm.sample_rows, i_data.sub_id, i_col_pic, rd_word[255:ENTRY_BITS+$bits(mf_entry_t)],
                          rd_word[ENTRY_BITS-1:$bits(mf_entry_t)]};
-  assign o_ready     = state_r == C_IDLE;
-  assign o_bus_error = i_data_valid && i_data.error && !error_seen_r;
+  assign bus_error = i_data_valid && i_data.error && !error_seen_r;
+
+
+  // the CTB's own fetch, then a prefetch of the CTB expected next into the other bank
+  logic               col_needed;
+  logic               tmvp_r;
+  logic               pre_start;
+  logic               pre_issued_r;
+  logic               pre_valid_r;
+  logic               pre_hit;
+  logic               pre_error_r;
+  logic               fetch_current_r;
+  logic [CTB_X_W-1:0] pre_x_r;
+  logic [CTB_Y_W-1:0] pre_y_r;
+  logic               next_valid;
+  logic [CTB_X_W-1:0] next_x;
+  logic [CTB_Y_W-1:0] next_y;
+  logic [X_W:0]       next_x0;
+  logic [Y_W:0]       next_y0;
+
+  assign col_needed = i_slice_col && !i_head.concealed;
+  assign next_x0    = ((X_W + 1)'(i_ctu.ctb_x) + 1'b1) << i_log2_ctb;
+  assign next_y0    = ((Y_W + 1)'(i_ctu.ctb_y) + 1'b1) << i_log2_ctb;
+
+  // the next CTB in raster order; at a tile boundary the guess is wrong and the CTB is fetched when it comes
+  always_comb begin
+    next_valid = 1'b1;
+    next_x     = i_ctu.ctb_x + 1'b1;
+    next_y     = i_ctu.ctb_y;
+    if (next_x0 >= (X_W + 1)'(i_width)) begin
+      next_x     = '0;
+      next_y     = i_ctu.ctb_y + 1'b1;
+      next_valid = next_y0 < (Y_W + 1)'(i_height);
+    end
+  end
+
+  assign pre_hit      = pre_valid_r && pre_x_r == i_head.ctb_x && pre_y_r == i_head.ctb_y;
+  assign pre_start    = !pre_issued_r && i_slice_col && next_valid && idle && i_running;
+  assign o_take_ok    = !col_needed || pre_hit || idle;
+  assign fetch_start  = pre_start || (i_take && col_needed && !pre_hit);
+  assign fetch_bank   = ~read_bank_r;
+  assign fetch_x      = pre_start ? next_x : i_head.ctb_x;
+  assign fetch_y      = pre_start ? next_y : i_head.ctb_y;
+  // a prefetch of a CTB that does not come next is dropped while it has read nothing
+  assign fetch_cancel = i_head_ctu && waiting && !(col_needed && pre_hit);
+  assign o_ready      = idle;
+  assign o_tmvp       = tmvp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tmvp_r          <= 1'b0;
+      read_bank_r     <= 1'b0;
+      pre_valid_r     <= 1'b0;
+      pre_issued_r    <= 1'b0;
+      pre_error_r     <= 1'b0;
+      fetch_current_r <= 1'b0;
+    end else begin
+      // a missing collocated picture gives no temporal candidates
+      if (i_take) begin
+        tmvp_r          <= col_needed;
+        pre_valid_r     <= 1'b0;
+        pre_issued_r    <= 1'b0;
+        fetch_current_r <= col_needed;
+        if (col_needed) begin
+          read_bank_r <= ~read_bank_r;
+        end
+      end else if (pre_start) begin
+        pre_valid_r     <= 1'b1;
+        pre_issued_r    <= 1'b1;
+        fetch_current_r <= 1'b0;
+      end else if (i_params) begin
+        pre_valid_r <= 1'b0;
+      end
+      if (pre_start) begin
+        pre_error_r <= 1'b0;
+      end else if (bus_error && !fetch_current_r) begin
+        pre_error_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pre_start) begin
+      pre_x_r <= next_x;
+      pre_y_r <= next_y;
+    end
+  end
+
+  // a bus error is reported once per fetch, with the address of the CTB that uses the entries
+  logic       err_valid_r;
+  err_event_t err_r;
+  logic       accept_hit;
+  logic       err_now;
+
+  assign accept_hit = i_take && col_needed && pre_hit;
+  assign err_now    = (bus_error && fetch_current_r) || (accept_hit && (pre_error_r || bus_error));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+    end else begin
+      err_valid_r <= err_now;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (err_now) begin
+      err_r            <= '0;
+      err_r.err_class  <= ERR_BUS;
+      err_r.job        <= i_job;
+      err_r.slice_addr <= accept_hit ? i_head.slice_addr_rs : i_ctu.slice_addr_rs;
+      err_r.ctb_addr   <= accept_hit ? i_head.addr_rs : i_ctu.addr_rs;
+    end
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err       = err_r;
 
 `ifndef SYNTHESIS
+  property p_one_fetch;
+    @(posedge i_clk) disable iff (!i_rst_n) fetch_start |-> idle;
+  endproperty
+  assert property (p_one_fetch);
+
+  // the CTB's own entries are all in before its PUs read them
+  property p_own_entries;
+    @(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> (idle || !fetch_current_r);
+  endproperty
+  assert property (p_own_entries);
+
   property p_req_stable;
     @(posedge i_clk) disable iff (!i_rst_n) (o_req_valid && !i_req_ready) |=> (o_req_valid && $stable(o_req));
   endproperty
   assert property (p_req_stable);
+
+  property p_cancel_waiting;
+    @(posedge i_clk) disable iff (!i_rst_n) fetch_cancel |-> (state_r == C_WAIT && pend_count == '0);
+  endproperty
+  assert property (p_cancel_waiting);
+
+  // the PUs read the other bank than the one being filled
+  property p_bank_apart;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_rd_en && state_r != C_IDLE) |-> read_bank_r != bank_r;
+  endproperty
+  assert property (p_bank_apart);
 
   property p_data_expected;
     @(posedge i_clk) disable iff (!i_rst_n) i_data_valid |-> pend_valid;
