@@ -248,9 +248,13 @@ throughput    six CTBs of 128 8x4 AMVP PUs and six of 20 PUs with temporal predi
               taken from the PU before it or its neighbours (the left CTB's while its pass runs), so that the
               reads of a PU still being written and of a CTB in the pass are checked; all edge beats and mf
               entries; prints and checks the figures of Status
+col_prefetch  two CTBs of 20 PUs, with a bus error on the second CTB's collocated rows, which are read while
+              the first CTB runs: one BUS event that names the second CTB, the PUs unchanged
+col_drop      two CTBs of a 128x128 picture whose collocated picture is in flight with a watermark that stops
+              at 64 rows, so the prefetch guessed for CTB (0, 1) waits, then a new picture: the guess is dropped,
+              and no read is made above the watermark
 ============= ===================================================================================================
 
 The assertion p_pu_cycles checks the 16-cycle derivation of every PU in these runs. Not tested yet: concealed
 CTBs and aborted slices in a model-driven run (no damaged clip is used), references marked long-term that no
-motion-field entry shows, pictures larger than 200x120, and a bus error on a prefetch of the next CTB (the
-directed error test has a single CTB, and no clip test injects errors).
+motion-field entry shows, and pictures larger than 200x120.

@@ -81,6 +81,8 @@ module tb_nv_mvd;
   mf_entry_t col_field [4][4];
   logic      tmvp_test;
   logic      wm_test;
+  logic      prefetch_error_test;
+  logic      drop_test;
   int        bus_errors;
 
   typedef struct {
@@ -105,10 +107,11 @@ module tb_nv_mvd;
       r.beats = int'(mf_req.len) + 1;
       r.sent  = 0;
       r.due   = cycles + longint'($urandom_range(120, 20));
-      r.error = wm_test && mf_reads == 3;
+      // the second row of the next CTB's prefetch in col_prefetch
+      r.error = (wm_test && mf_reads == 3) || (prefetch_error_test && mf_reads == 5);
       mf_q.push_back(r);
       mf_reads++;
-      if (wm_test && wm.mf_rows < 13'd64) begin
+      if ((wm_test || drop_test) && wm.mf_rows < 13'd64) begin
         $error("collocated read with the watermark at %0d rows", wm.mf_rows);
         errors++;
       end
@@ -156,7 +159,7 @@ module tb_nv_mvd;
   // the collocated picture may still be in flight under a climbing motion-field watermark
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !wm_test) begin
+    if (!i_rst_n || !(wm_test || drop_test)) begin
       wm <= '0;
     end else begin
       wm.active <= 1'b1;
@@ -220,6 +223,8 @@ module tb_nv_mvd;
     end
     if (err_valid) begin
       if (wm_test && err.err_class == ERR_BUS && err.job == 4'd2) begin
+        bus_errors++;
+      end else if (prefetch_error_test && err.err_class == ERR_BUS && err.job == 4'd3 && err.ctb_addr == 1) begin
         bus_errors++;
       end else begin
         $error("unexpected error event");
@@ -744,20 +749,22 @@ module tb_nv_mvd;
 
   // CTBs of AMVP PUs with a zero difference: the first PU of the picture has (4, 0), and every later one
   // takes it from its left or upper neighbour, which is often the PU just before it
-  task automatic throughput_picture(input int ctbs, input logic small_pus);
+  task automatic amvp_params(input int width, input int height, input logic in_flight);
     pic_param_t   pic;
     slice_param_t slice;
     pic = '0;
     pic.job                       = 4'd3;
     pic.poc                       = 32'd10;
-    pic.width                     = X_W'(64 * ctbs);
-    pic.height                    = Y_W'(64);
+    pic.width                     = X_W'(width);
+    pic.height                    = Y_W'(height);
     pic.log2_ctb                  = 3'd6;
     pic.log2_parallel_merge_level = 3'd2;
     pic.temporal_mvp_enabled      = 1'b1;
     pic.refs[0].valid             = 1'b1;
     pic.refs[0].poc               = 32'd8;
     pic.refs[0].mf_base           = addr_t'(MF_BASE);
+    pic.refs[0].in_flight         = in_flight;
+    pic.refs[0].job               = 4'd5;
     slice = '0;
     slice.slice_type           = SLICE_P;
     slice.max_num_merge_cand   = 3'd5;
@@ -765,35 +772,56 @@ module tb_nv_mvd;
     slice.temporal_mvp_enabled = 1'b1;
     slice.list0[0]             = '{grey: 1'b0, slot: 4'd0};
     send_params(pic, slice);
+  endtask
+
+  task automatic throughput_picture(input int ctbs, input logic small_pus);
+    amvp_params(64 * ctbs, 64, 1'b0);
     for (int c = 0; c < ctbs; c++) begin
-      ctu(c, c > 0, 1'b0);
-      for (int z = 0; z < (small_pus ? 64 : 16); z++) begin
-        int size;
-        int x;
-        int y;
-        size = small_pus ? 8 : 16;
-        x = 0;
-        y = 0;
-        // z-scan position of CU z
-        for (int b = 0; b < 3; b++) begin
-          x += ((z >> (2 * b)) & 1) * (size << b);
-          y += ((z >> (2 * b + 1)) & 1) * (size << b);
-        end
-        if (small_pus || z < 4) begin
-          for (int part = 0; part < 2; part++) begin
-            int mvd_x;
-            mvd_x = c == 0 && z == 0 && part == 0 ? 4 : 0;
-            pu(x, y, small_pus ? 3 : 4, PRED_INTER, PART_2NXN, part, x, y + part * size / 2, size, size / 2, 1'b0, 0, 0,
-               mvd_x, 0, 1'b0, part == 1);
-            exp_pu_q.push_back(want_l0(x, y + part * size / 2, size, size / 2, 0, 0, 4, 0, part == 1));
-          end
-        end else begin
-          pu(x, y, 4, PRED_INTER, PART_2NX2N, 0, x, y, size, size, 1'b0, 0, 0, 0, 0, 1'b0, 1'b1);
-          exp_pu_q.push_back(want_l0(x, y, size, size, 0, 0, 4, 0, 1'b1));
-        end
-      end
-      send(K_CTU_END, '0);
+      amvp_ctb(c, small_pus, c == 0);
     end
+    send(K_PIC_END, '0);
+  endtask
+
+  // one CTB in the first CTB row of such a picture; the first CTB of the picture sends the vector
+  task automatic amvp_ctb(input int c, input logic small_pus, input logic first);
+    ctu(c, c > 0, 1'b0);
+    for (int z = 0; z < (small_pus ? 64 : 16); z++) begin
+      int size;
+      int x;
+      int y;
+      size = small_pus ? 8 : 16;
+      x = 0;
+      y = 0;
+      // z-scan position of CU z
+      for (int b = 0; b < 3; b++) begin
+        x += ((z >> (2 * b)) & 1) * (size << b);
+        y += ((z >> (2 * b + 1)) & 1) * (size << b);
+      end
+      if (small_pus || z < 4) begin
+        for (int part = 0; part < 2; part++) begin
+          int mvd_x;
+          mvd_x = first && z == 0 && part == 0 ? 4 : 0;
+          pu(x, y, small_pus ? 3 : 4, PRED_INTER, PART_2NXN, part, x, y + part * size / 2, size, size / 2, 1'b0, 0, 0,
+             mvd_x, 0, 1'b0, part == 1);
+          exp_pu_q.push_back(want_l0(x, y + part * size / 2, size, size / 2, 0, 0, 4, 0, part == 1));
+        end
+      end else begin
+        pu(x, y, 4, PRED_INTER, PART_2NX2N, 0, x, y, size, size, 1'b0, 0, 0, 0, 0, 1'b0, 1'b1);
+        exp_pu_q.push_back(want_l0(x, y, size, size, 0, 0, 4, 0, 1'b1));
+      end
+    end
+    send(K_CTU_END, '0);
+  endtask
+
+  // two CTBs of a 128x128 picture whose collocated picture is in flight: the prefetch guessed for CTB (0, 1)
+  // waits for a watermark that stops at 64 rows, and the next picture's CTB must drop it
+  task automatic run_col_drop();
+    amvp_params(128, 128, 1'b1);
+    amvp_ctb(0, 1'b0, 1'b1);
+    amvp_ctb(1, 1'b0, 1'b0);
+    send(K_PIC_END, '0);
+    amvp_params(64, 64, 1'b0);
+    amvp_ctb(0, 1'b0, 1'b1);
     send(K_PIC_END, '0);
   endtask
 
@@ -878,6 +906,8 @@ module tb_nv_mvd;
     mf_reads   = 0;
     bus_errors = 0;
     wm_test    = test_name == "col_wm_error";
+    prefetch_error_test = test_name == "col_prefetch";
+    drop_test           = test_name == "col_drop";
     if (test_name == "b_slice" || test_name == "col_wm_error") begin
       run_b_slice();
     end else if (test_name == "ctb32") begin
@@ -894,10 +924,29 @@ module tb_nv_mvd;
       throughput_expect(6, 1'b0);
       throughput_picture(6, 1'b1);
       throughput_picture(6, 1'b0);
+    end else if (test_name == "col_drop") begin
+      tmvp_test = 1'b1;
+      for (int y = 0; y < 4; y++) begin
+        for (int x = 0; x < 4; x++) begin
+          col_field[y][x] = '0;
+        end
+      end
+      throughput_expect(2, 1'b0);
+      throughput_expect(1, 1'b0);
+      run_col_drop();
+    end else if (test_name == "col_prefetch") begin
+      tmvp_test = 1'b1;
+      for (int y = 0; y < 4; y++) begin
+        for (int x = 0; x < 4; x++) begin
+          col_field[y][x] = '0;
+        end
+      end
+      throughput_expect(2, 1'b0);
+      throughput_picture(2, 1'b0);
     end else begin
       run_p_slice();
     end
-    wait (pic_ends == (test_name == "throughput" ? 6 : 3));
+    wait (pic_ends == (test_name == "throughput" || test_name == "col_drop" ? 6 : 3));
     repeat (50) @(posedge i_clk);
     if (test_name == "throughput") begin
       longint small_ctb;
@@ -936,6 +985,9 @@ module tb_nv_mvd;
     if (errors == 0 && exp_pu_q.size() == 0 && exp_edge_q.size() == 0 && exp_mf_q.size() == 0 &&
         (test_name == "ctb32" ? pus_seen == 5 && edges_seen == 12 && mf_seen == 10 && aborts == 3 :
          test_name == "col_wm_error" ? pus_seen == 5 && mf_reads == 4 && bus_errors == 1 :
+         test_name == "col_drop" ? pus_seen == 60 && mf_reads == 12 && edges_seen == 12 && mf_seen == 48 :
+         test_name == "col_prefetch" ? pus_seen == 40 && mf_reads == 8 && bus_errors == 1 && edges_seen == 8
+                                         && mf_seen == 32 :
          test_name == "b_slice" ? pus_seen == 5 && mf_reads != 0 && mf_seen == 16 && edges_seen == 4 :
          test_name == "throughput" ? pus_seen == 6 * 128 + 6 * 20 && mf_reads != 0 && edges_seen == 48
                                      && mf_seen == 12 * 16

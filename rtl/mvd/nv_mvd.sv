@@ -155,7 +155,6 @@ module nv_mvd #(
   );
 
   // CTB state
-  logic         ctu_open;
   logic         bank_r;
   logic [127:0] v_pu_r;
   logic [127:0] h_pu_r;
@@ -358,7 +357,7 @@ module nv_mvd #(
     .i_ctb_x0(ctb_x0),
     .i_ctb_y0(ctb_y0),
     .i_bank(bank_r),
-    .i_ctu_open(ctu_open),
+    .i_ctu_open(ctu_take),
     .i_pass_start(pass_start),
     .i_left_in_pass(left_in_pass),
     .i_wr_start(wr_start),
@@ -443,7 +442,6 @@ module nv_mvd #(
   assign pu_inter   = head_pu.pred_mode == PRED_INTER || head_pu.pred_mode == PRED_SKIP;
   assign ctu_take   = state_r == M_IDLE && head_valid && head.kind == K_CTU && mv_in_ready && col_take_ok
                       && !pass_blocks;
-  assign ctu_open   = ctu_take;
 
   always_comb begin
     state_nxt  = state_r;
