@@ -212,10 +212,11 @@ below or beside a narrow tile would (see End-of-CTB pass). The gap before the fi
 after a 16x16 PU) and the framing on the mv stream.
 
 MV scaling runs in three pipeline stages per scaler and the distance scale factor comes from a table, so the
-longest stage is one 16 x 16 multiply. nv_mvd has not been synthesized since the second store bank, the second
-prefetch bank and the overlapped pass were added. Before that, synthesized alone with the script and
-constraints of ``make synth`` (syn/nv_vdec.sdc, slow corner, RAMs as macros), it met the 3,125 ps clock by the
-synthesis estimate, with its longest path in the set-up of the per-slice reference table.
+longest stage is one 16 x 16 multiply. Synthesized alone (top nv_mvd) with the script and constraints of
+``make synth`` (syn/nv_vdec.sdc, slow corner, RAMs as macros), nv_mvd meets the 3,125 ps clock with 47 ps to
+spare by the synthesis estimate of the layout, in 55,740 cells, 9,711 of them registers. The longest path runs
+from the store bank select through the pass's stage-1 multiplexer and the bS 1 motion compare into the EDGE_V_MV
+flags. Layout was not run.
 
 Tested by ``make test-mvd``. Two testbenches are used. tb_nv_mvd_model (dv/mvd/tb_nv_mvd_model.sv) runs the
 reference model on a clip (dv/mvd/model_dump.sh), drives the unit with the model's cu transactions and slice
