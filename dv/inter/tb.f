@@ -1,5 +1,5 @@
 -F ../../rtl/common.f
 -F ../../rtl/inter/nv_inter.f
 tb_nv_inter.sv
-../mvd/tb_dump_pkg.sv
+../tb/tb_dump_pkg.sv
 tb_nv_inter_model.sv

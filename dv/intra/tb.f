@@ -1,5 +1,5 @@
 -F ../../rtl/common.f
 -F ../../rtl/intra/nv_intra.f
-../mvd/tb_dump_pkg.sv
+../tb/tb_dump_pkg.sv
 tb_nv_intra.sv
 tb_nv_intra_model.sv

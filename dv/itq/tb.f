@@ -1,5 +1,5 @@
 -F ../../rtl/common.f
 -F ../../rtl/itq/nv_itq.f
-../mvd/tb_dump_pkg.sv
+../tb/tb_dump_pkg.sv
 tb_nv_itq.sv
 tb_nv_itq_model.sv

@@ -1,5 +1,5 @@
 -F ../../rtl/common.f
 -F ../../rtl/mvd/nv_mvd.f
 tb_nv_mvd.sv
-tb_dump_pkg.sv
+../tb/tb_dump_pkg.sv
 tb_nv_mvd_model.sv
