@@ -8,7 +8,7 @@ SEED   ?= 1
 export SIM SIM_VERILATE SIM_ELAB SIM_ARGS
 
 
-.PHONY: all ci lint elab test test-cabac-model formal mutants mutants-draw $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix test-,$(UNITS) top)
+.PHONY: all ci lint elab test test-cabac-model test-ctu-clips test-resid-clips formal mutants mutants-draw $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix test-,$(UNITS) top)
 
 all: lint test elab
 
@@ -37,6 +37,10 @@ $(addprefix test-,$(UNITS) top): test-%:
 
 test-cabac-model: top-model-refs
 	dv/bin/run_suite cabac/model $(BUILD)
+
+# every clip through nv_ctu and through nv_resid alone, against the model's dumps; not part of the per-landing checks
+test-ctu-clips test-resid-clips: test-%-clips:
+	dv/bin/run_suite $*/clips $(BUILD)
 
 # proofs: the ring's ordering (bounded, depth in the unit's document) and the single-step renormalization
 formal:

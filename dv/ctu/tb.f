@@ -2,3 +2,6 @@
 -F ../../rtl/ctu/nv_ctu.f
 +incdir+.
 tb_nv_ctu.sv
+../tb/tb_dump_pkg.sv
+../tb/tb_model_pkg.sv
+tb_nv_ctu_model.sv

@@ -4,3 +4,6 @@
 ../cabac/cabac_enc_pkg.sv
 resid_enc_pkg.sv
 tb_nv_resid.sv
+../tb/tb_dump_pkg.sv
+../tb/tb_model_pkg.sv
+tb_nv_resid_model.sv

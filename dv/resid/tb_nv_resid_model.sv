@@ -1,0 +1,329 @@
+module tb_nv_resid_model;
+  import nv_pkg::*;
+  import tb_dump_pkg::*;
+  import tb_model_pkg::*;
+
+  localparam longint WATCHDOG_CYCLES = 20_000_000;
+
+  logic       clk;
+  logic       rst_n;
+  logic       cmd_valid;
+  logic       cmd_ready;
+  tu_rec_t    cmd;
+  logic       busy;
+  logic       held;
+  bin_req_t   bin_req;
+  bin_rsp_t   bin_rsp;
+  logic       tu_valid;
+  logic       tu_ready;
+  tu_rec_t    tu;
+  logic       err_valid;
+  err_event_t err;
+
+  nv_resid u_dut (
+    .i_clk(clk),
+    .i_rst_n(rst_n),
+    .i_tu_cmd_valid(cmd_valid),
+    .o_tu_cmd_ready(cmd_ready),
+    .i_tu_cmd(cmd),
+    .o_busy(busy),
+    .o_held(held),
+    .o_bin_req(bin_req),
+    .i_bin_rsp(bin_rsp),
+    .o_tu_valid(tu_valid),
+    .i_tu_ready(tu_ready),
+    .o_tu(tu),
+    .o_err_valid(err_valid),
+    .o_err(err)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  typedef struct {
+    tu_rec_t rec;
+    string   what;
+  } expect_t;
+
+  tu_rec_t     stim_q[$];
+  expect_t     expect_q[$];
+  bin_step_t   steps[$];
+  bin_window_t win;
+  int          pos;
+  int          bit_pos;
+  logic        stall_now;
+  int          errors;
+  int          checked;
+  int          expected;
+  int          coded;
+  longint      cycle;
+  int          in_gap;
+  int          out_stall;
+  int          bin_stall;
+  string       clip;
+  string       dump;
+  string       root;
+  logic [15:0] rsp_value;
+  int          rsp_count;
+  int          rsp_used;
+  string       rsp_fault;
+
+  function automatic void fail(input string msg);
+    errors++;
+    if (errors <= 20) begin
+      $error("%s", msg);
+    end
+  endfunction
+
+  // bin server: the model's residual steps in order, answered in the request's cycle unless stalled
+  always_comb begin
+    bin_rsp = '0;
+    serve(bin_req, win, 1'b1, rsp_value, rsp_count, rsp_used, rsp_fault);
+    if (rst_n && bin_req.valid && !stall_now) begin
+      bin_rsp.ack         = 1'b1;
+      bin_rsp.value       = rsp_value;
+      bin_rsp.count       = 5'(rsp_count);
+      bin_rsp.bit_pos     = BITPOS_W'(bit_pos + rsp_count);
+      bin_rsp.escaped_pos = OFFSET_W'((bit_pos + rsp_count) / 8);
+    end
+  end
+
+  always @(posedge clk) begin
+    int next_pos;
+    next_pos = pos;
+    if (!rst_n) begin
+      stall_now <= 1'b0;
+    end else begin
+      stall_now <= $urandom_range(99) < bin_stall;
+      if (bin_rsp.ack) begin
+        if (rsp_fault != "") begin
+          $error("request %s ctx %0d count %0d: not the model's %s; model's next step %s", bin_req.op.name(),
+                 bin_req.ctx, bin_req.count, rsp_fault, step_text(steps, pos));
+          $display("TEST FAILED");
+          $finish;
+        end
+        next_pos += rsp_used;
+        bit_pos  <= bit_pos + rsp_count;
+      end
+      pos <= next_pos;
+      win <= window_at(steps, next_pos);
+    end
+  end
+
+  // driver with random gaps
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_valid <= 1'b0;
+    end else if (!cmd_valid || cmd_ready) begin
+      if (stim_q.size() > 0 && $urandom_range(99) >= in_gap) begin
+        cmd       <= stim_q.pop_front();
+        cmd_valid <= 1'b1;
+      end else begin
+        cmd_valid <= 1'b0;
+      end
+    end
+  end
+
+  // monitor
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tu_ready <= 1'b0;
+    end else begin
+      tu_ready <= $urandom_range(99) >= out_stall;
+      if (tu_valid && tu_ready) begin
+        if (expect_q.size() == 0) begin
+          fail($sformatf("unexpected record kind %s beat %0d payload %h", tu.kind.name(), tu.beat_kind, tu.payload));
+        end else begin
+          expect_t want;
+          want = expect_q.pop_front();
+          checked++;
+          if (tu !== want.rec) begin
+            fail($sformatf("%s: got kind %s beat %0d payload %h, want kind %s beat %0d payload %h", want.what,
+                           tu.kind.name(), tu.beat_kind, tu.payload, want.rec.kind.name(), want.rec.beat_kind,
+                           want.rec.payload));
+          end
+        end
+      end
+      if (err_valid) begin
+        fail($sformatf("unexpected error event %s detail %0d bit %0d", err.err_class.name(), err.detail,
+                       err.bit_offset));
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $error("watchdog: %0d records and %0d of %0d residual steps left", expect_q.size(), steps.size() - pos,
+             steps.size());
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  function automatic tu_rec_t rec_of(input rec_kind_e kind, input tu_beat_e beat, input wide_t payload);
+    tu_rec_t r;
+    r.kind      = kind;
+    r.beat_kind = beat;
+    r.payload   = TU_PAYLOAD_W'(payload);
+    return r;
+  endfunction
+
+  function automatic void both(input tu_rec_t r, input string what);
+    expect_t e;
+    stim_q.push_back(r);
+    e.rec  = r;
+    e.what = what;
+    expect_q.push_back(e);
+    expected++;
+  endfunction
+
+  function automatic void out_only(input tu_rec_t r, input string what);
+    expect_t e;
+    e.rec  = r;
+    e.what = what;
+    expect_q.push_back(e);
+    expected++;
+  endfunction
+
+  // the tu stream nv_ctu sends, from tu.txt and the pictures of slices.txt, and nv_resid's expected output
+  function automatic void load();
+    rec_t        slice_recs[$];
+    rec_t        tu_recs[$];
+    bin_step_t   all[$];
+    pic_param_t  pics[$];
+    param_beat_t scaling[$][$];
+    int          p;
+    read_file({dump, "/slices.txt"}, slice_recs);
+    read_file({dump, "/tu.txt"}, tu_recs);
+    read_bins({dump, "/bins.txt"}, all);
+    if (slice_recs.size() == 0 || tu_recs.size() == 0 || all.size() == 0) begin
+      fail($sformatf("a dump of %s is missing or empty", clip));
+      return;
+    end
+    foreach (slice_recs[i]) begin
+      if (slice_recs[i].kind == "pic") begin
+        param_beat_t none[$];
+        pics.push_back(pic_of(slice_recs[i]));
+        scaling.push_back(none);
+      end else if (slice_recs[i].kind == "scaling") begin
+        scaling[scaling.size() - 1].push_back(scaling_beat_of(slice_recs[i]));
+      end
+    end
+    foreach (all[i]) begin
+      if (all[i].resid) begin
+        steps.push_back(all[i]);
+      end
+    end
+
+    p = 0;
+    foreach (tu_recs[i]) begin
+      rec_t  r;
+      string what;
+      r    = tu_recs[i];
+      what = $sformatf("tu.txt line %0d", i + 1);
+      if (r.kind == "pic") begin
+        param_beat_t beats[$];
+        if (p >= pics.size()) begin
+          fail("tu.txt has more pictures than slices.txt");
+          return;
+        end
+        param_beats(pics[p], PIC_PARAM_BEATS, beats);
+        foreach (beats[k]) both(rec_of(K_PIC, TU_HEADER, wide_t'(beats[k])), {what, " K_PIC beat"});
+        for (int k = 0; k < scaling[p].size(); k++) begin
+          both(rec_of(K_AUX, TU_HEADER, wide_t'(scaling[p][k])), {what, " scaling"});
+        end
+        p++;
+      end else if (r.kind == "ctu") begin
+        both(rec_of(K_CTU, TU_HEADER, wide_t'(ctu_of(r))), what);
+      end else if (r.kind == "ctu_end") begin
+        both(rec_of(K_CTU_END, TU_HEADER, '0), what);
+      end else if (r.kind == "pic_end") begin
+        both(rec_of(K_PIC_END, TU_HEADER, '0), what);
+      end else if (r.kind == "tu") begin
+        tu_header_t h;
+        h = tu_header_of(r);
+        stim_q.push_back(rec_of(K_DATA, TU_HEADER, wide_t'(tu_cmd_only(h))));
+        out_only(rec_of(K_DATA, TU_HEADER, wide_t'(h)), what);
+        if (h.cmd.cbf || h.cmd.pcm) begin
+          coded++;
+        end
+      end else if (r.kind == "coeff") begin
+        out_only(rec_of(K_DATA, TU_COEFF, wide_t'(tu_coeff_of(r))), what);
+      end else if (r.kind == "pcm") begin
+        out_only(rec_of(K_DATA, TU_PCM, wide_t'(tu_pcm_of(r))), what);
+      end else begin
+        fail($sformatf("%s: unknown record %s", what, r.kind));
+      end
+    end
+  endfunction
+
+  task automatic run_to_end();
+    int idle;
+    idle = 0;
+    while (idle < 400) begin
+      @(posedge clk);
+      if (stim_q.size() == 0 && expect_q.size() == 0 && !busy) begin
+        idle++;
+      end else begin
+        idle = 0;
+      end
+    end
+  endtask
+
+  // +clip=FILE, +dump=DIR, +root=DIR (the repository from the simulator's folder); +gap, +stall and +bin_stall set
+  // the input gaps, output stalls and bin stalls in percent
+  initial begin
+    errors    = 0;
+    checked   = 0;
+    expected  = 0;
+    coded     = 0;
+    cycle     = 0;
+    pos       = 0;
+    bit_pos   = 0;
+    in_gap    = 20;
+    out_stall = 20;
+    bin_stall = 10;
+    rst_n     = 1'b0;
+    root      = "../..";
+    dump      = "model_dump";
+    void'($value$plusargs("root=%s", root));
+    void'($value$plusargs("dump=%s", dump));
+    void'($value$plusargs("gap=%d", in_gap));
+    void'($value$plusargs("stall=%d", out_stall));
+    void'($value$plusargs("bin_stall=%d", bin_stall));
+    if (!$value$plusargs("clip=%s", clip)) begin
+      fail("no +clip");
+    end else if (run_model(root, clip, dump)) begin
+      load();
+      win = window_at(steps, 0);
+    end else begin
+      errors++;
+    end
+    $display("%s: %0d input records, %0d coded blocks, %0d residual bin steps, %0d records expected", clip,
+             stim_q.size(), coded, steps.size(), expected);
+
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    if (errors == 0 && dump_faults == 0) begin
+      run_to_end();
+    end
+
+    if (pos != steps.size()) begin
+      fail($sformatf("%0d of the model's %0d residual bin steps were never requested, next %s", steps.size() - pos,
+                     steps.size(), step_text(steps, pos)));
+    end
+    if (expect_q.size() != 0) begin
+      fail($sformatf("%0d expected records never came, next %s", expect_q.size(), expect_q[0].what));
+    end
+    errors += dump_faults;
+    $display("checked %0d records, %0d residual bin steps, %0d cycles", checked, pos, cycle);
+    if (errors == 0 && checked > 0 && checked == expected) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule
