@@ -237,6 +237,8 @@ Where the record layouts leave a choice, nv_ctu decides as follows.
      - skipped coding units and rqt_root_cbf 0 send no TU_HEADER and no PRED_TU
    * - ``pred_cu_t.luma_mode_1`` to ``_3``
      - DC unless the coding unit is NxN intra
+   * - ``pred_cu_t.chroma_mode``
+     - IntraPredModeC of an intra coding unit, DC for inter, skipped and PCM coding units
    * - ``pred_cu_t.pred_mode``
      - PRED_SKIP, PRED_INTER, PRED_INTRA or PRED_PCM
    * - ``cu_pu_t.inter_dir``
@@ -371,6 +373,23 @@ the testbench for split and skip contexts and the most probable modes):
        contexts from the line at every column) and above-right availability at the last column
    * - ``*_bp``
      - the same with random output backpressure, bin stalls, longer busy periods and a random start state
+
+The clip tests (``clip_*`` in ``make test-ctu``, every clip of ``dv/tests/cases`` in ``make test-ctu-clips``) take
+their stimulus and expected values from the reference model's dumps. The slice stream is built from
+``slices.txt``, and the bin server replays ``bins.txt`` in order. Each request must match the model's next step
+in operation, context index, bypass count, raw width and initialization values, and is answered with the model's
+bins. Context store and load requests and ``BIN_FINISH`` have no step of their own. The residual steps (a regular
+bin of a residual context, PCM reads, and the bypass bins after them) are taken by a stand-in for nv_resid, which
+raises ``i_resid_busy`` from the first coded TU header after a request until a CTU-level step is next. Escaped
+positions are made up from the entry points, so that every substream ends on its entry point. The cu, pred, lf
+and tu streams are compared record by record with ``cu.txt``, ``pred.txt``, ``lf.txt`` and the headers of
+``tu.txt`` (with ``transform_skip`` and ``num_groups`` zero), with the K_PIC, K_SLICE and K_AUX beats expected as
+sent. Concealment queries, progress pulses and the absence of error events are checked as well. The clips are
+clean, so concealment, aborts and errors stay with the directed tests. All 72 clips pass ``make test-ctu-clips``.
+
+Two departures of the model's dumps are taken care of in the testbench. ``pred.txt`` holds 0 as the chroma mode
+of a coding unit that is not intra, and the testbench expects DC as above. ``slices.txt`` writes ``width_ctbs`` in
+8 bits, so the testbench takes the count from the width.
 
 Not tested: tile rows, 10-bit SAO offsets, the CTU_BITS limit, RBSP_LEFTOVER from ``BIN_FINISH``, a kill between
 segments, pictures of several slices with tiles and WPP together, and the bins-per-cycle figure, which needs the

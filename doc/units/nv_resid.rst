@@ -302,12 +302,20 @@ drawn blocks. Every output record is compared in full, with random backpressure 
    * - ``random_state``
      - ``mixed`` from a random initial state of every register of nv_resid
 
+The clip tests (``clip_*`` in ``make test-resid``, every clip of ``dv/tests/cases`` in ``make test-resid-clips``)
+play nv_ctu from the reference model's dumps instead. The input is the tu stream of ``tu.txt`` with each header as
+nv_ctu sends it (``transform_skip`` and ``num_groups`` zero) and the K_PIC and scaling beats of ``slices.txt``. The
+bin server replays the residual steps of ``bins.txt`` in order: the regular bins of residual contexts, the PCM
+reads and the bypass bins that follow them. Each request must match the next step in operation, context index,
+bypass count and raw width. Every output record is compared in full with ``tu.txt``, with random input gaps,
+output stalls and bin stalls, and no error event may occur.
+
 Status
 ~~~~~~
 
 Built: the whole residual_coding syntax of Main and Main 10, sign data hiding, transform skip, PCM samples, the
-tu stream records and the error reports. All tests listed above pass. The block traces of the reference model are
-not yet run, because the model does not dump them yet. ``num_groups`` saturates at 31 until ``tu_header_t`` has a
+tu stream records and the error reports. All tests listed above pass, and so do the 72 clips of
+``make test-resid-clips``. ``num_groups`` saturates at 31 until ``tu_header_t`` has a
 wider field. The range extensions (extended precision, persistent Rice adaptation, RDPCM, cross-component
 prediction and CABAC bypass alignment) are not built, because Main and Main 10 have none of them. Line and branch
 coverage has not been measured.
