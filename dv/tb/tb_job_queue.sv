@@ -60,6 +60,7 @@ module tb_job_queue #(
   bit              refs_from_model = 1'b0;
   string           damage = "";
   int              damage_unit = -1;
+  string           job_order = "";
 
   int unsigned     errors = 0;
   longint unsigned total_ctus = 0;
@@ -86,6 +87,8 @@ module tb_job_queue #(
     void'($value$plusargs("model=%s", model_dir));
     if ($test$plusargs("refs_model")) refs_from_model = 1'b1;
     void'($value$plusargs("damage_unit=%d", damage_unit));
+    // one hex digit a job, the position of its clip in the clip list; the rest round robin
+    void'($value$plusargs("order=%s", job_order));
   end
 
   function automatic void fail(input string text);
@@ -919,6 +922,13 @@ module tb_job_queue #(
         if (!interleave) begin
           pick = 0;
           while (clip_next_unit[clips[pick]] >= au_first[clips[pick]].size()) pick++;
+        end else if (job_order.len() > 0) begin
+          pick = job_order.substr(0, 0).atohex();
+          job_order = job_order.substr(1, job_order.len() - 1);
+          if (pick >= clips.size() || !ready_to_submit(clips, pick)) begin
+            fail($sformatf("+order names clip %0d, which has no access unit to commit", pick));
+            return;
+          end
         end else begin
           while (!ready_to_submit(clips, pick % clips.size())) pick++;
           pick = pick % clips.size();
