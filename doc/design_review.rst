@@ -227,8 +227,8 @@ requirements and the changed plan.
        drops those lines and acknowledges, and nv_hdr hands the number out again only after that.
      - nv_inter suite release_reuse (a released number reused by another picture while its lines are cached:
        no stale hit); nv_hdr suite numbers_reused and numbers_new_sequence (a number is reused only after its
-       acknowledgement). A top-level test with two streams that reuse a number while its lines are cached is
-       not built.
+       acknowledgement); top-level test pic_number_reuse (two streams, a number released by one stream's
+       picture taken by the other stream's next picture, both equal to ffmpeg).
    * - 16
      - A tile read answered with SLVERR stays cached as zeros, and later pictures hit it with no record and no
        damaged flag.

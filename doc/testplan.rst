@@ -320,6 +320,13 @@ use the small build (4 streams, 1920x1088, 8 bits).
    * - same_tag
      - ``b8_wpp_ctu16`` with tag 0 on every job (``+same_tag``): a reference is taken as in flight by its queue
        slot, so the clip decodes equal to ffmpeg
+   * - pic_number_reuse
+     - ``b10_hier_72x40`` on stream 0 and ``p10_72x40`` on stream 1, both 72x40, with nv_hdr built with 10
+       picture numbers (``tb_nv_vdec_reuse``). Jobs go in the order 0 0 0 1 0 1 0 1 ... (``+order``), so from
+       the thirteenth picture on the free queue is empty at each picture start: stream 1's POC 4 drops its
+       POC 0 and stream 0's next picture takes that number, and twice more the other way round. Both streams
+       must equal ffmpeg, and a checker on the mv stream fails the test unless a number released by one
+       stream's picture is taken by the other stream's next picture start
 
 Damage campaign
 ---------------

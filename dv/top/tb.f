@@ -5,3 +5,4 @@
 ../tb/tb_job_queue.sv
 ../tb/tb_nv_vdec.sv
 ../tb/tb_front_end_check.sv
+../top/tb_nv_vdec_reuse.sv
