@@ -414,13 +414,66 @@ package tb_model_pkg;
                      steps[pos].field_b, steps[pos].resid ? "residual" : "CTU level");
   endfunction
 
-  // the model's dumps of a clip into dir; root is the repository as seen from the simulator's folder
-  function automatic bit run_model(input string root, input string clip, input string dir);
-    if ($system($sformatf("%s/dv/mvd/model_dump.sh %s %s", root, clip, dir)) != 0) begin
+  // the model's dumps of a clip into dir; root is the repository as seen from the simulator's folder. A damaged
+  // clip may end the model with errors found.
+  function automatic bit run_model(input string root, input string clip, input string dir, input bit damaged = 1'b0);
+    if ($system($sformatf("%s/dv/mvd/model_dump.sh %s %s %s", root, clip, dir, damaged ? "damaged" : "")) != 0) begin
       $error("the reference model did not run on %s", clip);
       return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  // the clip of +clip, damaged first when +damage=MODE:UNIT is given (dv/top/damage_clip.py into dump.hevc), and
+  // the model's dumps of it; model_clip is the stream the unit is to see
+  function automatic bit prepare_clip(input string root, input string dump, output string clip,
+                                      output string model_clip);
+    string damage;
+    clip       = "";
+    model_clip = "";
+    if (!$value$plusargs("clip=%s", clip)) begin
+      $error("no +clip");
+      return 1'b0;
+    end
+    model_clip = clip;
+    if ($value$plusargs("damage=%s", damage)) begin
+      int colon;
+      colon = -1;
+      for (int i = 0; i < damage.len(); i++) begin
+        if (damage[i] == ":") begin
+          colon = i;
+        end
+      end
+      model_clip = {dump, ".hevc"};
+      if (colon < 0 || $system($sformatf("python3 %s/dv/top/damage_clip.py %s %s %s %s", root, clip, model_clip,
+                                         damage.substr(0, colon - 1), damage.substr(colon + 1, damage.len() - 1))) != 0) begin
+        $error("no damaged copy of %s made with %s", clip, damage);
+        return 1'b0;
+      end
+    end
+    return run_model(root, model_clip, dump, model_clip != clip);
+  endfunction
+
+  // framing records of the stream dumps
+  function automatic logic is_frame(input string kind);
+    return kind == "ctu" || kind == "ctu_end" || kind == "abort" || kind == "pic_end";
+  endfunction
+
+  function automatic rec_kind_e frame_kind(input string kind);
+    case (kind)
+      "ctu":     return K_CTU;
+      "ctu_end": return K_CTU_END;
+      "abort":   return K_ABORT;
+      default:   return K_PIC_END;
+    endcase
+  endfunction
+
+  // ctu_info_t of a K_CTU, or the POC that the dumps write with the other framing records
+  function automatic wide_t frame_payload(input rec_t r);
+    if (r.kind == "ctu") begin
+      return wide_t'(ctu_of(r));
+    end
+    return pack_wide(r, '{32}, 32, r.kind);
   endfunction
 
 endpackage
