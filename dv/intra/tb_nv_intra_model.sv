@@ -1,12 +1,9 @@
 module tb_nv_intra_model;
   import nv_pkg::*;
   import tb_dump_pkg::*;
+  import tb_model_pkg::*;
 
   localparam longint WATCHDOG_CYCLES = 20_000_000;
-  localparam int unsigned WIDE_W = 512;
-
-  typedef logic [WIDE_W-1:0] wide_t;
-
   logic       clk;
   logic       rst_n;
   logic       pred_valid;
@@ -63,7 +60,6 @@ module tb_nv_intra_model;
   int         stall;
   string      clip;
   string      dump;
-  string      damage;
   string      model_clip;
   int         reset_at;
 
@@ -148,49 +144,6 @@ module tb_nv_intra_model;
       end
     end
   end
-
-  // fields of a dump record packed most significant first; the widths must add up to the RTL struct
-  function automatic wide_t pack_wide(input rec_t r, input int widths[$], input int total, input string what);
-    wide_t v;
-    int sum;
-    v   = '0;
-    sum = 0;
-    if (r.values.size() != widths.size()) begin
-      $error("%s record with %0d fields, %0d expected", what, r.values.size(), widths.size());
-      errors++;
-      return '0;
-    end
-    for (int i = 0; i < widths.size(); i++) begin
-      v = (v << widths[i]) | (wide_t'(r.values[i]) & ((wide_t'(1) << widths[i]) - 1));
-      sum += widths[i];
-    end
-    if (sum != total) begin
-      $error("%s record of %0d bits, the RTL struct has %0d", what, sum, total);
-      errors++;
-    end
-    return v;
-  endfunction
-
-  function automatic logic is_frame(input string kind);
-    return kind == "ctu" || kind == "ctu_end" || kind == "abort" || kind == "pic_end";
-  endfunction
-
-  function automatic rec_kind_e frame_kind(input string kind);
-    case (kind)
-      "ctu":     return K_CTU;
-      "ctu_end": return K_CTU_END;
-      "abort":   return K_ABORT;
-      default:   return K_PIC_END;
-    endcase
-  endfunction
-
-  function automatic wide_t frame_payload(input rec_t r);
-    if (r.kind == "ctu") begin
-      return pack_wide(r, '{JOB_W, CTB_X_W, CTB_Y_W, CTB_ADDR_W, CTB_ADDR_W, CTB_ADDR_W, 9, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1,
-                            1}, $bits(ctu_info_t), "ctu");
-    end
-    return pack_wide(r, '{32}, 32, r.kind);
-  endfunction
 
   function automatic void push_pred(rec_kind_e kind, pred_beat_e beat_kind, wide_t payload);
     pred_rec_t rec;
@@ -500,34 +453,12 @@ module tb_nv_intra_model;
     stall    = 20;
     reset_at = 0;
     rst_n    = 1'b0;
-    if (!$value$plusargs("clip=%s", clip)) begin
-      $error("no +clip");
-      errors++;
-    end
     dump = "model_dump";
     void'($value$plusargs("dump=%s", dump));
     void'($value$plusargs("gap=%d", gap));
     void'($value$plusargs("stall=%d", stall));
     void'($value$plusargs("reset_at=%d", reset_at));
-    model_clip = clip;
-    if (errors == 0 && $value$plusargs("damage=%s", damage)) begin
-      int colon;
-      colon = -1;
-      for (int i = 0; i < damage.len(); i++) begin
-        if (damage[i] == ":") begin
-          colon = i;
-        end
-      end
-      model_clip = {dump, ".hevc"};
-      if (colon < 0 || $system($sformatf("python3 ../../dv/top/damage_clip.py %s %s %s %s", clip, model_clip,
-                                         damage.substr(0, colon - 1), damage.substr(colon + 1, damage.len() - 1))) != 0) begin
-        $error("no damaged copy of %s made with %s", clip, damage);
-        errors++;
-      end
-    end
-    if (errors == 0 && $system($sformatf("../../dv/mvd/model_dump.sh %s %s %s", model_clip, dump,
-                                         model_clip == clip ? "" : "damaged")) != 0) begin
-      $error("the reference model did not run on %s", model_clip);
+    if (!prepare_clip("../..", dump, clip, model_clip)) begin
       errors++;
     end
     if (errors == 0) begin
@@ -556,6 +487,7 @@ module tb_nv_intra_model;
       $error("%0d expected records never came", expect_q.size());
       errors++;
     end
+    errors += dump_faults;
     $display("checked %0d records", checked);
     if (errors == 0 && checked > 0 && checked == expected) begin
       $display("TEST PASSED");
