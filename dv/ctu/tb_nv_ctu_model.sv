@@ -89,6 +89,7 @@ module tb_nv_ctu_model;
   expect_t        exp_lf[$];
   expect_t        exp_tu[$];
   conceal_query_t exp_query[$];
+  ctu_progress_t  exp_progress[$];
   slice_rec_t     slice_q[$];
   bin_step_t      steps[$];
   int             segment_entries[$][$];
@@ -305,7 +306,18 @@ module tb_nv_ctu_model;
                        err.ctb_addr, err.bit_offset));
       end
       if (progress_valid) begin
+        ctu_progress_t want;
         progress_seen++;
+        if (exp_progress.size() == 0) begin
+          fail($sformatf("unexpected progress pulse %p", progress));
+        end else begin
+          want = exp_progress.pop_front();
+          // the picture-end pulse names no CTU
+          if (progress.pic_end != want.pic_end || progress.job != want.job || progress.concealed != want.concealed ||
+              (!want.pic_end && progress.addr_ts != want.addr_ts)) begin
+            fail($sformatf("progress pulse %0d: got %p, want %p", progress_seen, progress, want));
+          end
+        end
       end
     end
   end
@@ -482,9 +494,15 @@ module tb_nv_ctu_model;
       end else begin
         fail($sformatf("%s: unknown record %s", what, r.kind));
       end
-      if (r.kind == "ctu" && name == "cu") begin
-        progress_expected++;
-      end else if (r.kind == "pic_end" && name == "cu") begin
+      if (name == "cu" && (r.kind == "ctu" || r.kind == "pic_end")) begin
+        ctu_progress_t pulse;
+        pulse         = '0;
+        pulse.pic_end = r.kind == "pic_end";
+        if (r.kind == "ctu") begin
+          pulse.addr_ts   = ctu_of(r).addr_ts;
+          pulse.concealed = ctu_of(r).concealed;
+        end
+        exp_progress.push_back(pulse);
         progress_expected++;
       end
     end
