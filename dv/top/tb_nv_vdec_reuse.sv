@@ -1,5 +1,4 @@
-// picture numbers of the K_PIC records on the mv stream: which stream held a number last, and how soon after its
-// release another stream's picture takes it
+// picture numbers taken and released, from the K_PIC records of the mv stream
 module tb_pic_number_check #(
   parameter int unsigned MAX_GAP = 1
 ) (
