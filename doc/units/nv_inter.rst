@@ -140,7 +140,7 @@ stage       work
 =========== ====================================================================================================
 0           clamped row and first column, the tiles and lines of the row, readiness, RAM addresses, the byte
             offset of each of 16 samples in the two tiles
-1           RAM read; pick 16 samples (P010 words shifted down by 6)
+1           RAM read; pick 16 samples (P010 words shifted down by 16 - BitDepth of the plane)
 2           horizontal products, 8 lanes by 8 taps (4 for chroma)
 3           horizontal sums and the shift by BitDepth - 8; the sample itself at an integer position
 4           vertical window of 8 rows and vertical products

@@ -80,7 +80,7 @@ module tb_nv_inter_model;
 
   // a planar picture of the model's dump goes to memory as its tiled copy
   function automatic int load_tiled(input string path, input int slot, input int width, input int height,
-                                    input int wide);
+                                    input int wide, input int bd_luma, input int bd_chroma);
     int fd;
     int pitch;
     pitch = ref_pitch(width, wide);
@@ -105,8 +105,9 @@ module tb_nv_inter_model;
           b    = c == 0 ? x : 2 * x + c - 1;
           base = c == 0 ? slot_base(slot) : chroma_base(slot, width, height, wide);
           if (wide != 0) begin
-            mem[tile_addr(base, pitch, y, 2 * b)]     = 8'(v << 6);
-            mem[tile_addr(base, pitch, y, 2 * b + 1)] = 8'(v >> 2);
+            v = v << (16 - (c == 0 ? bd_luma : bd_chroma));
+            mem[tile_addr(base, pitch, y, 2 * b)]     = 8'(v);
+            mem[tile_addr(base, pitch, y, 2 * b + 1)] = 8'(v >> 8);
           end else begin
             mem[tile_addr(base, pitch, y, b)] = 8'(v);
           end
@@ -234,7 +235,8 @@ module tb_nv_inter_model;
       string path;
       if (poc_index.exists(pics[p].slot_poc[s])) begin
         path = $sformatf("%s/sao_%04d.yuv", dump, pics[poc_index[pics[p].slot_poc[s]]].decode_index);
-        if (load_tiled(path, s, pics[p].width, pics[p].height, pics[p].wide) != 0) begin
+        if (load_tiled(path, s, pics[p].width, pics[p].height, pics[p].wide, pics[p].bd_luma,
+                       pics[p].bd_chroma) != 0) begin
           $error("cannot read %s", path);
         end
       end

@@ -148,7 +148,7 @@ module nv_inter_filter
       if (s1_r.grey) begin
         sample_nxt[k] = SAMPLE_W'(1) << (s1_r.bit_depth - 1'b1);
       end else if (s1_r.bytes2) begin
-        sample_nxt[k] = SAMPLE_W'(word >> 6);
+        sample_nxt[k] = SAMPLE_W'(word >> (5'd16 - 5'(s1_r.bit_depth)));
       end else begin
         sample_nxt[k] = SAMPLE_W'(word[7:0]);
       end
