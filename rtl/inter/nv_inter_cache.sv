@@ -240,29 +240,44 @@ module nv_inter_cache
   assign line = {set, hit ? hit_way : victim_way};
 
   // lines a block can need in one set and in all, from its footprints
-  logic [3:0]           need_set_r [BLOCK_SLOTS];
+  logic [3:0]           need_set_r [BLOCK_SLOTS][SETS];
   logic [5:0]           need_total_r [BLOCK_SLOTS];
-  logic [3:0]           need_set_nxt;
+  logic [3:0]           need_set_nxt [SETS];
   logic [5:0]           need_total_nxt;
-  logic [3:0]           older_set_max;
+  logic [3:0]           older_set_max [SETS];
   logic [5:0]           older_total_max;
-  logic [WAY_W:0]       set_cap_r;
+  logic [WAY_W:0]       set_cap_r [SETS];
   logic [LINE_W:0]      total_cap_r;
 
+  // a footprint of n tile columns from tx0 has (n + 1) / 2 of them with the parity of tx0 and n / 2 with the
+  // other, and the same for rows, so each set's need is a product of two such counts
   always_comb begin
     need_total_nxt = '0;
-    need_set_nxt   = '0;
+    for (int k = 0; k < SETS; k++) begin
+      need_set_nxt[k] = '0;
+    end
     for (int p = 0; p < 2; p++) begin
-      logic [3:0] plane_set;
-      plane_set = '0;
       for (int l = 0; l < 2; l++) begin
-        if (fp_r[cur_r][l][p].used) begin
-          plane_set      += 4'(3'(fp_r[cur_r][l][p].cols[1] + 1'b1) * 3'(fp_r[cur_r][l][p].rows[1] + 1'b1));
-          need_total_nxt += 6'(3'(fp_r[cur_r][l][p].cols + 1'b1) * 3'(fp_r[cur_r][l][p].rows + 1'b1));
+        /* verilator lint_off UNUSEDSIGNAL */
+        footprint_t fp;
+        /* verilator lint_on UNUSEDSIGNAL */
+        logic [2:0] cols_n;
+        logic [2:0] rows_n;
+        fp     = fp_r[cur_r][l][p];
+        cols_n = 3'(fp.cols) + 3'd1;
+        rows_n = 3'(fp.rows) + 3'd1;
+        if (fp.used) begin
+          need_total_nxt += 6'(cols_n * rows_n);
+          for (int r = 0; r < 2; r++) begin
+            for (int c = 0; c < 2; c++) begin
+              logic [1:0] in_cols;
+              logic [1:0] in_rows;
+              in_cols = 1'(c) == fp.tx0[0] ? 2'((cols_n + 3'd1) >> 1) : 2'(cols_n >> 1);
+              in_rows = 1'(r) == fp.ty0[0] ? 2'((rows_n + 3'd1) >> 1) : 2'(rows_n >> 1);
+              need_set_nxt[{1'(p), 1'(r), 1'(c)}] += 4'(in_cols) * 4'(in_rows);
+            end
+          end
         end
-      end
-      if (plane_set > need_set_nxt) begin
-        need_set_nxt = plane_set;
       end
     end
   end
@@ -270,12 +285,16 @@ module nv_inter_cache
   // a young block leaves room in every set for the largest need of the blocks ahead of it, because any of them
   // becomes the oldest before it and then looks up without waiting for the caps
   always_comb begin
-    older_set_max   = '0;
     older_total_max = '0;
+    for (int s = 0; s < SETS; s++) begin
+      older_set_max[s] = '0;
+    end
     for (int k = 0; k < BLOCK_SLOTS; k++) begin
       if (slot_valid_r[k] && SLOT_IDX_W'(k) != cur_r) begin
-        if (need_set_r[k] > older_set_max) begin
-          older_set_max = need_set_r[k];
+        for (int s = 0; s < SETS; s++) begin
+          if (need_set_r[k][s] > older_set_max[s]) begin
+            older_set_max[s] = need_set_r[k][s];
+          end
         end
         if (need_total_r[k] > older_total_max) begin
           older_total_max = need_total_r[k];
@@ -286,17 +305,20 @@ module nv_inter_cache
 
   always_ff @(posedge i_clk) begin
     if (state_r == L_IDLE && i_block_valid && o_block_ready) begin
-      need_set_r[head_r]   <= 4'(SET_FOOTPRINT);
+      for (int k = 0; k < SETS; k++) begin
+        need_set_r[head_r][k] <= 4'(SET_FOOTPRINT);
+      end
       need_total_r[head_r] <= 6'(FOOTPRINT_MAX);
     end
     if (state_r == L_PRODUCT) begin
       need_set_r[cur_r]   <= need_set_nxt;
       need_total_r[cur_r] <= need_total_nxt;
     end
-    if (state_r == L_START) begin
-      set_cap_r   <= (WAY_W + 1)'(WAYS) - (WAY_W + 1)'(older_set_max);
-      total_cap_r <= (LINE_W + 1)'(LINES) - (LINE_W + 1)'(older_total_max);
+    // blocks only leave the table during a walk, so a cap a cycle old is never above the true one
+    for (int k = 0; k < SETS; k++) begin
+      set_cap_r[k] <= (WAY_W + 1)'(WAYS) - (WAY_W + 1)'(older_set_max[k]);
     end
+    total_cap_r <= (LINE_W + 1)'(LINES) - (LINE_W + 1)'(older_total_max);
   end
 
   // young lines per set are registered, so the lookup adds the line it took in the last cycle
@@ -320,7 +342,7 @@ module nv_inter_cache
   assign young_set_now   = young_set_r[set] + (WAY_W + 1)'(took_young_r && took_set_r == set);
   assign young_total_now = young_total_r + (LINE_W + 1)'(took_young_r);
   assign new_young       = cur_young && (!hit || !young_line[line]);
-  assign cap_stall       = new_young && (young_total_now >= total_cap_r || young_set_now >= set_cap_r);
+  assign cap_stall       = new_young && (young_total_now >= total_cap_r || young_set_now >= set_cap_r[set]);
   assign tile_done       = state_r == L_TILE && !cap_stall && (hit || (victim_found && miss_ready));
   assign miss_push       = tile_done && !hit;
   assign tile_last       = tile_col_r == cur_fp.cols && tile_row_r == cur_fp.rows;
@@ -900,14 +922,17 @@ module nv_inter_cache
 
   property p_need_bound;
     @(posedge i_clk) disable iff (!i_rst_n) state_r == L_PRODUCT |->
-      (need_total_nxt <= 6'(FOOTPRINT_MAX) && need_set_nxt <= 4'(SET_FOOTPRINT));
+      (need_total_nxt <= 6'(FOOTPRINT_MAX) && need_set_nxt[0] <= 4'(SET_FOOTPRINT) && need_set_nxt[1] <= 4'(SET_FOOTPRINT)
+       && need_set_nxt[2] <= 4'(SET_FOOTPRINT) && need_set_nxt[3] <= 4'(SET_FOOTPRINT)
+       && need_set_nxt[4] <= 4'(SET_FOOTPRINT) && need_set_nxt[5] <= 4'(SET_FOOTPRINT)
+       && need_set_nxt[6] <= 4'(SET_FOOTPRINT) && need_set_nxt[7] <= 4'(SET_FOOTPRINT));
   endproperty
   assert property (p_need_bound);
 
   for (genvar s = 0; s < SETS; s++) begin : g_set_cap
     property p_young_set_cap;
       @(posedge i_clk) disable iff (!i_rst_n) slot_valid_r[tail_r] |->
-        $countones(young_line[s * WAYS +: WAYS]) <= WAYS - int'(need_set_r[tail_r]);
+        $countones(young_line[s * WAYS +: WAYS]) <= WAYS - int'(need_set_r[tail_r][s]);
     endproperty
     assert property (p_young_set_cap);
   end
