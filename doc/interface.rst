@@ -186,6 +186,19 @@ Each write is checked against the buffers of the job it belongs to: its luma, ch
 on a descriptor or parameter-set read ends the job's bitstream there. On bitstream data, reference or motion
 field reads the data is used as zeros and the job continues.
 
+A read burst answered with SLVERR or DECERR is recorded by one unit only, the one that knows the job and the
+position the error affects:
+
+================================= ======== ===================================================================
+reads                             source   record
+================================= ======== ===================================================================
+descriptors and bitstream data    nv_bsdma one per failing read, at its byte offset in the job (detail 1 or 2)
+reference samples                 nv_inter one per picture waiting on the failing tile, at its CTU
+parameter-set store, motion field nv_axi   one per failing burst
+================================= ======== ===================================================================
+
+Failing writes and dropped write bursts are recorded by nv_axi.
+
 Requests that meet
 ------------------
 

@@ -103,8 +103,10 @@ register). The five data outputs share one register, because at most one beat ar
 valid of the owning port is raised. ``sub_id`` carries the reference ID minus 8 on the ref port and is 0 on the
 others.
 
-A SLVERR or DECERR response marks the beat with ``error`` and its data is replaced by zero. The first failing beat
-of a burst raises one BUS event for the burst.
+A SLVERR or DECERR response marks the beat with ``error`` and its data is replaced by zero. On the ps and mf ports
+the first failing beat of a burst raises one BUS event for the burst. Failing bursts of the bs, desc and ref
+ports raise no event here, because nv_bsdma and nv_inter record them (see the AXI4 master rules of the interface
+specification).
 
 Write path
 ~~~~~~~~~~
@@ -248,7 +250,9 @@ backpressure on AR, AW, W and R and B timing:
      - the same with 60 % backpressure
    * - errors
      - SLVERR and DECERR pages on reads and writes: error beats zeroed and flagged, responses, one BUS event per
-       failing or dropped burst with its job, port and kind
+       failing ps or mf read, failing write or dropped burst with its job, port and kind, and none for failing
+       bs, desc and ref reads; the test fails unless the bs, desc and ref ports, and the ps and mf ports
+       together, met at least one error
    * - bounds
      - 40 % of bursts aimed outside the job windows: strobes cleared, memory outside the windows untouched
    * - ref_edges

@@ -221,7 +221,8 @@ Errors
 ~~~~~~
 
 Every record has class BUS, is raised by the ring path only and carries the job slot. The slice and CTU
-addresses and the bit offset are zero.
+addresses and the bit offset are zero. nv_axi raises no record for the unit's reads, so each failing read is
+recorded once.
 
 ====== ===================== ==================================================================================
 detail name                  nal_offset and meaning
@@ -325,7 +326,7 @@ large_nal       NAL units up to 9 KB, larger than a ring
 epb_split       buffer boundaries forced inside every 00 00 03 03 of the escaped stream, cabac_zero_words
 desc_error      error response on a descriptor of every other job
 desc_limit      a descriptor that links to itself, ends after 64 buffers with a limit record
-data_error      an error beat inside a buffer of every other job, data as zeros and one record per read
+data_error      an error beat inside a buffer of every other job, data as zeros and exactly one record for it
 kill            a long job killed while on the header port, and a job killed 0 to 3 cycles after it is taken
 rate            one 16 KB NAL unit read at 32 bits a cycle; fails below 3.5 RBSP bytes a cycle
 reset           reset in mid-traffic, outputs checked during reset, then a fresh set of jobs

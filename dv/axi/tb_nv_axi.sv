@@ -208,6 +208,7 @@ module tb_nv_axi;
   int unsigned reads_issued[RD_PORTS];
   int unsigned beats_checked;
   int unsigned read_error_bursts;
+  int unsigned port_error_bursts[RD_PORTS];
 
   typedef struct {
     logic [1:0] kind;
@@ -245,13 +246,17 @@ module tb_nv_axi;
       any_error |= b.error;
       expect_q[p*8+int'(r.sub_id)].push_back(b);
     end
+    // bitstream, descriptor and reference errors are recorded by their requesters, so none may come from here
     if (any_error) begin
-      event_t e;
-      e.kind = 2'd0;
-      e.port = 3'(p);
-      e.job  = r.job;
-      event_q.push_back(e);
+      if (p == 2 || p == 3) begin
+        event_t e;
+        e.kind = 2'd0;
+        e.port = 3'(p);
+        e.job  = r.job;
+        event_q.push_back(e);
+      end
       read_error_bursts++;
+      port_error_bursts[p]++;
     end
   endtask
 
@@ -830,6 +835,14 @@ module tb_nv_axi;
     end
     match_events();
     if (event_q.size() != 0) fail($sformatf("%0d BUS events never raised", event_q.size()));
+    // the ports whose events are left to their requesters, and those that keep theirs, must each have met errors
+    if (error_rate != 0) begin
+      foreach (port_error_bursts[p]) begin
+        if ((p == 0 || p == 1 || p == 4) && port_error_bursts[p] == 0)
+          fail($sformatf("read port %0d: no burst met an error", p));
+      end
+      if (port_error_bursts[2] + port_error_bursts[3] == 0) fail("no ps or mf burst met an error");
+    end
     foreach (expected_mem[a]) begin
       if (!slave_mem.exists(a) || slave_mem[a] !== expected_mem[a]) begin
         fail($sformatf("memory byte %010h differs", a));

@@ -643,7 +643,8 @@ module tb_nv_bsdma;
       if (found_desc != int'(jobs[i].expect_desc_error || jobs[i].expect_desc_limit)) begin
         fail($sformatf("job %0d: %0d descriptor error records", i, found_desc));
       end
-      if ((found_data != 0) != jobs[i].expect_data_error) begin
+      // one errored beat per job lies in exactly one read, and nv_axi leaves its record to this unit
+      if (found_data != int'(jobs[i].expect_data_error)) begin
         fail($sformatf("job %0d: %0d data error records", i, found_data));
       end
     end

@@ -325,14 +325,18 @@ module nv_axi_rd #(
   assign o_data_valid = data_valid_r;
   assign o_data       = data_r;
 
-  // one bus error event per failing burst
+  // one bus error event per failing burst, for the ports whose requester records none itself
   logic [15:0] err_seen_r;
   logic [15:0] err_seen_nxt;
+  logic err_recorded;
   logic err_raise;
   logic err_valid_r;
   err_event_t err_r;
 
-  assign err_raise = r_valid_r && r_error && !err_seen_r[r_class];
+  // nv_bsdma records bitstream and descriptor errors with their job offset, and nv_inter records reference
+  // errors for every picture waiting on the tile, so a record here would be a second one
+  assign err_recorded = r_port[RD_PORT_PS] || r_port[RD_PORT_MF];
+  assign err_raise    = r_valid_r && r_error && err_recorded && !err_seen_r[r_class];
 
   always_comb begin
     err_seen_nxt = err_seen_r;
