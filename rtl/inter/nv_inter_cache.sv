@@ -192,7 +192,6 @@ module nv_inter_cache
   logic                 victim_found;
   logic [WAY_W-1:0]     victim_way;
   logic [LINE_W-1:0]    line;
-  logic                 new_young;
   logic                 cap_stall;
   logic                 miss_push;
   logic                 miss_ready;
@@ -239,138 +238,30 @@ module nv_inter_cache
 
   assign line = {set, hit ? hit_way : victim_way};
 
-  // lines a block can need in one set and in all, from its footprints
-  logic [3:0]           need_set_r [BLOCK_SLOTS][SETS];
-  logic [5:0]           need_total_r [BLOCK_SLOTS];
-  logic [3:0]           need_set_nxt [SETS];
-  logic [5:0]           need_total_nxt;
-  logic [3:0]           older_set_max [SETS];
-  logic [5:0]           older_total_max;
-  logic [WAY_W:0]       set_cap_r [SETS];
-  logic [LINE_W:0]      total_cap_r;
+  // young-line caps
+  nv_inter_caps u_caps (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_enter(state_r == L_IDLE && i_block_valid && o_block_ready),
+    .i_enter_slot(head_r),
+    .i_measure(state_r == L_PRODUCT),
+    .i_fp(fp_r[cur_r]),
+    .i_cur(cur_r),
+    .i_young(cur_young),
+    .i_tail(tail_r),
+    .i_slot_valid(slot_valid_r),
+    .i_lock(lock_r),
+    .i_tail_mask(mask_r[tail_r]),
+    .i_set(set),
+    .i_line(line),
+    .i_hit(hit),
+    .i_took(tile_done),
+    .o_stall(cap_stall)
+  );
 
-  // a footprint of n tile columns from tx0 has (n + 1) / 2 of them with the parity of tx0 and n / 2 with the
-  // other, and the same for rows, so each set's need is a product of two such counts
-  always_comb begin
-    need_total_nxt = '0;
-    for (int k = 0; k < SETS; k++) begin
-      need_set_nxt[k] = '0;
-    end
-    for (int p = 0; p < 2; p++) begin
-      for (int l = 0; l < 2; l++) begin
-        /* verilator lint_off UNUSEDSIGNAL */
-        footprint_t fp;
-        /* verilator lint_on UNUSEDSIGNAL */
-        logic [2:0] cols_n;
-        logic [2:0] rows_n;
-        fp     = fp_r[cur_r][l][p];
-        cols_n = 3'(fp.cols) + 3'd1;
-        rows_n = 3'(fp.rows) + 3'd1;
-        if (fp.used) begin
-          need_total_nxt += 6'(cols_n * rows_n);
-          for (int r = 0; r < 2; r++) begin
-            for (int c = 0; c < 2; c++) begin
-              logic [1:0] in_cols;
-              logic [1:0] in_rows;
-              in_cols = 1'(c) == fp.tx0[0] ? 2'((cols_n + 3'd1) >> 1) : 2'(cols_n >> 1);
-              in_rows = 1'(r) == fp.ty0[0] ? 2'((rows_n + 3'd1) >> 1) : 2'(rows_n >> 1);
-              need_set_nxt[{1'(p), 1'(r), 1'(c)}] += 4'(in_cols) * 4'(in_rows);
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // a young block leaves room in every set for the largest need of the blocks ahead of it, because any of them
-  // becomes the oldest before it and then looks up without waiting for the caps
-  always_comb begin
-    older_total_max = '0;
-    for (int s = 0; s < SETS; s++) begin
-      older_set_max[s] = '0;
-    end
-    for (int k = 0; k < BLOCK_SLOTS; k++) begin
-      if (slot_valid_r[k] && SLOT_IDX_W'(k) != cur_r) begin
-        for (int s = 0; s < SETS; s++) begin
-          if (need_set_r[k][s] > older_set_max[s]) begin
-            older_set_max[s] = need_set_r[k][s];
-          end
-        end
-        if (need_total_r[k] > older_total_max) begin
-          older_total_max = need_total_r[k];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == L_IDLE && i_block_valid && o_block_ready) begin
-      for (int k = 0; k < SETS; k++) begin
-        need_set_r[head_r][k] <= 4'(SET_FOOTPRINT);
-      end
-      need_total_r[head_r] <= 6'(FOOTPRINT_MAX);
-    end
-    if (state_r == L_PRODUCT) begin
-      need_set_r[cur_r]   <= need_set_nxt;
-      need_total_r[cur_r] <= need_total_nxt;
-    end
-    // blocks only leave the table during a walk, so a cap a cycle old is never above the true one
-    for (int k = 0; k < SETS; k++) begin
-      set_cap_r[k] <= (WAY_W + 1)'(WAYS) - (WAY_W + 1)'(older_set_max[k]);
-    end
-    total_cap_r <= (LINE_W + 1)'(LINES) - (LINE_W + 1)'(older_total_max);
-  end
-
-  // young lines per set are registered, so the lookup adds the line it took in the last cycle
-  logic [LINES-1:0]     young_line;
-  logic [WAY_W:0]       young_set_r [SETS];
-  logic [LINE_W:0]      young_total_r;
-  logic                 took_young_r;
-  logic [SET_W-1:0]     took_set_r;
-  logic [WAY_W:0]       young_set_now;
-  logic [LINE_W:0]      young_total_now;
-
-  always_comb begin
-    for (int i = 0; i < LINES; i++) begin
-      logic [1:0] held;
-      held = 2'(mask_r[tail_r][0][i / PLANE_LINES][i % PLANE_LINES] && slot_valid_r[tail_r])
-             + 2'(mask_r[tail_r][1][i / PLANE_LINES][i % PLANE_LINES] && slot_valid_r[tail_r]);
-      young_line[i] = lock_r[i] > LOCK_W'(held);
-    end
-  end
-
-  assign young_set_now   = young_set_r[set] + (WAY_W + 1)'(took_young_r && took_set_r == set);
-  assign young_total_now = young_total_r + (LINE_W + 1)'(took_young_r);
-  assign new_young       = cur_young && (!hit || !young_line[line]);
-  assign cap_stall       = new_young && (young_total_now >= total_cap_r || young_set_now >= set_cap_r[set]);
-  assign tile_done       = state_r == L_TILE && !cap_stall && (hit || (victim_found && miss_ready));
-  assign miss_push       = tile_done && !hit;
-  assign tile_last       = tile_col_r == cur_fp.cols && tile_row_r == cur_fp.rows;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      took_young_r  <= 1'b0;
-      young_total_r <= '0;
-    end else begin
-      logic [LINE_W:0] total;
-      took_young_r <= tile_done && new_young;
-      total = '0;
-      for (int s = 0; s < SETS; s++) begin
-        logic [WAY_W:0] n;
-        n = '0;
-        for (int w = 0; w < WAYS; w++) begin
-          n += (WAY_W + 1)'(young_line[s * WAYS + w]);
-        end
-        young_set_r[s] <= n;
-        total += (LINE_W + 1)'(n);
-      end
-      young_total_r <= total;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    took_set_r <= set;
-  end
+  assign tile_done = state_r == L_TILE && !cap_stall && (hit || (victim_found && miss_ready));
+  assign miss_push = tile_done && !hit;
+  assign tile_last = tile_col_r == cur_fp.cols && tile_row_r == cur_fp.rows;
 
   // the read of a missing tile
   always_comb begin
@@ -628,315 +519,39 @@ module nv_inter_cache
 
   assign o_release = release_r;
 
-  // misses wait for the watermark and a credit of one reference ID
-  logic  miss_valid;
-  logic  miss_pop;
-  miss_t miss_head;
+  // reads of the misses, fills, data RAMs and BUS events
+  logic fill_idle;
 
-  nv_fifo #(
-    .WIDTH($bits(miss_t)),
-    .DEPTH(4)
-  ) u_miss (
+  nv_inter_fill u_fill (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push_valid(miss_push),
-    .o_push_ready(miss_ready),
-    .i_push_data(miss),
-    .o_pop_valid(miss_valid),
-    .i_pop_ready(miss_pop),
-    .o_pop_data(miss_head),
-    .o_count()
+    .i_miss_valid(miss_push),
+    .o_miss_ready(miss_ready),
+    .i_miss(miss),
+    .o_req_valid(o_req_valid),
+    .i_req_ready(i_req_ready),
+    .o_req(o_req),
+    .i_data_valid(i_data_valid),
+    .i_data(i_data),
+    .i_wm(i_wm),
+    .o_fill_done(fill_done),
+    .o_fill_line(fill_line),
+    .o_fill_error(fill_error),
+    .i_fill_waiting(waiting_r[fill_line]),
+    .i_rd_en_even(i_rd_en_even),
+    .i_rd_en_odd(i_rd_en_odd),
+    .i_rd_addr_even(i_rd_addr_even),
+    .i_rd_addr_odd(i_rd_addr_odd),
+    .o_rd_even(o_rd_even),
+    .o_rd_odd(o_rd_odd),
+    .o_err_valid(o_err_valid),
+    .o_err(o_err),
+    .o_idle(fill_idle)
   );
 
-  logic                         wm_block;
-  logic [2:0]                   id_pick;
-  logic                         id_found;
-  logic [2:0]                   id_next_r;
-  logic [2:0]                   credits_r [REF_IDS];
-  logic [REF_IDS-1:0]           fill_push;
-  logic [REF_IDS-1:0]           fill_pop;
-  logic [REF_IDS-1:0]           fill_valid;
-  fill_t                        fill_head [REF_IDS];
-  logic                         req_valid_r;
-  nv_axi_pkg::mem_rd_req_t      req_r;
-  fill_t                        req_fill;
-
-  assign wm_block = miss_head.in_flight && i_wm.active && i_wm.job == miss_head.ref_job
-                    && (Y_W + 2)'(i_wm.sample_rows) < miss_head.rows_needed;
-
-  // reads go to the ID after the last one used that has a credit left
-  always_comb begin
-    id_found = 1'b0;
-    id_pick  = '0;
-    for (int k = REF_IDS - 1; k >= 0; k--) begin
-      logic [2:0] id;
-      id = id_next_r + 3'(k);
-      if (credits_r[id] != 3'(ID_CREDITS)) begin
-        id_found = 1'b1;
-        id_pick  = id;
-      end
-    end
-  end
-
-  assign miss_pop = miss_valid && !wm_block && id_found && (!req_valid_r || i_req_ready);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      req_valid_r <= 1'b0;
-      id_next_r   <= '0;
-    end else begin
-      if (miss_pop) begin
-        req_valid_r <= 1'b1;
-        id_next_r   <= id_pick + 1'b1;
-      end else if (i_req_ready) begin
-        req_valid_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (miss_pop) begin
-      req_r.job    <= miss_head.job;
-      req_r.sub_id <= id_pick;
-      req_r.addr   <= nv_axi_pkg::axi_addr_t'(miss_head.addr);
-      req_r.len    <= 4'd7;
-    end
-  end
-
-  assign o_req_valid = req_valid_r;
-  assign o_req       = req_r;
-
-  // a read takes its credit when it is queued for the bus and returns it with its last beat
-  always_comb begin
-    req_fill.line       = miss_head.line;
-    req_fill.slice_addr = miss_head.slice_addr;
-    req_fill.ctb_addr   = miss_head.ctb_addr;
-  end
-
-  logic [2:0] beat_r [REF_IDS];
-  logic       err_seen_r [REF_IDS];
-
-  for (genvar g = 0; g < REF_IDS; g++) begin : g_id
-    assign fill_push[g] = miss_pop && id_pick == 3'(g);
-    assign fill_pop[g]  = i_data_valid && i_data.sub_id == 3'(g) && i_data.last;
-
-    nv_fifo #(
-      .WIDTH($bits(fill_t)),
-      .DEPTH(ID_CREDITS)
-    ) u_fill (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push_valid(fill_push[g]),
-      .o_push_ready(),
-      .i_push_data(req_fill),
-      .o_pop_valid(fill_valid[g]),
-      .i_pop_ready(fill_pop[g]),
-      .o_pop_data(fill_head[g]),
-      .o_count()
-    );
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        credits_r[g]  <= '0;
-        beat_r[g]     <= '0;
-        err_seen_r[g] <= 1'b0;
-      end else begin
-        credits_r[g] <= credits_r[g] + 3'(fill_push[g]) - 3'(fill_pop[g]);
-        if (i_data_valid && i_data.sub_id == 3'(g)) begin
-          beat_r[g]     <= i_data.last ? '0 : beat_r[g] + 1'b1;
-          err_seen_r[g] <= !i_data.last && (err_seen_r[g] || i_data.error);
-        end
-      end
-    end
-  end
-
-  // fill writes, an errored beat as zeros
-  logic              wr_valid_r;
-  logic [1:0]        wr_bank_r;
-  logic [BANK_ADDR_W-1:0] wr_addr_r;
-  logic [255:0]      wr_data_r;
-  logic              wr_last_r;
-  logic              wr_error_r;
-  logic [LINE_W-1:0] wr_line_r;
-  fill_t             wr_fill_r;
-  fill_t             data_fill;
-
-  assign data_fill = fill_head[i_data.sub_id];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_valid_r <= 1'b0;
-      wr_last_r  <= 1'b0;
-    end else begin
-      wr_valid_r <= i_data_valid;
-      wr_last_r  <= i_data_valid && i_data.last;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    wr_bank_r  <= {data_fill.line[LINE_W-1], data_fill.line[WAY_W]};
-    wr_addr_r  <= bank_word(data_fill.line[PLINE_W-1:0], beat_r[i_data.sub_id]);
-    wr_data_r  <= i_data.error ? '0 : i_data.data;
-    wr_error_r <= i_data.error || err_seen_r[i_data.sub_id];
-    wr_line_r  <= data_fill.line;
-    wr_fill_r  <= data_fill;
-  end
-
-  assign fill_done  = wr_valid_r && wr_last_r;
-  assign fill_line  = wr_line_r;
-  assign fill_error = wr_error_r;
-
-  for (genvar b = 0; b < 4; b++) begin : g_bank
-    logic [BANK_ADDR_W-1:0] rd_addr;
-    logic [255:0]           rd_data;
-    assign rd_addr = b[0] ? i_rd_addr_odd[b / 2] : i_rd_addr_even[b / 2];
-
-    nv_ram_1r1w #(
-      .WIDTH(256),
-      .DEPTH(BANK_WORDS)
-    ) u_bank (
-      .i_clk(i_clk),
-      .i_rd_en(b[0] ? i_rd_en_odd[b / 2] : i_rd_en_even[b / 2]),
-      .i_rd_addr(rd_addr),
-      .o_rd_data(rd_data),
-      .i_wr_en(wr_valid_r && wr_bank_r == 2'(b)),
-      .i_wr_addr(wr_addr_r),
-      .i_wr_data(wr_data_r)
-    );
-
-    if (b[0]) begin : g_odd
-      assign o_rd_odd[b / 2] = rd_data;
-    end else begin : g_even
-      assign o_rd_even[b / 2] = rd_data;
-    end
-  end
-
-  // one BUS event per errored fill and picture waiting for it, at the position of the block that missed
-  typedef struct packed {
-    logic [MAX_JOBS-1:0] jobs;
-    ctb_addr_t           slice_addr;
-    ctb_addr_t           ctb_addr;
-  } bus_error_t;
-
-  logic                err_q_push;
-  logic                err_q_ready;
-  logic                err_q_valid;
-  logic                err_q_pop;
-  bus_error_t          err_q_data;
-  bus_error_t          err_q_head;
-  logic [MAX_JOBS-1:0] err_left_r;
-  logic                err_busy_r;
-  job_t                err_job;
-  logic                err_valid_r;
-  err_event_t          err_r;
-
-  assign err_q_push = fill_done && fill_error;
-  assign err_q_data = '{jobs: waiting_r[fill_line], slice_addr: wr_fill_r.slice_addr, ctb_addr: wr_fill_r.ctb_addr};
-
-  nv_fifo #(
-    .WIDTH($bits(bus_error_t)),
-    .DEPTH(4)
-  ) u_err_q (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(err_q_push),
-    .o_push_ready(err_q_ready),
-    .i_push_data(err_q_data),
-    .o_pop_valid(err_q_valid),
-    .i_pop_ready(err_q_pop),
-    .o_pop_data(err_q_head),
-    .o_count()
-  );
-
-  always_comb begin
-    err_job = '0;
-    for (int k = MAX_JOBS - 1; k >= 0; k--) begin
-      if (err_left_r[k]) begin
-        err_job = job_t'(k);
-      end
-    end
-  end
-
-  assign err_q_pop = err_q_valid && !err_busy_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_busy_r  <= 1'b0;
-      err_valid_r <= 1'b0;
-    end else begin
-      err_valid_r <= err_busy_r && err_left_r != '0;
-      if (err_q_pop) begin
-        err_busy_r <= 1'b1;
-      end else if (err_busy_r && (err_left_r & (err_left_r - 1'b1)) == '0) begin
-        err_busy_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (err_q_pop) begin
-      err_left_r       <= err_q_head.jobs;
-      err_r            <= '0;
-      err_r.err_class  <= ERR_BUS;
-      err_r.slice_addr <= err_q_head.slice_addr;
-      err_r.ctb_addr   <= err_q_head.ctb_addr;
-    end else if (err_busy_r) begin
-      err_left_r[err_job] <= 1'b0;
-      err_r.job           <= err_job;
-    end
-  end
-
-  assign o_err_valid = err_valid_r;
-  assign o_err       = err_r;
-
-  logic any_credit;
-
-  always_comb begin
-    any_credit = 1'b0;
-    for (int g = 0; g < REF_IDS; g++) begin
-      any_credit |= credits_r[g] != '0;
-    end
-  end
-
-  assign o_idle = state_r == L_IDLE && !miss_valid && !req_valid_r && !any_credit && !wr_valid_r;
-
-  logic unused_bits;
-  assign unused_bits = ^{i_wm.mf_rows, fill_valid, wr_fill_r.line, i_data.sub_id};
+  assign o_idle = state_r == L_IDLE && fill_idle;
 
 `ifndef SYNTHESIS
-  // lines locked by the blocks behind the oldest stay below the cap, in all and in every set
-  logic [LINE_W:0] young_count;
-
-  always_comb begin
-    young_count = '0;
-    for (int i = 0; i < LINES; i++) begin
-      young_count += (LINE_W + 1)'(young_line[i]);
-    end
-  end
-
-  property p_young_cap;
-    @(posedge i_clk) disable iff (!i_rst_n) slot_valid_r[tail_r] |->
-      young_count <= (LINE_W + 1)'(LINES) - (LINE_W + 1)'(need_total_r[tail_r]);
-  endproperty
-  assert property (p_young_cap);
-
-  property p_need_bound;
-    @(posedge i_clk) disable iff (!i_rst_n) state_r == L_PRODUCT |->
-      (need_total_nxt <= 6'(FOOTPRINT_MAX) && need_set_nxt[0] <= 4'(SET_FOOTPRINT) && need_set_nxt[1] <= 4'(SET_FOOTPRINT)
-       && need_set_nxt[2] <= 4'(SET_FOOTPRINT) && need_set_nxt[3] <= 4'(SET_FOOTPRINT)
-       && need_set_nxt[4] <= 4'(SET_FOOTPRINT) && need_set_nxt[5] <= 4'(SET_FOOTPRINT)
-       && need_set_nxt[6] <= 4'(SET_FOOTPRINT) && need_set_nxt[7] <= 4'(SET_FOOTPRINT));
-  endproperty
-  assert property (p_need_bound);
-
-  for (genvar s = 0; s < SETS; s++) begin : g_set_cap
-    property p_young_set_cap;
-      @(posedge i_clk) disable iff (!i_rst_n) slot_valid_r[tail_r] |->
-        $countones(young_line[s * WAYS +: WAYS]) <= WAYS - int'(need_set_r[tail_r][s]);
-    endproperty
-    assert property (p_young_set_cap);
-  end
-
   // the oldest block always finds a line
   property p_oldest_finds_line;
     @(posedge i_clk) disable iff (!i_rst_n) (state_r == L_TILE && !cur_young && !hit) |-> victim_found;
@@ -964,21 +579,6 @@ module nv_inter_cache
     assert property (p_unlocked_by_rows);
   end
 
-  property p_fill_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) i_data_valid |-> fill_valid[i_data.sub_id];
-  endproperty
-  assert property (p_fill_expected);
-
-  // errored fills are rare and take at least eight cycles each, so the event queue never overflows
-  property p_error_queue;
-    @(posedge i_clk) disable iff (!i_rst_n) err_q_push |-> err_q_ready;
-  endproperty
-  assert property (p_error_queue);
-
-  property p_credit_bound;
-    @(posedge i_clk) disable iff (!i_rst_n) miss_pop |-> credits_r[id_pick] < 3'(ID_CREDITS);
-  endproperty
-  assert property (p_credit_bound);
 `endif
 
 endmodule
