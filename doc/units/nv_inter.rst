@@ -14,8 +14,9 @@ The unit has these parts:
 
 * the sequencer (``nv_inter``), which keeps the picture and slice records and the explicit weights, queues the
   framing records and PU headers for the read-out and cuts each PU into blocks;
-* the cache (``nv_inter_cache``): tags, line state, the block table, the lookup, the reads and fills and the
-  release of picture numbers;
+* the cache (``nv_inter_cache``): tags, line state, the block table, the lookup and the release of picture
+  numbers, with two parts of its own, the caps on young lines (``nv_inter_caps``) and the reads, fills, data RAMs
+  and BUS events (``nv_inter_fill``);
 * two filter paths, each a filter (``nv_inter_filter``) and a weighting stage (``nv_inter_weight``) with the list 0
   buffer and the PU buffer of its plane;
 * the read-out (``nv_inter_out``).
@@ -99,15 +100,17 @@ plane reads a row only once both lines of the row are ready. ``p_unlocked_by_row
 locked when a job ends.
 
 Lines held by blocks other than the oldest unfiltered block (young lines: a lock count above the oldest block's
-own holds of the line) are capped by the needs of the blocks ahead. The need of a block is worked out from its
-footprints when it is looked up. Its set need is, for the worse plane, the sum over its lists of the tiles of one
-column and row parity, (n + 1) / 2 x (m + 1) / 2 rounded down for a footprint of n by m tiles, and its total need
-is the number of tiles of all its footprints. Both are at most 8 and 56. Before a young block walks its tiles, the
-lookup takes the largest set need and the largest total need of the other blocks in the table, and the block then
-waits before it takes a line that would make the young lines more than 16 minus that set need in its set or more
-than 128 minus that total need in all. The lookup of the oldest block never waits for the caps. A bi-predicted
-8x8 block needs 2 lines a set and at most 16 in all, so the caps are 14 and 112 where such blocks are ahead,
-against 8 and 72 for blocks of 32x16.
+own holds of the line) are capped by the needs of the blocks ahead. The needs of a block are worked out from its
+footprints when it is looked up. Its need in a set is the number of its footprint tiles that map to the set. A
+footprint of n tile columns has (n + 1) / 2 columns (rounded down) of the parity of its first column and n / 2 of
+the other, and the same holds for rows, so the need is a sum of products over the lists. Its total need is the
+number of tiles of all its footprints. A set need is at most 8 and a total need at most 56. While a young block
+walks its tiles, the lookup registers every cycle the largest need of the other blocks in the table for each set,
+and their largest total need. The block waits before it takes a line that would make the young lines of its set
+more than 16 minus that set's largest need, or more than 128 minus the largest total need in all. Blocks only
+leave the table during a walk, so a cap one cycle old is never above the true one. The lookup of the oldest block
+never waits for the caps. A bi-predicted 8x8 block needs at most 2 lines a set and 16 in all, so the caps are at
+least 14 and 112 where only such blocks are ahead, against 8 and 72 for blocks of 32x16 at their worst.
 
 The unit cannot deadlock:
 
@@ -124,9 +127,12 @@ The unit cannot deadlock:
 * a filter path waits for the lines of the block at its head, which are locked and being filled, and for the
   read-out to free rows of the PU buffers, which needs only nv_intra to take the ipred stream.
 
-``p_young_cap`` and ``p_young_set_cap`` check every cycle that the young lines leave the oldest block's own needs
-free, ``p_need_bound`` that no need exceeds 8 and 56, ``p_victim_free`` that a miss never takes a locked line,
-and ``p_unlock_held`` that no line is unlocked before it is ready.
+``p_young_cap`` and ``p_young_set_cap`` (in ``nv_inter_caps``) check every cycle that the young lines leave the
+oldest block's own needs free in all and in every set, and ``p_need_bound`` that no need exceeds 8 and 56. In
+``nv_inter_cache``, ``p_victim_free`` checks that a miss never takes a locked line and ``p_unlock_held`` that no
+line is unlocked before it is ready. ``nv_inter_fill`` checks that read data always has a fill waiting for it
+(``p_fill_expected``), that no ID exceeds its credits (``p_credit_bound``) and that the BUS event queue never
+overflows (``p_error_queue``).
 
 Filters and weighting
 ~~~~~~~~~~~~~~~~~~~~~
@@ -226,7 +232,11 @@ BUS events       4     errored fills waiting to be reported, one event a cycle p
 Status
 ~~~~~~
 
-Built: the datapath above in both builds. The block table and the tags are registers (about 22 Kbit for the
+Built: the datapath above in both builds. A P010 reference sample is taken from the upper bits by 16 minus the
+bit depth of its own plane, so a stream with 8-bit luma and 10-bit chroma reads its 8-bit luma correctly. The clip
+test clip_writer_bitdepth_mixed of ``make test-inter`` checks that stream against the model's predictions, and
+writer_bitdepth_mixed of ``make test-top-full`` was run alone and matches the model in both pictures (ffmpeg
+refuses the stream). The block table and the tags are registers (about 22 Kbit for the
 table), where a register file would be smaller.
 
 The unit was synthesized alone for the ASAP7 slow corner at 3,125 ps, with the RAM wrappers left as black boxes
@@ -235,8 +245,8 @@ met with 30 ps to spare by the synthesis estimate of the layout. The latest path
 counter through the clamp and the readiness check of stage 0 to a data RAM's read enable, so that stage is the
 first to split if layout misses. This is an estimate before layout,
 not a signed-off timing; the unit has not been placed and routed. That synthesis predates the ring of PU buffer
-rows and the caps taken from the needs of the blocks ahead, which have not been synthesized. They add a 16-way
-maximum of 4-bit and 6-bit needs that is registered at the start of a block's walk, an 11-bit compare to the
+rows and the caps taken from the needs of the blocks ahead, which have not been synthesized. They add eight
+16-way maxima of 4-bit set needs and one of 6-bit total needs, registered every cycle, an 11-bit compare to the
 filter start of each path and a 7-bit add before the PU buffer addresses.
 
 At the top level, with nv_sao writing the tiled reference copy, the clips b10_hier_72x40, b10_sao_tmvp,
@@ -265,8 +275,8 @@ test             case                                                         cy
 ================ ============================================================ ========= =====================
 perf_bi16        sixteen 16x16 bi-predicted PUs, one motion for all           1,583     124
 perf_bi8         sixty-four 8x8 bi-predicted PUs, fractional motion           2,118     127
-perf_pu64        one 64x64 bi-predicted PU                                    2,253     126
-perf_random      sixteen 16x16 bi-predicted PUs, random motion of up to 64    2,688     247
+perf_pu64        one 64x64 bi-predicted PU                                    1,760     126
+perf_random      sixteen 16x16 bi-predicted PUs, random motion of up to 64    2,606     247
                  luma samples per PU
 ================ ============================================================ ========= =====================
 
@@ -274,5 +284,14 @@ The luma filter of perf_bi8 needs about 2,050 cycles a CTB (64 PUs, two lists of
 must run with almost no wait. With caps of 8 young lines a set, the lookup held about 12 reads in flight and the
 filter waited about 420 cycles a CTB for fills. It reached 2,594 with the ring of PU buffer rows alone and 2,118
 once the caps follow the needs of the blocks ahead. Widening the block table to 32 slots changed nothing with the
-fixed caps, so the table stays at 16. perf_random is over the target because it reads twice as many tiles with
-little reuse, as the architecture's read budget expects.
+fixed caps, so the table stays at 16.
+
+Keeping the needs per set and refreshing the caps every cycle took perf_pu64 from 2,253 to 1,760 and perf_random
+from 2,688 to 2,606, and left perf_bi16 and perf_bi8 unchanged. perf_random is still over the target, and the
+miss stands. Its 247 tile reads a CTB are 1,976 read beats, so the data alone fills the bus for 1,976 of the
+2,300 cycles. A count taken once with a probe in the testbench, which was not kept, found about 31 reads in flight
+on average against the 48 the IDs allow. The lookup waited for the set caps in 72 % of the cycles and never for
+the total cap, and the luma filter waited for fills in 42 % of its busy cycles. The bound is the cache's size.
+With little reuse a bi-predicted 16x16 block takes up to 8 lines of one luma set, so the 16 ways of a set hold the
+oldest block and about one block ahead of it, which is too little look-ahead to cover 50 to 400 cycles of read
+latency. The architecture's read budget expects this of random motion.
