@@ -232,7 +232,9 @@ buffer: a requester must not hold a request back until data of a later burst has
 Status
 ~~~~~~
 
-Built: the whole unit as described. Tested in ``dv/axi`` (``make test-axi``), with a memory model that returns
+Built: the whole unit as described. Failing reads of the bs, desc and ref ports raise no BUS event, since
+nv_bsdma and nv_inter record them, and the whole suite passes with that rule. At the top level, bus_data and
+err_fifo_full of ``make test-top`` were run after the change and pass. Tested in ``dv/axi`` (``make test-axi``), with a memory model that returns
 each ID in order with random 10 to 120 cycle latency, interleaves beats of different IDs and applies random
 backpressure on AR, AW, W and R and B timing:
 

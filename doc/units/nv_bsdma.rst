@@ -341,7 +341,8 @@ Status
 
 Built: every function above. The unit passes Verilator -Wall and slang with no waiver of its own (the
 packages' unused parameters are reported when the unit is linted alone) and the synthesis front-end check.
-All eleven tests pass (make test-bsdma), and the bounded ring proofs pass at the depths given above
+All eleven tests pass (make test-bsdma), data_error now requiring exactly one record for each errored read
+since nv_axi no longer records the unit's reads, and the bounded ring proofs pass at the depths given above
 (dv/formal/bsdma/run bits, bytes and wrap). The rate test measured 3.97 to 3.99 RBSP bytes a cycle through the
 header port.
 
