@@ -318,6 +318,7 @@ module nv_inter_fill
   property p_credit_bound;
     @(posedge i_clk) disable iff (!i_rst_n) miss_pop |-> credits_r[id_pick] < 3'(ID_CREDITS);
   endproperty
-  assert property (p_credit_bound);`endif
+  assert property (p_credit_bound);
+`endif
 
 endmodule
