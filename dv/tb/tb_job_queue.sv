@@ -65,6 +65,7 @@ module tb_job_queue #(
   string           damage_model = "";
   bit              keep_errors = 1'b0;
   int unsigned     damage_cut = 0;
+  string           job_order = "";
 
   int unsigned     errors = 0;
   longint unsigned total_ctus = 0;
@@ -93,6 +94,8 @@ module tb_job_queue #(
     void'($value$plusargs("damage_unit=%d", damage_unit));
     // the model's decode of the same damage, made from the clip by the damage script
     void'($value$plusargs("damage_model=%s", damage_model));
+    // one hex digit a job, the position of its clip in the clip list; the rest round robin
+    void'($value$plusargs("order=%s", job_order));
   end
 
   function automatic void fail(input string text);
@@ -960,6 +963,13 @@ module tb_job_queue #(
         if (!interleave) begin
           pick = 0;
           while (clip_next_unit[clips[pick]] >= au_first[clips[pick]].size()) pick++;
+        end else if (job_order.len() > 0) begin
+          pick = job_order.substr(0, 0).atohex();
+          job_order = job_order.substr(1, job_order.len() - 1);
+          if (pick >= clips.size() || !ready_to_submit(clips, pick)) begin
+            fail($sformatf("+order names clip %0d, which has no access unit to commit", pick));
+            return;
+          end
         end else begin
           while (!ready_to_submit(clips, pick % clips.size())) pick++;
           pick = pick % clips.size();
