@@ -100,6 +100,13 @@ jobs at once and the records of different units may interleave across jobs. Deco
 the error FIFO. A record for a full FIFO is dropped and counted in ERR_DROPPED, and IRQ_STATUS.ERROR_DROPPED is
 set.
 
+A record from a slice segment header gives the segment's SliceAddrRs as its slice segment address and the
+segment's slice_segment_address as its CTU address. Both are 0 when the failing element comes before
+slice_segment_address, and for a record from a parameter set. A record from slice data gives the slice and CTU
+being decoded. A segment whose address is not after the previous segment's fails at its slice_segment_address. A
+CTU_BITS record gives the bit position that the arithmetic decoder had reached when the CTU began, however far
+into the CTU the excess is found.
+
 ================ ===== ==========================================================================================
 class            value raised when
 ================ ===== ==========================================================================================
