@@ -158,17 +158,9 @@ The model decides these details where the specification leaves them open:
        it has left the DPB or has another size), with that picture's POC plus one, PicOutputFlag 1 and the damaged
        flag, and the POC state is left alone. A stream that starts at a picture that is not IRAP decodes it with
        its references missing.
-   * - bit offset of a record
-     - for a header error, the element that the Errors section of the interface specification names (the
-       first bit of the failing element, first_slice_segment_in_pic_flag for a missing or second first segment,
-       checked before the PPS id, and short_term_ref_pic_set_sps_flag of the picture's first segment for
-       REF_MISSING); slice_segment_address for a segment that does not start after the previous one; the
-       position reached by the arithmetic decoder for a slice-data error, and for CTU_BITS the position it had
-       reached when the CTU began
-   * - slice and CTU address of a record
-     - for a header error found once slice_segment_address is read, the failing segment's SliceAddrRs and
-       address (0 for a first segment); slice 0 and CTU 0 for any other error outside slice data; for a
-       slice-data error, the slice and CTU being decoded
+   * - bit offset of a slice-data record
+     - the position reached by the arithmetic decoder when the error is found; header records, their
+       addresses and CTU_BITS records follow the Errors section of the interface specification
    * - POC of a record
      - the current picture's POC once the picture has started, 0 before (REF_MISSING included, which is found
        while the picture starts)
