@@ -279,6 +279,13 @@ dv/tests/cases/writer_NAME.hevc, made with the seed that make_streams.sh lists.
      -
      -
      - the profile of the same name with slice_sao_chroma_flag 0 in every slice
+   * - ctu_bits
+     - 1
+     - 48x32
+     - 2 I
+     - CTB 16 with every coefficient coded at a level of 15,000 to 30,000, so each CTU takes about 11,500
+       bits against the 5,120 that A.4.2 allows. The stream breaks that limit on purpose, so it is not in the
+       committed set; the top-level CTU_BITS test writes it (``TOP_WRITTEN`` in ``dv/top/top.mk``)
 
 The size column gives the coded size. The conformance window crops output_flags to 72x44 and conf_window to
 96x58 in this draw. ffmpeg outputs 2 of the 6 pictures of output_flags, because two have pic_output_flag 0 and
@@ -361,7 +368,7 @@ pictures with the filters on.
 Status
 ------
 
-Built: every module above, all 34 profiles, and make_streams.sh with its checks. The committed set is made by
+Built: every module above, all 35 profiles (34 in the committed set), and make_streams.sh with its checks. The committed set is made by
 make_streams.sh and passes it.
 
 Not built: SEI, end-of-bitstream NAL units, CRA, BLA, RASL and RADL pictures, VPS timing and HRD, the range
