@@ -127,6 +127,12 @@ BUS              11    an AXI read or write returned SLVERR or DECERR, or a writ
                        buffers and was dropped
 ================ ===== ==========================================================================================
 
+A header error gives the first bit of the failing element. The elements of a slice segment header are checked in
+syntax order, so a segment with first_slice_segment_in_pic_flag equal to 0 whose picture has no accepted first
+segment is recorded as SLICE_ORDER at that flag (bit 16) before its slice_pic_parameter_set_id is looked at. A
+REF_MISSING record gives the first bit of short_term_ref_pic_set_sps_flag, where the RPS syntax of the picture's
+first slice segment begins, whichever short-term or long-term entry names the missing picture.
+
 A front-end error aborts the slice: every unit drops the CTU in progress, the bitstream skips to the next NAL
 unit, and decoding resumes at the next independent slice segment. Every CTU of the picture that was not decoded
 is concealed, so each CTU of each picture is written exactly once. A concealed CTU is copied from the co-located
