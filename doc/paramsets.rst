@@ -82,7 +82,8 @@ strong_intra_smoothing               0          strong_intra_smoothing_enabled_f
 A short-term RPS set is stored as derived (7.4.8), after inter-RPS prediction. Its count entry holds
 NumNegativePics in bits 4:0, NumPositivePics in bits 9:5 and the used flags in bits 25:10, one per entry
 in the order of the delta word. The delta word holds up to 16 signed 16-bit values, entry e at bits
-16e+15 to 16e: DeltaPocS0 in entries 0 to NumNegativePics - 1, then DeltaPocS1. A long-term entry holds
+16e+15 to 16e: DeltaPocS0 in entries 0 to NumNegativePics - 1, then DeltaPocS1. Used flags and entries past
+the set are zero. A long-term entry holds
 lt_ref_pic_poc_lsb_sps in bits 15:0 and used_by_curr_pic_lt_sps_flag in bit 16.
 
 PPS record

@@ -128,6 +128,21 @@ and rows, and the tile geometry itself (every explicit column and row at least o
 is reported as PARAM_SET before anything of the picture is sent. The tile boundaries are computed here, by
 repeated shift-and-subtract division for uniform spacing.
 
+An SPS may be sent again with the id of the active SPS at any point of a coded video sequence, and it is
+written to its slot like any other. The standard allows other content only in the access unit of the IRAP
+picture that starts the next sequence, so the SPS that a picture other than IRAP activates must be the active
+one. While the SPS record is loaded, a CRC-32 (polynomial 04C11DB7, initial value all ones, MSB first) is
+formed over the words that a write covers, and the CRC of each activated SPS is kept in the stream's state.
+At a picture that is not IRAP a record with another id or another CRC fails with PARAM_SET, and so does every
+such picture until an IRAP picture activates the new content. Unused entries of the RPS delta and count words
+are written as zero, so that a record depends on nothing but the parameter set. The CRC covers the record,
+so an SPS that differs only in its VUI or extension data is taken as the same.
+
+A PPS sent again with the id of the active PPS is not compared. The segments of a picture keep the PPS
+fields that were loaded at its first segment, so a PPS written between two segments of a picture does not
+change the picture, and the next picture activates the new content, as the standard allows between
+pictures.
+
 Slice segment header
 ^^^^^^^^^^^^^^^^^^^^
 
@@ -300,7 +315,8 @@ SYNTAX_RANGE  a field is outside its range in the NAL unit header (forbidden_zer
 TRUNCATED     the NAL unit ends inside an element
 RBSP_LEFTOVER a VPS or SPS has more than its alignment zero bits after rbsp_stop_one_bit
 PARAM_SET     a first slice segment names a PPS that was not received, its PPS names an SPS that was not
-              received, the SPS changes at a picture that is not IRAP, an SPS-dependent PPS limit fails
+              received, the SPS id or content changes at a picture that is not IRAP, an SPS-dependent PPS
+              limit fails
 SLICE_ORDER   a segment with first_slice_segment_in_pic_flag = 1 follows a started picture, a later
               segment comes first, a segment's address in tile scan is not after the previous segment's
               (a repeated segment among them), or a segment's PPS id or POC LSB differs from its picture's
@@ -335,7 +351,7 @@ Status
 Built: every module above, with the behaviour this document describes. The unit is clean under the
 lint and slang front ends and passes the synthesis front-end check.
 
-Tested (make test-hdr, 68 tests, all passing): the testbench plays Annex B files through its own
+Tested (make test-hdr, 71 tests, all passing): the testbench plays Annex B files through its own
 emulation-prevention removal and ring model (data arriving a few bytes per cycle), feeds look-ahead
 records with random gaps, models the parameter-set memory with 4 to 40 cycles of latency and random
 backpressure, and checks every picture parameter, tile boundary, scaling-list byte, slice parameter,
@@ -367,6 +383,9 @@ with the completions seen so far. The suite runs:
   samples in 16 x 16 CTBs (256 CTB columns) with three tile columns and slices beyond column 255;
 - picture numbers reused after their release with 20 and 24 numbers in place of 512 (PIC_IDS), two
   streams, a clip played six times with NEW_SEQUENCE, and acknowledgements up to 900 cycles late;
+- the active SPS sent again: with other content before a P picture (PARAM_SET, the picture concealed, the
+  next IDR picture decoded with the new content), with the same content (no record), and with other
+  content and another POC LSB length in the access unit of an IDR picture;
 - damage marking: a picture reported damaged at completion whose successors start after that
   completion (DPB flag), or before it (ref_jobs), and a hierarchical-B clip with two damaged pictures;
 - a slow consumer, two runs from a random start state, a reset in mid-traffic and one while the first
@@ -389,6 +408,9 @@ Not built or not tested:
   skipped in the middle of a stream, an end of sequence NAL unit, long-term pictures with POC MSB cycles,
   B-slice list modification and the WPP entry-point limit have no directed test.
 - When the DPB is full the new picture is not stored.
+- Between an SPS changed within a coded video sequence and the next IRAP picture, a picture concealed whole
+  takes the changed record, because the slot holds no other copy of the active one. A PPS with the active
+  PPS id and other content between two segments of one picture raises no PARAM_SET.
 - The combinational blocks of nv_hdr.sv, nv_hdr_slice.sv and nv_hdr_ps.sv hold about 580, 650 and 660
   lines, slightly above the 600-line guide. With declarations and instances the files hold 1,640, 1,100
   and 1,060 lines.

@@ -646,6 +646,35 @@ def wide_sps(outdir):
     write(outdir, 'wide_sps', units)
 
 
+def sps_change_mid_cvs(outdir):
+    """The active SPS is sent again with other content before a P picture, and an IDR picture activates it. In the
+    reference stream the new SPS comes with the IDR picture."""
+    sets = [('explicit', [(-1, 1)], [])]
+    old, new = sps(sets=sets), sps(sets=sets, th_inter=2)
+    head = [vps(), old, pps(0), slice_nal(19, 0, 0, 2, num_sets=1), slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)]
+    p2 = slice_nal(1, 0, 2, 1, rps_idx=0, num_sets=1)
+    idr = slice_nal(19, 0, 0, 2, num_sets=1)
+    write(outdir, 'sps_change_mid_cvs', head + [p2, new, idr], damaged=head + [new, p2, idr],
+          adj=['err %d' % ERR_PARAM_SET, 'drop 2', 'conceal 2 2 1'])
+
+
+def sps_resent(outdir):
+    """The active SPS is sent again with the same content before a P picture."""
+    s = sps(sets=[('explicit', [(-1, 1)], [])])
+    units = [vps(), s, pps(0), slice_nal(19, 0, 0, 2, num_sets=1), slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1),
+             s, slice_nal(1, 0, 2, 1, rps_idx=0, num_sets=1)]
+    write(outdir, 'sps_resent', units)
+
+
+def sps_change_at_idr(outdir):
+    """The active SPS is sent with other content in the access unit of an IDR picture, which activates it."""
+    sets = [('explicit', [(-1, 1)], [])]
+    units = [vps(), sps(sets=sets), pps(0), slice_nal(19, 0, 0, 2, num_sets=1),
+             slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1), sps(sets=sets, th_inter=2, log2_poc=6),
+             slice_nal(19, 0, 0, 2, num_sets=1, log2_poc=6), slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1, log2_poc=6)]
+    write(outdir, 'sps_change_at_idr', units)
+
+
 def main():
     outdir = sys.argv[1]
     os.makedirs(outdir, exist_ok=True)
@@ -663,6 +692,9 @@ def main():
     hrd_vps(outdir)
     hrd_vui(outdir)
     wide_sps(outdir)
+    sps_change_mid_cvs(outdir)
+    sps_resent(outdir)
+    sps_change_at_idr(outdir)
 
 
 if __name__ == '__main__':

@@ -147,6 +147,7 @@ module nv_hdr #(
   logic [7:0]              act_fail_detail;
   logic                    act_mem_abort;
   logic [5:0]              act_pps;
+  logic [31:0]             act_sps_crc;
 
   // slice segment header
   logic                    seg_start;
@@ -749,6 +750,7 @@ module nv_hdr #(
             misc_nxt.active_valid = 1'b1;
             misc_nxt.active_sps   = pps.sps_id;
             misc_nxt.active_pps   = act_pps;
+            misc_nxt.active_crc   = act_sps_crc;
             slice_act_done        = 1'b1;
             state_nxt             = H_SLICE;
           end
@@ -1348,6 +1350,7 @@ module nv_hdr #(
     .i_sps_valid(misc_r.sps_valid),
     .i_active_valid(misc_r.active_valid),
     .i_active_sps(misc_r.active_sps),
+    .i_active_crc(misc_r.active_crc),
     .i_job_start(state_load_start),
     .i_job_stream(i_job.rec.stream),
     .i_new_sequence(i_job.rec.flags[JOB_FLAG_NEW_SEQUENCE]),
@@ -1374,6 +1377,7 @@ module nv_hdr #(
     .o_abort(act_mem_abort),
     .o_pps_id(act_pps),
     .o_sps(sps),
+    .o_sps_crc(act_sps_crc),
     .o_pps(pps),
     .o_col_w(col_w),
     .o_row_h(row_h)

@@ -16,6 +16,7 @@ module nv_hdr_act
   input  logic [SPS_SLOTS-1:0]            i_sps_valid,
   input  logic                            i_active_valid,
   input  logic [3:0]                      i_active_sps,
+  input  logic [31:0]                     i_active_crc,
   // events that make the held records stale
   input  logic                            i_job_start,
   input  stream_t                         i_job_stream,
@@ -46,6 +47,7 @@ module nv_hdr_act
   output logic                            o_abort,
   output logic [5:0]                      o_pps_id,
   output sps_rec_t                        o_sps,
+  output logic [31:0]                     o_sps_crc,
   output pps_rec_t                        o_pps,
   output logic [MAX_TILE_COLS-1:0][7:0]   o_col_w,
   output logic [MAX_TILE_ROWS-1:0][7:0]   o_row_h
@@ -89,9 +91,30 @@ module nv_hdr_act
   logic [3:0]                     loaded_sps_nxt;
   logic                           tiles_valid_r;
   logic                           tiles_valid_nxt;
+  logic [31:0]                    crc_r;
+  logic [31:0]                    crc_nxt;
+  logic [31:0]                    crc_beat;
+  logic                           beat_written;
   logic signed [7:0]              qp_bd_offset;
 
   assign qp_bd_offset = 8'(6 * (32'(sps_r.bit_depth_luma) - 8));
+
+  // CRC-32 of the SPS record words that a write covers, beat 0 first; an SPS sent again within a coded video
+  // sequence must have the content of the active one, which this compares
+  function automatic logic [31:0] crc_word(logic [31:0] crc, word_t data);
+    logic [31:0] c;
+    c = crc;
+    for (int i = WORD_W - 1; i >= 0; i--) begin
+      c = {c[30:0], 1'b0} ^ ((c[31] ^ data[i]) ? 32'h04c1_1db7 : 32'h0);
+    end
+    return c;
+  endfunction
+
+  assign crc_beat     = crc_word(i_mem_beat_index == 7'(SPS_W_MAIN) ? 32'hffff_ffff : crc_r, i_mem_beat_data);
+  assign beat_written = i_mem_beat_index < 7'(SPS_W_RPS) ||
+                        (i_mem_beat_index >= 7'(SPS_W_LT) && i_mem_beat_index < 7'(SPS_W_SCALING)) ||
+                        i_mem_beat_index < 7'(SPS_W_RPS) + sps_r.num_st_rps ||
+                        (i_mem_beat_index >= 7'(SPS_W_SCALING) && sps_r.scaling_list_enabled);
 
   always_comb begin
     state_nxt            = state_r;
@@ -106,6 +129,7 @@ module nv_hdr_act
     loaded_pps_nxt       = loaded_pps_r;
     loaded_sps_nxt       = loaded_sps_r;
     tiles_valid_nxt      = tiles_valid_r;
+    crc_nxt              = crc_r;
     o_mem_rd_start       = 1'b0;
     o_mem_addr           = '0;
     o_mem_words          = '0;
@@ -200,6 +224,9 @@ module nv_hdr_act
         if (i_mem_beat_valid && i_mem_beat_index == 7'(SPS_W_MAIN + 1)) begin
           sps_nxt = sps_rec_t'({i_mem_beat_data, WORD_W'((2 * WORD_W)'(sps_r))});
         end
+        if (i_mem_beat_valid && beat_written) begin
+          crc_nxt = crc_beat;
+        end
         if (i_mem_done) begin
           if (i_mem_error) begin
             o_abort   = 1'b1;
@@ -214,7 +241,9 @@ module nv_hdr_act
 
       // limits of the PPS that depend on its SPS, checked for the pair in use
       A_CHECK: begin
-        if (32'(sps_r.width) > 32'(i_max_width) || 32'(sps_r.height) > 32'(i_max_height)) begin
+        if (!i_irap && !i_conceal && i_active_valid && crc_r != i_active_crc) begin
+          o_fail = 1'b1;
+        end else if (32'(sps_r.width) > 32'(i_max_width) || 32'(sps_r.height) > 32'(i_max_height)) begin
           o_fail       = 1'b1;
           o_fail_class = ERR_UNSUPPORTED;
         end else if ($signed({pps_r.init_qp_minus26[6], pps_r.init_qp_minus26}) < -(8'sd26 + qp_bd_offset) ||
@@ -259,6 +288,7 @@ module nv_hdr_act
   assign o_fail_detail = 8'd160 + 8'(state_r);
   assign o_pps_id      = pps_id_r;
   assign o_sps         = sps_r;
+  assign o_sps_crc     = crc_r;
   assign o_pps         = pps_r;
   assign o_col_w       = col_w_r;
   assign o_row_h       = row_h_r;
@@ -286,6 +316,7 @@ module nv_hdr_act
     loaded_stream_r <= loaded_stream_nxt;
     loaded_pps_r    <= loaded_pps_nxt;
     loaded_sps_r    <= loaded_sps_nxt;
+    crc_r           <= crc_nxt;
   end
 
 `ifndef SYNTHESIS
@@ -305,6 +336,22 @@ module nv_hdr_act
       o_done |-> (loaded_pps_valid_r && loaded_sps_valid_r && loaded_stream_r == i_stream);
   endproperty
   assert property (p_done_loaded);
+
+  // the record arrives in word order, so the covered words are known from word 0
+  logic [6:0] last_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_mem_beat_valid) begin
+      last_beat_r <= i_mem_beat_index;
+    end
+  end
+
+  property p_beats_in_order;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (i_mem_beat_valid && state_r == A_SPS_WAIT && i_mem_beat_index != 7'(SPS_W_MAIN)) |->
+      i_mem_beat_index == last_beat_r + 7'd1;
+  endproperty
+  assert property (p_beats_in_order);
 `endif
 
 endmodule

@@ -156,6 +156,7 @@ package nv_hdr_pkg;
     logic                     active_valid;
     logic [3:0]               active_sps;
     logic [5:0]               active_pps;
+    logic [31:0]              active_crc;
     logic                     last_valid;
     slot_t                    last_slot;
   } stream_misc_t;

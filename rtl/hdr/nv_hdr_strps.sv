@@ -156,6 +156,7 @@ module nv_hdr_strps
     end
   end
 
+  // entries past the set stay zero, so that a record holds nothing but its content
   always_comb begin
     pack_delta = '0;
     pack_used  = '0;
@@ -163,7 +164,7 @@ module nv_hdr_strps
       if (5'(k) < cur_neg_r) begin
         pack_delta[16*k +: 16] = cur_s0_r[k];
         pack_used[k]           = cur_used0_r[k];
-      end else begin
+      end else if (6'(k) < 6'(cur_neg_r) + 6'(cur_pos_r)) begin
         pack_delta[16*k +: 16] = cur_s1_r[4'(5'(k) - cur_neg_r)];
         pack_used[k]           = cur_used1_r[4'(5'(k) - cur_neg_r)];
       end
