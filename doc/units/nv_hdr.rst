@@ -276,7 +276,8 @@ Errors
 ~~~~~~
 
 The error event carries the job, the slice address, the segment address, the NAL unit's offset and the
-RBSP bit position of the element (the position after it when the element was read in an earlier cycle).
+RBSP bit position of the element (the position after it when the element was read in an earlier cycle). A
+REF_MISSING event gives the position of short_term_ref_pic_set_sps_flag in the picture's first segment.
 The detail numbers the parser state that found the fault, which names the syntax element together with
 the NAL unit type at that offset:
 
@@ -351,7 +352,7 @@ Status
 Built: every module above, with the behaviour this document describes. The unit is clean under the
 lint and slang front ends and passes the synthesis front-end check.
 
-Tested (make test-hdr, 71 tests, all passing): the testbench plays Annex B files through its own
+Tested (make test-hdr, 72 tests, all passing): the testbench plays Annex B files through its own
 emulation-prevention removal and ring model (data arriving a few bytes per cycle), feeds look-ahead
 records with random gaps, models the parameter-set memory with 4 to 40 cycles of latency and random
 backpressure, and checks every picture parameter, tile boundary, scaling-list byte, slice parameter,
@@ -375,6 +376,8 @@ with the completions seen so far. The suite runs:
   outlive their SPS (PARAM_SET); a lost slice header concealed as a whole picture; a lost reference
   picture replaced by the concealment reference (REF_MISSING); a duplicated first slice in its job
   (SLICE_ORDER); b8_slices with a later slice segment repeated in its job (SLICE_ORDER, the copy skipped);
+  a P picture whose first slice names a PPS never received (PARAM_SET at bit 17, then SLICE_ORDER for its
+  second slice at bit 16); the bit of the REF_MISSING event of the lost reference;
   p10_weighted with its second slice cut 4 bytes into its NAL unit, inside the slice's st_ref_pic_set( )
   (one TRUNCATED record, the picture concealed and the following pictures decoded); tiled pictures with several slices and dependent segments; VPSs with timing information
   and two hrd_parameters( ) over two sub-layers, one followed by a byte after its trailing bits

@@ -9,7 +9,7 @@ expected values) and NAME.adj (what the damage changes in those expectations). U
   gen_streams.py OUTDIR
 .adj lines:
   drop PIC           the PIC-th picture of the trace (from 0) is not decoded
-  err CLASS          an error record of class CLASS is expected, in this order
+  err CLASS [BIT]    an error record of class CLASS is expected, in this order, at RBSP bit BIT when given
   status JOB STATUS  pic_info status of job JOB (0 decoded, 1 no picture, 2 skipped)
   conceal JOB POC REF_POC   job JOB sends a whole concealed picture with POC, copied from REF_POC
   max_width JOB W    the job's buffers hold pictures up to W samples wide
@@ -527,7 +527,17 @@ def missing_ref(outdir):
              slice_nal(1, 0, 2, 1, rps_idx=1, num_sets=2, num_refs=2)]
     damaged = units[:4] + units[5:]
     write(outdir, 'missing_ref', units, damaged=damaged,
-          adj=['drop 1', 'err %d' % ERR_REF_MISSING, 'listpoc 2 0 0 0'])
+          adj=['drop 1', 'err %d %d' % (ERR_REF_MISSING, rps_flag_bit(1, 0, 1)), 'listpoc 2 0 0 0'])
+
+
+def ue_bits(v):
+    return 2 * (v + 1).bit_length() - 1
+
+
+def rps_flag_bit(nal_type, pps_id, slice_type, log2_poc=8):
+    """RBSP bit of short_term_ref_pic_set_sps_flag in a picture's first slice segment, after the NAL unit header,
+    first_slice_segment_in_pic_flag, no_output_of_prior_pics_flag, the PPS id, slice_type and the POC LSB."""
+    return 16 + 1 + (1 if 16 <= nal_type <= 23 else 0) + ue_bits(pps_id) + ue_bits(slice_type) + log2_poc
 
 
 def aud():
@@ -675,6 +685,18 @@ def sps_change_at_idr(outdir):
     write(outdir, 'sps_change_at_idr', units)
 
 
+def segment_after_failed_first(outdir):
+    """The first slice of a P picture names a PPS that was never received, so its second slice has no first
+    segment: PARAM_SET at the PPS id, then SLICE_ORDER at first_slice_segment_in_pic_flag."""
+    s = sps(sets=[('explicit', [(-1, 1)], [])])
+    head = [vps(), s, pps(0), slice_nal(19, 0, 0, 2, num_sets=1)]
+    second = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1, address=8, addr_bits=4)
+    units = head + [slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1), second]
+    damaged = head + [slice_nal(1, 5, 1, 1, rps_idx=0, num_sets=1), second]
+    write(outdir, 'segment_after_failed_first', units, damaged=damaged,
+          adj=['err %d 17' % ERR_PARAM_SET, 'err %d 16' % ERR_SLICE_ORDER, 'drop 1', 'conceal 1 1 0'])
+
+
 def main():
     outdir = sys.argv[1]
     os.makedirs(outdir, exist_ok=True)
@@ -695,6 +717,7 @@ def main():
     sps_change_mid_cvs(outdir)
     sps_resent(outdir)
     sps_change_at_idr(outdir)
+    segment_after_failed_first(outdir)
 
 
 if __name__ == '__main__':

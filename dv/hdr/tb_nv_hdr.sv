@@ -778,6 +778,7 @@ module tb_nv_hdr #(
   string gen_name;
   int    drop_pics[$];
   int    exp_errors[$];
+  int    exp_error_bits[$];
   int    job_status[int];
   int    job_max_width[int];
   longint conceal_poc[int];
@@ -805,8 +806,12 @@ module tb_nv_hdr #(
       void'($fgets(line, fd));
       if ($sscanf(line, "drop %d", a) == 1) begin
         drop_pics.push_back(a);
+      end else if ($sscanf(line, "err %d %d", a, b) == 2) begin
+        exp_errors.push_back(a);
+        exp_error_bits.push_back(b);
       end else if ($sscanf(line, "err %d", a) == 1) begin
         exp_errors.push_back(a);
+        exp_error_bits.push_back(-1);
       end else if ($sscanf(line, "status %d %d", a, b) == 2) begin
         job_status[a] = b;
       end else if ($sscanf(line, "conceal %d %d %d", a, b, c) == 3) begin
@@ -1305,6 +1310,10 @@ module tb_nv_hdr #(
     end else if (i_rst_n && err_valid) begin
       if (exp_errors.size() != 0 && exp_errors[0] == int'(err.err_class)) begin
         void'(exp_errors.pop_front());
+        if (exp_error_bits[0] >= 0) begin
+          check("error event bit offset", int'(err.bit_offset), exp_error_bits[0]);
+        end
+        void'(exp_error_bits.pop_front());
         $display("expected error event class %0d detail %0d at NAL offset %0d bit %0d, slice %0d CTU %0d",
                  err.err_class, err.detail, err.nal_offset, err.bit_offset, err.slice_addr, err.ctb_addr);
       end else begin

@@ -131,6 +131,7 @@ module nv_hdr #(
   logic [2:0]              tid_r;
   logic [2:0]              tid_nxt;
   logic [BITPOS_W-1:0]     elem_pos_r;
+  logic [BITPOS_W-1:0]     rps_pos_r;
 
   // active parameter sets; their ids and a few SPS fields are not needed past activation
   /* verilator lint_off UNUSEDSIGNAL */
@@ -165,6 +166,7 @@ module nv_hdr #(
   logic                    slice_act_req;
   logic                    slice_done;
   logic                    slice_skip;
+  logic                    slice_rps_flag;
   logic                    slice_drop;
   logic                    slice_fail;
   err_class_e              slice_fail_class;
@@ -1037,7 +1039,8 @@ module nv_hdr #(
       err_nxt.slice_addr = sh.slice_addr;
       err_nxt.ctb_addr   = sh.addr;
       err_nxt.nal_offset = i_hring.nal_offset;
-      err_nxt.bit_offset = rd_valid ? i_hring.bit_pos : elem_pos_r;
+      err_nxt.bit_offset = err_nxt.err_class == ERR_REF_MISSING ? rps_pos_r :
+                           rd_valid ? i_hring.bit_pos : elem_pos_r;
     end
   end
 
@@ -1085,6 +1088,7 @@ module nv_hdr #(
     .o_fail_class(slice_fail_class),
     .o_fail_detail(slice_fail_detail),
     .o_hdr(sh),
+    .o_rps_flag(slice_rps_flag),
     .o_rd_valid(slice_rd_valid),
     .o_rd_kind(slice_rd_kind),
     .o_rd_width(slice_rd_width),
@@ -1533,6 +1537,9 @@ module nv_hdr #(
     err_r             <= err_nxt;
     if (rd_done) begin
       elem_pos_r <= i_hring.bit_pos;
+    end
+    if (slice_rps_flag) begin
+      rps_pos_r <= i_hring.bit_pos;
     end
   end
 

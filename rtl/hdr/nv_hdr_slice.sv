@@ -26,6 +26,7 @@ module nv_hdr_slice
   output err_class_e               o_fail_class,
   output logic [7:0]               o_fail_detail,
   output slice_hdr_t               o_hdr,
+  output logic                     o_rps_flag,
   // field reader
   output logic                     o_rd_valid,
   output rd_kind_e                 o_rd_kind,
@@ -288,6 +289,9 @@ module nv_hdr_slice
   assign curr_count   = popcount16(i_rps_used0, i_rps_num_neg) + popcount16(i_rps_used1, i_rps_num_pos) +
                         popcount16(lt_used, lt_total);
   assign st_idx_bits  = ceil_log2(8'(i_ctx.num_st_rps));
+
+  // where the RPS syntax starts, which a REF_MISSING record names
+  assign o_rps_flag = state_r == SH_ST_SPS;
   assign entry_bits   = ceil_log2(8'(num_curr_r));
   assign qp_bd_offset = 8'(6 * (32'(i_ctx.bit_depth_luma) - 8));
 
