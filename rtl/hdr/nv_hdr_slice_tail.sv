@@ -1,0 +1,690 @@
+module nv_hdr_slice_tail
+  import nv_pkg::*;
+  import nv_hdr_pkg::*;
+(
+  input  logic                     i_clk,
+  input  logic                     i_rst_n,
+  // from nv_hdr_slice: where to begin, and what the first part of the header decided
+  input  logic                     i_start,
+  input  logic [1:0]               i_entry,
+  input  logic                     i_abort,
+  input  logic                     i_clear,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  slice_ctx_t               i_ctx,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic [2:0]               i_bit_pos,
+  input  slice_type_e              i_slice_type,
+  input  logic                     i_tmvp,
+  input  logic [4:0]               i_curr_count,
+  input  slice_hdr_t               i_hdr,
+  output slice_hdr_t               o_hdr,
+  output logic                     o_busy,
+  output logic                     o_done,
+  output logic                     o_fail,
+  output err_class_e               o_fail_class,
+  output logic [7:0]               o_fail_detail,
+  output logic                     o_indep_valid,
+  output logic                     o_early,
+  // field reader
+  output logic                     o_rd_valid,
+  output rd_kind_e                 o_rd_kind,
+  output logic [5:0]               o_rd_width,
+  input  logic                     i_rd_done,
+  input  logic [31:0]              i_rd_value,
+  // weights and entry points
+  output logic                     o_weight_we,
+  output logic [4:0]               o_weight_index,
+  output weight_t                  o_weight,
+  output logic                     o_entry_we,
+  output logic [8:0]               o_entry_index,
+  output logic [31:0]              o_entry
+);
+
+  // codes as in nv_hdr_slice, whose error details they make
+  typedef enum logic [6:0] {
+    SH_IDLE          = 7'd0,
+    SH_NUM_ENTRY     = 7'd7,
+    SH_EXT_LEN       = 7'd8,
+    SH_ALIGN1        = 7'd9,
+    SH_SAO_LUMA      = 7'd18,
+    SH_OVERRIDE      = 7'd21,
+    SH_QP            = 7'd22,
+    SH_SAO_CHROMA    = 7'd23,
+    SH_NUM_L0        = 7'd24,
+    SH_MOD_FLAG      = 7'd25,
+    SH_NUM_L1        = 7'd26,
+    SH_MVD_ZERO      = 7'd27,
+    SH_CABAC_INIT    = 7'd28,
+    SH_MOD_ENTRY     = 7'd29,
+    SH_COL_L0        = 7'd30,
+    SH_WT_LUMA_DENOM = 7'd31,
+    SH_PWT           = 7'd32,
+    SH_COL_IDX       = 7'd33,
+    SH_MERGE         = 7'd34,
+    SH_CB            = 7'd35,
+    SH_DBK_OVERRIDE  = 7'd36,
+    SH_LF_ACROSS     = 7'd37,
+    SH_CR            = 7'd38,
+    SH_DBK_DISABLE   = 7'd39,
+    SH_BETA          = 7'd40,
+    SH_TC            = 7'd41,
+    SH_ENTRY         = 7'd42,
+    SH_EXT_SKIP      = 7'd43,
+    SH_ALIGN0        = 7'd44
+  } tail_state_e;
+
+  tail_state_e             state_r;
+  tail_state_e             state_nxt;
+
+  logic                    sh_sao_luma_r;
+  logic                    sh_sao_luma_nxt;
+  logic                    sh_sao_chroma_r;
+  logic                    sh_sao_chroma_nxt;
+  logic [4:0]              sh_num_l0_r;
+  logic [4:0]              sh_num_l0_nxt;
+  logic [4:0]              sh_num_l1_r;
+  logic [4:0]              sh_num_l1_nxt;
+  logic                    sh_mod_l0_r;
+  logic                    sh_mod_l0_nxt;
+  logic                    sh_mod_l1_r;
+  logic                    sh_mod_l1_nxt;
+  logic [MAX_REFS-1:0][3:0] sh_entry_l0_r;
+  logic [MAX_REFS-1:0][3:0] sh_entry_l0_nxt;
+  logic [MAX_REFS-1:0][3:0] sh_entry_l1_r;
+  logic [MAX_REFS-1:0][3:0] sh_entry_l1_nxt;
+  logic                    sh_mvd_l1_zero_r;
+  logic                    sh_mvd_l1_zero_nxt;
+  logic                    sh_cabac_init_r;
+  logic                    sh_cabac_init_nxt;
+  logic                    sh_col_l0_r;
+  logic                    sh_col_l0_nxt;
+  logic [3:0]              sh_col_idx_r;
+  logic [3:0]              sh_col_idx_nxt;
+  logic [2:0]              sh_luma_denom_r;
+  logic [2:0]              sh_luma_denom_nxt;
+  logic [2:0]              sh_chroma_denom_r;
+  logic [2:0]              sh_chroma_denom_nxt;
+  logic                    sh_weights_r;
+  logic                    sh_weights_nxt;
+  logic [2:0]              sh_merge_r;
+  logic [2:0]              sh_merge_nxt;
+  logic signed [7:0]       sh_qp_r;
+  logic signed [7:0]       sh_qp_nxt;
+  logic signed [4:0]       sh_cb_r;
+  logic signed [4:0]       sh_cb_nxt;
+  logic signed [4:0]       sh_cr_r;
+  logic signed [4:0]       sh_cr_nxt;
+  logic                    sh_dbk_override_r;
+  logic                    sh_dbk_override_nxt;
+  logic                    sh_dbk_disabled_r;
+  logic                    sh_dbk_disabled_nxt;
+  logic signed [3:0]       sh_beta_r;
+  logic signed [3:0]       sh_beta_nxt;
+  logic signed [3:0]       sh_tc_r;
+  logic signed [3:0]       sh_tc_nxt;
+  logic                    sh_lf_across_r;
+  logic                    sh_lf_across_nxt;
+  logic [8:0]              loop_r;
+  logic [8:0]              loop_nxt;
+  logic                    list_sel_r;
+  logic                    list_sel_nxt;
+  logic [4:0]              num_curr_r;
+  logic [4:0]              num_curr_nxt;
+
+  logic                    fail;
+  err_class_e              fail_class;
+  logic                    done_nxt;
+  logic                    indep_valid_nxt;
+  logic [5:0]              entry_bits;
+  logic signed [7:0]       qp_bd_offset;
+  logic                    entry_start;
+  logic                    entry_done;
+  logic                    entry_fail;
+  err_class_e              entry_fail_class;
+  logic [7:0]              entry_fail_detail;
+  logic                    entry_rd_valid;
+  rd_kind_e                entry_rd_kind;
+  logic [5:0]              entry_rd_width;
+  logic [8:0]              num_entry;
+  logic [4:0]              offset_len;
+  logic                    pwt_start;
+  logic                    pwt_done;
+  logic                    pwt_fail;
+  logic [7:0]              pwt_fail_detail;
+  logic [2:0]              pwt_luma_denom;
+  logic [2:0]              pwt_chroma_denom;
+  logic                    pwt_rd_valid;
+  rd_kind_e                pwt_rd_kind;
+  logic [5:0]              pwt_rd_width;
+
+  function automatic logic [5:0] ceil_log2(input logic [7:0] value);
+    logic [5:0] result;
+    result = '0;
+    for (int b = 0; b < 8; b++) begin
+      if (value > (8'd1 << b)) begin
+        result = 6'(b + 1);
+      end
+    end
+    return result;
+  endfunction
+
+  assign entry_bits   = ceil_log2(8'(num_curr_r));
+  assign qp_bd_offset = 8'(6 * (32'(i_ctx.bit_depth_luma) - 8));
+
+  always_comb begin
+    state_nxt           = state_r;
+    sh_sao_luma_nxt     = sh_sao_luma_r;
+    sh_sao_chroma_nxt   = sh_sao_chroma_r;
+    sh_num_l0_nxt       = sh_num_l0_r;
+    sh_num_l1_nxt       = sh_num_l1_r;
+    sh_mod_l0_nxt       = sh_mod_l0_r;
+    sh_mod_l1_nxt       = sh_mod_l1_r;
+    sh_entry_l0_nxt     = sh_entry_l0_r;
+    sh_entry_l1_nxt     = sh_entry_l1_r;
+    sh_mvd_l1_zero_nxt  = sh_mvd_l1_zero_r;
+    sh_cabac_init_nxt   = sh_cabac_init_r;
+    sh_col_l0_nxt       = sh_col_l0_r;
+    sh_col_idx_nxt      = sh_col_idx_r;
+    sh_luma_denom_nxt   = sh_luma_denom_r;
+    sh_chroma_denom_nxt = sh_chroma_denom_r;
+    sh_weights_nxt      = sh_weights_r;
+    sh_merge_nxt        = sh_merge_r;
+    sh_qp_nxt           = sh_qp_r;
+    sh_cb_nxt           = sh_cb_r;
+    sh_cr_nxt           = sh_cr_r;
+    sh_dbk_override_nxt = sh_dbk_override_r;
+    sh_dbk_disabled_nxt = sh_dbk_disabled_r;
+    sh_beta_nxt         = sh_beta_r;
+    sh_tc_nxt           = sh_tc_r;
+    sh_lf_across_nxt    = sh_lf_across_r;
+    loop_nxt            = loop_r;
+    list_sel_nxt        = list_sel_r;
+    num_curr_nxt        = num_curr_r;
+    done_nxt            = 1'b0;
+    indep_valid_nxt     = 1'b0;
+    fail                = 1'b0;
+    fail_class          = ERR_SYNTAX_RANGE;
+    o_rd_valid          = 1'b0;
+    o_rd_kind           = RD_U;
+    o_rd_width          = 6'd1;
+    pwt_start           = 1'b0;
+    entry_start         = 1'b0;
+
+    case (state_r)
+      SH_IDLE: begin
+        if (i_start) begin
+          case (i_entry)
+            2'd0:    state_nxt = SH_SAO_LUMA;
+            2'd1:    state_nxt = SH_NUM_ENTRY;
+            2'd2:    state_nxt = SH_EXT_LEN;
+            default: state_nxt = SH_ALIGN1;
+          endcase
+        end
+      end
+
+      SH_SAO_LUMA: begin
+        num_curr_nxt        = i_curr_count;
+        sh_sao_luma_nxt     = 1'b0;
+        sh_sao_chroma_nxt   = 1'b0;
+        sh_num_l0_nxt       = 5'(i_ctx.num_ref_l0_default_minus1) + 5'd1;
+        sh_num_l1_nxt       = 5'(i_ctx.num_ref_l1_default_minus1) + 5'd1;
+        sh_mod_l0_nxt       = 1'b0;
+        sh_mod_l1_nxt       = 1'b0;
+        sh_mvd_l1_zero_nxt  = 1'b0;
+        sh_cabac_init_nxt   = 1'b0;
+        sh_col_l0_nxt       = 1'b1;
+        sh_col_idx_nxt      = '0;
+        sh_weights_nxt      = 1'b0;
+        sh_luma_denom_nxt   = '0;
+        sh_chroma_denom_nxt = '0;
+        sh_merge_nxt        = 3'd5;
+        sh_cb_nxt           = '0;
+        sh_cr_nxt           = '0;
+        sh_dbk_override_nxt = 1'b0;
+        sh_dbk_disabled_nxt = i_ctx.deblocking_disabled;
+        sh_beta_nxt         = i_ctx.beta_offset_div2;
+        sh_tc_nxt           = i_ctx.tc_offset_div2;
+        sh_lf_across_nxt    = i_ctx.loop_filter_across_slices;
+        if (!i_ctx.sao_enabled) begin
+          state_nxt = i_slice_type != SLICE_I ? SH_OVERRIDE : SH_QP;
+        end else begin
+          o_rd_valid = 1'b1;
+          if (i_rd_done) begin
+            sh_sao_luma_nxt = i_rd_value[0];
+            state_nxt       = SH_SAO_CHROMA;
+          end
+        end
+      end
+      SH_SAO_CHROMA: begin
+        o_rd_valid = 1'b1;
+        if (i_rd_done) begin
+          sh_sao_chroma_nxt = i_rd_value[0];
+          state_nxt         = i_slice_type != SLICE_I ? SH_OVERRIDE : SH_QP;
+        end
+      end
+      SH_OVERRIDE: begin
+        o_rd_valid = 1'b1;
+        if (i_rd_done) begin
+          if (num_curr_r == '0) begin
+            fail = 1'b1;
+          end
+          state_nxt = i_rd_value[0] ? SH_NUM_L0 : SH_MOD_FLAG;
+          list_sel_nxt = 1'b0;
+        end
+      end
+      SH_NUM_L0, SH_NUM_L1: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_UE;
+        if (i_rd_done) begin
+          fail = i_rd_value > 32'd14;
+          if (state_r == SH_NUM_L0) begin
+            sh_num_l0_nxt = 5'(i_rd_value) + 5'd1;
+            state_nxt     = i_slice_type == SLICE_B ? SH_NUM_L1 : SH_MOD_FLAG;
+          end else begin
+            sh_num_l1_nxt = 5'(i_rd_value) + 5'd1;
+            state_nxt     = SH_MOD_FLAG;
+          end
+          list_sel_nxt = 1'b0;
+        end
+      end
+      // ref_pic_lists_modification( )
+      SH_MOD_FLAG: begin
+        loop_nxt = '0;
+        if (!i_ctx.lists_modification_present || num_curr_r <= 5'd1) begin
+          state_nxt = i_slice_type == SLICE_B ? SH_MVD_ZERO : SH_CABAC_INIT;
+        end else begin
+          o_rd_valid = 1'b1;
+          if (i_rd_done) begin
+            if (list_sel_r) begin
+              sh_mod_l1_nxt = i_rd_value[0];
+            end else begin
+              sh_mod_l0_nxt = i_rd_value[0];
+            end
+            if (i_rd_value[0]) begin
+              state_nxt = SH_MOD_ENTRY;
+            end else if (!list_sel_r && i_slice_type == SLICE_B) begin
+              list_sel_nxt = 1'b1;
+            end else begin
+              state_nxt = i_slice_type == SLICE_B ? SH_MVD_ZERO : SH_CABAC_INIT;
+            end
+          end
+        end
+      end
+      SH_MOD_ENTRY: begin
+        o_rd_valid = 1'b1;
+        o_rd_width = entry_bits;
+        if (i_rd_done) begin
+          fail = i_rd_value >= 32'(num_curr_r);
+          if (list_sel_r) begin
+            sh_entry_l1_nxt[loop_r[3:0]] = i_rd_value[3:0];
+          end else begin
+            sh_entry_l0_nxt[loop_r[3:0]] = i_rd_value[3:0];
+          end
+          loop_nxt = loop_r + 9'd1;
+          if (loop_r + 9'd1 == 9'(list_sel_r ? sh_num_l1_r : sh_num_l0_r)) begin
+            if (!list_sel_r && i_slice_type == SLICE_B) begin
+              list_sel_nxt = 1'b1;
+              state_nxt    = SH_MOD_FLAG;
+            end else begin
+              state_nxt = i_slice_type == SLICE_B ? SH_MVD_ZERO : SH_CABAC_INIT;
+            end
+          end
+        end
+      end
+      SH_MVD_ZERO: begin
+        o_rd_valid = 1'b1;
+        if (i_rd_done) begin
+          sh_mvd_l1_zero_nxt = i_rd_value[0];
+          state_nxt          = SH_CABAC_INIT;
+        end
+      end
+      SH_CABAC_INIT: begin
+        if (!i_ctx.cabac_init_present) begin
+          state_nxt = i_tmvp ? SH_COL_L0 : SH_WT_LUMA_DENOM;
+        end else begin
+          o_rd_valid = 1'b1;
+          if (i_rd_done) begin
+            sh_cabac_init_nxt = i_rd_value[0];
+            state_nxt         = i_tmvp ? SH_COL_L0 : SH_WT_LUMA_DENOM;
+          end
+        end
+      end
+      SH_COL_L0: begin
+        if (i_slice_type != SLICE_B) begin
+          state_nxt = sh_num_l0_r > 5'd1 ? SH_COL_IDX : SH_WT_LUMA_DENOM;
+        end else begin
+          o_rd_valid = 1'b1;
+          if (i_rd_done) begin
+            sh_col_l0_nxt = i_rd_value[0];
+            state_nxt     = (i_rd_value[0] ? sh_num_l0_r : sh_num_l1_r) > 5'd1 ? SH_COL_IDX : SH_WT_LUMA_DENOM;
+          end
+        end
+      end
+      SH_COL_IDX: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_UE;
+        if (i_rd_done) begin
+          fail           = i_rd_value >= 32'(sh_col_l0_r ? sh_num_l0_r : sh_num_l1_r);
+          sh_col_idx_nxt = i_rd_value[3:0];
+          state_nxt      = SH_WT_LUMA_DENOM;
+        end
+      end
+
+      // pred_weight_table( ) in its own parser
+      SH_WT_LUMA_DENOM: begin
+        if (!((i_ctx.weighted_pred && i_slice_type == SLICE_P) || (i_ctx.weighted_bipred && i_slice_type == SLICE_B))) begin
+          state_nxt = SH_MERGE;
+        end else begin
+          pwt_start      = 1'b1;
+          sh_weights_nxt = 1'b1;
+          state_nxt      = SH_PWT;
+        end
+      end
+      SH_PWT: begin
+        o_rd_valid = pwt_rd_valid;
+        o_rd_kind  = pwt_rd_kind;
+        o_rd_width = pwt_rd_width;
+        if (pwt_fail) begin
+          fail = 1'b1;
+        end else if (pwt_done) begin
+          sh_luma_denom_nxt   = pwt_luma_denom;
+          sh_chroma_denom_nxt = pwt_chroma_denom;
+          state_nxt           = SH_MERGE;
+        end
+      end
+
+      SH_MERGE: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_UE;
+        if (i_rd_done) begin
+          fail         = i_rd_value > 32'd4;
+          sh_merge_nxt = 3'd5 - i_rd_value[2:0];
+          state_nxt    = SH_QP;
+        end
+      end
+      SH_QP: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_SE;
+        if (i_rd_done) begin
+          sh_qp_nxt = 8'(32'sd26 + 32'($signed(i_ctx.init_qp_minus26)) + $signed(i_rd_value));
+          fail = 32'sd26 + 32'($signed(i_ctx.init_qp_minus26)) + $signed(i_rd_value) > 32'sd51 ||
+                 32'sd26 + 32'($signed(i_ctx.init_qp_minus26)) + $signed(i_rd_value) < -32'($signed(qp_bd_offset));
+          state_nxt = i_ctx.slice_chroma_qp_offsets_present ? SH_CB :
+                      i_ctx.deblocking_override_enabled ? SH_DBK_OVERRIDE : SH_LF_ACROSS;
+        end
+      end
+      SH_CB, SH_CR: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_SE;
+        if (i_rd_done) begin
+          fail = $signed(i_rd_value) < -32'sd12 || $signed(i_rd_value) > 32'sd12 ||
+                 $signed(i_rd_value) + 32'($signed(state_r == SH_CB ? i_ctx.cb_qp_offset : i_ctx.cr_qp_offset)) > 32'sd12 ||
+                 $signed(i_rd_value) + 32'($signed(state_r == SH_CB ? i_ctx.cb_qp_offset : i_ctx.cr_qp_offset)) < -32'sd12;
+          if (state_r == SH_CB) begin
+            sh_cb_nxt = 5'(i_rd_value);
+            state_nxt = SH_CR;
+          end else begin
+            sh_cr_nxt = 5'(i_rd_value);
+            state_nxt = i_ctx.deblocking_override_enabled ? SH_DBK_OVERRIDE : SH_LF_ACROSS;
+          end
+        end
+      end
+      SH_DBK_OVERRIDE: begin
+        o_rd_valid = 1'b1;
+        if (i_rd_done) begin
+          sh_dbk_override_nxt = i_rd_value[0];
+          state_nxt           = i_rd_value[0] ? SH_DBK_DISABLE : SH_LF_ACROSS;
+        end
+      end
+      SH_DBK_DISABLE: begin
+        o_rd_valid = 1'b1;
+        if (i_rd_done) begin
+          sh_dbk_disabled_nxt = i_rd_value[0];
+          state_nxt           = i_rd_value[0] ? SH_LF_ACROSS : SH_BETA;
+        end
+      end
+      SH_BETA, SH_TC: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_SE;
+        if (i_rd_done) begin
+          fail = $signed(i_rd_value) < -32'sd6 || $signed(i_rd_value) > 32'sd6;
+          if (state_r == SH_BETA) begin
+            sh_beta_nxt = 4'(i_rd_value);
+            state_nxt   = SH_TC;
+          end else begin
+            sh_tc_nxt = 4'(i_rd_value);
+            state_nxt = SH_LF_ACROSS;
+          end
+        end
+      end
+      SH_LF_ACROSS: begin
+        indep_valid_nxt = 1'b1;
+        if (!(i_ctx.loop_filter_across_slices && (sh_sao_luma_r || sh_sao_chroma_r || !sh_dbk_disabled_r))) begin
+          state_nxt = i_ctx.tiles_enabled || i_ctx.entropy_coding_sync ? SH_NUM_ENTRY :
+                      i_ctx.slice_header_extension_present ? SH_EXT_LEN : SH_ALIGN1;
+        end else begin
+          o_rd_valid = 1'b1;
+          if (i_rd_done) begin
+            sh_lf_across_nxt = i_rd_value[0];
+            state_nxt = i_ctx.tiles_enabled || i_ctx.entropy_coding_sync ? SH_NUM_ENTRY :
+                        i_ctx.slice_header_extension_present ? SH_EXT_LEN : SH_ALIGN1;
+          end
+        end
+      end
+      // entry points in their own parser
+      SH_NUM_ENTRY: begin
+        entry_start = 1'b1;
+        state_nxt   = SH_ENTRY;
+      end
+      SH_ENTRY: begin
+        o_rd_valid = entry_rd_valid;
+        o_rd_kind  = entry_rd_kind;
+        o_rd_width = entry_rd_width;
+        if (entry_fail) begin
+          fail       = 1'b1;
+          fail_class = entry_fail_class;
+        end else if (entry_done) begin
+          state_nxt = i_ctx.slice_header_extension_present ? SH_EXT_LEN : SH_ALIGN1;
+        end
+      end
+      SH_EXT_LEN: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_UE;
+        if (i_rd_done) begin
+          fail      = i_rd_value > 32'd256;
+          loop_nxt  = i_rd_value[8:0];
+          state_nxt = i_rd_value != '0 ? SH_EXT_SKIP : SH_ALIGN1;
+        end
+      end
+      SH_EXT_SKIP: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_SKIP;
+        o_rd_width = loop_r > 9'd4 ? 6'd32 : 6'({loop_r[2:0], 3'd0});
+        if (i_rd_done) begin
+          loop_nxt  = loop_r > 9'd4 ? loop_r - 9'd4 : '0;
+          state_nxt = loop_r > 9'd4 ? SH_EXT_SKIP : SH_ALIGN1;
+        end
+      end
+      // byte_alignment( )
+      SH_ALIGN1: begin
+        o_rd_valid = 1'b1;
+        if (i_rd_done) begin
+          fail      = !i_rd_value[0];
+          state_nxt = SH_ALIGN0;
+        end
+      end
+      SH_ALIGN0: begin
+        if (i_bit_pos == 3'd0) begin
+          done_nxt  = 1'b1;
+          state_nxt = SH_IDLE;
+        end else begin
+          o_rd_valid = 1'b1;
+          o_rd_width = 6'd8 - 6'(i_bit_pos);
+          if (i_rd_done) begin
+            fail      = i_rd_value != '0;
+            done_nxt  = !fail;
+            state_nxt = SH_IDLE;
+          end
+        end
+      end
+
+      default: begin
+        state_nxt = SH_IDLE;
+      end
+    endcase
+
+    if (fail || i_abort) begin
+      state_nxt = SH_IDLE;
+    end
+  end
+
+  assign o_busy        = state_r != SH_IDLE;
+  assign o_done        = done_nxt;
+  assign o_fail        = fail && state_r != SH_IDLE;
+  assign o_fail_class  = fail_class;
+  assign o_fail_detail = state_r == SH_PWT ? pwt_fail_detail :
+                         state_r == SH_ENTRY ? entry_fail_detail : 8'd64 + 8'(state_r);
+  assign o_indep_valid = indep_valid_nxt;
+  // a dependent segment also passes these, and a fault there leaves the slice's header in use
+  assign o_early       = state_r == SH_NUM_ENTRY || state_r == SH_EXT_LEN || state_r == SH_ALIGN1;
+
+  nv_hdr_entry u_entry (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_clear(i_clear),
+    .i_start(entry_start),
+    .i_abort(i_abort),
+    .i_tiles_enabled(i_ctx.tiles_enabled),
+    .i_entropy_coding_sync(i_ctx.entropy_coding_sync),
+    .i_num_tile_cols_minus1(i_ctx.num_tile_cols_minus1),
+    .i_num_tile_rows_minus1(i_ctx.num_tile_rows_minus1),
+    .i_height_ctbs(i_ctx.height_ctbs),
+    .o_done(entry_done),
+    .o_fail(entry_fail),
+    .o_fail_class(entry_fail_class),
+    .o_fail_detail(entry_fail_detail),
+    .o_rd_valid(entry_rd_valid),
+    .o_rd_kind(entry_rd_kind),
+    .o_rd_width(entry_rd_width),
+    .i_rd_done(i_rd_done),
+    .i_rd_value(i_rd_value),
+    .o_entry_we(o_entry_we),
+    .o_entry_index(o_entry_index),
+    .o_entry(o_entry),
+    .o_num_entry(num_entry),
+    .o_offset_len(offset_len)
+  );
+
+  nv_hdr_pwt u_pwt (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_start(pwt_start),
+    .i_abort(i_abort),
+    .i_b_slice(i_slice_type == SLICE_B),
+    .i_num_l0(sh_num_l0_r),
+    .i_num_l1(sh_num_l1_r),
+    .o_done(pwt_done),
+    .o_fail(pwt_fail),
+    .o_fail_detail(pwt_fail_detail),
+    .o_luma_denom(pwt_luma_denom),
+    .o_chroma_denom(pwt_chroma_denom),
+    .o_rd_valid(pwt_rd_valid),
+    .o_rd_kind(pwt_rd_kind),
+    .o_rd_width(pwt_rd_width),
+    .i_rd_done(i_rd_done),
+    .i_rd_value(i_rd_value),
+    .o_weight_we(o_weight_we),
+    .o_weight_index(o_weight_index),
+    .o_weight(o_weight)
+  );
+
+
+  always_comb begin
+    o_hdr              = i_hdr;
+    o_hdr.sao_luma     = sh_sao_luma_r;
+    o_hdr.sao_chroma   = sh_sao_chroma_r;
+    o_hdr.num_l0       = sh_num_l0_r;
+    o_hdr.num_l1       = sh_num_l1_r;
+    o_hdr.mod_l0       = sh_mod_l0_r;
+    o_hdr.mod_l1       = sh_mod_l1_r;
+    o_hdr.entry_l0     = sh_entry_l0_r;
+    o_hdr.entry_l1     = sh_entry_l1_r;
+    o_hdr.mvd_l1_zero  = sh_mvd_l1_zero_r;
+    o_hdr.cabac_init   = sh_cabac_init_r;
+    o_hdr.col_l0       = sh_col_l0_r;
+    o_hdr.col_idx      = sh_col_idx_r;
+    o_hdr.luma_denom   = sh_luma_denom_r;
+    o_hdr.chroma_denom = sh_chroma_denom_r;
+    o_hdr.weights      = sh_weights_r;
+    o_hdr.merge        = sh_merge_r;
+    o_hdr.qp           = sh_qp_r;
+    o_hdr.cb           = sh_cb_r;
+    o_hdr.cr           = sh_cr_r;
+    o_hdr.dbk_disabled = sh_dbk_disabled_r;
+    o_hdr.beta         = sh_beta_r;
+    o_hdr.tc           = sh_tc_r;
+    o_hdr.lf_across    = sh_lf_across_r;
+    o_hdr.num_entry    = num_entry;
+    o_hdr.offset_len   = offset_len;
+    o_hdr.num_curr     = num_curr_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r    <= SH_IDLE;
+      loop_r     <= '0;
+      list_sel_r <= '0;
+    end else begin
+      state_r    <= state_nxt;
+      loop_r     <= loop_nxt;
+      list_sel_r <= list_sel_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sh_sao_luma_r <= sh_sao_luma_nxt;
+    sh_sao_chroma_r <= sh_sao_chroma_nxt;
+    sh_num_l0_r <= sh_num_l0_nxt;
+    sh_num_l1_r <= sh_num_l1_nxt;
+    sh_mod_l0_r <= sh_mod_l0_nxt;
+    sh_mod_l1_r <= sh_mod_l1_nxt;
+    sh_entry_l0_r <= sh_entry_l0_nxt;
+    sh_entry_l1_r <= sh_entry_l1_nxt;
+    sh_mvd_l1_zero_r <= sh_mvd_l1_zero_nxt;
+    sh_cabac_init_r <= sh_cabac_init_nxt;
+    sh_col_l0_r <= sh_col_l0_nxt;
+    sh_col_idx_r <= sh_col_idx_nxt;
+    sh_luma_denom_r <= sh_luma_denom_nxt;
+    sh_chroma_denom_r <= sh_chroma_denom_nxt;
+    sh_weights_r <= sh_weights_nxt;
+    sh_merge_r <= sh_merge_nxt;
+    sh_qp_r <= sh_qp_nxt;
+    sh_cb_r <= sh_cb_nxt;
+    sh_cr_r <= sh_cr_nxt;
+    sh_dbk_override_r <= sh_dbk_override_nxt;
+    sh_dbk_disabled_r <= sh_dbk_disabled_nxt;
+    sh_beta_r <= sh_beta_nxt;
+    sh_tc_r <= sh_tc_nxt;
+    sh_lf_across_r <= sh_lf_across_nxt;
+    num_curr_r <= num_curr_nxt;
+  end
+
+`ifndef SYNTHESIS
+  property p_start_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == SH_IDLE;
+  endproperty
+  assert property (p_start_idle);
+
+  // one sub-parser owns the reader at a time
+  property p_one_reader;
+    @(posedge i_clk) disable iff (!i_rst_n) !(pwt_rd_valid && entry_rd_valid);
+  endproperty
+  assert property (p_one_reader);
+
+  property p_done_from_alignment;
+    @(posedge i_clk) disable iff (!i_rst_n) o_done |-> state_r == SH_ALIGN0;
+  endproperty
+  assert property (p_done_from_alignment);
+`endif
+
+endmodule
