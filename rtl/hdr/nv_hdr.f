@@ -13,6 +13,7 @@ nv_hdr_ptl.sv
 nv_hdr_vps.sv
 nv_hdr_pps.sv
 nv_hdr_psw.sv
+nv_hdr_sps_tail.sv
 nv_hdr_sps.sv
 nv_hdr_ps.sv
 nv_hdr_mem.sv
