@@ -27,4 +27,7 @@ nv_hdr_idq.sv
 nv_hdr_ids.sv
 nv_hdr_conv.sv
 nv_hdr_out.sv
+nv_hdr_pics.sv
+nv_hdr_parse.sv
+nv_hdr_ctl.sv
 nv_hdr.sv

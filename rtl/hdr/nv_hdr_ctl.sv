@@ -1,0 +1,964 @@
+module nv_hdr_ctl
+  import nv_pkg::*;
+  import nv_hdr_pkg::*;
+(
+  input  logic                        i_clk,
+  input  logic                        i_rst_n,
+  input  logic                        i_act_done,
+  input  logic                        i_act_fail,
+  input  err_class_e                  i_act_fail_class,
+  input  logic [7:0]                  i_act_fail_detail,
+  input  logic                        i_act_mem_abort,
+  input  logic [5:0]                  i_act_pps,
+  input  logic [31:0]                 i_act_sps_crc,
+  input  slot_t                       i_dpb_conceal_slot,
+  input  logic                        i_dpb_conceal_valid,
+  input  slot_t                       i_dpb_cur_slot,
+  input  dpb_entry_t [DPB_SIZE-1:0]   i_dpb_entries,
+  input  logic                        i_dpb_finish_done,
+  input  logic                        i_dpb_full,
+  input  logic                        i_dpb_list_done,
+  input  logic                        i_dpb_missing,
+  input  logic [7:0]                  i_dpb_missing_poc,
+  input  logic [4:0]                  i_dpb_num_curr,
+  input  logic [MAX_JOBS-1:0]         i_dpb_ref_jobs,
+  input  logic [DPB_SIZE-1:0]         i_dpb_release,
+  input  logic                        i_dpb_uses_damaged,
+  input  logic                        i_free_id_busy,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  nv_pkg::ring_port_t          i_hring,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  nv_pkg::job_start_t          i_job,
+  input  nv_pkg::job_t                i_job_done,
+  input  logic                        i_job_done_valid,
+  input  logic                        i_job_valid,
+  input  nv_pkg::job_t                i_kill,
+  input  logic                        i_kill_valid,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  nv_pkg::lookahead_t          i_la,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                        i_la_valid,
+  input  logic                        i_ids_busy,
+  input  pic_id_t                     i_ids_free_id,
+  input  logic                        i_ids_free_valid,
+  input  pic_id_t [DPB_SIZE-1:0]      i_ids_release_id,
+  input  logic [DPB_SIZE-1:0]         i_ids_release_valid,
+  input  logic                        i_mark,
+  input  pic_id_t                     i_mark_id,
+  input  logic                        i_mem_busy,
+  input  logic                        i_mem_ram_en,
+  input  logic                        i_mem_rd_start,
+  input  logic                        i_mem_wr_start,
+  input  logic                        i_out_busy,
+  input  logic                        i_out_done,
+  input  logic                        i_out_ram_en,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  pic_param_t                  i_pic_param,
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  pps_rec_t                    i_pps,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                        i_ps_busy,
+  input  logic                        i_ps_done,
+  input  logic                        i_ps_fail,
+  input  err_class_e                  i_ps_fail_class,
+  input  logic [7:0]                  i_ps_fail_detail,
+  input  logic [5:0]                  i_ps_id,
+  input  logic                        i_ps_ok,
+  input  logic                        i_ps_ram_en,
+  input  logic                        i_ps_rd_valid,
+  input  logic [6:0]                  i_ps_rps_idx,
+  input  logic [3:0]                  i_ps_rps_max_dec,
+  input  logic [5:0]                  i_rd_advance,
+  input  logic                        i_rd_done,
+  input  logic                        i_rd_overflow,
+  input  logic                        i_rd_trunc,
+  input  logic                        i_rd_valid,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic [31:0]                 i_rd_value,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                        i_rps_busy,
+  input  logic                        i_rps_ram_en,
+  input  logic                        i_rps_rd_valid,
+  input  logic                        i_seg_done,
+  input  ctb_addr_t                   i_seg_ts,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  slice_hdr_t                  i_sh,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                        i_slice_act_req,
+  input  logic                        i_slice_done,
+  input  logic                        i_slice_drop,
+  input  logic                        i_slice_fail,
+  input  err_class_e                  i_slice_fail_class,
+  input  logic [7:0]                  i_slice_fail_detail,
+  input  logic                        i_slice_ram_en,
+  input  logic                        i_slice_rd_valid,
+  input  logic                        i_slice_rps_flag,
+  input  logic [6:0]                  i_slice_rps_idx,
+  input  logic                        i_slice_skip,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  sps_rec_t                    i_sps,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                        i_state_busy,
+  input  logic                        i_state_clear,
+  input  logic                        i_state_done,
+  input  stream_misc_t                i_state_misc,
+  input  logic                        i_state_misc_valid,
+  input  logic                        i_walk_done,
+  input  logic                        i_walk_mark_all,
+  output logic [5:0]                  o_act_pps_id,
+  output logic                        o_act_start,
+  output logic                        o_conceal_mode,
+  output slot_t                       o_conceal_slot,
+  output logic                        o_conceal_valid,
+  output logic                        o_dpb_finish,
+  output logic                        o_dpb_insert,
+  output dpb_entry_t                  o_dpb_insert_entry,
+  output logic                        o_dpb_list_start,
+  output logic                        o_dpb_mark_all,
+  output logic                        o_dpb_rps_begin,
+  output logic                        o_ids_alloc,
+  output logic                        o_ids_drop,
+  output logic [DPB_SIZE-1:0]         o_ids_drop_mask,
+  output logic                        o_ids_gather,
+  output logic                        o_ids_retire,
+  output job_start_t                  o_job,
+  output poc_t                        o_lsb_mask,
+  output stream_misc_t                o_misc,
+  output logic                        o_nal_is_idr,
+  output logic                        o_nal_is_irap,
+  output logic [5:0]                  o_nal_type,
+  output logic                        o_no_rasl,
+  output nv_pkg::err_event_t          o_err,
+  output logic                        o_err_valid,
+  output nv_pkg::ring_ctl_t           o_hring_ctl,
+  output logic                        o_job_ready,
+  output logic                        o_la_ready,
+  output nv_pkg::pic_info_t           o_pic_info,
+  output logic                        o_pic_info_valid,
+  output logic                        o_out_end_start,
+  output logic                        o_out_pic_start,
+  output logic                        o_out_slice_start,
+  output pic_id_t                     o_pic_id,
+  output poc_t                        o_pic_poc,
+  output slot_t                       o_pic_slot,
+  output logic                        o_pic_started,
+  output logic                        o_ps_abort,
+  output logic                        o_ps_start,
+  output logic                        o_rd_flush,
+  output logic [6:0]                  o_rps_idx,
+  output logic                        o_rps_in_slice,
+  output logic [3:0]                  o_rps_max_dec,
+  output logic                        o_seg_start,
+  output logic                        o_slice_abort,
+  output logic                        o_slice_act_done,
+  output logic                        o_slice_start,
+  output logic [MAX_JOBS-1:0]         o_slot_busy,
+  output pic_id_t [MAX_JOBS-1:0]      o_slot_pic,
+  output logic                        o_state_load_start,
+  output logic                        o_state_store_start,
+  output rd_kind_e                    o_top_rd_kind,
+  output logic                        o_top_rd_valid,
+  output logic [5:0]                  o_top_rd_width,
+  output logic                        o_walk_start
+);
+
+  localparam logic [5:0] NAL_RADL_N   = 6'd6;
+  localparam logic [5:0] NAL_RASL_N   = 6'd8;
+  localparam logic [5:0] NAL_RASL_R   = 6'd9;
+  localparam logic [5:0] NAL_BLA_W_LP = 6'd16;
+  localparam logic [5:0] NAL_IDR_W    = 6'd19;
+  localparam logic [5:0] NAL_IDR_N    = 6'd20;
+  localparam logic [5:0] NAL_CRA      = 6'd21;
+  localparam logic [5:0] NAL_VPS      = 6'd32;
+  localparam logic [5:0] NAL_SPS      = 6'd33;
+  localparam logic [5:0] NAL_PPS      = 6'd34;
+  localparam logic [5:0] NAL_EOS      = 6'd36;
+
+  typedef enum logic [6:0] {
+    H_IDLE,
+    H_JOB_LOAD,
+    H_JOB_RELEASE,
+    H_NAL_WAIT,
+    H_NAL_HDR,
+    H_NAL_DONE,
+    H_NAL_GAP,
+    H_PS,
+    H_LA_POP,
+    H_SLICE,
+    H_ACT,
+    H_PIC_RPS,
+    H_PIC_FINISH,
+    H_PIC_FINISH_WAIT,
+    H_PIC_ALLOC,
+    H_PIC_RELEASE,
+    H_PIC_INFO,
+    H_PIC_EMIT,
+    H_PIC_EMIT_WAIT,
+    H_LIST,
+    H_LIST_WAIT,
+    H_SEG,
+    H_SEG_WAIT,
+    H_SLICE_EMIT,
+    H_SLICE_EMIT_WAIT,
+    H_HANDOVER,
+    H_JOB_END,
+    H_CONCEAL,
+    H_END_EMIT,
+    H_END_WAIT,
+    H_LA_END,
+    H_JOB_ACK,
+    H_JOB_STORE,
+    H_JOB_STORE_WAIT
+  } hdr_state_e;
+
+  logic                    abandon_nxt;
+  logic                    abandon_r;
+  logic                    act_abort;
+  logic                    conceal_mode_nxt;
+  slot_t                   conceal_slot_nxt;
+  logic                    conceal_valid_nxt;
+  logic                    drop_nxt;
+  logic                    drop_r;
+  logic [BITPOS_W-1:0]     elem_pos_r;
+  err_event_t              err_nxt;
+  err_event_t              err_r;
+  logic                    err_valid_nxt;
+  logic                    err_valid_r;
+  logic                    fail;
+  err_class_e              fail_class;
+  job_start_t              job_nxt;
+  logic [MAX_JOBS-1:0]     kill_pending_nxt;
+  logic [MAX_JOBS-1:0]     kill_pending_r;
+  logic                    killed_nxt;
+  logic                    killed_r;
+  poc_t                    max_lsb;
+  stream_misc_t            misc_nxt;
+  logic                    nal_is_rasl;
+  logic                    nal_is_slice;
+  logic                    nal_is_slnr;
+  logic [5:0]              nal_type_nxt;
+  logic                    pic_damaged_nxt;
+  logic                    pic_damaged_r;
+  pic_id_t                 pic_id_nxt;
+  pic_info_t               pic_info_nxt;
+  pic_info_t               pic_info_r;
+  logic                    pic_info_valid_nxt;
+  logic                    pic_info_valid_r;
+  poc_t                    pic_poc_nxt;
+  slot_t                   pic_slot_nxt;
+  logic                    pic_slot_valid_nxt;
+  logic                    pic_slot_valid_r;
+  logic                    pic_started_nxt;
+  ctb_addr_t               prev_segment_ts_nxt;
+  ctb_addr_t               prev_segment_ts_r;
+  logic [BITPOS_W-1:0]     rps_pos_r;
+  logic                    skipped_nxt;
+  logic                    skipped_r;
+  logic [MAX_JOBS-1:0]     slot_busy_nxt;
+  pic_id_t [MAX_JOBS-1:0]  slot_pic_nxt;
+  hdr_state_e              state_nxt;
+  hdr_state_e              state_r;
+  logic [2:0]              tid_nxt;
+  logic [2:0]              tid_r;
+  logic                    vcl_seen_nxt;
+  logic                    vcl_seen_r;
+
+  // derived values
+
+  assign nal_is_slice = o_nal_type <= 6'd9 || (o_nal_type >= NAL_BLA_W_LP && o_nal_type <= NAL_CRA);
+  assign o_nal_is_irap  = o_nal_type >= NAL_BLA_W_LP && o_nal_type <= 6'd23;
+  assign o_nal_is_idr   = o_nal_type == NAL_IDR_W || o_nal_type == NAL_IDR_N;
+  assign nal_is_rasl  = o_nal_type == NAL_RASL_N || o_nal_type == NAL_RASL_R;
+  assign nal_is_slnr  = o_nal_type <= 6'd14 && !o_nal_type[0];
+  assign o_no_rasl      = o_nal_is_idr || (o_nal_type >= NAL_BLA_W_LP && o_nal_type <= 6'd18) ||
+                        (o_nal_type == NAL_CRA && o_misc.first_pic);
+
+  // picture order count LSB mask of the active SPS
+  assign max_lsb  = 32'd1 << i_sps.log2_max_poc_lsb;
+  assign o_lsb_mask = max_lsb - 32'd1;
+
+  assign o_rps_in_slice = state_r != H_PS;
+  assign o_rps_idx      = state_r == H_PS ? i_ps_rps_idx : i_slice_rps_idx;
+  assign o_rps_max_dec  = state_r == H_PS ? i_ps_rps_max_dec : i_sps.max_dec_pic_buffering_minus1;
+
+  always_comb begin
+    state_nxt            = state_r;
+    job_nxt              = o_job;
+    killed_nxt           = killed_r;
+    kill_pending_nxt     = kill_pending_r;
+    misc_nxt             = o_misc;
+    pic_started_nxt      = o_pic_started;
+    vcl_seen_nxt         = vcl_seen_r;
+    skipped_nxt          = skipped_r;
+    conceal_mode_nxt     = o_conceal_mode;
+    abandon_nxt          = abandon_r;
+    drop_nxt             = drop_r;
+    act_abort            = 1'b0;
+    slot_busy_nxt        = o_slot_busy;
+    slot_pic_nxt         = o_slot_pic;
+    nal_type_nxt         = o_nal_type;
+    tid_nxt              = tid_r;
+    o_walk_start           = 1'b0;
+    pic_poc_nxt          = o_pic_poc;
+    pic_slot_nxt         = o_pic_slot;
+    pic_slot_valid_nxt   = pic_slot_valid_r;
+    pic_id_nxt           = o_pic_id;
+    prev_segment_ts_nxt  = prev_segment_ts_r;
+    pic_damaged_nxt      = pic_damaged_r || (i_mark && i_mark_id == o_pic_id);
+    o_ids_alloc            = 1'b0;
+    o_ids_drop             = 1'b0;
+    o_ids_drop_mask        = i_dpb_release;
+    o_ids_gather           = 1'b0;
+    o_ids_retire           = 1'b0;
+    pic_info_valid_nxt   = 1'b0;
+    pic_info_nxt         = pic_info_r;
+    conceal_valid_nxt    = o_conceal_valid;
+    conceal_slot_nxt     = o_conceal_slot;
+    err_valid_nxt        = 1'b0;
+    err_nxt              = err_r;
+
+    o_job_ready          = 1'b0;
+    o_la_ready           = 1'b0;
+    o_hring_ctl          = '0;
+    o_hring_ctl.advance  = i_rd_advance;
+    o_top_rd_valid         = 1'b0;
+    o_top_rd_kind          = RD_U;
+    o_top_rd_width         = 6'd1;
+    o_rd_flush             = 1'b0;
+    o_ps_start             = 1'b0;
+    o_slice_start          = 1'b0;
+    o_slice_act_done       = 1'b0;
+    o_act_start            = 1'b0;
+    o_act_pps_id           = i_rd_value[5:0];
+    o_ps_abort             = 1'b0;
+    o_state_load_start     = 1'b0;
+    o_state_store_start    = 1'b0;
+    o_dpb_rps_begin        = 1'b0;
+    o_dpb_mark_all         = i_walk_mark_all;
+    o_dpb_finish           = 1'b0;
+    o_dpb_insert           = 1'b0;
+    o_dpb_insert_entry     = '0;
+    o_dpb_list_start       = 1'b0;
+    o_seg_start            = 1'b0;
+    o_out_pic_start        = 1'b0;
+    o_out_slice_start      = 1'b0;
+    o_out_end_start        = 1'b0;
+    fail                 = 1'b0;
+    fail_class           = ERR_SYNTAX_RANGE;
+
+    // kills and completions
+    if (i_kill_valid) begin
+      if (state_r != H_IDLE && i_kill == o_job.job) begin
+        killed_nxt = 1'b1;
+      end else begin
+        kill_pending_nxt[i_kill] = 1'b1;
+      end
+    end
+    if (i_job_done_valid) begin
+      slot_busy_nxt[i_job_done] = 1'b0;
+    end
+
+    // a stream never seen, or a new sequence, starts empty
+    if (i_state_clear) begin
+      misc_nxt           = '0;
+      misc_nxt.first_pic = 1'b1;
+    end
+
+    case (state_r)
+      H_IDLE: begin
+        o_job_ready = !i_state_busy;
+        if (i_job_valid && !i_state_busy) begin
+          job_nxt          = i_job;
+          killed_nxt       = kill_pending_r[i_job.job] || (i_kill_valid && i_kill == i_job.job);
+          kill_pending_nxt[i_job.job] = 1'b0;
+          pic_started_nxt  = 1'b0;
+          vcl_seen_nxt     = 1'b0;
+          skipped_nxt      = 1'b0;
+          conceal_mode_nxt = 1'b0;
+          abandon_nxt      = 1'b0;
+          o_state_load_start = 1'b1;
+          state_nxt        = H_JOB_LOAD;
+        end
+      end
+
+      H_JOB_LOAD: begin
+        if (i_state_misc_valid) begin
+          misc_nxt = i_state_misc;
+        end
+        if (i_state_done) begin
+          // a new sequence drops the stream's pictures and queues their numbers
+          if (o_job.rec.flags[JOB_FLAG_NEW_SEQUENCE]) begin
+            misc_nxt           = '0;
+            misc_nxt.first_pic = 1'b1;
+            o_dpb_mark_all       = 1'b1;
+            o_ids_drop           = 1'b1;
+            for (int s = 0; s < DPB_SIZE; s++) begin
+              o_ids_drop_mask[s] = i_dpb_entries[s].valid;
+            end
+            state_nxt = H_JOB_RELEASE;
+          end else begin
+            state_nxt = H_NAL_WAIT;
+          end
+        end
+      end
+      H_JOB_RELEASE: begin
+        if (!i_ids_busy) begin
+          state_nxt = H_NAL_WAIT;
+        end
+      end
+
+      H_NAL_WAIT: begin
+        if (i_hring.valid) begin
+          if (i_hring.job_end) begin
+            state_nxt = H_JOB_END;
+          end else if (killed_r || abandon_r) begin
+            drop_nxt = 1'b1;
+            if (i_hring.nal_type <= 6'd31) begin
+              state_nxt = H_LA_POP;
+              nal_type_nxt = i_hring.nal_type;
+            end else begin
+              state_nxt = H_NAL_DONE;
+            end
+          end else begin
+            drop_nxt  = 1'b0;
+            state_nxt = H_NAL_HDR;
+          end
+        end
+      end
+
+      // nal_unit_header( )
+      H_NAL_HDR: begin
+        o_top_rd_valid = 1'b1;
+        o_top_rd_width = 6'd16;
+        if (i_rd_done) begin
+          nal_type_nxt = i_rd_value[14:9];
+          tid_nxt      = i_rd_value[2:0] - 3'd1;
+          if (i_rd_value[15] || i_rd_value[2:0] == 3'd0) begin
+            fail     = 1'b1;
+            drop_nxt = 1'b1;
+          end else if (i_rd_value[8:3] != 6'd0) begin
+            drop_nxt  = 1'b1;
+            state_nxt = i_rd_value[14:9] <= 6'd31 ? H_LA_POP : H_NAL_DONE;
+          end else begin
+            case (i_rd_value[14:9])
+              NAL_VPS, NAL_SPS, NAL_PPS: begin
+                o_ps_start  = 1'b1;
+                state_nxt = H_PS;
+              end
+              NAL_EOS: begin
+                misc_nxt.first_pic = 1'b1;
+                state_nxt          = H_NAL_DONE;
+              end
+              default: begin
+                state_nxt = i_rd_value[14:9] <= 6'd31 ? H_LA_POP : H_NAL_DONE;
+              end
+            endcase
+          end
+        end
+      end
+
+      H_PS: begin
+        if (i_ps_fail) begin
+          fail       = 1'b1;
+          fail_class = i_ps_fail_class;
+        end
+        if (i_ps_done) begin
+          case (o_nal_type)
+            NAL_VPS: misc_nxt.vps_valid[i_ps_id[3:0]] = i_ps_ok;
+            NAL_SPS: misc_nxt.sps_valid[i_ps_id[3:0]] = i_ps_ok;
+            default: misc_nxt.pps_valid[i_ps_id]      = i_ps_ok;
+          endcase
+          state_nxt = H_NAL_DONE;
+        end
+      end
+
+      H_NAL_DONE: begin
+        o_hring_ctl.done = 1'b1;
+        o_rd_flush         = 1'b1;
+        state_nxt        = H_NAL_GAP;
+      end
+
+      H_NAL_GAP: begin
+        state_nxt = H_NAL_WAIT;
+      end
+
+      // one look-ahead record per VCL NAL unit
+      H_LA_POP: begin
+        if (i_la_valid) begin
+          o_la_ready = !i_la.job_end;
+          if (drop_r || killed_r || abandon_r || !nal_is_slice) begin
+            state_nxt = H_NAL_DONE;
+          end else begin
+            vcl_seen_nxt = 1'b1;
+            o_slice_start  = 1'b1;
+            state_nxt    = H_SLICE;
+          end
+        end
+      end
+
+      // activation in its own unit, between the parts of the slice segment header
+      H_ACT: begin
+        if (i_act_fail) begin
+          fail       = 1'b1;
+          fail_class = i_act_fail_class;
+        end else if (i_act_mem_abort) begin
+          abandon_nxt = 1'b1;
+          act_abort   = 1'b1;
+        end else if (i_act_done) begin
+          if (o_conceal_mode) begin
+            state_nxt = H_CONCEAL;
+          end else begin
+            misc_nxt.active_valid = 1'b1;
+            misc_nxt.active_sps   = i_pps.sps_id;
+            misc_nxt.active_pps   = i_act_pps;
+            misc_nxt.active_crc   = i_act_sps_crc;
+            o_slice_act_done        = 1'b1;
+            state_nxt             = H_SLICE;
+          end
+        end
+      end
+
+      // slice_segment_header( ) in its own parser, activation between its parts
+      H_SLICE: begin
+        if (i_slice_fail) begin
+          fail       = 1'b1;
+          fail_class = i_slice_fail_class;
+        end else if (i_slice_skip) begin
+          skipped_nxt = 1'b1;
+          state_nxt   = H_NAL_DONE;
+        end else if (i_slice_drop) begin
+          state_nxt = H_NAL_DONE;
+        end else if (i_slice_act_req) begin
+          o_act_start = 1'b1;
+          state_nxt = H_ACT;
+        end else if (i_slice_done) begin
+          o_dpb_rps_begin = i_sh.first;
+          o_walk_start    = i_sh.first;
+          state_nxt     = i_sh.first ? H_PIC_RPS : (i_sh.slice_type == SLICE_I || i_sh.dependent ? H_SEG : H_LIST);
+        end
+      end
+
+      // new picture: POC, RPS against the DPB, marking
+      H_PIC_RPS: begin
+        if (i_walk_done) begin
+          state_nxt = H_PIC_FINISH;
+        end
+        if (i_dpb_missing) begin
+          err_valid_nxt     = 1'b1;
+          err_nxt.err_class = ERR_REF_MISSING;
+          err_nxt.detail    = i_dpb_missing_poc;
+        end
+      end
+      H_PIC_FINISH: begin
+        if (i_dpb_missing) begin
+          err_valid_nxt     = 1'b1;
+          err_nxt.err_class = ERR_REF_MISSING;
+          err_nxt.detail    = i_dpb_missing_poc;
+        end
+        o_dpb_finish = 1'b1;
+        state_nxt  = H_PIC_FINISH_WAIT;
+      end
+      H_PIC_FINISH_WAIT: begin
+        if (i_dpb_finish_done) begin
+          pic_poc_nxt        = o_conceal_mode ? o_pic_poc : i_sh.poc;
+          pic_slot_nxt       = i_dpb_cur_slot;
+          pic_slot_valid_nxt = !i_dpb_full;
+          if (!o_conceal_mode) begin
+            conceal_valid_nxt = i_dpb_conceal_valid;
+            conceal_slot_nxt  = i_dpb_conceal_slot;
+          end
+          state_nxt = H_PIC_ALLOC;
+        end
+      end
+
+      // picture number, then the numbers released by the marking, then up to 16 queued ones for the record
+      H_PIC_ALLOC: begin
+        if (i_ids_free_valid && !i_free_id_busy) begin
+          o_ids_alloc       = 1'b1;
+          o_ids_drop        = 1'b1;
+          o_ids_gather      = 1'b1;
+          pic_id_nxt      = i_ids_free_id;
+          pic_damaged_nxt = 1'b0;
+          state_nxt       = H_PIC_RELEASE;
+        end
+      end
+      H_PIC_RELEASE: begin
+        if (!i_ids_busy) begin
+          state_nxt = H_PIC_INFO;
+        end
+      end
+
+      H_PIC_INFO: begin
+        pic_started_nxt    = 1'b1;
+        pic_info_valid_nxt = 1'b1;
+        pic_info_nxt       = '0;
+        pic_info_nxt.job                          = o_job.job;
+        pic_info_nxt.status                       = DONE_DECODED;
+        pic_info_nxt.poc                          = o_pic_poc;
+        pic_info_nxt.dpb_slot                     = o_pic_slot;
+        pic_info_nxt.release_mask                 = i_dpb_release;
+        pic_info_nxt.pic_output_flag              = o_conceal_mode ? 1'b1 : i_sh.output_flag;
+        pic_info_nxt.irap                         = !o_conceal_mode && o_nal_is_irap;
+        pic_info_nxt.no_output_of_prior_pics      = !o_conceal_mode && o_nal_is_irap && o_no_rasl &&
+                                                    (o_nal_type == NAL_CRA || i_sh.no_output);
+        pic_info_nxt.uses_damaged_ref             = o_conceal_mode || i_dpb_uses_damaged;
+        pic_info_nxt.ref_jobs                     = o_conceal_mode ? '0 : i_dpb_ref_jobs;
+        pic_info_nxt.conf_left                    = i_sps.conf_left;
+        pic_info_nxt.conf_right                   = i_sps.conf_right;
+        pic_info_nxt.conf_top                     = i_sps.conf_top;
+        pic_info_nxt.conf_bottom                  = i_sps.conf_bottom;
+        pic_info_nxt.max_num_reorder              = i_sps.max_num_reorder;
+        pic_info_nxt.max_latency_increase_plus1   = i_sps.max_latency_increase_plus1;
+        pic_info_nxt.max_dec_pic_buffering_minus1 = i_sps.max_dec_pic_buffering_minus1;
+        if (!o_conceal_mode) begin
+          if (tid_r == '0 && !nal_is_rasl && !(o_nal_type == NAL_RADL_N || o_nal_type == 6'd7) && !nal_is_slnr) begin
+            misc_nxt.prev_tid0_poc = i_sh.poc;
+          end
+          if (o_nal_is_irap) begin
+            misc_nxt.rasl_skip = o_no_rasl;
+          end
+          misc_nxt.first_pic = 1'b0;
+        end
+        slot_busy_nxt[o_job.job] = 1'b1;
+        slot_pic_nxt[o_job.job]  = o_pic_id;
+        if (pic_slot_valid_r) begin
+          misc_nxt.last_valid = 1'b1;
+          misc_nxt.last_slot  = o_pic_slot;
+        end
+        state_nxt = H_PIC_EMIT;
+      end
+      H_PIC_EMIT: begin
+        if (!i_out_busy) begin
+          o_out_pic_start = 1'b1;
+          state_nxt     = H_PIC_EMIT_WAIT;
+        end
+      end
+      H_PIC_EMIT_WAIT: begin
+        if (i_out_done) begin
+          state_nxt = o_conceal_mode ? H_END_EMIT : (i_sh.slice_type == SLICE_I ? H_SEG : H_LIST);
+        end
+      end
+
+      H_LIST: begin
+        o_dpb_list_start = 1'b1;
+        state_nxt      = H_LIST_WAIT;
+      end
+      H_LIST_WAIT: begin
+        if (i_dpb_list_done) begin
+          state_nxt = H_SEG;
+        end
+      end
+
+      // own and next segment addresses in tile scan
+      H_SEG: begin
+        o_seg_start = 1'b1;
+        state_nxt = H_SEG_WAIT;
+      end
+      H_SEG_WAIT: begin
+        if (i_seg_done) begin
+          if (!i_sh.first && i_seg_ts <= prev_segment_ts_r) begin
+            fail       = 1'b1;
+            fail_class = ERR_SLICE_ORDER;
+          end else begin
+            prev_segment_ts_nxt = i_seg_ts;
+            state_nxt           = H_SLICE_EMIT;
+          end
+        end
+      end
+      H_SLICE_EMIT: begin
+        if (!i_out_busy) begin
+          o_out_slice_start = 1'b1;
+          state_nxt       = H_SLICE_EMIT_WAIT;
+        end
+      end
+      H_SLICE_EMIT_WAIT: begin
+        if (i_out_done) begin
+          state_nxt = H_HANDOVER;
+        end
+      end
+      H_HANDOVER: begin
+        o_hring_ctl.handover = 1'b1;
+        o_rd_flush             = 1'b1;
+        state_nxt            = H_NAL_GAP;
+      end
+
+      // end of the job's data
+      H_JOB_END: begin
+        if (!o_pic_started && vcl_seen_r && !skipped_r && !killed_r && !abandon_r && o_misc.active_valid &&
+            o_misc.pps_valid[o_misc.active_pps] && o_misc.sps_valid[o_misc.active_sps]) begin
+          conceal_mode_nxt = 1'b1;
+          o_act_start        = 1'b1;
+          o_act_pps_id       = o_misc.active_pps;
+          state_nxt        = H_ACT;
+        end else if (o_pic_started) begin
+          state_nxt = H_END_EMIT;
+        end else begin
+          pic_info_valid_nxt  = 1'b1;
+          pic_info_nxt        = '0;
+          pic_info_nxt.job    = o_job.job;
+          pic_info_nxt.status = skipped_r ? DONE_SKIPPED : DONE_NO_PICTURE;
+          state_nxt           = H_LA_END;
+        end
+      end
+      // whole picture concealed from the last decoded picture
+      H_CONCEAL: begin
+        conceal_valid_nxt = o_misc.last_valid && i_dpb_entries[o_misc.last_slot].valid &&
+                            i_dpb_entries[o_misc.last_slot].width == i_sps.width &&
+                            i_dpb_entries[o_misc.last_slot].height == i_sps.height;
+        conceal_slot_nxt  = o_misc.last_slot;
+        pic_poc_nxt       = (o_misc.last_valid ? i_dpb_entries[o_misc.last_slot].poc : o_misc.prev_tid0_poc) + 32'd1;
+        o_dpb_rps_begin     = 1'b1;
+        state_nxt         = H_PIC_FINISH;
+      end
+      H_END_EMIT: begin
+        if (!i_out_busy) begin
+          o_out_end_start = 1'b1;
+          state_nxt     = H_END_WAIT;
+        end
+      end
+      H_END_WAIT: begin
+        if (i_out_done) begin
+          state_nxt = H_LA_END;
+        end
+      end
+      H_LA_END: begin
+        if (i_la_valid) begin
+          o_la_ready = 1'b1;
+          if (i_la.job_end) begin
+            state_nxt = H_JOB_ACK;
+          end
+        end
+      end
+      H_JOB_ACK: begin
+        o_hring_ctl.done = 1'b1;
+        o_rd_flush         = 1'b1;
+        if (o_pic_started && pic_slot_valid_r) begin
+          o_dpb_insert                       = 1'b1;
+          o_dpb_insert_entry.valid           = 1'b1;
+          // a fault of nv_hdr damages the picture only through the CTUs it leaves to concealment, which its
+          // completion reports
+          o_dpb_insert_entry.damaged         = o_conceal_mode || pic_info_r.uses_damaged_ref || pic_damaged_r;
+          o_dpb_insert_entry.job             = o_job.job;
+          o_dpb_insert_entry.pic_id          = o_pic_id;
+          o_dpb_insert_entry.poc             = o_pic_poc;
+          o_dpb_insert_entry.pitch           = o_job.rec.pitch;
+          o_dpb_insert_entry.ref_luma_base   = i_pic_param.ref_luma_base;
+          o_dpb_insert_entry.ref_chroma_base = i_pic_param.ref_chroma_base;
+          o_dpb_insert_entry.mf_base         = o_job.rec.mf_base;
+          o_dpb_insert_entry.width           = i_sps.width;
+          o_dpb_insert_entry.height          = i_sps.height;
+        end else if (o_pic_started) begin
+          // a picture without a DPB entry is never referenced, its number goes back at once
+          o_ids_retire = 1'b1;
+        end
+        state_nxt = H_JOB_STORE;
+      end
+      H_JOB_STORE: begin
+        o_state_store_start = 1'b1;
+        state_nxt         = H_JOB_STORE_WAIT;
+      end
+      H_JOB_STORE_WAIT: begin
+        if (i_state_done) begin
+          state_nxt = H_IDLE;
+        end
+      end
+
+      default: begin
+        state_nxt = H_IDLE;
+      end
+    endcase
+
+    // a reader fault or a failed element ends the NAL unit
+    o_slice_abort = i_rd_trunc || i_rd_overflow || fail || act_abort;
+    if (i_rd_trunc || i_rd_overflow || fail || act_abort) begin
+      // a failed concealment of a lost header repeats a fault already recorded
+      if (!act_abort && !o_conceal_mode) begin
+        err_valid_nxt     = 1'b1;
+        err_nxt.err_class = i_rd_trunc ? ERR_TRUNCATED : (fail ? fail_class : ERR_SYNTAX_RANGE);
+        err_nxt.detail    = state_r == H_PS ? i_ps_fail_detail :
+                            state_r == H_SLICE ? i_slice_fail_detail :
+                            state_r == H_ACT ? i_act_fail_detail : 8'(state_r);
+      end
+      o_ps_abort = 1'b1;
+      if (o_conceal_mode) begin
+        conceal_mode_nxt    = 1'b0;
+        pic_info_valid_nxt  = 1'b1;
+        pic_info_nxt        = '0;
+        pic_info_nxt.job    = o_job.job;
+        pic_info_nxt.status = DONE_NO_PICTURE;
+        state_nxt           = H_LA_END;
+      end else if (state_r == H_NAL_HDR && i_rd_value[14:9] <= 6'd31) begin
+        state_nxt = H_LA_POP;
+      end else begin
+        state_nxt = H_NAL_DONE;
+      end
+    end
+    if (err_valid_nxt) begin
+      err_nxt.job        = o_job.job;
+      err_nxt.slice_addr = i_sh.slice_addr;
+      err_nxt.ctb_addr   = i_sh.addr;
+      err_nxt.nal_offset = i_hring.nal_offset;
+      err_nxt.bit_offset = err_nxt.err_class == ERR_REF_MISSING ? rps_pos_r :
+                           i_rd_valid ? i_hring.bit_pos : elem_pos_r;
+    end
+  end
+
+  assign o_pic_info_valid = pic_info_valid_r;
+  assign o_pic_info       = pic_info_r;
+  assign o_err_valid      = err_valid_r;
+  assign o_err            = err_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r            <= H_IDLE;
+      killed_r           <= 1'b0;
+      kill_pending_r     <= '0;
+      o_misc             <= '0;
+      o_pic_started      <= 1'b0;
+      vcl_seen_r         <= 1'b0;
+      skipped_r          <= 1'b0;
+      o_conceal_mode     <= 1'b0;
+      abandon_r          <= 1'b0;
+      drop_r             <= 1'b0;
+      o_slot_busy        <= '0;
+      pic_info_valid_r   <= 1'b0;
+      err_valid_r        <= 1'b0;
+      pic_slot_valid_r   <= 1'b0;
+      pic_damaged_r      <= 1'b0;
+      o_conceal_valid    <= 1'b0;
+    end else begin
+      state_r            <= state_nxt;
+      killed_r           <= killed_nxt;
+      kill_pending_r     <= kill_pending_nxt;
+      o_misc             <= misc_nxt;
+      o_pic_started      <= pic_started_nxt;
+      vcl_seen_r         <= vcl_seen_nxt;
+      skipped_r          <= skipped_nxt;
+      o_conceal_mode     <= conceal_mode_nxt;
+      abandon_r          <= abandon_nxt;
+      drop_r             <= drop_nxt;
+      o_slot_busy        <= slot_busy_nxt;
+      pic_info_valid_r   <= pic_info_valid_nxt;
+      err_valid_r        <= err_valid_nxt;
+      pic_slot_valid_r   <= pic_slot_valid_nxt;
+      pic_damaged_r      <= pic_damaged_nxt;
+      o_conceal_valid    <= conceal_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_job             <= job_nxt;
+    prev_segment_ts_r <= prev_segment_ts_nxt;
+    o_slot_pic        <= slot_pic_nxt;
+    o_pic_id          <= pic_id_nxt;
+    o_nal_type        <= nal_type_nxt;
+    tid_r             <= tid_nxt;
+    o_pic_poc         <= pic_poc_nxt;
+    o_pic_slot        <= pic_slot_nxt;
+    pic_info_r        <= pic_info_nxt;
+    o_conceal_slot    <= conceal_slot_nxt;
+    err_r             <= err_nxt;
+    if (i_rd_done) begin
+      elem_pos_r <= i_hring.bit_pos;
+    end
+    if (i_slice_rps_flag) begin
+      rps_pos_r <= i_hring.bit_pos;
+    end
+  end
+
+`ifndef SYNTHESIS
+  function automatic logic held_by_dpb(input pic_id_t id);
+    for (int s = 0; s < DPB_SIZE; s++) begin
+      if (i_dpb_entries[s].valid && i_dpb_entries[s].pic_id == id) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic releases_held();
+    for (int r = 0; r < DPB_SIZE; r++) begin
+      if (i_ids_release_valid[r] && held_by_dpb(i_ids_release_id[r])) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  property p_one_reader;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_top_rd_valid, i_ps_rd_valid, i_rps_rd_valid, i_slice_rd_valid});
+  endproperty
+  assert property (p_one_reader);
+
+  property p_one_ram_user;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_mem_ram_en, i_ps_ram_en, i_rps_ram_en, i_out_ram_en, i_slice_ram_en});
+  endproperty
+  assert property (p_one_ram_user);
+
+
+  property p_handover_aligned;
+    @(posedge i_clk) disable iff (!i_rst_n) o_hring_ctl.handover |-> i_hring.bit_pos[2:0] == 3'd0;
+  endproperty
+  assert property (p_handover_aligned);
+
+  property p_advance_bounded;
+    @(posedge i_clk) disable iff (!i_rst_n) o_hring_ctl.advance <= i_hring.avail;
+  endproperty
+  assert property (p_advance_bounded);
+
+  property p_mem_idle_at_start;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_mem_wr_start || i_mem_rd_start) |-> !i_mem_busy;
+  endproperty
+  assert property (p_mem_idle_at_start);
+
+  property p_la_matches_ring;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == H_LA_POP && i_la_valid && !i_la.job_end && !drop_r) |->
+      (i_la.nal_offset == i_hring.nal_offset && i_la.job == i_hring.job);
+  endproperty
+  assert property (p_la_matches_ring);
+
+  property p_ps_parser_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) i_ps_busy |-> state_r == H_PS;
+  endproperty
+  assert property (p_ps_parser_idle);
+
+  property p_rps_parser_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) i_rps_busy |-> (state_r == H_PS || state_r == H_SLICE);
+  endproperty
+  assert property (p_rps_parser_idle);
+
+  property p_slice_pps_active;
+    @(posedge i_clk) disable iff (!i_rst_n) (state_r == H_SLICE && i_slice_done) |-> i_sh.pps_id == o_misc.active_pps;
+  endproperty
+  assert property (p_slice_pps_active);
+
+  property p_curr_count_agrees;
+    @(posedge i_clk) disable iff (!i_rst_n) (state_r == H_LIST && i_sh.first) |-> i_dpb_num_curr == i_sh.num_curr;
+  endproperty
+  assert property (p_curr_count_agrees);
+
+  // the ring reports the header fields
+  property p_ring_header_agrees;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == H_NAL_HDR && i_rd_done) |-> (i_rd_value[2:0] == i_hring.temporal_id_plus1 &&
+                                             i_rd_value[14:9] == i_hring.nal_type);
+  endproperty
+  assert property (p_ring_header_agrees);
+
+
+  property p_release_not_referenced;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      state_r == H_PIC_INFO |-> !releases_held();
+  endproperty
+  assert property (p_release_not_referenced);
+
+  property p_alloc_only_at_start;
+    @(posedge i_clk) disable iff (!i_rst_n) o_ids_alloc |-> state_r == H_PIC_ALLOC;
+  endproperty
+  assert property (p_alloc_only_at_start);
+
+`endif
+
+endmodule
