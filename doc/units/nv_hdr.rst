@@ -16,19 +16,30 @@ Structure
 ======================= ==========================================================================
 module                  function
 ======================= ==========================================================================
-nv_hdr                  job control, NAL unit dispatch, picture setup, per-stream state, error
+nv_hdr                  connections of the three parts below
+nv_hdr_ctl              job control, NAL unit dispatch, picture setup, per-stream state, error
                         events
+nv_hdr_parse            the field reader, the parameter-set and slice-header parsers, record
+                        memory traffic, the parameter-set SRAM and activation
+nv_hdr_pics             the DPB, picture numbers, segment addresses, the per-stream state table
+                        and the slice stream
 nv_hdr_bits             field reader: u(n), ue(v), se(v) and skips of up to 32 bits per cycle, and
                         the check of what is left of a NAL unit after its trailing bits
 nv_hdr_act              activation: PPS and SPS record loads and the limits of the pair in use
 nv_hdr_seg              own and next segment addresses in tile scan, from the look-ahead
 nv_hdr_params           picture, slice and slice-header context fields from the active records
 nv_hdr_rps              the RPS of a new picture against the DPB, one entry a cycle
-nv_hdr_slice            slice segment header syntax, POC, list modification
+nv_hdr_slice            slice segment header syntax up to the long-term pictures, POC
+nv_hdr_slice_tail       the rest of the slice segment header: SAO flags, reference counts, list
+                        modification, weights, QP, deblocking, entry points, extension, alignment
 nv_hdr_lt               long-term pictures of the slice segment header
 nv_hdr_pwt              pred_weight_table( )
 nv_hdr_entry            entry points
-nv_hdr_ps               SPS syntax, record building, dispatch to the parsers below
+nv_hdr_ps               dispatch of a VPS, SPS or PPS to the parsers below, PPS staging, record
+                        write
+nv_hdr_sps              SPS syntax up to the PCM fields
+nv_hdr_sps_tail         SPS short-term RPS sets, long-term table, VUI, extensions, derived sizes
+                        and the staging of the main words
 nv_hdr_psw              record write in runs of built words
 nv_hdr_vps              VPS syntax, checked and dropped
 nv_hdr_ptl              profile_tier_level( ), for the VPS and the SPS
@@ -279,7 +290,8 @@ The error event carries the job, the slice address, the segment address, the NAL
 RBSP bit position of the element (the position after it when the element was read in an earlier cycle). A
 REF_MISSING event gives the position of short_term_ref_pic_set_sps_flag in the picture's first segment.
 The detail numbers the parser state that found the fault, which names the syntax element together with
-the NAL unit type at that offset:
+the NAL unit type at that offset. nv_hdr_sps and nv_hdr_sps_tail number their states within the codes of
+nv_hdr_ps, and nv_hdr_slice_tail within those of nv_hdr_slice:
 
 =================================== ========================================================
 detail                              parser
@@ -414,8 +426,8 @@ Not built or not tested:
 - Between an SPS changed within a coded video sequence and the next IRAP picture, a picture concealed whole
   takes the changed record, because the slot holds no other copy of the active one. A PPS with the active
   PPS id and other content between two segments of one picture raises no PARAM_SET.
-- The combinational blocks of nv_hdr.sv, nv_hdr_slice.sv and nv_hdr_ps.sv hold about 580, 650 and 660
-  lines, slightly above the 600-line guide. With declarations and instances the files hold 1,640, 1,100
-  and 1,060 lines.
+- nv_hdr_ctl holds about 890 lines without blank lines and comments, and nv_hdr_slice_tail about 660,
+  above the 600-line guide. The state machine of nv_hdr_ctl alone is about 520 lines, and splitting it
+  needs a second machine with a handshake at the picture setup, which has not been done.
 - Timing has not been analysed. The field reader (leading zeros, shift, compare) and the 16-way POC match
   are the longest single-cycle paths.
