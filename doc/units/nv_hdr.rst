@@ -60,7 +60,7 @@ nv_hdr_out              slice-stream sequencer with its weight and entry-point R
 ======================= ==========================================================================
 
 Storage is one 320 x 256-bit parameter-set SRAM (active SPS record at words 0 to 127, active PPS record at
-128 to 191, the record being built at 192 to 319), the state table of NUM_STREAMS x 17 words of 209 bits, a
+128 to 191, the record being built at 192 to 319), the state table of NUM_STREAMS x 18 words of 246 bits, a
 32 x 64-bit weight RAM and a 512 x 32-bit entry-point RAM, all through nv_ram_1p, and two 512 x 9-bit
 picture-number queues through nv_ram_1r1w.
 
@@ -97,8 +97,8 @@ Jobs and NAL units
 ^^^^^^^^^^^^^^^^^^
 
 A job is popped when nv_hdr is idle. Its stream's state (parameter-set valid bits, POC state, active
-parameter sets, the last decoded picture and the 16 DPB entries) is loaded from the state table into
-registers in 18 cycles, or cleared when the job has NEW_SEQUENCE set or the stream has not been seen since
+parameter sets with the main fields of the active SPS, the last decoded picture and the 16 DPB entries)
+is loaded from the state table into registers in 19 cycles, or cleared when the job has NEW_SEQUENCE set or the stream has not been seen since
 reset. NAL units are then taken from the header ring until the job-end marker. The two header bytes are
 read and checked first. Units with nuh_layer_id above 0 and reserved or unspecified types are given back
 with done, an end of sequence NAL unit makes the next picture start a new coded video sequence, and every
@@ -145,7 +145,10 @@ picture that starts the next sequence, so the SPS that a picture other than IRAP
 one. While the SPS record is loaded, a CRC-32 (polynomial 04C11DB7, initial value all ones, MSB first) is
 formed over the words that a write covers, and the CRC of each activated SPS is kept in the stream's state.
 At a picture that is not IRAP a record with another id or another CRC fails with PARAM_SET, and so does every
-such picture until an IRAP picture activates the new content. Unused entries of the RPS delta and count words
+such picture until an IRAP picture activates the new content. The main fields of the active SPS are kept
+in the stream's state as well, and a picture concealed whole takes them when the slot no longer holds the
+active content, so the concealed picture has the size and format of the sequence it belongs to. The
+scaling lists sent with such a picture are those of the slot, which no CTU of a concealed picture uses. Unused entries of the RPS delta and count words
 are written as zero, so that a record depends on nothing but the parameter set. The CRC covers the record,
 so an SPS that differs only in its VUI or extension data is taken as the same.
 
@@ -225,8 +228,8 @@ Per-stream state and in-flight pictures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The state table keeps, per stream, the VPS, SPS and PPS valid bits, the POC of the previous TemporalId 0
-picture, the first-picture and RASL-skip flags, the active SPS and PPS ids, the last decoded DPB entry and
-the 16 DPB entries (valid, long-term, damaged, job slot, picture number, POC, pitch, the two planes of the
+picture, the first-picture and RASL-skip flags, the active SPS and PPS ids, the CRC of the active SPS
+record and its main fields (word 0 of the record), the last decoded DPB entry and the 16 DPB entries (valid, long-term, damaged, job slot, picture number, POC, pitch, the two planes of the
 tiled reference copy, the motion-field base, width and height). Whether a DPB picture is still being
 written is not stored. Per job slot a busy bit and the picture number of the slot's picture are kept, and
 ref_pic_t.in_flight is set when a DPB entry's job slot is busy with exactly that picture number. A
@@ -385,7 +388,7 @@ with the completions seen so far. The suite runs:
   scaling-list sizes, used with inter-RPS prediction, list modification and long-term references; a PPS
   with scaling lists written to the slot next to the PPS in use, with that PPS reloaded and decoding
   afterwards; an SPS larger than the job's buffers, refused with no write; a PPS whose tile columns
-  outlive their SPS (PARAM_SET); a lost slice header concealed as a whole picture; a lost reference
+  outlive their SPS (PARAM_SET, the IDR picture concealed from the SPS still active); a lost slice header concealed as a whole picture; a lost reference
   picture replaced by the concealment reference (REF_MISSING); a duplicated first slice in its job
   (SLICE_ORDER); b8_slices with a later slice segment repeated in its job (SLICE_ORDER, the copy skipped);
   a P picture whose first slice names a PPS never received (PARAM_SET at bit 17, then SLICE_ORDER for its
@@ -398,8 +401,8 @@ with the completions seen so far. The suite runs:
   samples in 16 x 16 CTBs (256 CTB columns) with three tile columns and slices beyond column 255;
 - picture numbers reused after their release with 20 and 24 numbers in place of 512 (PIC_IDS), two
   streams, a clip played six times with NEW_SEQUENCE, and acknowledgements up to 900 cycles late;
-- the active SPS sent again: with other content before a P picture (PARAM_SET, the picture concealed, the
-  next IDR picture decoded with the new content), with the same content (no record), and with other
+- the active SPS sent again: with another picture size before a P picture (PARAM_SET, the picture
+  concealed at the size of the active SPS, the next IDR picture decoded with the new content), with the same content (no record), and with other
   content and another POC LSB length in the access unit of an IDR picture;
 - damage marking: a picture reported damaged at completion whose successors start after that
   completion (DPB flag), or before it (ref_jobs), and a hierarchical-B clip with two damaged pictures;
@@ -423,9 +426,9 @@ Not built or not tested:
   skipped in the middle of a stream, an end of sequence NAL unit, long-term pictures with POC MSB cycles,
   B-slice list modification and the WPP entry-point limit have no directed test.
 - When the DPB is full the new picture is not stored.
-- Between an SPS changed within a coded video sequence and the next IRAP picture, a picture concealed whole
-  takes the changed record, because the slot holds no other copy of the active one. A PPS with the active
-  PPS id and other content between two segments of one picture raises no PARAM_SET.
+- A PPS with the active PPS id and other content between two segments of one picture raises no
+  PARAM_SET. The CRC of the SPS record can miss a change with a probability of about 2^-32, and an SPS
+  that differs only in its VUI or extension data is taken as the same.
 - nv_hdr_ctl holds about 890 lines without blank lines and comments, and nv_hdr_slice_tail about 660,
   above the 600-line guide. The state machine of nv_hdr_ctl alone is about 520 lines, and splitting it
   needs a second machine with a handshake at the picture setup, which has not been done.

@@ -497,7 +497,8 @@ def sps_too_big(outdir):
 
 
 def tiles_sps_change(outdir):
-    """A PPS whose tile columns fit the first SPS and not its replacement."""
+    """A PPS whose tile columns fit the first SPS and not its replacement. The IDR picture that would activate the
+    replacement fails, and is concealed whole from the SPS still active."""
     units = [vps(), sps(width=480, height=64, log2_ctb=4), pps(0, tiles=([10, 10], [2]))]
     units.append(slice_nal(19, 0, 0, 2, num_entry=0))
     units.append(sps(width=208, height=64, log2_ctb=4))
@@ -505,7 +506,7 @@ def tiles_sps_change(outdir):
     units.append(pps(0, tiles=([4, 4], [2])))
     units.append(slice_nal(19, 0, 0, 2, num_entry=0))
     write(outdir, 'tiles_sps_change', units,
-          adj=['err %d' % ERR_PARAM_SET, 'drop 1', 'status 1 1'])
+          adj=['err %d' % ERR_PARAM_SET, 'drop 1', 'conceal 1 1 0'])
 
 
 def lost_header(outdir):
@@ -657,10 +658,11 @@ def wide_sps(outdir):
 
 
 def sps_change_mid_cvs(outdir):
-    """The active SPS is sent again with other content before a P picture, and an IDR picture activates it. In the
-    reference stream the new SPS comes with the IDR picture."""
+    """The active SPS is sent again with another picture size before a P picture, and an IDR picture activates it.
+    The P picture is concealed from the active SPS, so its concealment reference has its size. In the reference
+    stream the new SPS comes with the IDR picture."""
     sets = [('explicit', [(-1, 1)], [])]
-    old, new = sps(sets=sets), sps(sets=sets, th_inter=2)
+    old, new = sps(sets=sets), sps(sets=sets, width=96, th_inter=2)
     head = [vps(), old, pps(0), slice_nal(19, 0, 0, 2, num_sets=1), slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)]
     p2 = slice_nal(1, 0, 2, 1, rps_idx=0, num_sets=1)
     idr = slice_nal(19, 0, 0, 2, num_sets=1)

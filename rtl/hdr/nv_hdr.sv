@@ -49,6 +49,9 @@ module nv_hdr #(
   // job
   job_start_t              job_r;
   stream_misc_t            misc_r;
+  sps_rec_t                held_sps;
+  logic                    state_held_valid;
+  sps_rec_t                state_held;
   logic                    pic_started_r;
   logic                    conceal_mode_r;
   // jobs whose picture is still being written, by job slot
@@ -318,6 +321,8 @@ module nv_hdr #(
     .i_state_clear(state_clear),
     .i_state_done(state_done),
     .i_state_misc(state_misc),
+    .i_state_held_valid(state_held_valid),
+    .i_state_held(state_held),
     .i_state_misc_valid(state_misc_valid),
     .i_walk_done(walk_done),
     .i_walk_mark_all(walk_mark_all),
@@ -338,6 +343,7 @@ module nv_hdr #(
     .o_ids_gather(ids_gather),
     .o_ids_retire(ids_retire),
     .o_job(job_r),
+    .o_held(held_sps),
     .o_lsb_mask(lsb_mask),
     .o_misc(misc_r),
     .o_nal_is_idr(nal_is_idr),
@@ -412,6 +418,7 @@ module nv_hdr #(
     .i_cur_job(job_r),
     .i_lsb_mask(lsb_mask),
     .i_misc(misc_r),
+    .i_held(held_sps),
     .i_nal_is_idr(nal_is_idr),
     .i_nal_is_irap(nal_is_irap),
     .i_no_rasl(no_rasl),
@@ -482,6 +489,8 @@ module nv_hdr #(
     .o_state_clear(state_clear),
     .o_state_done(state_done),
     .o_state_misc(state_misc),
+    .o_state_held_valid(state_held_valid),
+    .o_state_held(state_held),
     .o_state_misc_valid(state_misc_valid),
     .o_walk_done(walk_done),
     .o_walk_mark_all(walk_mark_all)
@@ -512,6 +521,7 @@ module nv_hdr #(
     .i_psw_wr_rsp_valid(i_psw_wr_rsp_valid),
     .i_cur_job(job_r),
     .i_misc(misc_r),
+    .i_held(held_sps),
     .i_nal_is_irap(nal_is_irap),
     .i_nal_type(nal_type_r),
     .i_out_ram_addr(out_ram_addr),

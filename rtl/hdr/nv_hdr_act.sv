@@ -17,6 +17,7 @@ module nv_hdr_act
   input  logic                            i_active_valid,
   input  logic [3:0]                      i_active_sps,
   input  logic [31:0]                     i_active_crc,
+  input  sps_rec_t                        i_held_sps,
   // events that make the held records stale
   input  logic                            i_job_start,
   input  stream_t                         i_job_stream,
@@ -287,7 +288,8 @@ module nv_hdr_act
 
   assign o_fail_detail = 8'd160 + 8'(state_r);
   assign o_pps_id      = pps_id_r;
-  assign o_sps         = sps_r;
+  // a whole picture concealed after the active SPS changed within its sequence takes the active one
+  assign o_sps         = i_conceal && crc_r != i_active_crc ? i_held_sps : sps_r;
   assign o_sps_crc     = crc_r;
   assign o_pps         = pps_r;
   assign o_col_w       = col_w_r;

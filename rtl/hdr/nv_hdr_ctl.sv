@@ -103,6 +103,8 @@ module nv_hdr_ctl
   input  logic                        i_state_clear,
   input  logic                        i_state_done,
   input  stream_misc_t                i_state_misc,
+  input  logic                        i_state_held_valid,
+  input  sps_rec_t                    i_state_held,
   input  logic                        i_state_misc_valid,
   input  logic                        i_walk_done,
   input  logic                        i_walk_mark_all,
@@ -123,6 +125,7 @@ module nv_hdr_ctl
   output logic                        o_ids_gather,
   output logic                        o_ids_retire,
   output job_start_t                  o_job,
+  output sps_rec_t                    o_held,
   output poc_t                        o_lsb_mask,
   output stream_misc_t                o_misc,
   output logic                        o_nal_is_idr,
@@ -226,6 +229,7 @@ module nv_hdr_ctl
   logic                    err_valid_nxt;
   logic                    err_valid_r;
   logic                    fail;
+  sps_rec_t                held_nxt;
   err_class_e              fail_class;
   job_start_t              job_nxt;
   logic [MAX_JOBS-1:0]     kill_pending_nxt;
@@ -284,6 +288,7 @@ module nv_hdr_ctl
 
   always_comb begin
     state_nxt            = state_r;
+    held_nxt             = o_held;
     job_nxt              = o_job;
     killed_nxt           = killed_r;
     kill_pending_nxt     = kill_pending_r;
@@ -383,6 +388,9 @@ module nv_hdr_ctl
       end
 
       H_JOB_LOAD: begin
+        if (i_state_held_valid) begin
+          held_nxt = i_state_held;
+        end
         if (i_state_misc_valid) begin
           misc_nxt = i_state_misc;
         end
@@ -513,6 +521,7 @@ module nv_hdr_ctl
             misc_nxt.active_sps   = i_pps.sps_id;
             misc_nxt.active_pps   = i_act_pps;
             misc_nxt.active_crc   = i_act_sps_crc;
+            held_nxt              = i_sps;
             o_slice_act_done        = 1'b1;
             state_nxt             = H_SLICE;
           end
@@ -859,6 +868,7 @@ module nv_hdr_ctl
     pic_info_r        <= pic_info_nxt;
     o_conceal_slot    <= conceal_slot_nxt;
     err_r             <= err_nxt;
+    o_held            <= held_nxt;
     if (i_rd_done) begin
       elem_pos_r <= i_hring.bit_pos;
     end

@@ -28,6 +28,7 @@ module nv_hdr_parse
   input  job_start_t                  i_cur_job,
   /* verilator lint_off UNUSEDSIGNAL */
   input  stream_misc_t                i_misc,
+  input  sps_rec_t                    i_held,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                        i_nal_is_irap,
   input  logic [5:0]                  i_nal_type,
@@ -433,6 +434,7 @@ module nv_hdr_parse
     .i_active_valid(i_misc.active_valid),
     .i_active_sps(i_misc.active_sps),
     .i_active_crc(i_misc.active_crc),
+    .i_held_sps(i_held),
     .i_job_start(i_state_load_start),
     .i_job_stream(i_job.rec.stream),
     .i_new_sequence(i_job.rec.flags[JOB_FLAG_NEW_SEQUENCE]),

@@ -36,6 +36,7 @@ module nv_hdr_pics
   input  job_start_t                  i_cur_job,
   input  poc_t                        i_lsb_mask,
   input  stream_misc_t                i_misc,
+  input  sps_rec_t                    i_held,
   input  logic                        i_nal_is_idr,
   input  logic                        i_nal_is_irap,
   input  logic                        i_no_rasl,
@@ -106,6 +107,8 @@ module nv_hdr_pics
   output logic                        o_state_clear,
   output logic                        o_state_done,
   output stream_misc_t                o_state_misc,
+  output logic                        o_state_held_valid,
+  output sps_rec_t                    o_state_held,
   output logic                        o_state_misc_valid,
   output logic                        o_walk_done,
   output logic                        o_walk_mark_all
@@ -201,6 +204,7 @@ module nv_hdr_pics
     .i_stream(i_state_load_start ? i_job.rec.stream : i_cur_job.rec.stream),
     .i_fresh(i_job.rec.flags[JOB_FLAG_NEW_SEQUENCE]),
     .i_misc(i_misc),
+    .i_held(i_held),
     .i_entries(o_dpb_entries),
     .o_busy(o_state_busy),
     .o_done(o_state_done),
@@ -209,7 +213,9 @@ module nv_hdr_pics
     .o_misc(o_state_misc),
     .o_entry_valid(state_entry_valid),
     .o_entry_slot(state_entry_slot),
-    .o_entry(state_entry)
+    .o_entry(state_entry),
+    .o_held_valid(o_state_held_valid),
+    .o_held(o_state_held)
   );
 
   nv_hdr_rps u_walk (

@@ -143,7 +143,7 @@ package nv_hdr_pkg;
     logic [11:0]              height;
   } dpb_entry_t;
 
-  localparam int unsigned STATE_W = $bits(dpb_entry_t);
+  localparam int unsigned STATE_W = $bits(dpb_entry_t) > $bits(sps_rec_t) ? $bits(dpb_entry_t) : $bits(sps_rec_t);
 
   // stream state besides its DPB
   typedef struct packed {

@@ -12,6 +12,7 @@ module nv_hdr_state
   input  logic                        i_fresh,
   input  stream_misc_t                i_misc,
   input  dpb_entry_t [DPB_SIZE-1:0]   i_entries,
+  input  sps_rec_t                    i_held,
   output logic                        o_busy,
   output logic                        o_done,
   output logic                        o_clear,
@@ -19,10 +20,13 @@ module nv_hdr_state
   output stream_misc_t                o_misc,
   output logic                        o_entry_valid,
   output slot_t                       o_entry_slot,
-  output dpb_entry_t                  o_entry
+  output dpb_entry_t                  o_entry,
+  output logic                        o_held_valid,
+  output sps_rec_t                    o_held
 );
 
-  localparam int unsigned WORDS_PER_STREAM = DPB_SIZE + 1;
+  // the stream state, its DPB entries and the main fields of its active SPS
+  localparam int unsigned WORDS_PER_STREAM = DPB_SIZE + 2;
   localparam int unsigned DEPTH            = NUM_STREAMS * WORDS_PER_STREAM;
   localparam int unsigned AW               = $clog2(DEPTH);
   localparam int unsigned STREAM_IDX_W     = NUM_STREAMS > 1 ? $clog2(NUM_STREAMS) : 1;
@@ -71,7 +75,8 @@ module nv_hdr_state
     ram_en         = 1'b0;
     ram_we         = 1'b0;
     ram_addr       = stream_base + AW'(index_r);
-    ram_wdata      = index_r == '0 ? STATE_W'(i_misc) : STATE_W'(i_entries[4'(index_r - 5'd1)]);
+    ram_wdata      = index_r == '0 ? STATE_W'(i_misc) :
+                     index_r == 5'(DPB_SIZE + 1) ? STATE_W'(i_held) : STATE_W'(i_entries[4'(index_r - 5'd1)]);
     o_clear        = 1'b0;
 
     case (state_r)
@@ -137,9 +142,11 @@ module nv_hdr_state
   assign o_done        = done_r;
   assign o_misc_valid  = read_valid_r && read_index_r == '0 && !fresh_r;
   assign o_misc        = stream_misc_t'(ram_rdata[MISC_W-1:0]);
-  assign o_entry_valid = read_valid_r && read_index_r != '0;
+  assign o_entry_valid = read_valid_r && read_index_r != '0 && read_index_r != 5'(DPB_SIZE + 1);
   assign o_entry_slot  = slot_t'(read_index_r - 5'd1);
-  assign o_entry       = dpb_entry_t'(ram_rdata);
+  assign o_entry       = dpb_entry_t'(ram_rdata[$bits(dpb_entry_t)-1:0]);
+  assign o_held_valid  = read_valid_r && read_index_r == 5'(DPB_SIZE + 1) && !fresh_r;
+  assign o_held        = sps_rec_t'(ram_rdata[$bits(sps_rec_t)-1:0]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
