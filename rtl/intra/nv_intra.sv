@@ -211,91 +211,38 @@ module nv_intra
   logic              out_rd_pair;
   logic              out_buffer;
 
-  // TU context
-
-  tu_kind_e    tu_kind_r;
-  comp_e       tu_plane_r;
-  logic [5:0]  tu_px_r;
-  logic [5:0]  tu_py_r;
-  logic [2:0]  tu_log2_r;
-  logic [5:0]  tu_mode_r;
-  logic [3:0]  tu_depth_r;
-  logic [3:0]  tu_len;
-
-  assign tu_len     = tu_log2_r == 3'd2 ? 4'd4 : 4'd8;
-
   logic [3:0]  cu_x_r;
   logic [3:0]  cu_y_r;
   logic [2:0]  cu_log2_r;
   pred_mode_e  cu_mode_r;
 
-  // the next block, taken from the pred stream while the current one is reconstructed
-  logic        next_valid_r;
-  logic        next_started_r;
-  tu_kind_e    next_kind_r;
-  comp_e       next_plane_r;
-  logic [5:0]  next_px_r;
-  logic [5:0]  next_py_r;
-  logic [2:0]  next_log2_r;
-  logic [5:0]  next_mode_r;
-  logic        next_cbf_r;
-  logic        next_ref_r;
-  logic        cur_ref_r;
-  logic        next_take;
+  // dispatch of blocks, reference builders and the forwarding registers
+  logic        dispatch_take;
+  logic        dispatch_room;
+  logic        dispatch_empty;
+  logic        dispatch_busy;
   logic        promote;
   logic        cu_take;
-  logic        next_may_fetch;
-
-  // reference preparation: two builders, so one fills while the other feeds the predictor
-  logic [1:0]  ref_start;
-  logic [1:0]  ref_busy;
-  logic [1:0]  ref_done;
-  logic [1:0]  ref_ready_r;
-  logic [1:0]  ref_req_valid_each;
-  seg_req_t [1:0] ref_req_each;
   logic        ref_req_valid;
   seg_req_t    ref_req;
   pix_t [3:0]  seg_data;
   logic [3:0]  seg_avail;
-  pix_t [1:0][64:0] ref_top_each;
-  pix_t [1:0][64:0] ref_left_each;
-  pix_t [1:0][31:0] ref_neg_each;
-  pix_t [1:0]  ref_dc_each;
-  comp_e       head_plane;
-
-  assign head_plane = head_tu.comp;
-
-  for (genvar k = 0; k < 2; k++) begin : g_ref
-    nv_intra_ref #(
-      .SW(SW)
-    ) u_ref (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_start(ref_start[k]),
-      .i_plane(next_plane_r),
-      .i_px(next_px_r),
-      .i_py(next_py_r),
-      .i_log2(next_log2_r),
-      .i_mode(next_mode_r),
-      .i_plane_size(next_plane_r == COMP_Y ? ctb_size : ctb_size >> 1),
-      .i_bit_depth(next_plane_r == COMP_Y ? depth_luma_r : depth_chroma_r),
-      .i_strong_enabled(strong_r),
-      .o_busy(ref_busy[k]),
-      .o_done(ref_done[k]),
-      .o_req_valid(ref_req_valid_each[k]),
-      .o_req(ref_req_each[k]),
-      .i_seg_data(seg_data),
-      .i_seg_avail(seg_avail),
-      .o_top(ref_top_each[k]),
-      .o_left(ref_left_each[k]),
-      .o_neg(ref_neg_each[k]),
-      .o_dc(ref_dc_each[k])
-    );
-  end
-
-  // only one builder fetches at a time
-  assign ref_req_valid = ref_req_valid_each != '0;
-  assign ref_req       = ref_req_valid_each[1] ? ref_req_each[1] : ref_req_each[0];
+  recon_block_t promote_block;
+  logic        tu_start_issue;
+  logic [5:0]  promote_mode;
+  logic        promote_ref;
+  pix_t [1:0][64:0] ref_top;
+  pix_t [1:0][64:0] ref_left;
+  pix_t [1:0][31:0] ref_neg;
+  pix_t [1:0]  ref_dc;
+  logic [1:0]  tu_ref_busy;
+  logic [1:0]  tu_held;
+  recon_block_t [1:0] tu_held_block;
+  logic [2:0]  fwd_done;
+  logic [2:0][5:0] fwd_px;
+  logic [2:0][5:0] fwd_py;
+  pix_t [2:0][3:0] fwd_column;
+  pix_t [2:0][3:0] fwd_row;
 
   // neighbours: above line, left column, corners and the copy-out at the end of a CTU
   logic        out_cmd_push;
@@ -351,11 +298,7 @@ module nv_intra
   );
 
   // prediction and reconstruction of one block
-  logic        next_zero;
-  recon_block_t next_block;
-  logic        tu_start_issue;
   logic        tu_ready;
-  logic [2:0]  tu_hold_plane;
   logic        tu_hold_inter;
   comp_e       recon_wr_plane;
   logic [3:0]  recon_wr_len;
@@ -369,6 +312,8 @@ module nv_intra
   logic        tu_idle;
   logic        tu_resid_pop;
   logic        inter_rd_en;
+  comp_e       inter_rd_plane;
+  logic [3:0]  inter_rd_len;
   logic [5:0]  inter_rd_x;
   logic [5:0]  inter_rd_y;
   logic        recon_wr_en;
@@ -376,18 +321,47 @@ module nv_intra
   logic [5:0]  recon_wr_y;
   pix_t [7:0]  recon_data;
 
-  assign next_zero      = next_kind_r != KIND_PCM && !next_cbf_r;
-
-  always_comb begin
-    next_block.kind  = next_kind_r;
-    next_block.plane = next_plane_r;
-    next_block.px    = next_px_r;
-    next_block.py    = next_py_r;
-    next_block.log2  = next_log2_r;
-    next_block.zero  = next_zero;
-    next_block.depth = next_plane_r == COMP_Y ? depth_luma_r : depth_chroma_r;
-  end
-  assign tu_start_issue = promote && next_kind_r != KIND_PCM && (next_kind_r == KIND_INTRA || !next_zero);
+  nv_intra_dispatch #(
+    .SW(SW)
+  ) u_dispatch (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_active(state_r == M_CU),
+    .i_abort(state_r == M_ABORT),
+    .i_take(dispatch_take),
+    .i_tu(head_tu),
+    .i_cu_mode(cu_mode_r),
+    .o_room(dispatch_room),
+    .o_empty(dispatch_empty),
+    .i_ctb_size(ctb_size),
+    .i_depth_luma(depth_luma_r),
+    .i_depth_chroma(depth_chroma_r),
+    .i_strong(strong_r),
+    .i_tu_ready(tu_ready),
+    .i_held(tu_held),
+    .i_held_block(tu_held_block),
+    .i_hold_inter(tu_hold_inter),
+    .i_ref_busy(tu_ref_busy),
+    .i_fwd_done(fwd_done),
+    .i_fwd_px(fwd_px),
+    .i_fwd_py(fwd_py),
+    .i_fwd_column(fwd_column),
+    .i_fwd_row(fwd_row),
+    .o_req_valid(ref_req_valid),
+    .o_req(ref_req),
+    .i_seg_data(seg_data),
+    .i_seg_avail(seg_avail),
+    .o_promote(promote),
+    .o_block(promote_block),
+    .o_start_issue(tu_start_issue),
+    .o_mode(promote_mode),
+    .o_ref(promote_ref),
+    .o_top(ref_top),
+    .o_left(ref_left),
+    .o_neg(ref_neg),
+    .o_dc(ref_dc),
+    .o_busy(dispatch_busy)
+  );
 
   nv_intra_tu #(
     .SW(SW)
@@ -395,26 +369,24 @@ module nv_intra
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_start(promote),
-    .i_block(next_block),
+    .i_block(promote_block),
     .i_start_issue(tu_start_issue),
+    .i_mode(promote_mode),
+    .i_ref(promote_ref),
     .i_flush(state_r == M_ABORT),
-    .i_kind(tu_kind_r),
-    .i_plane(tu_plane_r),
-    .i_px(tu_px_r),
-    .i_py(tu_py_r),
-    .i_log2(tu_log2_r),
-    .i_mode(tu_mode_r),
-    .i_bit_depth(tu_depth_r),
-    .i_top(ref_top_each[cur_ref_r]),
-    .i_left(ref_left_each[cur_ref_r]),
-    .i_neg(ref_neg_each[cur_ref_r]),
-    .i_dc(ref_dc_each[cur_ref_r]),
+    .i_top(ref_top),
+    .i_left(ref_left),
+    .i_neg(ref_neg),
+    .i_dc(ref_dc),
+    .o_ref_busy(tu_ref_busy),
     .i_resid_tu_valid(resid_is_tu),
     .i_resid_tu(head_resid),
     .i_resid_valid(resid_is_row),
     .i_resid(resid_head.payload),
     .o_resid_pop(tu_resid_pop),
     .o_rd_en(inter_rd_en),
+    .o_rd_plane(inter_rd_plane),
+    .o_rd_len(inter_rd_len),
     .o_rd_x(inter_rd_x),
     .o_rd_y(inter_rd_y),
     .i_rd_data(buf_rd_data[cur_buf_r]),
@@ -430,11 +402,32 @@ module nv_intra
     .o_last_px(last_px),
     .o_last_py(last_py),
     .o_last_log2(last_log2),
-    .o_hold_plane(tu_hold_plane),
     .o_hold_inter(tu_hold_inter),
+    .o_held(tu_held),
+    .o_held_block(tu_held_block),
     .o_ready(tu_ready),
     .o_wants_resid(recon_wants_resid),
     .o_idle(tu_idle)
+  );
+
+  nv_intra_fwd #(
+    .SW(SW)
+  ) u_fwd (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_clear(state_r == M_IDLE && pred_valid && pred_head.kind == K_CTU),
+    .i_wr_en(recon_wr_en),
+    .i_wr_small(last_log2 == 3'd2),
+    .i_wr_plane(recon_wr_plane),
+    .i_wr_px(last_px),
+    .i_wr_py(last_py),
+    .i_wr_row(2'(recon_wr_y - last_py)),
+    .i_wr_data(recon_data[3:0]),
+    .o_done(fwd_done),
+    .o_px(fwd_px),
+    .o_py(fwd_py),
+    .o_column(fwd_column),
+    .o_row(fwd_row)
   );
 
   // main sequencer
@@ -455,19 +448,13 @@ module nv_intra
   logic        buf_release;
   logic        buf_release_index;
 
-  // dispatch: a block enters the slot when the slot is free or empties in this cycle; a CU record waits
-  // for an empty slot, and an inter CU also for the end of the block in reconstruction
+  // dispatch: a block enters a slot when one is free or frees in this cycle; a PCM CU waits for empty
+  // slots, because it marks its area as decoded, and an inter CU also for the end of the blocks before it
   always_comb begin
-    promote        = state_r == M_CU && next_valid_r && tu_ready
-                     && (next_kind_r != KIND_INTRA || ref_ready_r[next_ref_r] || ref_done[next_ref_r]);
-    next_take      = state_r == M_CU && pred_is_tu && (!next_valid_r || promote)
-                     && !(resid_valid && resid_head.kind == K_ABORT);
-    cu_take        = state_r == M_CU && pred_is_cu && !next_valid_r
-                     && (head_cu_mode == PRED_INTRA || head_cu_mode == PRED_PCM || tu_idle);
-    // a block's references may be read once every earlier block of its plane is written; an inter
-    // block in reconstruction holds the buffer's read port, so the fetch waits for it
-    next_may_fetch = !ref_busy[0] && !ref_busy[1]
-                     && !tu_hold_plane[next_plane_r] && !tu_hold_inter;
+    dispatch_take = state_r == M_CU && pred_is_tu && dispatch_room
+                    && !(resid_valid && resid_head.kind == K_ABORT);
+    cu_take       = state_r == M_CU && pred_is_cu
+                    && (head_cu_mode == PRED_INTRA || (dispatch_empty && (head_cu_mode == PRED_PCM || tu_idle)));
   end
 
   always_comb begin
@@ -475,7 +462,6 @@ module nv_intra
     pred_pop     = 1'b0;
     resid_pop    = tu_resid_pop;
     ipred_pop    = 1'b0;
-    ref_start    = '0;
     corner_start = 1'b0;
     copy_start   = 1'b0;
     out_cmd_push = 1'b0;
@@ -526,8 +512,7 @@ module nv_intra
             || (pred_valid && pred_head.kind == K_ABORT)) begin
           state_nxt = M_ABORT;
         end else begin
-          // the block in the dispatch slot starts once the previous one is written
-          if (next_take) begin
+          if (dispatch_take) begin
             pred_pop = 1'b1;
           end
           if (cu_take) begin
@@ -536,10 +521,7 @@ module nv_intra
               state_nxt = M_INTER;
             end
           end
-          if (next_valid_r && next_kind_r == KIND_INTRA && !next_started_r && next_may_fetch) begin
-            ref_start[next_ref_r] = 1'b1;
-          end
-          if (pred_valid && pred_head.kind == K_CTU_END && !next_valid_r && tu_idle) begin
+          if (pred_valid && pred_head.kind == K_CTU_END && dispatch_empty && tu_idle) begin
             if (resid_valid && resid_head.kind == K_CTU_END && ipred_valid && ipred_head.kind == K_CTU_END) begin
               pred_pop   = 1'b1;
               resid_pop  = 1'b1;
@@ -610,7 +592,7 @@ module nv_intra
         if (!abort_ipred_r && ipred_valid) begin
           ipred_pop = 1'b1;
         end
-        if (abort_pred_r && abort_resid_r && abort_ipred_r && tu_idle && ref_busy == '0) begin
+        if (abort_pred_r && abort_resid_r && abort_ipred_r && tu_idle && !dispatch_busy) begin
           state_nxt = M_IDLE;
         end
       end
@@ -688,66 +670,6 @@ module nv_intra
       cu_log2_r <= head_cu_log2;
       cu_mode_r <= head_cu_mode;
     end
-    if (promote) begin
-      tu_kind_r  <= next_kind_r;
-      tu_plane_r <= next_plane_r;
-      tu_px_r    <= next_px_r;
-      tu_py_r    <= next_py_r;
-      tu_log2_r  <= next_log2_r;
-      tu_mode_r  <= next_mode_r;
-      tu_depth_r <= next_plane_r == COMP_Y ? depth_luma_r : depth_chroma_r;
-      cur_ref_r  <= next_ref_r;
-    end
-    if (next_take) begin
-      next_plane_r <= head_plane;
-      next_px_r    <= head_plane == COMP_Y ? head_tu.x : head_tu.x >> 1;
-      next_py_r    <= head_plane == COMP_Y ? head_tu.y : head_tu.y >> 1;
-      next_log2_r  <= head_tu.log2_size;
-      next_mode_r  <= head_tu.intra_mode;
-      next_cbf_r   <= head_tu.cbf;
-      case (cu_mode_r)
-        PRED_INTRA: next_kind_r <= KIND_INTRA;
-        PRED_PCM:   next_kind_r <= KIND_PCM;
-        default:    next_kind_r <= KIND_INTER;
-      endcase
-    end
-  end
-
-  // dispatch slot and builder bookkeeping
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      next_valid_r   <= 1'b0;
-      next_started_r <= 1'b0;
-      next_ref_r     <= 1'b0;
-      ref_ready_r    <= '0;
-    end else if (state_r == M_ABORT) begin
-      next_valid_r   <= 1'b0;
-      next_started_r <= 1'b0;
-      ref_ready_r    <= '0;
-    end else begin
-      if (promote) begin
-        next_valid_r <= 1'b0;
-        if (next_kind_r == KIND_INTRA) begin
-          ref_ready_r[next_ref_r] <= 1'b0;
-        end
-      end
-      if (next_take) begin
-        next_valid_r   <= 1'b1;
-        next_started_r <= 1'b0;
-        if (cu_mode_r == PRED_INTRA) begin
-          next_ref_r <= !next_ref_r;
-        end
-      end
-      if (ref_start != '0) begin
-        next_started_r <= 1'b1;
-      end
-      // a builder that finishes as its block is promoted is not left ready
-      for (int k = 0; k < 2; k++) begin
-        if (ref_done[k] && !(promote && next_kind_r == KIND_INTRA && next_ref_r == 1'(k))) begin
-          ref_ready_r[k] <= 1'b1;
-        end
-      end
-    end
   end
 
   // inter prediction samples into the buffer
@@ -787,10 +709,10 @@ module nv_intra
     .i_nbr_rd_y(nbr_rd_y),
     .i_nbr_rd_column(nbr_rd_column),
     .i_inter_rd_en(inter_rd_en),
-    .i_inter_rd_plane(tu_plane_r),
+    .i_inter_rd_plane(inter_rd_plane),
     .i_inter_rd_x(inter_rd_x),
     .i_inter_rd_y(inter_rd_y),
-    .i_inter_rd_len(tu_len),
+    .i_inter_rd_len(inter_rd_len),
     .i_recon_wr_en(recon_wr_en),
     .i_recon_wr_plane(recon_wr_plane),
     .i_recon_wr_x(recon_wr_x),

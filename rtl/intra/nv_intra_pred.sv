@@ -10,17 +10,19 @@ module nv_intra_pred
   input  logic                 i_issue,
   input  logic [4:0]           i_row,
   input  logic [1:0]           i_segment,
-  // block, stable while its beats are in flight
+  // block of the issued beat, and the builder that holds its references
   input  comp_e                i_plane,
   input  logic [2:0]           i_log2,
   input  logic [5:0]           i_mode,
   input  logic [3:0]           i_bit_depth,
-  input  logic [64:0][SW-1:0]  i_top,
-  input  logic [64:0][SW-1:0]  i_left,
-  input  logic [31:0][SW-1:0]  i_neg,
-  input  logic [SW-1:0]        i_dc,
-  // a beat in the first stage still reads the block's parameters in the next cycle
-  output logic                 o_busy,
+  input  logic                 i_ref,
+  // references of both builders, read in the second stage
+  input  logic [1:0][64:0][SW-1:0] i_top,
+  input  logic [1:0][64:0][SW-1:0] i_left,
+  input  logic [1:0][31:0][SW-1:0] i_neg,
+  input  logic [1:0][SW-1:0]   i_dc,
+  // builders read by a beat in the first stage
+  output logic [1:0]           o_ref_busy,
   output logic                 o_valid,
   output logic [7:0][SW-1:0]   o_pred
 );
@@ -31,11 +33,9 @@ module nv_intra_pred
 
   logic        vertical;
   logic signed [6:0] angle;
-  logic        edge_filters;
 
-  assign vertical     = i_mode >= 6'd18;
-  assign angle        = angle_of(i_mode);
-  assign edge_filters = i_plane == COMP_Y && i_log2 != 3'd5;
+  assign vertical = i_mode >= 6'd18;
+  assign angle    = angle_of(i_mode);
 
   // stage 1: tap positions
   logic        s1_valid_r;
@@ -44,6 +44,11 @@ module nv_intra_pred
   logic [7:0][5:0] s1_top_index_r;
   logic [4:0]  s1_row_r;
   logic [4:0]  s1_x0_r;
+  comp_e       s1_plane_r;
+  logic [2:0]  s1_log2_r;
+  logic [5:0]  s1_mode_r;
+  logic [3:0]  s1_depth_r;
+  logic        s1_ref_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -74,12 +79,17 @@ module nv_intra_pred
         s1_fact_r[j]      <= 5'(position);
         s1_top_index_r[j] <= 6'(x + 1);
       end
-      s1_row_r <= i_row;
-      s1_x0_r  <= {i_segment, 3'b000};
+      s1_row_r   <= i_row;
+      s1_x0_r    <= {i_segment, 3'b000};
+      s1_plane_r <= i_plane;
+      s1_log2_r  <= i_log2;
+      s1_mode_r  <= i_mode;
+      s1_depth_r <= i_bit_depth;
+      s1_ref_r   <= i_ref;
     end
   end
 
-  // stage 2: gather
+  // stage 2: gather from the builder of the beat
   logic        s2_valid_r;
   pix_t [7:0]  s2_tap_a_r;
   pix_t [7:0]  s2_tap_b_r;
@@ -88,14 +98,33 @@ module nv_intra_pred
   logic [7:0][4:0] s2_fact_r;
   logic [4:0]  s2_row_r;
   logic [4:0]  s2_x0_r;
+  comp_e       s2_plane_r;
+  logic [2:0]  s2_log2_r;
+  logic [5:0]  s2_mode_r;
+  logic [3:0]  s2_depth_r;
+  pix_t        s2_corner_r;
+  pix_t        s2_top_first_r;
+  pix_t        s2_left_first_r;
+  pix_t        s2_top_far_r;
+  pix_t        s2_left_far_r;
+  pix_t        s2_dc_r;
+  pix_t [64:0] top;
+  pix_t [64:0] left;
+  pix_t [31:0] neg;
   pix_t [UNIFIED-1:0] unified;
+  logic        s1_vertical;
+
+  assign top         = i_top[s1_ref_r];
+  assign left        = i_left[s1_ref_r];
+  assign neg         = i_neg[s1_ref_r];
+  assign s1_vertical = s1_mode_r >= 6'd18;
 
   always_comb begin
     for (int k = 0; k < UNIFIED; k++) begin
       if (k < 32) begin
-        unified[k] = i_neg[k];
+        unified[k] = neg[k];
       end else begin
-        unified[k] = vertical ? i_top[k - 32] : i_left[k - 32];
+        unified[k] = s1_vertical ? top[k - 32] : left[k - 32];
       end
     end
   end
@@ -131,17 +160,38 @@ module nv_intra_pred
     return picked;
   endfunction
 
+  // the DC value of a 4x4 block is summed here rather than in the builder, to keep it off the chain of
+  // dependent 4x4 blocks
+  function automatic pix_t small_dc(input pix_t [64:0] top_side, input pix_t [64:0] left_side);
+    logic [SW+3:0] sum;
+    sum = (SW+4)'(4);
+    for (int k = 1; k <= 4; k++) begin
+      sum = sum + (SW+4)'(top_side[k]) + (SW+4)'(left_side[k]);
+    end
+    return pix_t'(sum >> 3);
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
       for (int j = 0; j < 8; j++) begin
         s2_tap_a_r[j] <= pick_unified(unified, s1_tap_r[j]);
         s2_tap_b_r[j] <= pick_unified(unified, s1_tap_r[j] + 7'd1);
-        s2_top_r[j]   <= pick_side(i_top, {1'b0, s1_top_index_r[j]});
+        s2_top_r[j]   <= pick_side(top, {1'b0, s1_top_index_r[j]});
       end
-      s2_left_r <= pick_side(i_left, {2'b00, s1_row_r} + 7'd1);
-      s2_fact_r <= s1_fact_r;
-      s2_row_r  <= s1_row_r;
-      s2_x0_r   <= s1_x0_r;
+      s2_left_r       <= pick_side(left, {2'b00, s1_row_r} + 7'd1);
+      s2_fact_r       <= s1_fact_r;
+      s2_row_r        <= s1_row_r;
+      s2_x0_r         <= s1_x0_r;
+      s2_plane_r      <= s1_plane_r;
+      s2_log2_r       <= s1_log2_r;
+      s2_mode_r       <= s1_mode_r;
+      s2_depth_r      <= s1_depth_r;
+      s2_corner_r     <= top[0];
+      s2_top_first_r  <= top[1];
+      s2_left_first_r <= left[1];
+      s2_top_far_r    <= pick_side(top, 7'((1 << s1_log2_r) + 1));
+      s2_left_far_r   <= pick_side(left, 7'((1 << s1_log2_r) + 1));
+      s2_dc_r         <= s1_log2_r == 3'd2 ? small_dc(top, left) : i_dc[s1_ref_r];
     end
   end
 
@@ -150,56 +200,28 @@ module nv_intra_pred
   pix_t [7:0]  s3_pred_r;
   pix_t [7:0]  pred_nxt;
 
-  function automatic pix_t clip_pixel(input int value, input logic [3:0] depth);
-    int max_value;
-    max_value = (1 << int'(depth)) - 1;
-    if (value < 0) begin
-      return '0;
-    end
-    if (value > max_value) begin
-      return pix_t'(max_value);
-    end
-    return pix_t'(value);
-  endfunction
-
-  always_comb begin
-    int size;
-    int x;
-    int y;
-    int value;
-    int dc;
-    size = 1 << int'(i_log2);
-    dc   = int'(i_dc);
-    for (int j = 0; j < 8; j++) begin
-      x     = int'(s2_x0_r) + j;
-      y     = int'(s2_row_r);
-      value = 0;
-      if (i_mode == 6'd0) begin
-        value = ((size - 1 - x) * int'(s2_left_r) + (x + 1) * int'(pick_side(i_top, 7'(size + 1)))
-               + (size - 1 - y) * int'(s2_top_r[j]) + (y + 1) * int'(pick_side(i_left, 7'(size + 1))) + size) >> (int'(i_log2) + 1);
-      end else if (i_mode == 6'd1) begin
-        value = dc;
-        if (edge_filters) begin
-          if (x == 0 && y == 0) begin
-            value = (int'(i_left[1]) + 2 * dc + int'(i_top[1]) + 2) >> 2;
-          end else if (y == 0) begin
-            value = (int'(s2_top_r[j]) + 3 * dc + 2) >> 2;
-          end else if (x == 0) begin
-            value = (int'(s2_left_r) + 3 * dc + 2) >> 2;
-          end
-        end
-      end else begin
-        value = ((32 - int'(s2_fact_r[j])) * int'(s2_tap_a_r[j]) + int'(s2_fact_r[j]) * int'(s2_tap_b_r[j]) + 16) >> 5;
-        if (edge_filters && i_mode == 6'd26 && x == 0) begin
-          value = int'(clip_pixel(int'(i_top[1]) + ((int'(s2_left_r) - int'(i_top[0])) >>> 1), i_bit_depth));
-        end
-        if (edge_filters && i_mode == 6'd10 && y == 0) begin
-          value = int'(clip_pixel(int'(i_left[1]) + ((int'(s2_top_r[j]) - int'(i_left[0])) >>> 1), i_bit_depth));
-        end
-      end
-      pred_nxt[j] = (i_log2 == 3'd2 && j >= 4) ? '0 : clip_pixel(value, i_bit_depth);
-    end
-  end
+  nv_intra_blend #(
+    .SW(SW)
+  ) u_blend (
+    .i_plane(s2_plane_r),
+    .i_log2(s2_log2_r),
+    .i_mode(s2_mode_r),
+    .i_bit_depth(s2_depth_r),
+    .i_row(s2_row_r),
+    .i_x0(s2_x0_r),
+    .i_tap_a(s2_tap_a_r),
+    .i_tap_b(s2_tap_b_r),
+    .i_fact(s2_fact_r),
+    .i_top_sample(s2_top_r),
+    .i_left_sample(s2_left_r),
+    .i_corner(s2_corner_r),
+    .i_top_first(s2_top_first_r),
+    .i_left_first(s2_left_first_r),
+    .i_top_far(s2_top_far_r),
+    .i_left_far(s2_left_far_r),
+    .i_dc(s2_dc_r),
+    .o_pred(pred_nxt)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -215,7 +237,13 @@ module nv_intra_pred
     end
   end
 
-  assign o_busy  = s1_valid_r;
+  always_comb begin
+    o_ref_busy = '0;
+    if (s1_valid_r) begin
+      o_ref_busy[s1_ref_r] = 1'b1;
+    end
+  end
+
   assign o_valid = s3_valid_r;
   assign o_pred  = s3_pred_r;
 

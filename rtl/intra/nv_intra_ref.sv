@@ -16,8 +16,21 @@ module nv_intra_ref
   input  logic [6:0]            i_plane_size,
   input  logic [3:0]            i_bit_depth,
   input  logic                  i_strong_enabled,
+  // the one 4x4 block of the plane not yet written when the fetch starts, whose samples are forwarded
+  input  logic                  i_pend_valid,
+  input  logic [5:0]            i_pend_px,
+  input  logic [5:0]            i_pend_py,
+  input  logic                  i_abort,
   output logic                  o_busy,
+  output logic                  o_free,
+  output logic                  o_fetch_next,
   output logic                  o_done,
+  // last 4x4 block written in each plane
+  input  logic [2:0]            i_fwd_done,
+  input  logic [2:0][5:0]       i_fwd_px,
+  input  logic [2:0][5:0]       i_fwd_py,
+  input  logic [2:0][3:0][SW-1:0] i_fwd_column,
+  input  logic [2:0][3:0][SW-1:0] i_fwd_row,
   // segment reads, answered in the next cycle
   output logic                  o_req_valid,
   output seg_req_t              o_req,
@@ -41,7 +54,8 @@ module nv_intra_ref
     ST_DC_DIV = 4'd6,
     ST_DC_ADD = 4'd9,
     ST_PROJ   = 4'd7,
-    ST_DONE   = 4'd8
+    ST_DONE   = 4'd8,
+    ST_WAIT   = 4'd10
   } state_e;
 
   typedef enum logic [1:0] {
@@ -62,6 +76,9 @@ module nv_intra_ref
   logic [6:0]  plane_size_r;
   logic [3:0]  depth_r;
   logic        strong_enabled_r;
+  logic        pend_valid_r;
+  logic [5:0]  pend_px_r;
+  logic [5:0]  pend_py_r;
 
   // request sequencing
   logic [5:0]  req_count_r;
@@ -90,6 +107,28 @@ module nv_intra_ref
   logic [5:0]  proj_k_r;
   logic [5:0]  proj_count_r;
 
+  // a 4x4 block keeps its segments as read, with their availability and whether they lie in the pending
+  // block, and substitutes them in one step once the pending block is written
+  logic        four;
+  logic [3:0]  resp_pend_r;
+  logic [3:0]  req_pend;
+  pix_t [8:0]  four_left_r;
+  pix_t [8:0]  four_top_r;
+  logic [8:0]  four_left_avail_r;
+  logic [8:0]  four_top_avail_r;
+  logic [8:0]  four_left_pend_r;
+  logic [8:0]  four_top_pend_r;
+  pix_t [8:0]  four_left;
+  pix_t [8:0]  four_top;
+  logic [8:0]  four_left_avail;
+  logic [8:0]  four_top_avail;
+  logic [8:0]  four_left_pend;
+  logic [8:0]  four_top_pend;
+  logic        pend_written;
+  logic        resolve_ready;
+  logic        resolve;
+  pix_t [16:0] resolved;
+
   logic [6:0]  size;
   logic        vertical;
   logic signed [6:0] angle;
@@ -99,6 +138,7 @@ module nv_intra_ref
   logic        project;
 
   assign size     = 7'd1 << log2_r;
+  assign four    = log2_r == 3'd2;
   assign vertical = mode_r >= 6'd18;
   assign angle    = angle_of(mode_r);
   assign inv      = inv_angle_of(mode_r);
@@ -199,12 +239,114 @@ module nv_intra_ref
     endcase
   end
 
+  // lanes of a request that fall in the pending block
+  always_comb begin
+    logic signed [8:0] sample_x;
+    logic signed [8:0] sample_y;
+    req_pend = '0;
+    for (int i = 0; i < 4; i++) begin
+      sample_x    = 9'(o_req.x) + (o_req.column ? 9'sd0 : 9'(i));
+      sample_y    = 9'(o_req.y) + (o_req.column ? 9'(i) : 9'sd0);
+      req_pend[i] = pend_valid_r && o_req.src == SRC_CTB
+                    && sample_x >= 9'(pend_px_r) && sample_x < 9'(pend_px_r) + 9'sd4
+                    && sample_y >= 9'(pend_py_r) && sample_y < 9'(pend_py_r) + 9'sd4;
+    end
+  end
+
+  // segments of a 4x4 block, the one landing in this cycle included
+  always_comb begin
+    four_left       = four_left_r;
+    four_top        = four_top_r;
+    four_left_avail = four_left_avail_r;
+    four_top_avail  = four_top_avail_r;
+    four_left_pend  = four_left_pend_r;
+    four_top_pend   = four_top_pend_r;
+    if (resp_valid_r) begin
+      for (int i = 0; i < 4; i++) begin
+        case (resp_part_r)
+          PART_LEFT: begin
+            four_left[1 + 4 * int'(resp_seg_r[0]) + i]       = i_seg_data[i];
+            four_left_avail[1 + 4 * int'(resp_seg_r[0]) + i] = i_seg_avail[i] || resp_pend_r[i];
+            four_left_pend[1 + 4 * int'(resp_seg_r[0]) + i]  = resp_pend_r[i];
+          end
+          PART_TOP: begin
+            four_top[1 + 4 * int'(resp_seg_r[0]) + i]       = i_seg_data[i];
+            four_top_avail[1 + 4 * int'(resp_seg_r[0]) + i] = i_seg_avail[i] || resp_pend_r[i];
+            four_top_pend[1 + 4 * int'(resp_seg_r[0]) + i]  = resp_pend_r[i];
+          end
+          default: begin
+            if (i == 0) begin
+              four_left[0]       = i_seg_data[0];
+              four_left_avail[0] = i_seg_avail[0] || resp_pend_r[0];
+              four_left_pend[0]  = resp_pend_r[0];
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_free && i_start) begin
+      four_left_pend_r <= '0;
+      four_top_pend_r  <= '0;
+    end else if (resp_valid_r && four) begin
+      four_left_r       <= four_left;
+      four_top_r        <= four_top;
+      four_left_avail_r <= four_left_avail;
+      four_top_avail_r  <= four_top_avail;
+      four_left_pend_r  <= four_left_pend;
+      four_top_pend_r   <= four_top_pend;
+    end
+  end
+
+  assign pend_written  = i_fwd_done[plane_r] && i_fwd_px[plane_r] == pend_px_r && i_fwd_py[plane_r] == pend_py_r;
+  assign resolve_ready = (four_left_pend == '0 && four_top_pend == '0) || pend_written;
+  assign resolve       = four && (state_r == ST_LAST || state_r == ST_WAIT) && resolve_ready && !i_abort;
+
+  // substitution of the standard's 8.4.4.2.2 over the 17 references in scan order, the bottom of the left
+  // column first; pending samples come from the forwarded bottom row and right column
+  always_comb begin
+    pix_t [16:0] value;
+    logic [16:0] avail;
+    pix_t        first;
+    pix_t        last;
+    for (int k = 0; k < 9; k++) begin
+      value[8 - k] = four_left[k];
+      avail[8 - k] = four_left_avail[k];
+      if (four_left_pend[k]) begin
+        value[8 - k] = i_fwd_column[plane_r][k == 0 ? 3 : (k - 1) % 4];
+      end
+    end
+    for (int k = 1; k < 9; k++) begin
+      value[8 + k] = four_top[k];
+      avail[8 + k] = four_top_avail[k];
+      if (four_top_pend[k]) begin
+        value[8 + k] = i_fwd_row[plane_r][(k - 1) % 4];
+      end
+    end
+    first = pix_t'(1 << (int'(depth_r) - 1));
+    for (int j = 16; j >= 0; j--) begin
+      if (avail[j]) begin
+        first = value[j];
+      end
+    end
+    last = first;
+    for (int j = 0; j < 17; j++) begin
+      if (avail[j]) begin
+        last = value[j];
+      end
+      resolved[j] = last;
+    end
+  end
+
   // state machine
   always_comb begin
     state_nxt     = state_r;
     req_count_nxt = req_count_r;
     case (state_r)
-      ST_IDLE: begin
+      ST_IDLE, ST_DONE: begin
+        state_nxt = ST_IDLE;
         if (i_start) begin
           state_nxt     = ST_FETCH;
           req_count_nxt = '0;
@@ -218,8 +360,16 @@ module nv_intra_ref
       end
       // the last segment lands in this cycle, with the fill of the samples before the first available one;
       // steps that do nothing for this block are skipped
-      ST_LAST: begin
-        if (filter_flag) begin
+      ST_LAST, ST_WAIT: begin
+        if (four) begin
+          if (!resolve_ready) begin
+            state_nxt = ST_WAIT;
+          end else if (project) begin
+            state_nxt = ST_PROJ;
+          end else begin
+            state_nxt = ST_DONE;
+          end
+        end else if (filter_flag) begin
           state_nxt = ST_FILTER;
         end else if (mode_r == 6'd1) begin
           state_nxt = ST_DC_SUM;
@@ -250,6 +400,9 @@ module nv_intra_ref
         state_nxt = ST_IDLE;
       end
     endcase
+    if (i_abort) begin
+      state_nxt = ST_IDLE;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -264,12 +417,17 @@ module nv_intra_ref
     end
   end
 
-  assign o_busy = state_r != ST_IDLE;
+  assign o_busy       = state_r != ST_IDLE;
+  assign o_free       = state_r == ST_IDLE || state_r == ST_DONE;
+  assign o_fetch_next = state_r == ST_FETCH && !(req_part == PART_TOP && req_seg == seg_last);
   // done as the last step's results are written, one cycle ahead of the idle state
   assign o_done = state_r != ST_DONE && state_nxt == ST_DONE;
 
   always_ff @(posedge i_clk) begin
-    if (i_start && state_r == ST_IDLE) begin
+    if (i_start && o_free) begin
+      pend_valid_r     <= i_pend_valid;
+      pend_px_r        <= i_pend_px;
+      pend_py_r        <= i_pend_py;
       plane_r          <= i_plane;
       px_r             <= i_px;
       py_r             <= i_py;
@@ -282,18 +440,19 @@ module nv_intra_ref
     if (o_req_valid) begin
       resp_part_r <= req_part;
       resp_seg_r  <= req_seg;
+      resp_pend_r <= req_pend;
     end
   end
 
   // substitution as the segments arrive, then the fill, filter, DC and projection steps
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_IDLE && i_start) begin
+    if (o_free && i_start) begin
       seen_r        <= 1'b0;
       top_filled_r  <= '0;
       left_filled_r <= '0;
     end
 
-    if (resp_valid_r) begin
+    if (resp_valid_r && !four) begin
       logic  seen;
       pix_t  last;
       pix_t  first;
@@ -382,6 +541,13 @@ module nv_intra_ref
       end
     end
 
+    if (resolve) begin
+      for (int k = 0; k < 9; k++) begin
+        left_r[k] <= resolved[8 - k];
+        top_r[k]  <= resolved[8 + k];
+      end
+    end
+
     if (state_r == ST_LAST) begin
       proj_k_r     <= 6'd1;
       proj_count_r <= project ? 6'(-((int'(size) * int'(angle)) >>> 5)) : '0;
@@ -444,7 +610,7 @@ module nv_intra_ref
 
 `ifndef SYNTHESIS
   property p_start_when_idle;
-    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE;
+    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_free;
   endproperty
   assert property (p_start_when_idle);
 
@@ -452,6 +618,13 @@ module nv_intra_ref
     @(posedge i_clk) disable iff (!i_rst_n) i_start |-> (i_log2 >= 3'd2 && i_log2 <= 3'd5);
   endproperty
   assert property (p_block_fits);
+
+  // only a 4x4 block waits for a pending one, and the pending one is a 4x4 block of the same plane
+  property p_pend_small;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_start && i_pend_valid |-> i_log2 == 3'd2 && i_pend_px[1:0] == 2'd0 && i_pend_py[1:0] == 2'd0;
+  endproperty
+  assert property (p_pend_small);
 `endif
 
 endmodule
