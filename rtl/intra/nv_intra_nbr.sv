@@ -199,8 +199,8 @@ module nv_intra_nbr
             seg_unit_avail[i] = i_decoded[luma_y[5:2]][luma_x[5:2]]
                                 && (!i_constrained || i_intra[luma_y[5:2]][luma_x[5:2]]);
           end
-          // a segment with nothing decoded is not read
-          ref_buf_rd = seg_unit_avail != '0;
+          // a segment with nothing decoded is not read, nor one of the block still being written
+          ref_buf_rd = seg_unit_avail != '0 && i_req.forwarded == '0;
         end
         SRC_LEFT: begin
           ref_left_rd    = i_avail_left;

@@ -44,6 +44,8 @@ package nv_intra_pkg;
     logic signed [7:0] y;
     logic           column;
     logic [1:0]     lane;
+    // lanes whose samples are forwarded, not read
+    logic [3:0]     forwarded;
   } seg_req_t;
 
   function automatic int signed pred_angle(input int mode);

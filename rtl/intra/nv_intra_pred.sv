@@ -21,8 +21,6 @@ module nv_intra_pred
   input  logic [1:0][64:0][SW-1:0] i_left,
   input  logic [1:0][31:0][SW-1:0] i_neg,
   input  logic [1:0][SW-1:0]   i_dc,
-  // builders read by a beat in the first stage
-  output logic [1:0]           o_ref_busy,
   output logic                 o_valid,
   output logic [7:0][SW-1:0]   o_pred
 );
@@ -234,13 +232,6 @@ module nv_intra_pred
   always_ff @(posedge i_clk) begin
     if (s2_valid_r) begin
       s3_pred_r <= pred_nxt;
-    end
-  end
-
-  always_comb begin
-    o_ref_busy = '0;
-    if (s1_valid_r) begin
-      o_ref_busy[s1_ref_r] = 1'b1;
     end
   end
 

@@ -187,6 +187,8 @@ module nv_intra_ref
 
   always_comb begin
     logic [6:0] along;
+    logic signed [8:0] sample_x;
+    logic signed [8:0] sample_y;
     o_req_valid = state_r == ST_FETCH;
     o_req       = '0;
     o_req.plane = plane_r;
@@ -237,20 +239,16 @@ module nv_intra_ref
         end
       end
     endcase
-  end
 
-  // lanes of a request that fall in the pending block
-  always_comb begin
-    logic signed [8:0] sample_x;
-    logic signed [8:0] sample_y;
-    req_pend = '0;
+    // lanes that fall in the pending block
     for (int i = 0; i < 4; i++) begin
       sample_x    = 9'(o_req.x) + (o_req.column ? 9'sd0 : 9'(i));
       sample_y    = 9'(o_req.y) + (o_req.column ? 9'(i) : 9'sd0);
-      req_pend[i] = pend_valid_r && o_req.src == SRC_CTB
+      req_pend[i] = pend_valid_r && o_req.src == SRC_CTB && (req_part != PART_CORNER || i == 0)
                     && sample_x >= 9'(pend_px_r) && sample_x < 9'(pend_px_r) + 9'sd4
                     && sample_y >= 9'(pend_py_r) && sample_y < 9'(pend_py_r) + 9'sd4;
     end
+    o_req.forwarded = req_pend;
   end
 
   // segments of a 4x4 block, the one landing in this cycle included
@@ -362,13 +360,7 @@ module nv_intra_ref
       // steps that do nothing for this block are skipped
       ST_LAST, ST_WAIT: begin
         if (four) begin
-          if (!resolve_ready) begin
-            state_nxt = ST_WAIT;
-          end else if (project) begin
-            state_nxt = ST_PROJ;
-          end else begin
-            state_nxt = ST_DONE;
-          end
+          state_nxt = resolve_ready ? ST_DONE : ST_WAIT;
         end else if (filter_flag) begin
           state_nxt = ST_FILTER;
         end else if (mode_r == 6'd1) begin
@@ -541,10 +533,20 @@ module nv_intra_ref
       end
     end
 
+    // a 4x4 block projects its side references in the same step
     if (resolve) begin
       for (int k = 0; k < 9; k++) begin
         left_r[k] <= resolved[8 - k];
         top_r[k]  <= resolved[8 + k];
+      end
+      for (int k = 1; k <= 4; k++) begin
+        logic [18:0] product;
+        logic [3:0]  index;
+        product = 19'(k) * 19'(inv) + 19'd128;
+        index   = 4'(product >> 8);
+        if (project && k <= -((4 * int'(angle)) >>> 5) && product >> 8 <= 19'd8) begin
+          neg_r[32 - k] <= vertical ? resolved[8 - int'(index)] : resolved[8 + int'(index)];
+        end
       end
     end
 

@@ -123,7 +123,6 @@ module nv_intra_tu
   logic        issue_ends;
   logic [CREDIT_W-1:0] credit_r;
   logic        inter_read_r;
-  logic [1:0]  pred_ref_busy;
   logic        pred_out_valid;
   pix_t [7:0]  pred_out;
   logic        pred_queue_push;
@@ -159,7 +158,6 @@ module nv_intra_tu
     .i_left(i_left),
     .i_neg(i_neg),
     .i_dc(i_dc),
-    .o_ref_busy(pred_ref_busy),
     .o_valid(pred_out_valid),
     .o_pred(pred_out)
   );
@@ -400,10 +398,11 @@ module nv_intra_tu
     end
   end
 
-  // builders whose references a beat still reads after this cycle
+  // builders that a later beat still needs; a builder started now overwrites no reference before the
+  // third cycle, by which time the last beat of this cycle has been gathered
   always_comb begin
-    o_ref_busy = pred_ref_busy;
-    if (issue_active_r && issue_kind_r == KIND_INTRA) begin
+    o_ref_busy = '0;
+    if (issue_active_r && !issue_ends && issue_kind_r == KIND_INTRA) begin
       o_ref_busy[issue_ref_r] = 1'b1;
     end
   end
