@@ -10,5 +10,6 @@ nv_intra_nbr.sv
 nv_intra_tu.sv
 nv_intra_fwd.sv
 nv_intra_dispatch.sv
+nv_intra_seq.sv
 nv_intra_out.sv
 nv_intra.sv

@@ -30,17 +30,6 @@ module nv_intra
 
   typedef logic [SW-1:0] pix_t;
 
-  typedef enum logic [3:0] {
-    M_IDLE     = 4'd0,
-    M_CTU_WAIT = 4'd1,
-    M_CORNER   = 4'd2,
-    M_CU       = 4'd3,
-    M_INTER    = 4'd4,
-    M_COPY     = 4'd5,
-    M_PIC_END  = 4'd6,
-    M_ABORT    = 4'd7
-  } main_state_e;
-
   // input FIFOs
 
   logic       pred_valid;
@@ -138,62 +127,34 @@ module nv_intra
   assign ipred_is_pu     = ipred_valid && ipred_head.kind == K_DATA && ipred_head.beat_kind == IPRED_PU;
   assign ipred_is_sample = ipred_valid && ipred_head.kind == K_DATA && ipred_head.beat_kind == IPRED_SAMPLE;
 
-  main_state_e state_r;
-  main_state_e state_nxt;
-
-  // picture parameters
-
-  logic [12:0] width_r;
-  logic [11:0] height_r;
-  logic [2:0]  log2_ctb_r;
-  logic [3:0]  depth_luma_r;
-  logic [3:0]  depth_chroma_r;
-  logic        strong_r;
-  logic        constrained_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      width_r        <= '0;
-      height_r       <= '0;
-      log2_ctb_r     <= 3'd6;
-      depth_luma_r   <= 4'd8;
-      depth_chroma_r <= 4'd8;
-      strong_r       <= 1'b0;
-      constrained_r  <= 1'b0;
-    end else if (pred_valid && pred_head.kind == K_PIC && state_r == M_IDLE) begin
-      width_r        <= capture_field(width_r, LSB_WIDTH, 13, pic_index, pic_word);
-      height_r       <= 12'(capture_field({1'b0, height_r}, LSB_HEIGHT, 12, pic_index, pic_word));
-      log2_ctb_r     <= 3'(capture_field({10'd0, log2_ctb_r}, LSB_LOG2_CTB, 3, pic_index, pic_word));
-      depth_luma_r   <= 4'(capture_field({9'd0, depth_luma_r}, LSB_DEPTH_LUMA, 4, pic_index, pic_word));
-      depth_chroma_r <= 4'(capture_field({9'd0, depth_chroma_r}, LSB_DEPTH_CHROMA, 4, pic_index, pic_word));
-      strong_r       <= capture_field({12'd0, strong_r}, LSB_STRONG, 1, pic_index, pic_word) != '0;
-      constrained_r  <= capture_field({12'd0, constrained_r}, LSB_CONSTRAINED, 1, pic_index, pic_word) != '0;
-    end
-  end
-
-  // CTU context
-
-  ctu_info_t   ctu_r;
-  logic        cur_buf_r;
+  // picture, CTU and CU context from the sequencer
+  logic        ctu_start;
+  logic        cu_active;
+  logic        inter_active;
+  logic        inter_done;
+  logic        abort;
+  logic [12:0] width;
+  logic [11:0] height;
+  logic [3:0]  depth_luma;
+  logic [3:0]  depth_chroma;
+  logic        strong_smoothing;
+  logic        constrained;
+  logic [CTB_X_W-1:0] ctb_x;
+  logic [CTB_Y_W-1:0] ctb_y;
+  logic        avail_left;
+  logic        avail_up;
+  logic        avail_up_left;
+  logic        avail_up_right;
+  logic        cur_buf;
   logic [6:0]  ctb_size;
   logic [12:0] origin_x;
   logic [11:0] origin_y;
   logic [6:0]  rows_in_pic;
   logic [6:0]  columns_in_pic;
-
-  assign ctb_size = 7'd1 << log2_ctb_r;
-  assign origin_x = 13'(ctu_r.ctb_x) << log2_ctb_r;
-  assign origin_y = 12'(ctu_r.ctb_y) << log2_ctb_r;
-
-  // luma rows and columns of the CTB inside the picture
-  always_comb begin
-    logic [13:0] right;
-    logic [12:0] bottom;
-    right  = 14'(origin_x) + 14'(ctb_size);
-    bottom = 13'(origin_y) + 13'(ctb_size);
-    columns_in_pic = right > 14'(width_r) ? 7'(width_r - origin_x) : ctb_size;
-    rows_in_pic    = bottom > 13'(height_r) ? 7'(height_r - origin_y) : ctb_size;
-  end
+  logic [3:0]  cu_x;
+  logic [3:0]  cu_y;
+  logic [2:0]  cu_log2;
+  pred_mode_e  cu_mode;
 
   // decoded and intra-coded 4x4 luma units of the CTB
   logic [15:0][15:0] decoded;
@@ -210,11 +171,6 @@ module nv_intra
   logic [5:0]        out_rd_y;
   logic              out_rd_pair;
   logic              out_buffer;
-
-  logic [3:0]  cu_x_r;
-  logic [3:0]  cu_y_r;
-  logic [2:0]  cu_log2_r;
-  pred_mode_e  cu_mode_r;
 
   // dispatch of blocks, reference builders and the forwarding registers
   logic        dispatch_take;
@@ -263,20 +219,20 @@ module nv_intra
   ) u_nbr (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_ctb_x(ctu_r.ctb_x),
-    .i_ctb_y(ctu_r.ctb_y),
-    .i_avail_left(ctu_r.avail_left),
-    .i_avail_up(ctu_r.avail_up),
-    .i_avail_up_left(ctu_r.avail_up_left),
-    .i_avail_up_right(ctu_r.avail_up_right),
+    .i_ctb_x(ctb_x),
+    .i_ctb_y(ctb_y),
+    .i_avail_left(avail_left),
+    .i_avail_up(avail_up),
+    .i_avail_up_left(avail_up_left),
+    .i_avail_up_right(avail_up_right),
     .i_origin_x(origin_x),
     .i_origin_y(origin_y),
     .i_ctb_size(ctb_size),
     .i_rows_in_pic(rows_in_pic),
     .i_columns_in_pic(columns_in_pic),
-    .i_width(width_r),
-    .i_height(height_r),
-    .i_constrained(constrained_r),
+    .i_width(width),
+    .i_height(height),
+    .i_constrained(constrained),
     .i_decoded(decoded),
     .i_intra(intra),
     .i_corner_start(corner_start),
@@ -294,7 +250,7 @@ module nv_intra
     .o_buf_rd_x(nbr_rd_x),
     .o_buf_rd_y(nbr_rd_y),
     .o_buf_rd_column(nbr_rd_column),
-    .i_buf_rd_data(buf_rd_data[cur_buf_r])
+    .i_buf_rd_data(buf_rd_data[cur_buf])
   );
 
   // prediction and reconstruction of one block
@@ -326,17 +282,17 @@ module nv_intra
   ) u_dispatch (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_active(state_r == M_CU),
-    .i_abort(state_r == M_ABORT),
+    .i_active(cu_active),
+    .i_abort(abort),
     .i_take(dispatch_take),
     .i_tu(head_tu),
-    .i_cu_mode(cu_mode_r),
+    .i_cu_mode(cu_mode),
     .o_room(dispatch_room),
     .o_empty(dispatch_empty),
     .i_ctb_size(ctb_size),
-    .i_depth_luma(depth_luma_r),
-    .i_depth_chroma(depth_chroma_r),
-    .i_strong(strong_r),
+    .i_depth_luma(depth_luma),
+    .i_depth_chroma(depth_chroma),
+    .i_strong(strong_smoothing),
     .i_tu_ready(tu_ready),
     .i_held(tu_held),
     .i_held_block(tu_held_block),
@@ -373,7 +329,7 @@ module nv_intra
     .i_start_issue(tu_start_issue),
     .i_mode(promote_mode),
     .i_ref(promote_ref),
-    .i_flush(state_r == M_ABORT),
+    .i_flush(abort),
     .i_top(ref_top),
     .i_left(ref_left),
     .i_neg(ref_neg),
@@ -389,7 +345,7 @@ module nv_intra
     .o_rd_len(inter_rd_len),
     .o_rd_x(inter_rd_x),
     .o_rd_y(inter_rd_y),
-    .i_rd_data(buf_rd_data[cur_buf_r]),
+    .i_rd_data(buf_rd_data[cur_buf]),
     .o_wr_en(recon_wr_en),
     .o_wr_plane(recon_wr_plane),
     .o_wr_x(recon_wr_x),
@@ -415,7 +371,7 @@ module nv_intra
   ) u_fwd (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_clear(state_r == M_IDLE && pred_valid && pred_head.kind == K_CTU),
+    .i_clear(ctu_start),
     .i_wr_en(recon_wr_en),
     .i_wr_small(last_log2 == 3'd2),
     .i_wr_plane(recon_wr_plane),
@@ -432,9 +388,6 @@ module nv_intra
 
   // main sequencer
 
-  logic        abort_pred_r;
-  logic        abort_resid_r;
-  logic        abort_ipred_r;
   logic        pu_open;
   logic        inter_cu_last;
   logic        inter_write;
@@ -448,210 +401,91 @@ module nv_intra
   logic        buf_release;
   logic        buf_release_index;
 
-  // dispatch: a block enters a slot when one is free or frees in this cycle; a PCM CU waits for empty
-  // slots, because it marks its area as decoded, and an inter CU also for the end of the blocks before it
-  always_comb begin
-    dispatch_take = state_r == M_CU && pred_is_tu && dispatch_room
-                    && !(resid_valid && resid_head.kind == K_ABORT);
-    cu_take       = state_r == M_CU && pred_is_cu
-                    && (head_cu_mode == PRED_INTRA || (dispatch_empty && (head_cu_mode == PRED_PCM || tu_idle)));
-  end
-
-  always_comb begin
-    state_nxt    = state_r;
-    pred_pop     = 1'b0;
-    resid_pop    = tu_resid_pop;
-    ipred_pop    = 1'b0;
-    corner_start = 1'b0;
-    copy_start   = 1'b0;
-    out_cmd_push = 1'b0;
-    out_cmd_data = '0;
-
-    case (state_r)
-      M_IDLE: begin
-        if (pred_valid) begin
-          case (pred_head.kind)
-            K_CTU: begin
-              pred_pop  = 1'b1;
-              state_nxt = M_CTU_WAIT;
-            end
-            K_PIC_END: begin
-              pred_pop  = 1'b1;
-              state_nxt = M_PIC_END;
-            end
-            default: begin
-              pred_pop = 1'b1;
-            end
-          endcase
-        end
-      end
-
-      M_CTU_WAIT: begin
-        if (resid_valid && resid_head.kind != K_CTU) begin
-          resid_pop = 1'b1;
-        end
-        if (ipred_valid && ipred_head.kind != K_CTU) begin
-          ipred_pop = 1'b1;
-        end
-        if (resid_valid && resid_head.kind == K_CTU && ipred_valid && ipred_head.kind == K_CTU && !buf_busy[cur_buf_r]) begin
-          resid_pop    = 1'b1;
-          ipred_pop    = 1'b1;
-          corner_start = 1'b1;
-          state_nxt    = M_CORNER;
-        end
-      end
-
-      M_CORNER: begin
-        if (corner_done) begin
-          state_nxt = M_CU;
-        end
-      end
-
-      M_CU: begin
-        if ((resid_valid && resid_head.kind == K_ABORT) || (ipred_valid && ipred_head.kind == K_ABORT)
-            || (pred_valid && pred_head.kind == K_ABORT)) begin
-          state_nxt = M_ABORT;
-        end else begin
-          if (dispatch_take) begin
-            pred_pop = 1'b1;
-          end
-          if (cu_take) begin
-            pred_pop = 1'b1;
-            if (head_cu_mode == PRED_INTER || head_cu_mode == PRED_SKIP) begin
-              state_nxt = M_INTER;
-            end
-          end
-          if (pred_valid && pred_head.kind == K_CTU_END && dispatch_empty && tu_idle) begin
-            if (resid_valid && resid_head.kind == K_CTU_END && ipred_valid && ipred_head.kind == K_CTU_END) begin
-              pred_pop   = 1'b1;
-              resid_pop  = 1'b1;
-              ipred_pop  = 1'b1;
-              copy_start = 1'b1;
-              state_nxt  = M_COPY;
-            end
-          end else if (pred_valid && pred_head.kind != K_DATA && pred_head.kind != K_CTU_END) begin
-            pred_pop = 1'b1;
-          end
-          if (recon_wants_resid && resid_valid && !resid_is_row) begin
-            state_nxt = M_ABORT;
-          end
-        end
-      end
-
-      M_INTER: begin
-        if (ipred_valid && ipred_head.kind == K_ABORT) begin
-          state_nxt = M_ABORT;
-        end else if (ipred_is_pu && !pu_open) begin
-          ipred_pop = 1'b1;
-        end else if (ipred_is_sample && pu_open) begin
-          ipred_pop = 1'b1;
-          if (inter_cu_last) begin
-            state_nxt = M_CU;
-          end
-        end else if (ipred_valid && !ipred_is_pu && !ipred_is_sample) begin
-          state_nxt = M_CU;
-        end
-      end
-
-      M_COPY: begin
-        if (copy_done && out_cmd_ready) begin
-          out_cmd_push         = 1'b1;
-          out_cmd_data.buffer  = cur_buf_r;
-          out_cmd_data.info    = ctu_r;
-          out_cmd_data.log2_ctb = log2_ctb_r;
-          out_cmd_data.rows    = rows_in_pic;
-          out_cmd_data.columns = columns_in_pic;
-          state_nxt            = M_IDLE;
-        end
-      end
-
-      M_PIC_END: begin
-        if (resid_valid && resid_head.kind != K_PIC_END) begin
-          resid_pop = 1'b1;
-        end
-        if (ipred_valid && ipred_head.kind != K_PIC_END) begin
-          ipred_pop = 1'b1;
-        end
-        if (resid_valid && resid_head.kind == K_PIC_END && ipred_valid && ipred_head.kind == K_PIC_END && out_cmd_ready) begin
-          resid_pop            = 1'b1;
-          ipred_pop            = 1'b1;
-          out_cmd_push         = 1'b1;
-          out_cmd_data.pic_end = 1'b1;
-          state_nxt            = M_IDLE;
-        end
-      end
-
-      default: begin
-        // drop the rest of the CTU from every stream up to its abort record
-        if (!abort_pred_r && pred_valid) begin
-          pred_pop = 1'b1;
-        end
-        if (!abort_resid_r && resid_valid) begin
-          resid_pop = 1'b1;
-        end
-        if (!abort_ipred_r && ipred_valid) begin
-          ipred_pop = 1'b1;
-        end
-        if (abort_pred_r && abort_resid_r && abort_ipred_r && tu_idle && !dispatch_busy) begin
-          state_nxt = M_IDLE;
-        end
-      end
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r <= M_IDLE;
-    end else begin
-      state_r <= state_nxt;
-    end
-  end
-
-  // abort bookkeeping
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      abort_pred_r  <= 1'b0;
-      abort_resid_r <= 1'b0;
-      abort_ipred_r <= 1'b0;
-    end else if (state_r != M_ABORT) begin
-      abort_pred_r  <= 1'b0;
-      abort_resid_r <= 1'b0;
-      abort_ipred_r <= 1'b0;
-    end else begin
-      if (pred_pop && pred_head.kind == K_ABORT) begin
-        abort_pred_r <= 1'b1;
-      end
-      if (resid_pop && resid_head.kind == K_ABORT) begin
-        abort_resid_r <= 1'b1;
-      end
-      if (ipred_pop && ipred_head.kind == K_ABORT) begin
-        abort_ipred_r <= 1'b1;
-      end
-    end
-  end
-
-  // CTU start, CU and TU context, maps
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cur_buf_r <= 1'b0;
-    end else if (out_cmd_push && !out_cmd_data.pic_end) begin
-      cur_buf_r <= !cur_buf_r;
-    end
-  end
+  // CTU sequencer
+  nv_intra_seq u_seq (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_pred_valid(pred_valid),
+    .i_pred_kind(pred_head.kind),
+    .i_resid_valid(resid_valid),
+    .i_resid_kind(resid_head.kind),
+    .i_ipred_valid(ipred_valid),
+    .i_ipred_kind(ipred_head.kind),
+    .i_pred_is_cu(pred_is_cu),
+    .i_pred_is_tu(pred_is_tu),
+    .i_resid_is_row(resid_is_row),
+    .i_ipred_is_pu(ipred_is_pu),
+    .i_ipred_is_sample(ipred_is_sample),
+    .i_head_ctu(head_ctu),
+    .i_head_cu_x(head_cu_x),
+    .i_head_cu_y(head_cu_y),
+    .i_head_cu_log2(head_cu_log2),
+    .i_head_cu_mode(head_cu_mode),
+    .i_pic_index(pic_index),
+    .i_pic_word(pic_word),
+    .o_pred_pop(pred_pop),
+    .o_resid_pop(resid_pop),
+    .o_ipred_pop(ipred_pop),
+    .i_tu_resid_pop(tu_resid_pop),
+    .i_tu_idle(tu_idle),
+    .i_recon_wants_resid(recon_wants_resid),
+    .i_dispatch_room(dispatch_room),
+    .i_dispatch_empty(dispatch_empty),
+    .i_dispatch_busy(dispatch_busy),
+    .i_buf_busy(buf_busy),
+    .i_corner_done(corner_done),
+    .i_copy_done(copy_done),
+    .i_out_cmd_ready(out_cmd_ready),
+    .i_pu_open(pu_open),
+    .i_inter_cu_last(inter_cu_last),
+    .o_ctu_start(ctu_start),
+    .o_cu_active(cu_active),
+    .o_inter_active(inter_active),
+    .o_inter_done(inter_done),
+    .o_abort(abort),
+    .o_dispatch_take(dispatch_take),
+    .o_cu_take(cu_take),
+    .o_corner_start(corner_start),
+    .o_copy_start(copy_start),
+    .o_out_cmd_push(out_cmd_push),
+    .o_out_cmd(out_cmd_data),
+    .o_width(width),
+    .o_height(height),
+    .o_depth_luma(depth_luma),
+    .o_depth_chroma(depth_chroma),
+    .o_strong(strong_smoothing),
+    .o_constrained(constrained),
+    .o_ctb_x(ctb_x),
+    .o_ctb_y(ctb_y),
+    .o_avail_left(avail_left),
+    .o_avail_up(avail_up),
+    .o_avail_up_left(avail_up_left),
+    .o_avail_up_right(avail_up_right),
+    .o_cur_buf(cur_buf),
+    .o_ctb_size(ctb_size),
+    .o_origin_x(origin_x),
+    .o_origin_y(origin_y),
+    .o_rows_in_pic(rows_in_pic),
+    .o_columns_in_pic(columns_in_pic),
+    .o_cu_x(cu_x),
+    .o_cu_y(cu_y),
+    .o_cu_log2(cu_log2),
+    .o_cu_mode(cu_mode)
+  );
 
   nv_intra_map u_map (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_clear(state_r == M_IDLE && pred_valid && pred_head.kind == K_CTU),
+    .i_clear(ctu_start),
     .i_cu_take(cu_take),
     .i_cu_mode(head_cu_mode),
     .i_cu_x(head_cu_x),
     .i_cu_y(head_cu_y),
     .i_cu_log2(head_cu_log2),
-    .i_inter_done(state_r == M_INTER && state_nxt == M_CU),
-    .i_inter_x(cu_x_r),
-    .i_inter_y(cu_y_r),
-    .i_inter_log2(cu_log2_r),
+    .i_inter_done(inter_done),
+    .i_inter_x(cu_x),
+    .i_inter_y(cu_y),
+    .i_inter_log2(cu_log2),
     .i_block_done(recon_last && last_kind == KIND_INTRA && last_plane == COMP_Y),
     .i_block_x(last_px),
     .i_block_y(last_py),
@@ -660,25 +494,13 @@ module nv_intra
     .o_intra(intra)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (state_r == M_IDLE && pred_valid && pred_head.kind == K_CTU) begin
-      ctu_r <= head_ctu;
-    end
-    if (cu_take) begin
-      cu_x_r    <= head_cu_x;
-      cu_y_r    <= head_cu_y;
-      cu_log2_r <= head_cu_log2;
-      cu_mode_r <= head_cu_mode;
-    end
-  end
-
   // inter prediction samples into the buffer
   nv_intra_inter #(
     .SW(SW)
   ) u_inter (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_active(state_r == M_INTER),
+    .i_active(inter_active),
     .i_pu_valid(ipred_is_pu),
     .i_sample_valid(ipred_is_sample),
     .i_abort(ipred_head.kind == K_ABORT),
@@ -701,7 +523,7 @@ module nv_intra
   ) u_ctb (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_cur_buf(cur_buf_r),
+    .i_cur_buf(cur_buf),
     .o_busy(buf_busy),
     .i_nbr_rd_en(nbr_rd_en),
     .i_nbr_rd_plane(nbr_rd_plane),
@@ -767,7 +589,7 @@ module nv_intra
 
 `ifndef SYNTHESIS
   property p_bit_depth_in_build;
-    @(posedge i_clk) disable iff (!i_rst_n) promote |-> (int'(depth_luma_r) <= MAX_BIT_DEPTH && int'(depth_chroma_r) <= MAX_BIT_DEPTH);
+    @(posedge i_clk) disable iff (!i_rst_n) promote |-> (int'(depth_luma) <= MAX_BIT_DEPTH && int'(depth_chroma) <= MAX_BIT_DEPTH);
   endproperty
   assert property (p_bit_depth_in_build);
 

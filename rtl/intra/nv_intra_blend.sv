@@ -82,4 +82,11 @@ module nv_intra_blend
     end
   end
 
+`ifndef SYNTHESIS
+  // a 4x4 block fills the low four samples of a beat, and the rest stay zero
+  always_comb begin
+    assert final (i_log2 != 3'd2 || o_pred[7:4] == '0) else $error("blend: 4x4 beat with upper samples set");
+  end
+`endif
+
 endmodule

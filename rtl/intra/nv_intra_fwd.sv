@@ -32,25 +32,29 @@ module nv_intra_fwd
   pix_t [2:0][3:0]        row_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      done_r <= '0;
-    end else if (i_wr_en && i_wr_small) begin
-      if (i_wr_row == 2'd0) begin
-        done_r[i_wr_plane] <= 1'b0;
-      end
-      if (i_wr_row == 2'd3) begin
-        done_r[i_wr_plane] <= 1'b1;
+    for (int p = 0; p < 3; p++) begin
+      if (!i_rst_n || i_clear) begin
+        done_r[p] <= 1'b0;
+      end else if (i_wr_en && i_wr_small && int'(i_wr_plane) == p) begin
+        if (i_wr_row == 2'd0) begin
+          done_r[p] <= 1'b0;
+        end
+        if (i_wr_row == 2'd3) begin
+          done_r[p] <= 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_wr_en && i_wr_small) begin
-      column_r[i_wr_plane][i_wr_row] <= i_wr_data[3];
-      if (i_wr_row == 2'd3) begin
-        row_r[i_wr_plane] <= i_wr_data;
-        px_r[i_wr_plane]  <= i_wr_px;
-        py_r[i_wr_plane]  <= i_wr_py;
+    for (int p = 0; p < 3; p++) begin
+      if (i_wr_en && i_wr_small && int'(i_wr_plane) == p) begin
+        column_r[p][i_wr_row] <= i_wr_data[3];
+        if (i_wr_row == 2'd3) begin
+          row_r[p] <= i_wr_data;
+          px_r[p]  <= i_wr_px;
+          py_r[p]  <= i_wr_py;
+        end
       end
     end
   end
@@ -62,19 +66,33 @@ module nv_intra_fwd
     o_py     = py_r;
     o_column = column_r;
     o_row    = row_r;
-    if (i_wr_en && i_wr_small && i_wr_row == 2'd3) begin
-      o_done[i_wr_plane]      = 1'b1;
-      o_px[i_wr_plane]        = i_wr_px;
-      o_py[i_wr_plane]        = i_wr_py;
-      o_column[i_wr_plane][3] = i_wr_data[3];
-      o_row[i_wr_plane]       = i_wr_data;
+    for (int p = 0; p < 3; p++) begin
+      if (i_wr_en && i_wr_small && i_wr_row == 2'd3 && int'(i_wr_plane) == p) begin
+        o_done[p]      = 1'b1;
+        o_px[p]        = i_wr_px;
+        o_py[p]        = i_wr_py;
+        o_column[p][3] = i_wr_data[3];
+        o_row[p]       = i_wr_data;
+      end
     end
   end
 
 `ifndef SYNTHESIS
+  logic written_plane_done;
+
+  always_comb begin
+    written_plane_done = 1'b0;
+    for (int p = 0; p < 3; p++) begin
+      if (int'(i_wr_plane) == p) begin
+        written_plane_done = done_r[p];
+      end
+    end
+  end
+
+  // rows 1 to 3 of a 4x4 block follow its row 0, which clears the plane's done flag
   property p_rows_in_order;
     @(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_en && i_wr_small && i_wr_row != 2'd0 |-> !done_r[i_wr_plane];
+      i_wr_en && i_wr_small && i_wr_row != 2'd0 |-> !written_plane_done;
   endproperty
   assert property (p_rows_in_order);
 `endif

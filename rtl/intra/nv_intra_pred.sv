@@ -238,4 +238,28 @@ module nv_intra_pred
   assign o_valid = s3_valid_r;
   assign o_pred  = s3_pred_r;
 
+`ifndef SYNTHESIS
+  property p_issue_inside;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_issue |-> i_mode <= 6'd34 && i_log2 >= 3'd2 && i_log2 <= 3'd5 && int'(i_row) < (1 << int'(i_log2))
+                  && 8 * int'(i_segment) < (1 << int'(i_log2));
+  endproperty
+  assert property (p_issue_inside);
+
+  property p_third_stage_inside;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r |-> s2_mode_r <= 6'd34 && s2_log2_r >= 3'd2 && s2_log2_r <= 3'd5
+                     && int'(s2_row_r) < (1 << int'(s2_log2_r)) && int'(s2_x0_r) < (1 << int'(s2_log2_r));
+  endproperty
+  assert property (p_third_stage_inside);
+
+  // the first tap of every sample of a 4x4 block lies within its 2N + 1 main references or the projected ones
+  property p_taps_inside;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r && s1_log2_r == 3'd2 && s1_mode_r >= 6'd2
+        |-> s1_tap_r[0] >= 7'd28 && s1_tap_r[3] <= 7'd40;
+  endproperty
+  assert property (p_taps_inside);
+`endif
+
 endmodule

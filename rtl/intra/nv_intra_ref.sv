@@ -125,6 +125,11 @@ module nv_intra_ref
   logic [8:0]  four_left_pend;
   logic [8:0]  four_top_pend;
   logic        pend_written;
+  logic        fwd_done;
+  logic [5:0]  fwd_px;
+  logic [5:0]  fwd_py;
+  pix_t [3:0]  fwd_column;
+  pix_t [3:0]  fwd_row;
   logic        resolve_ready;
   logic        resolve;
   pix_t [16:0] resolved;
@@ -298,7 +303,25 @@ module nv_intra_ref
     end
   end
 
-  assign pend_written  = i_fwd_done[plane_r] && i_fwd_px[plane_r] == pend_px_r && i_fwd_py[plane_r] == pend_py_r;
+  // forwarded samples of the builder's plane
+  always_comb begin
+    fwd_done   = i_fwd_done[0];
+    fwd_px     = i_fwd_px[0];
+    fwd_py     = i_fwd_py[0];
+    fwd_column = i_fwd_column[0];
+    fwd_row    = i_fwd_row[0];
+    for (int p = 1; p < 3; p++) begin
+      if (int'(plane_r) == p) begin
+        fwd_done   = i_fwd_done[p];
+        fwd_px     = i_fwd_px[p];
+        fwd_py     = i_fwd_py[p];
+        fwd_column = i_fwd_column[p];
+        fwd_row    = i_fwd_row[p];
+      end
+    end
+  end
+
+  assign pend_written  = fwd_done && fwd_px == pend_px_r && fwd_py == pend_py_r;
   assign resolve_ready = (four_left_pend == '0 && four_top_pend == '0) || pend_written;
   assign resolve       = four && (state_r == ST_LAST || state_r == ST_WAIT) && resolve_ready && !i_abort;
 
@@ -313,14 +336,14 @@ module nv_intra_ref
       value[8 - k] = four_left[k];
       avail[8 - k] = four_left_avail[k];
       if (four_left_pend[k]) begin
-        value[8 - k] = i_fwd_column[plane_r][k == 0 ? 3 : (k - 1) % 4];
+        value[8 - k] = fwd_column[k == 0 ? 3 : (k - 1) % 4];
       end
     end
     for (int k = 1; k < 9; k++) begin
       value[8 + k] = four_top[k];
       avail[8 + k] = four_top_avail[k];
       if (four_top_pend[k]) begin
-        value[8 + k] = i_fwd_row[plane_r][(k - 1) % 4];
+        value[8 + k] = fwd_row[(k - 1) % 4];
       end
     end
     first = pix_t'(1 << (int'(depth_r) - 1));
@@ -544,8 +567,12 @@ module nv_intra_ref
         logic [3:0]  index;
         product = 19'(k) * 19'(inv) + 19'd128;
         index   = 4'(product >> 8);
-        if (project && k <= -((4 * int'(angle)) >>> 5) && product >> 8 <= 19'd8) begin
-          neg_r[32 - k] <= vertical ? resolved[8 - int'(index)] : resolved[8 + int'(index)];
+        if (project && k <= -((4 * int'(angle)) >>> 5)) begin
+          for (int source = 0; source < 9; source++) begin
+            if (int'(index) == source) begin
+              neg_r[32 - k] <= vertical ? resolved[8 - source] : resolved[8 + source];
+            end
+          end
         end
       end
     end
