@@ -11,17 +11,21 @@ Clip1(prediction + residual) at eight samples a cycle.
 
 The unit has these parts:
 
-* three input FIFOs and a sequencer that walks the CTU's records in decoding order;
+* three input FIFOs and the record decode (``nv_intra``), and the CTU sequencer (``nv_intra_seq``), which holds
+  the picture parameters and walks the CTU's records in decoding order;
 * two CTB buffers (``nv_intra_ctb_buf``) with their port selection and busy flags (``nv_intra_ctb_pair``), one
   being reconstructed while the other is sent to nv_dbf;
 * the decoded and intra maps of the CTB (``nv_intra_map``);
 * the copy of inter prediction samples into the buffer (``nv_intra_inter``);
 * the neighbour store (``nv_intra_nbr``): the above-row line for the whole picture width, the left column of the
   CTB to the left, the corner samples, and the copy-out that refreshes them at the end of each CTU;
-* two reference builders (``nv_intra_ref``) that gather, substitute and filter the references of the next intra
-  block while the current one is reconstructed;
-* the block datapath (``nv_intra_tu``): the predictor (``nv_intra_pred``), a prediction queue, a queue of two
-  blocks waiting for reconstruction and the reconstruction stage;
+* the dispatch (``nv_intra_dispatch``): two slots for the next blocks and two reference builders
+  (``nv_intra_ref``) that gather, substitute and filter their references while earlier blocks are reconstructed;
+* the forwarding registers (``nv_intra_fwd``): the bottom row and right column of the last 4x4 block written in
+  each plane;
+* the block datapath (``nv_intra_tu``): the predictor (``nv_intra_pred``, with its arithmetic stage in
+  ``nv_intra_blend``), a prediction queue, a queue of two blocks waiting for reconstruction and the
+  reconstruction stage;
 * the output side (``nv_intra_out``), which streams finished CTBs as the recon stream.
 
 Ports
@@ -98,16 +102,18 @@ CTU sequence
 At the pred stream's K_CTU the sequencer waits for K_CTU on resid and ipred and for a free CTB buffer, clears the
 decoded and intra maps, and loads the corners. Then it takes the CU records:
 
-* An intra or PCM PRED_CU marks its area as intra in the map (PCM also as decoded).
-* An inter or skip PRED_CU waits until the block in reconstruction is written, then copies the PUs from the ipred
-  stream into the buffer at a beat a cycle and marks the CU as decoded and not intra.
-* A PRED_TU enters a one-deep dispatch slot. An intra block starts its reference builder there. The block leaves
-  the slot for the datapath as soon as the predictor no longer reads the parameters of the block before it, the
-  reconstruction queue has room, and, for intra, its references are ready. Its prediction is then issued while
-  the blocks before it are still being reconstructed. The reconstruction stage takes each block's RESID_TU from
-  the resid stream when it starts that block.
-* K_CTU_END, once every block is written and resid and ipred show K_CTU_END too, starts the copy-out and then
-  hands the buffer to the output side.
+* An intra PRED_CU marks its area as intra in the map.
+* A PCM PRED_CU waits until both dispatch slots are empty, because it marks its area as decoded as well as intra.
+* An inter or skip PRED_CU waits until the slots are empty and every block is written, then copies the PUs from
+  the ipred stream into the buffer at a beat a cycle and marks the CU as decoded and not intra.
+* A PRED_TU enters one of two dispatch slots, in decoding order. An intra block starts its reference builder
+  from its slot. The oldest block leaves for the datapath when the reconstruction queue has room, the predictor
+  issues no beat of an earlier block after this cycle and, for intra, its references are ready. Its first beat
+  is issued in that cycle when the predictor is idle, else in the next one. The reconstruction stage takes each
+  block's RESID_TU from the resid stream when it starts that block. A 4x4 block that follows another takes it
+  in the cycle of the other's last row.
+* K_CTU_END, once both slots are empty, every block is written and resid and ipred show K_CTU_END too, starts
+  the copy-out and then hands the buffer to the output side.
 
 An inter block with ``zero`` set needs no work, because the buffer already holds its prediction. An inter block
 with residual reads its prediction back from the buffer, adds the residual and writes it again.
@@ -137,8 +143,12 @@ Storage
      - ``nv_ram_1r1w``, 16 luma and 8 + 8 chroma words of four samples down the column, with intra flags
      - 32 x 42 bit
    * - references
-     - two builders of 65 + 65 + 32 samples and the DC value, in registers
-     - 2 x 1,630 bits
+     - two builders of 65 + 65 + 32 samples and the DC value, and the 17 references of a 4x4 block as read with
+       their availability and pending flags, in registers
+     - 2 x 1,846 bits
+   * - forwarding registers
+     - per plane, the bottom row and right column of the last 4x4 block written and its position
+     - 3 x 93 bits
    * - maps
      - decoded and intra bits of the 256 4x4 luma units
      - 512 bits
@@ -182,15 +192,28 @@ pass the flatness test, else [1 2 1]. A DC block sums its 2N references in three
 group sums, and the division. An angular block with a negative angle projects the side references onto the main
 one, four a cycle, with invAngle.
 
-A builder may start only when no block of its plane and no inter block with a residual is waiting for
-reconstruction or being reconstructed after this cycle. A block of the same plane may hold the builder's
-neighbours, and an inter block holds the buffer's read port while its prediction is read back.
+A builder may start when every earlier block of its plane is written by the end of this cycle, or when exactly
+one is not and that block and the new one are both 4x4 intra blocks. That block is the pending block, and its
+samples come from the forwarding registers. No inter block with a residual may be waiting for reconstruction or
+being reconstructed, because it holds the buffer's read port while its prediction is read back. The two builders
+take turns at the neighbour store, and one starts only when the other issues no further read. A builder is
+restarted once the last beat of its previous block is issued. A restarted builder overwrites no reference before
+its third cycle, and by then that beat has been gathered.
+
+A 4x4 block takes another path through the builder. The builder keeps its 17 references as read, each with its
+availability and a flag for the samples that lie in the pending block. Segments of the pending block are not
+read from the buffer, which may be writing them in the same cycle. Substitution then runs in one step over all
+17 references, once the pending block's last row is written. The forwarding registers pass that row on in the
+cycle it is written, so the references are ready in the next cycle. The same step projects the side references
+of a negative angle. The DC value of a 4x4 block is summed in the predictor's gather stage.
 
 Prediction and reconstruction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The predictor produces a row segment of eight samples a cycle (a row of four for 4x4) in three stages: the tap
-positions, the gather of taps from the references, and the arithmetic.
+positions, the gather of taps from the references, and the arithmetic. Each stage carries its beat's block
+parameters and the builder it reads, so the beats of a block follow the last beat of the block before it without
+a gap.
 
 * Angular: each sample j picks taps a and a + 1 of the main reference extended by the projected side, with
   ((32 - f) x ref[a] + f x ref[a + 1] + 16) >> 5. For vertical modes a and f come from the row, for horizontal
@@ -201,15 +224,18 @@ positions, the gather of taps from the references, and the arithmetic.
 Predictions enter an eight-entry queue with credits. The reconstruction stage takes a prediction beat and a
 residual beat, adds and clips them to the component's bit depth, and writes the row segment into the CTB buffer.
 A block with ``zero`` takes no residual beats, and a PCM block takes the residual beats as samples. A 4x4 block
-takes one residual beat for two rows. Inter blocks fill the same queue from reads of the buffer.
+takes one residual beat for two rows. It takes the beat on the even row and keeps the high half for the odd row,
+which leaves the resid stream free for the next RESID_TU during the last row. Inter blocks fill the same queue
+from reads of the buffer.
 
 The angular stage multiplies two 10-bit references by 5-bit weights and adds them, and planar adds four such
-products and the rounding term, with the edge filters and the clip behind them. In the whole build
-(``make synth``) the one-cycle sum of the DC references missed the clock by 603 ps, so it now takes two
-cycles. Synthesized alone with the script and constraints of ``make synth`` (syn/nv_vdec.sdc, slow corner,
-RAMs as macros), nv_intra then meets the 3,125 ps clock by the synthesis estimate of the layout, with about
-100 ps to spare and its longest path from the builder select into the predictor's third stage. The whole build
-did not synthesize at the time (a RAM of another unit over the macro limit).
+products and the rounding term, with the edge filters and the clip behind them. The DC sum of a large block takes
+two cycles, because in one cycle it missed the clock by 603 ps in an earlier synthesis of the whole build. The
+longest path now runs from a read of the CTB buffer through the reconstruction adder, the forwarded last row of
+a 4x4 block, the substitution of its 17 references and the projection select into a builder's registers.
+Synthesized alone with the script, libraries and constraints of ``make synth`` (slow corner, RAMs as macros),
+nv_intra meets the 3,125 ps clock by the synthesis estimate of the layout, with about 30 ps to spare on that
+path. The whole build was not synthesized with these changes, and no layout was run.
 
 Copy-out and output
 ~~~~~~~~~~~~~~~~~~~
@@ -241,7 +267,7 @@ Queues and deadlock
      - Reason
    * - pred input
      - 8
-     - absorbs the lead of the pred stream (a PRED_CU per CU and the block in the dispatch slot) so that nv_ctu
+     - absorbs the lead of the pred stream (a PRED_CU per CU and the blocks in the dispatch slots) so that nv_ctu
        seldom waits on it
    * - resid input
      - 8
@@ -249,6 +275,10 @@ Queues and deadlock
    * - ipred input
      - 8
      - the same for inter prediction samples
+   * - dispatch slots
+     - 2
+     - the next block and the one after it, so that one builder reads while the other waits for its pending block
+       or for the datapath
    * - prediction queue
      - 8
      - covers the three-stage predictor and the buffer read; credits keep it from overflowing
@@ -270,9 +300,10 @@ yet sent the awaited record is therefore not held by nv_intra on the same stream
 its own ahead of it), and the producers upstream send what it needs before anything later: nv_ctu pushes a
 PRED_TU in the same cycle as its TU header and the cu records of a CU before its PRED_CU, and nv_itq and nv_inter
 produce in order from those. A full pred FIFO can hold nv_ctu only with records that come after the awaited one,
-which nv_resid, nv_itq, nv_mvd and nv_inter no longer need. Inside the unit the dispatch slot holds at most one
-block ahead, every queue is drained by a stage that waits only on later stages, and the output side waits only
-on ``i_recon_ready``. A CTU needs a free CTB buffer, which the output side frees by sending the previous CTB, so
+which nv_resid, nv_itq, nv_mvd and nv_inter no longer need. Inside the unit the dispatch slots hold at most two
+blocks ahead, every queue is drained by a stage that waits only on later stages, and the output side waits only
+on ``i_recon_ready``. A builder that waits for its pending block waits for an earlier block, which leaves the
+slots and is written without it. A CTU needs a free CTB buffer, which the output side frees by sending the previous CTB, so
 that wait ends as long as nv_dbf takes the recon stream.
 
 Errors and assertions
@@ -281,18 +312,26 @@ Errors and assertions
 The unit checks nothing in the bitstream. Its assertions cover the pairing of each PRED_TU with its RESID_TU
 (component, position, size and cbf), PUs inside the CTB, one writer and one reader of the current buffer a
 cycle, the output side reading only a handed-over buffer, queue bounds and credits, the CTB buffer banks
-(through the RAM wrapper), one user of the neighbour store at a time, and the hold of the recon output.
+(through the RAM wrapper, which also refuses a read of a word being written), one user of the neighbour store
+at a time, one fetching builder at a time, a pending block that is a 4x4 block of the same plane, the rows of
+each forwarded block in order, predictor beats and taps inside their block, pops of the input FIFOs only when
+valid, and the hold of the recon output.
 
 Performance
 ~~~~~~~~~~~
 
 The recon and ipred streams move eight samples a cycle, and within a block prediction and reconstruction run at
 eight samples a cycle (four for 4x4). Each intra block adds the reference reads (N + 1 cycles for an NxN block),
-one to four cycles of filtering, DC sum or projection, and the three predictor stages. The reference work of a
-block overlaps the block before it when the two are of different planes, and its prediction overlaps the
-reconstruction of the block before it. Inside a run of 4x4 luma blocks each block still waits for the one before
-it to be written before its references are read. Measured with the inputs at a beat a cycle and the output
-always ready (``make test-intra``):
+one to four cycles of filtering, DC sum or projection (none for a 4x4 block), and the three predictor stages. The
+reference work of a block overlaps the blocks before it, and its first beat follows the last beat of the block
+before it.
+
+A 4x4 block that depends on the 4x4 block of its plane just before it reads its other references while that
+block is reconstructed, and has them complete in the cycle after that block's last row. Its own last row follows
+six cycles later (the three predictor stages and four rows), and the chroma blocks of the CU fill the gaps of the
+luma chain. In a CTU of 4x4 blocks the neighbour store, which answers one read a cycle, is the limit: 384 blocks
+of five reads take 1,920 cycles, and the CTU start, the copy-out and the waits of dependent blocks add the rest.
+Measured with the inputs at a beat a cycle and the output always ready (``make test-intra``):
 
 .. list-table::
    :header-rows: 1
@@ -302,19 +341,17 @@ always ready (``make test-intra``):
      - Cycles per 64x64 CTU
      - Content
    * - ``throughput``
-     - 1,000
+     - 937
      - intra, CUs of 16x16 to 64x64, transform blocks of 16x16 and 32x32
    * - ``throughput_small``
-     - 4,334
+     - 2,198
      - intra, 8x8 CUs of four 4x4 luma blocks with 4x4 chroma blocks
 
-Both miss the 768-cycle budget of the architecture, and the second the 2,300-cycle stage limit; it fails and is
-listed as a known issue. A 4x4 luma block takes 14 cycles from the last row of the block before it to its own
-last row (the builder's five reads and its last step, the promotion, the three predictor stages and four rows),
-and only the chroma blocks overlap it. Meeting the limit needs the reconstructed samples of a block forwarded to
-the builder of the next one, and two rows of a 4x4 block written a cycle, which the bank layout of the CTB buffer
-does not allow today. Inter CUs with a residual cost two passes, the ipred copy and the read-add-write of each
-coded block.
+Both meet the 2,300-cycle stage limit and miss the 768-cycle budget of the architecture. In these tests a 4x4
+block with a residual takes three resid beats (its RESID_TU and two row beats) in its four cycles, so a resid
+stream at a beat a cycle does not limit them. In the top-level decode of ``intra8_64x64`` nv_intra waits mostly
+for the resid stream while nv_itq waits for its own input. This was seen with a probe, and no target measures it.
+Inter CUs with a residual cost two passes, the ipred copy and the read-add-write of each coded block.
 
 Verification
 ~~~~~~~~~~~~
@@ -328,7 +365,8 @@ others. The clip tests (``clip_*``) cover every clip of ``dv/tests/cases``: all 
 4x4 to 32x32 blocks, strong smoothing, constrained intra prediction, PCM, transquant bypass, inter, skip and AMP
 CUs, CTB sizes 16 to 64, partial CTBs at the picture edges, 8 and 10 bits. ``dv/intra/tb_nv_intra.sv`` holds the
 two throughput tests, which generate random intra CTUs and check the record kinds, the K_CTU records and their
-count, not the samples.
+count, not the samples. The samples of forwarded 4x4 blocks are checked by the clips with 4x4 blocks, which reach
+the forwarding path with and without constrained intra prediction.
 
 .. list-table::
    :header-rows: 1
@@ -348,7 +386,7 @@ count, not the samples.
      - a copy of intra8_200x120 (b8_scaling_tskip) truncated in its second (third) access unit by
        ``dv/top/damage_clip.py``: K_ABORT on every stream, then concealed CTUs
    * - ``throughput``, ``throughput_small``
-     - the figures above
+     - the figures above, each failing above 2,300 cycles
 
 The directed cases of the earlier testbench for strong smoothing exactly at its flatness limit and for random
 neighbour flags were dropped with the unit's own C reference that gave their expected values. The clips reach
@@ -360,6 +398,7 @@ Status
 Built: all 35 intra modes for luma and chroma, reference availability and substitution, the [1 2 1] filter and
 strong smoothing, the DC and angular edge filters, constrained intra prediction, the above line in SRAM with
 intra flags, the left column and corners, reconstruction of intra, inter, skip, PCM and bypass CUs, the double
-CTB buffer, the recon stream and abort handling. All tests pass except ``throughput_small``. Not done: the
-768-cycle budget and the 2,300-cycle limit for CTUs of 4x4 blocks (figures above). Not run: layout, and timing
-inside the whole build since the DC sum was split.
+CTB buffer, the recon stream, abort handling, and forwarding of 4x4 blocks with the prediction of the next block
+overlapped with the reconstruction of the current one. All tests pass, and both throughput figures meet the
+2,300-cycle limit. Not done: the 768-cycle budget (figures above). Not run: layout, and timing inside the whole
+build.
