@@ -77,16 +77,16 @@ module nv_intra_dispatch
     return kind != KIND_INTER || !zero_of(kind, cbf);
   endfunction
 
-
+  // intra blocks take the two builders in turn
   always_comb begin
-    incoming         = '0;
-    incoming.valid   = 1'b1;
-    incoming.plane   = i_tu.comp;
-    incoming.px      = i_tu.comp == COMP_Y ? i_tu.x : i_tu.x >> 1;
-    incoming.py      = i_tu.comp == COMP_Y ? i_tu.y : i_tu.y >> 1;
-    incoming.log2    = i_tu.log2_size;
-    incoming.mode    = i_tu.intra_mode;
-    incoming.cbf     = i_tu.cbf;
+    incoming           = '0;
+    incoming.valid     = 1'b1;
+    incoming.plane     = i_tu.comp;
+    incoming.px        = i_tu.comp == COMP_Y ? i_tu.x : i_tu.x >> 1;
+    incoming.py        = i_tu.comp == COMP_Y ? i_tu.y : i_tu.y >> 1;
+    incoming.log2      = i_tu.log2_size;
+    incoming.mode      = i_tu.intra_mode;
+    incoming.cbf       = i_tu.cbf;
     incoming.ref_index = i_cu_mode == PRED_INTRA ? !next_ref_r : next_ref_r;
     case (i_cu_mode)
       PRED_INTRA: incoming.kind = KIND_INTRA;
@@ -157,9 +157,9 @@ module nv_intra_dispatch
   assign o_req       = ref_req_valid_each[1] ? ref_req_each[1] : ref_req_each[0];
   assign o_busy      = ref_busy != '0;
 
-  // a builder may start when every earlier block of its plane is written, or when the one that is not
-  // is a 4x4 intra block whose samples will be forwarded; an inter block with a residual holds the
-  // buffer's read port
+  // a builder starts when every earlier block of its plane is written, or when the one that is not is a
+  // 4x4 intra block, whose samples are then forwarded. An inter block with a residual holds the buffer's
+  // read port, so it stops every start.
   always_comb begin
     comp_e [2:0] earlier_plane;
     tu_kind_e [2:0] earlier_kind;

@@ -325,8 +325,8 @@ module nv_intra_ref
   assign resolve_ready = (four_left_pend == '0 && four_top_pend == '0) || pend_written;
   assign resolve       = four && (state_r == ST_LAST || state_r == ST_WAIT) && resolve_ready && !i_abort;
 
-  // substitution of the standard's 8.4.4.2.2 over the 17 references in scan order, the bottom of the left
-  // column first; pending samples come from the forwarded bottom row and right column
+  // substitution of the standard's 8.4.4.2.2 over the 17 references in scan order, from the bottom of the
+  // left column, with the samples of the pending block taken from its forwarded bottom row and right column
   always_comb begin
     pix_t [16:0] value;
     logic [16:0] avail;

@@ -153,8 +153,8 @@ module nv_intra_seq
   logic [2:0]  cu_log2_r;
   pred_mode_e  cu_mode_r;
 
-  // dispatch: a block enters a slot when one is free or frees in this cycle; a PCM CU waits for empty
-  // slots, because it marks its area as decoded, and an inter CU also for the end of the blocks before it
+  // a PCM CU waits for empty slots, because it marks its area as decoded at once. An inter CU also waits
+  // until every block before it is written.
   always_comb begin
     o_dispatch_take = state_r == M_CU && i_pred_is_tu && i_dispatch_room
                     && !(i_resid_valid && i_resid_kind == K_ABORT);
