@@ -114,6 +114,13 @@ module nv_dbf
   logic            out_free;
   logic            out_free_set;
   logic            load_done;
+  logic                    pic_wr_en;
+  logic [PIC_STORE_AW-1:0] pic_wr_addr;
+  logic [PARAM_W-1:0]      pic_wr_data;
+  logic                    pic_rd_en;
+  logic [PIC_STORE_AW-1:0] pic_rd_addr;
+  logic [PARAM_W-1:0]      pic_rd_data;
+  logic                    pic_free;
 
   nv_dbf_collect u_collect (
     .i_clk(i_clk),
@@ -133,7 +140,24 @@ module nv_dbf
     .o_ctx(ctx),
     .o_cmd_valid(cmd_push),
     .i_cmd_ready(cmd_push_ready),
-    .o_cmd(cmd_in)
+    .o_cmd(cmd_in),
+    .o_pic_wr_en(pic_wr_en),
+    .o_pic_wr_addr(pic_wr_addr),
+    .o_pic_wr_data(pic_wr_data),
+    .i_pic_free(pic_free)
+  );
+
+  nv_ram_1r1w #(
+    .WIDTH(PARAM_W),
+    .DEPTH(PIC_STORE_DEPTH)
+  ) u_pic_store (
+    .i_clk(i_clk),
+    .i_rd_en(pic_rd_en),
+    .i_rd_addr(pic_rd_addr),
+    .o_rd_data(pic_rd_data),
+    .i_wr_en(pic_wr_en),
+    .i_wr_addr(pic_wr_addr),
+    .i_wr_data(pic_wr_data)
   );
 
   nv_fifo #(
@@ -437,6 +461,10 @@ module nv_dbf
     .o_chroma_rd_en(out_chroma_rd_en),
     .o_chroma_rd_addr(out_chroma_rd_addr),
     .i_chroma_rd_data(chroma_rd_data[out_set]),
+    .o_pic_rd_en(pic_rd_en),
+    .o_pic_rd_addr(pic_rd_addr),
+    .i_pic_rd_data(pic_rd_data),
+    .o_pic_free(pic_free),
     .o_dbk_valid(o_dbk_valid),
     .i_dbk_ready(i_dbk_ready),
     .o_dbk(o_dbk)

@@ -22,7 +22,12 @@ module nv_dbf_collect
   // commands to the output
   output logic          o_cmd_valid,
   input  logic          i_cmd_ready,
-  output cmd_t          o_cmd
+  output cmd_t          o_cmd,
+  // picture store: beats written here, a slot given back once the output has sent its beats
+  output logic          o_pic_wr_en,
+  output logic [PIC_STORE_AW-1:0] o_pic_wr_addr,
+  output logic [PARAM_W-1:0] o_pic_wr_data,
+  input  logic          i_pic_free
 );
 
   typedef enum logic [2:0] {
@@ -47,7 +52,10 @@ module nv_dbf_collect
   slice_param_t slice_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic        lf_is_param;
+  logic        pic_slot_r;
+  logic        pic_out_slot_r;
+  logic [1:0]  pic_busy_r;
+  logic        pic_last_beat;
   logic        lf_pop;
   logic        edge_pop;
   logic        start_ctu;
@@ -64,8 +72,8 @@ module nv_dbf_collect
   assign lf_cu   = lf_cu_t'(i_lf.payload[$bits(lf_cu_t)-1:0]);
   assign lf_tu   = lf_tu_t'(i_lf.payload[$bits(lf_tu_t)-1:0]);
 
-  // picture beats and picture ends become commands; a CTU waits for a free set
-  assign lf_is_param = i_lf.kind == K_PIC || i_lf.kind == K_PIC_END;
+  // a picture's beats go to the store and its last beat becomes one command; a CTU waits for a free set
+  assign pic_last_beat = int'(lf_beat.index) == PIC_PARAM_BEATS - 1;
 
   always_comb begin
     state_nxt  = state_r;
@@ -80,8 +88,15 @@ module nv_dbf_collect
     case (state_r)
       C_IDLE: begin
         if (i_lf_valid) begin
-          if (lf_is_param) begin
-            cmd.kind = i_lf.kind == K_PIC ? CMD_PIC_BEAT : CMD_PIC_END;
+          if (i_lf.kind == K_PIC) begin
+            cmd.kind = CMD_PIC;
+            cmd.set  = pic_slot_r;
+            if (!pic_busy_r[pic_slot_r]) begin
+              cmd_push = pic_last_beat && i_cmd_ready;
+              lf_pop   = !pic_last_beat || i_cmd_ready;
+            end
+          end else if (i_lf.kind == K_PIC_END) begin
+            cmd.kind = CMD_PIC_END;
             cmd_push = i_cmd_ready;
             lf_pop   = i_cmd_ready;
           end else if (i_lf.kind == K_CTU) begin
@@ -165,9 +180,12 @@ module nv_dbf_collect
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r     <= C_IDLE;
-      set_r       <= 1'b0;
-      aborted_r   <= 1'b0;
+      state_r        <= C_IDLE;
+      set_r          <= 1'b0;
+      aborted_r      <= 1'b0;
+      pic_slot_r     <= 1'b0;
+      pic_out_slot_r <= 1'b0;
+      pic_busy_r     <= 2'b00;
     end else begin
       state_r <= state_nxt;
       if (start_ctu) begin
@@ -180,8 +198,20 @@ module nv_dbf_collect
       if (finish_ctu) begin
         set_r <= !set_r;
       end
+      if (cmd_push && cmd.kind == CMD_PIC) begin
+        pic_slot_r             <= !pic_slot_r;
+        pic_busy_r[pic_slot_r] <= 1'b1;
+      end
+      if (i_pic_free) begin
+        pic_busy_r[pic_out_slot_r] <= 1'b0;
+        pic_out_slot_r             <= !pic_out_slot_r;
+      end
     end
   end
+
+  assign o_pic_wr_en   = lf_pop && state_r == C_IDLE && i_lf.kind == K_PIC && int'(lf_beat.index) < PIC_PARAM_BEATS;
+  assign o_pic_wr_addr = pic_store_addr(pic_slot_r, PIC_STORE_AW'(lf_beat.index));
+  assign o_pic_wr_data = lf_beat.word;
 
   // parameter shadows and maps
   always_ff @(posedge i_clk) begin

@@ -22,6 +22,11 @@ module nv_dbf_out
   output logic [7:0]            o_chroma_rd_en,
   output logic [7:0][5:0]       o_chroma_rd_addr,
   input  chroma_word_t [7:0]    i_chroma_rd_data,
+  // picture store
+  output logic                  o_pic_rd_en,
+  output logic [PIC_STORE_AW-1:0] o_pic_rd_addr,
+  input  logic [PARAM_W-1:0]    i_pic_rd_data,
+  output logic                  o_pic_free,
   // dbk stream
   output logic                  o_dbk_valid,
   input  logic                  i_dbk_ready,
@@ -32,6 +37,7 @@ module nv_dbf_out
 
   typedef enum logic [2:0] {
     O_IDLE,
+    O_PIC,
     O_HEAD,
     O_CTB,
     O_MASK,
@@ -43,6 +49,8 @@ module nv_dbf_out
   state_e      state_r;
   state_e      state_nxt;
   logic        set_r;
+  logic        pic_slot_r;
+  logic [PARAM_IDX_W-1:0] pic_index_r;
   logic [6:0]  row_r;
   logic [6:0]  column_r;
 
@@ -99,6 +107,8 @@ module nv_dbf_out
 
   // walking the region
   logic        sample_step;
+  logic        pic_step;
+  logic        pic_last;
   logic        luma_step;
   logic        chroma_step;
   logic [6:0]  luma_next_col;
@@ -107,6 +117,8 @@ module nv_dbf_out
   assign luma_step       = state_r == O_LUMA && room;
   assign chroma_step     = state_r == O_CHROMA && room;
   assign sample_step     = luma_step || chroma_step;
+  assign pic_step        = state_r == O_PIC && room;
+  assign pic_last        = int'(pic_index_r) == PIC_PARAM_BEATS - 1;
   assign luma_next_col   = column_r + 7'd8;
   assign chroma_next_col = column_r + 7'd4;
 
@@ -122,11 +134,15 @@ module nv_dbf_out
               o_cmd_pop = 1'b1;
               state_nxt = O_HEAD;
             end
+          end else if (i_cmd.kind == CMD_PIC) begin
+            o_cmd_pop = 1'b1;
+            state_nxt = O_PIC;
           end else begin
             o_cmd_pop = 1'b1;
           end
         end
       end
+      O_PIC: if (pic_step && pic_last) state_nxt = O_IDLE;
       O_HEAD: if (record_slot) state_nxt = O_CTB;
       O_CTB:  if (record_slot) state_nxt = O_MASK;
       O_MASK: if (record_slot) state_nxt = luma_row_start < luma_row_end ? O_LUMA : O_CHROMA;
@@ -152,14 +168,22 @@ module nv_dbf_out
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r  <= O_IDLE;
-      set_r    <= 1'b0;
-      row_r    <= '0;
+      state_r     <= O_IDLE;
+      set_r       <= 1'b0;
+      pic_slot_r  <= 1'b0;
+      pic_index_r <= '0;
+      row_r       <= '0;
       column_r <= '0;
     end else begin
       state_r <= state_nxt;
       if (o_cmd_pop && i_cmd.kind == CMD_CTU) begin
         set_r <= i_cmd.set;
+      end
+      if (o_cmd_pop && i_cmd.kind == CMD_PIC) begin
+        pic_slot_r  <= i_cmd.set;
+        pic_index_r <= '0;
+      end else if (pic_step) begin
+        pic_index_r <= pic_index_r + 1'b1;
       end
       if (state_r == O_MASK && record_slot) begin
         row_r    <= luma_row_start;
@@ -217,11 +241,21 @@ module nv_dbf_out
     if (!i_rst_n) begin
       read_pending_r <= 1'b0;
     end else begin
-      read_pending_r <= sample_step;
+      read_pending_r <= sample_step || pic_step;
     end
   end
 
+  // a picture beat is read from the store like a sample beat, and the slot is free once its last read is made
+  assign o_pic_rd_en   = pic_step;
+  assign o_pic_rd_addr = pic_store_addr(pic_slot_r, PIC_STORE_AW'(pic_index_r));
+  assign o_pic_free    = pic_step && pic_last;
+
+  logic                   rd_pic_r;
+  logic [PARAM_IDX_W-1:0] rd_index_r;
+
   always_ff @(posedge i_clk) begin
+    rd_pic_r    <= pic_step;
+    rd_index_r  <= pic_index_r;
     rd_luma_r   <= luma_step;
     rd_row_r    <= row_r;
     rd_column_r <= column_r;
@@ -282,10 +316,22 @@ module nv_dbf_out
   assign ctb.sao              = ctx.info.concealed ? '0 : ctx.sao;
   assign mask.keep            = i_keep[set_r];
 
+  param_beat_t pic_beat;
+
+  always_comb begin
+    pic_beat       = '0;
+    pic_beat.index = rd_index_r;
+    pic_beat.word  = i_pic_rd_data;
+  end
+
   always_comb begin
     out_push = 1'b0;
     out_rec  = '0;
-    if (read_pending_r) begin
+    if (read_pending_r && rd_pic_r) begin
+      out_push        = 1'b1;
+      out_rec.kind    = K_PIC;
+      out_rec.payload = DBK_PAYLOAD_W'(pic_beat);
+    end else if (read_pending_r) begin
       out_push          = 1'b1;
       out_rec.kind      = K_DATA;
       out_rec.beat_kind = DBK_SAMPLES;
@@ -293,9 +339,9 @@ module nv_dbf_out
     end else begin
       case (state_r)
         O_IDLE: begin
-          if (o_cmd_pop && i_cmd.kind != CMD_CTU) begin
+          if (o_cmd_pop && i_cmd.kind == CMD_PIC_END) begin
             out_push        = 1'b1;
-            out_rec.kind    = i_cmd.kind == CMD_PIC_BEAT ? K_PIC : K_PIC_END;
+            out_rec.kind    = K_PIC_END;
             out_rec.payload = DBK_PAYLOAD_W'(i_cmd.beat);
           end
         end

@@ -177,7 +177,7 @@ package nv_dbf_pkg;
 
   // commands from the collector to the output, in stream order
   typedef enum logic [1:0] {
-    CMD_PIC_BEAT = 2'd0,
+    CMD_PIC      = 2'd0,
     CMD_CTU      = 2'd1,
     CMD_PIC_END  = 2'd2
   } cmd_kind_e;
@@ -187,6 +187,15 @@ package nv_dbf_pkg;
     logic                  set;
     param_beat_t           beat;
   } cmd_t;
+
+  // picture store: the parameter beats of two pictures, so that the collector takes the next picture's
+  // records while the output still writes the last CTBs of the previous one
+  localparam int unsigned PIC_STORE_DEPTH = 2 * PIC_PARAM_BEATS;
+  localparam int unsigned PIC_STORE_AW    = $clog2(PIC_STORE_DEPTH);
+
+  function automatic logic [PIC_STORE_AW-1:0] pic_store_addr(input logic slot, input logic [PIC_STORE_AW-1:0] index);
+    return PIC_STORE_AW'(slot) * PIC_STORE_AW'(PIC_PARAM_BEATS) + index;
+  endfunction
 
   // bank of a working-store word: luma rows are spread so that 4 rows of two words, and 8 rows of one
   // word, fall in 8 different banks
