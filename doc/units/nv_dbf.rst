@@ -72,6 +72,20 @@ with pcm_loop_filter_disabled_flag and transquant-bypass samples are left unchan
 three-stage pipeline (thresholds and second differences, decisions, filtering) and the chroma filter a two-stage
 one.
 
+Pictures
+~~~~~~~~
+
+The collector writes the K_PIC beats of a picture into the picture store, which holds the beats of two
+pictures (2 x PIC_PARAM_BEATS words of 64 bits), and queues one command for the picture after its last beat. The
+output reads the beats back and sends them on the dbk stream when the command reaches it, after the last CTB of
+the previous picture, and then frees the slot. The collector therefore takes the next picture's records and
+starts its CTBs while the previous picture's last CTBs are still filtered and written out, and a third picture's
+beats wait until the output has sent the first picture's. The CTBs of both pictures use the same two sets in
+turn. The dbk stream carries each record in its picture's order.
+
+A concealed CTB is sent on the dbk stream with ``lf_across_slices`` 0, because it belongs to no slice and its
+boundaries are closed to SAO as to deblocking (see nv_sao).
+
 Throughput and depths
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -85,7 +99,8 @@ FIFO             depth reason
 recon            8     the loader takes a beat a cycle once its set is free
 lf               16    the collector reads a CTB's records as soon as a set is free
 motion_edge      8     six records a CTB
-commands         8     picture beats and CTU commands in stream order; a full queue only holds the collector
+commands         8     picture, picture end and CTU commands in stream order; two sets and two picture
+                       slots bound them to 7, so the queue never holds the collector
 dbk output       4     room is reserved for reads in flight
 ================ ===== ====================================================================================
 
@@ -96,13 +111,14 @@ The three inputs are consumed in decoding order. A CTB's lf and motion_edge reco
 one of the two sets is free, without waiting for its recon records, and a set becomes free when its write-out
 ends, which depends on nothing upstream. The front end emits every stream of a CTB before the next CTB, so the
 recon records of a collected CTB are always eventually produced, even while the lf FIFO is full. The write-out
-waits only for the engine, and the engine only for a collected and loaded set.
+waits only for the engine, and the engine only for a collected and loaded set. A picture slot is freed by the
+output once it has sent the beats, which wait only for the CTBs ahead of them.
 
 Status
 ~~~~~~
 
 Built: the whole unit as described, for CTB sizes 16, 32 and 64 and 8- and 10-bit samples, with several tile
-columns and rows.
+columns and rows, and the picture store that lets two pictures overlap.
 
 ``make test-dbf`` feeds one picture of a clip of the project's test cases from the reference model's dumps
 (slices, lf, edges and the reconstructed picture, which the testbench has the model write when the test

@@ -52,7 +52,9 @@ from sao_band_position, or the edge offset of the CTB's class with the two neigh
 and clips to the bit depth. A neighbour outside the picture, across a slice boundary that the later slice's
 slice_loop_filter_across_slices_enabled_flag closes, or across a tile boundary with
 loop_filter_across_tiles_enabled_flag 0 leaves the sample unchanged, as do the 8x8 blocks marked in DBK_MASK
-(PCM with the loop filter off, transquant bypass). The offsets of sao_param_t are SaoOffsetVal in the order
+(PCM with the loop filter off, transquant bypass). A concealed CTB counts as a slice of its own
+with the flag 0, as in the reference model: a sample that precedes it in decoding order is left unchanged when
+a neighbour lies in it, and a sample that follows it keeps the rule of its own slice's flag. The offsets of sao_param_t are SaoOffsetVal in the order
 of edgeIdx 1 to 4 or of the four bands. They take no shift up to 10 bits.
 
 Writes

@@ -116,6 +116,8 @@ task automatic load_model_picture(input string dir, input int picture);
             ctb.lf_across_slices = 1'(field(slices[s], 15));
           end
         end
+        // nv_dbf sends a concealed CTB as a slice closed to filtering across its boundaries
+        if (info.concealed) ctb.lf_across_slices = 1'b0;
         mask = '0;
         ctu_open = 1'b1;
       end

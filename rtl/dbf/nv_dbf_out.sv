@@ -310,7 +310,8 @@ module nv_dbf_out
   end
 
   assign ctb.concealed        = ctx.info.concealed;
-  assign ctb.lf_across_slices = ctx.loop_filter_across_slices;
+  // a concealed CTB belongs to no slice and closes its boundaries to SAO as a slice with the flag 0 would
+  assign ctb.lf_across_slices = ctx.loop_filter_across_slices && !ctx.info.concealed;
   assign ctb.tile_idx         = ctx.info.tile_idx;
   assign ctb.slice_addr_rs    = ctx.info.slice_addr_rs;
   assign ctb.sao              = ctx.info.concealed ? '0 : ctx.sao;
