@@ -31,6 +31,8 @@ edge words      the last window word of the two rows above, kept  2 x 2 x 256 x 
                 by a CTB at a tile's right edge, by CTB column
 copy bands      two banks of 8 rows of 6 beats for the reference  96 x 288 bit
                 copy
+carry store     the held tail of each row of the current areas    128 x 324 bit
+                (up to 31 samples and the tail's column)
 =============== ================================================= =================================
 
 A CTB stores in the row buffers only the words left of the next CTB's window, because the next CTB of the
@@ -60,6 +62,16 @@ of edgeIdx 1 to 4 or of the four bands. They take no shift up to 10 bits.
 Writes
 ~~~~~~
 
+An area starts 5 luma samples (3 chroma pairs) left of its CTB, so its rows would begin and end inside a
+32-byte beat. The align stage between the SAO engine and the writers therefore holds back the samples of each
+row that lie past the row's last beat boundary (the tail) and writes them in front of the same row of the next
+area, whose row then starts on a beat boundary. A tail is held only when the next CTB in decoding order is the
+right neighbour, so never at the last CTB of a picture row or of a tile row, and only when the row reaches into a
+later beat. The tails wait in the carry store, indexed by the row's place in the area (luma rows 0 to 71,
+chroma rows from 72), with a valid bit and length per entry in registers, so the stage writes the row header in
+the cycle it arrives and loads the tail into its 40-sample buffer in the next. The stage then sends the samples
+on in beats of 8.
+
 Each output row is one segment: its start byte address (the plane's base, plus the row times the pitch, plus
 the column times 1 or 2 bytes, and twice that for interleaved chroma) and its length. A byte accumulator over two
 32-byte beats places the row's samples (8-bit in NV12, or 16-bit with the value in the upper bits in P010) and
@@ -82,7 +94,7 @@ Output and copy share write ID 0. Each writer offers a write request only when t
 already in its data FIFO, and a round-robin arbiter passes one request a cycle, sends the bursts' data in the
 order of the requests and routes each write response back to its writer in that order. A writer's data never
 waits for its own commands after its request is granted, so neither writer can block the other. A watermark
-mark follows the last CTB of each CTB row and takes effect in each writer once every write it issued before the
+mark follows the last CTB of each CTB row, which holds no tail, and takes effect in each writer once every write it issued before the
 mark is acknowledged (the copy path first writes out its open band). The sample watermark is the lower of the
 two writers' values: Y0 + S - 6 (the rows that both the luma and the chroma areas have finished). The
 motion-field watermark is Y0 + S, or the picture height in the last row. pic_done waits for the output, the
@@ -98,15 +110,16 @@ the engine holds 16 beats. Two pictures may be in the unit, one still being writ
 parameters arrive.
 
 The write budget is 768 beats for a 10-bit 64x64 CTU, output and copy together. ``make test-sao`` (test
-budget_10bit, 256x128 with 64x64 CTBs, 10 bits) measures 912. The budget is missed because an area starts 5
-samples left of its CTB, so every row segment of both writes touches one beat more than an aligned one (5 beats
-instead of 4 for a 10-bit luma row).
+budget_10bit, 256x128 with 64x64 CTBs, 10 bits) measures 768.0. Without the align stage every row segment of
+both writes touched one beat more (912 beats). The stage adds one cycle to a row that takes a tail, so a 64-sample
+row still takes about 10 cycles there, as in the engine. Pictures with 16x16 CTBs at 8 bits keep some partial
+beats, because a 16-sample row does not always reach the next beat and is then written without holding.
 
 Status
 ~~~~~~
 
-Built: SAO, NV12 and P010 write-out, the tiled reference copy, the motion-field write, watermarks and pic_done,
-for CTB sizes 16, 32 and 64, with several tile columns and rows.
+Built: SAO, NV12 and P010 write-out with the align stage, the tiled reference copy, the motion-field write,
+watermarks per CTB row and pic_done, for CTB sizes 16, 32 and 64, with several tile columns and rows.
 
 ``make test-sao`` takes one picture of a clip of the project's test cases from the reference model's dumps,
 which the testbench has the model write when the test starts: the deblocked picture goes in as nv_dbf would write it, with the CTB records of the
@@ -119,4 +132,13 @@ SAO picture. Random pictures with SAO off check the write-out, the copy, the mot
 columns) and the write budget without a reference, because the written picture must equal the input. Every
 burst is checked for alignment, 4 KB and WLAST, every watermark against the bytes of both writes already in
 memory, pic_done against the last write response, and no byte of the copy buffer outside the picture may be
-written. A test fails when its dumps are missing. Not tested in the unit: several pictures in one run.
+written. On a picture of more than one CTB row, the sample watermark must reach S - 6 rows and the motion-field
+watermark S rows before pic_done (a copy of the design that marks only the last CTB row fails this). A test
+fails when its dumps are missing. Not tested in the unit: several pictures in one run, which only the
+top-level decode tests cover.
+
+The watermark record names one picture, the oldest one in the unit. While two pictures are in the unit, a
+reference read of the younger one finds a watermark of another job and is treated as complete by nv_inter and
+nv_mvd. This was found by reading the readers' checks and has not been seen in a test. It needs either a
+watermark for each picture in the unit or readers that wait for a reference in flight whose job the watermark
+does not name.

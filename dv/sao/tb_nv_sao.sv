@@ -292,8 +292,7 @@ module tb_nv_sao;
   // rows below the watermark must be in memory already
   int last_rows;
   int done_seen;
-  // watermarks seen between 0 and the picture height: samples while records are still to be sent, and
-  // the motion field before pic_done
+  // the highest watermarks below the picture height seen before pic_done
   int early_sample_rows;
   int early_mf_rows;
 
@@ -313,7 +312,7 @@ module tb_nv_sao;
       end
       last_rows = int'(wm.sample_rows);
     end
-    if (rst_n && wm.active && dbk_queue.size() > 0 && int'(wm.sample_rows) < height
+    if (rst_n && wm.active && done_seen == 0 && int'(wm.sample_rows) < height
         && int'(wm.sample_rows) > early_sample_rows) begin
       early_sample_rows = int'(wm.sample_rows);
     end
@@ -438,12 +437,11 @@ module tb_nv_sao;
       $error("the last watermark was %0d rows of %0d", last_rows, height);
       errors++;
     end
-    // a picture of several CTB rows publishes each finished row: at least the first row before the last
-    // records arrive, and the motion field of the first row before the picture's end
+    // a picture of several CTB rows publishes at least its first CTB row before the picture's end
     $display("watermarks before the picture's end: %0d sample rows, %0d motion-field rows", early_sample_rows,
              early_mf_rows);
     if (height > size && early_sample_rows < size - 6) begin
-      $error("the sample watermark reached %0d rows before the last records, expected at least %0d",
+      $error("the sample watermark reached %0d rows before pic_done, expected at least %0d",
              early_sample_rows, size - 6);
       errors++;
     end

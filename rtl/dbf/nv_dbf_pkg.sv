@@ -190,8 +190,8 @@ package nv_dbf_pkg;
 
   // picture store: the parameter beats of two pictures, so that the collector takes the next picture's
   // records while the output still writes the last CTBs of the previous one
-  localparam int unsigned PIC_STORE_DEPTH = 2 * PIC_PARAM_BEATS;
-  localparam int unsigned PIC_STORE_AW    = $clog2(PIC_STORE_DEPTH);
+  localparam int unsigned PIC_STORE_AW    = $clog2(2 * PIC_PARAM_BEATS);
+  localparam int unsigned PIC_STORE_DEPTH = 1 << PIC_STORE_AW;
 
   function automatic logic [PIC_STORE_AW-1:0] pic_store_addr(input logic slot, input logic [PIC_STORE_AW-1:0] index);
     return PIC_STORE_AW'(slot) * PIC_STORE_AW'(PIC_PARAM_BEATS) + index;

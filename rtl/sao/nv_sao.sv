@@ -91,9 +91,15 @@ module nv_sao
   /* verilator lint_off UNUSEDSIGNAL */
   pic_param_t  pic;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic        region_valid;
+  logic        region_ready;
+  out_beat_t   region_beat;
   logic        out_valid;
   logic        out_ready;
+  // the hold flag has been used by the align stage
+  /* verilator lint_off UNUSEDSIGNAL */
   out_beat_t   out_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        pic_room;
 
   // a new picture's parameters wait while two pictures are still being written
@@ -110,9 +116,9 @@ module nv_sao
     .i_dbk(dbk),
     .o_pic_valid(pic_valid),
     .o_pic(pic),
-    .o_out_valid(out_valid),
-    .i_out_ready(out_ready),
-    .o_out(out_beat)
+    .o_out_valid(region_valid),
+    .i_out_ready(region_ready),
+    .o_out(region_beat)
   );
 
   // pictures in flight: one descriptor for each side and the job for pic_done
@@ -208,6 +214,20 @@ module nv_sao
     .i_pop_ready(job_pop),
     .o_pop_data(job_head),
     .o_count()
+  );
+
+  // bus beats of the picture's format: a row's partial last beat is merged into the next area's row
+
+  nv_sao_align u_align (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_p010(pix_desc.p010),
+    .i_valid(region_valid),
+    .o_ready(region_ready),
+    .i_beat(region_beat),
+    .o_valid(out_valid),
+    .i_ready(out_ready),
+    .o_beat(out_beat)
   );
 
   // picture samples to byte commands

@@ -33,6 +33,8 @@ package nv_sao_pkg;
   typedef struct packed {
     out_kind_e            kind;
     logic                 chroma;
+    // the row's right end may wait for the next CTB of the row
+    logic                 hold;
     logic [Y_W:0]         y;
     logic [X_W-1:0]       x;
     logic [7:0]           count;

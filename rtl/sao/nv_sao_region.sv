@@ -440,6 +440,7 @@ module nv_sao_region
       out_beat.y     = (Y_W + 1)'(compute_y_r);
       out_beat.x     = window_x + X_W'(chroma_r ? {1'b0, compute_lane_r[6:1]} : compute_lane_r);
       out_beat.count = 8'(compute_lane_end_r - compute_lane_r);
+      out_beat.hold  = !last_col && !tile_right_r;
     end else if (compute_busy_r) begin
       out_push       = 1'b1;
       out_beat.kind  = OUT_SAMPLES;

@@ -298,7 +298,7 @@ module nv_sao_write
 
   property p_segment_fits;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (take && i_cmd.kind == WR_SEGMENT) |-> (i_cmd.length != '0 && i_cmd.length <= 8'd160);
+      (take && i_cmd.kind == WR_SEGMENT) |-> (i_cmd.length != '0 && i_cmd.length <= 8'd192);
   endproperty
   assert property (p_segment_fits);
 
