@@ -130,6 +130,9 @@ stalls on every stream, b8_hier_200x120, b8_offsets_deblock, b8_slices, p10_72x4
 writer_ctb16 (16x16 CTBs), the damaged p8_200x120_truncate2 (an aborted CTU and seven concealed ones),
 writer_tiles_explicit and both tile pictures of writer_tiles_uniform (loop filtering across tiles off, and on
 with motion edges of bS 1 on the vertical tile boundary). A test fails when its dumps are missing. The model
-writes no motion-edge beats for a concealed CTU, so the testbench sends four empty ones. Not tested in the unit:
-more than one picture in a run, and an abort reaching nv_dbf in the middle of a CTU (the testbench drops the
-aborted CTU's records, so the abort path runs only at the top level).
+writes no motion-edge beats for a concealed CTU, so the testbench sends four empty ones. Test three_pictures
+sends picture 1 of intra8_200x120 three times in one run, the copies told apart by their last parameter beat,
+and checks every forwarded parameter beat against the one sent and that each picture's first CTU is collected
+before the previous picture's end has left (the design before the picture store fails this). Not tested in the
+unit: an abort reaching nv_dbf in the middle of a CTU (the testbench drops the aborted CTU's records, so the abort
+path runs only at the top level).

@@ -30,6 +30,9 @@ ctb_t ctbs[MAX_H/16][MAX_W/16];
 // addr_rs of the CTUs in stream order
 int ctu_order[$];
 
+// words of the picture beats sent, in order
+logic [PARAM_W-1:0] sent_beats[$];
+
 // input streams
 lf_rec_t lf_queue[$];
 edge_rec_t edge_queue[$];
@@ -46,6 +49,42 @@ task automatic push_param_beats(input logic [PIC_PARAM_BEATS*PARAM_W-1:0] bits, 
     rec.kind = kind;
     rec.payload = LF_PAYLOAD_W'(beat);
     lf_queue.push_back(rec);
+  end
+endtask
+
+// the loaded picture sent n times in one run; the copies differ in the top bits of their last parameter beat
+// (job and stream, which nv_dbf only forwards), so a beat of the wrong picture is seen
+task automatic repeat_picture(input int copies);
+  lf_rec_t lf_one[$];
+  edge_rec_t edge_one[$];
+  recon_rec_t recon_one[$];
+  int order_one[$];
+  lf_one = lf_queue;
+  edge_one = edge_queue;
+  recon_one = recon_queue;
+  order_one = ctu_order;
+  for (int copy = 1; copy < copies; copy++) begin
+    foreach (lf_one[k]) begin
+      lf_rec_t rec;
+      param_beat_t beat;
+      rec = lf_one[k];
+      beat = param_beat_t'(rec.payload[BEAT_W-1:0]);
+      if (rec.kind == K_PIC && int'(beat.index) == PIC_PARAM_BEATS - 1) begin
+        beat.word[62:56] = beat.word[62:56] ^ 7'(copy);
+        rec.payload = LF_PAYLOAD_W'(beat);
+      end
+      lf_queue.push_back(rec);
+    end
+    foreach (edge_one[k]) edge_queue.push_back(edge_one[k]);
+    foreach (recon_one[k]) recon_queue.push_back(recon_one[k]);
+    foreach (order_one[k]) ctu_order.push_back(order_one[k]);
+  end
+  foreach (lf_queue[k]) begin
+    if (lf_queue[k].kind == K_PIC) begin
+      param_beat_t beat;
+      beat = param_beat_t'(lf_queue[k].payload[BEAT_W-1:0]);
+      sent_beats.push_back(beat.word);
+    end
   end
 endtask
 

@@ -56,17 +56,40 @@ module tb_nv_dbf;
 
   int pic_beats;
   int ctus_seen;
-  bit pic_ended;
+  int pictures;
+  int pictures_ended;
+  int ctus_started;
+  int overlaps;
   int current_ctb_x;
   int current_ctb_y;
+
+  // CTUs the collector has started, to see the next picture begin before the previous one has left
+  always @(posedge clk) begin
+    if (rst_n && u_dut.collect_start) ctus_started++;
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
       dbk_ready <= $urandom_range(99) >= stall_percent;
       if (dbk_valid && dbk_ready) begin
         case (dbk.kind)
-          K_PIC: pic_beats++;
-          K_PIC_END: pic_ended = 1'b1;
+          K_PIC: begin
+            param_beat_t beat;
+            beat = param_beat_t'(dbk.payload[BEAT_W-1:0]);
+            if (pic_beats >= sent_beats.size() || int'(beat.index) != pic_beats % PIC_PARAM_BEATS
+                || beat.word != sent_beats[pic_beats]) begin
+              $error("picture beat %0d (index %0d) differs from the one sent", pic_beats, beat.index);
+              errors++;
+            end
+            pic_beats++;
+          end
+          K_PIC_END: begin
+            pictures_ended++;
+            if (ctus_started > pictures_ended * ctu_order.size() / pictures) overlaps++;
+            compare();
+            foreach (luma_hits[y, x]) luma_hits[y][x] = 0;
+            foreach (chroma_hits[y, x]) chroma_hits[y][x] = 0;
+          end
           K_CTU: begin
             ctu_info_t info;
             info = ctu_info_t'(dbk.payload[CTU_INFO_W-1:0]);
@@ -153,6 +176,8 @@ module tb_nv_dbf;
     run_model(model_dir);
     if (!$value$plusargs("pic=%d", model_picture)) model_picture = 0;
     load_model_picture(model_dir, model_picture, '0);
+    if (!$value$plusargs("pictures=%d", pictures)) pictures = 1;
+    repeat_picture(pictures);
     width_ctbs = (width + size - 1) / size;
     height_ctbs = (height + size - 1) / size;
     $display("model dumps %s, picture %0d", model_dir, model_picture);
@@ -182,17 +207,22 @@ module tb_nv_dbf;
       drive_edge();
       drive_recon();
     join
-    wait (pic_ended);
+    wait (pictures_ended == pictures);
     repeat (10) @(posedge clk);
-    if (pic_beats != PIC_PARAM_BEATS) begin
-      $error("%0d picture beats forwarded, expected %0d", pic_beats, PIC_PARAM_BEATS);
+    if (pic_beats != pictures * PIC_PARAM_BEATS) begin
+      $error("%0d picture beats forwarded, expected %0d", pic_beats, pictures * PIC_PARAM_BEATS);
       errors++;
     end
-    if (ctus_seen != width_ctbs * height_ctbs) begin
-      $error("%0d CTUs written out, expected %0d", ctus_seen, width_ctbs * height_ctbs);
+    if (ctus_seen != pictures * width_ctbs * height_ctbs) begin
+      $error("%0d CTUs written out, expected %0d", ctus_seen, pictures * width_ctbs * height_ctbs);
       errors++;
     end
-    compare();
+    // each later picture must start in the collector before the one ahead of it has left
+    $display("%0d pictures, %0d started before the previous picture's end left", pictures, overlaps);
+    if (pictures > 1 && overlaps != pictures - 1) begin
+      $error("%0d of %0d picture boundaries overlapped", overlaps, pictures - 1);
+      errors++;
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
