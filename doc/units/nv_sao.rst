@@ -54,10 +54,12 @@ from sao_band_position, or the edge offset of the CTB's class with the two neigh
 and clips to the bit depth. A neighbour outside the picture, across a slice boundary that the later slice's
 slice_loop_filter_across_slices_enabled_flag closes, or across a tile boundary with
 loop_filter_across_tiles_enabled_flag 0 leaves the sample unchanged, as do the 8x8 blocks marked in DBK_MASK
-(PCM with the loop filter off, transquant bypass). A concealed CTB counts as a slice of its own
-with the flag 0, as in the reference model: a sample that precedes it in decoding order is left unchanged when
-a neighbour lies in it, and a sample that follows it keeps the rule of its own slice's flag. The offsets of sao_param_t are SaoOffsetVal in the order
-of edgeIdx 1 to 4 or of the four bands. They take no shift up to 10 bits.
+(PCM with the loop filter off, transquant bypass). The offsets of sao_param_t are SaoOffsetVal in the order of
+edgeIdx 1 to 4 or of the four bands. They take no shift up to 10 bits.
+
+A concealed CTB counts as a slice of its own with slice_loop_filter_across_slices_enabled_flag 0, as in the
+reference model. A sample that precedes it in decoding order is left unchanged when a neighbour lies in it, and
+a sample that follows it keeps the rule of its own slice's flag.
 
 Writes
 ~~~~~~
@@ -94,8 +96,8 @@ Output and copy share write ID 0. Each writer offers a write request only when t
 already in its data FIFO, and a round-robin arbiter passes one request a cycle, sends the bursts' data in the
 order of the requests and routes each write response back to its writer in that order. A writer's data never
 waits for its own commands after its request is granted, so neither writer can block the other. A watermark
-mark follows the last CTB of each CTB row, which holds no tail, and takes effect in each writer once every write it issued before the
-mark is acknowledged (the copy path first writes out its open band). The sample watermark is the lower of the
+mark follows the last CTB of each CTB row, which holds no tail, and takes effect in each writer once every
+write it issued before the mark is acknowledged (the copy path first writes out its open band). The sample watermark is the lower of the
 two writers' values: Y0 + S - 6 (the rows that both the luma and the chroma areas have finished). The
 motion-field watermark is Y0 + S, or the picture height in the last row. pic_done waits for the output, the
 copy and the motion field.
@@ -111,9 +113,10 @@ parameters arrive.
 
 The write budget is 768 beats for a 10-bit 64x64 CTU, output and copy together. ``make test-sao`` (test
 budget_10bit, 256x128 with 64x64 CTBs, 10 bits) measures 768.0. Without the align stage every row segment of
-both writes touched one beat more (912 beats). The stage adds one cycle to a row that takes a tail, so a 64-sample
-row still takes about 10 cycles there, as in the engine. Pictures with 16x16 CTBs at 8 bits keep some partial
-beats, because a 16-sample row does not always reach the next beat and is then written without holding.
+both writes touched one beat more (912 beats). The stage adds one cycle to a row that takes a tail, but the
+writes no longer limit the unit: the same test reaches pic_done after 26,007 cycles, against 27,883 without the
+stage. Pictures with 16x16 CTBs at 8 bits keep some partial beats, because a 16-sample row does not always
+reach the next beat and is then written without holding.
 
 Status
 ~~~~~~

@@ -295,6 +295,8 @@ module tb_nv_sao;
   // the highest watermarks below the picture height seen before pic_done
   int early_sample_rows;
   int early_mf_rows;
+  longint cycles;
+  longint done_cycle;
 
   always @(posedge clk) begin
     if (rst_n && wm.active && int'(wm.sample_rows) != last_rows && int'(wm.sample_rows) <= height) begin
@@ -319,7 +321,9 @@ module tb_nv_sao;
     if (rst_n && wm.active && done_seen == 0 && int'(wm.mf_rows) < height && int'(wm.mf_rows) > early_mf_rows) begin
       early_mf_rows = int'(wm.mf_rows);
     end
+    if (rst_n) cycles++;
     if (rst_n && pic_done_valid) begin
+      done_cycle = cycles;
       if (int'(pic_done) != job) begin
         $error("pic_done for job %0d, expected %0d", pic_done, job);
         errors++;
@@ -440,6 +444,7 @@ module tb_nv_sao;
     // a picture of several CTB rows publishes at least its first CTB row before the picture's end
     $display("watermarks before the picture's end: %0d sample rows, %0d motion-field rows", early_sample_rows,
              early_mf_rows);
+    $display("pic_done %0d cycles after reset", done_cycle);
     if (height > size && early_sample_rows < size - 6) begin
       $error("the sample watermark reached %0d rows before pic_done, expected at least %0d",
              early_sample_rows, size - 6);
