@@ -81,6 +81,8 @@ module tb_nv_mvd;
   mf_entry_t col_field [4][4];
   logic      tmvp_test;
   logic      wm_test;
+  logic      prefetch_error_test;
+  logic      drop_test;
   int        bus_errors;
 
   typedef struct {
@@ -105,10 +107,11 @@ module tb_nv_mvd;
       r.beats = int'(mf_req.len) + 1;
       r.sent  = 0;
       r.due   = cycles + longint'($urandom_range(120, 20));
-      r.error = wm_test && mf_reads == 3;
+      // the second row of the next CTB's prefetch in col_prefetch
+      r.error = (wm_test && mf_reads == 3) || (prefetch_error_test && mf_reads == 5);
       mf_q.push_back(r);
       mf_reads++;
-      if (wm_test && wm.mf_rows < 13'd64) begin
+      if ((wm_test || drop_test) && wm.mf_rows < 13'd64) begin
         $error("collocated read with the watermark at %0d rows", wm.mf_rows);
         errors++;
       end
@@ -156,7 +159,7 @@ module tb_nv_mvd;
   // the collocated picture may still be in flight under a climbing motion-field watermark
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !wm_test) begin
+    if (!i_rst_n || !(wm_test || drop_test)) begin
       wm <= '0;
     end else begin
       wm.active <= 1'b1;
@@ -176,12 +179,31 @@ module tb_nv_mvd;
     mf_ready   <= i_rst_n && (full_rate || $urandom_range(99) < 70);
   end
 
-  // cycle of every CTU_END on the mv stream
-  longint ctu_end_cycles[$];
+  // cycle of every CTU_END on each stream, and of every PU with its place in the CTB
+  longint mv_end_cycles[$];
+  longint edge_end_cycles[$];
+  longint mf_end_cycles[$];
+  longint pu_cycles[$];
+  logic   pu_first[$];
+  logic   ctb_open;
 
   always @(posedge i_clk) begin
     if (mv_valid && mv_ready && mv.kind == K_CTU_END) begin
-      ctu_end_cycles.push_back(cycles);
+      mv_end_cycles.push_back(cycles);
+    end
+    if (edge_valid && edge_ready && edge_rec.kind == K_CTU_END) begin
+      edge_end_cycles.push_back(cycles);
+    end
+    if (mf_valid && mf_ready && mf.kind == K_CTU_END) begin
+      mf_end_cycles.push_back(cycles);
+    end
+    if (mv_valid && mv_ready && mv.kind == K_CTU) begin
+      ctb_open = 1'b1;
+    end
+    if (mv_valid && mv_ready && mv.kind == K_DATA) begin
+      pu_cycles.push_back(cycles);
+      pu_first.push_back(ctb_open);
+      ctb_open = 1'b0;
     end
   end
 
@@ -201,6 +223,8 @@ module tb_nv_mvd;
     end
     if (err_valid) begin
       if (wm_test && err.err_class == ERR_BUS && err.job == 4'd2) begin
+        bus_errors++;
+      end else if (prefetch_error_test && err.err_class == ERR_BUS && err.job == 4'd3 && err.ctb_addr == 1) begin
         bus_errors++;
       end else begin
         $error("unexpected error event");
@@ -725,20 +749,22 @@ module tb_nv_mvd;
 
   // CTBs of AMVP PUs with a zero difference: the first PU of the picture has (4, 0), and every later one
   // takes it from its left or upper neighbour, which is often the PU just before it
-  task automatic throughput_picture(input int ctbs, input logic small_pus);
+  task automatic amvp_params(input int width, input int height, input logic in_flight);
     pic_param_t   pic;
     slice_param_t slice;
     pic = '0;
     pic.job                       = 4'd3;
     pic.poc                       = 32'd10;
-    pic.width                     = X_W'(64 * ctbs);
-    pic.height                    = Y_W'(64);
+    pic.width                     = X_W'(width);
+    pic.height                    = Y_W'(height);
     pic.log2_ctb                  = 3'd6;
     pic.log2_parallel_merge_level = 3'd2;
     pic.temporal_mvp_enabled      = 1'b1;
     pic.refs[0].valid             = 1'b1;
     pic.refs[0].poc               = 32'd8;
     pic.refs[0].mf_base           = addr_t'(MF_BASE);
+    pic.refs[0].in_flight         = in_flight;
+    pic.refs[0].job               = 4'd5;
     slice = '0;
     slice.slice_type           = SLICE_P;
     slice.max_num_merge_cand   = 3'd5;
@@ -746,40 +772,116 @@ module tb_nv_mvd;
     slice.temporal_mvp_enabled = 1'b1;
     slice.list0[0]             = '{grey: 1'b0, slot: 4'd0};
     send_params(pic, slice);
+  endtask
+
+  task automatic throughput_picture(input int ctbs, input logic small_pus);
+    amvp_params(64 * ctbs, 64, 1'b0);
     for (int c = 0; c < ctbs; c++) begin
-      ctu(c, c > 0, 1'b0);
-      for (int z = 0; z < (small_pus ? 64 : 16); z++) begin
-        int size;
-        int x;
-        int y;
-        size = small_pus ? 8 : 16;
-        x = 0;
-        y = 0;
-        // z-scan position of CU z
-        for (int b = 0; b < 3; b++) begin
-          x += ((z >> (2 * b)) & 1) * (size << b);
-          y += ((z >> (2 * b + 1)) & 1) * (size << b);
-        end
-        if (small_pus || z < 4) begin
-          for (int part = 0; part < 2; part++) begin
-            int mvd_x;
-            mvd_x = c == 0 && z == 0 && part == 0 ? 4 : 0;
-            pu(x, y, small_pus ? 3 : 4, PRED_INTER, PART_2NXN, part, x, y + part * size / 2, size, size / 2, 1'b0, 0, 0,
-               mvd_x, 0, 1'b0, part == 1);
-            exp_pu_q.push_back(want_l0(x, y + part * size / 2, size, size / 2, 0, 0, 4, 0, part == 1));
-          end
-        end else begin
-          pu(x, y, 4, PRED_INTER, PART_2NX2N, 0, x, y, size, size, 1'b0, 0, 0, 0, 0, 1'b0, 1'b1);
-          exp_pu_q.push_back(want_l0(x, y, size, size, 0, 0, 4, 0, 1'b1));
-        end
-      end
-      send(K_CTU_END, '0);
+      amvp_ctb(c, small_pus, c == 0);
     end
     send(K_PIC_END, '0);
   endtask
 
+  // one CTB in the first CTB row of such a picture; the first CTB of the picture sends the vector
+  task automatic amvp_ctb(input int c, input logic small_pus, input logic first);
+    ctu(c, c > 0, 1'b0);
+    for (int z = 0; z < (small_pus ? 64 : 16); z++) begin
+      int size;
+      int x;
+      int y;
+      size = small_pus ? 8 : 16;
+      x = 0;
+      y = 0;
+      // z-scan position of CU z
+      for (int b = 0; b < 3; b++) begin
+        x += ((z >> (2 * b)) & 1) * (size << b);
+        y += ((z >> (2 * b + 1)) & 1) * (size << b);
+      end
+      if (small_pus || z < 4) begin
+        for (int part = 0; part < 2; part++) begin
+          int mvd_x;
+          mvd_x = first && z == 0 && part == 0 ? 4 : 0;
+          pu(x, y, small_pus ? 3 : 4, PRED_INTER, PART_2NXN, part, x, y + part * size / 2, size, size / 2, 1'b0, 0, 0,
+             mvd_x, 0, 1'b0, part == 1);
+          exp_pu_q.push_back(want_l0(x, y + part * size / 2, size, size / 2, 0, 0, 4, 0, part == 1));
+        end
+      end else begin
+        pu(x, y, 4, PRED_INTER, PART_2NX2N, 0, x, y, size, size, 1'b0, 0, 0, 0, 0, 1'b0, 1'b1);
+        exp_pu_q.push_back(want_l0(x, y, size, size, 0, 0, 4, 0, 1'b1));
+      end
+    end
+    send(K_CTU_END, '0);
+  endtask
+
+  // two CTBs of a 128x128 picture whose collocated picture is in flight: the prefetch guessed for CTB (0, 1)
+  // waits for a watermark that stops at 64 rows, and the next picture's CTB must drop it
+  task automatic run_col_drop();
+    amvp_params(128, 128, 1'b1);
+    amvp_ctb(0, 1'b0, 1'b1);
+    amvp_ctb(1, 1'b0, 1'b0);
+    send(K_PIC_END, '0);
+    amvp_params(64, 64, 1'b0);
+    amvp_ctb(0, 1'b0, 1'b1);
+    send(K_PIC_END, '0);
+  endtask
+
+  // every PU has the same motion, so only prediction-block edges are set
+  task automatic throughput_expect(input int ctbs, input logic small_pus);
+    for (int c = 0; c < ctbs; c++) begin
+      logic [127:0] v_pu;
+      logic [127:0] h_pu;
+      v_pu = '0;
+      h_pu = '0;
+      for (int e = 0; e < 8; e++) begin
+        if (small_pus || e % 2 == 0) begin
+          if (e > 0 || c > 0) begin
+            v_pu |= segs(e, 0, 15);
+          end
+          if (e > 0) begin
+            h_pu |= segs(e, 0, 15);
+          end
+        end
+      end
+      if (!small_pus) begin
+        h_pu |= segs(1, 0, 7) | segs(3, 0, 7);
+      end
+      exp_edge_q.push_back(v_pu);
+      exp_edge_q.push_back('0);
+      exp_edge_q.push_back(h_pu);
+      exp_edge_q.push_back('0);
+      for (int n = 0; n < 16; n++) begin
+        exp_mf_q.push_back(want_mf(1'b1, 2, 4, 0));
+      end
+    end
+  endtask
+
+  // steady state: from the first CTB's last CTU_END on any stream to the last CTB's
+  function automatic longint ctb_end(input int ctb);
+    longint last;
+    last = mv_end_cycles[ctb];
+    if (edge_end_cycles[ctb] > last) begin
+      last = edge_end_cycles[ctb];
+    end
+    if (mf_end_cycles[ctb] > last) begin
+      last = mf_end_cycles[ctb];
+    end
+    return last;
+  endfunction
+
   function automatic longint per_ctb(input int first, input int last);
-    return (ctu_end_cycles[last] - ctu_end_cycles[first]) / longint'(last - first);
+    return (ctb_end(last) - ctb_end(first)) / longint'(last - first);
+  endfunction
+
+  // the longest gap between two PUs of one CTB, and before the first PU of a CTB that is not the picture's first
+  function automatic longint pu_gap(input int first_pu, input int last_pu, input logic opening);
+    longint gap;
+    gap = 0;
+    for (int n = first_pu + 1; n <= last_pu; n++) begin
+      if (pu_first[n] == opening && pu_cycles[n] - pu_cycles[n - 1] > gap) begin
+        gap = pu_cycles[n] - pu_cycles[n - 1];
+      end
+    end
+    return gap;
   endfunction
 
   initial begin
@@ -792,6 +894,7 @@ module tb_nv_mvd;
     mf_seen    = 0;
     pic_ends   = 0;
     aborts     = 0;
+    ctb_open   = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "p_slice";
     end
@@ -803,6 +906,8 @@ module tb_nv_mvd;
     mf_reads   = 0;
     bus_errors = 0;
     wm_test    = test_name == "col_wm_error";
+    prefetch_error_test = test_name == "col_prefetch";
+    drop_test           = test_name == "col_drop";
     if (test_name == "b_slice" || test_name == "col_wm_error") begin
       run_b_slice();
     end else if (test_name == "ctb32") begin
@@ -815,23 +920,64 @@ module tb_nv_mvd;
           col_field[y][x] = '0;
         end
       end
+      throughput_expect(6, 1'b1);
+      throughput_expect(6, 1'b0);
       throughput_picture(6, 1'b1);
       throughput_picture(6, 1'b0);
+    end else if (test_name == "col_drop") begin
+      tmvp_test = 1'b1;
+      for (int y = 0; y < 4; y++) begin
+        for (int x = 0; x < 4; x++) begin
+          col_field[y][x] = '0;
+        end
+      end
+      throughput_expect(2, 1'b0);
+      throughput_expect(1, 1'b0);
+      run_col_drop();
+    end else if (test_name == "col_prefetch") begin
+      tmvp_test = 1'b1;
+      for (int y = 0; y < 4; y++) begin
+        for (int x = 0; x < 4; x++) begin
+          col_field[y][x] = '0;
+        end
+      end
+      throughput_expect(2, 1'b0);
+      throughput_picture(2, 1'b0);
     end else begin
       run_p_slice();
     end
-    wait (pic_ends == (test_name == "throughput" ? 6 : 3));
+    wait (pic_ends == (test_name == "throughput" || test_name == "col_drop" ? 6 : 3));
     repeat (50) @(posedge i_clk);
     if (test_name == "throughput") begin
       longint small_ctb;
       longint large_ctb;
-      // steady state, from the end of the first CTB of each picture to the end of its last
-      small_ctb = per_ctb(0, 5);
-      large_ctb = per_ctb(6, 11);
+      longint inside_gap;
+      longint ctb_gap;
+      small_ctb  = per_ctb(0, 5);
+      large_ctb  = per_ctb(6, 11);
+      inside_gap = pu_gap(0, 6 * 128 - 1, 1'b0);
+      ctb_gap    = pu_gap(0, 6 * 128 - 1, 1'b1);
+      if (pu_gap(6 * 128, 6 * 128 + 6 * 20 - 1, 1'b0) > inside_gap) begin
+        inside_gap = pu_gap(6 * 128, 6 * 128 + 6 * 20 - 1, 1'b0);
+      end
+      if (pu_gap(6 * 128, 6 * 128 + 6 * 20 - 1, 1'b1) > ctb_gap) begin
+        ctb_gap = pu_gap(6 * 128, 6 * 128 + 6 * 20 - 1, 1'b1);
+      end
       $display("throughput: %0d cycles per CTB of 128 8x4 PUs (limit %0d), %0d cycles per CTB of 20 PUs (limit %0d)",
                small_ctb, 128 * 16 + FIXED_CYCLES, large_ctb, 20 * 16 + FIXED_CYCLES);
+      $display("throughput: PUs of one CTB at most %0d cycles apart (limit 16), first PU of a CTB at most %0d after the last of the CTB before (limit %0d)",
+               inside_gap, ctb_gap, 16 + FIXED_CYCLES);
       if (small_ctb > 128 * 16 + FIXED_CYCLES || large_ctb > 20 * 16 + FIXED_CYCLES) begin
         $error("a CTB takes more than 16 cycles a PU and %0d more", FIXED_CYCLES);
+        errors++;
+      end
+      if (inside_gap > 16 || ctb_gap > 16 + FIXED_CYCLES) begin
+        $error("idle cycles between PUs");
+        errors++;
+      end
+      if (mv_end_cycles.size() != 12 || edge_end_cycles.size() != 12 || mf_end_cycles.size() != 12) begin
+        $error("CTU_END records: %0d mv, %0d motion_edge, %0d mf", mv_end_cycles.size(), edge_end_cycles.size(),
+               mf_end_cycles.size());
         errors++;
       end
     end
@@ -839,8 +985,12 @@ module tb_nv_mvd;
     if (errors == 0 && exp_pu_q.size() == 0 && exp_edge_q.size() == 0 && exp_mf_q.size() == 0 &&
         (test_name == "ctb32" ? pus_seen == 5 && edges_seen == 12 && mf_seen == 10 && aborts == 3 :
          test_name == "col_wm_error" ? pus_seen == 5 && mf_reads == 4 && bus_errors == 1 :
+         test_name == "col_drop" ? pus_seen == 60 && mf_reads == 12 && edges_seen == 12 && mf_seen == 48 :
+         test_name == "col_prefetch" ? pus_seen == 40 && mf_reads == 8 && bus_errors == 1 && edges_seen == 8
+                                         && mf_seen == 32 :
          test_name == "b_slice" ? pus_seen == 5 && mf_reads != 0 && mf_seen == 16 && edges_seen == 4 :
-         test_name == "throughput" ? pus_seen == 6 * 128 + 6 * 20 && mf_reads != 0
+         test_name == "throughput" ? pus_seen == 6 * 128 + 6 * 20 && mf_reads != 0 && edges_seen == 48
+                                     && mf_seen == 12 * 16
                                                : pus_seen == 11 && edges_seen == 12 && mf_seen == 48)) begin
       $display("TEST PASSED");
     end else begin
