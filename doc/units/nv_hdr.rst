@@ -433,7 +433,7 @@ Not built or not tested:
 - A PPS with the active PPS id and other content between two segments of one picture raises no
   PARAM_SET. The CRC of the SPS record can miss a change with a probability of about 2^-32, and an SPS
   that differs only in its VUI or extension data is taken as the same.
-- nv_hdr_ctl holds about 890 lines without blank lines and comments, and nv_hdr_slice_tail about 660,
+- nv_hdr_ctl holds about 900 lines without blank lines and comments, and nv_hdr_slice_tail about 660,
   above the 600-line guide. The state machine of nv_hdr_ctl alone is about 520 lines, and splitting it
   needs a second machine with a handshake at the picture setup, which has not been done.
 - Timing has not been analysed. The field reader (leading zeros, shift, compare) and the 16-way POC match
