@@ -4,6 +4,7 @@ nv_hdr_strps.sv
 nv_hdr_lt.sv
 nv_hdr_pwt.sv
 nv_hdr_entry.sv
+nv_hdr_slice_tail.sv
 nv_hdr_slice.sv
 nv_hdr_scaling.sv
 nv_hdr_hrd.sv
@@ -12,6 +13,8 @@ nv_hdr_ptl.sv
 nv_hdr_vps.sv
 nv_hdr_pps.sv
 nv_hdr_psw.sv
+nv_hdr_sps_tail.sv
+nv_hdr_sps.sv
 nv_hdr_ps.sv
 nv_hdr_mem.sv
 nv_hdr_state.sv
@@ -24,4 +27,7 @@ nv_hdr_idq.sv
 nv_hdr_ids.sv
 nv_hdr_conv.sv
 nv_hdr_out.sv
+nv_hdr_pics.sv
+nv_hdr_parse.sv
+nv_hdr_ctl.sv
 nv_hdr.sv
