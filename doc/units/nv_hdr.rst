@@ -16,19 +16,30 @@ Structure
 ======================= ==========================================================================
 module                  function
 ======================= ==========================================================================
-nv_hdr                  job control, NAL unit dispatch, picture setup, per-stream state, error
+nv_hdr                  connections of the three parts below
+nv_hdr_ctl              job control, NAL unit dispatch, picture setup, per-stream state, error
                         events
+nv_hdr_parse            the field reader, the parameter-set and slice-header parsers, record
+                        memory traffic, the parameter-set SRAM and activation
+nv_hdr_pics             the DPB, picture numbers, segment addresses, the per-stream state table
+                        and the slice stream
 nv_hdr_bits             field reader: u(n), ue(v), se(v) and skips of up to 32 bits per cycle, and
                         the check of what is left of a NAL unit after its trailing bits
 nv_hdr_act              activation: PPS and SPS record loads and the limits of the pair in use
 nv_hdr_seg              own and next segment addresses in tile scan, from the look-ahead
 nv_hdr_params           picture, slice and slice-header context fields from the active records
 nv_hdr_rps              the RPS of a new picture against the DPB, one entry a cycle
-nv_hdr_slice            slice segment header syntax, POC, list modification
+nv_hdr_slice            slice segment header syntax up to the long-term pictures, POC
+nv_hdr_slice_tail       the rest of the slice segment header: SAO flags, reference counts, list
+                        modification, weights, QP, deblocking, entry points, extension, alignment
 nv_hdr_lt               long-term pictures of the slice segment header
 nv_hdr_pwt              pred_weight_table( )
 nv_hdr_entry            entry points
-nv_hdr_ps               SPS syntax, record building, dispatch to the parsers below
+nv_hdr_ps               dispatch of a VPS, SPS or PPS to the parsers below, PPS staging, record
+                        write
+nv_hdr_sps              SPS syntax up to the PCM fields
+nv_hdr_sps_tail         SPS short-term RPS sets, long-term table, VUI, extensions, derived sizes
+                        and the staging of the main words
 nv_hdr_psw              record write in runs of built words
 nv_hdr_vps              VPS syntax, checked and dropped
 nv_hdr_ptl              profile_tier_level( ), for the VPS and the SPS
@@ -49,7 +60,7 @@ nv_hdr_out              slice-stream sequencer with its weight and entry-point R
 ======================= ==========================================================================
 
 Storage is one 320 x 256-bit parameter-set SRAM (active SPS record at words 0 to 127, active PPS record at
-128 to 191, the record being built at 192 to 319), the state table of NUM_STREAMS x 17 words of 209 bits, a
+128 to 191, the record being built at 192 to 319), the state table of NUM_STREAMS x 18 words of 246 bits, a
 32 x 64-bit weight RAM and a 512 x 32-bit entry-point RAM, all through nv_ram_1p, and two 512 x 9-bit
 picture-number queues through nv_ram_1r1w.
 
@@ -86,8 +97,8 @@ Jobs and NAL units
 ^^^^^^^^^^^^^^^^^^
 
 A job is popped when nv_hdr is idle. Its stream's state (parameter-set valid bits, POC state, active
-parameter sets, the last decoded picture and the 16 DPB entries) is loaded from the state table into
-registers in 18 cycles, or cleared when the job has NEW_SEQUENCE set or the stream has not been seen since
+parameter sets with the main fields of the active SPS, the last decoded picture and the 16 DPB entries)
+is loaded from the state table into registers in 19 cycles, or cleared when the job has NEW_SEQUENCE set or the stream has not been seen since
 reset. NAL units are then taken from the header ring until the job-end marker. The two header bytes are
 read and checked first. Units with nuh_layer_id above 0 and reserved or unspecified types are given back
 with done, an end of sequence NAL unit makes the next picture start a new coded video sequence, and every
@@ -127,6 +138,24 @@ log2_parallel_merge_level, scaling lists without scaling_list_enabled_flag, the 
 and rows, and the tile geometry itself (every explicit column and row at least one CTB wide). A failure
 is reported as PARAM_SET before anything of the picture is sent. The tile boundaries are computed here, by
 repeated shift-and-subtract division for uniform spacing.
+
+An SPS may be sent again with the id of the active SPS at any point of a coded video sequence, and it is
+written to its slot like any other. The standard allows other content only in the access unit of the IRAP
+picture that starts the next sequence, so the SPS that a picture other than IRAP activates must be the active
+one. While the SPS record is loaded, a CRC-32 (polynomial 04C11DB7, initial value all ones, MSB first) is
+formed over the words that a write covers, and the CRC of each activated SPS is kept in the stream's state.
+At a picture that is not IRAP a record with another id or another CRC fails with PARAM_SET, and so does every
+such picture until an IRAP picture activates the new content. The main fields of the active SPS are kept
+in the stream's state as well, and a picture concealed whole takes them when the slot no longer holds the
+active content, so the concealed picture has the size and format of the sequence it belongs to. The
+scaling lists sent with such a picture are those of the slot, which no CTU of a concealed picture uses. Unused entries of the RPS delta and count words
+are written as zero, so that a record depends on nothing but the parameter set. The CRC covers the record,
+so an SPS that differs only in its VUI or extension data is taken as the same.
+
+A PPS sent again with the id of the active PPS is not compared. The segments of a picture keep the PPS
+fields that were loaded at its first segment, so a PPS written between two segments of a picture does not
+change the picture, and the next picture activates the new content, as the standard allows between
+pictures.
 
 Slice segment header
 ^^^^^^^^^^^^^^^^^^^^
@@ -199,8 +228,8 @@ Per-stream state and in-flight pictures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The state table keeps, per stream, the VPS, SPS and PPS valid bits, the POC of the previous TemporalId 0
-picture, the first-picture and RASL-skip flags, the active SPS and PPS ids, the last decoded DPB entry and
-the 16 DPB entries (valid, long-term, damaged, job slot, picture number, POC, pitch, the two planes of the
+picture, the first-picture and RASL-skip flags, the active SPS and PPS ids, the CRC of the active SPS
+record and its main fields (word 0 of the record), the last decoded DPB entry and the 16 DPB entries (valid, long-term, damaged, job slot, picture number, POC, pitch, the two planes of the
 tiled reference copy, the motion-field base, width and height). Whether a DPB picture is still being
 written is not stored. Per job slot a busy bit and the picture number of the slot's picture are kept, and
 ref_pic_t.in_flight is set when a DPB entry's job slot is busy with exactly that picture number. A
@@ -261,9 +290,11 @@ Errors
 ~~~~~~
 
 The error event carries the job, the slice address, the segment address, the NAL unit's offset and the
-RBSP bit position of the element (the position after it when the element was read in an earlier cycle).
+RBSP bit position of the element (the position after it when the element was read in an earlier cycle). A
+REF_MISSING event gives the position of short_term_ref_pic_set_sps_flag in the picture's first segment.
 The detail numbers the parser state that found the fault, which names the syntax element together with
-the NAL unit type at that offset:
+the NAL unit type at that offset. nv_hdr_sps and nv_hdr_sps_tail number their states within the codes of
+nv_hdr_ps, and nv_hdr_slice_tail within those of nv_hdr_slice:
 
 =================================== ========================================================
 detail                              parser
@@ -300,7 +331,8 @@ SYNTAX_RANGE  a field is outside its range in the NAL unit header (forbidden_zer
 TRUNCATED     the NAL unit ends inside an element
 RBSP_LEFTOVER a VPS or SPS has more than its alignment zero bits after rbsp_stop_one_bit
 PARAM_SET     a first slice segment names a PPS that was not received, its PPS names an SPS that was not
-              received, the SPS changes at a picture that is not IRAP, an SPS-dependent PPS limit fails
+              received, the SPS id or content changes at a picture that is not IRAP, an SPS-dependent PPS
+              limit fails
 SLICE_ORDER   a segment with first_slice_segment_in_pic_flag = 1 follows a started picture, a later
               segment comes first, a segment's address in tile scan is not after the previous segment's
               (a repeated segment among them), or a segment's PPS id or POC LSB differs from its picture's
@@ -335,7 +367,7 @@ Status
 Built: every module above, with the behaviour this document describes. The unit is clean under the
 lint and slang front ends and passes the synthesis front-end check.
 
-Tested (make test-hdr, 68 tests, all passing): the testbench plays Annex B files through its own
+Tested (make test-hdr, 72 tests, all passing): the testbench plays Annex B files through its own
 emulation-prevention removal and ring model (data arriving a few bytes per cycle), feeds look-ahead
 records with random gaps, models the parameter-set memory with 4 to 40 cycles of latency and random
 backpressure, and checks every picture parameter, tile boundary, scaling-list byte, slice parameter,
@@ -356,9 +388,11 @@ with the completions seen so far. The suite runs:
   scaling-list sizes, used with inter-RPS prediction, list modification and long-term references; a PPS
   with scaling lists written to the slot next to the PPS in use, with that PPS reloaded and decoding
   afterwards; an SPS larger than the job's buffers, refused with no write; a PPS whose tile columns
-  outlive their SPS (PARAM_SET); a lost slice header concealed as a whole picture; a lost reference
+  outlive their SPS (PARAM_SET, the IDR picture concealed from the SPS still active); a lost slice header concealed as a whole picture; a lost reference
   picture replaced by the concealment reference (REF_MISSING); a duplicated first slice in its job
   (SLICE_ORDER); b8_slices with a later slice segment repeated in its job (SLICE_ORDER, the copy skipped);
+  a P picture whose first slice names a PPS never received (PARAM_SET at bit 17, then SLICE_ORDER for its
+  second slice at bit 16); the bit of the REF_MISSING event of the lost reference;
   p10_weighted with its second slice cut 4 bytes into its NAL unit, inside the slice's st_ref_pic_set( )
   (one TRUNCATED record, the picture concealed and the following pictures decoded); tiled pictures with several slices and dependent segments; VPSs with timing information
   and two hrd_parameters( ) over two sub-layers, one followed by a byte after its trailing bits
@@ -367,6 +401,9 @@ with the completions seen so far. The suite runs:
   samples in 16 x 16 CTBs (256 CTB columns) with three tile columns and slices beyond column 255;
 - picture numbers reused after their release with 20 and 24 numbers in place of 512 (PIC_IDS), two
   streams, a clip played six times with NEW_SEQUENCE, and acknowledgements up to 900 cycles late;
+- the active SPS sent again: with another picture size before a P picture (PARAM_SET, the picture
+  concealed at the size of the active SPS, the next IDR picture decoded with the new content), with the same content (no record), and with other
+  content and another POC LSB length in the access unit of an IDR picture;
 - damage marking: a picture reported damaged at completion whose successors start after that
   completion (DPB flag), or before it (ref_jobs), and a hierarchical-B clip with two damaged pictures;
 - a slow consumer, two runs from a random start state, a reset in mid-traffic and one while the first
@@ -374,8 +411,12 @@ with the completions seen so far. The suite runs:
   clips), and the small build, which decodes 8-bit streams and refuses 10-bit ones.
 
 At top level, p8_200x120_truncate2 of the full suite (make test-top-full, run as a single case, compared
-with the reference model) passes, damaged flags included. damage_truncate_p8 fails in its testbench,
-which takes every picture but the truncated one for clean (dv/known_issues).
+with the reference model) gives the model's six pictures and damaged flags, and its front-end stream check
+stops at the concealed CTUs for the departures listed in dv/known_issues. damage_truncate_p8 fails in its
+testbench, which takes every picture but the truncated one for clean (dv/known_issues). writer_pps_replace
+of the full suite and decode_p8, decode_b8, damage_model, streams_16_isolation, class_syntax_range and
+class_param_set of make test-top pass. class_ref_missing and class_unsupported fail where the model does not
+yet follow the error-record rules of the interface specification (dv/known_issues).
 
 Not built or not tested:
 
@@ -389,8 +430,11 @@ Not built or not tested:
   skipped in the middle of a stream, an end of sequence NAL unit, long-term pictures with POC MSB cycles,
   B-slice list modification and the WPP entry-point limit have no directed test.
 - When the DPB is full the new picture is not stored.
-- The combinational blocks of nv_hdr.sv, nv_hdr_slice.sv and nv_hdr_ps.sv hold about 580, 650 and 660
-  lines, slightly above the 600-line guide. With declarations and instances the files hold 1,640, 1,100
-  and 1,060 lines.
+- A PPS with the active PPS id and other content between two segments of one picture raises no
+  PARAM_SET. The CRC of the SPS record can miss a change with a probability of about 2^-32, and an SPS
+  that differs only in its VUI or extension data is taken as the same.
+- nv_hdr_ctl holds about 900 lines without blank lines and comments, and nv_hdr_slice_tail about 660,
+  above the 600-line guide. The state machine of nv_hdr_ctl alone is about 520 lines, and splitting it
+  needs a second machine with a handshake at the picture setup, which has not been done.
 - Timing has not been analysed. The field reader (leading zeros, shift, compare) and the 16-way POC match
   are the longest single-cycle paths.

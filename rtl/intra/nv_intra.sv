@@ -30,17 +30,6 @@ module nv_intra
 
   typedef logic [SW-1:0] pix_t;
 
-  typedef enum logic [3:0] {
-    M_IDLE     = 4'd0,
-    M_CTU_WAIT = 4'd1,
-    M_CORNER   = 4'd2,
-    M_CU       = 4'd3,
-    M_INTER    = 4'd4,
-    M_COPY     = 4'd5,
-    M_PIC_END  = 4'd6,
-    M_ABORT    = 4'd7
-  } main_state_e;
-
   // input FIFOs
 
   logic       pred_valid;
@@ -138,62 +127,34 @@ module nv_intra
   assign ipred_is_pu     = ipred_valid && ipred_head.kind == K_DATA && ipred_head.beat_kind == IPRED_PU;
   assign ipred_is_sample = ipred_valid && ipred_head.kind == K_DATA && ipred_head.beat_kind == IPRED_SAMPLE;
 
-  main_state_e state_r;
-  main_state_e state_nxt;
-
-  // picture parameters
-
-  logic [12:0] width_r;
-  logic [11:0] height_r;
-  logic [2:0]  log2_ctb_r;
-  logic [3:0]  depth_luma_r;
-  logic [3:0]  depth_chroma_r;
-  logic        strong_r;
-  logic        constrained_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      width_r        <= '0;
-      height_r       <= '0;
-      log2_ctb_r     <= 3'd6;
-      depth_luma_r   <= 4'd8;
-      depth_chroma_r <= 4'd8;
-      strong_r       <= 1'b0;
-      constrained_r  <= 1'b0;
-    end else if (pred_valid && pred_head.kind == K_PIC && state_r == M_IDLE) begin
-      width_r        <= capture_field(width_r, LSB_WIDTH, 13, pic_index, pic_word);
-      height_r       <= 12'(capture_field({1'b0, height_r}, LSB_HEIGHT, 12, pic_index, pic_word));
-      log2_ctb_r     <= 3'(capture_field({10'd0, log2_ctb_r}, LSB_LOG2_CTB, 3, pic_index, pic_word));
-      depth_luma_r   <= 4'(capture_field({9'd0, depth_luma_r}, LSB_DEPTH_LUMA, 4, pic_index, pic_word));
-      depth_chroma_r <= 4'(capture_field({9'd0, depth_chroma_r}, LSB_DEPTH_CHROMA, 4, pic_index, pic_word));
-      strong_r       <= capture_field({12'd0, strong_r}, LSB_STRONG, 1, pic_index, pic_word) != '0;
-      constrained_r  <= capture_field({12'd0, constrained_r}, LSB_CONSTRAINED, 1, pic_index, pic_word) != '0;
-    end
-  end
-
-  // CTU context
-
-  ctu_info_t   ctu_r;
-  logic        cur_buf_r;
+  // picture, CTU and CU context from the sequencer
+  logic        ctu_start;
+  logic        cu_active;
+  logic        inter_active;
+  logic        inter_done;
+  logic        abort;
+  logic [12:0] width;
+  logic [11:0] height;
+  logic [3:0]  depth_luma;
+  logic [3:0]  depth_chroma;
+  logic        strong_smoothing;
+  logic        constrained;
+  logic [CTB_X_W-1:0] ctb_x;
+  logic [CTB_Y_W-1:0] ctb_y;
+  logic        avail_left;
+  logic        avail_up;
+  logic        avail_up_left;
+  logic        avail_up_right;
+  logic        cur_buf;
   logic [6:0]  ctb_size;
   logic [12:0] origin_x;
   logic [11:0] origin_y;
   logic [6:0]  rows_in_pic;
   logic [6:0]  columns_in_pic;
-
-  assign ctb_size = 7'd1 << log2_ctb_r;
-  assign origin_x = 13'(ctu_r.ctb_x) << log2_ctb_r;
-  assign origin_y = 12'(ctu_r.ctb_y) << log2_ctb_r;
-
-  // luma rows and columns of the CTB inside the picture
-  always_comb begin
-    logic [13:0] right;
-    logic [12:0] bottom;
-    right  = 14'(origin_x) + 14'(ctb_size);
-    bottom = 13'(origin_y) + 13'(ctb_size);
-    columns_in_pic = right > 14'(width_r) ? 7'(width_r - origin_x) : ctb_size;
-    rows_in_pic    = bottom > 13'(height_r) ? 7'(height_r - origin_y) : ctb_size;
-  end
+  logic [3:0]  cu_x;
+  logic [3:0]  cu_y;
+  logic [2:0]  cu_log2;
+  pred_mode_e  cu_mode;
 
   // decoded and intra-coded 4x4 luma units of the CTB
   logic [15:0][15:0] decoded;
@@ -211,91 +172,33 @@ module nv_intra
   logic              out_rd_pair;
   logic              out_buffer;
 
-  // TU context
-
-  tu_kind_e    tu_kind_r;
-  comp_e       tu_plane_r;
-  logic [5:0]  tu_px_r;
-  logic [5:0]  tu_py_r;
-  logic [2:0]  tu_log2_r;
-  logic [5:0]  tu_mode_r;
-  logic [3:0]  tu_depth_r;
-  logic [3:0]  tu_len;
-
-  assign tu_len     = tu_log2_r == 3'd2 ? 4'd4 : 4'd8;
-
-  logic [3:0]  cu_x_r;
-  logic [3:0]  cu_y_r;
-  logic [2:0]  cu_log2_r;
-  pred_mode_e  cu_mode_r;
-
-  // the next block, taken from the pred stream while the current one is reconstructed
-  logic        next_valid_r;
-  logic        next_started_r;
-  tu_kind_e    next_kind_r;
-  comp_e       next_plane_r;
-  logic [5:0]  next_px_r;
-  logic [5:0]  next_py_r;
-  logic [2:0]  next_log2_r;
-  logic [5:0]  next_mode_r;
-  logic        next_cbf_r;
-  logic        next_ref_r;
-  logic        cur_ref_r;
-  logic        next_take;
+  // dispatch of blocks, reference builders and the forwarding registers
+  logic        dispatch_take;
+  logic        dispatch_room;
+  logic        dispatch_empty;
+  logic        dispatch_busy;
   logic        promote;
   logic        cu_take;
-  logic        next_may_fetch;
-
-  // reference preparation: two builders, so one fills while the other feeds the predictor
-  logic [1:0]  ref_start;
-  logic [1:0]  ref_busy;
-  logic [1:0]  ref_done;
-  logic [1:0]  ref_ready_r;
-  logic [1:0]  ref_req_valid_each;
-  seg_req_t [1:0] ref_req_each;
   logic        ref_req_valid;
   seg_req_t    ref_req;
   pix_t [3:0]  seg_data;
   logic [3:0]  seg_avail;
-  pix_t [1:0][64:0] ref_top_each;
-  pix_t [1:0][64:0] ref_left_each;
-  pix_t [1:0][31:0] ref_neg_each;
-  pix_t [1:0]  ref_dc_each;
-  comp_e       head_plane;
-
-  assign head_plane = head_tu.comp;
-
-  for (genvar k = 0; k < 2; k++) begin : g_ref
-    nv_intra_ref #(
-      .SW(SW)
-    ) u_ref (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_start(ref_start[k]),
-      .i_plane(next_plane_r),
-      .i_px(next_px_r),
-      .i_py(next_py_r),
-      .i_log2(next_log2_r),
-      .i_mode(next_mode_r),
-      .i_plane_size(next_plane_r == COMP_Y ? ctb_size : ctb_size >> 1),
-      .i_bit_depth(next_plane_r == COMP_Y ? depth_luma_r : depth_chroma_r),
-      .i_strong_enabled(strong_r),
-      .o_busy(ref_busy[k]),
-      .o_done(ref_done[k]),
-      .o_req_valid(ref_req_valid_each[k]),
-      .o_req(ref_req_each[k]),
-      .i_seg_data(seg_data),
-      .i_seg_avail(seg_avail),
-      .o_top(ref_top_each[k]),
-      .o_left(ref_left_each[k]),
-      .o_neg(ref_neg_each[k]),
-      .o_dc(ref_dc_each[k])
-    );
-  end
-
-  // only one builder fetches at a time
-  assign ref_req_valid = ref_req_valid_each != '0;
-  assign ref_req       = ref_req_valid_each[1] ? ref_req_each[1] : ref_req_each[0];
+  recon_block_t promote_block;
+  logic        tu_start_issue;
+  logic [5:0]  promote_mode;
+  logic        promote_ref;
+  pix_t [1:0][64:0] ref_top;
+  pix_t [1:0][64:0] ref_left;
+  pix_t [1:0][31:0] ref_neg;
+  pix_t [1:0]  ref_dc;
+  logic [1:0]  tu_ref_busy;
+  logic [1:0]  tu_held;
+  recon_block_t [1:0] tu_held_block;
+  logic [2:0]  fwd_done;
+  logic [2:0][5:0] fwd_px;
+  logic [2:0][5:0] fwd_py;
+  pix_t [2:0][3:0] fwd_column;
+  pix_t [2:0][3:0] fwd_row;
 
   // neighbours: above line, left column, corners and the copy-out at the end of a CTU
   logic        out_cmd_push;
@@ -316,20 +219,20 @@ module nv_intra
   ) u_nbr (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_ctb_x(ctu_r.ctb_x),
-    .i_ctb_y(ctu_r.ctb_y),
-    .i_avail_left(ctu_r.avail_left),
-    .i_avail_up(ctu_r.avail_up),
-    .i_avail_up_left(ctu_r.avail_up_left),
-    .i_avail_up_right(ctu_r.avail_up_right),
+    .i_ctb_x(ctb_x),
+    .i_ctb_y(ctb_y),
+    .i_avail_left(avail_left),
+    .i_avail_up(avail_up),
+    .i_avail_up_left(avail_up_left),
+    .i_avail_up_right(avail_up_right),
     .i_origin_x(origin_x),
     .i_origin_y(origin_y),
     .i_ctb_size(ctb_size),
     .i_rows_in_pic(rows_in_pic),
     .i_columns_in_pic(columns_in_pic),
-    .i_width(width_r),
-    .i_height(height_r),
-    .i_constrained(constrained_r),
+    .i_width(width),
+    .i_height(height),
+    .i_constrained(constrained),
     .i_decoded(decoded),
     .i_intra(intra),
     .i_corner_start(corner_start),
@@ -347,15 +250,11 @@ module nv_intra
     .o_buf_rd_x(nbr_rd_x),
     .o_buf_rd_y(nbr_rd_y),
     .o_buf_rd_column(nbr_rd_column),
-    .i_buf_rd_data(buf_rd_data[cur_buf_r])
+    .i_buf_rd_data(buf_rd_data[cur_buf])
   );
 
   // prediction and reconstruction of one block
-  logic        next_zero;
-  recon_block_t next_block;
-  logic        tu_start_issue;
   logic        tu_ready;
-  logic [2:0]  tu_hold_plane;
   logic        tu_hold_inter;
   comp_e       recon_wr_plane;
   logic [3:0]  recon_wr_len;
@@ -369,6 +268,8 @@ module nv_intra
   logic        tu_idle;
   logic        tu_resid_pop;
   logic        inter_rd_en;
+  comp_e       inter_rd_plane;
+  logic [3:0]  inter_rd_len;
   logic [5:0]  inter_rd_x;
   logic [5:0]  inter_rd_y;
   logic        recon_wr_en;
@@ -376,18 +277,47 @@ module nv_intra
   logic [5:0]  recon_wr_y;
   pix_t [7:0]  recon_data;
 
-  assign next_zero      = next_kind_r != KIND_PCM && !next_cbf_r;
-
-  always_comb begin
-    next_block.kind  = next_kind_r;
-    next_block.plane = next_plane_r;
-    next_block.px    = next_px_r;
-    next_block.py    = next_py_r;
-    next_block.log2  = next_log2_r;
-    next_block.zero  = next_zero;
-    next_block.depth = next_plane_r == COMP_Y ? depth_luma_r : depth_chroma_r;
-  end
-  assign tu_start_issue = promote && next_kind_r != KIND_PCM && (next_kind_r == KIND_INTRA || !next_zero);
+  nv_intra_dispatch #(
+    .SW(SW)
+  ) u_dispatch (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_active(cu_active),
+    .i_abort(abort),
+    .i_take(dispatch_take),
+    .i_tu(head_tu),
+    .i_cu_mode(cu_mode),
+    .o_room(dispatch_room),
+    .o_empty(dispatch_empty),
+    .i_ctb_size(ctb_size),
+    .i_depth_luma(depth_luma),
+    .i_depth_chroma(depth_chroma),
+    .i_strong(strong_smoothing),
+    .i_tu_ready(tu_ready),
+    .i_held(tu_held),
+    .i_held_block(tu_held_block),
+    .i_hold_inter(tu_hold_inter),
+    .i_ref_busy(tu_ref_busy),
+    .i_fwd_done(fwd_done),
+    .i_fwd_px(fwd_px),
+    .i_fwd_py(fwd_py),
+    .i_fwd_column(fwd_column),
+    .i_fwd_row(fwd_row),
+    .o_req_valid(ref_req_valid),
+    .o_req(ref_req),
+    .i_seg_data(seg_data),
+    .i_seg_avail(seg_avail),
+    .o_promote(promote),
+    .o_block(promote_block),
+    .o_start_issue(tu_start_issue),
+    .o_mode(promote_mode),
+    .o_ref(promote_ref),
+    .o_top(ref_top),
+    .o_left(ref_left),
+    .o_neg(ref_neg),
+    .o_dc(ref_dc),
+    .o_busy(dispatch_busy)
+  );
 
   nv_intra_tu #(
     .SW(SW)
@@ -395,29 +325,27 @@ module nv_intra
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_start(promote),
-    .i_block(next_block),
+    .i_block(promote_block),
     .i_start_issue(tu_start_issue),
-    .i_flush(state_r == M_ABORT),
-    .i_kind(tu_kind_r),
-    .i_plane(tu_plane_r),
-    .i_px(tu_px_r),
-    .i_py(tu_py_r),
-    .i_log2(tu_log2_r),
-    .i_mode(tu_mode_r),
-    .i_bit_depth(tu_depth_r),
-    .i_top(ref_top_each[cur_ref_r]),
-    .i_left(ref_left_each[cur_ref_r]),
-    .i_neg(ref_neg_each[cur_ref_r]),
-    .i_dc(ref_dc_each[cur_ref_r]),
+    .i_mode(promote_mode),
+    .i_ref(promote_ref),
+    .i_flush(abort),
+    .i_top(ref_top),
+    .i_left(ref_left),
+    .i_neg(ref_neg),
+    .i_dc(ref_dc),
+    .o_ref_busy(tu_ref_busy),
     .i_resid_tu_valid(resid_is_tu),
     .i_resid_tu(head_resid),
     .i_resid_valid(resid_is_row),
     .i_resid(resid_head.payload),
     .o_resid_pop(tu_resid_pop),
     .o_rd_en(inter_rd_en),
+    .o_rd_plane(inter_rd_plane),
+    .o_rd_len(inter_rd_len),
     .o_rd_x(inter_rd_x),
     .o_rd_y(inter_rd_y),
-    .i_rd_data(buf_rd_data[cur_buf_r]),
+    .i_rd_data(buf_rd_data[cur_buf]),
     .o_wr_en(recon_wr_en),
     .o_wr_plane(recon_wr_plane),
     .o_wr_x(recon_wr_x),
@@ -430,18 +358,36 @@ module nv_intra
     .o_last_px(last_px),
     .o_last_py(last_py),
     .o_last_log2(last_log2),
-    .o_hold_plane(tu_hold_plane),
     .o_hold_inter(tu_hold_inter),
+    .o_held(tu_held),
+    .o_held_block(tu_held_block),
     .o_ready(tu_ready),
     .o_wants_resid(recon_wants_resid),
     .o_idle(tu_idle)
   );
 
+  nv_intra_fwd #(
+    .SW(SW)
+  ) u_fwd (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_clear(ctu_start),
+    .i_wr_en(recon_wr_en),
+    .i_wr_small(last_log2 == 3'd2),
+    .i_wr_plane(recon_wr_plane),
+    .i_wr_px(last_px),
+    .i_wr_py(last_py),
+    .i_wr_row(2'(recon_wr_y - last_py)),
+    .i_wr_data(recon_data[3:0]),
+    .o_done(fwd_done),
+    .o_px(fwd_px),
+    .o_py(fwd_py),
+    .o_column(fwd_column),
+    .o_row(fwd_row)
+  );
+
   // main sequencer
 
-  logic        abort_pred_r;
-  logic        abort_resid_r;
-  logic        abort_ipred_r;
   logic        pu_open;
   logic        inter_cu_last;
   logic        inter_write;
@@ -455,221 +401,91 @@ module nv_intra
   logic        buf_release;
   logic        buf_release_index;
 
-  // dispatch: a block enters the slot when the slot is free or empties in this cycle; a CU record waits
-  // for an empty slot, and an inter CU also for the end of the block in reconstruction
-  always_comb begin
-    promote        = state_r == M_CU && next_valid_r && tu_ready
-                     && (next_kind_r != KIND_INTRA || ref_ready_r[next_ref_r] || ref_done[next_ref_r]);
-    next_take      = state_r == M_CU && pred_is_tu && (!next_valid_r || promote)
-                     && !(resid_valid && resid_head.kind == K_ABORT);
-    cu_take        = state_r == M_CU && pred_is_cu && !next_valid_r
-                     && (head_cu_mode == PRED_INTRA || head_cu_mode == PRED_PCM || tu_idle);
-    // a block's references may be read once every earlier block of its plane is written; an inter
-    // block in reconstruction holds the buffer's read port, so the fetch waits for it
-    next_may_fetch = !ref_busy[0] && !ref_busy[1]
-                     && !tu_hold_plane[next_plane_r] && !tu_hold_inter;
-  end
-
-  always_comb begin
-    state_nxt    = state_r;
-    pred_pop     = 1'b0;
-    resid_pop    = tu_resid_pop;
-    ipred_pop    = 1'b0;
-    ref_start    = '0;
-    corner_start = 1'b0;
-    copy_start   = 1'b0;
-    out_cmd_push = 1'b0;
-    out_cmd_data = '0;
-
-    case (state_r)
-      M_IDLE: begin
-        if (pred_valid) begin
-          case (pred_head.kind)
-            K_CTU: begin
-              pred_pop  = 1'b1;
-              state_nxt = M_CTU_WAIT;
-            end
-            K_PIC_END: begin
-              pred_pop  = 1'b1;
-              state_nxt = M_PIC_END;
-            end
-            default: begin
-              pred_pop = 1'b1;
-            end
-          endcase
-        end
-      end
-
-      M_CTU_WAIT: begin
-        if (resid_valid && resid_head.kind != K_CTU) begin
-          resid_pop = 1'b1;
-        end
-        if (ipred_valid && ipred_head.kind != K_CTU) begin
-          ipred_pop = 1'b1;
-        end
-        if (resid_valid && resid_head.kind == K_CTU && ipred_valid && ipred_head.kind == K_CTU && !buf_busy[cur_buf_r]) begin
-          resid_pop    = 1'b1;
-          ipred_pop    = 1'b1;
-          corner_start = 1'b1;
-          state_nxt    = M_CORNER;
-        end
-      end
-
-      M_CORNER: begin
-        if (corner_done) begin
-          state_nxt = M_CU;
-        end
-      end
-
-      M_CU: begin
-        if ((resid_valid && resid_head.kind == K_ABORT) || (ipred_valid && ipred_head.kind == K_ABORT)
-            || (pred_valid && pred_head.kind == K_ABORT)) begin
-          state_nxt = M_ABORT;
-        end else begin
-          // the block in the dispatch slot starts once the previous one is written
-          if (next_take) begin
-            pred_pop = 1'b1;
-          end
-          if (cu_take) begin
-            pred_pop = 1'b1;
-            if (head_cu_mode == PRED_INTER || head_cu_mode == PRED_SKIP) begin
-              state_nxt = M_INTER;
-            end
-          end
-          if (next_valid_r && next_kind_r == KIND_INTRA && !next_started_r && next_may_fetch) begin
-            ref_start[next_ref_r] = 1'b1;
-          end
-          if (pred_valid && pred_head.kind == K_CTU_END && !next_valid_r && tu_idle) begin
-            if (resid_valid && resid_head.kind == K_CTU_END && ipred_valid && ipred_head.kind == K_CTU_END) begin
-              pred_pop   = 1'b1;
-              resid_pop  = 1'b1;
-              ipred_pop  = 1'b1;
-              copy_start = 1'b1;
-              state_nxt  = M_COPY;
-            end
-          end else if (pred_valid && pred_head.kind != K_DATA && pred_head.kind != K_CTU_END) begin
-            pred_pop = 1'b1;
-          end
-          if (recon_wants_resid && resid_valid && !resid_is_row) begin
-            state_nxt = M_ABORT;
-          end
-        end
-      end
-
-      M_INTER: begin
-        if (ipred_valid && ipred_head.kind == K_ABORT) begin
-          state_nxt = M_ABORT;
-        end else if (ipred_is_pu && !pu_open) begin
-          ipred_pop = 1'b1;
-        end else if (ipred_is_sample && pu_open) begin
-          ipred_pop = 1'b1;
-          if (inter_cu_last) begin
-            state_nxt = M_CU;
-          end
-        end else if (ipred_valid && !ipred_is_pu && !ipred_is_sample) begin
-          state_nxt = M_CU;
-        end
-      end
-
-      M_COPY: begin
-        if (copy_done && out_cmd_ready) begin
-          out_cmd_push         = 1'b1;
-          out_cmd_data.buffer  = cur_buf_r;
-          out_cmd_data.info    = ctu_r;
-          out_cmd_data.log2_ctb = log2_ctb_r;
-          out_cmd_data.rows    = rows_in_pic;
-          out_cmd_data.columns = columns_in_pic;
-          state_nxt            = M_IDLE;
-        end
-      end
-
-      M_PIC_END: begin
-        if (resid_valid && resid_head.kind != K_PIC_END) begin
-          resid_pop = 1'b1;
-        end
-        if (ipred_valid && ipred_head.kind != K_PIC_END) begin
-          ipred_pop = 1'b1;
-        end
-        if (resid_valid && resid_head.kind == K_PIC_END && ipred_valid && ipred_head.kind == K_PIC_END && out_cmd_ready) begin
-          resid_pop            = 1'b1;
-          ipred_pop            = 1'b1;
-          out_cmd_push         = 1'b1;
-          out_cmd_data.pic_end = 1'b1;
-          state_nxt            = M_IDLE;
-        end
-      end
-
-      default: begin
-        // drop the rest of the CTU from every stream up to its abort record
-        if (!abort_pred_r && pred_valid) begin
-          pred_pop = 1'b1;
-        end
-        if (!abort_resid_r && resid_valid) begin
-          resid_pop = 1'b1;
-        end
-        if (!abort_ipred_r && ipred_valid) begin
-          ipred_pop = 1'b1;
-        end
-        if (abort_pred_r && abort_resid_r && abort_ipred_r && tu_idle && ref_busy == '0) begin
-          state_nxt = M_IDLE;
-        end
-      end
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r <= M_IDLE;
-    end else begin
-      state_r <= state_nxt;
-    end
-  end
-
-  // abort bookkeeping
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      abort_pred_r  <= 1'b0;
-      abort_resid_r <= 1'b0;
-      abort_ipred_r <= 1'b0;
-    end else if (state_r != M_ABORT) begin
-      abort_pred_r  <= 1'b0;
-      abort_resid_r <= 1'b0;
-      abort_ipred_r <= 1'b0;
-    end else begin
-      if (pred_pop && pred_head.kind == K_ABORT) begin
-        abort_pred_r <= 1'b1;
-      end
-      if (resid_pop && resid_head.kind == K_ABORT) begin
-        abort_resid_r <= 1'b1;
-      end
-      if (ipred_pop && ipred_head.kind == K_ABORT) begin
-        abort_ipred_r <= 1'b1;
-      end
-    end
-  end
-
-  // CTU start, CU and TU context, maps
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cur_buf_r <= 1'b0;
-    end else if (out_cmd_push && !out_cmd_data.pic_end) begin
-      cur_buf_r <= !cur_buf_r;
-    end
-  end
+  // CTU sequencer
+  nv_intra_seq u_seq (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_pred_valid(pred_valid),
+    .i_pred_kind(pred_head.kind),
+    .i_resid_valid(resid_valid),
+    .i_resid_kind(resid_head.kind),
+    .i_ipred_valid(ipred_valid),
+    .i_ipred_kind(ipred_head.kind),
+    .i_pred_is_cu(pred_is_cu),
+    .i_pred_is_tu(pred_is_tu),
+    .i_resid_is_row(resid_is_row),
+    .i_ipred_is_pu(ipred_is_pu),
+    .i_ipred_is_sample(ipred_is_sample),
+    .i_head_ctu(head_ctu),
+    .i_head_cu_x(head_cu_x),
+    .i_head_cu_y(head_cu_y),
+    .i_head_cu_log2(head_cu_log2),
+    .i_head_cu_mode(head_cu_mode),
+    .i_pic_index(pic_index),
+    .i_pic_word(pic_word),
+    .o_pred_pop(pred_pop),
+    .o_resid_pop(resid_pop),
+    .o_ipred_pop(ipred_pop),
+    .i_tu_resid_pop(tu_resid_pop),
+    .i_tu_idle(tu_idle),
+    .i_recon_wants_resid(recon_wants_resid),
+    .i_dispatch_room(dispatch_room),
+    .i_dispatch_empty(dispatch_empty),
+    .i_dispatch_busy(dispatch_busy),
+    .i_buf_busy(buf_busy),
+    .i_corner_done(corner_done),
+    .i_copy_done(copy_done),
+    .i_out_cmd_ready(out_cmd_ready),
+    .i_pu_open(pu_open),
+    .i_inter_cu_last(inter_cu_last),
+    .o_ctu_start(ctu_start),
+    .o_cu_active(cu_active),
+    .o_inter_active(inter_active),
+    .o_inter_done(inter_done),
+    .o_abort(abort),
+    .o_dispatch_take(dispatch_take),
+    .o_cu_take(cu_take),
+    .o_corner_start(corner_start),
+    .o_copy_start(copy_start),
+    .o_out_cmd_push(out_cmd_push),
+    .o_out_cmd(out_cmd_data),
+    .o_width(width),
+    .o_height(height),
+    .o_depth_luma(depth_luma),
+    .o_depth_chroma(depth_chroma),
+    .o_strong(strong_smoothing),
+    .o_constrained(constrained),
+    .o_ctb_x(ctb_x),
+    .o_ctb_y(ctb_y),
+    .o_avail_left(avail_left),
+    .o_avail_up(avail_up),
+    .o_avail_up_left(avail_up_left),
+    .o_avail_up_right(avail_up_right),
+    .o_cur_buf(cur_buf),
+    .o_ctb_size(ctb_size),
+    .o_origin_x(origin_x),
+    .o_origin_y(origin_y),
+    .o_rows_in_pic(rows_in_pic),
+    .o_columns_in_pic(columns_in_pic),
+    .o_cu_x(cu_x),
+    .o_cu_y(cu_y),
+    .o_cu_log2(cu_log2),
+    .o_cu_mode(cu_mode)
+  );
 
   nv_intra_map u_map (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_clear(state_r == M_IDLE && pred_valid && pred_head.kind == K_CTU),
+    .i_clear(ctu_start),
     .i_cu_take(cu_take),
     .i_cu_mode(head_cu_mode),
     .i_cu_x(head_cu_x),
     .i_cu_y(head_cu_y),
     .i_cu_log2(head_cu_log2),
-    .i_inter_done(state_r == M_INTER && state_nxt == M_CU),
-    .i_inter_x(cu_x_r),
-    .i_inter_y(cu_y_r),
-    .i_inter_log2(cu_log2_r),
+    .i_inter_done(inter_done),
+    .i_inter_x(cu_x),
+    .i_inter_y(cu_y),
+    .i_inter_log2(cu_log2),
     .i_block_done(recon_last && last_kind == KIND_INTRA && last_plane == COMP_Y),
     .i_block_x(last_px),
     .i_block_y(last_py),
@@ -678,85 +494,13 @@ module nv_intra
     .o_intra(intra)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (state_r == M_IDLE && pred_valid && pred_head.kind == K_CTU) begin
-      ctu_r <= head_ctu;
-    end
-    if (cu_take) begin
-      cu_x_r    <= head_cu_x;
-      cu_y_r    <= head_cu_y;
-      cu_log2_r <= head_cu_log2;
-      cu_mode_r <= head_cu_mode;
-    end
-    if (promote) begin
-      tu_kind_r  <= next_kind_r;
-      tu_plane_r <= next_plane_r;
-      tu_px_r    <= next_px_r;
-      tu_py_r    <= next_py_r;
-      tu_log2_r  <= next_log2_r;
-      tu_mode_r  <= next_mode_r;
-      tu_depth_r <= next_plane_r == COMP_Y ? depth_luma_r : depth_chroma_r;
-      cur_ref_r  <= next_ref_r;
-    end
-    if (next_take) begin
-      next_plane_r <= head_plane;
-      next_px_r    <= head_plane == COMP_Y ? head_tu.x : head_tu.x >> 1;
-      next_py_r    <= head_plane == COMP_Y ? head_tu.y : head_tu.y >> 1;
-      next_log2_r  <= head_tu.log2_size;
-      next_mode_r  <= head_tu.intra_mode;
-      next_cbf_r   <= head_tu.cbf;
-      case (cu_mode_r)
-        PRED_INTRA: next_kind_r <= KIND_INTRA;
-        PRED_PCM:   next_kind_r <= KIND_PCM;
-        default:    next_kind_r <= KIND_INTER;
-      endcase
-    end
-  end
-
-  // dispatch slot and builder bookkeeping
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      next_valid_r   <= 1'b0;
-      next_started_r <= 1'b0;
-      next_ref_r     <= 1'b0;
-      ref_ready_r    <= '0;
-    end else if (state_r == M_ABORT) begin
-      next_valid_r   <= 1'b0;
-      next_started_r <= 1'b0;
-      ref_ready_r    <= '0;
-    end else begin
-      if (promote) begin
-        next_valid_r <= 1'b0;
-        if (next_kind_r == KIND_INTRA) begin
-          ref_ready_r[next_ref_r] <= 1'b0;
-        end
-      end
-      if (next_take) begin
-        next_valid_r   <= 1'b1;
-        next_started_r <= 1'b0;
-        if (cu_mode_r == PRED_INTRA) begin
-          next_ref_r <= !next_ref_r;
-        end
-      end
-      if (ref_start != '0) begin
-        next_started_r <= 1'b1;
-      end
-      // a builder that finishes as its block is promoted is not left ready
-      for (int k = 0; k < 2; k++) begin
-        if (ref_done[k] && !(promote && next_kind_r == KIND_INTRA && next_ref_r == 1'(k))) begin
-          ref_ready_r[k] <= 1'b1;
-        end
-      end
-    end
-  end
-
   // inter prediction samples into the buffer
   nv_intra_inter #(
     .SW(SW)
   ) u_inter (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_active(state_r == M_INTER),
+    .i_active(inter_active),
     .i_pu_valid(ipred_is_pu),
     .i_sample_valid(ipred_is_sample),
     .i_abort(ipred_head.kind == K_ABORT),
@@ -779,7 +523,7 @@ module nv_intra
   ) u_ctb (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_cur_buf(cur_buf_r),
+    .i_cur_buf(cur_buf),
     .o_busy(buf_busy),
     .i_nbr_rd_en(nbr_rd_en),
     .i_nbr_rd_plane(nbr_rd_plane),
@@ -787,10 +531,10 @@ module nv_intra
     .i_nbr_rd_y(nbr_rd_y),
     .i_nbr_rd_column(nbr_rd_column),
     .i_inter_rd_en(inter_rd_en),
-    .i_inter_rd_plane(tu_plane_r),
+    .i_inter_rd_plane(inter_rd_plane),
     .i_inter_rd_x(inter_rd_x),
     .i_inter_rd_y(inter_rd_y),
-    .i_inter_rd_len(tu_len),
+    .i_inter_rd_len(inter_rd_len),
     .i_recon_wr_en(recon_wr_en),
     .i_recon_wr_plane(recon_wr_plane),
     .i_recon_wr_x(recon_wr_x),
@@ -845,7 +589,7 @@ module nv_intra
 
 `ifndef SYNTHESIS
   property p_bit_depth_in_build;
-    @(posedge i_clk) disable iff (!i_rst_n) promote |-> (int'(depth_luma_r) <= MAX_BIT_DEPTH && int'(depth_chroma_r) <= MAX_BIT_DEPTH);
+    @(posedge i_clk) disable iff (!i_rst_n) promote |-> (int'(depth_luma) <= MAX_BIT_DEPTH && int'(depth_chroma) <= MAX_BIT_DEPTH);
   endproperty
   assert property (p_bit_depth_in_build);
 
