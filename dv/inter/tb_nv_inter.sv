@@ -287,6 +287,9 @@ module tb_nv_inter;
   int       reads;
   int       backpressure;
   int       wm_step;
+  longint   wm_switch;
+  int       wm_next_job;
+  int       flight_job;
 
   always_ff @(posedge i_clk) begin
     req_ready   <= i_rst_n && ($urandom_range(99) >= backpressure);
@@ -329,11 +332,14 @@ module tb_nv_inter;
       if (!tile_known(longint'(req.addr), k, plane, row)) begin
         $error("read at %h outside every reference plane", req.addr);
         errors++;
-      end else if (wm.active && k == 0 && jobs.size() != 0 && test == "watermark") begin
+      end else if (wm.active && k == 0 && jobs.size() != 0 && (test == "watermark" || wm_switch != 0)) begin
         // every row of the tile, in luma rows, must be below the watermark when the read is issued
         int last_luma;
         last_luma = plane == 0 ? row + 7 : 2 * (row + 7) + 1;
-        if (last_luma >= int'(wm.sample_rows)) begin
+        if (int'(wm.job) != flight_job && wm.job != req.job) begin
+          $error("tile at %h of the picture in flight read while the watermark names job %0d", req.addr, wm.job);
+          errors++;
+        end else if (int'(wm.job) == flight_job && last_luma >= int'(wm.sample_rows)) begin
           $error("tile at %h has luma row %0d, at or above the watermark %0d", req.addr, last_luma, wm.sample_rows);
           errors++;
         end
@@ -381,9 +387,15 @@ module tb_nv_inter;
     end
   end
 
-  // a climbing watermark on picture 0 while it is in flight
+  // a climbing watermark on picture 0 while it is in flight, after another job's watermark in the wm_ tests
   always @(posedge i_clk) begin
-    if (wm.active && wm_step != 0 && cycles % 64 == 0) begin
+    if (wm_switch != 0 && cycles == wm_switch) begin
+      wm.job <= job_t'(wm_next_job);
+      if (wm_next_job == flight_job) begin
+        wm.sample_rows <= '0;
+        wm_step        <= 4;
+      end
+    end else if (wm.active && wm_step != 0 && cycles % 64 == 0) begin
       if (int'(wm.sample_rows) + wm_step >= refs[0].height) begin
         wm.sample_rows <= '1;
       end else begin
@@ -555,7 +567,7 @@ module tb_nv_inter;
       pic.refs[s].ref_luma_base   = addr_t'(refs[k].luma_base);
       pic.refs[s].ref_chroma_base = addr_t'(refs[k].chroma_base);
       pic.refs[s].in_flight       = s == jobs[j].in_flight_slot;
-      pic.refs[s].job             = s == jobs[j].in_flight_slot ? wm.job : '0;
+      pic.refs[s].job             = s == jobs[j].in_flight_slot ? job_t'(flight_job) : '0;
     end
     slice = '0;
     slice.slice_type               = SLICE_B;
@@ -842,6 +854,24 @@ module tb_nv_inter;
           end
         end
       end
+      "wm_third", "wm_own": begin
+        // the watermark names a third job, fully written, for the first 3000 cycles, then the reference or
+        // the reading picture
+        make_picture(0, 192, 128, 8, 53, 0);
+        make_picture(1, 192, 128, 8, 54, 1);
+        wm.active      = 1'b1;
+        wm.job         = 4'd5;
+        wm.sample_rows = '1;
+        wm_switch      = 3000;
+        j = new_job(192, 128, 8, '{0, 1});
+        jobs[j].in_flight_slot = 0;
+        wm_next_job    = test == "wm_own" ? jobs[j].job : flight_job;
+        for (int y = 0; y < 128; y += 32) begin
+          for (int x = 0; x < 192; x += 32) begin
+            add_pu(j, x, y, 32, 32, 1, (x / 32) % 2, 0, 1, 4 * ((x / 32) % 3) - 3, 4 * ((y / 32) % 3) - 2 + 40, 1, 1);
+          end
+        end
+      end
       "release_reuse": begin
         make_picture(0, 128, 64, 8, 5, 1);
         make_picture(1, 128, 64, 8, 6, 0);
@@ -937,6 +967,9 @@ module tb_nv_inter;
     reads        = 0;
     backpressure = 20;
     wm_step      = 0;
+    wm_switch    = 0;
+    wm_next_job  = 0;
+    flight_job   = 9;
     expect_bus   = 0;
     expect_min_reads = 0;
     figure_ctbs  = 0;

@@ -61,8 +61,10 @@ module nv_inter_fill
   nv_axi_pkg::mem_rd_req_t      req_r;
   fill_t                        req_fill;
 
-  assign wm_block = miss_head.in_flight && i_wm.active && i_wm.job == miss_head.ref_job
-                    && (Y_W + 2)'(i_wm.sample_rows) < miss_head.rows_needed;
+  // a watermark of a third job may name a picture written ahead of the reference, so the read waits for it
+  assign wm_block = miss_head.in_flight && i_wm.active
+                    && (i_wm.job == miss_head.ref_job ? (Y_W + 2)'(i_wm.sample_rows) < miss_head.rows_needed
+                                                      : i_wm.job != miss_head.job);
 
   // reads go to the ID after the last one used that has a credit left
   always_comb begin
