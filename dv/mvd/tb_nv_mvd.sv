@@ -83,6 +83,8 @@ module tb_nv_mvd;
   logic      wm_test;
   logic      prefetch_error_test;
   logic      drop_test;
+  logic      third_test;
+  job_t      third_next;
   int        bus_errors;
 
   typedef struct {
@@ -111,8 +113,12 @@ module tb_nv_mvd;
       r.error = (wm_test && mf_reads == 3) || (prefetch_error_test && mf_reads == 5);
       mf_q.push_back(r);
       mf_reads++;
-      if ((wm_test || drop_test) && wm.mf_rows < 13'd64) begin
+      if ((wm_test || drop_test || (third_test && wm.job == 4'd5)) && wm.mf_rows < 13'd64) begin
         $error("collocated read with the watermark at %0d rows", wm.mf_rows);
+        errors++;
+      end
+      if (third_test && wm.job != 4'd5 && wm.job != mf_req.job) begin
+        $error("collocated read while the watermark names job %0d", wm.job);
         errors++;
       end
       if (!tmvp_test) begin
@@ -156,11 +162,21 @@ module tb_nv_mvd;
     end
   end
 
-  // the collocated picture may still be in flight under a climbing motion-field watermark
+  // the collocated picture may still be in flight under a climbing motion-field watermark, in the col_third
+  // tests after 1500 cycles of a watermark of job 7, which is written ahead of it
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !(wm_test || drop_test)) begin
+    if (!i_rst_n || !(wm_test || drop_test || third_test)) begin
       wm <= '0;
+    end else if (third_test && cycles < 1500) begin
+      wm.active  <= 1'b1;
+      wm.job     <= 4'd7;
+      wm.mf_rows <= '1;
+    end else if (third_test && cycles == 1500) begin
+      wm.job     <= third_next;
+      wm.mf_rows <= third_next == 4'd5 ? '0 : '1;
+    end else if (third_test && third_next != 4'd5) begin
+      wm.active <= 1'b1;
     end else begin
       wm.active <= 1'b1;
       wm.job    <= 4'd5;
@@ -908,6 +924,8 @@ module tb_nv_mvd;
     wm_test    = test_name == "col_wm_error";
     prefetch_error_test = test_name == "col_prefetch";
     drop_test           = test_name == "col_drop";
+    third_test          = test_name == "col_third" || test_name == "col_own";
+    third_next          = test_name == "col_own" ? 4'd3 : 4'd5;
     if (test_name == "b_slice" || test_name == "col_wm_error") begin
       run_b_slice();
     end else if (test_name == "ctb32") begin
@@ -934,6 +952,18 @@ module tb_nv_mvd;
       throughput_expect(2, 1'b0);
       throughput_expect(1, 1'b0);
       run_col_drop();
+    end else if (third_test) begin
+      tmvp_test = 1'b1;
+      for (int y = 0; y < 4; y++) begin
+        for (int x = 0; x < 4; x++) begin
+          col_field[y][x] = '0;
+        end
+      end
+      throughput_expect(2, 1'b0);
+      amvp_params(128, 64, 1'b1);
+      amvp_ctb(0, 1'b0, 1'b1);
+      amvp_ctb(1, 1'b0, 1'b0);
+      send(K_PIC_END, '0);
     end else if (test_name == "col_prefetch") begin
       tmvp_test = 1'b1;
       for (int y = 0; y < 4; y++) begin
@@ -986,6 +1016,7 @@ module tb_nv_mvd;
         (test_name == "ctb32" ? pus_seen == 5 && edges_seen == 12 && mf_seen == 10 && aborts == 3 :
          test_name == "col_wm_error" ? pus_seen == 5 && mf_reads == 4 && bus_errors == 1 :
          test_name == "col_drop" ? pus_seen == 60 && mf_reads == 12 && edges_seen == 12 && mf_seen == 48 :
+         third_test ? pus_seen == 40 && mf_reads != 0 && edges_seen == 8 && mf_seen == 32 && cycles > 1500 :
          test_name == "col_prefetch" ? pus_seen == 40 && mf_reads == 8 && bus_errors == 1 && edges_seen == 8
                                          && mf_seen == 32 :
          test_name == "b_slice" ? pus_seen == 5 && mf_reads != 0 && mf_seen == 16 && edges_seen == 4 :

@@ -117,7 +117,9 @@ module nv_mvd_col
   assign burst_addr  = row_addr_r + addr_t'({beat_r, 5'd0});
   assign page_beats  = burst_addr[11:5] > 7'd124 ? 3'(8'd128 - 8'(burst_addr[11:5])) : 3'd4;
   assign burst_beats = beats_left_r < page_beats ? beats_left_r : page_beats;
-  assign wm_block    = in_flight_r && i_wm.active && i_wm.job == pic_job_r && i_wm.mf_rows < rows_needed_r;
+  // a watermark of a third job may name a picture written ahead of the collocated one, so the fetch waits for it
+  assign wm_block    = in_flight_r && i_wm.active
+                       && (i_wm.job == pic_job_r ? i_wm.mf_rows < rows_needed_r : i_wm.job != job_r);
 
   // reads in flight, in order on the port
   logic  pend_push;
