@@ -196,10 +196,27 @@ job_done       nv_ctl, nv_hdr   the job completed; its DPB entry is no longer in
 wm             nv_sao, readers  watermarks of the picture being written
 ============== ================ ==========================================================================
 
-A job in flight is identified by its queue slot. A reference (``ref_pic_t``) with ``in_flight`` set and the
-job of ``wm.job`` is read only below ``wm.sample_rows`` (``wm.mf_rows`` for motion fields). Any other reference
-is complete and read at once. nv_hdr keeps a DPB entry in flight until job_done names its job, so a repeated
-host tag or a reused slot never makes a finished reference wait.
+A job in flight is identified by its queue slot. The wm record names one picture, the oldest in nv_sao. A read
+of a reference (``ref_pic_t``) with ``in_flight`` set is decided with the job of the picture it is for (the
+reading picture) and, while ``wm.active`` is set, waits in two cases:
+
+* ``wm.job`` is the reference's job and the rows read are not all below ``wm.sample_rows`` (``wm.mf_rows`` for
+  motion fields);
+* ``wm.job`` is neither the reference's job nor the reading picture's job, because the reference may still be
+  queued behind the picture named.
+
+The read goes ahead when ``wm.active`` is clear or ``wm.job`` is the reading picture's job, and a reference
+without ``in_flight`` is complete and read at once. This cannot deadlock. The picture in nv_sao is never behind
+the reading picture in decoding order, so a picture named other than the reference finishes in nv_sao without
+anything from the reader, and ``wm`` moves on until it names the reference, whose rows only rise, or the reading
+picture, when every earlier picture has been written. A reader must therefore never let a read of a later
+picture hold back one of an earlier picture. The cost is a needless wait when the reference is complete and a
+picture between it and the reading picture is still in nv_sao. A clear ``wm.active`` is taken to mean that
+every earlier picture has been written, which holds only if a picture's parameters reach nv_sao before a block
+of a later picture reaches a reader. That order through nv_intra and nv_dbf has not been checked.
+
+nv_hdr keeps a DPB entry in flight until job_done names its job, so a repeated host tag or a reused slot never
+makes a finished reference wait for its rows.
 
 Requesters reach memory through nv_axi's ports. A read (``mem_rd_req_t``: job, sub-ID, 32-byte aligned address,
 beats - 1) is requested only with space reserved for all its beats, because read data has no ready. Beats come

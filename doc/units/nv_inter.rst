@@ -79,10 +79,19 @@ issued, so read data has no ready. Each ID keeps the lines of its reads in order
 one ID in order, and each beat is written as it arrives into row ``beat`` of its line. The line becomes ready
 after its last beat.
 
-A reference that is still being written (``ref_pic_t.in_flight`` with its job equal to ``i_wm.job`` while
-``i_wm.active``) is read only when every row of the tile is below ``i_wm.sample_rows``. A luma tile of tile row
-``ty`` needs ``sample_rows >= 8 ty + 8``, and a CbCr tile needs ``sample_rows >= 16 ty + 16`` because chroma row
-``r`` covers luma rows 2r and 2r + 1. The miss at the head of the queue waits until this holds.
+A miss of a reference with ``ref_pic_t.in_flight`` set is checked against the watermark, and each miss carries
+the job of the block that made it for this. While ``i_wm.active`` is set, the miss at the head of the queue waits
+in two cases:
+
+* ``i_wm.job`` is the reference's job and a row of the tile is not yet below ``i_wm.sample_rows``. A luma tile of
+  tile row ``ty`` needs ``sample_rows >= 8 ty + 8``, and a CbCr tile needs ``sample_rows >= 16 ty + 16`` because
+  chroma row ``r`` covers luma rows 2r and 2r + 1.
+* ``i_wm.job`` is neither the reference's job nor the block's own job. nv_sao names only the oldest picture it
+  holds, and the reference may still be queued behind it.
+
+The miss is read at once when the watermark is inactive or names the block's own picture, and when the reference
+is not in flight. It waits needlessly when the reference is complete but a picture decoded between it and the
+block's picture is still in nv_sao.
 
 A read answered with SLVERR or DECERR writes its errored beats as zeros, makes the line ready so the waiting
 blocks go on, and clears the tag's valid bit, so the next lookup of the tile misses and reads it again. The
@@ -122,8 +131,12 @@ The unit cannot deadlock:
   (``p_oldest_finds_line``);
 * a young block that waits for the caps or for a way waits for older blocks to release lines, and they need
   nothing from it: their reads are queued ahead of its own and their fills complete;
-* the miss queue drains as long as IDs have credits, which fills return, and the watermark of a reference being
-  written only rises, since its writer is downstream and fed by blocks already filtered;
+* the miss queue drains as long as IDs have credits, which fills return, and the watermark moves on. The picture
+  that nv_sao writes is never behind the block's picture in decoding order. If it is another picture than the
+  reference, nv_sao finishes it with blocks already filtered, and the watermark goes on to the next picture,
+  until it names the reference (whose rows only rise) or the block's own picture, when every earlier picture,
+  the reference included, has been written. Misses are queued in lookup order, so a miss of picture C+1 at the
+  head of the queue has every miss of picture C issued ahead of it and never holds back a fill that C needs;
 * a filter path waits for the lines of the block at its head, which are locked and being filled, and for the
   read-out to free rows of the PU buffers, which needs only nv_intra to take the ipred stream.
 
@@ -295,3 +308,9 @@ the total cap, and the luma filter waited for fills in 42 % of its busy cycles. 
 With little reuse a bi-predicted 16x16 block takes up to 8 lines of one luma set, so the 16 ways of a set hold the
 oldest block and about one block ahead of it, which is too little look-ahead to cover 50 to 400 cycles of read
 latency. The architecture's read budget expects this of random motion.
+
+The watermark tests read a reference in flight. In watermark the reference's own watermark climbs from zero,
+and no tile may be read before its rows are below it. wm_third and wm_own keep the watermark on a third job,
+fully written, for 3,000 cycles and then hand it to the reference (climbing from zero) or to the reading
+picture. A read of the reference while the third job is named fails the test, and a copy of the design that
+treats such a reference as complete fails both.

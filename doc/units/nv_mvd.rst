@@ -78,9 +78,16 @@ entries of the next CTB in raster order (the next column, or the first column of
 into the other bank of the prefetch buffer, with the current slice's collocated picture. When the next K_CTU
 names that CTB, its PUs start at once. Any other K_CTU (a tile boundary, or a K_PIC or K_SLICE in between)
 finds no match. The guessed fetch is then dropped if it is still waiting for the watermark, or else allowed to
-finish, and the CTB's own entries are fetched before its PUs start. A picture still in flight
-(``ref_pic_t.in_flight`` and its job equal to the watermark's) is read only once ``wm.mf_rows`` covers the
-fetched CTB's row or the picture's bottom, for a guessed CTB as for any other.
+finish, and the CTB's own entries are fetched before its PUs start.
+
+A fetch of a collocated picture with ``ref_pic_t.in_flight`` set, a guessed one as any other, is checked against
+the watermark with the job of the CTB's own picture, which the fetch keeps from its start. While ``wm.active`` is
+set, the fetch waits if ``wm.job`` is the collocated picture's job and ``wm.mf_rows`` does not yet cover the
+fetched CTB's rows or the picture's bottom, and also if ``wm.job`` is neither the collocated picture's job nor
+the CTB's own. nv_sao names only the oldest picture it holds, so the collocated picture may still be queued
+behind a third one. The fetch goes ahead when the watermark is inactive or names the CTB's own picture. The
+guess never crosses a picture: the last CTB of a picture guesses nothing, and a guess still waiting when the
+next picture's first K_CTU arrives is dropped, as above.
 
 End-of-CTB pass
 ~~~~~~~~~~~~~~~
@@ -160,8 +167,10 @@ depth only smooths the hand-over. The outputs are register slices. The mv stream
 motion_edge and mf streams, and the pass waits only on those two outputs, never on the mv stream, so a stalled
 nv_inter cannot hold back the CTB that nv_dbf and nv_sao need. K_PIC_END and the framing of an aborted CTB wait
 until the pass is idle and all three outputs can take them. The prefetch waits only for memory and the
-watermark. The watermark belongs to a picture that is ahead of this one in every stream, so its rows complete
-without anything from nv_mvd.
+watermark. The picture that nv_sao writes is never behind the CTB's own picture in decoding order. If it is not
+the collocated picture, nv_sao finishes it without anything from nv_mvd, and the watermark goes on to the next
+picture until it names the collocated picture, whose rows only rise, or the CTB's own picture, when every earlier
+picture has been written.
 
 Errors
 ~~~~~~
@@ -254,6 +263,11 @@ col_prefetch  two CTBs of 20 PUs, with a bus error on the second CTB's collocate
 col_drop      two CTBs of a 128x128 picture whose collocated picture is in flight with a watermark that stops
               at 64 rows, so the prefetch guessed for CTB (0, 1) waits, then a new picture: the guess is dropped,
               and no read is made above the watermark
+col_third     two CTBs of a 128x64 picture whose collocated picture is in flight while the watermark names a
+              third job, fully written, for 1,500 cycles, then the collocated picture from zero rows: no read
+              while the third job is named, none above the watermark after it
+col_own       as col_third, with the watermark handed to the CTB's own picture after 1,500 cycles, when the
+              reads go ahead
 ============= ===================================================================================================
 
 The assertion p_pu_cycles checks the 16-cycle derivation of every PU in these runs. Not tested yet: concealed

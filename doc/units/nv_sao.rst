@@ -102,6 +102,10 @@ two writers' values: Y0 + S - 6 (the rows that both the luma and the chroma area
 motion-field watermark is Y0 + S, or the picture height in the last row. pic_done waits for the output, the
 copy and the motion field.
 
+While the next picture's CTBs arrive and the previous picture drains, the watermark record names the oldest
+picture in the unit, and the next one after its pic_done. A reader of a reference in flight whose job the
+record does not name waits (Northing-VDEC microarchitecture, Control and memory ports).
+
 Throughput and depths
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -139,9 +143,3 @@ written. On a picture of more than one CTB row, the sample watermark must reach 
 watermark S rows before pic_done (a copy of the design that marks only the last CTB row fails this). A test
 fails when its dumps are missing. Not tested in the unit: several pictures in one run, which only the
 top-level decode tests cover.
-
-The watermark record names one picture, the oldest one in the unit. While two pictures are in the unit, a
-reference read of the younger one finds a watermark of another job and is treated as complete by nv_inter and
-nv_mvd. This was found by reading the readers' checks and has not been seen in a test. It needs either a
-watermark for each picture in the unit or readers that wait for a reference in flight whose job the watermark
-does not name.
