@@ -253,7 +253,7 @@ Where the record layouts leave a choice, nv_ctu decides as follows.
 
 A concealed CTU is one CTB-sized inter coding unit: K_CTU with ``concealed`` set, ``slice_addr_rs`` all ones and
 no neighbour available; a cu_pu_t with pred_mode PRED_INTER, 2Nx2N, inter_dir 1, merge off and zero motion
-difference; a PRED_CU with no PRED_TU; LF_SAO zero and an LF_CU of the CTB size with the slice QP; no TU header.
+difference; a PRED_CU whose four luma modes are DC, as for every inter coding unit, with no PRED_TU; LF_SAO zero and an LF_CU of the CTB size with the slice QP; no TU header.
 The CU covers the whole CTB even at the picture edge, and consumers clip it.
 
 Flow control and deadlock

@@ -438,6 +438,10 @@
     p.log2_size = 3'd6;
     p.pred_mode = PRED_INTER;
     p.part_mode = PART_2NX2N;
+    p.luma_mode_0 = 6'd1;
+    p.luma_mode_1 = 6'd1;
+    p.luma_mode_2 = 6'd1;
+    p.luma_mode_3 = 6'd1;
     e_push(exp_pred, K_DATA, PRED_CU, PAY_W'(p), "concealed PRED_CU");
     e_push(exp_lf, K_DATA, LF_SAO, '0, "concealed LF_SAO");
     l = '0;
@@ -487,6 +491,10 @@
     p.log2_size = 3'd6;
     p.pred_mode = PRED_INTER;
     p.part_mode = PART_2NX2N;
+    p.luma_mode_0 = 6'd1;
+    p.luma_mode_1 = 6'd1;
+    p.luma_mode_2 = 6'd1;
+    p.luma_mode_3 = 6'd1;
     e_push(exp_pred, K_DATA, PRED_CU, PAY_W'(p), "concealed PRED_CU");
     e_push(exp_lf, K_DATA, LF_SAO, '0, "concealed LF_SAO");
     l = '0;

@@ -162,6 +162,10 @@ module nv_ctu_intake
     conceal_pred.log2_size = i_log2_ctb;
     conceal_pred.pred_mode = PRED_INTER;
     conceal_pred.part_mode = PART_2NX2N;
+    conceal_pred.luma_mode_0 = MODE_DC;
+    conceal_pred.luma_mode_1 = MODE_DC;
+    conceal_pred.luma_mode_2 = MODE_DC;
+    conceal_pred.luma_mode_3 = MODE_DC;
     conceal_lf = '0;
     conceal_lf.log2_size = i_log2_ctb;
     conceal_lf.qp_y = i_slice_qp;
