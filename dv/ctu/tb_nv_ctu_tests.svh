@@ -151,9 +151,8 @@
     b_reg(CTX_MVD_GT1, 0, "abs_mvd_greater1_flag y");
     // abs_mvd_minus2 = 3 as EG1: prefix 10, suffix 01
     b_unary(4, 2, 2, "abs_mvd_minus2 prefix");
-    b_byp(2, 1, "abs_mvd_minus2 suffix");
-    b_byp(1, 1, "mvd_sign_flag x");
-    b_byp(1, 0, "mvd_sign_flag y");
+    // the suffix and both signs are one bypass run
+    b_byp(4, 'b0110, "abs_mvd_minus2 suffix, mvd_sign_flag x and y");
     b_reg(CTX_MVP_FLAG, 1, "mvp_l1_flag");
     c = inter_pu(32, 0, 5, PART_2NXNU, 1, 32, 8, 32, 24, 1);
     c.inter_dir = 2'd2;
@@ -746,11 +745,9 @@
     b_unary(4, 4, 15, "sao_offset_abs 7, first four");
     b_unary(3, 3, 7, "sao_offset_abs 7, last three");
     b_unary(4, 2, 2, "sao_offset_abs 1");
-    b_byp(1, 1, "sao_offset_sign 0");
-    b_byp(1, 0, "sao_offset_sign 2");
-    b_byp(1, 1, "sao_offset_sign 3");
-    b_byp(4, 6, "sao_band_position high");
-    b_byp(1, 1, "sao_band_position low");
+    // signs 1 0 1 and band 13 are one run of 8 bypass bins
+    b_byp(4, 'b1010, "sao_offset_sign 0, 2, 3, sao_band_position bit 4");
+    b_byp(4, 'b1101, "sao_band_position bits 3 to 0");
     b_reg(CTX_SAO_TYPE, 1, "sao_type_idx_chroma bin 0");
     b_byp(1, 1, "sao_type_idx_chroma bin 1");
     b_unary(4, 3, 6, "sao_offset_abs cb 2");
@@ -861,11 +858,9 @@
     foreach (luma_abs[i]) begin
       sao_abs(luma_abs[i], depth_luma, $sformatf("sao_offset_abs luma %0d", i));
     end
-    b_byp(1, 0, "sao_offset_sign luma 0");
-    b_byp(1, 1, "sao_offset_sign luma 2");
-    b_byp(1, 1, "sao_offset_sign luma 3");
-    b_byp(4, 11, "sao_band_position high");
-    b_byp(1, 0, "sao_band_position low");
+    // signs 0 1 1 and band 22 are one run of 8 bypass bins
+    b_byp(4, 'b0111, "sao_offset_sign luma 0, 2, 3, sao_band_position bit 4");
+    b_byp(4, 'b0110, "sao_band_position bits 3 to 0");
 
     // chroma edge offsets of class 1
     b_reg(CTX_SAO_TYPE, 1, "sao_type_idx_chroma bin 0");

@@ -44,9 +44,8 @@ package nv_ctu_pkg;
     T_SAO_TYPE,
     T_SAO_TYPE_BYP,
     T_SAO_ABS,
-    T_SAO_SIGN,
-    T_SAO_BAND,
-    T_SAO_BAND_LSB,
+    T_SAO_RUN_FIRST,
+    T_SAO_RUN,
     T_SAO_EO,
     T_SAO_EMIT,
     T_CQT_NODE,
@@ -180,6 +179,8 @@ package nv_ctu_pkg;
     sao_param_t               sao;
     logic [1:0]               sao_comp;
     logic [1:0]               sao_k;
+    // bins left of a bypass run
+    logic [4:0]               run_left;
     // coding quad tree
     logic [5:0]               x;
     logic [5:0]               y;
@@ -238,6 +239,7 @@ package nv_ctu_pkg;
     logic [4:0]               eg_k;
     logic [17:0]              eg_val;
     logic [2:0]               eg_base;
+    logic [1:0]               eg_signs;
     tree_phase_e              eg_ret;
     logic [17:0]              acc;
     logic [2:0]               cnt;
@@ -414,8 +416,8 @@ package nv_ctu_pkg;
 
   function automatic syntax_elem_e elem_of(input tree_phase_e phase);
     case (phase)
-      T_SAO_MERGE_LEFT, T_SAO_MERGE_UP, T_SAO_TYPE, T_SAO_TYPE_BYP, T_SAO_ABS, T_SAO_SIGN,
-      T_SAO_BAND, T_SAO_BAND_LSB, T_SAO_EO: return SE_SAO;
+      T_SAO_MERGE_LEFT, T_SAO_MERGE_UP, T_SAO_TYPE, T_SAO_TYPE_BYP, T_SAO_ABS, T_SAO_RUN_FIRST,
+      T_SAO_RUN, T_SAO_EO: return SE_SAO;
       T_SPLIT_CU: return SE_SPLIT_CU;
       T_CU_TQB: return SE_TRANSQUANT;
       T_CU_SKIP: return SE_SKIP;

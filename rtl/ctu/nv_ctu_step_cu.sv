@@ -41,6 +41,8 @@ module nv_ctu_step_cu
   logic [5:0]  acc_ones;
   logic        sao_band;
   sao_comp_t   sao_c;
+  logic [8:0]  run_bits;
+  logic [3:0]  run_at;
   logic [5:0]  xpb;
   logic [5:0]  ypb;
   logic [6:0]  pb_size;
@@ -66,6 +68,8 @@ module nv_ctu_step_cu
     s = i_state;
     n = s;
     b = i_rsp_value[0];
+    run_bits = '0;
+    run_at = '0;
     o_cu_push = 1'b0;
     o_pred_push = 1'b0;
     o_lf_push = 1'b0;
@@ -230,23 +234,10 @@ module nv_ctu_step_cu
           n.sao_k = s.sao_k + 2'd1;
           if (s.sao_k == 2'd3) begin
             if (sao_band) begin
-              n.phase = T_SAO_BAND;
-              if (sao_c.offset_3 != '0) begin
-                n.phase = T_SAO_SIGN;
-                n.sao_k = 2'd3;
-              end
-              if (sao_c.offset_2 != '0) begin
-                n.phase = T_SAO_SIGN;
-                n.sao_k = 2'd2;
-              end
-              if (sao_c.offset_1 != '0) begin
-                n.phase = T_SAO_SIGN;
-                n.sao_k = 2'd1;
-              end
-              if (sao_c.offset_0 != '0) begin
-                n.phase = T_SAO_SIGN;
-                n.sao_k = 2'd0;
-              end
+              // the signs of the non-zero offsets and the band position form one bypass run of 5 to 9 bins
+              n.phase = T_SAO_RUN_FIRST;
+              n.run_left = 5'd1 + 5'(sao_c.offset_0 != '0) + 5'(sao_c.offset_1 != '0) +
+                           5'(sao_c.offset_2 != '0) + 5'(sao_c.offset_3 != '0);
             end else begin
               sao_c.offset_2 = -sao_c.offset_2;
               sao_c.offset_3 = -sao_c.offset_3;
@@ -262,37 +253,37 @@ module nv_ctu_step_cu
           n.acc = 18'(acc_ones);
         end
       end
-      T_SAO_SIGN: begin
-        if (b) begin
-          case (s.sao_k)
-            2'd0: sao_c.offset_0 = -sao_c.offset_0;
-            2'd1: sao_c.offset_1 = -sao_c.offset_1;
-            2'd2: sao_c.offset_2 = -sao_c.offset_2;
-            default: sao_c.offset_3 = -sao_c.offset_3;
-          endcase
-        end
-        n.phase = T_SAO_BAND;
-        if (s.sao_k < 2'd3 && sao_c.offset_3 != '0) begin
-          n.phase = T_SAO_SIGN;
-          n.sao_k = 2'd3;
-        end
-        if (s.sao_k < 2'd2 && sao_c.offset_2 != '0) begin
-          n.phase = T_SAO_SIGN;
-          n.sao_k = 2'd2;
-        end
-        if (s.sao_k < 2'd1 && sao_c.offset_1 != '0) begin
-          n.phase = T_SAO_SIGN;
-          n.sao_k = 2'd1;
-        end
-      end
-      T_SAO_BAND: begin
+      T_SAO_RUN_FIRST: begin
         n.acc = 18'(i_rsp_value[3:0]);
-        n.phase = T_SAO_BAND_LSB;
+        n.phase = T_SAO_RUN;
       end
-      T_SAO_BAND_LSB: begin
-        sao_c.band_position = {s.acc[3:0], b};
-        n.phase = T_SAO_COMP;
-        n.sao_comp = s.sao_comp + 2'd1;
+      T_SAO_RUN: begin
+        run_bits = (s.acc[8:0] << s.req.count[2:0]) | 9'(i_rsp_value[3:0] & 4'((5'd1 << s.req.count[2:0]) - 5'd1));
+        n.acc = 18'(run_bits);
+        n.run_left = s.run_left - s.req.count;
+        if (s.run_left == s.req.count) begin
+          // signs first, in offset order, then the band position
+          run_at = 4'd4 + 4'(sao_c.offset_0 != '0) + 4'(sao_c.offset_1 != '0) + 4'(sao_c.offset_2 != '0) +
+                   4'(sao_c.offset_3 != '0);
+          if (sao_c.offset_0 != '0) begin
+            sao_c.offset_0 = run_bits[run_at] ? -sao_c.offset_0 : sao_c.offset_0;
+            run_at = run_at - 4'd1;
+          end
+          if (sao_c.offset_1 != '0) begin
+            sao_c.offset_1 = run_bits[run_at] ? -sao_c.offset_1 : sao_c.offset_1;
+            run_at = run_at - 4'd1;
+          end
+          if (sao_c.offset_2 != '0) begin
+            sao_c.offset_2 = run_bits[run_at] ? -sao_c.offset_2 : sao_c.offset_2;
+            run_at = run_at - 4'd1;
+          end
+          if (sao_c.offset_3 != '0) begin
+            sao_c.offset_3 = run_bits[run_at] ? -sao_c.offset_3 : sao_c.offset_3;
+          end
+          sao_c.band_position = run_bits[4:0];
+          n.phase = T_SAO_COMP;
+          n.sao_comp = s.sao_comp + 2'd1;
+        end
       end
       T_SAO_EO: begin
         sao_c.eo_class = i_rsp_value[1:0];
@@ -729,7 +720,7 @@ module nv_ctu_step_cu
     endcase
 
     // write back the sao component in work
-    if (s.phase inside {T_SAO_TYPE_BYP, T_SAO_ABS, T_SAO_SIGN, T_SAO_BAND_LSB, T_SAO_EO}) begin
+    if (s.phase inside {T_SAO_TYPE_BYP, T_SAO_ABS, T_SAO_RUN, T_SAO_EO}) begin
       case (s.sao_comp)
         2'd0: n.sao.luma = sao_c;
         2'd1: n.sao.cb = sao_c;

@@ -11,10 +11,10 @@ module nv_ctu_step_req
   input  logic [7:0]         i_row_skip,
   input  logic [7:0]         i_col_skip,
   input  logic [1:0]         i_sao_comp,
+  input  logic [4:0]         i_run_left,
   input  logic [5:0]         i_acc,
   input  logic [2:0]         i_cnt,
   input  logic               i_list,
-  input  logic [4:0]         i_eg_k,
   input  logic [2:0]         i_tt_log2,
   input  logic [2:0]         i_tt_depth,
   input  logic               i_avail_left,
@@ -42,13 +42,17 @@ module nv_ctu_step_req
     case (i_phase)
       T_SAO_MERGE_LEFT, T_SAO_MERGE_UP: req.ctx = CTX_IDX_W'(CTX_SAO_MERGE);
       T_SAO_TYPE: req.ctx = CTX_IDX_W'(CTX_SAO_TYPE);
-      T_SAO_TYPE_BYP, T_SAO_SIGN, T_REM_LO, T_PART_AMP_BYP, T_MVD_SIGN, T_QPD_SIGN, T_SAO_BAND_LSB: req.op = BIN_BYPASS;
+      T_SAO_TYPE_BYP, T_REM_LO, T_PART_AMP_BYP, T_QPD_SIGN: req.op = BIN_BYPASS;
       T_SAO_ABS: begin
         req.op = BIN_BYPASS_UNARY;
         remaining = sao_cmax(i_sao_comp == 2'd0 ? i_bit_depth_luma : i_bit_depth_chroma) - i_acc;
         req.count = remaining > 6'd4 ? 5'd4 : 5'(remaining);
       end
-      T_SAO_BAND, T_REM_HI: begin
+      T_SAO_RUN, T_EG_SUFFIX: begin
+        req.op = BIN_BYPASS;
+        req.count = i_run_left > 5'd4 ? 5'd4 : i_run_left;
+      end
+      T_SAO_RUN_FIRST, T_REM_HI: begin
         req.op = BIN_BYPASS;
         req.count = 5'd4;
       end
@@ -104,9 +108,9 @@ module nv_ctu_step_req
         req.op = BIN_BYPASS_UNARY;
         req.count = 5'd4;
       end
-      T_EG_SUFFIX: begin
+      T_MVD_SIGN: begin
         req.op = BIN_BYPASS;
-        req.count = i_eg_k > 5'd4 ? 5'd4 : i_eg_k;
+        req.count = i_run_left;
       end
       T_MVP: req.ctx = CTX_IDX_W'(CTX_MVP_FLAG);
       T_RQT_ROOT: req.ctx = CTX_IDX_W'(CTX_RQT_ROOT_CBF);

@@ -55,6 +55,8 @@ module nv_ctu_step_tu
   logic [17:0] abs_value;
   logic [7:0]  qpd_limit;
   logic [2:0]  suffix_bits;
+  logic [1:0]  signs;
+  logic        sign_first;
   logic [6:0]  nx;
   logic [6:0]  ny;
   cu_pu_t      cu_data;
@@ -66,6 +68,22 @@ module nv_ctu_step_tu
   logic        split_now;
   logic        cb_now;
   logic        cr_now;
+
+  // mvd of the current list, x or y
+  function automatic tree_state_t put_mvd(input tree_state_t t, input logic y, input logic [MV_W-1:0] value);
+    if (t.list) begin
+      if (y) begin
+        t.mvd_l1.y = value;
+      end else begin
+        t.mvd_l1.x = value;
+      end
+    end else if (y) begin
+      t.mvd_l0.y = value;
+    end else begin
+      t.mvd_l0.x = value;
+    end
+    return t;
+  endfunction
 
   always_comb begin
     s = i_state;
@@ -118,6 +136,8 @@ module nv_ctu_step_tu
     cb_now = 1'b0;
     cr_now = 1'b0;
     suffix_bits = '0;
+    signs = '0;
+    sign_first = 1'b0;
     qp_sum = '0;
     nref = '0;
     cu_data = '0;
@@ -274,6 +294,8 @@ module nv_ctu_step_tu
         n.phase = T_MVD_COMP;
       end
       T_MVD_COMP: begin
+        // the sign of x is followed straight by the sign of y when y has no abs_mvd_minus2
+        signs = (s.mvd_comp == 2'd0 && s.mvd_gt0[1] && !s.mvd_gt1[1]) ? 2'd2 : 2'd1;
         if (s.mvd_comp == 2'd2) begin
           n.phase = T_MVP;
         end else if (!s.mvd_gt0[s.mvd_comp[0]]) begin
@@ -282,23 +304,26 @@ module nv_ctu_step_tu
           n.eg_k = 5'd1;
           n.eg_val = '0;
           n.eg_base = 3'd2;
+          n.eg_signs = signs;
           n.eg_ret = T_MVD_SIGN;
           n.phase = T_EG_PREFIX;
         end else begin
-          n.acc = 18'd1;
+          n.run_left = 5'(signs);
           n.phase = T_MVD_SIGN;
         end
       end
       T_EG_PREFIX: begin
         n.eg_val = s.eg_val + 18'(((18'd1 << unary_ones) - 18'd1) << s.eg_k);
         n.eg_k = s.eg_k + 5'(unary_ones);
+        // the suffix and the sign bins behind it are one bypass run
+        n.run_left = (s.eg_k + 5'(s.eg_signs)) + 5'(unary_ones);
         n.acc = '0;
         if (s.eg_k + 5'(unary_ones) > 5'd16) begin
           n.phase = T_ERROR;
           n.err_class = ERR_SYNTAX_RANGE;
           n.err_elem = s.eg_ret == T_MVD_SIGN ? SE_MVD : SE_QP_DELTA;
         end else if (unary_stop) begin
-          if (s.eg_k + 5'(unary_ones) == 5'd0) begin
+          if (s.eg_k + 5'(s.eg_signs) + 5'(unary_ones) == 5'd0) begin
             n.phase = T_EG_SUM;
           end else begin
             n.phase = T_EG_SUFFIX;
@@ -306,40 +331,46 @@ module nv_ctu_step_tu
         end
       end
       T_EG_SUFFIX: begin
-        suffix_bits = s.eg_k > 5'd4 ? 3'd4 : 3'(s.eg_k);
+        suffix_bits = s.run_left > 5'd4 ? 3'd4 : 3'(s.run_left);
         abs_value = (s.acc << suffix_bits) | 18'(i_rsp_value[3:0] & 4'((5'd1 << suffix_bits) - 5'd1));
-        n.eg_k = s.eg_k - 5'(suffix_bits);
+        n.run_left = s.run_left - 5'(suffix_bits);
         n.acc = abs_value;
-        if (s.eg_k == 5'(suffix_bits)) begin
+        if (s.run_left == 5'(suffix_bits)) begin
           n.phase = T_EG_SUM;
         end
       end
       T_EG_SUM: begin
         // the prefix, suffix and offset are added in a cycle of their own, off the bin path
-        n.acc = s.eg_val + s.acc + 18'(s.eg_base);
+        abs_value = s.eg_val + (s.acc >> s.eg_signs) + 18'(s.eg_base);
+        n.acc = abs_value;
         n.phase = s.eg_ret;
+        if (s.eg_ret == T_MVD_SIGN) begin
+          sign_first = s.eg_signs == 2'd2 ? s.acc[1] : s.acc[0];
+          if (abs_value > 18'd32768 || (abs_value == 18'd32768 && !sign_first)) begin
+            n.phase = T_ERROR;
+            n.err_class = ERR_SYNTAX_RANGE;
+            n.err_elem = SE_MVD;
+          end else begin
+            n = put_mvd(n, s.mvd_comp[0], MV_W'(sign_first ? -abs_value : abs_value));
+            if (s.eg_signs == 2'd2) begin
+              n = put_mvd(n, 1'b1, s.acc[0] ? -16'sd1 : 16'sd1);
+            end
+            n.mvd_comp = s.mvd_comp + s.eg_signs;
+            n.phase = T_MVD_COMP;
+          end
+        end
       end
       T_MVD_SIGN: begin
-        if (s.acc > 18'd32768 || (s.acc == 18'd32768 && !b)) begin
-          n.phase = T_ERROR;
-          n.err_class = ERR_SYNTAX_RANGE;
-          n.err_elem = SE_MVD;
+        // |mvd| is 1 here, and with two bins the first is the sign of x
+        if (s.run_left == 5'd2) begin
+          n = put_mvd(n, 1'b0, i_rsp_value[1] ? -16'sd1 : 16'sd1);
+          n = put_mvd(n, 1'b1, b ? -16'sd1 : 16'sd1);
+          n.mvd_comp = s.mvd_comp + 2'd2;
         end else begin
-          abs_value = b ? -s.acc : s.acc;
-          if (s.list) begin
-            if (s.mvd_comp[0]) begin
-              n.mvd_l1.y = MV_W'(abs_value);
-            end else begin
-              n.mvd_l1.x = MV_W'(abs_value);
-            end
-          end else if (s.mvd_comp[0]) begin
-            n.mvd_l0.y = MV_W'(abs_value);
-          end else begin
-            n.mvd_l0.x = MV_W'(abs_value);
-          end
+          n = put_mvd(n, s.mvd_comp[0], b ? -16'sd1 : 16'sd1);
           n.mvd_comp = s.mvd_comp + 2'd1;
-          n.phase = T_MVD_COMP;
         end
+        n.phase = T_MVD_COMP;
       end
       T_MVP: begin
         if (s.list) begin
@@ -468,6 +499,7 @@ module nv_ctu_step_tu
           n.eg_k = '0;
           n.eg_val = '0;
           n.eg_base = 3'd5;
+          n.eg_signs = 2'd0;
           n.eg_ret = T_QPD_SIGN;
           n.phase = T_EG_PREFIX;
         end else if (b) begin

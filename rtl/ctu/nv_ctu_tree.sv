@@ -140,7 +140,7 @@ module nv_ctu_tree
   assign advancing = !(state_r.req.valid && (!i_rsp_ack || i_rsp_error));
 
   function automatic logic decision(input tree_phase_e phase);
-    return phase inside {T_CQT_NODE, T_CQT_NEXT, T_CU_START, T_TT_NODE, T_TT_NEXT};
+    return phase inside {T_SAO_COMP, T_CQT_NODE, T_CQT_NEXT, T_CU_START, T_MVD_COMP, T_TT_NODE, T_TT_NEXT};
   endfunction
 
   function automatic logic record_phase(input tree_phase_e phase);
