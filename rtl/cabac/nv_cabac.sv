@@ -396,6 +396,55 @@ module nv_cabac #(
   endproperty
   assert property (p_resid_request_held);
 
+  // idle cycles where the bin interface changes hands, printed at the end of the simulation; a switch that
+  // idles longer than +handoff_idle_max cycles fails
+  int unsigned handoff_count [2];
+  int unsigned handoff_idle [2];
+  int unsigned idle_run;
+  int          idle_max;
+  logic [1:0]  last_owner;
+
+  initial begin
+    handoff_count = '{0, 0};
+    handoff_idle = '{0, 0};
+    idle_run = 0;
+    last_owner = 2'd0;
+    if (!$value$plusargs("handoff_idle_max=%d", idle_max)) begin
+      idle_max = -1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_owner <= 2'd0;
+      idle_run <= 0;
+    end else if (req.valid) begin
+      if (last_owner != 2'd0 && last_owner != (sel_ctu ? 2'd1 : 2'd2)) begin
+        handoff_count[sel_ctu] <= handoff_count[sel_ctu] + 1;
+        handoff_idle[sel_ctu] <= handoff_idle[sel_ctu] + idle_run;
+        assert (idle_max < 0 || int'(idle_run) <= idle_max)
+          else $error("nv_cabac: %0d idle cycles before the %s takes the bin interface", idle_run,
+                      sel_ctu ? "nv_ctu" : "nv_resid");
+      end
+      idle_run <= 0;
+      if (ack) begin
+        last_owner <= sel_ctu ? 2'd1 : 2'd2;
+      end
+    end else if (live_r && !i_held) begin
+      idle_run <= idle_run + 1;
+    end else if (!live_r) begin
+      last_owner <= 2'd0;
+      idle_run <= 0;
+    end
+  end
+
+  final begin
+    if (handoff_count[0] + handoff_count[1] != 0) begin
+      $display("nv_cabac hand-off: nv_ctu to nv_resid %0d times, %0d idle cycles; nv_resid to nv_ctu %0d times, %0d idle cycles",
+               handoff_count[0], handoff_idle[0], handoff_count[1], handoff_idle[1]);
+    end
+  end
+
   property p_ctx_index_range;
     @(posedge i_clk) disable iff (!i_rst_n)
       (req.valid && req.op == BIN_REGULAR) |-> int'(req.ctx) < nv_pkg::NUM_CTX;
