@@ -401,6 +401,7 @@ module nv_cabac #(
   int unsigned handoff_count [2];
   int unsigned handoff_idle [2];
   int unsigned idle_run;
+  int unsigned idle_total;
   int          idle_max;
   logic [1:0]  last_owner;
 
@@ -408,13 +409,14 @@ module nv_cabac #(
     handoff_count = '{0, 0};
     handoff_idle = '{0, 0};
     idle_run = 0;
+    idle_total = 0;
     last_owner = 2'd0;
     if (!$value$plusargs("handoff_idle_max=%d", idle_max)) begin
       idle_max = -1;
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_owner <= 2'd0;
       idle_run <= 0;
@@ -432,6 +434,7 @@ module nv_cabac #(
       end
     end else if (live_r && !i_held) begin
       idle_run <= idle_run + 1;
+      idle_total <= idle_total + 1;
     end else if (!live_r) begin
       last_owner <= 2'd0;
       idle_run <= 0;
@@ -440,8 +443,8 @@ module nv_cabac #(
 
   final begin
     if (handoff_count[0] + handoff_count[1] != 0) begin
-      $display("nv_cabac hand-off: nv_ctu to nv_resid %0d times, %0d idle cycles; nv_resid to nv_ctu %0d times, %0d idle cycles",
-               handoff_count[0], handoff_idle[0], handoff_count[1], handoff_idle[1]);
+      $display("nv_cabac hand-off: nv_ctu to nv_resid %0d times, %0d idle cycles; nv_resid to nv_ctu %0d times, %0d idle cycles; %0d idle cycles in all",
+               handoff_count[0], handoff_idle[0], handoff_count[1], handoff_idle[1], idle_total);
     end
   end
 

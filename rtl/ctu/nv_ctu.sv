@@ -17,6 +17,8 @@ module nv_ctu
   output logic o_tu_cmd_valid,
   input  logic i_tu_cmd_ready,
   output nv_pkg::tu_rec_t o_tu_cmd,
+  output logic o_resid_first_valid,
+  output nv_pkg::bin_req_t o_resid_first_req,
   input  logic i_resid_busy,
   output logic o_cu_valid,
   input  logic i_cu_ready,
@@ -99,6 +101,7 @@ module nv_ctu
   logic          de_lf_push;
   lf_rec_t       de_lf;
   logic          de_tu_push;
+  logic          de_first_valid;
   tu_rec_t       de_tu;
   logic          de_stall;
   logic          line_rd_en;
@@ -314,6 +317,9 @@ module nv_ctu
     .o_lf(de_lf),
     .o_tu_push(de_tu_push),
     .o_tu(de_tu),
+    .i_ts_enabled(pic_r.transform_skip_enabled),
+    .o_first_valid(de_first_valid),
+    .o_first_req(o_resid_first_req),
     .o_stall(de_stall),
     .o_line_rd_en(line_rd_en),
     .o_line_rd_addr(line_rd_addr),
@@ -434,6 +440,9 @@ module nv_ctu
   );
 
   assign tu_empty = !o_tu_cmd_valid && tu_in_ready;
+
+  // nv_resid may take the block's first request ahead of the header
+  assign o_resid_first_valid = decode_active && de_first_valid && i_rst_n;
   assign o_held = in_stall || de_stall;
   assign o_progress_valid = in_progress_valid || de_progress_valid;
   assign o_progress = de_progress_valid ? de_progress : in_progress;

@@ -60,6 +60,9 @@ module nv_ctu_decode
   output lf_rec_t               o_lf,
   output logic                  o_tu_push,
   output tu_rec_t               o_tu,
+  input  logic                  i_ts_enabled,
+  output logic                  o_first_valid,
+  output bin_req_t              o_first_req,
   output logic                  o_stall,
   output logic                  o_line_rd_en,
   output logic [LINE_ADDR_W-1:0] o_line_rd_addr,
@@ -174,6 +177,7 @@ module nv_ctu_decode
   logic          tree_lf_push;
   lf_rec_t       tree_lf;
   logic          tree_tu_push;
+  logic          tree_first_valid;
   tu_rec_t       tree_tu;
   logic          tree_stall;
   logic          tree_idle;
@@ -225,6 +229,9 @@ module nv_ctu_decode
     .o_lf(tree_lf),
     .o_tu_push(tree_tu_push),
     .o_tu(tree_tu),
+    .i_ts_enabled(i_ts_enabled),
+    .o_first_valid(tree_first_valid),
+    .o_first_req(o_first_req),
     .o_stall(tree_stall),
     .o_idle(tree_idle),
     .o_done(tree_done),
@@ -234,6 +241,8 @@ module nv_ctu_decode
     .o_sao(tree_sao),
     .o_depth_skip(tree_depth_skip)
   );
+
+  assign o_first_valid = state_r == D_TREE && o_tu_push && tree_first_valid;
 
   // the four streams carry one record each
   function automatic void push_all(input rec_kind_e kind, input ctu_info_t info, output cu_rec_t cu,

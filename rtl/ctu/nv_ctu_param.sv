@@ -65,6 +65,7 @@ module nv_ctu_param
   `NV_CTU_OFFSET(pic_offset_log2_max_pcm, pic_param_t, log2_max_pcm)
   `NV_CTU_OFFSET(pic_offset_amp_enabled, pic_param_t, amp_enabled)
   `NV_CTU_OFFSET(pic_offset_transquant_bypass_enabled, pic_param_t, transquant_bypass_enabled)
+  `NV_CTU_OFFSET(pic_offset_transform_skip_enabled, pic_param_t, transform_skip_enabled)
   `NV_CTU_OFFSET(pic_offset_cu_qp_delta_enabled, pic_param_t, cu_qp_delta_enabled)
   `NV_CTU_OFFSET(pic_offset_diff_cu_qp_delta_depth, pic_param_t, diff_cu_qp_delta_depth)
   `NV_CTU_OFFSET(pic_offset_cb_qp_offset, pic_param_t, cb_qp_offset)
@@ -115,6 +116,7 @@ module nv_ctu_param
   localparam int unsigned PIC_OFF_LOG2_MAX_PCM = pic_offset_log2_max_pcm();
   localparam int unsigned PIC_OFF_AMP_ENABLED = pic_offset_amp_enabled();
   localparam int unsigned PIC_OFF_TRANSQUANT_BYPASS_ENABLED = pic_offset_transquant_bypass_enabled();
+  localparam int unsigned PIC_OFF_TRANSFORM_SKIP_ENABLED = pic_offset_transform_skip_enabled();
   localparam int unsigned PIC_OFF_CU_QP_DELTA_ENABLED = pic_offset_cu_qp_delta_enabled();
   localparam int unsigned PIC_OFF_DIFF_CU_QP_DELTA_DEPTH = pic_offset_diff_cu_qp_delta_depth();
   localparam int unsigned PIC_OFF_CB_QP_OFFSET = pic_offset_cb_qp_offset();
@@ -172,6 +174,7 @@ module nv_ctu_param
       pic_nxt.log2_max_pcm = $bits(pic_r.log2_max_pcm)'(capture(64'(pic_r.log2_max_pcm), PIC_OFF_LOG2_MAX_PCM, $bits(pic_r.log2_max_pcm), i_index, i_word));
       pic_nxt.amp_enabled = $bits(pic_r.amp_enabled)'(capture(64'(pic_r.amp_enabled), PIC_OFF_AMP_ENABLED, $bits(pic_r.amp_enabled), i_index, i_word));
       pic_nxt.transquant_bypass_enabled = $bits(pic_r.transquant_bypass_enabled)'(capture(64'(pic_r.transquant_bypass_enabled), PIC_OFF_TRANSQUANT_BYPASS_ENABLED, $bits(pic_r.transquant_bypass_enabled), i_index, i_word));
+      pic_nxt.transform_skip_enabled = $bits(pic_r.transform_skip_enabled)'(capture(64'(pic_r.transform_skip_enabled), PIC_OFF_TRANSFORM_SKIP_ENABLED, $bits(pic_r.transform_skip_enabled), i_index, i_word));
       pic_nxt.cu_qp_delta_enabled = $bits(pic_r.cu_qp_delta_enabled)'(capture(64'(pic_r.cu_qp_delta_enabled), PIC_OFF_CU_QP_DELTA_ENABLED, $bits(pic_r.cu_qp_delta_enabled), i_index, i_word));
       pic_nxt.diff_cu_qp_delta_depth = $bits(pic_r.diff_cu_qp_delta_depth)'(capture(64'(pic_r.diff_cu_qp_delta_depth), PIC_OFF_DIFF_CU_QP_DELTA_DEPTH, $bits(pic_r.diff_cu_qp_delta_depth), i_index, i_word));
       pic_nxt.cb_qp_offset = $bits(pic_r.cb_qp_offset)'(capture(64'(pic_r.cb_qp_offset), PIC_OFF_CB_QP_OFFSET, $bits(pic_r.cb_qp_offset), i_index, i_word));

@@ -280,6 +280,7 @@ package nv_ctu_pkg;
     logic [2:0]                       log2_max_pcm;
     logic                             amp_enabled;
     logic                             transquant_bypass_enabled;
+    logic                             transform_skip_enabled;
     logic                             cu_qp_delta_enabled;
     logic [2:0]                       diff_cu_qp_delta_depth;
     logic signed [4:0]                cb_qp_offset;
@@ -440,6 +441,27 @@ package nv_ctu_pkg;
       T_QPD_PREFIX, T_QPD_SIGN: return SE_QP_DELTA;
       default: return SE_NONE;
     endcase
+  endfunction
+
+  // first request of a coded block by the rule of nv_resid's block start: transform_skip_flag, or bin 0 of
+  // last_sig_coeff_x_prefix with the context offset of 9.3.4.2.3
+  function automatic bin_req_t resid_first_req(input logic [2:0] log2_size, input logic chroma, input logic tqb,
+                                               input logic ts_enabled);
+    bin_req_t   r;
+    logic [2:0] log2;
+    log2    = log2_size < 3'd2 ? 3'd2 : (log2_size > 3'd5 ? 3'd5 : log2_size);
+    r       = '0;
+    r.valid = 1'b1;
+    r.op    = BIN_REGULAR;
+    r.count = 5'd1;
+    if (ts_enabled && !tqb && log2 == 3'd2) begin
+      r.ctx = CTX_IDX_W'(CTX_TRANSFORM_SKIP) + CTX_IDX_W'(chroma);
+    end else if (chroma) begin
+      r.ctx = CTX_IDX_W'(CTX_LAST_X_PREFIX + 15);
+    end else begin
+      r.ctx = CTX_IDX_W'(CTX_LAST_X_PREFIX) + CTX_IDX_W'(3 * (int'(log2) - 2) + ((int'(log2) - 1) >> 2));
+    end
+    return r;
   endfunction
 
 endpackage

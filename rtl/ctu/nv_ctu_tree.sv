@@ -27,6 +27,9 @@ module nv_ctu_tree
   output lf_rec_t      o_lf,
   output logic         o_tu_push,
   output tu_rec_t      o_tu,
+  input  logic         i_ts_enabled,
+  output logic         o_first_valid,
+  output bin_req_t     o_first_req,
   output logic         o_stall,
   output logic         o_idle,
   output logic         o_done,
@@ -319,6 +322,48 @@ module nv_ctu_tree
   assign o_tu_push = pushes[0] && !i_abort;
   assign o_tu = first_pushes[0][0] ? tu_rec[0] : (bin_one ? after_tu[1] : zero_tu);
   assign o_stall = stall[0] || late_stall;
+
+  // a pushed header that needs residual bins, with the first request of its block formed before the bin selects
+  function automatic int unsigned cmd_lsb(input int which);
+    tu_cmd_t probe;
+    probe = '0;
+    unique case (which)
+      0: probe.cbf = 1'b1;
+      1: probe.pcm = 1'b1;
+      2: probe.transquant_bypass = 1'b1;
+      3: probe.log2_size = 3'd1;
+      default: probe.comp = comp_e'(2'd1);
+    endcase
+    for (int i = 0; i < $bits(tu_cmd_t); i++) begin
+      if (probe[i]) begin
+        return $bits(tu_header_t) - $bits(tu_cmd_t) + i;
+      end
+    end
+    return 0;
+  endfunction
+
+  localparam int unsigned CBF_BIT  = cmd_lsb(0);
+  localparam int unsigned PCM_BIT  = cmd_lsb(1);
+  localparam int unsigned TQB_BIT  = cmd_lsb(2);
+  localparam int unsigned LOG2_LSB = cmd_lsb(3);
+  localparam int unsigned COMP_LSB = cmd_lsb(4);
+
+  tu_rec_t  first_rec [3];
+  bin_req_t first_cand [3];
+
+  assign first_rec[0] = tu_rec[0];
+  assign first_rec[1] = after_tu[1];
+  assign first_rec[2] = zero_tu;
+
+  for (genvar c = 0; c < 3; c++) begin : g_first
+    assign first_cand[c] = resid_first_req(first_rec[c].payload[LOG2_LSB +: 3],
+                                           first_rec[c].payload[COMP_LSB +: 2] != 2'(COMP_Y),
+                                           first_rec[c].payload[TQB_BIT], i_ts_enabled);
+  end
+
+  assign o_first_valid = o_tu_push && o_tu.kind == K_DATA && o_tu.beat_kind == TU_HEADER && o_tu.payload[CBF_BIT] &&
+                         !o_tu.payload[PCM_BIT];
+  assign o_first_req   = first_pushes[0][0] ? first_cand[0] : (bin_one ? first_cand[1] : first_cand[2]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -9,6 +9,8 @@ module nv_resid #(
   input  logic i_tu_cmd_valid,
   output logic o_tu_cmd_ready,
   input  nv_pkg::tu_rec_t i_tu_cmd,
+  input  logic i_first_valid = 1'b0,
+  input  nv_pkg::bin_req_t i_first_req = '0,
   output logic o_busy,
   output logic o_held,
   output nv_pkg::bin_req_t o_bin_req,
@@ -200,6 +202,9 @@ module nv_resid #(
     end
   end
 
+  logic arm;
+  logic armed_r;
+
   // parse of coded blocks, and PCM samples
   bin_req_t             parse_bin_req;
   logic                 parse_start;
@@ -226,6 +231,8 @@ module nv_resid #(
     .i_start(parse_start && !start_cmd.pcm),
     .i_cmd(start_cmd),
     .i_bank(bank_sel_r),
+    .i_arm(arm),
+    .i_arm_req(i_first_req),
     .o_idle(block_idle),
     .o_bins_done(block_bins_done),
     .o_done(block_done),
@@ -282,6 +289,11 @@ module nv_resid #(
 
   // one of the two runs at a time, so their requests never meet
   assign parse_idle = block_idle && pcm_idle;
+
+  // a header pushed by nv_ctu into its empty output arrives in the next cycle, so an idle parse with a free bank
+  // takes the block's first request now and presents it then
+  assign arm = i_first_valid && i_rst_n && !armed_r && !i_tu_cmd_valid && !in_valid && parse_idle &&
+               !bank_busy_r[bank_sel_r];
   assign bins_done  = block_bins_done || pcm_done;
 
   always_comb begin
@@ -396,12 +408,14 @@ module nv_resid #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r    <= '0;
+      armed_r      <= 1'b0;
       bank_busy_r  <= '0;
       bank_sel_r   <= 1'b0;
       err_valid_r  <= 1'b0;
       param_bits_r <= '0;
     end else begin
       pending_r    <= pending_nxt;
+      armed_r      <= arm;
       bank_busy_r  <= bank_busy_nxt;
       bank_sel_r   <= bank_sel_nxt;
       err_valid_r  <= parse_err_valid || pcm_err_valid;
@@ -434,6 +448,44 @@ module nv_resid #(
   assign o_err       = err_r;
 
 `ifndef SYNTHESIS
+  // idle cycles between a block's last bin and the first request of a block already waiting behind it, printed
+  // at the end of the simulation
+  int unsigned chain_count;
+  int unsigned chain_idle;
+  logic        chain_open;
+
+  initial begin
+    chain_count = 0;
+    chain_idle = 0;
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chain_open <= 1'b0;
+    end else if (chain_open) begin
+      if (o_bin_req.valid) begin
+        chain_open <= 1'b0;
+        chain_count <= chain_count + 1;
+      end else begin
+        chain_idle <= chain_idle + 1;
+      end
+    end else if (bins_done && (head_needs_bins && in_valid || push_needs_bins && i_tu_cmd_valid)) begin
+      chain_open <= 1'b1;
+    end
+  end
+
+  final begin
+    if (chain_count != 0) begin
+      $display("nv_resid: %0d blocks started behind another block, %0d idle cycles", chain_count, chain_idle);
+    end
+  end
+
+  // the header of an armed block is at the input and starts directly
+  property p_armed_direct;
+    @(posedge i_clk) disable iff (!i_rst_n) armed_r |-> (direct && !push_cmd.pcm);
+  endproperty
+  assert property (p_armed_direct);
+
   property p_queue_push_accepted;
     @(posedge i_clk) disable iff (!i_rst_n) queue_push |-> (queue_space && queue_ready);
   endproperty

@@ -8,6 +8,9 @@ module nv_resid_parse
   input  logic                  i_start,
   input  tu_cmd_t               i_cmd,
   input  logic                  i_bank,
+  // first request of the next block, formed by nv_ctu in the cycle it pushes the header
+  input  logic                  i_arm,
+  input  bin_req_t              i_arm_req,
   output logic                  o_idle,
   output logic                  o_bins_done,
   output logic                  o_done,
@@ -39,6 +42,7 @@ module nv_resid_parse
 );
 
   parse_t parse_r;
+  parse_t parse_src;
   parse_t parse_base;
   parse_t parse_nxt;
   parse_t next_head;
@@ -165,13 +169,27 @@ module nv_resid_parse
     .o_range_error(group_range_error)
   );
 
+  // an armed block starts and takes its first bin in one cycle: the request has been presented since the edge
+  // that armed it, and the command arrives with it
+  logic armed_start;
+
+  assign armed_start = i_start && parse_r.state == P_IDLE && parse_r.req.valid;
+
+  always_comb begin
+    parse_src = parse_r;
+    if (armed_start) begin
+      parse_src     = block_start(parse_r, i_cmd, i_bank, i_ts_enabled);
+      parse_src.req = parse_r.req;
+    end
+  end
+
   // updates of every state: request taken, level committed, truncation seen
   always_comb begin
-    parse_base            = parse_r;
+    parse_base            = parse_src;
     parse_base.commit     = 1'b0;
     parse_base.commit_sat = 1'b0;
     parse_base.err_valid  = 1'b0;
-    parse_base.bit_pos    = ack ? i_bin_bit_pos : parse_r.bit_pos;
+    parse_base.bit_pos    = ack ? i_bin_bit_pos : parse_src.bit_pos;
 
     if (ack) begin
       parse_base.req.valid = 1'b0;
@@ -183,7 +201,7 @@ module nv_resid_parse
     end
 
     // the NAL unit ended inside one of this block's reads
-    if (ack && i_bin_error && !parse_r.err_seen) begin
+    if (ack && i_bin_error && !parse_src.err_seen) begin
       parse_base.err_seen    = 1'b1;
       parse_base.err_valid   = 1'b1;
       parse_base.err_class   = ERR_TRUNCATED;
@@ -196,8 +214,8 @@ module nv_resid_parse
   nv_resid_step_head u_head (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_err_seen(parse_r.err_seen),
-    .i_bit_pos(parse_r.bit_pos),
+    .i_err_seen(parse_src.err_seen),
+    .i_bit_pos(parse_src.bit_pos),
     .i_base(parse_base),
     .i_start(i_start),
     .i_cmd(i_cmd),
@@ -319,6 +337,9 @@ module nv_resid_parse
   always_ff @(posedge i_clk) begin
     parse_r           <= parse_nxt;
     parse_r.bins_done <= parse_nxt.bins_done || o_bins_done;
+    if (i_arm) begin
+      parse_r.req <= i_arm_req;
+    end
     if (!i_rst_n) begin
       parse_r.state     <= P_IDLE;
       parse_r.req       <= '0;
@@ -334,6 +355,23 @@ module nv_resid_parse
     @(posedge i_clk) disable iff (!i_rst_n) (parse_r.req.valid && !i_bin_ack) |=> $stable(parse_r.req);
   endproperty
   assert property (p_request_held);
+
+  // nv_ctu forms the first request with the same rule as the block start
+  property p_armed_request;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      armed_start |-> parse_r.req == block_start(parse_r, i_cmd, i_bank, i_ts_enabled).req;
+  endproperty
+  assert property (p_armed_request);
+
+  property p_armed_started;
+    @(posedge i_clk) disable iff (!i_rst_n) (parse_r.state == P_IDLE && parse_r.req.valid) |-> i_start;
+  endproperty
+  assert property (p_armed_started);
+
+  property p_arm_when_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) i_arm |-> (parse_r.state == P_IDLE && !parse_r.req.valid && !i_start);
+  endproperty
+  assert property (p_arm_when_idle);
 
   property p_start_when_idle;
     @(posedge i_clk) disable iff (!i_rst_n) i_start |-> parse_r.state == P_IDLE;

@@ -330,4 +330,48 @@ package nv_resid_pkg;
     return log2_size < 3'd2 ? 3'd2 : (log2_size > 3'd5 ? 3'd5 : log2_size);
   endfunction
 
+  // scan pattern of 7.4.9.11
+  function automatic scan_e cmd_scan(input logic intra, input logic [2:0] log2_size, input logic luma,
+                                     input logic [5:0] intra_mode);
+    if (intra && (log2_size == 3'd2 || (log2_size == 3'd3 && luma))) begin
+      if (intra_mode >= 6'd6 && intra_mode <= 6'd14) begin
+        return SCAN_VERT;
+      end else if (intra_mode >= 6'd22 && intra_mode <= 6'd30) begin
+        return SCAN_HORIZ;
+      end
+    end
+    return SCAN_DIAG;
+  endfunction
+
+  // a block's start: its command, its bank and the request of transform_skip_flag or the first last-x bin
+  function automatic parse_t block_start(input parse_t base, input nv_pkg::tu_cmd_t cmd, input logic bank,
+                                         input logic ts_enabled);
+    parse_t     n;
+    logic [2:0] log2;
+    logic       chroma;
+    n           = base;
+    log2        = block_log2(cmd.log2_size);
+    chroma      = cmd.comp != nv_pkg::COMP_Y;
+    n.cmd       = cmd;
+    n.bank      = bank;
+    n.chroma    = chroma;
+    n.scan      = cmd_scan(cmd.intra, cmd.log2_size, !chroma, cmd.intra_mode);
+    n.ts        = 1'b0;
+    n.groups    = '0;
+    n.err_seen  = 1'b0;
+    n.bins_done = 1'b0;
+    n.bin_idx   = '0;
+    n.csbf      = '0;
+    n.c1        = 2'd1;
+    if (ts_enabled && !cmd.transquant_bypass && log2 == 3'd2) begin
+      n.req   = regular(nv_pkg::CTX_IDX_W'(nv_pkg::CTX_TRANSFORM_SKIP) + nv_pkg::CTX_IDX_W'(chroma));
+      n.state = P_TS;
+    end else begin
+      n.req   = regular(nv_pkg::CTX_IDX_W'(nv_pkg::CTX_LAST_X_PREFIX) +
+                        nv_pkg::CTX_IDX_W'(last_ctx_inc(log2, chroma, 4'd0)));
+      n.state = P_LAST_X;
+    end
+    return n;
+  endfunction
+
 endpackage

@@ -26,55 +26,20 @@ module nv_resid_step_head
   logic       bin;
   logic [2:0] log2_size;
   logic [3:0] last_cmax;
-  logic [2:0] start_log2;
-  logic       start_chroma;
-  scan_e      cmd_scan;
   logic [3:0] prefix_y_now;
 
   assign ack          = i_ack;
   assign bin          = i_bin_value[0];
   assign log2_size    = block_log2(i_base.cmd.log2_size);
   assign last_cmax    = 4'({log2_size, 1'b0} - 4'd1);
-  assign start_log2   = block_log2(i_cmd.log2_size);
-  assign start_chroma = i_cmd.comp != COMP_Y;
   assign prefix_y_now = i_base.bin_idx + 4'(bin);
-
-  // scan pattern of 7.4.9.11
-  always_comb begin
-    cmd_scan = SCAN_DIAG;
-    if (i_cmd.intra && (i_cmd.log2_size == 3'd2 || (i_cmd.log2_size == 3'd3 && i_cmd.comp == COMP_Y))) begin
-      if (i_cmd.intra_mode >= 6'd6 && i_cmd.intra_mode <= 6'd14) begin
-        cmd_scan = SCAN_VERT;
-      end else if (i_cmd.intra_mode >= 6'd22 && i_cmd.intra_mode <= 6'd30) begin
-        cmd_scan = SCAN_HORIZ;
-      end
-    end
-  end
 
   always_comb begin
     n = i_base;
     case (i_base.state)
       P_IDLE: begin
         if (i_start) begin
-          n.cmd    = i_cmd;
-          n.bank   = i_bank;
-          n.chroma = i_cmd.comp != COMP_Y;
-          n.scan   = cmd_scan;
-          n.ts     = 1'b0;
-          n.groups = '0;
-          n.err_seen = 1'b0;
-          n.bins_done = 1'b0;
-          n.bin_idx = '0;
-          n.csbf    = '0;
-          n.c1      = 2'd1;
-          if (i_ts_enabled && !i_cmd.transquant_bypass && start_log2 == 3'd2) begin
-            n.req   = regular(CTX_IDX_W'(CTX_TRANSFORM_SKIP) + CTX_IDX_W'(start_chroma));
-            n.state = P_TS;
-          end else begin
-            n.req   = regular(CTX_IDX_W'(CTX_LAST_X_PREFIX) +
-                                CTX_IDX_W'(last_ctx_inc(start_log2, start_chroma, 4'd0)));
-            n.state = P_LAST_X;
-          end
+          n = block_start(i_base, i_cmd, i_bank, i_ts_enabled);
         end
       end
 

@@ -162,6 +162,8 @@ module nv_vdec #(
   logic tu_cmd_ready;
   nv_pkg::tu_rec_t tu_cmd;
   logic resid_busy;
+  logic resid_first_valid;
+  nv_pkg::bin_req_t resid_first_req;
   logic cu_valid;
   logic cu_ready;
   nv_pkg::cu_rec_t cu;
@@ -478,6 +480,8 @@ module nv_vdec #(
     .o_tu_cmd_valid(tu_cmd_valid),
     .i_tu_cmd_ready(tu_cmd_ready),
     .o_tu_cmd(tu_cmd),
+    .o_resid_first_valid(resid_first_valid),
+    .o_resid_first_req(resid_first_req),
     .i_resid_busy(resid_busy),
     .o_cu_valid(cu_valid),
     .i_cu_ready(cu_ready),
@@ -516,6 +520,8 @@ module nv_vdec #(
     .i_tu_cmd_valid(tu_cmd_valid),
     .o_tu_cmd_ready(tu_cmd_ready),
     .i_tu_cmd(tu_cmd),
+    .i_first_valid(resid_first_valid),
+    .i_first_req(resid_first_req),
     .o_busy(resid_busy),
     .o_held(resid_held),
     .o_bin_req(resid_bin_req),
