@@ -290,9 +290,14 @@ module nv_resid #(
   // one of the two runs at a time, so their requests never meet
   assign parse_idle = block_idle && pcm_idle;
 
+  // a coded block starts in the cycle the block before it pushes its header
+  logic startable;
+
+  assign startable = parse_idle || (block_done && pcm_idle);
+
   // a header pushed by nv_ctu into its empty output arrives in the next cycle, so an idle parse with a free bank
   // takes the block's first request now and presents it then
-  assign arm = i_first_valid && i_rst_n && !armed_r && !i_tu_cmd_valid && !in_valid && parse_idle &&
+  assign arm = i_first_valid && i_rst_n && !armed_r && !i_tu_cmd_valid && !in_valid && startable &&
                !bank_busy_r[bank_sel_r];
   assign bins_done  = block_bins_done || pcm_done;
 
@@ -315,8 +320,8 @@ module nv_resid #(
   assign head_needs_bins = in_rec.kind == K_DATA && in_rec.beat_kind == TU_HEADER && (in_cmd.cbf || in_cmd.pcm);
 
   // a header that needs bins starts straight from the input when the queue is empty, a cycle earlier
-  assign direct    = i_tu_cmd_valid && o_tu_cmd_ready && push_needs_bins && !in_valid && parse_idle &&
-                     (push_cmd.pcm || !bank_busy_r[bank_sel_r]);
+  assign direct    = i_tu_cmd_valid && o_tu_cmd_ready && push_needs_bins && !in_valid &&
+                     (push_cmd.pcm ? parse_idle : startable && !bank_busy_r[bank_sel_r]);
   assign start_cmd = direct ? push_cmd : in_cmd;
 
   // the head is forwarded, or starts a parse once a bank is free
@@ -324,16 +329,14 @@ module nv_resid #(
     parse_start = direct;
     pass_push   = 1'b0;
     in_pop      = 1'b0;
-    if (parse_idle && in_valid) begin
-      if (head_needs_bins) begin
-        if (in_cmd.pcm || !bank_busy_r[bank_sel_r]) begin
-          parse_start = 1'b1;
-          in_pop      = 1'b1;
-        end
-      end else if (queue_space) begin
-        pass_push = 1'b1;
-        in_pop    = 1'b1;
+    if (in_valid && head_needs_bins) begin
+      if (in_cmd.pcm ? parse_idle : startable && !bank_busy_r[bank_sel_r]) begin
+        parse_start = 1'b1;
+        in_pop      = 1'b1;
       end
+    end else if (parse_idle && in_valid && queue_space) begin
+      pass_push = 1'b1;
+      in_pop    = 1'b1;
     end
   end
 
@@ -508,7 +511,7 @@ module nv_resid #(
 
   // a direct start never overtakes a queued record
   property p_direct_in_order;
-    @(posedge i_clk) disable iff (!i_rst_n) direct |-> (!in_valid && !in_pop && parse_idle);
+    @(posedge i_clk) disable iff (!i_rst_n) direct |-> (!in_valid && !in_pop && startable);
   endproperty
   assert property (p_direct_in_order);
 

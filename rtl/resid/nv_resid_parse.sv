@@ -244,6 +244,10 @@ module nv_resid_parse
     .i_bit_pos(parse_r.bit_pos),
     .i_base(parse_base),
     .i_sdh_enabled(i_sdh_enabled),
+    .i_start(i_start),
+    .i_cmd(i_cmd),
+    .i_bank(i_bank),
+    .i_ts_enabled(i_ts_enabled),
     .i_ack(ack),
     .i_bin_value(i_bin_value),
     .i_bin_count(i_bin_count),
@@ -369,12 +373,12 @@ module nv_resid_parse
   assert property (p_armed_started);
 
   property p_arm_when_idle;
-    @(posedge i_clk) disable iff (!i_rst_n) i_arm |-> (parse_r.state == P_IDLE && !parse_r.req.valid && !i_start);
+    @(posedge i_clk) disable iff (!i_rst_n) i_arm |-> ((parse_r.state == P_IDLE || o_done) && !parse_r.req.valid && !i_start);
   endproperty
   assert property (p_arm_when_idle);
 
   property p_start_when_idle;
-    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> parse_r.state == P_IDLE;
+    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> (parse_r.state == P_IDLE || o_done);
   endproperty
   assert property (p_start_when_idle);
 

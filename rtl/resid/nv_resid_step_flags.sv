@@ -8,6 +8,11 @@ module nv_resid_step_flags
   input  logic [BITPOS_W-1:0]      i_bit_pos,
   input  parse_t                   i_base,
   input  logic                     i_sdh_enabled,
+  // the next block, started in the cycle the header of this one is pushed
+  input  logic                     i_start,
+  input  tu_cmd_t                  i_cmd,
+  input  logic                     i_bank,
+  input  logic                     i_ts_enabled,
   input  logic                     i_ack,
   input  logic [3:0]               i_bin_value,
   input  logic [4:0]               i_bin_count,
@@ -257,6 +262,9 @@ module nv_resid_step_flags
           o_rec.payload   = TU_PAYLOAD_W'(header);
           o_done          = 1'b1;
           n.state       = P_IDLE;
+          if (i_start) begin
+            n = block_start(n, i_cmd, i_bank, i_ts_enabled);
+          end
         end else if (i_base.sb == '0) begin
           n.state = P_TU_END;
         end else begin
@@ -273,6 +281,9 @@ module nv_resid_step_flags
           o_rec.payload   = TU_PAYLOAD_W'(header);
           o_done          = 1'b1;
           n.state       = P_IDLE;
+          if (i_start) begin
+            n = block_start(n, i_cmd, i_bank, i_ts_enabled);
+          end
         end
       end
 
