@@ -211,6 +211,7 @@ module nv_resid #(
   logic                 parse_idle;
   logic                 block_idle;
   logic                 block_done;
+  logic                 block_ending;
   logic                 block_bins_done;
   logic                 group_we;
   logic [GROUP_IDX_W:0] group_addr;
@@ -236,6 +237,7 @@ module nv_resid #(
     .o_idle(block_idle),
     .o_bins_done(block_bins_done),
     .o_done(block_done),
+    .o_ending(block_ending),
     .i_ts_enabled(ts_enabled_r),
     .i_sdh_enabled(sdh_enabled_r),
     .o_bin_req(parse_bin_req),
@@ -293,7 +295,7 @@ module nv_resid #(
   // a coded block starts in the cycle the block before it pushes its header
   logic startable;
 
-  assign startable = parse_idle || (block_done && pcm_idle);
+  assign startable = parse_idle || (block_ending && pcm_idle);
 
   // a header pushed by nv_ctu into its empty output arrives in the next cycle, so an idle parse with a free bank
   // takes the block's first request now and presents it then

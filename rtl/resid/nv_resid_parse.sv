@@ -14,6 +14,7 @@ module nv_resid_parse
   output logic                  o_idle,
   output logic                  o_bins_done,
   output logic                  o_done,
+  output logic                  o_ending,
   // picture parameters
   input  logic                  i_ts_enabled,
   input  logic                  i_sdh_enabled,
@@ -320,6 +321,9 @@ module nv_resid_parse
   assign o_rec       = flags_rec;
   assign o_done      = in_flags && flags_done;
 
+  // the header goes out in this cycle, from registers only, so a start can depend on it
+  assign o_ending    = ((parse_r.state == P_GROUP_END && parse_r.sb == '0) || parse_r.state == P_TU_END) && i_space;
+
   // the block's last bin: no state that follows reads the ring
   logic bins_end;
 
@@ -373,12 +377,12 @@ module nv_resid_parse
   assert property (p_armed_started);
 
   property p_arm_when_idle;
-    @(posedge i_clk) disable iff (!i_rst_n) i_arm |-> ((parse_r.state == P_IDLE || o_done) && !parse_r.req.valid && !i_start);
+    @(posedge i_clk) disable iff (!i_rst_n) i_arm |-> ((parse_r.state == P_IDLE || o_ending) && !parse_r.req.valid && !i_start);
   endproperty
   assert property (p_arm_when_idle);
 
   property p_start_when_idle;
-    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> (parse_r.state == P_IDLE || o_done);
+    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> (parse_r.state == P_IDLE || o_ending);
   endproperty
   assert property (p_start_when_idle);
 
@@ -391,6 +395,11 @@ module nv_resid_parse
     @(posedge i_clk) disable iff (!i_rst_n) o_group_we |-> parse_r.groups < 7'(MAX_GROUPS);
   endproperty
   assert property (p_group_count);
+
+  property p_ending;
+    @(posedge i_clk) disable iff (!i_rst_n) o_ending == o_done;
+  endproperty
+  assert property (p_ending);
 
   property p_one_step;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot({in_head, in_flags, in_level});
