@@ -41,6 +41,9 @@ module tb_nv_ctu;
   logic             err_valid;
   err_event_t       err;
 
+  logic             first_valid;
+  bin_req_t         first_req;
+
   nv_ctu u_dut (
     .i_clk(clk),
     .i_rst_n(rst_n),
@@ -52,6 +55,8 @@ module tb_nv_ctu;
     .o_tu_cmd_valid(tu_valid),
     .i_tu_cmd_ready(tu_ready),
     .o_tu_cmd(tu_rec),
+    .o_resid_first_valid(first_valid),
+    .o_resid_first_req(first_req),
     .i_resid_busy(resid_busy),
     .o_cu_valid(cu_valid),
     .i_cu_ready(cu_ready),
@@ -80,6 +85,25 @@ module tb_nv_ctu;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // the first request of a coded block goes out with its header: checked in order against the headers that
+  // leave on the tu stream, with the contexts of 9.3.4.2.3 and 9.3.4.2.1 for transform_skip_flag
+  bin_req_t first_queue [$];
+  int       first_checked = 0;
+
+  function automatic bin_req_t first_rule(tu_cmd_t c, bit ts_enabled);
+    bin_req_t r;
+    int log2;
+    log2 = c.log2_size < 2 ? 2 : (c.log2_size > 5 ? 5 : int'(c.log2_size));
+    r = '0;
+    r.valid = 1'b1;
+    r.op = BIN_REGULAR;
+    r.count = 5'd1;
+    if (ts_enabled && !c.transquant_bypass && log2 == 2) r.ctx = CTX_IDX_W'(CTX_TRANSFORM_SKIP + (c.comp != COMP_Y));
+    else if (c.comp != COMP_Y) r.ctx = CTX_IDX_W'(CTX_LAST_X_PREFIX + 15);
+    else r.ctx = CTX_IDX_W'(CTX_LAST_X_PREFIX + 3 * (log2 - 2) + ((log2 - 1) >> 2));
+    return r;
+  endfunction
 
   int errors = 0;
   int cycles = 0;
@@ -210,6 +234,7 @@ module tb_nv_ctu;
     pic.log2_ctb = 3'(ctb_log2);
     pic.log2_min_cb = 3'd3;
     pic.log2_min_tb = 3'd2;
+    pic.transform_skip_enabled = 1'b1;
     pic.log2_max_tb = 3'(ctb_log2 < 5 ? ctb_log2 : 5);
     pic.max_th_depth_inter = 3'd1;
     pic.max_th_depth_intra = 3'd0;
@@ -808,6 +833,20 @@ module tb_nv_ctu;
       busy_left = 0;
     end else begin
       h = tu_header_t'(tu_rec.payload[$bits(tu_header_t)-1:0]);
+      if (first_valid) first_queue.push_back(first_req);
+      if (tu_valid && tu_ready && tu_rec.kind == K_DATA && tu_rec.beat_kind == TU_HEADER && h.cmd.cbf && !h.cmd.pcm) begin
+        if (first_queue.size() == 0) begin
+          fail($sformatf("coded block at (%0d, %0d) component %0d left without its first request", h.cmd.x, h.cmd.y,
+                         h.cmd.comp));
+        end else if (first_queue[0] != first_rule(h.cmd, pic.transform_skip_enabled)) begin
+          fail($sformatf("first request of the block at (%0d, %0d): ctx %0d, expected ctx %0d", h.cmd.x, h.cmd.y,
+                         first_queue[0].ctx, first_rule(h.cmd, pic.transform_skip_enabled).ctx));
+          void'(first_queue.pop_front());
+        end else begin
+          void'(first_queue.pop_front());
+          first_checked++;
+        end
+      end
       if (tu_valid && tu_ready && tu_rec.kind == K_DATA && (h.cmd.cbf || h.cmd.pcm)) begin
         busy_left = 3 + (backpressure ? $urandom_range(0, 6) : 0);
         headers_with_bins++;
@@ -896,6 +935,8 @@ module tb_nv_ctu;
     rst_n <= 1'b1;
     run_test(test_name);
     wait_drained();
+    if (first_queue.size() != 0) fail($sformatf("%0d first requests without a coded block", first_queue.size()));
+    $display("%0d first requests of coded blocks checked", first_checked);
     if (errors == 0 && exp_err.size() == 0 && exp_query.size() == 0) begin
       $display("TEST PASSED %s (%0d bins, %0d records, %0d progress pulses, %0d cycles)", test_name, bins_served,
                records_checked, progress_count, cycles);

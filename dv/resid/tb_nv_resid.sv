@@ -42,12 +42,21 @@ module tb_nv_resid;
     .o_bins(cabac_bins)
   );
 
+  // nv_ctu hands a block's first request over in the cycle of the bin that ends its own syntax
+  logic       first_armed;
+  bin_req_t   first_req;
+  logic       first_valid;
+
+  assign first_valid = first_armed && ctu_rsp.ack;
+
   nv_resid dut (
     .i_clk(clk),
     .i_rst_n(rst_n),
     .i_tu_cmd_valid(cmd_valid),
     .o_tu_cmd_ready(cmd_ready),
     .i_tu_cmd(cmd),
+    .i_first_valid(first_valid),
+    .i_first_req(first_req),
     .o_busy(resid_busy),
     .o_held(resid_held),
     .o_bin_req(resid_req),
@@ -71,6 +80,8 @@ module tb_nv_resid;
     int           value;
     bit           check;
     tu_rec_t      rec;
+    bit           first;
+    bin_req_t     first_req;
   endclass
 
   action          actions [$];
@@ -103,6 +114,31 @@ module tb_nv_resid;
   bit             prefix_error_seen;
   bit             stop_at_error;
   int             checked_groups;
+
+  // hand-off: idle cycles from the bin that pushes a header to the first request of its block
+  int handoff_blocks = 0;
+  int handoff_idle = 0;
+  int handoff_worst = 0;
+  int handoff_run = 0;
+  bit handoff_open = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      handoff_open = 0;
+    end else if (handoff_open) begin
+      if (resid_req.valid) begin
+        handoff_open = 0;
+        handoff_blocks++;
+        handoff_idle += handoff_run;
+        if (handoff_run > handoff_worst) handoff_worst = handoff_run;
+      end else begin
+        handoff_run++;
+      end
+    end else if (first_valid) begin
+      handoff_open = 1;
+      handoff_run = 0;
+    end
+  end
 
   function automatic void add_bin(bin_op_e op, int ctx, int count, int value, bit check);
     action a;
@@ -337,6 +373,13 @@ module tb_nv_resid;
       expected[mark] = header_rec(c, t.ts, groups);
     end
     add_rec(header_rec(c, 0, 0), 0);
+    // the first bin of the block, from the encoder's own rule
+    actions[$].first = 1;
+    actions[$].first_req = '0;
+    actions[$].first_req.valid = 1'b1;
+    actions[$].first_req.op = BIN_REGULAR;
+    actions[$].first_req.count = 5'd1;
+    actions[$].first_req.ctx = CTX_IDX_W'(t.ts_allowed ? CTX_TS + (comp > 0) : CTX_LX + renc.last_ctx(t, 0));
     add_wait();
   endfunction
 
@@ -599,7 +642,12 @@ module tb_nv_resid;
       unique case (a.kind)
         A_BIN: begin
           ctu_req <= a.req;
+          if (idx + 1 < actions.size() && actions[idx + 1].kind == A_REC && actions[idx + 1].first) begin
+            first_armed <= 1'b1;
+            first_req <= actions[idx + 1].first_req;
+          end
           do @(posedge clk); while (!ctu_rsp.ack);
+          first_armed <= 1'b0;
           if (a.check && int'(ctu_rsp.value[0]) != a.value) begin
             $error("nv_ctu bin %0d (%s ctx %0d): %0d, expected %0d", idx, a.req.op.name(), a.req.ctx,
                    ctu_rsp.value[0], a.value);
@@ -641,6 +689,8 @@ module tb_nv_resid;
     cmd_valid = 1'b0;
     cmd = '0;
     ctu_req = '0;
+    first_armed = 1'b0;
+    first_req = '0;
     enc = new();
     renc = new(enc);
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
@@ -662,6 +712,7 @@ module tb_nv_resid;
       @(negedge clk);
       rst_n = 1'b0;
       ctu_req = '0;
+      first_armed = 1'b0;
       cmd_valid = 1'b0;
       actions.delete();
       expected.delete();
@@ -701,6 +752,12 @@ module tb_nv_resid;
     end
     if (!stop_at_error && seen_errors != expected_errors) begin
       $error("%0d error events, expected %0d", seen_errors, expected_errors);
+      errors++;
+    end
+    $display("hand-off: %0d blocks requested after a bin of nv_ctu, %0d idle cycles, worst %0d", handoff_blocks,
+             handoff_idle, handoff_worst);
+    if ($test$plusargs("handoff") && (handoff_blocks == 0 || handoff_idle != 0)) begin
+      $error("the hand-off is not bubble-free: %0d blocks, %0d idle cycles", handoff_blocks, handoff_idle);
       errors++;
     end
     $display("%0d records checked, %0d of them coefficient groups", checked, checked_groups);
