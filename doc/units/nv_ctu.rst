@@ -29,7 +29,8 @@ Structure
      - one slice segment: context and engine initialization, substreams, CTU framing, end of segment, errors,
        abort
    * - ``nv_ctu_tree``
-     - the coding-tree parser: one state register, two next-state copies and a second step behind each
+     - the coding-tree parser: one state register, two next-state copies and a second step behind each, and
+       the step that walks ahead while nv_resid parses
    * - ``nv_ctu_tree_step``
      - next state for one value of the bin in flight, built from the three modules below
    * - ``nv_ctu_step_cu``
@@ -58,6 +59,9 @@ Ports
    * - ``o_tu_cmd_valid``, ``i_tu_cmd_ready``, ``o_tu_cmd``
      - out
      - tu stream to nv_resid
+   * - ``o_resid_first_valid``, ``o_resid_first_req``
+     - out
+     - a TU header that needs residual bins is pushed in this cycle, and the first request of its block
    * - ``i_resid_busy``
      - in
      - nv_resid holds the bin interface
@@ -147,13 +151,42 @@ equal to 0 and once equal to 1, and selects with ``rsp.value[0]``, so the path f
 register is one multiplexer. Each next state carries its own next request, computed by ``nv_ctu_step_req`` from the
 state it enters. Phases that emit records issue no bin, and phases that read bins emit no record.
 
-Behind each copy sits a second step. When a copy lands on a decision that needs no bin (``T_CQT_NODE``,
-``T_CQT_NEXT``, ``T_CU_START``, ``T_TT_NODE``, ``T_TT_NEXT``), the second step takes it in the same cycle. When a
+Behind each copy sits a second step. When a copy lands on a decision that needs no bin (``T_SAO_COMP``,
+``T_CQT_NODE``, ``T_CQT_NEXT``, ``T_CU_START``, ``T_MVD_COMP``, ``T_TT_NODE``, ``T_TT_NEXT``), the second step takes
+it in the same cycle. When a
 copy that pushed nothing lands on a record phase (``T_SAO_EMIT``, ``T_CU_EMIT``, ``T_PU_EMIT``, ``T_TU_Y``,
 ``T_TU_CB``, ``T_TU_CR``, ``T_CU_END``), the second step emits those records in the same cycle, or holds in the
 phase while a stream has no room. The records of a second step depend on the bin and are selected with it, so they
 reach the output register slices one multiplexer after the bin. Both second steps start from registers and the
 constant bin of their copy, so the bin still only selects.
+
+Bypass bins that follow each other in the syntax are requested together, up to four a request, with the first
+bin in the highest bit of the value. The runs are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Syntax elements
+     - Requests
+   * - sao_offset_abs
+     - truncated unary, ``BIN_BYPASS_UNARY`` of up to four bins, each offset on its own
+   * - sao_offset_sign of the non-zero offsets, then sao_band_position
+     - one run of 5 to 9 bins, the first request always four bins
+   * - bin 1 of sao_type_idx, sao_eo_class, bin 3 of part_mode, the bypass bins of intra_chroma_pred_mode,
+       mpm_idx, merge_idx and ref_idx
+     - one request each, the unary ones as ``BIN_BYPASS_UNARY``
+   * - rem_intra_luma_pred_mode
+     - four bins and one bin
+   * - abs_mvd_minus2 prefix
+     - ``BIN_BYPASS_UNARY`` of four bins
+   * - abs_mvd_minus2 suffix and mvd_sign_flag, with the sign of y when y has no abs_mvd_minus2
+     - one run; with no abs_mvd_minus2 for x, the signs of x and y are one request of two bins
+   * - cu_qp_delta_abs suffix, cu_qp_delta_sign_flag
+     - the EG0 suffix in requests of up to four, the sign on its own
+
+The first request of a run never depends on the bins returned before it, so the bin only selects. The sum of an
+Exp-Golomb value, the range check of an mvd and its signs take the cycle after the run.
 
 The coding quad tree runs on a 4-level split stack that holds the child index of each depth. A node splits on
 split_cu_flag, or without a flag when it crosses the right or bottom picture edge and is larger than the minimum
@@ -180,11 +213,22 @@ the delta in its group keeps qPY_PRED. The wrap of clause 8.6.1 uses one add and
 Residual handoff
 ~~~~~~~~~~~~~~~~
 
-A TU header whose block needs bins (cbf or pcm) is pushed, and the parser then waits until the tu register slice
-is empty and ``i_resid_busy`` is low before it presents another request. nv_resid drops busy in the cycle of its
-last bin. While the tree waits, its two step copies stand for busy and idle instead of the two bin values, and
-busy selects between them as a returned bin would, so the next request can follow in the next cycle. Headers with cbf 0 need no
-wait. PCM follows pcm_flag (``BIN_TERMINATE``) with ``BIN_ALIGN`` for pcm_alignment_zero_bit, one PCM header per
+A TU header whose block needs bins (cbf or pcm) is pushed, and the parser then presents no request until the tu
+register slice is empty and ``i_resid_busy`` is low. nv_resid drops busy in the cycle of its last bin. While the
+tree waits, its two step copies stand for busy and idle instead of the two bin values, and busy selects between
+them as a returned bin would, so the next request can follow in the next cycle. Headers with cbf 0 need no wait.
+
+The wait does not hold the parser. A third step walks the phases behind the wait that need no bin, one a cycle,
+while nv_resid parses: the chroma headers of the transform unit (so nv_resid queues them behind the luma block),
+the next transform-tree node, the end of the coding unit with its records and the next quad-tree node. The walk
+stops at the first phase that needs a bin, whose request then goes out in the cycle after busy falls.
+
+In the cycle a header with cbf set is pushed, ``o_resid_first_valid`` is high and ``o_resid_first_req`` holds the
+first request of its block (transform_skip_flag, or bin 0 of last_sig_coeff_x_prefix), formed by the rule of
+nv_resid's block start from each copy's header before the bin selects. nv_resid can present that request in the
+next cycle, while the header is in the tu register slice.
+
+PCM follows pcm_flag (``BIN_TERMINATE``) with ``BIN_ALIGN`` for pcm_alignment_zero_bit, one PCM header per
 component (nv_resid reads the samples), and ``BIN_INIT_ENGINE`` after the last one.
 
 Stream formats

@@ -57,6 +57,10 @@ Ports
    * - ``i_tu_cmd_valid``, ``o_tu_cmd_ready``, ``i_tu_cmd``
      - in
      - tu stream from nv_ctu
+   * - ``i_first_valid``, ``i_first_req``
+     - in
+     - nv_ctu pushes a header that needs bins in this cycle, and the first request of its block (both default
+       to 0 when left open)
    * - ``o_busy``
      - out
      - a header that needs bins has been taken and not all of its bins are decoded; low from the cycle of the
@@ -169,9 +173,18 @@ longer prefix costs one cycle to form the suffix length. The first request of a 
 command in the cycle the parse takes it, the last-position suffix is requested with the last prefix bin, and the
 greater-1 flags start with the last significance flag. Locating the last group costs one cycle without a request
 per block. Each later sub-block costs one cycle to start and one to store the group, and one more once its last
-level is complete. The header of the last group is pushed in the cycle its group is stored.
+level is complete. The header of the last group is pushed in the cycle its group is stored, and a block waiting
+in the input queue or at the input starts in that same cycle.
 
-The unit test ``basic`` (``make test-resid``) measures 17,245 bins in 15,073 busy cycles on its random blocks,
+A header that nv_ctu pushes into its empty output register slice reaches the input one cycle later. When
+``i_first_valid`` is high, the input and the input queue are empty, the parse is idle or pushing its last header
+and a bank is free, the parse loads ``i_first_req`` into its request register. In the next cycle it presents that
+request while it takes the header, and the step of transform_skip_flag or the first last-x bin runs from the
+block's start state, so the block starts and takes its first bin in one cycle. The request from nv_ctu must equal
+the one the parse forms from the header, which is asserted. Otherwise the parse takes the header one cycle later
+and the first request goes out the cycle after that.
+
+The unit test ``basic`` (``make test-resid``) measures 11,512 bins in 10,339 busy cycles on its random blocks,
 and every test prints its worst block. That is not a figure for real streams, which the top-level tests measure.
 
 Sign data hiding follows clause 7.3.8.11. When sign_data_hiding_enabled_flag is set, the block is not
@@ -301,6 +314,9 @@ drawn blocks. Every output record is compared in full, with random backpressure 
      - reset in mid-traffic, then a new slice presented from the first cycle after it
    * - ``random_state``
      - ``mixed`` from a random initial state of every register of nv_resid
+   * - ``handoff``
+     - ``basic``, failing when a block whose header the testbench pushes with the bin that ends its own syntax
+       is not requested in the next cycle
 
 Status
 ~~~~~~

@@ -305,6 +305,7 @@ module nv_ctu_step_tu
           n.eg_val = '0;
           n.eg_base = 3'd2;
           n.eg_signs = signs;
+          n.run_left = 5'd1 + 5'(signs);
           n.eg_ret = T_MVD_SIGN;
           n.phase = T_EG_PREFIX;
         end else begin
@@ -315,15 +316,16 @@ module nv_ctu_step_tu
       T_EG_PREFIX: begin
         n.eg_val = s.eg_val + 18'(((18'd1 << unary_ones) - 18'd1) << s.eg_k);
         n.eg_k = s.eg_k + 5'(unary_ones);
-        // the suffix and the sign bins behind it are one bypass run
-        n.run_left = (s.eg_k + 5'(s.eg_signs)) + 5'(unary_ones);
+        // the suffix and the sign bins behind it are one bypass run; run_left follows eg_k plus the signs, so the
+        // suffix request needs one add after the bins
+        n.run_left = s.run_left + 5'(unary_ones);
         n.acc = '0;
         if (s.eg_k + 5'(unary_ones) > 5'd16) begin
           n.phase = T_ERROR;
           n.err_class = ERR_SYNTAX_RANGE;
           n.err_elem = s.eg_ret == T_MVD_SIGN ? SE_MVD : SE_QP_DELTA;
         end else if (unary_stop) begin
-          if (s.eg_k + 5'(s.eg_signs) + 5'(unary_ones) == 5'd0) begin
+          if (s.run_left + 5'(unary_ones) == 5'd0) begin
             n.phase = T_EG_SUM;
           end else begin
             n.phase = T_EG_SUFFIX;
@@ -500,6 +502,7 @@ module nv_ctu_step_tu
           n.eg_val = '0;
           n.eg_base = 3'd5;
           n.eg_signs = 2'd0;
+          n.run_left = '0;
           n.eg_ret = T_QPD_SIGN;
           n.phase = T_EG_PREFIX;
         end else if (b) begin

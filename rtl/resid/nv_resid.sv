@@ -406,9 +406,14 @@ module nv_resid #(
     end
   end
 
-  // error event
+  // error event. nv_ctu aborts the slice on the first one, so the blocks it had already queued behind the failing
+  // block report nothing until the K_ABORT or the next K_CTU record leaves the input queue.
   err_event_t err_r;
   logic       err_valid_r;
+  logic       err_mute_r;
+  logic       err_now;
+
+  assign err_now = (parse_err_valid || pcm_err_valid) && !err_mute_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -417,13 +422,19 @@ module nv_resid #(
       bank_busy_r  <= '0;
       bank_sel_r   <= 1'b0;
       err_valid_r  <= 1'b0;
+      err_mute_r   <= 1'b0;
       param_bits_r <= '0;
     end else begin
       pending_r    <= pending_nxt;
       armed_r      <= arm;
       bank_busy_r  <= bank_busy_nxt;
       bank_sel_r   <= bank_sel_nxt;
-      err_valid_r  <= parse_err_valid || pcm_err_valid;
+      err_valid_r  <= err_now;
+      if (parse_err_valid || pcm_err_valid) begin
+        err_mute_r <= 1'b1;
+      end else if (in_pop && in_rec.kind inside {K_ABORT, K_CTU}) begin
+        err_mute_r <= 1'b0;
+      end
       param_bits_r <= param_bits_nxt;
     end
   end
@@ -434,7 +445,7 @@ module nv_resid #(
       ctb_addr_r   <= in_rec.payload[CTU_ADDR_LSB +: CTB_ADDR_W];
       slice_addr_r <= in_rec.payload[CTU_SLICE_LSB +: CTB_ADDR_W];
     end
-    if (parse_err_valid || pcm_err_valid) begin
+    if (err_now) begin
       err_r.err_class  <= parse_err_valid ? parse_err_class : ERR_TRUNCATED;
       err_r.detail     <= parse_err_valid ? parse_err_detail : '0;
       err_r.job        <= job_r;
