@@ -242,7 +242,9 @@ Errors
 
 Each block reports at most one error event, with the job, slice address and CTB address of the last K_CTU record
 and the RBSP bit position of the bin where the fault was seen. ``nal_offset`` is 0, because nv_resid does not see
-the ring.
+the ring. After an event, no other is reported until a K_ABORT or K_CTU record leaves the input queue. nv_ctu
+aborts the slice on the first event, and the chroma blocks it has already queued behind the failing block would
+otherwise report the same truncation again.
 
 .. list-table::
    :header-rows: 1
