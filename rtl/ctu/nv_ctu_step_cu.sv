@@ -236,8 +236,6 @@ module nv_ctu_step_cu
             if (sao_band) begin
               // the signs of the non-zero offsets and the band position form one bypass run of 5 to 9 bins
               n.phase = T_SAO_RUN_FIRST;
-              n.run_left = 5'd1 + 5'(sao_c.offset_0 != '0) + 5'(sao_c.offset_1 != '0) +
-                           5'(sao_c.offset_2 != '0) + 5'(sao_c.offset_3 != '0);
             end else begin
               sao_c.offset_2 = -sao_c.offset_2;
               sao_c.offset_3 = -sao_c.offset_3;
@@ -254,7 +252,10 @@ module nv_ctu_step_cu
         end
       end
       T_SAO_RUN_FIRST: begin
+        // the length of the rest comes from the stored offsets, so no request waits on the offsets' bins
         n.acc = 18'(i_rsp_value[3:0]);
+        n.run_left = 5'd1 + 5'(sao_c.offset_0 != '0) + 5'(sao_c.offset_1 != '0) + 5'(sao_c.offset_2 != '0) +
+                     5'(sao_c.offset_3 != '0);
         n.phase = T_SAO_RUN;
       end
       T_SAO_RUN: begin
