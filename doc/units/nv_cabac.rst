@@ -208,6 +208,11 @@ pStateIdx of at most 62, that no bin is requested from a stopped engine, that th
 ``avail``, that the data port keeps the same NAL unit until it is given back, and that every regular bin's single-step renormalization equals the iterative loop of clause
 9.3.4.3.3. The last is the property of the formal proof below, run in every simulation.
 
+In simulation the module also counts the live cycles without a request (cycles with ``i_held`` high left out)
+that pass where the bin interface changes from one requester to the other, and the idle live cycles in all. It
+prints the totals at the end of the simulation. With ``+handoff_idle_max=N`` a change of requester that idles
+longer than N cycles fails.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -265,7 +270,7 @@ Status
 ~~~~~~
 
 Built: all three engines, every request of the bin interface, context initialization, the WPP and
-dependent-slice stores, the trailing-bit check and the error reports. All tests listed above pass, the 62 model
+dependent-slice stores, the trailing-bit check and the error reports. All tests listed above pass and the 62 model
 replays pass, and the proof passes. The same-cycle bin loop misses 320 MHz by the synthesis estimate (see
 the nv_ctu document for its figures). A data
 port showing a job-end marker is not expected and stalls every request that reads the ring. Line and branch

@@ -439,13 +439,19 @@ Not tested: tile rows, 10-bit SAO offsets, the CTU_BITS limit, RBSP_LEFTOVER fro
 segments, pictures of several slices with tiles and WPP together, and the bins-per-cycle figure, which needs the
 top level (``make perf-bins``). Every test prints its worst CTU in cycles from K_CTU to K_CTU_END on the lf stream.
 
-The parser still spends cycles without a request on the hand-over of a coded block to nv_resid (the TU header
-leaves the output register slice, then nv_resid starts, about two cycles), on a decision or record phase that
-follows another one, and on the steps between CTUs in ``nv_ctu_decode``. These count against the bins-per-cycle
-target except where a record waits for room. ``make perf-bins`` measures 1.212 bins per busy cycle on the intra
-QP 22 clips.
+``make perf-bins`` measures 1.256 bins per busy cycle on the intra QP 22 clips (115,753 bins in 92,186 busy
+cycles). In the same run the counters of nv_cabac and nv_resid give 1,150 idle cycles at 1,099 changes of the bin
+interface from nv_ctu to nv_resid, 86 at the changes back, 1,343 at 771 blocks that nv_resid started behind
+another one, and 10,448 idle live cycles in all. The hand-off is therefore not yet free of bubbles. A header
+pushed while nv_resid still finishes the block before it waits for that block's level commit, group store and
+header push, and the chroma blocks queued behind a luma block start one or two cycles after its last bin (see
+the nv_resid document and ``resid/handoff`` in the known issues). The parser also spends cycles without a request
+on the QP update after cu_qp_delta (two cycles before the TU header), on a decision or record phase that follows
+another one outside a residual wait, and on the steps between CTUs in ``nv_ctu_decode``.
 
 The regular-bin loop runs from the request register through nv_cabac and back into the tree state. By the
-synthesis estimate of ``make synth`` (large build, slow corner, 320 MHz) it does not close: the worst paths of
-nv_ctu are the request from ``u_decode.req_r`` to ``o_bin_req`` (-66 ps) and the returned bin count to the tree
-state (-43 ps), with -10 ps in nv_cabac and -16 ps in nv_resid. The loop has not yet been retimed.
+synthesis estimate of ``make synth`` (large build, slow corner, 320 MHz) it does not close. The worst path of
+nv_ctu is the request from ``u_decode.req_r`` to ``o_bin_req`` (-62 ps). The returned bin count to the tree state
+and ``i_resid_busy`` to ``o_held`` are no longer among the failing paths, and ``i_resid_busy`` to
+``o_resid_first_valid`` misses by 6 ps. nv_cabac misses by 10 ps and nv_resid by 9 ps. The loop has not been
+retimed.

@@ -332,8 +332,13 @@ Status
 ~~~~~~
 
 Built: the whole residual_coding syntax of Main and Main 10, sign data hiding, transform skip, PCM samples, the
-tu stream records and the error reports. All tests listed above pass, and so do the 72 clips of
-``make test-resid-clips``. ``num_groups`` saturates at 31 until ``tu_header_t`` has a
+tu stream records and the error reports. All tests listed above pass except ``handoff``, and so do the 72 clips of
+``make test-resid-clips``. ``handoff`` measures 9 idle cycles over 30 blocks (worst 4) between the bin that pushes
+a header and the block's first request, where none are allowed, and is listed as a known issue. A block starts
+in the cycle after that bin only when the parse is idle or pushing the header of the block before it. After the
+last bin of a block, the level commit and the group store still take one or two cycles before the next block can
+start, so a header that arrives within them, or waits in the input queue behind the block, starts one or two
+cycles late. Removing them needs a second set of parse registers for the end of a block. ``num_groups`` saturates at 31 until ``tu_header_t`` has a
 wider field. The range extensions (extended precision, persistent Rice adaptation, RDPCM, cross-component
 prediction and CABAC bypass alignment) are not built, because Main and Main 10 have none of them. Line and branch
 coverage has not been measured.
