@@ -73,7 +73,8 @@ Ports
      - one pulse per emitted CTU and one at the picture end
    * - ``o_held``
      - out
-     - a record waits for room in an output stream
+     - a record waits for room in an output stream, except in the walk behind a residual wait, when nv_resid
+       holds the bin interface
    * - ``o_conceal_query_*``, ``i_conceal_rsp_*``
      - out/in
      - concealment control of nv_ctl

@@ -226,7 +226,6 @@ module nv_ctu_tree
   pred_rec_t   walk_pred;
   lf_rec_t     walk_lf;
   tu_rec_t     walk_tu;
-  logic        walk_stall;
 
   always_comb begin
     walk_in = state_r;
@@ -261,7 +260,7 @@ module nv_ctu_tree
     .o_lf(walk_lf),
     .o_tu_push(walk_pushes[0]),
     .o_tu(walk_tu),
-    .o_stall(walk_stall)
+    .o_stall()
   );
 
   always_comb begin
@@ -290,7 +289,8 @@ module nv_ctu_tree
   assign zero_pred   = walk ? walk_pred : after_pred[0];
   assign zero_lf     = walk ? walk_lf : after_lf[0];
   assign zero_tu     = walk ? walk_tu : after_tu[0];
-  assign zero_stall  = walk ? walk_stall : after_stall[0];
+  // nv_resid holds the bin interface during the walk, so a walk that waits for room holds no bin
+  assign zero_stall  = walk ? 1'b0 : after_stall[0];
 
   always_comb begin
     if (bin_one) begin
