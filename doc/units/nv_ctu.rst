@@ -224,10 +224,12 @@ while nv_resid parses: the chroma headers of the transform unit (so nv_resid que
 the next transform-tree node, the end of the coding unit with its records and the next quad-tree node. The walk
 stops at the first phase that needs a bin, whose request then goes out in the cycle after busy falls.
 
-In the cycle a header with cbf set is pushed, ``o_resid_first_valid`` is high and ``o_resid_first_req`` holds the
-first request of its block (transform_skip_flag, or bin 0 of last_sig_coeff_x_prefix), formed by the rule of
-nv_resid's block start from each copy's header before the bin selects. nv_resid can present that request in the
-next cycle, while the header is in the tu register slice.
+In the cycle a header with cbf set is pushed outside a residual wait, ``o_resid_first_valid`` is high and
+``o_resid_first_req`` holds the first request of its block (transform_skip_flag, or bin 0 of
+last_sig_coeff_x_prefix), formed by the rule of nv_resid's block start from each copy's header before the bin
+selects. nv_resid can present that request in the next cycle, while the header is in the tu register slice.
+Headers pushed by the walk or at the end of a wait are not announced, so ``i_resid_busy`` stays off this output.
+nv_resid is still parsing then and takes such a header from its input.
 
 PCM follows pcm_flag (``BIN_TERMINATE``) with ``BIN_ALIGN`` for pcm_alignment_zero_bit, one PCM header per
 component (nv_resid reads the samples), and ``BIN_INIT_ENGINE`` after the last one.
@@ -440,10 +442,10 @@ Not tested: tile rows, 10-bit SAO offsets, the CTU_BITS limit, RBSP_LEFTOVER fro
 segments, pictures of several slices with tiles and WPP together, and the bins-per-cycle figure, which needs the
 top level (``make perf-bins``). Every test prints its worst CTU in cycles from K_CTU to K_CTU_END on the lf stream.
 
-``make perf-bins`` measures 1.256 bins per busy cycle on the intra QP 22 clips (115,753 bins in 92,186 busy
-cycles). In the same run the counters of nv_cabac and nv_resid give 1,150 idle cycles at 1,099 changes of the bin
+``make perf-bins`` measures 1.255 bins per busy cycle on the intra QP 22 clips (115,753 bins in 92,261 busy
+cycles). In the same run the counters of nv_cabac and nv_resid give 1,154 idle cycles at 1,099 changes of the bin
 interface from nv_ctu to nv_resid, 86 at the changes back, 1,343 at 771 blocks that nv_resid started behind
-another one, and 10,448 idle live cycles in all. The hand-off is therefore not yet free of bubbles. A header
+another one, and 10,523 idle live cycles in all. The hand-off is therefore not yet free of bubbles. A header
 pushed while nv_resid still finishes the block before it waits for that block's level commit, group store and
 header push, and the chroma blocks queued behind a luma block start one or two cycles after its last bin (see
 the nv_resid document and ``resid/handoff`` in the known issues). The parser also spends cycles without a request
@@ -452,7 +454,6 @@ another one outside a residual wait, and on the steps between CTUs in ``nv_ctu_d
 
 The regular-bin loop runs from the request register through nv_cabac and back into the tree state. By the
 synthesis estimate of ``make synth`` (large build, slow corner, 320 MHz) it does not close. The worst path of
-nv_ctu is the request from ``u_decode.req_r`` to ``o_bin_req`` (-62 ps). The returned bin count to the tree state
-and ``i_resid_busy`` to ``o_held`` are no longer among the failing paths, and ``i_resid_busy`` to
-``o_resid_first_valid`` misses by 6 ps. nv_cabac misses by 10 ps and nv_resid by 9 ps. The loop has not been
+nv_ctu is the request from ``u_decode.req_r`` to ``o_bin_req`` (-41 ps), and the returned bin count to the tree
+state is no longer among the failing paths. nv_cabac misses by 11 ps and nv_resid by 12 ps. The loop has not been
 retimed.

@@ -348,22 +348,32 @@ module nv_ctu_tree
   localparam int unsigned LOG2_LSB = cmd_lsb(3);
   localparam int unsigned COMP_LSB = cmd_lsb(4);
 
+  // only a header pushed outside the residual wait is announced, so the returned bin selects and nv_resid's busy
+  // stays off this path; behind a wait nv_resid is still parsing and takes the header later anyway
   tu_rec_t  first_rec [3];
   bin_req_t first_cand [3];
+  logic     first_push [3];
 
-  assign first_rec[0] = tu_rec[0];
-  assign first_rec[1] = after_tu[1];
-  assign first_rec[2] = zero_tu;
+  assign first_rec[0]  = tu_rec[0];
+  assign first_rec[1]  = after_tu[1];
+  assign first_rec[2]  = after_tu[0];
+  assign first_push[0] = first_pushes[0][0];
+  assign first_push[1] = advancing && skip_one && after_pushes[1][0];
+  assign first_push[2] = advancing && skip_zero && after_pushes[0][0];
+
+  logic [2:0] first_coded;
 
   for (genvar c = 0; c < 3; c++) begin : g_first
     assign first_cand[c] = resid_first_req(first_rec[c].payload[LOG2_LSB +: 3],
                                            first_rec[c].payload[COMP_LSB +: 2] != 2'(COMP_Y),
                                            first_rec[c].payload[TQB_BIT], i_ts_enabled);
+    assign first_coded[c] = first_push[c] && first_rec[c].kind == K_DATA && first_rec[c].beat_kind == TU_HEADER &&
+                            first_rec[c].payload[CBF_BIT] && !first_rec[c].payload[PCM_BIT];
   end
 
-  assign o_first_valid = o_tu_push && o_tu.kind == K_DATA && o_tu.beat_kind == TU_HEADER && o_tu.payload[CBF_BIT] &&
-                         !o_tu.payload[PCM_BIT];
-  assign o_first_req   = first_pushes[0][0] ? first_cand[0] : (bin_one ? first_cand[1] : first_cand[2]);
+  assign o_first_valid = state_r.phase != T_RESID_WAIT && !i_abort &&
+                         (first_coded[0] || (i_rsp_value[0] ? first_coded[1] : first_coded[2]));
+  assign o_first_req   = first_push[0] ? first_cand[0] : (i_rsp_value[0] ? first_cand[1] : first_cand[2]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -405,6 +415,12 @@ module nv_ctu_tree
       !(skip_zero && (first_pushes[0] & after_pushes[0]) != '0) && !(skip_one && (first_pushes[1] & after_pushes[1]) != '0);
   endproperty
   assert property (p_one_push_per_stream);
+
+  property p_first_with_header;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_first_valid |-> (o_tu_push && o_tu.beat_kind == TU_HEADER && o_tu.payload[CBF_BIT]);
+  endproperty
+  assert property (p_first_with_header);
 
   property p_pushes_bin_free;
     @(posedge i_clk) disable iff (!i_rst_n)
