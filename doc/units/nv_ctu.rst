@@ -29,7 +29,8 @@ Structure
      - one slice segment: context and engine initialization, substreams, CTU framing, end of segment, errors,
        abort
    * - ``nv_ctu_tree``
-     - the coding-tree parser: one state register, two next-state copies and a second step behind each
+     - the coding-tree parser: one state register, two next-state copies and a second step behind each, and
+       the step that walks ahead while nv_resid parses
    * - ``nv_ctu_tree_step``
      - next state for one value of the bin in flight, built from the three modules below
    * - ``nv_ctu_step_cu``
@@ -218,13 +219,11 @@ register slice is empty and ``i_resid_busy`` is low. nv_resid drops busy in the 
 tree waits, its two step copies stand for busy and idle instead of the two bin values, and busy selects between
 them as a returned bin would, so the next request can follow in the next cycle. Headers with cbf 0 need no wait.
 
-The wait does not hold the parser. While nv_resid parses, the copy that stands for busy takes the phases behind
-the wait that need no bin instead, with its second step up to two a cycle: the chroma headers of the transform
-unit (so nv_resid queues them behind the luma block), the next transform-tree node, the end of the coding unit
-with its records and the next quad-tree node. Only the copy's input changes for the walk, and its result goes
-back into the wait with the phase reached as the return phase. The walk stops at the first phase that needs a
-bin, whose request then goes out in the cycle after busy falls. During a walk the records of the two copies'
-first steps differ, so the bin (here busy) selects them as it selects those of the second steps.
+The wait does not hold the parser. A third step walks the phases behind the wait that need no bin, one a cycle,
+while nv_resid parses: the chroma headers of the transform unit (so nv_resid queues them behind the luma block),
+the next transform-tree node, the end of the coding unit with its records and the next quad-tree node. The walk
+stands in for the copy of busy and starts from registers, so both copies keep the registered state as their
+input. It stops at the first phase that needs a bin, whose request then goes out in the cycle after busy falls.
 
 In the cycle a header with cbf set is pushed outside a residual wait, ``o_resid_first_valid`` is high and
 ``o_resid_first_req`` holds the first request of its block (transform_skip_flag, or bin 0 of

@@ -65,21 +65,8 @@ module nv_ctu_tree
   assign value_zero = {i_rsp_value[3:1], 1'b0};
   assign value_one = {i_rsp_value[3:1], 1'b1};
 
-  // while nv_resid parses, the busy copy takes the phases behind the wait that need no bin, so the request after
-  // the wait is ready when busy falls. The walk only changes the copy's input, which comes from registers.
-  tree_state_t walk_in;
-  logic        walk;
-
-  always_comb begin
-    walk_in = state_r;
-    walk_in.phase = state_r.wait_ret;
-    walk_in.req = '0;
-  end
-
-  assign walk = state_r.phase == T_RESID_WAIT && (decision(state_r.wait_ret) || record_phase(state_r.wait_ret));
-
   nv_ctu_tree_step u_step_zero (
-    .i_state(walk ? walk_in : state_r),
+    .i_state(state_r),
     .i_cfg(i_cfg),
     .i_nb(i_nb),
     .i_start(i_start),
@@ -169,8 +156,7 @@ module nv_ctu_tree
   logic first_quiet;
 
   assign first_quiet = !record_phase(state_r.phase) && state_r.phase != T_PCM_EMIT;
-  assign skip_zero   = decision(advance_zero.phase) ||
-                       (record_phase(advance_zero.phase) && (walk ? !record_phase(state_r.wait_ret) : first_quiet));
+  assign skip_zero   = decision(advance_zero.phase) || (record_phase(advance_zero.phase) && first_quiet);
   assign skip_one    = decision(advance_one.phase) || (record_phase(advance_one.phase) && first_quiet);
 
   nv_ctu_tree_step u_after_zero (
@@ -229,17 +215,88 @@ module nv_ctu_tree
     .o_stall(after_stall[1])
   );
 
+  // while nv_resid parses, the phases behind the wait that need no bin are taken one a cycle, so the request
+  // after the wait is ready when busy falls. The walk starts from registers and stands in for the busy copy.
+  tree_state_t walk_in;
+  tree_state_t walk_out;
+  tree_state_t walk_state;
+  logic        walk;
+  logic [3:0]  walk_pushes;
+  cu_rec_t     walk_cu;
+  pred_rec_t   walk_pred;
+  lf_rec_t     walk_lf;
+  tu_rec_t     walk_tu;
+
+  always_comb begin
+    walk_in = state_r;
+    walk_in.phase = state_r.wait_ret;
+    walk_in.req = '0;
+  end
+
+  assign walk = state_r.phase == T_RESID_WAIT && (decision(state_r.wait_ret) || record_phase(state_r.wait_ret));
+
+  nv_ctu_tree_step u_walk (
+    .i_state(walk_in),
+    .i_cfg(i_cfg),
+    .i_nb(i_nb),
+    .i_start(1'b0),
+    .i_rsp_ack(1'b0),
+    .i_rsp_error(1'b0),
+    .i_rsp_value(4'd0),
+    .i_rsp_count(3'd1),
+    .i_cu_ready(i_cu_ready),
+    .i_pred_ready(i_pred_ready),
+    .i_lf_ready(i_lf_ready),
+    .i_tu_ready(i_tu_ready),
+    .i_tu_empty(i_tu_empty),
+    .i_resid_busy(1'b1),
+    .o_state(walk_out),
+    .o_advance(),
+    .o_cu_push(walk_pushes[3]),
+    .o_cu(walk_cu),
+    .o_pred_push(walk_pushes[2]),
+    .o_pred(walk_pred),
+    .o_lf_push(walk_pushes[1]),
+    .o_lf(walk_lf),
+    .o_tu_push(walk_pushes[0]),
+    .o_tu(walk_tu),
+    .o_stall()
+  );
+
+  always_comb begin
+    walk_state = walk_out;
+    if (walk_out.phase != T_RESID_WAIT) begin
+      walk_state.wait_ret = walk_out.phase;
+      walk_state.phase = T_RESID_WAIT;
+    end
+    walk_state.req = '0;
+  end
+
+  // the busy copy, or the walk in its place
+  tree_state_t zero_after;
+  logic        zero_late;
+  logic [3:0]  zero_pushes;
+  cu_rec_t     zero_cu;
+  pred_rec_t   zero_pred;
+  lf_rec_t     zero_lf;
+  tu_rec_t     zero_tu;
+  logic        zero_stall;
+
+  assign zero_after  = walk ? walk_state : after_zero;
+  assign zero_late   = walk || (skip_zero && advancing);
+  assign zero_pushes = walk ? walk_pushes : after_pushes[0];
+  assign zero_cu     = walk ? walk_cu : after_cu[0];
+  assign zero_pred   = walk ? walk_pred : after_pred[0];
+  assign zero_lf     = walk ? walk_lf : after_lf[0];
+  assign zero_tu     = walk ? walk_tu : after_tu[0];
+  // nv_resid holds the bin interface during the walk, so a walk that waits for room holds no bin
+  assign zero_stall  = walk ? 1'b0 : after_stall[0];
+
   always_comb begin
     if (bin_one) begin
       state_nxt = skip_one && advancing ? after_one : next_if_one;
     end else begin
-      state_nxt = skip_zero && advancing ? after_zero : next_if_zero;
-    end
-    // a walk stays in the wait, behind the headers it has pushed
-    if (walk && !bin_one) begin
-      state_nxt.wait_ret = state_nxt.phase == T_RESID_WAIT ? state_nxt.wait_ret : state_nxt.phase;
-      state_nxt.phase = T_RESID_WAIT;
-      state_nxt.req = '0;
+      state_nxt = zero_late ? zero_after : next_if_zero;
     end
     if (i_abort) begin
       state_nxt.phase = T_IDLE;
@@ -247,26 +304,24 @@ module nv_ctu_tree
     end
   end
 
-  // outside a walk the first step's records never depend on the bin; during a walk only the busy copy's do, so
-  // each copy brings its own and the bin selects last
+  // the first step's records never depend on the bin, so either copy serves; a second step's records do
   logic [3:0] pushes;
   logic       late;
+  logic       late_stall;
 
-  assign late   = advancing && (bin_one ? skip_one : skip_zero);
-  assign pushes = bin_one ? first_pushes[1] | (late ? after_pushes[1] : '0) :
-                            first_pushes[0] | (late ? after_pushes[0] : '0);
+  assign late       = bin_one ? (advancing && skip_one) : zero_late;
+  assign pushes     = first_pushes[0] | (late ? (bin_one ? after_pushes[1] : zero_pushes) : '0);
+  assign late_stall = late && (bin_one ? after_stall[1] : zero_stall);
 
   assign o_cu_push = pushes[3] && !i_abort;
-  assign o_cu = bin_one ? (first_pushes[1][3] ? cu_rec[1] : after_cu[1]) : (first_pushes[0][3] ? cu_rec[0] : after_cu[0]);
+  assign o_cu = first_pushes[0][3] ? cu_rec[0] : (bin_one ? after_cu[1] : zero_cu);
   assign o_pred_push = pushes[2] && !i_abort;
-  assign o_pred = bin_one ? (first_pushes[1][2] ? pred_rec[1] : after_pred[1]) :
-                            (first_pushes[0][2] ? pred_rec[0] : after_pred[0]);
+  assign o_pred = first_pushes[0][2] ? pred_rec[0] : (bin_one ? after_pred[1] : zero_pred);
   assign o_lf_push = pushes[1] && !i_abort;
-  assign o_lf = bin_one ? (first_pushes[1][1] ? lf_rec[1] : after_lf[1]) : (first_pushes[0][1] ? lf_rec[0] : after_lf[0]);
+  assign o_lf = first_pushes[0][1] ? lf_rec[0] : (bin_one ? after_lf[1] : zero_lf);
   assign o_tu_push = pushes[0] && !i_abort;
-  assign o_tu = bin_one ? (first_pushes[1][0] ? tu_rec[1] : after_tu[1]) : (first_pushes[0][0] ? tu_rec[0] : after_tu[0]);
-  // nv_resid holds the bin interface during a walk, so a walk that waits for room holds no bin
-  assign o_stall = bin_one ? stall[1] || (late && after_stall[1]) : !walk && (stall[0] || (late && after_stall[0]));
+  assign o_tu = first_pushes[0][0] ? tu_rec[0] : (bin_one ? after_tu[1] : zero_tu);
+  assign o_stall = stall[0] || late_stall;
 
   // a pushed header that needs residual bins, with the first request of its block formed before the bin selects
   function automatic int unsigned cmd_lsb(input int which);
@@ -368,7 +423,7 @@ module nv_ctu_tree
   assert property (p_first_with_header);
 
   property p_pushes_bin_free;
-    @(posedge i_clk) disable iff (!i_rst_n) !walk |->
+    @(posedge i_clk) disable iff (!i_rst_n)
       (cu_push[0] == cu_push[1]) && (pred_push[0] == pred_push[1]) &&
       (lf_push[0] == lf_push[1]) && (tu_push[0] == tu_push[1]);
   endproperty
