@@ -458,7 +458,11 @@ on the QP update after cu_qp_delta (two cycles before the TU header), on a decis
 another one outside a residual wait, and on the steps between CTUs in ``nv_ctu_decode``.
 
 The regular-bin loop runs from the request register through nv_cabac and back into the tree state. By the
-synthesis estimate of ``make synth`` (large build, slow corner, 320 MHz) it does not close. The worst path of
-nv_ctu is the request from ``u_decode.req_r`` to ``o_bin_req`` (-41 ps), and the returned bin count to the tree
-state is no longer among the failing paths. nv_cabac misses by 11 ps and nv_resid by 12 ps. The loop has not been
-retimed.
+synthesis estimate of ``make synth`` (large build, slow corner, 320 MHz) it does not close. The worst paths of
+nv_ctu are the returned bin count to the tree state (-85 ps, 30 cells), the request from ``u_decode.req_r`` to
+``o_bin_req`` (-69 ps) and ``i_resid_busy`` to the tree state (-57 ps). nv_cabac misses by 11 ps and nv_resid by
+13 ps. The estimate moves by tens of picoseconds between nearly equal netlists, because the tool gives every path
+the effort of the worst one: a run on this design before its last two changes, which only removed logic, gave
+-41 ps for the request path and better than -17 ps for the others. The same estimate gave -32 ps for the bin
+count path and -24 ps for ``i_resid_busy`` to ``o_held`` before the walk and the grouped bypass runs, so these
+paths are now longer. The loop has not been retimed.
