@@ -450,8 +450,10 @@ top level (``make perf-bins``). Every test prints its worst CTU in cycles from K
 ``make perf-bins`` measures 1.255 bins per busy cycle on the intra QP 22 clips (115,753 bins in 92,261 busy
 cycles). In the same run the counters of nv_cabac and nv_resid give 1,154 idle cycles at 1,099 changes of the bin
 interface from nv_ctu to nv_resid, 86 at the changes back, 1,343 at 771 blocks that nv_resid started behind
-another one, and 10,523 idle live cycles in all. The hand-off is therefore not yet free of bubbles. A header
-pushed while nv_resid still finishes the block before it waits for that block's level commit, group store and
+another one, and 10,523 idle live cycles in all. The run was made before headers pushed behind a wait stopped
+being announced to nv_resid. A top-level decode of intra8_qp22 gave 586 and 34 idle cycles at the two kinds of
+change before that, and 585 and 34 after it. The hand-off is therefore not yet free of bubbles. A header pushed
+while nv_resid still finishes the block before it waits for that block's level commit, group store and
 header push, and the chroma blocks queued behind a luma block start one or two cycles after its last bin (see
 the nv_resid document and ``resid/handoff`` in the known issues). The parser also spends cycles without a request
 on the QP update after cu_qp_delta (two cycles before the TU header), on a decision or record phase that follows
@@ -462,7 +464,7 @@ synthesis estimate of ``make synth`` (large build, slow corner, 320 MHz) it does
 nv_ctu are the returned bin count to the tree state (-85 ps, 30 cells), the request from ``u_decode.req_r`` to
 ``o_bin_req`` (-69 ps) and ``i_resid_busy`` to the tree state (-57 ps). nv_cabac misses by 11 ps and nv_resid by
 13 ps. The estimate moves by tens of picoseconds between nearly equal netlists, because the tool gives every path
-the effort of the worst one: a run on this design before its last two changes, which only removed logic, gave
--41 ps for the request path and better than -17 ps for the others. The same estimate gave -32 ps for the bin
+the effort of the worst one: a run on this design before its last two changes, which touch no path into the
+tree state, gave -41 ps for the request path and better than -17 ps for the others. The same estimate gave -32 ps for the bin
 count path and -24 ps for ``i_resid_busy`` to ``o_held`` before the walk and the grouped bypass runs, so these
 paths are now longer. The loop has not been retimed.
