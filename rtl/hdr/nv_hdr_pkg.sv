@@ -143,7 +143,7 @@ package nv_hdr_pkg;
     logic [11:0]              height;
   } dpb_entry_t;
 
-  localparam int unsigned STATE_W = $bits(dpb_entry_t);
+  localparam int unsigned STATE_W = $bits(dpb_entry_t) > $bits(sps_rec_t) ? $bits(dpb_entry_t) : $bits(sps_rec_t);
 
   // stream state besides its DPB
   typedef struct packed {
@@ -156,6 +156,7 @@ package nv_hdr_pkg;
     logic                     active_valid;
     logic [3:0]               active_sps;
     logic [5:0]               active_pps;
+    logic [31:0]              active_crc;
     logic                     last_valid;
     slot_t                    last_slot;
   } stream_misc_t;
