@@ -44,9 +44,8 @@ package nv_ctu_pkg;
     T_SAO_TYPE,
     T_SAO_TYPE_BYP,
     T_SAO_ABS,
-    T_SAO_SIGN,
-    T_SAO_BAND,
-    T_SAO_BAND_LSB,
+    T_SAO_RUN_FIRST,
+    T_SAO_RUN,
     T_SAO_EO,
     T_SAO_EMIT,
     T_CQT_NODE,
@@ -180,6 +179,8 @@ package nv_ctu_pkg;
     sao_param_t               sao;
     logic [1:0]               sao_comp;
     logic [1:0]               sao_k;
+    // bins left of a bypass run
+    logic [4:0]               run_left;
     // coding quad tree
     logic [5:0]               x;
     logic [5:0]               y;
@@ -238,6 +239,7 @@ package nv_ctu_pkg;
     logic [4:0]               eg_k;
     logic [17:0]              eg_val;
     logic [2:0]               eg_base;
+    logic [1:0]               eg_signs;
     tree_phase_e              eg_ret;
     logic [17:0]              acc;
     logic [2:0]               cnt;
@@ -278,6 +280,7 @@ package nv_ctu_pkg;
     logic [2:0]                       log2_max_pcm;
     logic                             amp_enabled;
     logic                             transquant_bypass_enabled;
+    logic                             transform_skip_enabled;
     logic                             cu_qp_delta_enabled;
     logic [2:0]                       diff_cu_qp_delta_depth;
     logic signed [4:0]                cb_qp_offset;
@@ -414,8 +417,8 @@ package nv_ctu_pkg;
 
   function automatic syntax_elem_e elem_of(input tree_phase_e phase);
     case (phase)
-      T_SAO_MERGE_LEFT, T_SAO_MERGE_UP, T_SAO_TYPE, T_SAO_TYPE_BYP, T_SAO_ABS, T_SAO_SIGN,
-      T_SAO_BAND, T_SAO_BAND_LSB, T_SAO_EO: return SE_SAO;
+      T_SAO_MERGE_LEFT, T_SAO_MERGE_UP, T_SAO_TYPE, T_SAO_TYPE_BYP, T_SAO_ABS, T_SAO_RUN_FIRST,
+      T_SAO_RUN, T_SAO_EO: return SE_SAO;
       T_SPLIT_CU: return SE_SPLIT_CU;
       T_CU_TQB: return SE_TRANSQUANT;
       T_CU_SKIP: return SE_SKIP;
@@ -438,6 +441,27 @@ package nv_ctu_pkg;
       T_QPD_PREFIX, T_QPD_SIGN: return SE_QP_DELTA;
       default: return SE_NONE;
     endcase
+  endfunction
+
+  // first request of a coded block by the rule of nv_resid's block start: transform_skip_flag, or bin 0 of
+  // last_sig_coeff_x_prefix with the context offset of 9.3.4.2.3
+  function automatic bin_req_t resid_first_req(input logic [2:0] log2_size, input logic chroma, input logic tqb,
+                                               input logic ts_enabled);
+    bin_req_t   r;
+    logic [2:0] log2;
+    log2    = log2_size < 3'd2 ? 3'd2 : (log2_size > 3'd5 ? 3'd5 : log2_size);
+    r       = '0;
+    r.valid = 1'b1;
+    r.op    = BIN_REGULAR;
+    r.count = 5'd1;
+    if (ts_enabled && !tqb && log2 == 3'd2) begin
+      r.ctx = CTX_IDX_W'(CTX_TRANSFORM_SKIP) + CTX_IDX_W'(chroma);
+    end else if (chroma) begin
+      r.ctx = CTX_IDX_W'(CTX_LAST_X_PREFIX + 15);
+    end else begin
+      r.ctx = CTX_IDX_W'(CTX_LAST_X_PREFIX) + CTX_IDX_W'(3 * (int'(log2) - 2) + ((int'(log2) - 1) >> 2));
+    end
+    return r;
   endfunction
 
 endpackage

@@ -27,6 +27,9 @@ module nv_ctu_tree
   output lf_rec_t      o_lf,
   output logic         o_tu_push,
   output tu_rec_t      o_tu,
+  input  logic         i_ts_enabled,
+  output logic         o_first_valid,
+  output bin_req_t     o_first_req,
   output logic         o_stall,
   output logic         o_idle,
   output logic         o_done,
@@ -140,7 +143,7 @@ module nv_ctu_tree
   assign advancing = !(state_r.req.valid && (!i_rsp_ack || i_rsp_error));
 
   function automatic logic decision(input tree_phase_e phase);
-    return phase inside {T_CQT_NODE, T_CQT_NEXT, T_CU_START, T_TT_NODE, T_TT_NEXT};
+    return phase inside {T_SAO_COMP, T_CQT_NODE, T_CQT_NEXT, T_CU_START, T_MVD_COMP, T_TT_NODE, T_TT_NEXT};
   endfunction
 
   function automatic logic record_phase(input tree_phase_e phase);
@@ -212,11 +215,88 @@ module nv_ctu_tree
     .o_stall(after_stall[1])
   );
 
+  // while nv_resid parses, the phases behind the wait that need no bin are taken one a cycle, so the request
+  // after the wait is ready when busy falls. The walk starts from registers and stands in for the busy copy.
+  tree_state_t walk_in;
+  tree_state_t walk_out;
+  tree_state_t walk_state;
+  logic        walk;
+  logic [3:0]  walk_pushes;
+  cu_rec_t     walk_cu;
+  pred_rec_t   walk_pred;
+  lf_rec_t     walk_lf;
+  tu_rec_t     walk_tu;
+
+  always_comb begin
+    walk_in = state_r;
+    walk_in.phase = state_r.wait_ret;
+    walk_in.req = '0;
+  end
+
+  assign walk = state_r.phase == T_RESID_WAIT && (decision(state_r.wait_ret) || record_phase(state_r.wait_ret));
+
+  nv_ctu_tree_step u_walk (
+    .i_state(walk_in),
+    .i_cfg(i_cfg),
+    .i_nb(i_nb),
+    .i_start(1'b0),
+    .i_rsp_ack(1'b0),
+    .i_rsp_error(1'b0),
+    .i_rsp_value(4'd0),
+    .i_rsp_count(3'd1),
+    .i_cu_ready(i_cu_ready),
+    .i_pred_ready(i_pred_ready),
+    .i_lf_ready(i_lf_ready),
+    .i_tu_ready(i_tu_ready),
+    .i_tu_empty(i_tu_empty),
+    .i_resid_busy(1'b1),
+    .o_state(walk_out),
+    .o_advance(),
+    .o_cu_push(walk_pushes[3]),
+    .o_cu(walk_cu),
+    .o_pred_push(walk_pushes[2]),
+    .o_pred(walk_pred),
+    .o_lf_push(walk_pushes[1]),
+    .o_lf(walk_lf),
+    .o_tu_push(walk_pushes[0]),
+    .o_tu(walk_tu),
+    .o_stall()
+  );
+
+  always_comb begin
+    walk_state = walk_out;
+    if (walk_out.phase != T_RESID_WAIT) begin
+      walk_state.wait_ret = walk_out.phase;
+      walk_state.phase = T_RESID_WAIT;
+    end
+    walk_state.req = '0;
+  end
+
+  // the busy copy, or the walk in its place
+  tree_state_t zero_after;
+  logic        zero_late;
+  logic [3:0]  zero_pushes;
+  cu_rec_t     zero_cu;
+  pred_rec_t   zero_pred;
+  lf_rec_t     zero_lf;
+  tu_rec_t     zero_tu;
+  logic        zero_stall;
+
+  assign zero_after  = walk ? walk_state : after_zero;
+  assign zero_late   = walk || (skip_zero && advancing);
+  assign zero_pushes = walk ? walk_pushes : after_pushes[0];
+  assign zero_cu     = walk ? walk_cu : after_cu[0];
+  assign zero_pred   = walk ? walk_pred : after_pred[0];
+  assign zero_lf     = walk ? walk_lf : after_lf[0];
+  assign zero_tu     = walk ? walk_tu : after_tu[0];
+  // nv_resid holds the bin interface during the walk, so a walk that waits for room holds no bin
+  assign zero_stall  = walk ? 1'b0 : after_stall[0];
+
   always_comb begin
     if (bin_one) begin
       state_nxt = skip_one && advancing ? after_one : next_if_one;
     end else begin
-      state_nxt = skip_zero && advancing ? after_zero : next_if_zero;
+      state_nxt = zero_late ? zero_after : next_if_zero;
     end
     if (i_abort) begin
       state_nxt.phase = T_IDLE;
@@ -229,19 +309,71 @@ module nv_ctu_tree
   logic       late;
   logic       late_stall;
 
-  assign late       = advancing && (bin_one ? skip_one : skip_zero);
-  assign pushes     = first_pushes[0] | (late ? (bin_one ? after_pushes[1] : after_pushes[0]) : '0);
-  assign late_stall = late && (bin_one ? after_stall[1] : after_stall[0]);
+  assign late       = bin_one ? (advancing && skip_one) : zero_late;
+  assign pushes     = first_pushes[0] | (late ? (bin_one ? after_pushes[1] : zero_pushes) : '0);
+  assign late_stall = late && (bin_one ? after_stall[1] : zero_stall);
 
   assign o_cu_push = pushes[3] && !i_abort;
-  assign o_cu = first_pushes[0][3] ? cu_rec[0] : (bin_one ? after_cu[1] : after_cu[0]);
+  assign o_cu = first_pushes[0][3] ? cu_rec[0] : (bin_one ? after_cu[1] : zero_cu);
   assign o_pred_push = pushes[2] && !i_abort;
-  assign o_pred = first_pushes[0][2] ? pred_rec[0] : (bin_one ? after_pred[1] : after_pred[0]);
+  assign o_pred = first_pushes[0][2] ? pred_rec[0] : (bin_one ? after_pred[1] : zero_pred);
   assign o_lf_push = pushes[1] && !i_abort;
-  assign o_lf = first_pushes[0][1] ? lf_rec[0] : (bin_one ? after_lf[1] : after_lf[0]);
+  assign o_lf = first_pushes[0][1] ? lf_rec[0] : (bin_one ? after_lf[1] : zero_lf);
   assign o_tu_push = pushes[0] && !i_abort;
-  assign o_tu = first_pushes[0][0] ? tu_rec[0] : (bin_one ? after_tu[1] : after_tu[0]);
+  assign o_tu = first_pushes[0][0] ? tu_rec[0] : (bin_one ? after_tu[1] : zero_tu);
   assign o_stall = stall[0] || late_stall;
+
+  // a pushed header that needs residual bins, with the first request of its block formed before the bin selects
+  function automatic int unsigned cmd_lsb(input int which);
+    tu_cmd_t probe;
+    probe = '0;
+    unique case (which)
+      0: probe.cbf = 1'b1;
+      1: probe.pcm = 1'b1;
+      2: probe.transquant_bypass = 1'b1;
+      3: probe.log2_size = 3'd1;
+      default: probe.comp = comp_e'(2'd1);
+    endcase
+    for (int i = 0; i < $bits(tu_cmd_t); i++) begin
+      if (probe[i]) begin
+        return $bits(tu_header_t) - $bits(tu_cmd_t) + i;
+      end
+    end
+    return 0;
+  endfunction
+
+  localparam int unsigned CBF_BIT  = cmd_lsb(0);
+  localparam int unsigned PCM_BIT  = cmd_lsb(1);
+  localparam int unsigned TQB_BIT  = cmd_lsb(2);
+  localparam int unsigned LOG2_LSB = cmd_lsb(3);
+  localparam int unsigned COMP_LSB = cmd_lsb(4);
+
+  // only a header pushed outside the residual wait is announced, so the returned bin selects and nv_resid's busy
+  // stays off this path; behind a wait nv_resid is still parsing and takes the header later anyway
+  tu_rec_t  first_rec [3];
+  bin_req_t first_cand [3];
+  logic     first_push [3];
+
+  assign first_rec[0]  = tu_rec[0];
+  assign first_rec[1]  = after_tu[1];
+  assign first_rec[2]  = after_tu[0];
+  assign first_push[0] = first_pushes[0][0];
+  assign first_push[1] = advancing && skip_one && after_pushes[1][0];
+  assign first_push[2] = advancing && skip_zero && after_pushes[0][0];
+
+  logic [2:0] first_coded;
+
+  for (genvar c = 0; c < 3; c++) begin : g_first
+    assign first_cand[c] = resid_first_req(first_rec[c].payload[LOG2_LSB +: 3],
+                                           first_rec[c].payload[COMP_LSB +: 2] != 2'(COMP_Y),
+                                           first_rec[c].payload[TQB_BIT], i_ts_enabled);
+    assign first_coded[c] = first_push[c] && first_rec[c].kind == K_DATA && first_rec[c].beat_kind == TU_HEADER &&
+                            first_rec[c].payload[CBF_BIT] && !first_rec[c].payload[PCM_BIT];
+  end
+
+  assign o_first_valid = state_r.phase != T_RESID_WAIT && !i_abort &&
+                         (first_coded[0] || (i_rsp_value[0] ? first_coded[1] : first_coded[2]));
+  assign o_first_req   = first_push[0] ? first_cand[0] : (i_rsp_value[0] ? first_cand[1] : first_cand[2]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -283,6 +415,12 @@ module nv_ctu_tree
       !(skip_zero && (first_pushes[0] & after_pushes[0]) != '0) && !(skip_one && (first_pushes[1] & after_pushes[1]) != '0);
   endproperty
   assert property (p_one_push_per_stream);
+
+  property p_first_with_header;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_first_valid |-> (o_tu_push && o_tu.beat_kind == TU_HEADER && o_tu.payload[CBF_BIT]);
+  endproperty
+  assert property (p_first_with_header);
 
   property p_pushes_bin_free;
     @(posedge i_clk) disable iff (!i_rst_n)
