@@ -29,7 +29,8 @@ Structure
      - one slice segment: context and engine initialization, substreams, CTU framing, end of segment, errors,
        abort
    * - ``nv_ctu_tree``
-     - the coding-tree parser: one state register, two next-state copies and a second step behind each
+     - the coding-tree parser: one state register, two next-state copies and a second step behind each, and
+       the step that walks ahead while nv_resid parses
    * - ``nv_ctu_tree_step``
      - next state for one value of the bin in flight, built from the three modules below
    * - ``nv_ctu_step_cu``
@@ -58,6 +59,9 @@ Ports
    * - ``o_tu_cmd_valid``, ``i_tu_cmd_ready``, ``o_tu_cmd``
      - out
      - tu stream to nv_resid
+   * - ``o_resid_first_valid``, ``o_resid_first_req``
+     - out
+     - a TU header that needs residual bins is pushed in this cycle, and the first request of its block
    * - ``i_resid_busy``
      - in
      - nv_resid holds the bin interface
@@ -69,7 +73,8 @@ Ports
      - one pulse per emitted CTU and one at the picture end
    * - ``o_held``
      - out
-     - a record waits for room in an output stream
+     - a record waits for room in an output stream, except in the walk behind a residual wait, when nv_resid
+       holds the bin interface
    * - ``o_conceal_query_*``, ``i_conceal_rsp_*``
      - out/in
      - concealment control of nv_ctl
@@ -147,13 +152,42 @@ equal to 0 and once equal to 1, and selects with ``rsp.value[0]``, so the path f
 register is one multiplexer. Each next state carries its own next request, computed by ``nv_ctu_step_req`` from the
 state it enters. Phases that emit records issue no bin, and phases that read bins emit no record.
 
-Behind each copy sits a second step. When a copy lands on a decision that needs no bin (``T_CQT_NODE``,
-``T_CQT_NEXT``, ``T_CU_START``, ``T_TT_NODE``, ``T_TT_NEXT``), the second step takes it in the same cycle. When a
+Behind each copy sits a second step. When a copy lands on a decision that needs no bin (``T_SAO_COMP``,
+``T_CQT_NODE``, ``T_CQT_NEXT``, ``T_CU_START``, ``T_MVD_COMP``, ``T_TT_NODE``, ``T_TT_NEXT``), the second step takes
+it in the same cycle. When a
 copy that pushed nothing lands on a record phase (``T_SAO_EMIT``, ``T_CU_EMIT``, ``T_PU_EMIT``, ``T_TU_Y``,
 ``T_TU_CB``, ``T_TU_CR``, ``T_CU_END``), the second step emits those records in the same cycle, or holds in the
 phase while a stream has no room. The records of a second step depend on the bin and are selected with it, so they
 reach the output register slices one multiplexer after the bin. Both second steps start from registers and the
 constant bin of their copy, so the bin still only selects.
+
+Bypass bins that follow each other in the syntax are requested together, up to four a request, with the first
+bin in the highest bit of the value. The runs are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Syntax elements
+     - Requests
+   * - sao_offset_abs
+     - truncated unary, ``BIN_BYPASS_UNARY`` of up to four bins, each offset on its own
+   * - sao_offset_sign of the non-zero offsets, then sao_band_position
+     - one run of 5 to 9 bins, the first request always four bins
+   * - bin 1 of sao_type_idx, sao_eo_class, bin 3 of part_mode, the bypass bins of intra_chroma_pred_mode,
+       mpm_idx, merge_idx and ref_idx
+     - one request each, the unary ones as ``BIN_BYPASS_UNARY``
+   * - rem_intra_luma_pred_mode
+     - four bins and one bin
+   * - abs_mvd_minus2 prefix
+     - ``BIN_BYPASS_UNARY`` of four bins
+   * - abs_mvd_minus2 suffix and mvd_sign_flag, with the sign of y when y has no abs_mvd_minus2
+     - one run; with no abs_mvd_minus2 for x, the signs of x and y are one request of two bins
+   * - cu_qp_delta_abs suffix, cu_qp_delta_sign_flag
+     - the EG0 suffix in requests of up to four, the sign on its own
+
+The first request of a run never depends on the bins returned before it, so the bin only selects. The sum of an
+Exp-Golomb value, the range check of an mvd and its signs take the cycle after the run.
 
 The coding quad tree runs on a 4-level split stack that holds the child index of each depth. A node splits on
 split_cu_flag, or without a flag when it crosses the right or bottom picture edge and is larger than the minimum
@@ -180,11 +214,25 @@ the delta in its group keeps qPY_PRED. The wrap of clause 8.6.1 uses one add and
 Residual handoff
 ~~~~~~~~~~~~~~~~
 
-A TU header whose block needs bins (cbf or pcm) is pushed, and the parser then waits until the tu register slice
-is empty and ``i_resid_busy`` is low before it presents another request. nv_resid drops busy in the cycle of its
-last bin. While the tree waits, its two step copies stand for busy and idle instead of the two bin values, and
-busy selects between them as a returned bin would, so the next request can follow in the next cycle. Headers with cbf 0 need no
-wait. PCM follows pcm_flag (``BIN_TERMINATE``) with ``BIN_ALIGN`` for pcm_alignment_zero_bit, one PCM header per
+A TU header whose block needs bins (cbf or pcm) is pushed, and the parser then presents no request until the tu
+register slice is empty and ``i_resid_busy`` is low. nv_resid drops busy in the cycle of its last bin. While the
+tree waits, its two step copies stand for busy and idle instead of the two bin values, and busy selects between
+them as a returned bin would, so the next request can follow in the next cycle. Headers with cbf 0 need no wait.
+
+The wait does not hold the parser. A third step walks the phases behind the wait that need no bin, one a cycle,
+while nv_resid parses: the chroma headers of the transform unit (so nv_resid queues them behind the luma block),
+the next transform-tree node, the end of the coding unit with its records and the next quad-tree node. The walk
+stands in for the copy of busy and starts from registers, so both copies keep the registered state as their
+input. It stops at the first phase that needs a bin, whose request then goes out in the cycle after busy falls.
+
+In the cycle a header with cbf set is pushed outside a residual wait, ``o_resid_first_valid`` is high and
+``o_resid_first_req`` holds the first request of its block (transform_skip_flag, or bin 0 of
+last_sig_coeff_x_prefix), formed by the rule of nv_resid's block start from each copy's header before the bin
+selects. nv_resid can present that request in the next cycle, while the header is in the tu register slice.
+Headers pushed by the walk or at the end of a wait are not announced, so ``i_resid_busy`` stays off this output.
+nv_resid is still parsing then and takes such a header from its input.
+
+PCM follows pcm_flag (``BIN_TERMINATE``) with ``BIN_ALIGN`` for pcm_alignment_zero_bit, one PCM header per
 component (nv_resid reads the samples), and ``BIN_INIT_ENGINE`` after the last one.
 
 Stream formats
@@ -255,7 +303,7 @@ Where the record layouts leave a choice, nv_ctu decides as follows.
 
 A concealed CTU is one CTB-sized inter coding unit: K_CTU with ``concealed`` set, ``slice_addr_rs`` all ones and
 no neighbour available; a cu_pu_t with pred_mode PRED_INTER, 2Nx2N, inter_dir 1, merge off and zero motion
-difference; a PRED_CU with no PRED_TU; LF_SAO zero and an LF_CU of the CTB size with the slice QP; no TU header.
+difference; a PRED_CU whose four luma modes are DC, as for every inter coding unit, with no PRED_TU; LF_SAO zero and an LF_CU of the CTB size with the slice QP; no TU header.
 The CU covers the whole CTB even at the picture edge, and consumers clip it.
 
 Flow control and deadlock
@@ -374,6 +422,10 @@ the testbench for split and skip contexts and the most probable modes):
    * - ``*_bp``
      - the same with random output backpressure, bin stalls, longer busy periods and a random start state
 
+Every directed test also checks, in order, the first request that goes out beside each coded TU header against
+the contexts of clause 9.3.4.2.3 and of transform_skip_flag. Only the QP tests send coded blocks, so the request is
+checked mostly at the top level, where nv_resid asserts that it equals the request of its own block start.
+
 The clip tests (``clip_*`` in ``make test-ctu``, every clip of ``dv/tests/cases`` in ``make test-ctu-clips``) take
 their stimulus and expected values from the reference model's dumps. The slice stream is built from
 ``slices.txt``, and the bin server replays ``bins.txt`` in order. Each request must match the model's next step
@@ -395,13 +447,24 @@ Not tested: tile rows, 10-bit SAO offsets, the CTU_BITS limit, RBSP_LEFTOVER fro
 segments, pictures of several slices with tiles and WPP together, and the bins-per-cycle figure, which needs the
 top level (``make perf-bins``). Every test prints its worst CTU in cycles from K_CTU to K_CTU_END on the lf stream.
 
-The parser still spends cycles without a request on the hand-over of a coded block to nv_resid (the TU header
-leaves the output register slice, then nv_resid starts, about two cycles), on a decision or record phase that
-follows another one, and on the steps between CTUs in ``nv_ctu_decode``. These count against the bins-per-cycle
-target except where a record waits for room. ``make perf-bins`` measures 1.212 bins per busy cycle on the intra
-QP 22 clips.
+``make perf-bins`` measures 1.255 bins per busy cycle on the intra QP 22 clips (115,753 bins in 92,261 busy
+cycles). In the same run the counters of nv_cabac and nv_resid give 1,154 idle cycles at 1,099 changes of the bin
+interface from nv_ctu to nv_resid, 86 at the changes back, 1,343 at 771 blocks that nv_resid started behind
+another one, and 10,523 idle live cycles in all. The run was made before headers pushed behind a wait stopped
+being announced to nv_resid. A top-level decode of intra8_qp22 gave 586 and 34 idle cycles at the two kinds of
+change before that, and 585 and 34 after it. The hand-off is therefore not yet free of bubbles. A header pushed
+while nv_resid still finishes the block before it waits for that block's level commit, group store and
+header push, and the chroma blocks queued behind a luma block start one or two cycles after its last bin (see
+the nv_resid document and ``resid/handoff`` in the known issues). The parser also spends cycles without a request
+on the QP update after cu_qp_delta (two cycles before the TU header), on a decision or record phase that follows
+another one outside a residual wait, and on the steps between CTUs in ``nv_ctu_decode``.
 
 The regular-bin loop runs from the request register through nv_cabac and back into the tree state. By the
-synthesis estimate of ``make synth`` (large build, slow corner, 320 MHz) it does not close: the worst paths of
-nv_ctu are the request from ``u_decode.req_r`` to ``o_bin_req`` (-66 ps) and the returned bin count to the tree
-state (-43 ps), with -10 ps in nv_cabac and -16 ps in nv_resid. The loop has not yet been retimed.
+synthesis estimate of ``make synth`` (large build, slow corner, 320 MHz) it does not close. The worst paths of
+nv_ctu are the returned bin count to the tree state (-85 ps, 30 cells), the request from ``u_decode.req_r`` to
+``o_bin_req`` (-69 ps) and ``i_resid_busy`` to the tree state (-57 ps). nv_cabac misses by 11 ps and nv_resid by
+13 ps. The estimate moves by tens of picoseconds between nearly equal netlists, because the tool gives every path
+the effort of the worst one: a run on this design before its last two changes, which touch no path into the
+tree state, gave -41 ps for the request path and better than -17 ps for the others. The same estimate gave -32 ps for the bin
+count path and -24 ps for ``i_resid_busy`` to ``o_held`` before the walk and the grouped bypass runs, so these
+paths are now longer. The loop has not been retimed.

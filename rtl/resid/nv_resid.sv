@@ -9,6 +9,8 @@ module nv_resid #(
   input  logic i_tu_cmd_valid,
   output logic o_tu_cmd_ready,
   input  nv_pkg::tu_rec_t i_tu_cmd,
+  input  logic i_first_valid = 1'b0,
+  input  nv_pkg::bin_req_t i_first_req = '0,
   output logic o_busy,
   output logic o_held,
   output nv_pkg::bin_req_t o_bin_req,
@@ -200,12 +202,16 @@ module nv_resid #(
     end
   end
 
+  logic arm;
+  logic armed_r;
+
   // parse of coded blocks, and PCM samples
   bin_req_t             parse_bin_req;
   logic                 parse_start;
   logic                 parse_idle;
   logic                 block_idle;
   logic                 block_done;
+  logic                 block_ending;
   logic                 block_bins_done;
   logic                 group_we;
   logic [GROUP_IDX_W:0] group_addr;
@@ -226,9 +232,12 @@ module nv_resid #(
     .i_start(parse_start && !start_cmd.pcm),
     .i_cmd(start_cmd),
     .i_bank(bank_sel_r),
+    .i_arm(arm),
+    .i_arm_req(i_first_req),
     .o_idle(block_idle),
     .o_bins_done(block_bins_done),
     .o_done(block_done),
+    .o_ending(block_ending),
     .i_ts_enabled(ts_enabled_r),
     .i_sdh_enabled(sdh_enabled_r),
     .o_bin_req(parse_bin_req),
@@ -282,6 +291,16 @@ module nv_resid #(
 
   // one of the two runs at a time, so their requests never meet
   assign parse_idle = block_idle && pcm_idle;
+
+  // a coded block starts in the cycle the block before it pushes its header
+  logic startable;
+
+  assign startable = parse_idle || (block_ending && pcm_idle);
+
+  // a header pushed by nv_ctu into its empty output arrives in the next cycle, so an idle parse with a free bank
+  // takes the block's first request now and presents it then
+  assign arm = i_first_valid && i_rst_n && !armed_r && !i_tu_cmd_valid && !in_valid && startable &&
+               !bank_busy_r[bank_sel_r];
   assign bins_done  = block_bins_done || pcm_done;
 
   always_comb begin
@@ -303,8 +322,8 @@ module nv_resid #(
   assign head_needs_bins = in_rec.kind == K_DATA && in_rec.beat_kind == TU_HEADER && (in_cmd.cbf || in_cmd.pcm);
 
   // a header that needs bins starts straight from the input when the queue is empty, a cycle earlier
-  assign direct    = i_tu_cmd_valid && o_tu_cmd_ready && push_needs_bins && !in_valid && parse_idle &&
-                     (push_cmd.pcm || !bank_busy_r[bank_sel_r]);
+  assign direct    = i_tu_cmd_valid && o_tu_cmd_ready && push_needs_bins && !in_valid &&
+                     (push_cmd.pcm ? parse_idle : startable && !bank_busy_r[bank_sel_r]);
   assign start_cmd = direct ? push_cmd : in_cmd;
 
   // the head is forwarded, or starts a parse once a bank is free
@@ -312,16 +331,14 @@ module nv_resid #(
     parse_start = direct;
     pass_push   = 1'b0;
     in_pop      = 1'b0;
-    if (parse_idle && in_valid) begin
-      if (head_needs_bins) begin
-        if (in_cmd.pcm || !bank_busy_r[bank_sel_r]) begin
-          parse_start = 1'b1;
-          in_pop      = 1'b1;
-        end
-      end else if (queue_space) begin
-        pass_push = 1'b1;
-        in_pop    = 1'b1;
+    if (in_valid && head_needs_bins) begin
+      if (in_cmd.pcm ? parse_idle : startable && !bank_busy_r[bank_sel_r]) begin
+        parse_start = 1'b1;
+        in_pop      = 1'b1;
       end
+    end else if (parse_idle && in_valid && queue_space) begin
+      pass_push = 1'b1;
+      in_pop    = 1'b1;
     end
   end
 
@@ -389,22 +406,35 @@ module nv_resid #(
     end
   end
 
-  // error event
+  // error event. nv_ctu aborts the slice on the first one, so the blocks it had already queued behind the failing
+  // block report nothing until the K_ABORT or the next K_CTU record leaves the input queue.
   err_event_t err_r;
   logic       err_valid_r;
+  logic       err_mute_r;
+  logic       err_now;
+
+  assign err_now = (parse_err_valid || pcm_err_valid) && !err_mute_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r    <= '0;
+      armed_r      <= 1'b0;
       bank_busy_r  <= '0;
       bank_sel_r   <= 1'b0;
       err_valid_r  <= 1'b0;
+      err_mute_r   <= 1'b0;
       param_bits_r <= '0;
     end else begin
       pending_r    <= pending_nxt;
+      armed_r      <= arm;
       bank_busy_r  <= bank_busy_nxt;
       bank_sel_r   <= bank_sel_nxt;
-      err_valid_r  <= parse_err_valid || pcm_err_valid;
+      err_valid_r  <= err_now;
+      if (parse_err_valid || pcm_err_valid) begin
+        err_mute_r <= 1'b1;
+      end else if (in_pop && in_rec.kind inside {K_ABORT, K_CTU}) begin
+        err_mute_r <= 1'b0;
+      end
       param_bits_r <= param_bits_nxt;
     end
   end
@@ -415,7 +445,7 @@ module nv_resid #(
       ctb_addr_r   <= in_rec.payload[CTU_ADDR_LSB +: CTB_ADDR_W];
       slice_addr_r <= in_rec.payload[CTU_SLICE_LSB +: CTB_ADDR_W];
     end
-    if (parse_err_valid || pcm_err_valid) begin
+    if (err_now) begin
       err_r.err_class  <= parse_err_valid ? parse_err_class : ERR_TRUNCATED;
       err_r.detail     <= parse_err_valid ? parse_err_detail : '0;
       err_r.job        <= job_r;
@@ -434,6 +464,44 @@ module nv_resid #(
   assign o_err       = err_r;
 
 `ifndef SYNTHESIS
+  // idle cycles between a block's last bin and the first request of a block already waiting behind it, printed
+  // at the end of the simulation
+  int unsigned chain_count;
+  int unsigned chain_idle;
+  logic        chain_open;
+
+  initial begin
+    chain_count = 0;
+    chain_idle = 0;
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chain_open <= 1'b0;
+    end else if (chain_open) begin
+      if (o_bin_req.valid) begin
+        chain_open <= 1'b0;
+        chain_count <= chain_count + 1;
+      end else begin
+        chain_idle <= chain_idle + 1;
+      end
+    end else if (bins_done && (head_needs_bins && in_valid || push_needs_bins && i_tu_cmd_valid)) begin
+      chain_open <= 1'b1;
+    end
+  end
+
+  final begin
+    if (chain_count != 0) begin
+      $display("nv_resid: %0d blocks started behind another block, %0d idle cycles", chain_count, chain_idle);
+    end
+  end
+
+  // the header of an armed block is at the input and starts directly
+  property p_armed_direct;
+    @(posedge i_clk) disable iff (!i_rst_n) armed_r |-> (direct && !push_cmd.pcm);
+  endproperty
+  assert property (p_armed_direct);
+
   property p_queue_push_accepted;
     @(posedge i_clk) disable iff (!i_rst_n) queue_push |-> (queue_space && queue_ready);
   endproperty
@@ -456,7 +524,7 @@ module nv_resid #(
 
   // a direct start never overtakes a queued record
   property p_direct_in_order;
-    @(posedge i_clk) disable iff (!i_rst_n) direct |-> (!in_valid && !in_pop && parse_idle);
+    @(posedge i_clk) disable iff (!i_rst_n) direct |-> (!in_valid && !in_pop && startable);
   endproperty
   assert property (p_direct_in_order);
 
