@@ -541,10 +541,10 @@ below come from the design as merged from main before that last merge.
 After the header parser's rules for record bits and check order were merged, the tests of the error records
 were run again one at a time against that design. class_ref_missing, class_unsupported, class_param_set,
 lost_header, duplicate_first_slice, first_slice_flag_set, err_fifo_damage and damage_truncate_p8 pass.
-class_slice_order, first_slice_flag_cleared and class_ctu_bits fail on the design's records, and the three
-damaged clips of the full suite with concealed CTUs (intra8_200x120_flip1, intra8_64x64_truncate1,
-p8_200x120_truncate2) fail only on PRED_CU luma_mode_0 of a concealed CU; all of these are listed as known
-issues. ``make damage-ci`` was run with one simulation at a time, and its figures are in the known issues.
+After the concealed CU's DC modes were merged, the three damaged clips of the full suite with concealed CTUs
+(intra8_200x120_flip1, intra8_64x64_truncate1, p8_200x120_truncate2) pass with every front-end stream equal
+to the model's. class_slice_order, first_slice_flag_cleared and class_ctu_bits fail on the design's records and
+are listed as known issues. ``make damage-ci`` was run with one simulation at a time, and its figures are in the known issues.
 
 Not built
 ---------
