@@ -27,6 +27,7 @@ nv_hdr_idq.sv
 nv_hdr_ids.sv
 nv_hdr_conv.sv
 nv_hdr_out.sv
+nv_hdr_seq.sv
 nv_hdr_pics.sv
 nv_hdr_parse.sv
 nv_hdr_ctl.sv

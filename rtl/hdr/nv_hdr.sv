@@ -54,12 +54,11 @@ module nv_hdr #(
   sps_rec_t                state_held;
   logic                    pic_started_r;
   logic                    conceal_mode_r;
-  // jobs whose picture is still being written, by job slot
-  logic [MAX_JOBS-1:0]     slot_busy_r;
-  pic_id_t [MAX_JOBS-1:0]  slot_pic_r;
 
   // NAL unit
   logic [5:0]              nal_type_r;
+  logic [2:0]              tid_r;
+  logic                    skipped_r;
 
   // active parameter sets; their ids and a few SPS fields are not needed past activation
   /* verilator lint_off UNUSEDSIGNAL */
@@ -77,11 +76,6 @@ module nv_hdr #(
   logic                    act_mem_abort;
   logic [5:0]              act_pps;
   logic [31:0]             act_sps_crc;
-
-  // slice segment header
-  logic                    seg_start;
-  logic                    seg_done;
-  ctb_addr_t               seg_ts;
 
   // parsed slice segment header and its parser
   slice_hdr_t              sh;
@@ -107,15 +101,24 @@ module nv_hdr #(
   logic [8:0]              out_entry_index;
   logic [31:0]             out_entry;
 
+  // picture and segment sequence
+  logic                    seq_segment;
+  logic                    seq_conceal;
+  logic                    seq_end;
+  logic                    seq_store;
+  logic                    seq_drop_all;
+  logic                    seq_done;
+  logic                    seq_order_fail;
+  logic                    seq_ref_missing;
+  logic                    seq_started;
+  stream_misc_t            seq_misc;
+  logic                    no_picture;
+
   // loop state
-  logic                    walk_start;
-  logic                    walk_done;
   logic                    walk_mark_all;
 
   // picture
   poc_t                    pic_poc_r;
-  slot_t                   pic_slot_r;
-  pic_id_t                 pic_id_r;
 
   // field reader
   logic                    rd_valid;
@@ -174,65 +177,25 @@ module nv_hdr #(
   logic                    state_misc_valid;
   stream_misc_t            state_misc;
 
-  dpb_entry_t [DPB_SIZE-1:0] dpb_entries;
-  logic                    dpb_rps_begin;
   logic                    dpb_mark_all;
-  logic                    dpb_missing;
   logic [7:0]              dpb_missing_poc;
-  logic                    dpb_finish;
-  logic                    dpb_finish_done;
-  slot_t                   dpb_cur_slot;
-  logic                    dpb_full;
-  logic [DPB_SIZE-1:0]     dpb_release;
-  logic                    dpb_conceal_valid;
-  slot_t                   dpb_conceal_slot;
-  logic                    dpb_uses_damaged;
-  logic                    dpb_insert;
-  dpb_entry_t              dpb_insert_entry;
-  logic                    dpb_list_start;
-  logic                    dpb_list_done;
-  logic [4:0]              dpb_num_curr;
-  logic [MAX_JOBS-1:0]     dpb_ref_jobs;
-  logic                    conceal_valid_r;
-  slot_t                   conceal_slot_r;
 
   logic                    conv_tiles_start;
   logic                    conv_tiles_ok;
   logic                    conv_busy;
   logic                    conv_done;
 
-  logic                    out_pic_start;
-  logic                    out_slice_start;
-  logic                    out_end_start;
-  logic                    out_busy;
-  logic                    out_done;
   logic                    out_ram_en;
   logic [PS_RAM_AW-1:0]    out_ram_addr;
 
   // picture numbers
-  logic                    ids_free_valid;
-  pic_id_t                 ids_free_id;
-  logic                    ids_alloc;
-  logic                    ids_drop;
-  logic [DPB_SIZE-1:0]     ids_drop_mask;
-  logic                    ids_gather;
-  logic                    ids_retire;
   logic                    ids_busy;
-  logic [DPB_SIZE-1:0]     ids_release_valid;
-  pic_id_t [DPB_SIZE-1:0]  ids_release_id;
-  logic                    free_id_busy;
-  logic                    mark;
-  pic_id_t                 mark_id;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  pic_param_t              pic_param;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                    nal_is_irap;
   logic                    nal_is_idr;
   logic                    no_rasl;
-  poc_t                    lsb_mask;
-  // job and NAL unit control, picture setup and error events
+
+  // job and NAL unit control and error events
   nv_hdr_ctl u_ctl (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -243,44 +206,20 @@ module nv_hdr #(
     .i_act_mem_abort(act_mem_abort),
     .i_act_pps(act_pps),
     .i_act_sps_crc(act_sps_crc),
-    .i_dpb_conceal_slot(dpb_conceal_slot),
-    .i_dpb_conceal_valid(dpb_conceal_valid),
-    .i_dpb_cur_slot(dpb_cur_slot),
-    .i_dpb_entries(dpb_entries),
-    .i_dpb_finish_done(dpb_finish_done),
-    .i_dpb_full(dpb_full),
-    .i_dpb_list_done(dpb_list_done),
-    .i_dpb_missing(dpb_missing),
     .i_dpb_missing_poc(dpb_missing_poc),
-    .i_dpb_num_curr(dpb_num_curr),
-    .i_dpb_ref_jobs(dpb_ref_jobs),
-    .i_dpb_release(dpb_release),
-    .i_dpb_uses_damaged(dpb_uses_damaged),
-    .i_free_id_busy(free_id_busy),
     .i_hring(i_hring),
     .i_job(i_job),
-    .i_job_done(i_job_done),
-    .i_job_done_valid(i_job_done_valid),
     .i_job_valid(i_job_valid),
     .i_kill(i_kill),
     .i_kill_valid(i_kill_valid),
     .i_la(i_la),
     .i_la_valid(i_la_valid),
     .i_ids_busy(ids_busy),
-    .i_ids_free_id(ids_free_id),
-    .i_ids_free_valid(ids_free_valid),
-    .i_ids_release_id(ids_release_id),
-    .i_ids_release_valid(ids_release_valid),
-    .i_mark(mark),
-    .i_mark_id(mark_id),
     .i_mem_busy(mem_busy),
     .i_mem_ram_en(mem_ram_en),
     .i_mem_rd_start(mem_rd_start),
     .i_mem_wr_start(mem_wr_start),
-    .i_out_busy(out_busy),
-    .i_out_done(out_done),
     .i_out_ram_en(out_ram_en),
-    .i_pic_param(pic_param),
     .i_pps(pps),
     .i_ps_busy(ps_busy),
     .i_ps_done(ps_done),
@@ -302,8 +241,11 @@ module nv_hdr #(
     .i_rps_busy(rps_busy),
     .i_rps_ram_en(rps_ram_en),
     .i_rps_rd_valid(rps_rd_valid),
-    .i_seg_done(seg_done),
-    .i_seg_ts(seg_ts),
+    .i_seq_done(seq_done),
+    .i_seq_misc(seq_misc),
+    .i_seq_order_fail(seq_order_fail),
+    .i_seq_ref_missing(seq_ref_missing),
+    .i_seq_started(seq_started),
     .i_sh(sh),
     .i_slice_act_req(slice_act_req),
     .i_slice_done(slice_done),
@@ -324,27 +266,13 @@ module nv_hdr #(
     .i_state_held_valid(state_held_valid),
     .i_state_held(state_held),
     .i_state_misc_valid(state_misc_valid),
-    .i_walk_done(walk_done),
     .i_walk_mark_all(walk_mark_all),
     .o_act_pps_id(act_pps_id),
     .o_act_start(act_start),
     .o_conceal_mode(conceal_mode_r),
-    .o_conceal_slot(conceal_slot_r),
-    .o_conceal_valid(conceal_valid_r),
-    .o_dpb_finish(dpb_finish),
-    .o_dpb_insert(dpb_insert),
-    .o_dpb_insert_entry(dpb_insert_entry),
-    .o_dpb_list_start(dpb_list_start),
     .o_dpb_mark_all(dpb_mark_all),
-    .o_dpb_rps_begin(dpb_rps_begin),
-    .o_ids_alloc(ids_alloc),
-    .o_ids_drop(ids_drop),
-    .o_ids_drop_mask(ids_drop_mask),
-    .o_ids_gather(ids_gather),
-    .o_ids_retire(ids_retire),
     .o_job(job_r),
     .o_held(held_sps),
-    .o_lsb_mask(lsb_mask),
     .o_misc(misc_r),
     .o_nal_is_idr(nal_is_idr),
     .o_nal_is_irap(nal_is_irap),
@@ -355,36 +283,32 @@ module nv_hdr #(
     .o_hring_ctl(o_hring_ctl),
     .o_job_ready(o_job_ready),
     .o_la_ready(o_la_ready),
-    .o_pic_info(o_pic_info),
-    .o_pic_info_valid(o_pic_info_valid),
-    .o_out_end_start(out_end_start),
-    .o_out_pic_start(out_pic_start),
-    .o_out_slice_start(out_slice_start),
-    .o_pic_id(pic_id_r),
-    .o_pic_poc(pic_poc_r),
-    .o_pic_slot(pic_slot_r),
     .o_pic_started(pic_started_r),
     .o_ps_abort(ps_abort),
     .o_ps_start(ps_start),
+    .o_no_picture(no_picture),
+    .o_skipped(skipped_r),
+    .o_seq_conceal(seq_conceal),
+    .o_seq_drop_all(seq_drop_all),
+    .o_seq_end(seq_end),
+    .o_seq_segment(seq_segment),
+    .o_seq_store(seq_store),
+    .o_tid(tid_r),
     .o_rd_flush(rd_flush),
     .o_rps_idx(rps_idx),
     .o_rps_in_slice(rps_in_slice),
     .o_rps_max_dec(rps_max_dec),
-    .o_seg_start(seg_start),
     .o_slice_abort(slice_abort),
     .o_slice_act_done(slice_act_done),
     .o_slice_start(slice_start),
-    .o_slot_busy(slot_busy_r),
-    .o_slot_pic(slot_pic_r),
     .o_state_load_start(state_load_start),
     .o_state_store_start(state_store_start),
     .o_top_rd_kind(top_rd_kind),
     .o_top_rd_valid(top_rd_valid),
-    .o_top_rd_width(top_rd_width),
-    .o_walk_start(walk_start)
+    .o_top_rd_width(top_rd_width)
   );
 
-  // DPB, picture numbers, segment addresses and the slice stream
+  // picture setup, DPB, picture numbers, segment addresses and the slice stream
   nv_hdr_pics #(
     .NUM_STREAMS(NUM_STREAMS),
     .PIC_IDS(PIC_IDS)
@@ -393,15 +317,8 @@ module nv_hdr #(
     .i_rst_n(i_rst_n),
     .i_col_w(col_w),
     .i_conceal_mode(conceal_mode_r),
-    .i_conceal_slot(conceal_slot_r),
-    .i_conceal_valid(conceal_valid_r),
     .i_conv_tiles_start(conv_tiles_start),
-    .i_dpb_finish(dpb_finish),
-    .i_dpb_insert(dpb_insert),
-    .i_dpb_insert_entry(dpb_insert_entry),
-    .i_dpb_list_start(dpb_list_start),
     .i_dpb_mark_all(dpb_mark_all),
-    .i_dpb_rps_begin(dpb_rps_begin),
     .i_job(i_job),
     .i_job_done(i_job_done),
     .i_job_done_damaged(i_job_done_damaged),
@@ -410,29 +327,26 @@ module nv_hdr #(
     .i_la_valid(i_la_valid),
     .i_release(i_release),
     .i_slice_ready(i_slice_ready),
-    .i_ids_alloc(ids_alloc),
-    .i_ids_drop(ids_drop),
-    .i_ids_drop_mask(ids_drop_mask),
-    .i_ids_gather(ids_gather),
-    .i_ids_retire(ids_retire),
+    .i_seq_segment(seq_segment),
+    .i_seq_conceal(seq_conceal),
+    .i_seq_end(seq_end),
+    .i_seq_store(seq_store),
+    .i_seq_drop_all(seq_drop_all),
+    .i_no_picture(no_picture),
+    .i_skipped(skipped_r),
+    .i_nal_type(nal_type_r),
+    .i_tid(tid_r),
     .i_cur_job(job_r),
-    .i_lsb_mask(lsb_mask),
     .i_misc(misc_r),
     .i_held(held_sps),
     .i_nal_is_idr(nal_is_idr),
     .i_nal_is_irap(nal_is_irap),
     .i_no_rasl(no_rasl),
-    .i_out_end_start(out_end_start),
     .i_out_entry(out_entry),
     .i_out_entry_index(out_entry_index),
     .i_out_entry_we(out_entry_we),
-    .i_out_pic_start(out_pic_start),
-    .i_out_slice_start(out_slice_start),
     .i_out_weight_index(out_weight_index),
     .i_out_weight_we(out_weight_we),
-    .i_pic_id(pic_id_r),
-    .i_pic_poc(pic_poc_r),
-    .i_pic_slot(pic_slot_r),
     .i_pps(pps),
     .i_ram_rdata(ram_rdata),
     .i_row_h(row_h),
@@ -442,48 +356,28 @@ module nv_hdr #(
     .i_rps_s1(rps_s1),
     .i_rps_used0(rps_used0),
     .i_rps_used1(rps_used1),
-    .i_seg_start(seg_start),
     .i_sh(sh),
     .i_slice_weight(slice_weight),
-    .i_slot_busy(slot_busy_r),
-    .i_slot_pic(slot_pic_r),
     .i_sps(sps),
     .i_state_load_start(state_load_start),
     .i_state_store_start(state_store_start),
-    .i_walk_start(walk_start),
+    .o_seq_done(seq_done),
+    .o_seq_misc(seq_misc),
+    .o_seq_order_fail(seq_order_fail),
+    .o_seq_ref_missing(seq_ref_missing),
+    .o_seq_started(seq_started),
+    .o_pic_poc(pic_poc_r),
+    .o_pic_info(o_pic_info),
+    .o_pic_info_valid(o_pic_info_valid),
     .o_conv_busy(conv_busy),
     .o_conv_done(conv_done),
     .o_conv_tiles_ok(conv_tiles_ok),
-    .o_dpb_conceal_slot(dpb_conceal_slot),
-    .o_dpb_conceal_valid(dpb_conceal_valid),
-    .o_dpb_cur_slot(dpb_cur_slot),
-    .o_dpb_entries(dpb_entries),
-    .o_dpb_finish_done(dpb_finish_done),
-    .o_dpb_full(dpb_full),
-    .o_dpb_list_done(dpb_list_done),
-    .o_dpb_missing(dpb_missing),
     .o_dpb_missing_poc(dpb_missing_poc),
-    .o_dpb_num_curr(dpb_num_curr),
-    .o_dpb_ref_jobs(dpb_ref_jobs),
-    .o_dpb_release(dpb_release),
-    .o_dpb_uses_damaged(dpb_uses_damaged),
-    .o_free_id_busy(free_id_busy),
     .o_ids_busy(ids_busy),
-    .o_ids_free_id(ids_free_id),
-    .o_ids_free_valid(ids_free_valid),
-    .o_ids_release_id(ids_release_id),
-    .o_ids_release_valid(ids_release_valid),
-    .o_mark(mark),
-    .o_mark_id(mark_id),
     .o_slice(o_slice),
     .o_slice_valid(o_slice_valid),
-    .o_out_busy(out_busy),
-    .o_out_done(out_done),
     .o_out_ram_addr(out_ram_addr),
     .o_out_ram_en(out_ram_en),
-    .o_pic_param(pic_param),
-    .o_seg_done(seg_done),
-    .o_seg_ts(seg_ts),
     .o_slice_ctx(slice_ctx),
     .o_state_busy(state_busy),
     .o_state_clear(state_clear),
@@ -492,7 +386,6 @@ module nv_hdr #(
     .o_state_held_valid(state_held_valid),
     .o_state_held(state_held),
     .o_state_misc_valid(state_misc_valid),
-    .o_walk_done(walk_done),
     .o_walk_mark_all(walk_mark_all)
   );
 

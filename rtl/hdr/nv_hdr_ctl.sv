@@ -11,26 +11,11 @@ module nv_hdr_ctl
   input  logic                        i_act_mem_abort,
   input  logic [5:0]                  i_act_pps,
   input  logic [31:0]                 i_act_sps_crc,
-  input  slot_t                       i_dpb_conceal_slot,
-  input  logic                        i_dpb_conceal_valid,
-  input  slot_t                       i_dpb_cur_slot,
-  input  dpb_entry_t [DPB_SIZE-1:0]   i_dpb_entries,
-  input  logic                        i_dpb_finish_done,
-  input  logic                        i_dpb_full,
-  input  logic                        i_dpb_list_done,
-  input  logic                        i_dpb_missing,
   input  logic [7:0]                  i_dpb_missing_poc,
-  input  logic [4:0]                  i_dpb_num_curr,
-  input  logic [MAX_JOBS-1:0]         i_dpb_ref_jobs,
-  input  logic [DPB_SIZE-1:0]         i_dpb_release,
-  input  logic                        i_dpb_uses_damaged,
-  input  logic                        i_free_id_busy,
   /* verilator lint_off UNUSEDSIGNAL */
   input  nv_pkg::ring_port_t          i_hring,
   /* verilator lint_on UNUSEDSIGNAL */
   input  nv_pkg::job_start_t          i_job,
-  input  nv_pkg::job_t                i_job_done,
-  input  logic                        i_job_done_valid,
   input  logic                        i_job_valid,
   input  nv_pkg::job_t                i_kill,
   input  logic                        i_kill_valid,
@@ -39,22 +24,11 @@ module nv_hdr_ctl
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                        i_la_valid,
   input  logic                        i_ids_busy,
-  input  pic_id_t                     i_ids_free_id,
-  input  logic                        i_ids_free_valid,
-  input  pic_id_t [DPB_SIZE-1:0]      i_ids_release_id,
-  input  logic [DPB_SIZE-1:0]         i_ids_release_valid,
-  input  logic                        i_mark,
-  input  pic_id_t                     i_mark_id,
   input  logic                        i_mem_busy,
   input  logic                        i_mem_ram_en,
   input  logic                        i_mem_rd_start,
   input  logic                        i_mem_wr_start,
-  input  logic                        i_out_busy,
-  input  logic                        i_out_done,
   input  logic                        i_out_ram_en,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  pic_param_t                  i_pic_param,
-  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
   input  pps_rec_t                    i_pps,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -80,8 +54,11 @@ module nv_hdr_ctl
   input  logic                        i_rps_busy,
   input  logic                        i_rps_ram_en,
   input  logic                        i_rps_rd_valid,
-  input  logic                        i_seg_done,
-  input  ctb_addr_t                   i_seg_ts,
+  input  logic                        i_seq_done,
+  input  stream_misc_t                i_seq_misc,
+  input  logic                        i_seq_order_fail,
+  input  logic                        i_seq_ref_missing,
+  input  logic                        i_seq_started,
   /* verilator lint_off UNUSEDSIGNAL */
   input  slice_hdr_t                  i_sh,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -106,27 +83,13 @@ module nv_hdr_ctl
   input  logic                        i_state_held_valid,
   input  sps_rec_t                    i_state_held,
   input  logic                        i_state_misc_valid,
-  input  logic                        i_walk_done,
   input  logic                        i_walk_mark_all,
   output logic [5:0]                  o_act_pps_id,
   output logic                        o_act_start,
   output logic                        o_conceal_mode,
-  output slot_t                       o_conceal_slot,
-  output logic                        o_conceal_valid,
-  output logic                        o_dpb_finish,
-  output logic                        o_dpb_insert,
-  output dpb_entry_t                  o_dpb_insert_entry,
-  output logic                        o_dpb_list_start,
   output logic                        o_dpb_mark_all,
-  output logic                        o_dpb_rps_begin,
-  output logic                        o_ids_alloc,
-  output logic                        o_ids_drop,
-  output logic [DPB_SIZE-1:0]         o_ids_drop_mask,
-  output logic                        o_ids_gather,
-  output logic                        o_ids_retire,
   output job_start_t                  o_job,
   output sps_rec_t                    o_held,
-  output poc_t                        o_lsb_mask,
   output stream_misc_t                o_misc,
   output logic                        o_nal_is_idr,
   output logic                        o_nal_is_irap,
@@ -137,38 +100,31 @@ module nv_hdr_ctl
   output nv_pkg::ring_ctl_t           o_hring_ctl,
   output logic                        o_job_ready,
   output logic                        o_la_ready,
-  output nv_pkg::pic_info_t           o_pic_info,
-  output logic                        o_pic_info_valid,
-  output logic                        o_out_end_start,
-  output logic                        o_out_pic_start,
-  output logic                        o_out_slice_start,
-  output pic_id_t                     o_pic_id,
-  output poc_t                        o_pic_poc,
-  output slot_t                       o_pic_slot,
   output logic                        o_pic_started,
   output logic                        o_ps_abort,
   output logic                        o_ps_start,
+  output logic                        o_no_picture,
+  output logic                        o_skipped,
+  output logic                        o_seq_conceal,
+  output logic                        o_seq_drop_all,
+  output logic                        o_seq_end,
+  output logic                        o_seq_segment,
+  output logic                        o_seq_store,
+  output logic [2:0]                  o_tid,
   output logic                        o_rd_flush,
   output logic [6:0]                  o_rps_idx,
   output logic                        o_rps_in_slice,
   output logic [3:0]                  o_rps_max_dec,
-  output logic                        o_seg_start,
   output logic                        o_slice_abort,
   output logic                        o_slice_act_done,
   output logic                        o_slice_start,
-  output logic [MAX_JOBS-1:0]         o_slot_busy,
-  output pic_id_t [MAX_JOBS-1:0]      o_slot_pic,
   output logic                        o_state_load_start,
   output logic                        o_state_store_start,
   output rd_kind_e                    o_top_rd_kind,
   output logic                        o_top_rd_valid,
-  output logic [5:0]                  o_top_rd_width,
-  output logic                        o_walk_start
+  output logic [5:0]                  o_top_rd_width
 );
 
-  localparam logic [5:0] NAL_RADL_N   = 6'd6;
-  localparam logic [5:0] NAL_RASL_N   = 6'd8;
-  localparam logic [5:0] NAL_RASL_R   = 6'd9;
   localparam logic [5:0] NAL_BLA_W_LP = 6'd16;
   localparam logic [5:0] NAL_IDR_W    = 6'd19;
   localparam logic [5:0] NAL_IDR_N    = 6'd20;
@@ -177,6 +133,9 @@ module nv_hdr_ctl
   localparam logic [5:0] NAL_SPS      = 6'd33;
   localparam logic [5:0] NAL_PPS      = 6'd34;
   localparam logic [5:0] NAL_EOS      = 6'd36;
+
+  // detail of a segment that is not after the previous one in tile scan
+  localparam logic [7:0] SEGMENT_ORDER = 8'd22;
 
   typedef enum logic [6:0] {
     H_IDLE,
@@ -190,25 +149,10 @@ module nv_hdr_ctl
     H_LA_POP,
     H_SLICE,
     H_ACT,
-    H_PIC_RPS,
-    H_PIC_FINISH,
-    H_PIC_FINISH_WAIT,
-    H_PIC_ALLOC,
-    H_PIC_RELEASE,
-    H_PIC_INFO,
-    H_PIC_EMIT,
-    H_PIC_EMIT_WAIT,
-    H_LIST,
-    H_LIST_WAIT,
-    H_SEG,
-    H_SEG_WAIT,
-    H_SLICE_EMIT,
-    H_SLICE_EMIT_WAIT,
+    H_SEGMENT,
+    H_PICTURE,
     H_HANDOVER,
     H_JOB_END,
-    H_CONCEAL,
-    H_END_EMIT,
-    H_END_WAIT,
     H_LA_END,
     H_JOB_ACK,
     H_JOB_STORE,
@@ -219,8 +163,6 @@ module nv_hdr_ctl
   logic                    abandon_r;
   logic                    act_abort;
   logic                    conceal_mode_nxt;
-  slot_t                   conceal_slot_nxt;
-  logic                    conceal_valid_nxt;
   logic                    drop_nxt;
   logic                    drop_r;
   logic [BITPOS_W-1:0]     elem_pos_r;
@@ -236,35 +178,16 @@ module nv_hdr_ctl
   logic [MAX_JOBS-1:0]     kill_pending_r;
   logic                    killed_nxt;
   logic                    killed_r;
-  poc_t                    max_lsb;
   stream_misc_t            misc_nxt;
-  logic                    nal_is_rasl;
   logic                    nal_is_slice;
-  logic                    nal_is_slnr;
   logic [5:0]              nal_type_nxt;
-  logic                    pic_damaged_nxt;
-  logic                    pic_damaged_r;
-  pic_id_t                 pic_id_nxt;
-  pic_info_t               pic_info_nxt;
-  pic_info_t               pic_info_r;
-  logic                    pic_info_valid_nxt;
-  logic                    pic_info_valid_r;
-  poc_t                    pic_poc_nxt;
-  slot_t                   pic_slot_nxt;
-  logic                    pic_slot_valid_nxt;
-  logic                    pic_slot_valid_r;
   logic                    pic_started_nxt;
-  ctb_addr_t               prev_segment_ts_nxt;
-  ctb_addr_t               prev_segment_ts_r;
   logic [BITPOS_W-1:0]     rps_pos_r;
   logic                    skipped_nxt;
   logic                    skipped_r;
-  logic [MAX_JOBS-1:0]     slot_busy_nxt;
-  pic_id_t [MAX_JOBS-1:0]  slot_pic_nxt;
   hdr_state_e              state_nxt;
   hdr_state_e              state_r;
   logic [2:0]              tid_nxt;
-  logic [2:0]              tid_r;
   logic                    vcl_seen_nxt;
   logic                    vcl_seen_r;
 
@@ -273,14 +196,8 @@ module nv_hdr_ctl
   assign nal_is_slice = o_nal_type <= 6'd9 || (o_nal_type >= NAL_BLA_W_LP && o_nal_type <= NAL_CRA);
   assign o_nal_is_irap  = o_nal_type >= NAL_BLA_W_LP && o_nal_type <= 6'd23;
   assign o_nal_is_idr   = o_nal_type == NAL_IDR_W || o_nal_type == NAL_IDR_N;
-  assign nal_is_rasl  = o_nal_type == NAL_RASL_N || o_nal_type == NAL_RASL_R;
-  assign nal_is_slnr  = o_nal_type <= 6'd14 && !o_nal_type[0];
   assign o_no_rasl      = o_nal_is_idr || (o_nal_type >= NAL_BLA_W_LP && o_nal_type <= 6'd18) ||
                         (o_nal_type == NAL_CRA && o_misc.first_pic);
-
-  // picture order count LSB mask of the active SPS
-  assign max_lsb  = 32'd1 << i_sps.log2_max_poc_lsb;
-  assign o_lsb_mask = max_lsb - 32'd1;
 
   assign o_rps_in_slice = state_r != H_PS;
   assign o_rps_idx      = state_r == H_PS ? i_ps_rps_idx : i_slice_rps_idx;
@@ -300,26 +217,8 @@ module nv_hdr_ctl
     abandon_nxt          = abandon_r;
     drop_nxt             = drop_r;
     act_abort            = 1'b0;
-    slot_busy_nxt        = o_slot_busy;
-    slot_pic_nxt         = o_slot_pic;
     nal_type_nxt         = o_nal_type;
-    tid_nxt              = tid_r;
-    o_walk_start           = 1'b0;
-    pic_poc_nxt          = o_pic_poc;
-    pic_slot_nxt         = o_pic_slot;
-    pic_slot_valid_nxt   = pic_slot_valid_r;
-    pic_id_nxt           = o_pic_id;
-    prev_segment_ts_nxt  = prev_segment_ts_r;
-    pic_damaged_nxt      = pic_damaged_r || (i_mark && i_mark_id == o_pic_id);
-    o_ids_alloc            = 1'b0;
-    o_ids_drop             = 1'b0;
-    o_ids_drop_mask        = i_dpb_release;
-    o_ids_gather           = 1'b0;
-    o_ids_retire           = 1'b0;
-    pic_info_valid_nxt   = 1'b0;
-    pic_info_nxt         = pic_info_r;
-    conceal_valid_nxt    = o_conceal_valid;
-    conceal_slot_nxt     = o_conceal_slot;
+    tid_nxt              = o_tid;
     err_valid_nxt        = 1'b0;
     err_nxt              = err_r;
 
@@ -339,20 +238,17 @@ module nv_hdr_ctl
     o_ps_abort             = 1'b0;
     o_state_load_start     = 1'b0;
     o_state_store_start    = 1'b0;
-    o_dpb_rps_begin        = 1'b0;
+    o_seq_segment          = 1'b0;
+    o_seq_conceal          = 1'b0;
+    o_seq_end              = 1'b0;
+    o_seq_store            = 1'b0;
+    o_seq_drop_all         = 1'b0;
+    o_no_picture           = 1'b0;
     o_dpb_mark_all         = i_walk_mark_all;
-    o_dpb_finish           = 1'b0;
-    o_dpb_insert           = 1'b0;
-    o_dpb_insert_entry     = '0;
-    o_dpb_list_start       = 1'b0;
-    o_seg_start            = 1'b0;
-    o_out_pic_start        = 1'b0;
-    o_out_slice_start      = 1'b0;
-    o_out_end_start        = 1'b0;
     fail                 = 1'b0;
     fail_class           = ERR_SYNTAX_RANGE;
 
-    // kills and completions
+    // kills
     if (i_kill_valid) begin
       if (state_r != H_IDLE && i_kill == o_job.job) begin
         killed_nxt = 1'b1;
@@ -360,14 +256,22 @@ module nv_hdr_ctl
         kill_pending_nxt[i_kill] = 1'b1;
       end
     end
-    if (i_job_done_valid) begin
-      slot_busy_nxt[i_job_done] = 1'b0;
-    end
 
     // a stream never seen, or a new sequence, starts empty
     if (i_state_clear) begin
       misc_nxt           = '0;
       misc_nxt.first_pic = 1'b1;
+    end
+
+    // picture and segment sequence
+    if (i_seq_ref_missing) begin
+      err_valid_nxt     = 1'b1;
+      err_nxt.err_class = ERR_REF_MISSING;
+      err_nxt.detail    = i_dpb_missing_poc;
+    end
+    if (i_seq_started) begin
+      misc_nxt        = i_seq_misc;
+      pic_started_nxt = 1'b1;
     end
 
     case (state_r)
@@ -400,10 +304,7 @@ module nv_hdr_ctl
             misc_nxt           = '0;
             misc_nxt.first_pic = 1'b1;
             o_dpb_mark_all       = 1'b1;
-            o_ids_drop           = 1'b1;
-            for (int s = 0; s < DPB_SIZE; s++) begin
-              o_ids_drop_mask[s] = i_dpb_entries[s].valid;
-            end
+            o_seq_drop_all       = 1'b1;
             state_nxt = H_JOB_RELEASE;
           end else begin
             state_nxt = H_NAL_WAIT;
@@ -515,7 +416,8 @@ module nv_hdr_ctl
           act_abort   = 1'b1;
         end else if (i_act_done) begin
           if (o_conceal_mode) begin
-            state_nxt = H_CONCEAL;
+            o_seq_conceal = 1'b1;
+            state_nxt     = H_PICTURE;
           end else begin
             misc_nxt.active_valid = 1'b1;
             misc_nxt.active_sps   = i_pps.sps_id;
@@ -542,148 +444,23 @@ module nv_hdr_ctl
           o_act_start = 1'b1;
           state_nxt = H_ACT;
         end else if (i_slice_done) begin
-          o_dpb_rps_begin = i_sh.first;
-          o_walk_start    = i_sh.first;
-          state_nxt     = i_sh.first ? H_PIC_RPS : (i_sh.slice_type == SLICE_I || i_sh.dependent ? H_SEG : H_LIST);
+          o_seq_segment = 1'b1;
+          state_nxt     = H_SEGMENT;
         end
       end
 
-      // new picture: POC, RPS against the DPB, marking
-      H_PIC_RPS: begin
-        if (i_walk_done) begin
-          state_nxt = H_PIC_FINISH;
-        end
-        if (i_dpb_missing) begin
-          err_valid_nxt     = 1'b1;
-          err_nxt.err_class = ERR_REF_MISSING;
-          err_nxt.detail    = i_dpb_missing_poc;
-        end
-      end
-      H_PIC_FINISH: begin
-        if (i_dpb_missing) begin
-          err_valid_nxt     = 1'b1;
-          err_nxt.err_class = ERR_REF_MISSING;
-          err_nxt.detail    = i_dpb_missing_poc;
-        end
-        o_dpb_finish = 1'b1;
-        state_nxt  = H_PIC_FINISH_WAIT;
-      end
-      H_PIC_FINISH_WAIT: begin
-        if (i_dpb_finish_done) begin
-          pic_poc_nxt        = o_conceal_mode ? o_pic_poc : i_sh.poc;
-          pic_slot_nxt       = i_dpb_cur_slot;
-          pic_slot_valid_nxt = !i_dpb_full;
-          if (!o_conceal_mode) begin
-            conceal_valid_nxt = i_dpb_conceal_valid;
-            conceal_slot_nxt  = i_dpb_conceal_slot;
-          end
-          state_nxt = H_PIC_ALLOC;
-        end
-      end
-
-      // picture number, then the numbers released by the marking, then up to 16 queued ones for the record
-      H_PIC_ALLOC: begin
-        if (i_ids_free_valid && !i_free_id_busy) begin
-          o_ids_alloc       = 1'b1;
-          o_ids_drop        = 1'b1;
-          o_ids_gather      = 1'b1;
-          pic_id_nxt      = i_ids_free_id;
-          pic_damaged_nxt = 1'b0;
-          state_nxt       = H_PIC_RELEASE;
-        end
-      end
-      H_PIC_RELEASE: begin
-        if (!i_ids_busy) begin
-          state_nxt = H_PIC_INFO;
-        end
-      end
-
-      H_PIC_INFO: begin
-        pic_started_nxt    = 1'b1;
-        pic_info_valid_nxt = 1'b1;
-        pic_info_nxt       = '0;
-        pic_info_nxt.job                          = o_job.job;
-        pic_info_nxt.status                       = DONE_DECODED;
-        pic_info_nxt.poc                          = o_pic_poc;
-        pic_info_nxt.dpb_slot                     = o_pic_slot;
-        pic_info_nxt.release_mask                 = i_dpb_release;
-        pic_info_nxt.pic_output_flag              = o_conceal_mode ? 1'b1 : i_sh.output_flag;
-        pic_info_nxt.irap                         = !o_conceal_mode && o_nal_is_irap;
-        pic_info_nxt.no_output_of_prior_pics      = !o_conceal_mode && o_nal_is_irap && o_no_rasl &&
-                                                    (o_nal_type == NAL_CRA || i_sh.no_output);
-        pic_info_nxt.uses_damaged_ref             = o_conceal_mode || i_dpb_uses_damaged;
-        pic_info_nxt.ref_jobs                     = o_conceal_mode ? '0 : i_dpb_ref_jobs;
-        pic_info_nxt.conf_left                    = i_sps.conf_left;
-        pic_info_nxt.conf_right                   = i_sps.conf_right;
-        pic_info_nxt.conf_top                     = i_sps.conf_top;
-        pic_info_nxt.conf_bottom                  = i_sps.conf_bottom;
-        pic_info_nxt.max_num_reorder              = i_sps.max_num_reorder;
-        pic_info_nxt.max_latency_increase_plus1   = i_sps.max_latency_increase_plus1;
-        pic_info_nxt.max_dec_pic_buffering_minus1 = i_sps.max_dec_pic_buffering_minus1;
-        if (!o_conceal_mode) begin
-          if (tid_r == '0 && !nal_is_rasl && !(o_nal_type == NAL_RADL_N || o_nal_type == 6'd7) && !nal_is_slnr) begin
-            misc_nxt.prev_tid0_poc = i_sh.poc;
-          end
-          if (o_nal_is_irap) begin
-            misc_nxt.rasl_skip = o_no_rasl;
-          end
-          misc_nxt.first_pic = 1'b0;
-        end
-        slot_busy_nxt[o_job.job] = 1'b1;
-        slot_pic_nxt[o_job.job]  = o_pic_id;
-        if (pic_slot_valid_r) begin
-          misc_nxt.last_valid = 1'b1;
-          misc_nxt.last_slot  = o_pic_slot;
-        end
-        state_nxt = H_PIC_EMIT;
-      end
-      H_PIC_EMIT: begin
-        if (!i_out_busy) begin
-          o_out_pic_start = 1'b1;
-          state_nxt     = H_PIC_EMIT_WAIT;
-        end
-      end
-      H_PIC_EMIT_WAIT: begin
-        if (i_out_done) begin
-          state_nxt = o_conceal_mode ? H_END_EMIT : (i_sh.slice_type == SLICE_I ? H_SEG : H_LIST);
-        end
-      end
-
-      H_LIST: begin
-        o_dpb_list_start = 1'b1;
-        state_nxt      = H_LIST_WAIT;
-      end
-      H_LIST_WAIT: begin
-        if (i_dpb_list_done) begin
-          state_nxt = H_SEG;
-        end
-      end
-
-      // own and next segment addresses in tile scan
-      H_SEG: begin
-        o_seg_start = 1'b1;
-        state_nxt = H_SEG_WAIT;
-      end
-      H_SEG_WAIT: begin
-        if (i_seg_done) begin
-          if (!i_sh.first && i_seg_ts <= prev_segment_ts_r) begin
-            fail       = 1'b1;
-            fail_class = ERR_SLICE_ORDER;
-          end else begin
-            prev_segment_ts_nxt = i_seg_ts;
-            state_nxt           = H_SLICE_EMIT;
-          end
-        end
-      end
-      H_SLICE_EMIT: begin
-        if (!i_out_busy) begin
-          o_out_slice_start = 1'b1;
-          state_nxt       = H_SLICE_EMIT_WAIT;
-        end
-      end
-      H_SLICE_EMIT_WAIT: begin
-        if (i_out_done) begin
+      // picture setup, lists, segment addresses and the slice stream in nv_hdr_seq
+      H_SEGMENT: begin
+        if (i_seq_order_fail) begin
+          fail       = 1'b1;
+          fail_class = ERR_SLICE_ORDER;
+        end else if (i_seq_done) begin
           state_nxt = H_HANDOVER;
+        end
+      end
+      H_PICTURE: begin
+        if (i_seq_done) begin
+          state_nxt = H_LA_END;
         end
       end
       H_HANDOVER: begin
@@ -701,34 +478,11 @@ module nv_hdr_ctl
           o_act_pps_id       = o_misc.active_pps;
           state_nxt        = H_ACT;
         end else if (o_pic_started) begin
-          state_nxt = H_END_EMIT;
+          o_seq_end = 1'b1;
+          state_nxt = H_PICTURE;
         end else begin
-          pic_info_valid_nxt  = 1'b1;
-          pic_info_nxt        = '0;
-          pic_info_nxt.job    = o_job.job;
-          pic_info_nxt.status = skipped_r ? DONE_SKIPPED : DONE_NO_PICTURE;
-          state_nxt           = H_LA_END;
-        end
-      end
-      // whole picture concealed from the last decoded picture
-      H_CONCEAL: begin
-        conceal_valid_nxt = o_misc.last_valid && i_dpb_entries[o_misc.last_slot].valid &&
-                            i_dpb_entries[o_misc.last_slot].width == i_sps.width &&
-                            i_dpb_entries[o_misc.last_slot].height == i_sps.height;
-        conceal_slot_nxt  = o_misc.last_slot;
-        pic_poc_nxt       = (o_misc.last_valid ? i_dpb_entries[o_misc.last_slot].poc : o_misc.prev_tid0_poc) + 32'd1;
-        o_dpb_rps_begin     = 1'b1;
-        state_nxt         = H_PIC_FINISH;
-      end
-      H_END_EMIT: begin
-        if (!i_out_busy) begin
-          o_out_end_start = 1'b1;
-          state_nxt     = H_END_WAIT;
-        end
-      end
-      H_END_WAIT: begin
-        if (i_out_done) begin
-          state_nxt = H_LA_END;
+          o_no_picture = 1'b1;
+          state_nxt    = H_LA_END;
         end
       end
       H_LA_END: begin
@@ -742,26 +496,8 @@ module nv_hdr_ctl
       H_JOB_ACK: begin
         o_hring_ctl.done = 1'b1;
         o_rd_flush         = 1'b1;
-        if (o_pic_started && pic_slot_valid_r) begin
-          o_dpb_insert                       = 1'b1;
-          o_dpb_insert_entry.valid           = 1'b1;
-          // a fault of nv_hdr damages the picture only through the CTUs it leaves to concealment, which its
-          // completion reports
-          o_dpb_insert_entry.damaged         = o_conceal_mode || pic_info_r.uses_damaged_ref || pic_damaged_r;
-          o_dpb_insert_entry.job             = o_job.job;
-          o_dpb_insert_entry.pic_id          = o_pic_id;
-          o_dpb_insert_entry.poc             = o_pic_poc;
-          o_dpb_insert_entry.pitch           = o_job.rec.pitch;
-          o_dpb_insert_entry.ref_luma_base   = i_pic_param.ref_luma_base;
-          o_dpb_insert_entry.ref_chroma_base = i_pic_param.ref_chroma_base;
-          o_dpb_insert_entry.mf_base         = o_job.rec.mf_base;
-          o_dpb_insert_entry.width           = i_sps.width;
-          o_dpb_insert_entry.height          = i_sps.height;
-        end else if (o_pic_started) begin
-          // a picture without a DPB entry is never referenced, its number goes back at once
-          o_ids_retire = 1'b1;
-        end
-        state_nxt = H_JOB_STORE;
+        o_seq_store      = o_pic_started;
+        state_nxt        = H_JOB_STORE;
       end
       H_JOB_STORE: begin
         o_state_store_start = 1'b1;
@@ -787,16 +523,14 @@ module nv_hdr_ctl
         err_nxt.err_class = i_rd_trunc ? ERR_TRUNCATED : (fail ? fail_class : ERR_SYNTAX_RANGE);
         err_nxt.detail    = state_r == H_PS ? i_ps_fail_detail :
                             state_r == H_SLICE ? i_slice_fail_detail :
-                            state_r == H_ACT ? i_act_fail_detail : 8'(state_r);
+                            state_r == H_ACT ? i_act_fail_detail :
+                            state_r == H_SEGMENT ? SEGMENT_ORDER : 8'(state_r);
       end
       o_ps_abort = 1'b1;
       if (o_conceal_mode) begin
-        conceal_mode_nxt    = 1'b0;
-        pic_info_valid_nxt  = 1'b1;
-        pic_info_nxt        = '0;
-        pic_info_nxt.job    = o_job.job;
-        pic_info_nxt.status = DONE_NO_PICTURE;
-        state_nxt           = H_LA_END;
+        conceal_mode_nxt = 1'b0;
+        o_no_picture     = 1'b1;
+        state_nxt        = H_LA_END;
       end else if (state_r == H_NAL_HDR && i_rd_value[14:9] <= 6'd31) begin
         state_nxt = H_LA_POP;
       end else begin
@@ -813,10 +547,9 @@ module nv_hdr_ctl
     end
   end
 
-  assign o_pic_info_valid = pic_info_valid_r;
-  assign o_pic_info       = pic_info_r;
-  assign o_err_valid      = err_valid_r;
-  assign o_err            = err_r;
+  assign o_err_valid = err_valid_r;
+  assign o_err       = err_r;
+  assign o_skipped   = skipped_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -830,12 +563,7 @@ module nv_hdr_ctl
       o_conceal_mode     <= 1'b0;
       abandon_r          <= 1'b0;
       drop_r             <= 1'b0;
-      o_slot_busy        <= '0;
-      pic_info_valid_r   <= 1'b0;
       err_valid_r        <= 1'b0;
-      pic_slot_valid_r   <= 1'b0;
-      pic_damaged_r      <= 1'b0;
-      o_conceal_valid    <= 1'b0;
     end else begin
       state_r            <= state_nxt;
       killed_r           <= killed_nxt;
@@ -847,26 +575,14 @@ module nv_hdr_ctl
       o_conceal_mode     <= conceal_mode_nxt;
       abandon_r          <= abandon_nxt;
       drop_r             <= drop_nxt;
-      o_slot_busy        <= slot_busy_nxt;
-      pic_info_valid_r   <= pic_info_valid_nxt;
       err_valid_r        <= err_valid_nxt;
-      pic_slot_valid_r   <= pic_slot_valid_nxt;
-      pic_damaged_r      <= pic_damaged_nxt;
-      o_conceal_valid    <= conceal_valid_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
     o_job             <= job_nxt;
-    prev_segment_ts_r <= prev_segment_ts_nxt;
-    o_slot_pic        <= slot_pic_nxt;
-    o_pic_id          <= pic_id_nxt;
     o_nal_type        <= nal_type_nxt;
-    tid_r             <= tid_nxt;
-    o_pic_poc         <= pic_poc_nxt;
-    o_pic_slot        <= pic_slot_nxt;
-    pic_info_r        <= pic_info_nxt;
-    o_conceal_slot    <= conceal_slot_nxt;
+    o_tid             <= tid_nxt;
     err_r             <= err_nxt;
     o_held            <= held_nxt;
     if (i_rd_done) begin
@@ -878,24 +594,6 @@ module nv_hdr_ctl
   end
 
 `ifndef SYNTHESIS
-  function automatic logic held_by_dpb(input pic_id_t id);
-    for (int s = 0; s < DPB_SIZE; s++) begin
-      if (i_dpb_entries[s].valid && i_dpb_entries[s].pic_id == id) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
-  function automatic logic releases_held();
-    for (int r = 0; r < DPB_SIZE; r++) begin
-      if (i_ids_release_valid[r] && held_by_dpb(i_ids_release_id[r])) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
   property p_one_reader;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_top_rd_valid, i_ps_rd_valid, i_rps_rd_valid, i_slice_rd_valid});
   endproperty
@@ -944,11 +642,6 @@ module nv_hdr_ctl
   endproperty
   assert property (p_slice_pps_active);
 
-  property p_curr_count_agrees;
-    @(posedge i_clk) disable iff (!i_rst_n) (state_r == H_LIST && i_sh.first) |-> i_dpb_num_curr == i_sh.num_curr;
-  endproperty
-  assert property (p_curr_count_agrees);
-
   // the ring reports the header fields
   property p_ring_header_agrees;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -958,16 +651,19 @@ module nv_hdr_ctl
   assert property (p_ring_header_agrees);
 
 
-  property p_release_not_referenced;
+  property p_seq_reports_in_wait;
     @(posedge i_clk) disable iff (!i_rst_n)
-      state_r == H_PIC_INFO |-> !releases_held();
+      (i_seq_done || i_seq_order_fail || i_seq_ref_missing || i_seq_started) |->
+      (state_r == H_SEGMENT || state_r == H_PICTURE);
   endproperty
-  assert property (p_release_not_referenced);
+  assert property (p_seq_reports_in_wait);
 
-  property p_alloc_only_at_start;
-    @(posedge i_clk) disable iff (!i_rst_n) o_ids_alloc |-> state_r == H_PIC_ALLOC;
+  // no field is read while the sequence runs, so no reader fault can end it
+  property p_no_read_in_seq;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == H_SEGMENT || state_r == H_PICTURE) |-> !(i_rd_trunc || i_rd_overflow);
   endproperty
-  assert property (p_alloc_only_at_start);
+  assert property (p_no_read_in_seq);
 
 `endif
 
