@@ -17,12 +17,14 @@ Structure
 module                  function
 ======================= ==========================================================================
 nv_hdr                  connections of the three parts below
-nv_hdr_ctl              job control, NAL unit dispatch, picture setup, per-stream state, error
-                        events
+nv_hdr_ctl              job control, NAL unit dispatch, per-stream state, error events
 nv_hdr_parse            the field reader, the parameter-set and slice-header parsers, record
                         memory traffic, the parameter-set SRAM and activation
-nv_hdr_pics             the DPB, picture numbers, segment addresses, the per-stream state table
-                        and the slice stream
+nv_hdr_pics             the picture sequencer, the DPB, picture numbers, segment addresses, the
+                        per-stream state table and the slice stream
+nv_hdr_seq              picture sequencer: picture setup, reference lists, segment addresses and
+                        slice-stream records of a segment, pic_info, the DPB insertion at the
+                        job's end and the table of busy job slots
 nv_hdr_bits             field reader: u(n), ue(v), se(v) and skips of up to 32 bits per cycle, and
                         the check of what is left of a NAL unit after its trailing bits
 nv_hdr_act              activation: PPS and SPS record loads and the limits of the pair in use
@@ -185,6 +187,23 @@ An entry that names a missing picture is replaced by the concealment reference, 
 none. The own segment address and the next segment's address are converted to tile scan, then the slice
 parameters, weights and entry points are sent and the NAL unit is handed over.
 
+These steps are run by nv_hdr_seq, a second state machine beside the one of nv_hdr_ctl. nv_hdr_ctl
+starts it with one of three pulses and waits in a single state for its done:
+
+============== ================================================ ======================================
+start          issued                                           steps
+============== ================================================ ======================================
+i_segment      when a slice segment header has been parsed      picture setup at a first segment,
+                                                                lists, addresses, slice records
+i_conceal      when the activation of a concealed picture ends  picture setup, K_PIC_END
+i_end          at the job-end marker after a started picture    K_PIC_END
+============== ================================================ ======================================
+
+The pulse is given in the cycle in which nv_hdr_ctl leaves its state, and done is combinational from the
+last step of nv_hdr_seq, so the handshake adds no cycle. nv_hdr_seq reports a missing reference and a
+segment out of order to nv_hdr_ctl, which records the error event, and hands back the stream fields that
+a started picture changes (prev_tid0_poc, rasl_skip, first_pic and the last decoded picture).
+
 Next segment's address
 ^^^^^^^^^^^^^^^^^^^^^^
 
@@ -315,6 +334,7 @@ nv_hdr_ps state                     SPS fields
 48 plus the nv_hdr_pwt state        pred_weight_table( )
 60 plus the nv_hdr_entry state      entry points
 nv_hdr state                        NAL unit header
+22                                  segment address in tile scan not after the previous one
 low byte of the missing POC         REF_MISSING
 =================================== ========================================================
 
@@ -433,8 +453,7 @@ Not built or not tested:
 - A PPS with the active PPS id and other content between two segments of one picture raises no
   PARAM_SET. The CRC of the SPS record can miss a change with a probability of about 2^-32, and an SPS
   that differs only in its VUI or extension data is taken as the same.
-- nv_hdr_ctl holds about 900 lines without blank lines and comments, and nv_hdr_slice_tail about 660,
-  above the 600-line guide. The state machine of nv_hdr_ctl alone is about 520 lines, and splitting it
-  needs a second machine with a handshake at the picture setup, which has not been done.
+- nv_hdr_slice_tail holds about 660 lines without blank lines and comments, above the 600-line guide.
+  nv_hdr_ctl holds about 610, nv_hdr_seq 430, nv_hdr_pics 470 and nv_hdr 490.
 - Timing has not been analysed. The field reader (leading zeros, shift, compare) and the 16-way POC match
   are the longest single-cycle paths.
