@@ -158,10 +158,9 @@ The model decides these details where the specification leaves them open:
        it has left the DPB or has another size), with that picture's POC plus one, PicOutputFlag 1 and the damaged
        flag, and the POC state is left alone. A stream that starts at a picture that is not IRAP decodes it with
        its references missing.
-   * - bit offset of a record
-     - the first bit of the failing element for a header error, bit 16 (the first slice header bit) for a
-       segment refused by SLICE_ORDER in the header, and the position reached by the arithmetic decoder for a
-       slice-data error
+   * - bit offset of a slice-data record
+     - the position reached by the arithmetic decoder when the error is found; header records, their
+       addresses and CTU_BITS records follow the Errors section of the interface specification
    * - POC of a record
      - the current picture's POC once the picture has started, 0 before (REF_MISSING included, which is found
        while the picture starts)
@@ -238,11 +237,16 @@ arrays are written from the highest index down. Files written with ``--dump DIR`
      - CtbAddrInTs, CtbAddrInRs and slice-data bits of each decoded CTU
 
 The stream files (cu, tu, pred, lf, mv, mf, resid, edges) are framed like the RTL streams: ``pic`` (POC),
-``ctu`` (``ctu_info_t``), the CTU's records, ``ctu_end`` or ``abort``, and ``pic_end`` (POC). Concealed CTUs
+``ctu`` (``ctu_info_t``), the CTU's records, ``ctu_end`` or ``abort``, and ``pic_end`` (POC). A CTU cut by an
+abort keeps the tu, pred, lf and resid records of the transform blocks decoded before the failure, because the
+streams carry them ahead of K_ABORT, and the TU headers of the cut CU have no ``last_in_cu``. The PUs of the cut CU
+leave no cu, mv or ipred record. Concealed CTUs
 appear where the front end issues them, before the next segment's first CTU and at the picture end, with
 ``concealed`` set and ``slice_addr_rs`` all ones. Their records are one inter CU of the CTB size (``pu`` with
-inter_dir 1 and zero motion difference), a PRED_CU without PRED_TU, a zero LF_SAO, an LF_CU with the slice QP,
-a ``mv_pu_t`` with list 0 on the concealment reference, and zero motion-field entries. The field values follow
+inter_dir 1 and zero motion difference), a PRED_CU without PRED_TU and with DC luma modes, a zero LF_SAO of the
+21 fields of ``sao_param_t``, an LF_CU with the slice QP, a ``mv_pu_t`` with list 0 on the concealment reference
+and the size of the CTB's part inside the picture, its ``ipred`` record of that size, four zero motion_edge beats
+and zero motion-field entries. The field values follow
 the decisions of nv_ctu, nv_resid and nv_hdr where their documents make them:
 
 .. list-table::

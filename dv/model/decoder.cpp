@@ -26,10 +26,17 @@ void Decoder::report_error(ErrClass c, const std::string &what, int ctb_addr) {
   errors++;
   if (dumps_.errors) {
     int slice = slice_dec_ ? slice_dec_->sh_.slice_addr_rs : 0;
+    // a header error names the segment once its address is known, and slice 0 and CTU 0 before
+    if (!in_slice_data_) {
+      slice = std::max(hdr_slice_addr_, 0);
+      ctb_addr = std::max(hdr_segment_addr_, 0);
+    }
     size_t bit = !cur_br_ ? 0 : in_slice_data_ ? cur_br_->pos() : cur_br_->element_start();
+    if (record_bit_ >= 0) bit = (size_t)record_bit_;
     fprintf(dumps_.errors, "err %x 0 %x %x %x %x %x # %s\n", (unsigned)c, slice, ctb_addr < 0 ? 0u : (unsigned)ctb_addr,
             (unsigned)cur_nal_offset_, (unsigned)bit, cur_ && pic_active_ ? (unsigned)cur_->poc : 0u, what.c_str());
   }
+  record_bit_ = -1;
   fprintf(stderr, "error class %d: %s\n", (int)c, what.c_str());
 }
 
@@ -47,6 +54,7 @@ void Decoder::decode_stream(const std::vector<uint8_t> &stream) {
     }
     cur_nal_offset_ = nal.offset;
     cur_br_ = nullptr;
+    hdr_segment_addr_ = hdr_slice_addr_ = -1;
     try {
       decode_nal(nal);
     } catch (const DecodeError &e) {
@@ -95,15 +103,9 @@ void Decoder::decode_nal(const NalUnit &nal) {
     if (slice_dec_ && pic_active_) slice_dec_->slice_aborted_ = true;
     throw;
   }
-  if (jobs && sh.first_slice_in_pic && job_pic_started_) {
-    br.mark(16);
-    fail(ERR_SLICE_ORDER, "a second first slice segment in the job");
-  } else if (sh.first_slice_in_pic) {
+  if (sh.first_slice_in_pic) {
     start_picture(nal, sh);
     if (jobs) job_pic_started_ = true;
-  } else if (!pic_active_ && !skip_picture_) {
-    br.mark(16);
-    fail(ERR_SLICE_ORDER, "slice segment without a first slice segment in the picture");
   } else if (sh.pps_id != pps_active_.id) {
     fail(ERR_SLICE_ORDER, "slice segment with a different PPS");
   } else if (jobs && pic_active_ && sh.poc_lsb != cur_poc_lsb_) {
@@ -113,6 +115,11 @@ void Decoder::decode_nal(const NalUnit &nal) {
   if (skip_picture_) return;
   if (sh.dependent && slice_dec_->slice_aborted_) return;
   flush_slice_dump(part_.rs_to_ts[sh.segment_addr]);
+  if (part_.rs_to_ts[sh.segment_addr] < slice_dec_->next_expected_ts_) {
+    slice_dec_->slice_aborted_ = true;
+    br.mark(sh.addr_bit);
+    fail(ERR_SLICE_ORDER, "slice segment at CTU %d starts before the next expected CTU", sh.segment_addr);
+  }
   count(sh.slice_type == SLICE_I ? "slice_I" : sh.slice_type == SLICE_P ? "slice_P" : "slice_B");
   if (sh.dependent) count("slice_dependent");
   if (!sh.first_slice_in_pic) count("slice_not_first");
@@ -232,6 +239,8 @@ void Decoder::start_picture(const NalUnit &nal, SliceHeader &sh) {
       if (e.pic) keep.push_back(e.pic);
       if (e.pic && !usable(e.pic)) e.pic = nullptr;
       if (!e.pic && (e.list == 0 || e.list == 1 || e.list == 3)) {
+        // named at the start of the picture's RPS syntax, whichever entry is missing
+        hdr_br_.mark(sh.rps_bit);
         report_error(ERR_REF_MISSING, "reference picture with POC " + std::to_string(e.poc) + " missing");
         reference_missing = true;
         e.pic = conceal_ref_ ? conceal_ref_ : generate_missing(e.poc, e.lt);

@@ -436,6 +436,10 @@ static void parse_pred_weight_table(BitReader &br, SliceHeader &sh) {
 
 void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader &sh) {
   sh.first_slice_in_pic = br.flag("first_slice_segment_in_pic_flag");
+  if (sh.first_slice_in_pic && !job_starts.empty() && job_pic_started_)
+    fail(ERR_SLICE_ORDER, "a second first slice segment in the job");
+  if (!sh.first_slice_in_pic && !pic_active_ && !skip_picture_)
+    fail(ERR_SLICE_ORDER, "slice segment without a first slice segment in the picture");
   if (nal.type >= NAL_BLA_W_LP && nal.type <= 23) sh.no_output_of_prior_pics = br.flag("no_output_of_prior_pics_flag");
   sh.pps_id = (int)br.ue("slice_pic_parameter_set_id", 63);
   if (!pps_[sh.pps_id].valid && !pending_pps_[sh.pps_id].empty()) {
@@ -459,9 +463,11 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
 
   sh.dependent = false;
   sh.segment_addr = 0;
+  sh.addr_bit = 16;
   if (!sh.first_slice_in_pic) {
     if (pps.dependent_slices) sh.dependent = br.flag("dependent_slice_segment_flag");
     sh.segment_addr = (int)br.u(ceil_log2(sps.size_ctbs), "slice_segment_address");
+    sh.addr_bit = br.element_start();
     if (sh.segment_addr >= sps.size_ctbs) fail(ERR_SYNTAX_RANGE, "slice_segment_address %d", sh.segment_addr);
   }
   if (sh.dependent) {
@@ -472,8 +478,13 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
     sh.no_output_of_prior_pics = keep.no_output_of_prior_pics;
     sh.dependent = true;
     sh.segment_addr = keep.segment_addr;
+    sh.addr_bit = keep.addr_bit;
   } else {
     sh.slice_addr_rs = sh.segment_addr;
+  }
+  hdr_segment_addr_ = sh.segment_addr;
+  hdr_slice_addr_ = sh.slice_addr_rs;
+  if (!sh.dependent) {
     for (int i = 0; i < pps.num_extra_slice_header_bits; i++) br.u(1, "slice_reserved_flag");
     sh.slice_type = (int)br.ue("slice_type", 2);
     sh.pic_output_flag = true;
@@ -490,6 +501,7 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
     if (!idr) {
       sh.poc_lsb = (int)br.u(sps.log2_max_poc_lsb, "slice_pic_order_cnt_lsb");
       sh.st_rps_sps_flag = br.flag("short_term_ref_pic_set_sps_flag");
+      sh.rps_bit = br.element_start();
       if (!sh.st_rps_sps_flag) {
         size_t start = br.pos();
         parse_st_rps(br, (int)sps.st_rps.size(), sps.st_rps, sh.st_rps);

@@ -109,10 +109,6 @@ void SliceDecoder::decode_segment(const NalUnit &nal, const SliceHeader &sh) {
   int rs = sh.segment_addr;
   int ts = part_.rs_to_ts[rs];
   if (!sh.dependent) slice_aborted_ = false;
-  if (ts < next_expected_ts_) {
-    slice_aborted_ = true;
-    fail(ERR_SLICE_ORDER, "slice segment at CTU %d starts before the next expected CTU", rs);
-  }
   dump_concealed(ts);
   try {
     decode_segment_data(nal, sh, rs, ts);
@@ -150,13 +146,14 @@ void SliceDecoder::decode_segment_data(const NalUnit &nal, const SliceHeader &sh
     try {
       coding_tree_unit(rs);
       // the limit of A.4.2 on the bits of one coding tree unit
-      if ((br_.pos() - ctu_start) * 3 > (size_t)raw_ctu_bits * 5) fail(ERR_CTU_BITS, "CTU %d too many bits", rs);
+      // the record names the CTU's first bit, whenever a decoder finds the excess
+      if ((br_.pos() - ctu_start) * 3 > (size_t)raw_ctu_bits * 5) {
+        dec_.record_bit_ = (long long)ctu_start;
+        fail(ERR_CTU_BITS, "CTU %d too many bits", rs);
+      }
     } catch (const DecodeError &) {
       // the CTU in progress is dropped and concealed with the rest of the slice
-      tu_buf_.clear();
-      cu_buf_.clear();
-      mv_buf_.clear();
-      ipred_buf_.clear();
+      drop_cu_dumps();
       dump_frame("abort");
       ctb_slice_addr_[rs] = -1;
       ctb_slice_idx_[rs] = -1;
@@ -235,7 +232,7 @@ void SliceDecoder::coding_tree_unit(int rs) {
   ctb_slice_idx_[rs] = slice_idx_;
   ctb_sao_[rs] = SaoParams();
   if (sh_.sao_luma || sh_.sao_chroma) parse_sao(rs % part_.w_ctbs, rs / part_.w_ctbs, rs);
-  dump_sao(rs);
+  dump_sao(ctb_sao_[rs]);
   coding_quadtree(x0, y0, sps_.log2_ctb, 0);
 }
 
@@ -292,9 +289,8 @@ void SliceDecoder::parse_sao(int rx, int ry, int rs) {
   ctb_sao_[rs] = p;
 }
 
-void SliceDecoder::dump_sao(int rs) {
+void SliceDecoder::dump_sao(const SaoParams &p) {
   if (!dumps_.lf) return;
-  const SaoParams &p = ctb_sao_[rs];
   std::vector<Field> f;
   for (int c = 2; c >= 0; c--) {
     f.push_back({p.type[c], 2});
