@@ -17,6 +17,7 @@ module tb_nv_ctu;
   logic             tu_ready;
   tu_rec_t          tu_rec;
   logic             resid_busy;
+  bin_rsp_t         resid_rsp;
   logic             cu_valid;
   logic             cu_ready;
   cu_rec_t          cu_rec;
@@ -58,6 +59,7 @@ module tb_nv_ctu;
     .o_resid_first_valid(first_valid),
     .o_resid_first_req(first_req),
     .i_resid_busy(resid_busy),
+    .i_resid_bin_rsp(resid_rsp),
     .o_cu_valid(cu_valid),
     .i_cu_ready(cu_ready),
     .o_cu(cu_rec),
@@ -128,6 +130,7 @@ module tb_nv_ctu;
   logic      cur_valid = 1'b0;
   int        stall = 0;
   logic [31:0] bit_pos = 32'd16;
+  int        resid_bits = 0;
   int        bins_served = 0;
 
   // expected records, payloads zero-extended
@@ -830,6 +833,7 @@ module tb_nv_ctu;
     tu_header_t h;
     if (!rst_n) begin
       resid_busy <= 1'b0;
+      resid_rsp <= '0;
       busy_left = 0;
     end else begin
       h = tu_header_t'(tu_rec.payload[$bits(tu_header_t)-1:0]);
@@ -847,11 +851,18 @@ module tb_nv_ctu;
           first_checked++;
         end
       end
+      resid_rsp <= '0;
       if (tu_valid && tu_ready && tu_rec.kind == K_DATA && (h.cmd.cbf || h.cmd.pcm)) begin
         busy_left = 3 + (backpressure ? $urandom_range(0, 6) : 0);
         headers_with_bins++;
       end else if (busy_left > 0) begin
         busy_left--;
+        // the block's bits go out as one answer a cycle before busy falls
+        if (busy_left == 1 && resid_bits > 0) begin
+          resid_rsp.ack <= 1'b1;
+          resid_rsp.bit_pos <= bit_pos + 32'(resid_bits);
+          bit_pos <= bit_pos + 32'(resid_bits);
+        end
       end
       resid_busy <= busy_left > 0;
     end
@@ -867,10 +878,11 @@ module tb_nv_ctu;
       end else begin
         e = exp_err.pop_front();
         if (err.err_class != e.err_class || err.detail != e.detail || err.ctb_addr != e.ctb_addr ||
-            err.slice_addr != e.slice_addr || err.job != e.job) begin
-          fail($sformatf("error event: expected %s/%0d ctb %0d slice %0d, got %s/%0d ctb %0d slice %0d",
-                         e.err_class.name(), e.detail, e.ctb_addr, e.slice_addr, err.err_class.name(), err.detail,
-                         err.ctb_addr, err.slice_addr));
+            err.slice_addr != e.slice_addr || err.job != e.job ||
+            (e.err_class == ERR_CTU_BITS && err.bit_offset != e.bit_offset)) begin
+          fail($sformatf("error event: expected %s/%0d ctb %0d slice %0d bit %0d, got %s/%0d ctb %0d slice %0d bit %0d",
+                         e.err_class.name(), e.detail, e.ctb_addr, e.slice_addr, e.bit_offset, err.err_class.name(),
+                         err.detail, err.ctb_addr, err.slice_addr, err.bit_offset));
         end
       end
     end

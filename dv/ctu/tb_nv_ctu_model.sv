@@ -49,6 +49,7 @@ module tb_nv_ctu_model;
     .i_tu_cmd_ready(tu_ready),
     .o_tu_cmd(tu_rec),
     .i_resid_busy(resid_busy),
+    .i_resid_bin_rsp('0),
     .o_cu_valid(cu_valid),
     .i_cu_ready(cu_ready),
     .o_cu(cu_rec),

@@ -942,6 +942,70 @@
     pic_close(1, 0);
   endtask
 
+  // 64x64 merge CU whose four 32x32 luma blocks carry residual_bits each from the residual parser
+  task automatic test_ctu_bits(int residual_bits, bit over);
+    int modes[4] = '{1, 1, 1, 1};
+    int used;
+    int limit3;
+    cu_pu_t c;
+    err_event_t e;
+    mk_pic(64, 64);
+    mk_slice(SLICE_P, 0, 1, 30);
+    send_pic();
+    send_slice(no_entries);
+    seg_open(0, 0, BIN_INIT_CTX, 11);
+    resid_bits = residual_bits;
+
+    // RawCtuBits of a 64x64 CTB at 8 bits, 4:2:0
+    limit3 = 5 * (64 * 64 * 8 + 2 * 32 * 32 * 8);
+    // nine bins up to the first cbf_luma, three more cbf_luma, four residual blocks
+    used = 12 + 4 * residual_bits;
+    if ((3 * used > limit3) != over) begin
+      fail($sformatf("test set-up: %0d bits against 5 x RawCtuBits / 3 = %0d", used, limit3 / 3));
+    end
+
+    ctu_open(mk_info(0, 0, 0, 0, 0, 0, 0, 0, 1, 0));
+    sao_off();
+    b_reg(CTX_SPLIT_CU, 0, "split_cu_flag root");
+    b_reg(CTX_SKIP, 0, "cu_skip_flag");
+    b_reg(CTX_PRED_MODE, 0, "pred_mode_flag");
+    b_reg(CTX_PART_MODE, 1, "part_mode");
+    pred_cu_expect(0, 0, 6, PRED_INTER, PART_2NX2N, modes, 1);
+    b_reg(CTX_MERGE_FLAG, 1, "merge_flag");
+    b_reg(CTX_MERGE_IDX, 0, "merge_idx");
+    c = inter_pu(0, 0, 6, PART_2NX2N, 0, 0, 0, 64, 64, 1);
+    c.merge_flag = 1'b1;
+    e_push(exp_cu, K_DATA, 0, PAY_W'(c), "merge PU");
+    b_reg(CTX_CBF_CHROMA, 0, "cbf_cb");
+    b_reg(CTX_CBF_CHROMA, 0, "cbf_cr");
+    for (int i = 0; i < 4; i++) begin
+      b_reg(CTX_CBF_LUMA, 1, $sformatf("cbf_luma of 32x32 block %0d", i));
+      tu_expect(0, (i % 2) * 32, (i / 2) * 32, 5, 1, 0, 0, 30, 0);
+      tu_expect(1, (i % 2) * 32, (i / 2) * 32, 4, 0, 0, 0, chroma_qp(30, 0), 0);
+      tu_expect(2, (i % 2) * 32, (i / 2) * 32, 4, 0, 0, 0, chroma_qp(30, 0), i == 3);
+    end
+
+    lf_cu_expect(0, 0, 6, 30, 0);
+    cu_done(0, 0, 6, 0, 0, 0, 30);
+    if (over) begin
+      // the excess is only seen after the last block, and the record still names the CTU start
+      e = '0;
+      e.err_class = ERR_CTU_BITS;
+      e.detail = SE_CTU_SIZE;
+      e.job = pic.job;
+      // bin server positions start at 16, the CTU begins after the two initialization answers
+      e.bit_offset = 32'd17;
+      exp_err.push_back(e);
+      e_all(K_ABORT, '0, "K_ABORT");
+      b_op(BIN_FINISH, "NAL unit given back");
+      pic_close_conceal(0, 1, 30);
+    end else begin
+      e_all(K_CTU_END, '0, "K_CTU_END");
+      seg_close();
+      pic_close(1, 0);
+    end
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "intra_split": test_intra_split();
@@ -967,6 +1031,8 @@
       "sao_luma8_chroma10": test_sao_depths(8, 10);
       "sao_luma10_chroma9": test_sao_depths(10, 9);
       "transquant_bypass": test_transquant_bypass();
+      "ctu_bits_under": test_ctu_bits(20400, 0);
+      "ctu_bits_over": test_ctu_bits(20480, 1);
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -45,6 +45,8 @@ module nv_ctu_decode
   input  logic [OFFSET_W-1:0]   i_rsp_nal_offset,
   input  logic [OFFSET_W-1:0]   i_rsp_escaped,
   input  logic                  i_resid_busy,
+  input  logic                  i_resid_rsp_ack,
+  input  logic [BITPOS_W-1:0]   i_resid_rsp_bit_pos,
   input  logic                  i_abort_hit,
   input  logic                  i_kill_hit,
   input  logic                  i_cu_ready,
@@ -156,6 +158,8 @@ module nv_ctu_decode
 
   // size of the CTU in work
   logic [BITPOS_W-1:0] last_pos_r;
+  logic                resid_ack_r;
+  logic [BITPOS_W-1:0] resid_pos_r;
   logic [BITPOS_W-1:0] ctu_start_pos_r;
   logic [BITPOS_W-1:0] ctu_used_r;
   logic [BITPOS_W+1:0] ctu_weighted_r;
@@ -164,6 +168,7 @@ module nv_ctu_decode
   logic [7:0]          raw_factor;
   logic                ctu_over_r;
   logic [1:0]          ctu_age_r;
+  logic [2:0]          size_wait_r;
 
   // tree parser
   nb_cfg_t       nb_cfg;
@@ -524,6 +529,7 @@ module nv_ctu_decode
           err_valid_nxt = 1'b1;
           err_nxt.err_class = ERR_CTU_BITS;
           err_nxt.detail = SE_CTU_SIZE;
+          err_nxt.bit_offset = ctu_start_pos_r;
           tree_abort = 1'b1;
           state_nxt = D_ABORT;
         end else if (tree_done) begin
@@ -531,8 +537,15 @@ module nv_ctu_decode
         end
       end
 
+      // the last bins of the CTU may still be in the size pipeline, so the close waits for it
       D_CTU_CLOSE: begin
-        if (all_ready) begin
+        if (ctu_over_r) begin
+          err_valid_nxt = 1'b1;
+          err_nxt.err_class = ERR_CTU_BITS;
+          err_nxt.detail = SE_CTU_SIZE;
+          err_nxt.bit_offset = ctu_start_pos_r;
+          state_nxt = D_ABORT;
+        end else if (all_ready && size_wait_r == '0) begin
           o_cu_push = 1'b1;
           o_pred_push = 1'b1;
           o_lf_push = 1'b1;
@@ -686,6 +699,8 @@ module nv_ctu_decode
       progress_valid_r <= 1'b0;
       ctu_over_r <= 1'b0;
       ctu_age_r <= '0;
+      size_wait_r <= '0;
+      resid_ack_r <= 1'b0;
       stop_pending_r <= 1'b0;
     end else begin
       stop_pending_r <= want_stop && !stopped;
@@ -701,9 +716,11 @@ module nv_ctu_decode
       ended_r <= ended_nxt;
       err_valid_r <= err_valid_nxt;
       progress_valid_r <= progress_valid_nxt;
+      resid_ack_r <= i_resid_rsp_ack;
+      size_wait_r <= (i_rsp_ack || i_resid_rsp_ack) ? 3'd4 : (size_wait_r == '0 ? '0 : size_wait_r - 3'd1);
       // the size pipeline holds the new CTU's figure three cycles after it opens
       ctu_age_r <= state_r == D_CTU_OPEN ? 2'd0 : (ctu_age_r == 2'd3 ? 2'd3 : ctu_age_r + 2'd1);
-      ctu_over_r <= state_r == D_TREE && (ctu_over_r || (ctu_age_r == 2'd3 && ctu_weighted_r > ctu_limit_r));
+      ctu_over_r <= state_r inside {D_TREE, D_CTU_CLOSE} && (ctu_over_r || (ctu_age_r == 2'd3 && ctu_weighted_r > ctu_limit_r));
     end
   end
 
@@ -719,8 +736,12 @@ module nv_ctu_decode
     info_r <= info_nxt;
     err_r <= err_nxt;
     progress_r <= progress_nxt;
+    // nv_resid's bins are taken a cycle late, and an own ack in that cycle is the newer one
+    resid_pos_r <= i_resid_rsp_bit_pos;
     if (i_rsp_ack && (req_r.valid || tree_req.valid)) begin
       last_pos_r <= i_rsp_bit_pos;
+    end else if (resid_ack_r) begin
+      last_pos_r <= resid_pos_r;
     end
     if (state_r == D_CTU_OPEN) begin
       ctu_start_pos_r <= last_pos_r;

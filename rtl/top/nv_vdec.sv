@@ -483,6 +483,7 @@ module nv_vdec #(
     .o_resid_first_valid(resid_first_valid),
     .o_resid_first_req(resid_first_req),
     .i_resid_busy(resid_busy),
+    .i_resid_bin_rsp(resid_bin_rsp),
     .o_cu_valid(cu_valid),
     .i_cu_ready(cu_ready),
     .o_cu(cu),
