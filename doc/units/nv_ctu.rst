@@ -65,6 +65,9 @@ Ports
    * - ``i_resid_busy``
      - in
      - nv_resid holds the bin interface
+   * - ``i_resid_bin_ack``, ``i_resid_bin_pos``
+     - in
+     - nv_cabac answers a request of nv_resid, and the RBSP bit position after it
    * - ``o_cu_*``, ``o_pred_*``, ``o_lf_*``
      - out
      - cu stream to nv_mvd, pred stream to nv_intra, lf stream to nv_dbf
@@ -318,7 +321,14 @@ LF_CU. nv_ctu itself joins no stream. The consumers that join streams (nv_intra 
 and edge) must hold at least a CTU's lead of the stream that runs ahead.
 
 nv_ctu waits on nv_resid only through ``i_resid_busy`` after a header that needs bins, and nv_resid finishes a
-block without any nv_ctu output.
+block without any nv_ctu output. The answers to nv_resid's requests are watched only for the CTU size.
+
+The CTU size is the bit position of the latest answer to either unit less the position at which the CTU began,
+so it includes the residual and PCM bits read by nv_resid. nv_resid's answers are registered once before they
+are counted, and the size and its comparison with 5 x RawCtuBits / 3 are further registered steps off the bin
+loop, so the figure trails the last answer by up to five cycles. D_CTU_CLOSE holds K_CTU_END until four cycles
+have passed without an answer, because an excess found in the CTU's last bins would otherwise be missed. The
+check runs in D_TREE and D_CTU_CLOSE, and an excess aborts the CTU like any other error inside it.
 
 Errors
 ~~~~~~
@@ -363,7 +373,8 @@ its last CTU, never an address outside the picture.
      - ``BIN_FINISH`` fails
    * - CTU_BITS
      - CTU_SIZE
-     - 3 x (bits of the CTU) exceeds 5 x RawCtuBits, checked while the CTU is parsed
+     - 3 x (bits of the CTU) exceeds 5 x RawCtuBits, checked while the CTU is parsed and before it closes. The
+       record gives the bit position at which the CTU began.
 
 An error inside a CTU aborts it: K_ABORT on all four streams, a wait until nv_resid is idle, ``BIN_FINISH`` to give
 the NAL unit back (its error ignored), and the next segment or the picture end conceals from that CTU. An error
@@ -423,8 +434,8 @@ the testbench for split and skip contexts and the most probable modes):
      - the same with random output backpressure, bin stalls, longer busy periods and a random start state
 
 Every directed test also checks, in order, the first request that goes out beside each coded TU header against
-the contexts of clause 9.3.4.2.3 and of transform_skip_flag. Only the QP tests send coded blocks, so the request is
-checked mostly at the top level, where nv_resid asserts that it equals the request of its own block start.
+the contexts of clause 9.3.4.2.3 and of transform_skip_flag. Only the QP and CTU size tests send coded blocks, so
+the request is checked mostly at the top level, where nv_resid asserts that it equals the request of its own block start.
 
 The clip tests (``clip_*`` in ``make test-ctu``, every clip of ``dv/tests/cases`` in ``make test-ctu-clips``) take
 their stimulus and expected values from the reference model's dumps. The slice stream is built from
@@ -443,7 +454,14 @@ Two departures of the model's dumps are taken care of in the testbench. ``pred.t
 of a coding unit that is not intra, and the testbench expects DC as above. ``slices.txt`` writes ``width_ctbs`` in
 8 bits, so the testbench takes the count from the width.
 
-Not tested: tile rows, 10-bit SAO offsets, the CTU_BITS limit, RBSP_LEFTOVER from ``BIN_FINISH``, a kill between
+The CTU size tests (``ctu_bits_under``, ``ctu_bits_over``) code a 64x64 merge CU at 8 bits whose four 32x32
+luma blocks are coded. The stand-in for nv_resid answers each block with one acknowledge that moves the bit
+position by a set count, 20,400 bits under the limit and 20,480 bits over it, so the CTU takes 81,612 or 81,932
+bits against 5 x RawCtuBits / 3 = 81,920 (RawCtuBits 49,152). The excess is reached only by the last block, and
+the test expects CTU_BITS with the bit position of the CTU start, K_ABORT and the CTU concealed at the picture
+end. The clip tests tie ``i_resid_bin_ack`` low, so there the count holds nv_ctu's own bins only.
+
+Not tested: tile rows, 10-bit SAO offsets, RBSP_LEFTOVER from ``BIN_FINISH``, a kill between
 segments, pictures of several slices with tiles and WPP together, and the bins-per-cycle figure, which needs the
 top level (``make perf-bins``). Every test prints its worst CTU in cycles from K_CTU to K_CTU_END on the lf stream.
 
