@@ -268,7 +268,7 @@ the decisions of nv_ctu, nv_resid and nv_hdr where their documents make them:
    * - PCM samples
      - the coded pcm_sample values, not shifted to the bit depth
    * - ``pred_cu_t`` modes
-     - luma_mode_1 to _3 are DC unless the CU is NxN intra; luma_mode_0 is DC for inter and PCM
+     - luma_mode_1 to _3 are DC unless the CU is NxN intra; luma_mode_0 and chroma_mode are DC for inter and PCM
    * - ``cu_pu_t.inter_dir``
      - 1 list 0, 2 list 1, 3 bi, 0 for merge, skip and intra
    * - lf order

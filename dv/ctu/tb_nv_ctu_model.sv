@@ -471,13 +471,7 @@ module tb_nv_ctu_model;
       end else if (name == "cu" && r.kind == "pu") begin
         push(q, K_DATA, 0, wide_t'(cu_pu_of(r)), what);
       end else if (name == "pred" && r.kind == "cu") begin
-        pred_cu_t cu;
-        cu = pred_cu_of(r);
-        // the model writes 0 where the specification gives DC for a coding unit that is not intra
-        if (cu.pred_mode != PRED_INTRA) begin
-          cu.chroma_mode = 6'd1;
-        end
-        push(q, K_DATA, PRED_CU, wide_t'(cu), what);
+        push(q, K_DATA, PRED_CU, wide_t'(pred_cu_of(r)), what);
       end else if (name == "pred" && r.kind == "tu") begin
         push(q, K_DATA, PRED_TU, wide_t'(pred_tu_of(r)), what);
       end else if (name == "lf" && r.kind == "sao") begin

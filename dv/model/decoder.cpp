@@ -660,7 +660,7 @@ void Decoder::dump_pic() {
                           {s.bit_depth_luma > 8 || s.bit_depth_chroma > 8, 1},
                           {s.width, 13},
                           {s.height, 12},
-                          {s.width_ctbs, 8},
+                          {s.width_ctbs, 9},
                           {s.height_ctbs, 8},
                           {s.size_ctbs, 16},
                           {s.log2_ctb, 3},
@@ -703,7 +703,7 @@ void Decoder::dump_pic() {
                           {p.loop_filter_across_tiles, 1},
                           {(int)part_.col_bd.size() - 1, 5},
                           {(int)part_.row_bd.size() - 1, 5}};
-  for (size_t i = 0; i + 1 < part_.col_bd.size(); i++) f.push_back({part_.col_bd[i], 8});
+  for (size_t i = 0; i + 1 < part_.col_bd.size(); i++) f.push_back({part_.col_bd[i], 9});
   for (size_t i = 0; i + 1 < part_.row_bd.size(); i++) f.push_back({part_.row_bd[i], 8});
   record(dumps_.slices, "pic", f);
 

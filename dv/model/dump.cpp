@@ -181,7 +181,7 @@ void SliceDecoder::dump_pred_cu() {
           {nxn ? intra_modes_[1] : 1, 6},
           {nxn ? intra_modes_[2] : 1, 6},
           {nxn ? intra_modes_[3] : 1, 6},
-          {cu_intra_ && !cu_pcm_ ? intra_chroma_mode_ : 0, 6}});
+          {cu_intra_ && !cu_pcm_ ? intra_chroma_mode_ : 1, 6}});
 }
 
 // tu_header_t and its tu_coeff_t groups; pred_tu_t; lf_tu_t for luma

@@ -105,11 +105,7 @@ package tb_model_pkg;
     p.p010                        = r.values[1][0];
     p.width                       = X_W'(r.values[2]);
     p.height                      = Y_W'(r.values[3]);
-    // the model writes width_ctbs in 8 bits, so a picture 256 CTBs wide reads 0; the width gives the count
-    p.width_ctbs                  = CTB_X_W'((r.values[2] + (1 << r.values[7]) - 1) >> r.values[7]);
-    if (p.width_ctbs[7:0] != r.values[4][7:0]) begin
-      dump_fault($sformatf("pic record: width_ctbs %0d for a width of %0d", r.values[4], r.values[2]));
-    end
+    p.width_ctbs                  = CTB_X_W'(r.values[4]);
     p.height_ctbs                 = CTB_Y_W'(r.values[5]);
     p.size_ctbs                   = CTB_ADDR_W'(r.values[6]);
     p.log2_ctb                    = 3'(r.values[7]);
