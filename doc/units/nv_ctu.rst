@@ -435,7 +435,8 @@ the testbench for split and skip contexts and the most probable modes):
 
 Every directed test also checks, in order, the first request that goes out beside each coded TU header against
 the contexts of clause 9.3.4.2.3 and of transform_skip_flag. Only the QP and CTU size tests send coded blocks, so
-the request is checked mostly at the top level, where nv_resid asserts that it equals the request of its own block start.
+the request is checked mostly at the top level, where nv_resid asserts that it equals the request of its own
+block start.
 
 The clip tests (``clip_*`` in ``make test-ctu``, every clip of ``dv/tests/cases`` in ``make test-ctu-clips``) take
 their stimulus and expected values from the reference model's dumps. The slice stream is built from
