@@ -49,6 +49,8 @@ module tb_nv_ctu_model;
     .i_tu_cmd_ready(tu_ready),
     .o_tu_cmd(tu_rec),
     .i_resid_busy(resid_busy),
+    .i_resid_bin_ack(1'b0),
+    .i_resid_bin_pos('0),
     .o_cu_valid(cu_valid),
     .i_cu_ready(cu_ready),
     .o_cu(cu_rec),

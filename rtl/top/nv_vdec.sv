@@ -483,6 +483,8 @@ module nv_vdec #(
     .o_resid_first_valid(resid_first_valid),
     .o_resid_first_req(resid_first_req),
     .i_resid_busy(resid_busy),
+    .i_resid_bin_ack(resid_bin_rsp.ack),
+    .i_resid_bin_pos(resid_bin_rsp.bit_pos),
     .o_cu_valid(cu_valid),
     .i_cu_ready(cu_ready),
     .o_cu(cu),
