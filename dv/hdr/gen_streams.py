@@ -9,7 +9,8 @@ expected values) and NAME.adj (what the damage changes in those expectations). U
   gen_streams.py OUTDIR
 .adj lines:
   drop PIC           the PIC-th picture of the trace (from 0) is not decoded
-  err CLASS [BIT]    an error record of class CLASS is expected, in this order, at RBSP bit BIT when given
+  err CLASS [BIT [SLICE CTU]]   an error record of class CLASS is expected, in this order, at RBSP bit BIT and
+                     with slice segment address SLICE and CTU address CTU when given
   status JOB STATUS  pic_info status of job JOB (0 decoded, 1 no picture, 2 skipped)
   conceal JOB POC REF_POC   job JOB sends a whole concealed picture with POC, copied from REF_POC
   max_width JOB W    the job's buffers hold pictures up to W samples wide
@@ -586,13 +587,88 @@ def truncated_header(outdir):
           adj=['err %d' % ERR_TRUNCATED, 'drop 1', 'conceal 1 1 0'])
 
 
+class Reader:
+    def __init__(self, unit, header):
+        rbsp = bytearray()
+        zeros = 0
+        for b in unit[header:]:
+            if zeros >= 2 and b == 3:
+                zeros = 0
+                continue
+            rbsp.append(b)
+            zeros = zeros + 1 if b == 0 else 0
+        self.data = bytes(rbsp)
+        self.pos = 0
+
+    def u(self, n):
+        v = 0
+        for _ in range(n):
+            v = (v << 1) | ((self.data[self.pos >> 3] >> (7 - (self.pos & 7))) & 1)
+            self.pos += 1
+        return v
+
+    def ue(self, n=0):
+        while not self.u(1):
+            n += 1
+        return (1 << n) - 1 + self.u(n)
+
+
+def sps_ctbs(reader):
+    """PicSizeInCtbsY of an SPS with one sub-layer, read up to log2_diff_max_min_luma_coding_block_size."""
+    reader.u(16)
+    reader.u(4)
+    assert reader.u(3) == 0
+    reader.u(1)
+    reader.u(96)
+    reader.ue()
+    if reader.ue() == 3:
+        reader.u(1)
+    width, height = reader.ue(), reader.ue()
+    if reader.u(1):
+        for _ in range(4):
+            reader.ue()
+    reader.ue()
+    reader.ue()
+    reader.ue()
+    reader.u(1)
+    for _ in range(3):
+        reader.ue()
+    ctb = 1 << (reader.ue() + 3 + reader.ue())
+    return ((width + ctb - 1) // ctb) * ((height + ctb - 1) // ctb)
+
+
+def segment_address(units, index):
+    """RBSP bit of slice_segment_address in the non-first segment units[index], and its value, read with the
+    stream's first SPS and PPS."""
+    types = [(u[h] >> 1) & 0x3f for u, h in units]
+    ctbs = sps_ctbs(Reader(*units[types.index(33)]))
+    pps_reader = Reader(*units[types.index(34)])
+    pps_reader.u(16)
+    pps_reader.ue()
+    pps_reader.ue()
+    dependent_enabled = pps_reader.u(1)
+    reader = Reader(*units[index])
+    reader.u(16)
+    assert reader.u(1) == 0
+    if 16 <= types[index] <= 23:
+        reader.u(1)
+    reader.ue()
+    dependent = reader.u(1) if dependent_enabled else 0
+    bit = reader.pos
+    return bit, reader.u((ctbs - 1).bit_length()), dependent
+
+
 def repeated_segment(outdir):
     """b8_slices with its NAL unit 6, the second slice segment of a picture, played twice: the copy's address is
-    not after the previous segment's."""
+    not after the previous segment's, so it fails at its slice_segment_address."""
     with open(os.path.join(CASES, 'b8_slices.hevc'), 'rb') as f:
-        units = [u for u, _ in split_units(f.read())]
+        split = split_units(f.read())
+    units = [u for u, _ in split]
+    bit, address, dependent = segment_address(split, 6)
+    assert not dependent
     damaged = units[:7] + [units[6]] + units[7:]
-    write(outdir, 'repeated_segment', units, damaged=damaged, adj=['err %d' % ERR_SLICE_ORDER])
+    write(outdir, 'repeated_segment', units, damaged=damaged,
+          adj=['err %d %d %d %d' % (ERR_SLICE_ORDER, bit, address, address)])
 
 
 def segments(outdir):
@@ -699,6 +775,22 @@ def segment_after_failed_first(outdir):
           adj=['err %d 17' % ERR_PARAM_SET, 'err %d 16' % ERR_SLICE_ORDER, 'drop 1', 'conceal 1 1 0'])
 
 
+def first_flag_cleared(outdir):
+    """After an IDR picture of two slices, an unused SPS fails and the P picture's first segment has
+    first_slice_segment_in_pic_flag cleared. Every record is made before slice_segment_address or from a parameter
+    set, so none may name the IDR picture's second slice."""
+    sets = [('explicit', [(-1, 1)], [])]
+    head = [vps(), sps(sets=sets), pps(0), slice_nal(19, 0, 0, 2, num_sets=1),
+            slice_nal(19, 0, 0, 2, num_sets=1, address=8, addr_bits=4)]
+    second = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1, address=12, addr_bits=4)
+    units = head + [sps(sps_id=1, vui=vui_hrd(0)), slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1), second]
+    damaged = head + [sps(sps_id=1, vui=vui_hrd(0, bad_cpb=True)),
+                      slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1, address=4, addr_bits=4), second]
+    write(outdir, 'first_flag_cleared', units, damaged=damaged,
+          adj=['err %d -1 0 0' % ERR_SYNTAX_RANGE, 'err %d 16 0 0' % ERR_SLICE_ORDER,
+               'err %d 16 0 0' % ERR_SLICE_ORDER, 'drop 1', 'conceal 1 1 0'])
+
+
 def main():
     outdir = sys.argv[1]
     os.makedirs(outdir, exist_ok=True)
@@ -720,6 +812,7 @@ def main():
     sps_resent(outdir)
     sps_change_at_idr(outdir)
     segment_after_failed_first(outdir)
+    first_flag_cleared(outdir)
 
 
 if __name__ == '__main__':

@@ -779,6 +779,8 @@ module tb_nv_hdr #(
   int    drop_pics[$];
   int    exp_errors[$];
   int    exp_error_bits[$];
+  int    exp_error_slices[$];
+  int    exp_error_ctus[$];
   int    job_status[int];
   int    job_max_width[int];
   longint conceal_poc[int];
@@ -806,12 +808,21 @@ module tb_nv_hdr #(
       void'($fgets(line, fd));
       if ($sscanf(line, "drop %d", a) == 1) begin
         drop_pics.push_back(a);
+      end else if ($sscanf(line, "err %d %d %d %d", a, b, c, d) == 4) begin
+        exp_errors.push_back(a);
+        exp_error_bits.push_back(b);
+        exp_error_slices.push_back(c);
+        exp_error_ctus.push_back(d);
       end else if ($sscanf(line, "err %d %d", a, b) == 2) begin
         exp_errors.push_back(a);
         exp_error_bits.push_back(b);
+        exp_error_slices.push_back(-1);
+        exp_error_ctus.push_back(-1);
       end else if ($sscanf(line, "err %d", a) == 1) begin
         exp_errors.push_back(a);
         exp_error_bits.push_back(-1);
+        exp_error_slices.push_back(-1);
+        exp_error_ctus.push_back(-1);
       end else if ($sscanf(line, "status %d %d", a, b) == 2) begin
         job_status[a] = b;
       end else if ($sscanf(line, "conceal %d %d %d", a, b, c) == 3) begin
@@ -1313,7 +1324,13 @@ module tb_nv_hdr #(
         if (exp_error_bits[0] >= 0) begin
           check("error event bit offset", int'(err.bit_offset), exp_error_bits[0]);
         end
+        if (exp_error_slices[0] >= 0) begin
+          check("error event slice address", int'(err.slice_addr), exp_error_slices[0]);
+          check("error event CTU address", int'(err.ctb_addr), exp_error_ctus[0]);
+        end
         void'(exp_error_bits.pop_front());
+        void'(exp_error_slices.pop_front());
+        void'(exp_error_ctus.pop_front());
         $display("expected error event class %0d detail %0d at NAL offset %0d bit %0d, slice %0d CTU %0d",
                  err.err_class, err.detail, err.nal_offset, err.bit_offset, err.slice_addr, err.ctb_addr);
       end else begin

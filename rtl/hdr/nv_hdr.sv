@@ -86,6 +86,7 @@ module nv_hdr #(
   logic                    slice_done;
   logic                    slice_skip;
   logic                    slice_rps_flag;
+  logic                    slice_addr_flag;
   logic                    slice_drop;
   logic                    slice_fail;
   err_class_e              slice_fail_class;
@@ -256,6 +257,7 @@ module nv_hdr #(
     .i_slice_ram_en(slice_ram_en),
     .i_slice_rd_valid(slice_rd_valid),
     .i_slice_rps_flag(slice_rps_flag),
+    .i_slice_addr_flag(slice_addr_flag),
     .i_slice_rps_idx(slice_rps_idx),
     .i_slice_skip(slice_skip),
     .i_sps(sps),
@@ -498,6 +500,7 @@ module nv_hdr #(
     .o_slice_ram_en(slice_ram_en),
     .o_slice_rd_valid(slice_rd_valid),
     .o_slice_rps_flag(slice_rps_flag),
+    .o_slice_addr_flag(slice_addr_flag),
     .o_slice_rps_idx(slice_rps_idx),
     .o_slice_skip(slice_skip),
     .o_slice_weight(slice_weight),

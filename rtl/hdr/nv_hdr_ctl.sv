@@ -71,6 +71,7 @@ module nv_hdr_ctl
   input  logic                        i_slice_ram_en,
   input  logic                        i_slice_rd_valid,
   input  logic                        i_slice_rps_flag,
+  input  logic                        i_slice_addr_flag,
   input  logic [6:0]                  i_slice_rps_idx,
   input  logic                        i_slice_skip,
   /* verilator lint_off UNUSEDSIGNAL */
@@ -183,6 +184,8 @@ module nv_hdr_ctl
   logic [5:0]              nal_type_nxt;
   logic                    pic_started_nxt;
   logic [BITPOS_W-1:0]     rps_pos_r;
+  logic [BITPOS_W-1:0]     addr_pos_r;
+  logic                    slice_record;
   logic                    skipped_nxt;
   logic                    skipped_r;
   hdr_state_e              state_nxt;
@@ -198,6 +201,9 @@ module nv_hdr_ctl
   assign o_nal_is_idr   = o_nal_type == NAL_IDR_W || o_nal_type == NAL_IDR_N;
   assign o_no_rasl      = o_nal_is_idr || (o_nal_type >= NAL_BLA_W_LP && o_nal_type <= 6'd18) ||
                         (o_nal_type == NAL_CRA && o_misc.first_pic);
+
+  // only a slice segment header record carries the segment's addresses
+  assign slice_record = state_r == H_SLICE || state_r == H_ACT || state_r == H_SEGMENT;
 
   assign o_rps_in_slice = state_r != H_PS;
   assign o_rps_idx      = state_r == H_PS ? i_ps_rps_idx : i_slice_rps_idx;
@@ -539,10 +545,11 @@ module nv_hdr_ctl
     end
     if (err_valid_nxt) begin
       err_nxt.job        = o_job.job;
-      err_nxt.slice_addr = i_sh.slice_addr;
-      err_nxt.ctb_addr   = i_sh.addr;
+      err_nxt.slice_addr = slice_record ? i_sh.slice_addr : '0;
+      err_nxt.ctb_addr   = slice_record ? i_sh.addr : '0;
       err_nxt.nal_offset = i_hring.nal_offset;
       err_nxt.bit_offset = err_nxt.err_class == ERR_REF_MISSING ? rps_pos_r :
+                           state_r == H_SEGMENT ? addr_pos_r :
                            i_rd_valid ? i_hring.bit_pos : elem_pos_r;
     end
   end
@@ -590,6 +597,9 @@ module nv_hdr_ctl
     end
     if (i_slice_rps_flag) begin
       rps_pos_r <= i_hring.bit_pos;
+    end
+    if (i_slice_addr_flag) begin
+      addr_pos_r <= i_hring.bit_pos;
     end
   end
 

@@ -27,6 +27,7 @@ module nv_hdr_slice
   output logic [7:0]               o_fail_detail,
   output slice_hdr_t               o_hdr,
   output logic                     o_rps_flag,
+  output logic                     o_addr_flag,
   // field reader
   output logic                     o_rd_valid,
   output rd_kind_e                 o_rd_kind,
@@ -95,6 +96,8 @@ module nv_hdr_slice
   ctb_addr_t               sh_addr_nxt;
   ctb_addr_t               sh_slice_addr_r;
   ctb_addr_t               sh_slice_addr_nxt;
+  ctb_addr_t               indep_addr_r;
+  ctb_addr_t               indep_addr_nxt;
   slice_type_e             sh_type_r;
   slice_type_e             sh_type_nxt;
   logic                    sh_output_r;
@@ -207,6 +210,9 @@ module nv_hdr_slice
   // where the RPS syntax starts, which a REF_MISSING record names
   assign o_rps_flag = state_r == SH_ST_SPS;
 
+  // where slice_segment_address starts, which a segment order record names
+  assign o_addr_flag = state_r == SH_ADDR;
+
   assign o_rps_idx = state_r == SH_ST_IDX ? 7'(i_rd_value) :
                      state_r == SH_ST_SPS && i_rd_value[0] ? 7'd0 : i_ctx.num_st_rps;
 
@@ -218,6 +224,7 @@ module nv_hdr_slice
     sh_dependent_nxt = sh_dependent_r;
     sh_addr_nxt = sh_addr_r;
     sh_slice_addr_nxt = sh_slice_addr_r;
+    indep_addr_nxt = indep_addr_r;
     sh_type_nxt = sh_type_r;
     sh_output_nxt = sh_output_r;
     sh_poc_lsb_nxt = sh_poc_lsb_r;
@@ -246,8 +253,11 @@ module nv_hdr_slice
 
     case (state_r)
       SH_IDLE: begin
+        // a record before slice_segment_address gives addresses 0, not the last segment's
         if (i_start) begin
-          state_nxt = SH_FIRST;
+          sh_addr_nxt       = '0;
+          sh_slice_addr_nxt = '0;
+          state_nxt         = SH_FIRST;
         end
       end
 
@@ -257,7 +267,6 @@ module nv_hdr_slice
           sh_first_nxt      = i_rd_value[0];
           sh_no_output_nxt  = 1'b0;
           sh_dependent_nxt = 1'b0;
-          sh_addr_nxt      = '0;
           if (nal_is_rasl && i_rasl_skip && !i_pic_started) begin
             skip      = 1'b1;
             state_nxt = SH_IDLE;
@@ -315,6 +324,7 @@ module nv_hdr_slice
           if (i_rd_value >= 32'(i_ctx.size_ctbs)) begin
             fail = 1'b1;
           end else if (sh_dependent_r) begin
+            sh_slice_addr_nxt = indep_addr_r;
             if (!indep_valid_r) begin
               drop      = 1'b1;
               state_nxt = SH_IDLE;
@@ -335,6 +345,7 @@ module nv_hdr_slice
         if (sh_first_r) begin
           sh_slice_addr_nxt = '0;
         end
+        indep_addr_nxt = sh_first_r ? '0 : sh_slice_addr_r;
         if (i_ctx.num_extra_bits == '0) begin
           state_nxt = SH_TYPE;
         end else begin
@@ -611,6 +622,7 @@ module nv_hdr_slice
     sh_dependent_r <= sh_dependent_nxt;
     sh_addr_r <= sh_addr_nxt;
     sh_slice_addr_r <= sh_slice_addr_nxt;
+    indep_addr_r <= indep_addr_nxt;
     sh_type_r <= sh_type_nxt;
     sh_output_r <= sh_output_nxt;
     sh_poc_lsb_r <= sh_poc_lsb_nxt;
