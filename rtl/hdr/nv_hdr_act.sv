@@ -94,7 +94,11 @@ module nv_hdr_act
   logic                           tiles_valid_nxt;
   logic [31:0]                    crc_r;
   logic [31:0]                    crc_nxt;
-  logic [31:0]                    crc_beat;
+  logic [31:0]                    crc_data;
+  logic [31:0]                    crc_data_r;
+  logic                           crc_valid_r;
+  logic                           crc_first_r;
+  logic [31:0]                    crc_shifted;
   logic                           beat_written;
   logic signed [7:0]              qp_bd_offset;
 
@@ -102,16 +106,51 @@ module nv_hdr_act
 
   // CRC-32 of the SPS record words that a write covers, beat 0 first; an SPS sent again within a coded video
   // sequence must have the content of the active one, which this compares
-  function automatic logic [31:0] crc_word(logic [31:0] crc, word_t data);
-    logic [31:0] c;
-    c = crc;
-    for (int i = WORD_W - 1; i >= 0; i--) begin
-      c = {c[30:0], 1'b0} ^ ((c[31] ^ data[i]) ? 32'h04c1_1db7 : 32'h0);
+  localparam logic [31:0] CRC_POLY = 32'h04c1_1db7;
+
+  // the CRC is linear, so a word's update is the word's own CRC from zero XORed with the old CRC shifted
+  // through WORD_W zero bits; both are taken as XOR trees over constant masks to keep them shallow
+  function automatic logic [31:0][WORD_W-1:0] crc_data_masks();
+    logic [31:0][WORD_W-1:0] masks;
+    logic [31:0]             c;
+    masks = '0;
+    c     = CRC_POLY;
+    for (int i = 0; i < WORD_W; i++) begin
+      for (int k = 0; k < 32; k++) begin
+        masks[k][i] = c[k];
+      end
+      c = {c[30:0], 1'b0} ^ (c[31] ? CRC_POLY : 32'h0);
     end
-    return c;
+    return masks;
   endfunction
 
-  assign crc_beat     = crc_word(i_mem_beat_index == 7'(SPS_W_MAIN) ? 32'hffff_ffff : crc_r, i_mem_beat_data);
+  function automatic logic [31:0][31:0] crc_state_masks();
+    logic [31:0][31:0] masks;
+    logic [31:0]       c;
+    masks = '0;
+    for (int j = 0; j < 32; j++) begin
+      c = 32'(1) << j;
+      for (int i = 0; i < WORD_W; i++) begin
+        c = {c[30:0], 1'b0} ^ (c[31] ? CRC_POLY : 32'h0);
+      end
+      for (int k = 0; k < 32; k++) begin
+        masks[k][j] = c[k];
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam logic [31:0][WORD_W-1:0] CRC_DATA_MASKS  = crc_data_masks();
+  localparam logic [31:0][31:0]       CRC_STATE_MASKS = crc_state_masks();
+
+  // word part in the beat's cycle, state part in the next
+  always_comb begin
+    for (int k = 0; k < 32; k++) begin
+      crc_data[k]    = ^(i_mem_beat_data & CRC_DATA_MASKS[k]);
+      crc_shifted[k] = ^((crc_first_r ? 32'hffff_ffff : crc_r) & CRC_STATE_MASKS[k]);
+    end
+  end
+
   assign beat_written = i_mem_beat_index < 7'(SPS_W_RPS) ||
                         (i_mem_beat_index >= 7'(SPS_W_LT) && i_mem_beat_index < 7'(SPS_W_SCALING)) ||
                         i_mem_beat_index < 7'(SPS_W_RPS) + sps_r.num_st_rps ||
@@ -130,7 +169,7 @@ module nv_hdr_act
     loaded_pps_nxt       = loaded_pps_r;
     loaded_sps_nxt       = loaded_sps_r;
     tiles_valid_nxt      = tiles_valid_r;
-    crc_nxt              = crc_r;
+    crc_nxt              = crc_valid_r ? crc_shifted ^ crc_data_r : crc_r;
     o_mem_rd_start       = 1'b0;
     o_mem_addr           = '0;
     o_mem_words          = '0;
@@ -225,9 +264,6 @@ module nv_hdr_act
         if (i_mem_beat_valid && i_mem_beat_index == 7'(SPS_W_MAIN + 1)) begin
           sps_nxt = sps_rec_t'({i_mem_beat_data, WORD_W'((2 * WORD_W)'(sps_r))});
         end
-        if (i_mem_beat_valid && beat_written) begin
-          crc_nxt = crc_beat;
-        end
         if (i_mem_done) begin
           if (i_mem_error) begin
             o_abort   = 1'b1;
@@ -301,11 +337,13 @@ module nv_hdr_act
       loaded_pps_valid_r <= 1'b0;
       loaded_sps_valid_r <= 1'b0;
       tiles_valid_r      <= 1'b0;
+      crc_valid_r        <= 1'b0;
     end else begin
       state_r            <= state_nxt;
       loaded_pps_valid_r <= loaded_pps_valid_nxt;
       loaded_sps_valid_r <= loaded_sps_valid_nxt;
       tiles_valid_r      <= tiles_valid_nxt;
+      crc_valid_r        <= state_r == A_SPS_WAIT && i_mem_beat_valid && beat_written;
     end
   end
 
@@ -319,6 +357,8 @@ module nv_hdr_act
     loaded_pps_r    <= loaded_pps_nxt;
     loaded_sps_r    <= loaded_sps_nxt;
     crc_r           <= crc_nxt;
+    crc_data_r      <= crc_data;
+    crc_first_r     <= i_mem_beat_index == 7'(SPS_W_MAIN);
   end
 
 `ifndef SYNTHESIS
