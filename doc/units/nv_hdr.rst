@@ -115,7 +115,8 @@ A VPS is checked to its trailing bits, including the layer sets and every hrd_pa
 information, and sets its valid bit. An SPS or PPS is parsed field by field into registers and into the
 staging words of the SRAM (RPS sets as they are derived, count and long-term words eight entries at a
 time, scaling matrices two words at a time), then written to its slot as runs of words in bursts of up to
-16 beats. nv_hdr waits for the write responses of the record before it takes the next NAL unit, and sets
+16 beats. An element of scaling_list_data( ) is used from a register in the cycle after it is read, so the
+lists take two cycles per element. nv_hdr waits for the write responses of the record before it takes the next NAL unit, and sets
 the valid bit only when every response was clean. A write to the slot whose record is held in the SRAM
 marks the SRAM copy stale.
 
@@ -146,6 +147,8 @@ written to its slot like any other. The standard allows other content only in th
 picture that starts the next sequence, so the SPS that a picture other than IRAP activates must be the active
 one. While the SPS record is loaded, a CRC-32 (polynomial 04C11DB7, initial value all ones, MSB first) is
 formed over the words that a write covers, and the CRC of each activated SPS is kept in the stream's state.
+Each word's update is registered before it is folded into the CRC, which is complete in the cycle in which the
+load reports done, so the check adds no cycle to the activation.
 At a picture that is not IRAP a record with another id or another CRC fails with PARAM_SET, and so does every
 such picture until an IRAP picture activates the new content. The main fields of the active SPS are kept
 in the stream's state as well, and a picture concealed whole takes them when the slot no longer holds the

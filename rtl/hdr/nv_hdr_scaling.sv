@@ -62,6 +62,8 @@ module nv_hdr_scaling
   logic [7:0]              next_coef_nxt;
   logic                    done_r;
   logic                    done_nxt;
+  logic                    rd_taken_r;
+  logic [31:0]             rd_value_r;
 
   logic                    fail;
   logic [6:0]              coef_num;
@@ -74,7 +76,7 @@ module nv_hdr_scaling
   assign coef_num     = size_id_r == 2'd0 ? 7'd16 : 7'd64;
   assign dc_index     = size_id_r == 2'd3 ? (matrix_id_r == 3'd3 ? 3'd7 : 3'd6) : matrix_id_r;
   assign ref_dc_index = size_id_r == 2'd3 ? 3'd6 : ref_matrix_r;
-  assign coef_sum     = next_coef_r + i_rd_value[7:0];
+  assign coef_sum     = next_coef_r + rd_value_r[7:0];
 
   // word of the coded lists that holds the current matrix
   always_comb begin
@@ -135,6 +137,8 @@ module nv_hdr_scaling
     o_ram_addr          = '0;
     o_ram_wdata         = '0;
 
+    // an element is used from a register in the cycle after the reader's done, to keep the reader's decode
+    // out of the matrix updates, and no element is requested in that cycle
     case (state_r)
       C_IDLE: begin
         if (i_start) begin
@@ -153,46 +157,46 @@ module nv_hdr_scaling
           dc_nxt[dc_index] = 8'd16;
           state_nxt = C_STORE_A;
         end else begin
-          o_rd_valid = 1'b1;
-          if (i_rd_done) begin
+          o_rd_valid = !rd_taken_r;
+          if (rd_taken_r) begin
             next_coef_nxt = 8'd8;
             count_nxt     = '0;
-            state_nxt     = i_rd_value[0] ? (size_id_r > 2'd1 ? C_DC : C_COEF) : C_DELTA;
+            state_nxt     = rd_value_r[0] ? (size_id_r > 2'd1 ? C_DC : C_COEF) : C_DELTA;
           end
         end
       end
       C_DELTA: begin
-        o_rd_valid = 1'b1;
+        o_rd_valid = !rd_taken_r;
         o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value > (size_id_r == 2'd3 ? (matrix_id_r == 3'd3 ? 32'd1 : 32'd0) : 32'(matrix_id_r));
-          if (i_rd_value == '0) begin
+        if (rd_taken_r) begin
+          fail = rd_value_r > (size_id_r == 2'd3 ? (matrix_id_r == 3'd3 ? 32'd1 : 32'd0) : 32'(matrix_id_r));
+          if (rd_value_r == '0) begin
             for (int i = 0; i < 64; i++) begin
               mat_nxt[i] = size_id_r == 2'd0 ? 8'd16 : default_coef(matrix_id_r < 3'd3, 6'(i));
             end
             dc_nxt[dc_index] = 8'd16;
             state_nxt = C_STORE_A;
           end else begin
-            ref_matrix_nxt = size_id_r == 2'd3 ? 3'd0 : matrix_id_r - i_rd_value[2:0];
+            ref_matrix_nxt = size_id_r == 2'd3 ? 3'd0 : matrix_id_r - rd_value_r[2:0];
             state_nxt      = C_COPY_A;
           end
         end
       end
       C_DC: begin
-        o_rd_valid = 1'b1;
+        o_rd_valid = !rd_taken_r;
         o_rd_kind  = RD_SE;
-        if (i_rd_done) begin
-          fail = $signed(i_rd_value) < -32'sd7 || $signed(i_rd_value) > 32'sd247;
-          dc_nxt[dc_index] = i_rd_value[7:0] + 8'd8;
-          next_coef_nxt    = i_rd_value[7:0] + 8'd8;
+        if (rd_taken_r) begin
+          fail = $signed(rd_value_r) < -32'sd7 || $signed(rd_value_r) > 32'sd247;
+          dc_nxt[dc_index] = rd_value_r[7:0] + 8'd8;
+          next_coef_nxt    = rd_value_r[7:0] + 8'd8;
           state_nxt        = C_COEF;
         end
       end
       C_COEF: begin
-        o_rd_valid = 1'b1;
+        o_rd_valid = !rd_taken_r;
         o_rd_kind  = RD_SE;
-        if (i_rd_done) begin
-          fail = $signed(i_rd_value) < -32'sd128 || $signed(i_rd_value) > 32'sd127 || coef_sum == '0;
+        if (rd_taken_r) begin
+          fail = $signed(rd_value_r) < -32'sd128 || $signed(rd_value_r) > 32'sd127 || coef_sum == '0;
           mat_nxt[count_r[5:0]] = coef_sum;
           next_coef_nxt = coef_sum;
           count_nxt     = count_r + 7'd1;
@@ -308,6 +312,7 @@ module nv_hdr_scaling
       size_id_r         <= '0;
       matrix_id_r       <= '0;
       count_r           <= '0;
+      rd_taken_r        <= 1'b0;
     end else begin
       state_r           <= state_nxt;
       done_r            <= done_nxt;
@@ -315,6 +320,7 @@ module nv_hdr_scaling
       size_id_r         <= size_id_nxt;
       matrix_id_r       <= matrix_id_nxt;
       count_r           <= count_nxt;
+      rd_taken_r        <= o_rd_valid && i_rd_done;
     end
   end
 
@@ -324,6 +330,7 @@ module nv_hdr_scaling
     pair_r       <= pair_nxt;
     dc_r         <= dc_nxt;
     next_coef_r  <= next_coef_nxt;
+    rd_value_r   <= i_rd_value;
   end
 
 `ifndef SYNTHESIS
