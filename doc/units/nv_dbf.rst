@@ -129,8 +129,8 @@ and large steps, which fails with the earlier 13-bit filter arithmetic), intra10
 stalls on every stream, b8_hier_200x120, b8_offsets_deblock, b8_slices, p10_72x40, writer_pcm_bypass,
 writer_ctb16 (16x16 CTBs), the damaged p8_200x120_truncate2 (an aborted CTU and seven concealed ones),
 writer_tiles_explicit and both tile pictures of writer_tiles_uniform (loop filtering across tiles off, and on
-with motion edges of bS 1 on the vertical tile boundary). A test fails when its dumps are missing. The model
-writes no motion-edge beats for a concealed CTU, so the testbench sends four empty ones. Test three_pictures
+with motion edges of bS 1 on the vertical tile boundary). A test fails when its dumps are missing or a CTU of the
+edge dump has other than four beats. Test three_pictures
 sends picture 1 of intra8_200x120 three times in one run, the copies told apart by their last parameter beat,
 and checks every forwarded parameter beat against the one sent and that each picture's first CTU is collected
 before the previous picture's end has left (the design before the picture store fails this). Not tested in the

@@ -234,7 +234,7 @@ task automatic load_model_picture(input string dir, input int picture, input pic
     recon_queue.push_back(recon_rec);
   end
 
-  // motion edges; a concealed CTU has none in the dump and gets four empty beats
+  // motion edges, four beats a CTU
   read_records({dir, "/edges.txt"}, picture, records);
   edge_pending.delete();
   edge_beats = 0;
@@ -265,11 +265,9 @@ task automatic load_model_picture(input string dir, input int picture, input pic
         edge_beats++;
       end
       "ctu_end": begin
-        for (int beat = edge_beats; beat < 4; beat++) begin
-          edge_rec = '0;
-          edge_rec.kind = K_DATA;
-          edge_rec.beat_kind = edge_beat_e'(beat);
-          edge_pending.push_back(edge_rec);
+        if (edge_beats != 4) begin
+          $error("edges dump of %s: a CTU with %0d motion-edge beats, 4 expected", dir, edge_beats);
+          errors++;
         end
         edge_rec = '0;
         edge_rec.kind = K_CTU_END;
