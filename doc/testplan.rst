@@ -469,8 +469,9 @@ A missed target fails the target's run. Neither target is part of ``make test``.
      - PERF_BINS divided by PERF_CABAC_BUSY after the intra QP 22 clips
      - at least 1.0 bin per busy cycle
 
-``make top-verilate`` builds the same testbench with Verilator and runs the register test. The C++ build takes
-several minutes, so it stays out of CI.
+``make top-verilate`` builds the same testbench with Verilator and runs the register test and three decodes
+(decode_intra8, decode_p8 and decode_b8, compared with ffmpeg and the model). The C++ build takes about 16
+minutes on 8 cores, so it stays out of CI.
 
 Cover points
 ------------

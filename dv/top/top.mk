@@ -87,11 +87,19 @@ perf-bins: top-refs
 	  status=$$?; grep '^FIGURE' perf/perf_bins.log || { echo "perf-bins: no figure, see $(TOP_DIR)/perf/perf_bins.log"; exit 1; }; \
 	  exit $$status
 
-# the same testbench built by Verilator, for line and branch coverage; runs the register test
-top-verilate: top-refs
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0 --output-split 5000 --top-module tb_nv_vdec \
-	  -Mdir $(TOP_DIR)/verilator -o vtb_nv_vdec -F rtl/nv_vdec.f $(addprefix dv/tb/,tb_nv_pkg.sv tb_axi_mem.sv \
-	  tb_axil_host.sv tb_job_queue.sv tb_nv_vdec.sv)
-	cd $(TOP_DIR) && verilator/vtb_nv_vdec +verilator+seed+1 +verilator+error+limit+100000 +test=regs \
-	  > verilator_regs.log 2>&1; status=$$?; \
-	  tail -n 3 verilator_regs.log; grep -q '^TEST PASSED' verilator_regs.log || exit 1; exit $$status
+# the same testbench built by Verilator, for line and branch coverage later; runs the register test and three decodes
+VERILATOR_JOBS  ?= 0
+VERILATOR_TESTS := regs:+test=regs \
+                   decode_intra8:+test=decode,+clips=intra8_64x64,+model=model,+max_cycles=2000000,+check_ref_reads \
+                   decode_p8:+test=decode,+clips=p8_crop_100x60,+model=model,+max_cycles=3000000,+check_ref_reads \
+                   decode_b8:+test=decode,+clips=b8_wpp_ctu16,+model=model,+max_cycles=3000000,+check_ref_reads
+top-verilate: top-model-refs
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(VERILATOR_JOBS) --output-split 5000 --top-module tb_nv_vdec \
+	  -Mdir $(TOP_DIR)/verilator -o vtb_nv_vdec -F dv/top/tb.f
+	@cd $(TOP_DIR) && failed=0; for spec in $(VERILATOR_TESTS); do \
+	  name=$${spec%%:*}; args=$$(echo $${spec#*:} | tr , ' '); \
+	  verilator/vtb_nv_vdec +verilator+seed+1 +verilator+error+limit+100000 $$args +cases=$(CURDIR)/$(TOP_CASES) \
+	    +refs=ref +out=out > verilator_$$name.log 2>&1; status=$$?; \
+	  if [ $$status -eq 0 ] && grep -q '^TEST PASSED' verilator_$$name.log; then echo "PASS verilator/$$name"; \
+	  else echo "FAIL verilator/$$name (see $(TOP_DIR)/verilator_$$name.log)"; failed=1; fi; \
+	done; exit $$failed
