@@ -34,14 +34,14 @@ task automatic load_model_picture(input string dir, input int picture);
   height_ctbs = field(pic_words, 6);
   log2_ctb = field(pic_words, 8);
   bd_luma = field(pic_words, 14);
+  bd_chroma = field(pic_words, 15);
   p010 = field(pic_words, 2);
   pcm_loop_filter_disabled = field(pic_words, 21);
   tile_cols = field(pic_words, 46);
   tile_rows = field(pic_words, 47);
   size = 1 << log2_ctb;
-  if (width > MAX_W || height > MAX_H || field(pic_words, 15) != bd_luma) begin
-    $error("picture %0dx%0d (bit depths %0d, %0d) is beyond the testbench", width, height, bd_luma,
-           field(pic_words, 15));
+  if (width > MAX_W || height > MAX_H) begin
+    $error("picture %0dx%0d is beyond the testbench", width, height);
     errors++;
     return;
   end
@@ -62,7 +62,7 @@ task automatic load_model_picture(input string dir, input int picture);
   pic.size_ctbs = CTB_ADDR_W'(field(pic_words, 7));
   pic.log2_ctb = 3'(log2_ctb);
   pic.bit_depth_luma = 4'(bd_luma);
-  pic.bit_depth_chroma = 4'(field(pic_words, 15));
+  pic.bit_depth_chroma = 4'(bd_chroma);
   pic.sao_enabled = 1'(field(pic_words, 23));
   pic.pcm_loop_filter_disabled = 1'(pcm_loop_filter_disabled);
   pic.loop_filter_across_slices = 1'(field(pic_words, 43));
@@ -88,8 +88,9 @@ task automatic load_model_picture(input string dir, input int picture);
     dbk_queue.push_back(rec);
   end
 
-  read_planes($sformatf("%s/deblocked_%04d.yuv", dir, picture), bd_luma, pic_in);
-  read_planes($sformatf("%s/sao_%04d.yuv", dir, picture), bd_luma, expected);
+  // the stage dumps hold 16 bits a sample in every plane when either depth exceeds 8
+  read_planes($sformatf("%s/deblocked_%04d.yuv", dir, picture), bd_luma > bd_chroma ? bd_luma : bd_chroma, pic_in);
+  read_planes($sformatf("%s/sao_%04d.yuv", dir, picture), bd_luma > bd_chroma ? bd_luma : bd_chroma, expected);
 
   // CTUs in stream order; a CTU's records go out at its end, once its mask is known
   read_records({dir, "/lf.txt"}, picture, records);

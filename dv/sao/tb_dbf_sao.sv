@@ -202,7 +202,7 @@ module tb_dbf_sao;
     width_ctbs = (width + size - 1) / size;
     height_ctbs = (height + size - 1) / size;
     build_mf();
-    read_planes($sformatf("%s/sao_%04d.yuv", model_dir, model_picture), bd_luma, dump_planes);
+    read_planes($sformatf("%s/sao_%04d.yuv", model_dir, model_picture), p010 ? 10 : 8, dump_planes);
     $display("model dumps %s, picture %0d: %0dx%0d CTB %0d, %0d-bit", model_dir, model_picture, width, height,
              size, bd_luma);
     if (errors != 0) begin

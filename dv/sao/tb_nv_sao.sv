@@ -89,6 +89,7 @@ module tb_nv_sao;
   int log2_ctb;
   int size;
   int bd_luma;
+  int bd_chroma;
   int width_ctbs;
   int height_ctbs;
   int stall_percent;
@@ -158,7 +159,7 @@ module tb_nv_sao;
     pic.height_ctbs = CTB_Y_W'(height_ctbs);
     pic.log2_ctb = 3'(log2_ctb);
     pic.bit_depth_luma = 4'(bd_luma);
-    pic.bit_depth_chroma = 4'(bd_luma);
+    pic.bit_depth_chroma = 4'(bd_chroma);
     for (int index = 0; index < PIC_PARAM_BEATS; index++) begin
       dbk_rec_t rec;
       param_beat_t beat;
@@ -372,6 +373,7 @@ module tb_nv_sao;
     if (!$value$plusargs("height=%d", height)) height = 120;
     if (!$value$plusargs("log2ctb=%d", log2_ctb)) log2_ctb = 6;
     if (!$value$plusargs("bd=%d", bd_luma)) bd_luma = 8;
+    bd_chroma = bd_luma;
     if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 20;
     p010 = bd_luma > 8;
     job = 5;
@@ -421,8 +423,8 @@ module tb_nv_sao;
         end
       end
     end
-    $display("%0dx%0d CTB %0d, %0d-bit: the expected picture changes %0d samples", width, height, size,
-             bd_luma, changed);
+    $display("%0dx%0d CTB %0d, %0d-bit luma, %0d-bit chroma: the expected picture changes %0d samples", width,
+             height, size, bd_luma, bd_chroma, changed);
     if (changed == 0 && model_dir.len() != 0) begin
       $error("the test picture has no SAO change");
       errors++;

@@ -168,10 +168,11 @@ module nv_sao_align
       end
     endcase
     if (emit) begin
-      o_valid      = 1'b1;
-      o_beat       = '0;
-      o_beat.kind  = OUT_SAMPLES;
-      o_beat.count = 8'(emit_count);
+      o_valid       = 1'b1;
+      o_beat        = '0;
+      o_beat.kind   = OUT_SAMPLES;
+      o_beat.chroma = area_chroma_r;
+      o_beat.count  = 8'(emit_count);
       for (int k = 0; k < 8; k++) begin
         o_beat.sample[k] = 4'(k) < emit_count ? buffer_r[k] : '0;
       end
