@@ -72,7 +72,8 @@ right neighbour, so never at the last CTB of a picture row or of a tile row, and
 later beat. The tails wait in the carry store, indexed by the row's place in the area (luma rows 0 to 71,
 chroma rows from 72), with a valid bit and length per entry in registers, so the stage writes the row header in
 the cycle it arrives and loads the tail into its 40-sample buffer in the next. The stage then sends the samples
-on in beats of 8.
+on in beats of 8, each marked with the plane of its row, because in P010 the shift of a sample depends on the
+bit depth of that plane.
 
 Each output row is one segment: its start byte address (the plane's base, plus the row times the pitch, plus
 the column times 1 or 2 bytes, and twice that for interleaved chroma) and its length. A byte accumulator over two
@@ -128,18 +129,18 @@ Status
 Built: SAO, NV12 and P010 write-out with the align stage, the tiled reference copy, the motion-field write,
 watermarks per CTB row and pic_done, for CTB sizes 16, 32 and 64, with several tile columns and rows.
 
-``make test-sao`` takes one picture of a clip of the project's test cases from the reference model's dumps,
-which the testbench has the model write when the test starts: the deblocked picture goes in as nv_dbf would write it, with the CTB records of the
-lf dump and the PCM and bypass blocks as the mask, and the model's SAO picture is expected, in the output and in
-the reference copy. The pictures cover 8 and 10 bits, CTB sizes 16, 32 and 64 with partial CTBs at the right
-and bottom edges (intra8_200x120, b10_sao_tmvp), dependent slices, PCM and bypass blocks, WPP, concealed CTUs,
-60 % stalls, and the tile pictures of writer_tiles_uniform (loop filtering across tiles off and on) and
-writer_tiles_explicit. Three more tests chain nv_dbf into nv_sao from the model's reconstructed picture to its
-SAO picture. Random pictures with SAO off check the write-out, the copy, the motion field (up to 68 CTB
-columns) and the write budget without a reference, because the written picture must equal the input. Every
-burst is checked for alignment, 4 KB and WLAST, every watermark against the bytes of both writes already in
-memory, pic_done against the last write response, and no byte of the copy buffer outside the picture may be
-written. On a picture of more than one CTB row, the sample watermark must reach S - 6 rows and the motion-field
-watermark S rows before pic_done (a copy of the design that marks only the last CTB row fails this). A test
-fails when its dumps are missing. Not tested in the unit: several pictures in one run, which only the
-top-level decode tests cover.
+``make test-sao`` takes one picture of a clip of the project's test cases from the reference model's dumps, which
+the testbench has the model write when the test starts: the deblocked picture goes in as nv_dbf would write it,
+with the CTB records of the lf dump and the PCM and bypass blocks as the mask, and the model's SAO picture is
+expected, in the output and in the reference copy. The pictures cover 8 and 10 bits, 8-bit luma with 10-bit
+chroma (writer_bitdepth_mixed), CTB sizes 16, 32 and 64 with partial CTBs at the right and bottom edges
+(intra8_200x120, b10_sao_tmvp), dependent slices, PCM and bypass blocks, WPP, concealed CTUs, 60 % stalls, and
+the tile pictures of writer_tiles_uniform (loop filtering across tiles off and on) and writer_tiles_explicit.
+Three more tests chain nv_dbf into nv_sao from the model's reconstructed picture to its SAO picture. Random
+pictures with SAO off check the write-out, the copy, the motion field (up to 68 CTB columns) and the write budget
+without a reference, because the written picture must equal the input. Every burst is checked for alignment, 4 KB
+and WLAST, every watermark against the bytes of both writes already in memory, pic_done against the last write
+response, and no byte of the copy buffer outside the picture may be written. On a picture of more than one CTB
+row, the sample watermark must reach S - 6 rows and the motion-field watermark S rows before pic_done (a copy of
+the design that marks only the last CTB row fails this). A test fails when its dumps are missing. Not tested in
+the unit: several pictures in one run, which only the top-level decode tests cover.
