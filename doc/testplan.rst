@@ -428,23 +428,41 @@ streams) and passes when every target is met or when ``damage/ci`` stands in ``d
 ``make damage-ci`` with two simulations at a time (``DAMAGE_SIMS=2``) took 505 s, on a machine shared with other
 work (load average near 40 on 8 cores).
 
-``make damage-campaign`` was run once, four simulations at a time, on a machine with a load average of 60 to 95 on
-8 cores. It was stopped after 87 minutes with 726 of the 1,000 streams run, and those were scored with
-``campaign.py --score-only``, and ``campaign.py --resume`` runs the batches left unfinished. The figures below are from that partial run and miss their targets. Most slices
-that are not flagged carry damage that the model does not find either (84.2 % are flagged by the model).
+``make damage-campaign`` was run on the final design, five simulations at a time, in 44 minutes. Six of its 100
+simulations were stopped by the machine running out of memory, and ``campaign.py --resume`` ran those six again
+(7 minutes) before the figures below were scored. Most slices that are not flagged carry damage that the model does not find
+either (86.1 % are flagged by the model).
 
 =================================================== ======================= ===============
-figure (make damage-campaign, 726 streams)          measured                target
+figure (make damage-campaign, 1,000 streams)        measured                target
 =================================================== ======================= ===============
-damaged slices flagged                              85.2 % (600 of 704)     at least 95 %
-flagged slices with the first record within 2 CTUs  82.7 % (496 of 600)     at least 90 %
-watchdog expiries handled within 20,000 cycles      31 of 31                every one
-pictures with every CTU written exactly once        1,032 of 1,083          every one
-jobs completed within their bound                   1,294 of 1,295          every one
-pictures concealed and marked as the model does     923 of 1,081            every one
-undamaged pictures equal to ffmpeg's                319 of 337              every one
-streams with no write outside the job's buffers     726 of 726              every one
+damaged slices flagged                              87.9 % (853 of 970)     at least 95 %
+flagged slices with the first record within 2 CTUs  89.6 % (764 of 853)     at least 90 %
+watchdog expiries handled within 20,000 cycles      23 of 23                every one
+pictures with every CTU written exactly once        1,490 of 1,524          every one
+jobs completed within their bound                   1,796 of 1,796          every one
+pictures concealed and marked as the model does     1,361 of 1,499          every one
+undamaged pictures equal to ffmpeg's                450 of 483              every one
+streams with no write outside the job's buffers     1,000 of 1,000          every one
+streams run to their end                            1,000 of 1,000          every one
 =================================================== ======================= ===============
+
+Per damage kind, damaged slices flagged by the design and by the model, and first records within 2 CTUs:
+
+=================== ============ ============ ============
+kind                flagged      model        within 2
+=================== ============ ============ ============
+drop_nal            85 of 100    85 of 100    80 of 83
+duplicate_nal       80 of 80     80 of 80     80 of 80
+flip_data           311 of 320   311 of 320   254 of 311
+flip_param_set      53 of 80     39 of 80     51 of 53
+flip_slice_header   69 of 100    61 of 100    62 of 69
+splice_idr          37 of 60     39 of 60     31 of 37
+splice_param_set    45 of 50     47 of 50     45 of 45
+swap_param_set      53 of 60     53 of 60     41 of 53
+truncate_stream     40 of 40     40 of 40     40 of 40
+truncate_unit       80 of 80     80 of 80     80 of 80
+=================== ============ ============ ============
 
 Figures
 -------
@@ -524,28 +542,11 @@ Built: the three bus-functional models, the job-queue driver with output order, 
 ffmpeg and model comparisons, the tests above, the two figures, the damage campaign and the Verilator build.
 
 The testbench was first run against a behavioural stand-in kept outside the repository, with deliberate faults
-in it, to see each control test fail on its fault. Against the design, ``make test-top`` passes every test
-except random_init, on an assertion of the design. In the full suite the ffmpeg clips decode bit-exact at the
-top level in about two thirds of the tests, and the others are design mismatches listed as known issues.
-``make top-verilate`` builds the testbench and the design in Verilator in about 16 minutes on 8 cores and
-passes the register test. No coverage has been collected.
-
-The tests added with the damage campaign were run one by one in the simulator, last against the design as
-merged from main at the end of the work (ctu_watchdog and class_slice_order after the very last merge,
-regs_job_record folded into regs). These pass: ctu_watchdog, streams_16_isolation, small_streams_4_isolation, class_syntax_range, class_cabac_offset,
-class_end_of_slice, class_param_set, damage_model, lost_header, duplicate_first_slice, same_tag,
-trail_n_reference, bus_data, desc_loop, sps_enlarged, slice_overrun, regs and unmapped. These fail and stand in
-the known-issues list with the reason: class_rbsp_leftover, class_unsupported, class_ref_missing,
-and class_slice_order. The whole CI suite has not been run in one go. The damage campaign figures
-below come from the design as merged from main before that last merge.
-
-After the header parser's rules for record bits and check order were merged, the tests of the error records
-were run again one at a time against that design. class_ref_missing, class_unsupported, class_param_set,
-lost_header, duplicate_first_slice, first_slice_flag_set, err_fifo_damage and damage_truncate_p8 pass.
-After the concealed CU's DC modes were merged, the three damaged clips of the full suite with concealed CTUs
-(intra8_200x120_flip1, intra8_64x64_truncate1, p8_200x120_truncate2) pass with every front-end stream equal
-to the model's. class_slice_order, first_slice_flag_cleared and class_ctu_bits fail on the design's records and
-are listed as known issues. ``make damage-ci`` was run with one simulation at a time, and its figures are in the known issues.
+in it, to see each control test fail on its fault. On the final design ``make test-top`` runs in CI with every
+test passing or listed in dv/known_issues, and every error class has its directed test with each record
+compared field by field with the model's (class_ctu_bits, first_slice_flag_cleared, first_slice_flag_set and
+err_fifo_damage were added last). ``make top-verilate`` builds the testbench in Verilator and runs the register
+test and three decodes. No coverage has been collected.
 
 Not built
 ---------
