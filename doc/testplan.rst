@@ -488,8 +488,10 @@ A missed target fails the target's run. Neither target is part of ``make test``.
      - at least 1.0 bin per busy cycle
 
 ``make top-verilate`` builds the same testbench with Verilator and runs the register test and three decodes
-(decode_intra8, decode_p8 and decode_b8, compared with ffmpeg and the model). The C++ build takes about 16
-minutes on 8 cores, so it stays out of CI.
+(decode_intra8, decode_p8 and decode_b8). The C++ build takes about 16 minutes on 8 cores, so it stays out of CI.
+The target in this form has not been run to its end: its build on the final design was still compiling when the
+work stopped. The register test passed with the earlier form of the target, and the three decodes, run by hand
+in a Verilator build of an earlier design, passed with every picture equal to ffmpeg's.
 
 Cover points
 ------------
@@ -545,8 +547,7 @@ The testbench was first run against a behavioural stand-in kept outside the repo
 in it, to see each control test fail on its fault. On the final design ``make test-top`` runs in CI with every
 test passing or listed in dv/known_issues, and every error class has its directed test with each record
 compared field by field with the model's (class_ctu_bits, first_slice_flag_cleared, first_slice_flag_set and
-err_fifo_damage were added last). ``make top-verilate`` builds the testbench in Verilator and runs the register
-test and three decodes. No coverage has been collected.
+err_fifo_damage were added last). No coverage has been collected.
 
 Not built
 ---------
