@@ -378,9 +378,7 @@ module tb_nv_vdec #(
     end
   endtask
 
-  // ---------------------------------------------------------------------------
   // control tests
-  // ---------------------------------------------------------------------------
 
   task automatic test_regs(); /*verilator no_inline_task*/
     logic [31:0] data;
@@ -906,9 +904,7 @@ module tb_nv_vdec #(
     drain(100000, 1'b0);
   endtask
 
-  // ---------------------------------------------------------------------------
   // decode tests and figures
-  // ---------------------------------------------------------------------------
 
   task automatic load_clip_list(output int unsigned clips [$]); /*verilator no_inline_task*/
     string list;

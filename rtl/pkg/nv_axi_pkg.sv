@@ -70,12 +70,10 @@ package nv_axi_pkg;
     logic                   last;
   } axi_r_t;
 
-  // ---------------------------------------------------------------------------
   // requester ports of nv_axi
   //   a read is requested only with buffer space for all its beats reserved;
   //   read data has no ready, a write's data beats precede or follow its request freely
   //   and nv_axi issues AW only once every beat is buffered
-  // ---------------------------------------------------------------------------
 
   typedef struct packed {
     nv_pkg::job_t           job;

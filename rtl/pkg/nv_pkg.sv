@@ -129,9 +129,7 @@ package nv_pkg;
     PART_NRX2N = 3'd7
   } part_mode_e;
 
-  // ---------------------------------------------------------------------------
   // job, completion and error records (host-visible, see the interface specification)
-  // ---------------------------------------------------------------------------
 
   typedef struct packed {
     logic [31:0] ref_chroma_size;
@@ -180,9 +178,7 @@ package nv_pkg;
     logic [3:0]    max_dec_pic_buffering_minus1;
   } pic_info_t;
 
-  // ---------------------------------------------------------------------------
   // picture and slice parameters, carried as PARAM_W-bit beats of K_PIC and K_SLICE records
-  // ---------------------------------------------------------------------------
 
   // a DPB picture as the back end sees it; samples are read from its tiled reference copy
   typedef struct packed {
@@ -338,9 +334,7 @@ package nv_pkg;
     logic [PARAM_W-1:0]       word;
   } param_beat_t;
 
-  // ---------------------------------------------------------------------------
   // CTU start record, common to every stream that frames CTUs
-  // ---------------------------------------------------------------------------
 
   typedef struct packed {
     job_t                     job;
@@ -371,20 +365,16 @@ package nv_pkg;
   // every framed stream carries at least a parameter beat or a CTU start record
   localparam int unsigned FRAME_W    = CTU_INFO_W > BEAT_W ? CTU_INFO_W : BEAT_W;
 
-  // ---------------------------------------------------------------------------
   // slice stream: nv_hdr -> nv_ctu
   //   K_PIC beats (pic_param_t), K_SLICE beats (slice_param_t), K_AUX weights
   //   and entry points, then K_PIC_END after the last segment of the picture
-  // ---------------------------------------------------------------------------
 
   typedef struct packed {
     rec_kind_e                kind;
     param_beat_t              beat;
   } slice_rec_t;
 
-  // ---------------------------------------------------------------------------
   // RBSP ring read port: nv_bsdma -> nv_hdr (header port) and nv_cabac (data port)
-  // ---------------------------------------------------------------------------
 
   typedef struct packed {
     logic                     valid;
@@ -415,9 +405,7 @@ package nv_pkg;
     logic [63:0]              header_bits;
   } lookahead_t;
 
-  // ---------------------------------------------------------------------------
   // bin interface: nv_ctu and nv_resid -> nv_cabac, answered in the same cycle
-  // ---------------------------------------------------------------------------
 
   typedef enum logic [3:0] {
     BIN_REGULAR     = 4'd0,
@@ -499,11 +487,9 @@ package nv_pkg;
     logic                     last_in_cu;
   } tu_cmd_t;
 
-  // ---------------------------------------------------------------------------
   // tu stream: nv_resid -> nv_itq
   //   K_PIC beats, K_AUX scaling-list beats, K_CTU, then per TU one K_DATA header
   //   followed by its coefficient groups or PCM rows, K_CTU_END
-  // ---------------------------------------------------------------------------
 
   typedef enum logic [1:0] {
     TU_HEADER = 2'd0,
@@ -537,9 +523,7 @@ package nv_pkg;
     logic [TU_PAYLOAD_W-1:0]  payload;
   } tu_rec_t;
 
-  // ---------------------------------------------------------------------------
   // cu stream: nv_ctu -> nv_mvd, one K_DATA beat per PU (intra CUs send one)
-  // ---------------------------------------------------------------------------
 
   typedef struct packed {
     logic [5:0]               cu_x;
@@ -571,10 +555,8 @@ package nv_pkg;
     logic [CU_PAYLOAD_W-1:0]  payload;
   } cu_rec_t;
 
-  // ---------------------------------------------------------------------------
   // pred stream: nv_ctu -> nv_intra
   //   per CU one PRED_CU beat, then one PRED_TU beat per transform block in decoding order
-  // ---------------------------------------------------------------------------
 
   typedef enum logic [0:0] {
     PRED_CU = 1'b0,
@@ -610,10 +592,8 @@ package nv_pkg;
     logic [FRAME_W-1:0]       payload;
   } pred_rec_t;
 
-  // ---------------------------------------------------------------------------
   // lf stream: nv_ctu -> nv_dbf
   //   K_PIC, K_SLICE, K_CTU, LF_SAO, then LF_CU and LF_TU beats, K_CTU_END
-  // ---------------------------------------------------------------------------
 
   typedef enum logic [1:0] {
     LF_SAO = 2'd0,
@@ -662,11 +642,9 @@ package nv_pkg;
     logic [LF_PAYLOAD_W-1:0]  payload;
   } lf_rec_t;
 
-  // ---------------------------------------------------------------------------
   // edge stream: nv_mvd -> nv_dbf
   //   K_CTU, four K_DATA beats (EDGE_V_PU, EDGE_V_MV, EDGE_H_PU, EDGE_H_MV), K_CTU_END
   //   bit 16*c + s: edge column (or row) c on the 8x8 grid, 4-sample segment s
-  // ---------------------------------------------------------------------------
 
   typedef enum logic [1:0] {
     EDGE_V_PU = 2'd0,
@@ -683,9 +661,7 @@ package nv_pkg;
     logic [EDGE_PAYLOAD_W-1:0] payload;
   } edge_rec_t;
 
-  // ---------------------------------------------------------------------------
   // mf stream: nv_mvd -> nv_sao, one K_DATA beat per 16x16 block inside the picture, in raster order in the CTB
-  // ---------------------------------------------------------------------------
 
   typedef struct packed {
     logic                     pred_l0;
@@ -705,11 +681,9 @@ package nv_pkg;
     logic [MF_PAYLOAD_W-1:0]  payload;
   } mf_rec_t;
 
-  // ---------------------------------------------------------------------------
   // ipred stream: nv_inter -> nv_intra
   //   per PU one IPRED_PU beat, then its luma rows (8 samples a beat, raster),
   //   then its interleaved CbCr rows (4 Cb and 4 Cr samples a beat)
-  // ---------------------------------------------------------------------------
 
   typedef enum logic [0:0] {
     IPRED_PU     = 1'b0,
@@ -733,21 +707,17 @@ package nv_pkg;
     logic [SAMPLE_PAYLOAD_W-1:0] payload;
   } ipred_rec_t;
 
-  // ---------------------------------------------------------------------------
   // recon stream: nv_intra -> nv_dbf
   //   K_CTU, then the CTB as K_DATA beats of 8 samples: luma rows top to bottom
   //   (CTB/8 beats a row), then interleaved CbCr rows, K_CTU_END
-  // ---------------------------------------------------------------------------
 
   typedef struct packed {
     rec_kind_e                kind;
     logic [SAMPLE_PAYLOAD_W-1:0] payload;
   } recon_rec_t;
 
-  // ---------------------------------------------------------------------------
   // mv stream: nv_mvd -> nv_inter
   //   K_PIC, K_SLICE, K_AUX weights, K_CTU, one K_DATA beat per PU, K_CTU_END
-  // ---------------------------------------------------------------------------
 
   typedef struct packed {
     logic [5:0]               x;
@@ -772,10 +742,8 @@ package nv_pkg;
     logic [MV_PAYLOAD_W-1:0]  payload;
   } mv_rec_t;
 
-  // ---------------------------------------------------------------------------
   // resid stream: nv_itq -> nv_intra
   //   K_CTU, per TU one RESID_TU beat then its rows of 8 residuals (none when zero), K_CTU_END
-  // ---------------------------------------------------------------------------
 
   typedef enum logic [0:0] {
     RESID_TU  = 1'b0,
@@ -797,9 +765,7 @@ package nv_pkg;
     logic [8*RESID_W-1:0]     payload;
   } resid_rec_t;
 
-  // ---------------------------------------------------------------------------
   // dbk stream: nv_dbf -> nv_sao, payload layout in the deblocking unit's own package
-  // ---------------------------------------------------------------------------
 
   localparam int unsigned DBK_PAYLOAD_W = 128;
 
@@ -809,9 +775,7 @@ package nv_pkg;
     logic [DBK_PAYLOAD_W-1:0] payload;
   } dbk_rec_t;
 
-  // ---------------------------------------------------------------------------
   // control between nv_ctl and the units
-  // ---------------------------------------------------------------------------
 
   typedef struct packed {
     job_t                     job;
