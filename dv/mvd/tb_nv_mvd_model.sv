@@ -69,7 +69,7 @@ module tb_nv_mvd_model;
   string  clip;
   string  dump;
 
-  // ---- pictures
+  // pictures
   typedef struct {
     int     poc;
     int     width;
@@ -100,7 +100,7 @@ module tb_nv_mvd_model;
     return 0;
   endfunction
 
-  // ---- expected streams
+  // expected streams
   mv_pu_t       exp_pu_q[$];
   logic         exp_pu_mask_q[$][2];
   value_t       exp_edge_q[$];
