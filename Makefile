@@ -4,6 +4,9 @@ UNITS  := axi ctl bsdma hdr cabac ctu resid mvd inter itq intra dbf sao
 BUILDS := large small
 BUILD  := build
 SEED   ?= 1
+# tests of one suite run at a time; a top-level simulation can take several GiB
+UNIT_SUITE_JOBS ?= 4
+TOP_SUITE_JOBS  ?= 3
 
 export SIM SIM_VERILATE SIM_ELAB SIM_ARGS
 
@@ -33,10 +36,10 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 test: $(addprefix test-,$(UNITS) top) test-cabac-model
 
 $(addprefix test-,$(UNITS) top): test-%:
-	dv/bin/run_suite $* $(BUILD)
+	SUITE_JOBS=$(if $(filter top,$*),$(TOP_SUITE_JOBS),$(UNIT_SUITE_JOBS)) dv/bin/run_suite $* $(BUILD)
 
 test-cabac-model: top-model-refs
-	dv/bin/run_suite cabac/model $(BUILD)
+	SUITE_JOBS=$(UNIT_SUITE_JOBS) dv/bin/run_suite cabac/model $(BUILD)
 
 # every clip through nv_ctu and through nv_resid alone, against the model's dumps; not part of the per-landing checks
 test-ctu-clips test-resid-clips: test-%-clips:
