@@ -134,6 +134,15 @@ and ``BIN_FINISH`` end the segment. When it is 0 and the next CTU starts a tile,
 end_of_subset_one_bit (``BIN_TERMINATE``, must be 1) and ``BIN_ALIGN`` precede the next substream, and the
 escaped position after the alignment must equal the entry point.
 
+A substream cannot end before its own data does, so the read position is also checked at every CTU end. The
+escaped position and the low bits of the RBSP position that end_of_slice_segment_flag returns are registered, the
+entry RAM is read again for the current substream, and the compare is registered in turn. When a further entry
+point exists and the last bit read lies in the next substream's first byte or after it, the segment fails before
+the next CTU starts. It fires at the end of the CTU in which the read position passes the entry point, where the
+check at the alignment would wait for the end of the CTU row or tile. nv_cabac's escaped position leaves out an
+emulation-prevention byte inside the bits of the request itself, so it can only be low, and a conforming stream
+never trips the check.
+
 Neighbour line
 ~~~~~~~~~~~~~~
 
@@ -368,7 +377,8 @@ its last CTU, never an address outside the picture.
    * - RBSP_LEFTOVER
      - ENTRY_POINT
      - a substream ends at another escaped position than its entry point, there are more substreams than entry
-       points, or fewer at the segment end
+       points, or fewer at the segment end; or, after end_of_slice_segment_flag equal to 0, the last bit read
+       lies at or after the next substream's entry point
    * - RBSP_LEFTOVER
      - TRAILING
      - ``BIN_FINISH`` fails
@@ -376,6 +386,14 @@ its last CTU, never an address outside the picture.
      - CTU_SIZE
      - 3 x (bits of the CTU) exceeds 5 x RawCtuBits, checked while the CTU is parsed and before it closes. The
        record gives the bit position at which the CTU began.
+
+merge_idx, ref_idx_l0, ref_idx_l1, mpm_idx, intra_chroma_pred_mode, part_mode, inter_pred_idc, sao_type_idx,
+sao_offset_abs and the last_sig_coeff prefixes have truncated binarizations whose cMax is the largest value the
+standard allows, and rem_intra_luma_pred_mode, sao_band_position and sao_eo_class are fixed-length codes whose
+every value is legal. None of them can be decoded out of range, so they need no check. The unbounded
+Exp-Golomb values (cu_qp_delta_abs, abs_mvd_minus2 and, in nv_resid, coeff_abs_level_remaining) are the ones
+checked. No other constraint of clause 7.4.9 on the CTU-level syntax of Main and Main 10 limits a value that the
+binarization can give.
 
 An error inside a CTU aborts it: K_ABORT on all four streams, a wait until nv_resid is idle, ``BIN_FINISH`` to give
 the NAL unit back (its error ignored), and the next segment or the picture end conceals from that CTU. An error
@@ -425,6 +443,10 @@ the testbench for split and skip contexts and the most probable modes):
    * - abort_conceal, watchdog, kill
      - abort mid-CTU, concealment before the next segment and at the picture end, watchdog and kill with an
        outstanding request
+   * - entry_overrun
+     - end_of_slice_segment_flag that leaves the read position exactly on the next entry point at a byte
+       boundary (legal), then one bit past it (RBSP_LEFTOVER for that CTU with the flag's bit position, and no
+       end_of_subset_one_bit read)
    * - end_of_slice, end_of_picture, entry_mismatch, syntax_range, init_errors
      - END_OF_SLICE at the next segment and at the picture end, RBSP_LEFTOVER, SYNTAX_RANGE, CABAC_OFFSET and a
        skipped segment, each record naming the CTU the standard's syntax belongs to
@@ -446,7 +468,8 @@ in operation, context index, bypass count, raw width and initialization values, 
 bins. Context store and load requests and ``BIN_FINISH`` have no step of their own. The residual steps (a regular
 bin of a residual context, PCM reads, and the bypass bins after them) are taken by a stand-in for nv_resid, which
 raises ``i_resid_busy`` from the first coded TU header after a request until a CTU-level step is next. Escaped
-positions are made up from the entry points, so that every substream ends on its entry point. The cu, pred, lf
+positions are made up from the entry points, so that every substream ends on its entry point, and every other
+request answers with the substream's second byte, because the dumps hold no byte positions. The cu, pred, lf
 and tu streams are compared record by record with ``cu.txt``, ``pred.txt``, ``lf.txt`` and the headers of
 ``tu.txt`` (with ``transform_skip`` and ``num_groups`` zero), with the K_PIC, K_SLICE and K_AUX beats expected as
 sent. Concealment queries, progress pulses and the absence of error events are checked as well. The clips are

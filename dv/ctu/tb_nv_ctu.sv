@@ -45,6 +45,7 @@ module tb_nv_ctu;
     logic        error;
     logic [31:0] escaped;
     int          hold;
+    int          at_bit;
     string       what;
   } bin_item_t;
 
@@ -98,6 +99,7 @@ module tb_nv_ctu;
     item.error = error;
     item.escaped = 32'(escaped);
     item.hold = 0;
+    item.at_bit = -1;
     item.what = what;
     bin_script.push_back(item);
   endfunction
@@ -622,7 +624,7 @@ module tb_nv_ctu;
       bin_rsp.value = cur.value;
       bin_rsp.count = cur.rsp_count;
       bin_rsp.error = cur.error;
-      bin_rsp.bit_pos = bit_pos;
+      bin_rsp.bit_pos = cur.at_bit >= 0 ? 32'(cur.at_bit) : bit_pos;
       bin_rsp.escaped_pos = cur.escaped;
     end
   end
@@ -665,7 +667,7 @@ module tb_nv_ctu;
       end
       if (bin_rsp.ack) begin
         bins_served++;
-        bit_pos <= bit_pos + 32'd1;
+        bit_pos <= cur.at_bit >= 0 ? 32'(cur.at_bit + 1) : bit_pos + 32'd1;
         stall <= backpressure ? $urandom_range(0, 2) : 0;
         if (bin_script.size() > 0) begin
           cur <= bin_script.pop_front();
@@ -791,7 +793,7 @@ module tb_nv_ctu;
         e = exp_err.pop_front();
         if (err.err_class != e.err_class || err.detail != e.detail || err.ctb_addr != e.ctb_addr ||
             err.slice_addr != e.slice_addr || err.job != e.job ||
-            (e.err_class == ERR_CTU_BITS && err.bit_offset != e.bit_offset)) begin
+            ((e.err_class == ERR_CTU_BITS || e.bit_offset != '0) && err.bit_offset != e.bit_offset)) begin
           fail($sformatf("error event: expected %s/%0d ctb %0d slice %0d bit %0d, got %s/%0d ctb %0d slice %0d bit %0d",
                          e.err_class.name(), e.detail, e.ctb_addr, e.slice_addr, e.bit_offset, err.err_class.name(),
                          err.detail, err.ctb_addr, err.slice_addr, err.bit_offset));

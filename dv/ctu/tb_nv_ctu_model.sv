@@ -86,7 +86,9 @@ module tb_nv_ctu_model;
       end else if (bin_req.op == BIN_ALIGN && win[1].op != STEP_RAW) begin
         bin_rsp.escaped_pos = OFFSET_W'(substream_start(segment, substream + 1));
       end else begin
-        bin_rsp.escaped_pos = OFFSET_W'(substream_start(segment, substream) + 1 + bit_pos / 8);
+        // the model's bins tell nothing of the byte position, so every other request stays in the substream's
+        // first bytes, where the check against its end never fires
+        bin_rsp.escaped_pos = OFFSET_W'(substream_start(segment, substream) + 1);
       end
     end
   end

@@ -618,6 +618,34 @@
     pic_close_conceal(1, 1, 26);
   endtask
 
+  // end_of_slice_segment_flag leaves the read position at the next substream's entry point: legal on a byte
+  // boundary in row 0, an overrun one bit past it in row 1, raised before end_of_subset_one_bit is read
+  task automatic test_entry_overrun();
+    int serial = 0;
+    int entries[$] = '{60, 40};
+    mk_pic(64, 192);
+    pic.entropy_coding_sync = 1'b1;
+    mk_slice(SLICE_I, 0, 3, 26);
+    cur_qp = 26;
+    send_pic();
+    send_slice(entries);
+    seg_open(0, 0, BIN_INIT_CTX, 21);
+    intra_ctu(0, 0, 0, 0, 0, 0, 0, 1, 6, serial);
+    b_push(BIN_TERMINATE, 0, 1, 0, 1, "end_of_slice_segment_flag ending on the entry point", 0, 80);
+    bin_script[$].at_bit = 2000;
+    b_term(1, "end_of_subset_one_bit");
+    b_op(BIN_ALIGN, "byte_alignment", 80);
+    b_op(BIN_INIT_CTX, "row start contexts");
+    b_op(BIN_INIT_ENGINE, "engine initialization");
+    intra_ctu(1, 0, 1, 0, 1, 0, 0, 0, 6, serial);
+    b_push(BIN_TERMINATE, 0, 1, 0, 1, "end_of_slice_segment_flag one bit into the next substream", 0, 120);
+    bin_script[$].at_bit = 4001;
+    expect_err(ERR_RBSP_LEFTOVER, SE_ENTRY_POINT, 1, 0);
+    exp_err[$].bit_offset = 4001;
+    b_op(BIN_FINISH, "NAL unit given back");
+    pic_close_conceal(2, 1, 26);
+  endtask
+
   // cu_qp_delta_abs of 26 with a plus sign is outside -26..25 at 8 bits
   task automatic test_syntax_range();
     int modes[4] = '{1, 1, 1, 1};
@@ -1046,6 +1074,7 @@
       "end_of_picture": test_end_of_picture();
       "wide": test_wide();
       "entry_mismatch": test_entry_mismatch();
+      "entry_overrun": test_entry_overrun();
       "syntax_range": test_syntax_range();
       "init_errors": test_init_errors();
       "dependent": test_dependent();

@@ -156,6 +156,11 @@ module nv_ctu_decode
   logic          stop_pending_r;
   logic [OFFSET_W-1:0] entry_target;
 
+  // read position after end_of_slice_segment_flag against the end of the substream
+  logic [OFFSET_W-1:0] eos_escaped_r;
+  logic                eos_partial_r;
+  logic                overrun_r;
+
   // size of the CTU in work
   logic [BITPOS_W-1:0] last_pos_r;
   logic                resid_ack_r;
@@ -412,6 +417,11 @@ module nv_ctu_decode
                               (above_r.slice_addr_rs == i_slice_addr_rs || i_lf_across_slices);
         if (seg_first_r) begin
           state_nxt = D_CTX;
+        end else if (ended_r && substream_r < 10'(i_num_entry_points) && overrun_r) begin
+          err_valid_nxt = 1'b1;
+          err_nxt.err_class = ERR_RBSP_LEFTOVER;
+          err_nxt.detail = SE_ENTRY_POINT;
+          state_nxt = D_DROP;
         end else if (new_tile_r || (i_entropy_sync && new_row_r)) begin
           o_entry_rd_en = 1'b1;
           state_nxt = D_SUBSET;
@@ -597,6 +607,7 @@ module nv_ctu_decode
         end
       end
       D_NEXT: begin
+        o_entry_rd_en = 1'b1;
         if (i_pos.ts == i_end_addr_ts || i_pos.ts >= i_size_ctbs) begin
           err_valid_nxt = 1'b1;
           err_nxt.err_class = ERR_END_OF_SLICE;
@@ -747,6 +758,12 @@ module nv_ctu_decode
       ctu_start_pos_r <= last_pos_r;
     end
     ctu_used_r <= last_pos_r - ctu_start_pos_r;
+    if (state_r == D_EOS && ack) begin
+      eos_escaped_r <= i_rsp_escaped;
+      eos_partial_r <= i_rsp_bit_pos[2:0] != '0;
+    end
+    // the last bit read lies in the next substream's first byte or after it
+    overrun_r <= eos_escaped_r > entry_target || (eos_escaped_r == entry_target && eos_partial_r);
     ctu_weighted_r <= (BITPOS_W + 2)'(ctu_used_r) + ((BITPOS_W + 2)'(ctu_used_r) << 1);
     ctu_limit_r <= (raw_bits << 2) + raw_bits;
   end
