@@ -174,6 +174,12 @@ when the CTB before it was its left neighbour, and reads the line otherwise. The
 value is not used. A CTU that starts again at the same position after an abort keeps the value read at its first
 start, because the aborted attempt may have written its bottom row into the line already.
 
+In a decode the kept value never reaches a picture. After an abort nv_ctu conceals every CTU up to the next
+segment, so the CTB to the right of a restarted one is either concealed, and predicts nothing, or starts a new
+slice, and then the CTB above the restarted one is in another slice and the corner is unavailable. The keep is
+still part of the unit's contract, because a restarted CTU must leave the unit as its first start found it, and
+``restart_corner`` checks it with a stream that only the unit testbench makes.
+
 Reference preparation
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -410,7 +416,8 @@ count, not the samples. The samples of forwarded 4x4 blocks are checked by the c
 the forwarding path with and without constrained intra prediction. The edge capture is checked by every clip
 whose CTBs have intra neighbours to the left or above, with CTB sizes 16 to 64, AMP and inter PUs on the right
 column and bottom row, and partial CTBs at the right and bottom edges. The abort clips restart a CTU at the same
-position only in the first CTB row, where no saved corner is read, so no test reaches a restart that keeps one.
+position only in the first CTB row, where no saved corner is read. ``restart_corner`` reaches a restart that
+keeps one.
 
 .. list-table::
    :header-rows: 1
@@ -429,6 +436,13 @@ position only in the first CTB row, where no saved corner is read, so no test re
    * - ``abort_intra``, ``abort_inter``
      - a copy of intra8_200x120 (b8_scaling_tskip) truncated in its second (third) access unit by
        ``dv/top/damage_clip.py``: K_ABORT on every stream, then concealed CTUs
+   * - ``restart_corner``
+     - writer_output_flags with an aborted attempt of CTU 43 (POC 2, CTB (3, 2), all inter at its top edge) put
+       in front of it by ``+restart_at``: a CTB-sized inter CU predicted as a ramp, its transform blocks with cbf
+       0 and K_ABORT on every stream. The attempt writes its bottom row into the above line, and the restarted
+       CTU must keep the corner of CTB (4, 2), whose first block is a 4x4 luma block in mode 12 that reads it. The
+       expected records are the clip's, since nothing of the attempt may show. The test fails when the restart
+       reads the line again.
    * - ``throughput``, ``throughput_small``, ``throughput_budget``
      - the figures above, against the bounds given there
 

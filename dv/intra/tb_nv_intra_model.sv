@@ -15,6 +15,7 @@ module tb_nv_intra_model;
   string      dump;
   string      model_clip;
   int         reset_at;
+  int         restart_at;
 
   rec_t slice_recs[$];
   rec_t pred_recs[$];
@@ -225,7 +226,141 @@ module tb_nv_intra_model;
         errors++;
       end
     end
+
+    if ($value$plusargs("restart_at=%d", restart_at)) begin
+      insert_restart(restart_at);
+    end
   endtask
+
+  // +restart_at=N puts an aborted attempt of CTU N (counted from 0 in stream order) in front of it: a CTB-sized
+  // inter CU whose prediction is a ramp unlike the clip's, with transform blocks of cbf 0, then K_ABORT on every
+  // stream. The blocks hold K_ABORT back on resid until the CU is copied, so the attempt writes the CTB's bottom
+  // row into the above line, as an attempt aborted at its end (CTU_BITS) does. No recon record may come of it.
+  function automatic int nth_ctu_pred(input int n);
+    int seen;
+    seen = 0;
+    foreach (pred_q[i]) begin
+      if (pred_q[i].kind == K_CTU) begin
+        if (seen == n) return i;
+        seen++;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int nth_ctu_resid(input int n);
+    int seen;
+    seen = 0;
+    foreach (resid_q[i]) begin
+      if (resid_q[i].kind == K_CTU) begin
+        if (seen == n) return i;
+        seen++;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int nth_ctu_ipred(input int n);
+    int seen;
+    seen = 0;
+    foreach (ipred_q[i]) begin
+      if (ipred_q[i].kind == K_CTU) begin
+        if (seen == n) return i;
+        seen++;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void insert_restart(input int n);
+    int at_pred;
+    int at_resid;
+    int at_ipred;
+    int size;
+    int ctu_log2;
+    int tb_log2;
+    pred_rec_t pred_attempt[$];
+    resid_rec_t resid_attempt[$];
+    ipred_rec_t attempt[$];
+    pred_cu_t cu;
+    ipred_pu_t pu;
+    at_pred  = nth_ctu_pred(n);
+    at_resid = nth_ctu_resid(n);
+    at_ipred = nth_ctu_ipred(n);
+    if (at_pred < 0 || at_resid < 0 || at_ipred < 0) begin
+      $error("+restart_at=%0d: the clip has no such CTU", n);
+      errors++;
+      return;
+    end
+    // every picture of the clips has the CTB size of the last one
+    ctu_log2 = log2_ctb;
+    size = 1 << ctu_log2;
+
+    // pred: K_CTU, one inter CU over the CTB and its blocks, K_ABORT; resid: the blocks' headers
+    cu = '0;
+    cu.log2_size   = 3'(ctu_log2);
+    cu.pred_mode   = PRED_INTER;
+    cu.luma_mode_0 = 6'd1;
+    cu.luma_mode_1 = 6'd1;
+    cu.luma_mode_2 = 6'd1;
+    cu.luma_mode_3 = 6'd1;
+    cu.chroma_mode = 6'd1;
+    tb_log2 = ctu_log2 > 5 ? 5 : ctu_log2;
+    pred_attempt.push_back(pred_q[at_pred]);
+    pred_attempt.push_back('{kind: K_DATA, beat_kind: PRED_CU, payload: FRAME_W'(cu)});
+    resid_attempt.push_back(resid_q[at_resid]);
+    for (int q = 0; q < (1 << (2 * (ctu_log2 - tb_log2))); q++) begin
+      for (int c = 0; c < 3; c++) begin
+        pred_tu_t tu;
+        resid_tu_t head;
+        tu = '0;
+        tu.comp      = comp_e'(c);
+        tu.x         = 6'((q % 2) << tb_log2);
+        tu.y         = 6'((q / 2) << tb_log2);
+        tu.log2_size = 3'(c == 0 ? tb_log2 : tb_log2 - 1);
+        head = '0;
+        head.comp      = tu.comp;
+        head.x         = tu.x;
+        head.y         = tu.y;
+        head.log2_size = tu.log2_size;
+        head.zero      = 1'b1;
+        pred_attempt.push_back('{kind: K_DATA, beat_kind: PRED_TU, payload: FRAME_W'(tu)});
+        resid_attempt.push_back('{kind: K_DATA, beat_kind: RESID_TU, payload: (8*RESID_W)'(head)});
+      end
+    end
+    pred_attempt.push_back('{kind: K_ABORT, beat_kind: PRED_CU, payload: '0});
+    resid_attempt.push_back('{kind: K_ABORT, beat_kind: RESID_TU, payload: '0});
+    for (int i = pred_attempt.size() - 1; i >= 0; i--) begin
+      pred_q.insert(at_pred, pred_attempt[i]);
+    end
+    for (int i = resid_attempt.size() - 1; i >= 0; i--) begin
+      resid_q.insert(at_resid, resid_attempt[i]);
+    end
+
+    // ipred: K_CTU, the PU and its ramp, K_ABORT
+    attempt.push_back(ipred_q[at_ipred]);
+    pu = '0;
+    pu.w          = 7'(size);
+    pu.h          = 7'(size);
+    pu.last_in_cu = 1'b1;
+    attempt.push_back('{kind: K_DATA, beat_kind: IPRED_PU, payload: SAMPLE_PAYLOAD_W'(pu)});
+    for (int y = 0; y < size + size / 2; y++) begin
+      for (int x0 = 0; x0 < size; x0 += 8) begin
+        logic [SAMPLE_PAYLOAD_W-1:0] payload;
+        payload = '0;
+        for (int k = 0; k < 8; k++) begin
+          payload[SAMPLE_W*k +: SAMPLE_W] = SAMPLE_W'((37 * (x0 + k) + 11 * y + 5) % 256);
+        end
+        attempt.push_back('{kind: K_DATA, beat_kind: IPRED_SAMPLE, payload: payload});
+      end
+    end
+    attempt.push_back('{kind: K_ABORT, beat_kind: IPRED_PU, payload: '0});
+    $display("aborted attempt of CTU %0d: %0d pred, %0d resid, %0d ipred records", n, pred_attempt.size(),
+             resid_attempt.size(), attempt.size());
+    for (int i = attempt.size() - 1; i >= 0; i--) begin
+      ipred_q.insert(at_ipred, attempt[i]);
+    end
+  endfunction
 
   function automatic string load_summary();
     return $sformatf("%0d pred, %0d resid, %0d ipred records in, %0d recon records expected", pred_q.size(),
