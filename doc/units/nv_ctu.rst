@@ -447,6 +447,11 @@ the testbench for split and skip contexts and the most probable modes):
      - end_of_slice_segment_flag that leaves the read position exactly on the next entry point at a byte
        boundary (legal), then one bit past it (RBSP_LEFTOVER for that CTU with the flag's bit position, and no
        end_of_subset_one_bit read)
+   * - mvd_range
+     - an AMVP PU whose mvd is -32768 for x, the lowest legal value, and +32768 for y: SYNTAX_RANGE after the sign
+       of y, with every bin of both components read
+   * - end_of_subset
+     - end_of_subset_one_bit of 0 after the first CTU row of a WPP picture: END_OF_SLICE for the CTU that ended
    * - end_of_slice, end_of_picture, entry_mismatch, syntax_range, init_errors
      - END_OF_SLICE at the next segment and at the picture end, RBSP_LEFTOVER, SYNTAX_RANGE, CABAC_OFFSET and a
        skipped segment, each record naming the CTU the standard's syntax belongs to

@@ -686,6 +686,64 @@
     pic_close_conceal(0, 1, 30);
   endtask
 
+  // mvd of -32768 (the lowest legal value) for x, then +32768 for y: abs_mvd_minus2 32766 in EG1 is 14 prefix
+  // ones, a zero and 15 suffix zeros
+  task automatic test_mvd_range();
+    int modes[4] = '{1, 1, 1, 1};
+    mk_pic(64, 64);
+    mk_slice(SLICE_P, 0, 1, 30);
+    send_pic();
+    send_slice(no_entries);
+    seg_open(0, 0, BIN_INIT_CTX, 11);
+    ctu_open(mk_info(0, 0, 0, 0, 0, 0, 0, 0, 1, 0));
+    sao_off();
+    b_reg(CTX_SPLIT_CU, 0, "split_cu_flag root");
+    b_reg(CTX_SKIP, 0, "cu_skip_flag");
+    b_reg(CTX_PRED_MODE, 0, "pred_mode_flag");
+    b_reg(CTX_PART_MODE, 1, "part_mode");
+    pred_cu_expect(0, 0, 6, PRED_INTER, PART_2NX2N, modes, 1);
+    b_reg(CTX_MERGE_FLAG, 0, "merge_flag");
+    b_reg(CTX_MVD_GT0, 1, "abs_mvd_greater0_flag x");
+    b_reg(CTX_MVD_GT0, 1, "abs_mvd_greater0_flag y");
+    b_reg(CTX_MVD_GT1, 1, "abs_mvd_greater1_flag x");
+    b_reg(CTX_MVD_GT1, 1, "abs_mvd_greater1_flag y");
+    for (int c = 0; c < 2; c++) begin
+      string axis;
+      axis = c == 0 ? "x" : "y";
+      for (int i = 0; i < 3; i++) begin
+        b_unary(4, 4, 15, {"abs_mvd_minus2 prefix ones ", axis});
+      end
+      b_unary(4, 3, 6, {"abs_mvd_minus2 prefix 110 ", axis});
+      for (int i = 0; i < 3; i++) begin
+        b_byp(4, 0, {"abs_mvd_minus2 suffix ", axis});
+      end
+      b_byp(4, c == 0 ? 1 : 0, {"abs_mvd_minus2 suffix and mvd_sign_flag ", axis});
+    end
+    expect_err(ERR_SYNTAX_RANGE, SE_MVD, 0, 0);
+    e_all(K_ABORT, '0, "K_ABORT");
+    b_op(BIN_FINISH, "NAL unit given back");
+    pic_close_conceal(0, 1, 30);
+  endtask
+
+  // end_of_subset_one_bit 0 after the first CTU row of a WPP picture: the record names the CTU that ended
+  task automatic test_end_of_subset();
+    int serial = 0;
+    int entries[$] = '{60};
+    mk_pic(64, 128);
+    pic.entropy_coding_sync = 1'b1;
+    mk_slice(SLICE_I, 0, 2, 26);
+    cur_qp = 26;
+    send_pic();
+    send_slice(entries);
+    seg_open(0, 0, BIN_INIT_CTX, 21);
+    intra_ctu(0, 0, 0, 0, 0, 0, 0, 1, 6, serial);
+    b_term(0, "end_of_slice_segment_flag");
+    b_term(0, "end_of_subset_one_bit of 0");
+    expect_err(ERR_END_OF_SLICE, SE_END_OF_SUBSET, 0, 0);
+    b_op(BIN_FINISH, "NAL unit given back");
+    pic_close_conceal(1, 1, 26);
+  endtask
+
   // ivlOffset 510 at the segment start, then a segment the concealment control skips
   task automatic test_init_errors();
     mk_pic(128, 64);
@@ -1075,6 +1133,8 @@
       "wide": test_wide();
       "entry_mismatch": test_entry_mismatch();
       "entry_overrun": test_entry_overrun();
+      "mvd_range": test_mvd_range();
+      "end_of_subset": test_end_of_subset();
       "syntax_range": test_syntax_range();
       "init_errors": test_init_errors();
       "dependent": test_dependent();
