@@ -262,10 +262,16 @@ otherwise report the same truncation again.
        saturates and the parse goes on
    * - ``ERR_SYNTAX_RANGE``
      - 3
-     - a TransCoeffLevel outside -32768..32767; the coefficient is clamped
+     - a TransCoeffLevel outside -32768..32767; the coefficient is clamped, and the record gives the bit
+       position after the last bin of the group's first such level
    * - ``ERR_TRUNCATED``
      - 0
      - nv_cabac flagged one of the block's requests, because the NAL unit ended inside it
+
+The range of a level is known only once its sign is, which for a hidden sign is at the group's last level. The
+group end raises the error, and each level is compared with the range when it commits, with the sign it will
+get, so that the record gives the position where the first failing level ended. A level of 32768 fails only
+when positive.
 
 The parse always runs to the end of the block, so the tu stream stays well formed. After an error nv_ctu aborts
 the slice, and nv_itq drops the CTU on the K_ABORT record.
@@ -309,7 +315,12 @@ drawn blocks. Every output record is compared in full, with random backpressure 
    * - ``pcm``
      - PCM units of 10-bit luma and 5-bit chroma samples, 60 % backpressure
    * - ``range_error``, ``range_error_negative``
-     - a level of 32769 or -32770: clamped coefficient and one error event with its position
+     - a level of 32769 or -32770: clamped coefficient and one error event at the bit position after the
+       level's last bin, which the testbench takes from the response that completes the encoder's bin count
+       up to that level
+   * - ``range_error_tail``
+     - a level of 32768 followed by two more levels with coeff_abs_level_remaining in its group: the error
+       event names the first level's position, not the group end
    * - ``prefix_error``
      - a prefix of more than 18 ones: the error event, after which the stream is no longer followed
    * - ``reset``

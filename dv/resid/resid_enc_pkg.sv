@@ -59,10 +59,13 @@ package resid_enc_pkg;
   class resid_encoder;
     cabac_encoder enc;
     int           bin_count;
+    // bins up to the last one of the first level outside -32768..32767, -1 while there is none
+    int           range_bin;
 
     function new(cabac_encoder e);
       enc = e;
       bin_count = 0;
+      range_bin = -1;
     endfunction
 
     function void dec(int ctx, bit b);
@@ -296,6 +299,7 @@ package resid_enc_pkg;
           threshold = k < 8 ? ((n == gt1_pos) ? 3 : 2) : 1;
           if (base == threshold) begin
             encode_remaining(absl[n] - base, rice);
+            if (range_bin < 0 && (absl[n] > 32768 || (absl[n] == 32768 && !neg[n]))) range_bin = bin_count;
             if (absl[n] > 3 * (1 << rice)) rice = rice + 1 > 4 ? 4 : rice + 1;
           end
           k++;

@@ -63,6 +63,8 @@ module tb_nv_resid;
   string          test_name;
   int             errors;
   int             expected_errors;
+  int             served_bins;
+  int             range_pos = -1;
   int             seen_errors;
   int             backpressure;
   int             cycle;
@@ -328,6 +330,13 @@ module tb_nv_resid;
       // the level sits alone at the last scan position, so no sign is hidden and it is coded first
       for (int y = 0; y < 32; y++) for (int x = 0; x < 32; x++) t.coeff[y][x] = 0;
       t.coeff[(1 << log2) - 1][(1 << log2) - 1] = forced_level;
+      // two more levels of the same group come after it, the second making the sum even for a hidden sign
+      if (forced_tail) begin
+        int magnitude;
+        magnitude = forced_level < 0 ? -forced_level : forced_level;
+        t.coeff[(1 << log2) - 1][(1 << log2) - 2] = 40;
+        t.coeff[(1 << log2) - 2][(1 << log2) - 1] = 40 + ((magnitude + 40) & 1);
+      end
       forced_level = 0;
     end
     renc.encode(t);
@@ -405,6 +414,7 @@ module tb_nv_resid;
 
   int force_index;
   int force_value;
+  bit forced_tail;
 
   function automatic void gen_slice(int tus, bit pcm, bit finish = 1); /*verilator no_inline_task*/
     ctu_info_t ctu;
@@ -548,6 +558,11 @@ module tb_nv_resid;
         block_bins = 0;
       end
       resid_bins <= resid_bins + int'(cabac_bins);
+      // the RBSP position after the bin that ends the first out-of-range level
+      if (resid_rsp.ack && resid_req.op != BIN_RAW) begin
+        served_bins += int'(resid_rsp.count);
+        if (served_bins == renc.range_bin) range_pos = int'(resid_rsp.bit_pos);
+      end
       if (tu_valid && tu_ready && prefix_error_seen) begin
         // the parse no longer follows the stream after a prefix overrun
       end else if (tu_valid && tu_ready) begin
@@ -589,6 +604,10 @@ module tb_nv_resid;
         $display("error event: class %0d detail %0d job %0d ctb %0d slice %0d bit %0d", err.err_class, err.detail,
                  err.job, err.ctb_addr, err.slice_addr, err.bit_offset);
         if (err.detail == 8'd2) prefix_error_seen = 1;
+        if (err.detail == 8'd3 && int'(err.bit_offset) != range_pos) begin
+          $error("range error at bit %0d, the level ends at bit %0d", err.bit_offset, range_pos);
+          errors++;
+        end
         if (err.err_class != ERR_SYNTAX_RANGE || err.job != 4'd3 || err.ctb_addr != 16'd77 ||
             err.slice_addr != 16'd70 || (err.detail != 8'd2 && err.detail != 8'd3)) begin
           $error("error event fields wrong");
@@ -649,6 +668,7 @@ module tb_nv_resid;
     errors = 0;
     seen_errors = 0;
     expected_errors = 0;
+    served_bins = 0;
     cycle = 0;
     checked = 0;
     checked_groups = 0;
@@ -690,6 +710,7 @@ module tb_nv_resid;
       renc = new(enc);
       expected_errors = 0;
       seen_errors = 0;
+      served_bins = 0;
       build_scenario("mixed");
       @(negedge clk);
       nal_start_bit = 24;
@@ -750,6 +771,7 @@ module tb_nv_resid;
     forced_level = 0;
     force_index = -1;
     force_value = 0;
+    forced_tail = 0;
     stop_at_error = 0;
     case (name)
       "basic": begin
@@ -788,6 +810,13 @@ module tb_nv_resid;
         gen_slice_setup();
         force_index = 10;
         force_value = 32769;
+        gen_slice(20, 0);
+      end
+      "range_error_tail": begin
+        gen_slice_setup();
+        force_index = 10;
+        force_value = 32768;
+        forced_tail = 1;
         gen_slice(20, 0);
       end
       "range_error_negative": begin

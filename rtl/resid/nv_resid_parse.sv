@@ -170,6 +170,46 @@ module nv_resid_parse
     .o_range_error(group_range_error)
   );
 
+  // the first level of a group outside -32768..32767 is reported at its own last bin: the bit position is taken
+  // when the level commits, with the sign it will get, and the group end raises the error
+  logic                range_found_r;
+  logic [BITPOS_W-1:0] range_pos_r;
+  logic                commit_negative;
+  logic                commit_outside;
+
+  always_comb begin
+    logic [15:0] above;
+    logic [4:0]  coded;
+    logic [4:0]  order;
+    logic        parity;
+    above  = parse_r.sig & ~((16'd2 << parse_r.commit_pos) - 16'd1);
+    coded  = count_ones(parse_r.sig) - 5'(parse_r.hidden);
+    order  = count_ones(above);
+    parity = rem_level_sat[0];
+    for (int p = 0; p < 16; p++) begin
+      if (4'(p) != parse_r.commit_pos) begin
+        parity = parity ^ (parse_r.sig[p] & parse_r.abs[p][0]);
+      end
+    end
+    if (parse_r.hidden && parse_r.commit_pos == lowest_index(parse_r.sig)) begin
+      commit_negative = parity;
+    end else begin
+      commit_negative = parse_r.signs[4'(coded - order - 5'd1)];
+    end
+    commit_outside = rem_level_sat > LEVEL_W'(32768) || (rem_level_sat == LEVEL_W'(32768) && !commit_negative);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || parse_r.state inside {P_IDLE, P_GROUP_END}) begin
+      range_found_r <= 1'b0;
+    end else if (parse_r.commit && commit_outside && !range_found_r) begin
+      range_found_r <= 1'b1;
+    end
+    if (parse_r.commit && commit_outside && !range_found_r) begin
+      range_pos_r <= parse_r.bit_pos;
+    end
+  end
+
   // an armed block starts and takes its first bin in one cycle: the request has been presented since the edge
   // that armed it, and the command arrives with it
   logic armed_start;
@@ -242,7 +282,6 @@ module nv_resid_parse
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_err_seen(parse_r.err_seen),
-    .i_bit_pos(parse_r.bit_pos),
     .i_base(parse_base),
     .i_sdh_enabled(i_sdh_enabled),
     .i_start(i_start),
@@ -270,6 +309,7 @@ module nv_resid_parse
     .i_rem_need(rem_need),
     .i_rem_base(rem_base),
     .i_group_range_error(group_range_error),
+    .i_range_bit_pos(range_pos_r),
     .o_state(next_flags),
     .o_group_we(flags_group_we),
     .o_rec_valid(flags_rec_valid),
@@ -400,6 +440,13 @@ module nv_resid_parse
     @(posedge i_clk) disable iff (!i_rst_n) o_ending == o_done;
   endproperty
   assert property (p_ending);
+
+  // the group's range error and the level that was taken for it agree
+  property p_range_level_found;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (parse_r.state == P_GROUP_END && group_range_error) |-> range_found_r;
+  endproperty
+  assert property (p_range_level_found);
 
   property p_one_step;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot({in_head, in_flags, in_level});

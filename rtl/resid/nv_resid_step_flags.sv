@@ -5,7 +5,6 @@ module nv_resid_step_flags
   input  logic                     i_clk,
   input  logic                     i_rst_n,
   input  logic                     i_err_seen,
-  input  logic [BITPOS_W-1:0]      i_bit_pos,
   input  parse_t                   i_base,
   input  logic                     i_sdh_enabled,
   // the next block, started in the cycle the header of this one is pushed
@@ -35,6 +34,7 @@ module nv_resid_step_flags
   input  logic [15:0]              i_rem_need,
   input  logic [15:0][LEVEL_W-1:0] i_rem_base,
   input  logic                     i_group_range_error,
+  input  logic [BITPOS_W-1:0]       i_range_bit_pos,
   output parse_t                   o_state,
   // group store and record
   output logic                     o_group_we,
@@ -253,7 +253,7 @@ module nv_resid_step_flags
           n.err_valid   = 1'b1;
           n.err_class   = ERR_SYNTAX_RANGE;
           n.err_detail  = DETAIL_LEVEL_RANGE;
-          n.err_bit_pos = i_bit_pos;
+          n.err_bit_pos = i_range_bit_pos;
         end
         if (i_base.sb == '0 && i_space) begin
           o_rec_valid     = 1'b1;
