@@ -452,6 +452,8 @@ the testbench for split and skip contexts and the most probable modes):
        of y, with every bin of both components read
    * - end_of_subset
      - end_of_subset_one_bit of 0 after the first CTU row of a WPP picture: END_OF_SLICE for the CTU that ended
+   * - trailing
+     - ``BIN_FINISH`` fails after the segment's last CTU: RBSP_LEFTOVER for that CTU, which stays decoded
    * - end_of_slice, end_of_picture, entry_mismatch, syntax_range, init_errors
      - END_OF_SLICE at the next segment and at the picture end, RBSP_LEFTOVER, SYNTAX_RANGE, CABAC_OFFSET and a
        skipped segment, each record naming the CTU the standard's syntax belongs to
@@ -491,7 +493,7 @@ bits against 5 x RawCtuBits / 3 = 81,920 (RawCtuBits 49,152). The excess is reac
 the test expects CTU_BITS with the bit position of the CTU start, K_ABORT and the CTU concealed at the picture
 end. The clip tests tie ``i_resid_bin_ack`` low, so there the count holds nv_ctu's own bins only.
 
-Not tested: tile rows, 10-bit SAO offsets, RBSP_LEFTOVER from ``BIN_FINISH``, a kill between
+Not tested: tile rows, 10-bit SAO offsets, a kill between
 segments, pictures of several slices with tiles and WPP together, and the bins-per-cycle figure, which needs the
 top level (``make perf-bins``). Every test prints its worst CTU in cycles from K_CTU to K_CTU_END on the lf stream.
 

@@ -744,6 +744,26 @@
     pic_close_conceal(1, 1, 26);
   endtask
 
+  // BIN_FINISH finds a 1 after rbsp_slice_segment_trailing_bits: the record names the segment's last CTU, which
+  // stays decoded
+  task automatic test_trailing();
+    int serial = 0;
+    mk_pic(128, 64);
+    mk_slice(SLICE_I, 0, 2, 26);
+    cur_qp = 26;
+    send_pic();
+    send_slice(no_entries);
+    seg_open(0, 0, BIN_INIT_CTX, 11);
+    intra_ctu(0, 0, 0, 0, 0, 0, 0, 1, 6, serial);
+    b_term(0, "end_of_slice_segment_flag");
+    intra_ctu(1, 1, 0, 1, 0, 0, 0, 0, 6, serial);
+    b_term(1, "end_of_slice_segment_flag");
+    b_op(BIN_SAVE_DEP, "dependent-slice store");
+    b_push(BIN_FINISH, 0, 0, 0, 0, "trailing bits with a 1 after the stop bit", 1);
+    expect_err(ERR_RBSP_LEFTOVER, SE_TRAILING, 1, 0);
+    pic_close(2, 0);
+  endtask
+
   // ivlOffset 510 at the segment start, then a segment the concealment control skips
   task automatic test_init_errors();
     mk_pic(128, 64);
@@ -1134,6 +1154,7 @@
       "entry_mismatch": test_entry_mismatch();
       "entry_overrun": test_entry_overrun();
       "mvd_range": test_mvd_range();
+      "trailing": test_trailing();
       "end_of_subset": test_end_of_subset();
       "syntax_range": test_syntax_range();
       "init_errors": test_init_errors();
