@@ -134,7 +134,7 @@ and ``BIN_FINISH`` end the segment. When it is 0 and the next CTU starts a tile,
 end_of_subset_one_bit (``BIN_TERMINATE``, must be 1) and ``BIN_ALIGN`` precede the next substream, and the
 escaped position after the alignment must equal the entry point.
 
-A substream cannot end before its own data does, so the read position is also checked at every CTU end. The
+The data of a substream never reaches into the next one, so the read position is also checked at every CTU end. The
 escaped position and the low bits of the RBSP position that end_of_slice_segment_flag returns are registered, the
 entry RAM is read again for the current substream, and the compare is registered in turn. When a further entry
 point exists and the last bit read lies in the next substream's first byte or after it, the segment fails before
