@@ -91,6 +91,7 @@ module nv_ctu_decode
     D_INFO,
     D_SUBSET,
     D_ALIGN,
+    D_ENTRY,
     D_CTX,
     D_ENGINE,
     D_CTU_OPEN,
@@ -155,6 +156,11 @@ module nv_ctu_decode
   logic          want_stop;
   logic          stop_pending_r;
   logic [OFFSET_W-1:0] entry_target;
+
+  // nv_cabac's escaped position is late in the cycle of its answer, so it is only ever used from this copy
+  logic [OFFSET_W-1:0] escaped_r;
+  logic                start_load_r;
+  logic                start_load_nxt;
 
   // read position after end_of_slice_segment_flag against the end of the substream
   logic [OFFSET_W-1:0] eos_escaped_r;
@@ -283,6 +289,7 @@ module nv_ctu_decode
     qp_reset_nxt = qp_reset_r;
     substream_nxt = substream_r;
     data_start_nxt = data_start_r;
+    start_load_nxt = 1'b0;
     segment_rs_nxt = segment_rs_r;
     ended_nxt = ended_r;
     ended_rs_nxt = ended_rs_r;
@@ -324,6 +331,10 @@ module nv_ctu_decode
 
     if (ack) begin
       req_nxt = '0;
+    end
+    // the engine has read 9 bits at the segment start, so the segment data began one byte earlier
+    if (start_load_r) begin
+      data_start_nxt = escaped_r - 1'b1;
     end
     if (i_pic_start) begin
       dep_valid_nxt = 1'b0;
@@ -454,15 +465,20 @@ module nv_ctu_decode
             err_nxt.err_class = err_class_e'(i_rsp_value);
             err_nxt.detail = SE_ALIGN;
             state_nxt = D_DROP;
-          end else if (substream_r >= 10'(i_num_entry_points) || i_rsp_escaped != entry_target) begin
-            err_valid_nxt = 1'b1;
-            err_nxt.err_class = ERR_RBSP_LEFTOVER;
-            err_nxt.detail = SE_ENTRY_POINT;
-            state_nxt = D_DROP;
           end else begin
-            substream_nxt = substream_r + 1'b1;
-            state_nxt = D_CTX;
+            state_nxt = D_ENTRY;
           end
+        end
+      end
+      D_ENTRY: begin
+        if (substream_r >= 10'(i_num_entry_points) || escaped_r != entry_target) begin
+          err_valid_nxt = 1'b1;
+          err_nxt.err_class = ERR_RBSP_LEFTOVER;
+          err_nxt.detail = SE_ENTRY_POINT;
+          state_nxt = D_DROP;
+        end else begin
+          substream_nxt = substream_r + 1'b1;
+          state_nxt = D_CTX;
         end
       end
 
@@ -495,10 +511,7 @@ module nv_ctu_decode
             err_nxt.detail = SE_ENGINE_INIT;
             state_nxt = D_DROP;
           end else begin
-            if (seg_first_r) begin
-              // the engine has read 9 bits, so the segment data began one byte earlier
-              data_start_nxt = i_rsp_escaped - 1'b1;
-            end
+            start_load_nxt = seg_first_r;
             state_nxt = D_CTU_OPEN;
           end
         end
@@ -705,6 +718,7 @@ module nv_ctu_decode
       wpp_save_r <= 1'b0;
       qp_reset_r <= 1'b0;
       substream_r <= '0;
+      start_load_r <= 1'b0;
       ended_r <= 1'b0;
       err_valid_r <= 1'b0;
       progress_valid_r <= 1'b0;
@@ -724,6 +738,7 @@ module nv_ctu_decode
       wpp_save_r <= wpp_save_nxt;
       qp_reset_r <= qp_reset_nxt;
       substream_r <= substream_nxt;
+      start_load_r <= start_load_nxt;
       ended_r <= ended_nxt;
       err_valid_r <= err_valid_nxt;
       progress_valid_r <= progress_valid_nxt;
@@ -758,9 +773,10 @@ module nv_ctu_decode
       ctu_start_pos_r <= last_pos_r;
     end
     ctu_used_r <= last_pos_r - ctu_start_pos_r;
-    if (state_r == D_EOS && ack) begin
-      eos_escaped_r <= i_rsp_escaped;
-      eos_partial_r <= i_rsp_bit_pos[2:0] != '0;
+    escaped_r <= i_rsp_escaped;
+    if (state_r == D_NEXT) begin
+      eos_escaped_r <= escaped_r;
+      eos_partial_r <= last_pos_r[2:0] != '0;
     end
     // the last bit read lies in the next substream's first byte or after it
     overrun_r <= eos_escaped_r > entry_target || (eos_escaped_r == entry_target && eos_partial_r);
