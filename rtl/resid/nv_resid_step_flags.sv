@@ -34,7 +34,7 @@ module nv_resid_step_flags
   input  logic [15:0]              i_rem_need,
   input  logic [15:0][LEVEL_W-1:0] i_rem_base,
   input  logic                     i_group_range_error,
-  input  logic [BITPOS_W-1:0]       i_range_bit_pos,
+  input  logic [BITPOS_W-1:0]      i_range_bit_pos,
   output parse_t                   o_state,
   // group store and record
   output logic                     o_group_we,
