@@ -437,7 +437,7 @@ keeps one.
      - a copy of intra8_200x120 (b8_scaling_tskip) truncated in its second (third) access unit by
        ``dv/top/damage_clip.py``: K_ABORT on every stream, then concealed CTUs
    * - ``restart_corner``
-     - writer_output_flags with an aborted attempt of CTU 43 (POC 2, CTB (3, 2), all inter at its top edge) put
+     - writer_output_flags with an aborted attempt of CTU 43 (POC 2, CTB (3, 2), whose four CUs are inter) put
        in front of it by ``+restart_at``: a CTB-sized inter CU predicted as a ramp, its transform blocks with cbf
        0 and K_ABORT on every stream. The attempt writes its bottom row into the above line, and the restarted
        CTU must keep the corner of CTB (4, 2), whose first block is a 4x4 luma block in mode 12 that reads it. The
