@@ -132,21 +132,19 @@ and a neighbour-line write. ``BIN_SAVE_WPP`` follows the second CTU of each row 
 entropy_coding_sync is enabled. end_of_slice_segment_flag is a ``BIN_TERMINATE``. When it is 1, ``BIN_SAVE_DEP``
 and ``BIN_FINISH`` end the segment. When it is 0 and the next CTU starts a tile, or a row with entropy_coding_sync,
 end_of_subset_one_bit (``BIN_TERMINATE``, must be 1) and ``BIN_ALIGN`` precede the next substream, and the
-escaped position after the alignment must equal the entry point.
+escaped position after the alignment must equal the entry point. That position is registered and compared with
+the entry point in the cycle after the alignment, and the segment's data start is taken from the registered
+position in the cycle after ``BIN_INIT_ENGINE``, so that nv_cabac's advance of the read position does not reach
+the parse state in the cycle of the response.
 
-nv_cabac's escaped position settles late in the cycle of its answer, because it follows the engine's bit count.
-nv_ctu_decode therefore registers it in every cycle and uses only that copy: the compare with the entry point
-takes a state of its own after ``BIN_ALIGN`` (one cycle per substream), and the segment's first byte is loaded in
-the cycle after the first ``BIN_INIT_ENGINE``.
-
-The data of a substream never reaches into the next one, so the read position is also checked at every CTU end. In the
-cycle after end_of_slice_segment_flag, its escaped position and the low bits of its RBSP position are taken from
-registers, the entry RAM is read again for the current substream, and the compare is registered in turn. When a further entry
-point exists and the last bit read lies in the next substream's first byte or after it, the segment fails before
-the next CTU starts. It fires at the end of the CTU in which the read position passes the entry point, where the
-check at the alignment would wait for the end of the CTU row or tile. nv_cabac's escaped position leaves out an
-emulation-prevention byte inside the bits of the request itself, so it can only be low, and a conforming stream
-never trips the check.
+The data of a substream never reaches into the next one, so the read position is also checked at every CTU end. In
+the cycle after end_of_slice_segment_flag, its escaped position and the low bits of its RBSP position are taken
+from registers, the entry RAM is read again for the current substream, and the compare is registered in turn. When
+a further entry point exists and the last bit read lies in the next substream's first byte or after it, the segment
+fails before the next CTU starts. It fires at the end of the CTU in which the read position passes the entry point,
+where the check at the alignment would wait for the end of the CTU row or tile. nv_cabac's escaped position leaves
+out an emulation-prevention byte inside the bits of the request itself, so it can only be low, and a conforming
+stream never trips the check.
 
 Neighbour line
 ~~~~~~~~~~~~~~

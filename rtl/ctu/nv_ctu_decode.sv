@@ -127,6 +127,11 @@ module nv_ctu_decode
   logic [9:0]    substream_nxt;
   logic [OFFSET_W-1:0] data_start_r;
   logic [OFFSET_W-1:0] data_start_nxt;
+  // the escaped position of the last response, checked a cycle after an alignment or an engine start, so that
+  // the position's late advance stays out of the parse state
+  logic [OFFSET_W-1:0] escaped_r;
+  logic                start_load_r;
+  logic                start_load_nxt;
   ctb_addr_t     segment_rs_r;
   ctb_addr_t     segment_rs_nxt;
   logic          ended_r;
@@ -156,11 +161,6 @@ module nv_ctu_decode
   logic          want_stop;
   logic          stop_pending_r;
   logic [OFFSET_W-1:0] entry_target;
-
-  // nv_cabac's escaped position is late in the cycle of its answer, so it is only ever used from this copy
-  logic [OFFSET_W-1:0] escaped_r;
-  logic                start_load_r;
-  logic                start_load_nxt;
 
   // read position after end_of_slice_segment_flag against the end of the substream
   logic [OFFSET_W-1:0] eos_escaped_r;
@@ -288,7 +288,7 @@ module nv_ctu_decode
     wpp_save_nxt = wpp_save_r;
     qp_reset_nxt = qp_reset_r;
     substream_nxt = substream_r;
-    data_start_nxt = data_start_r;
+    data_start_nxt = start_load_r ? escaped_r - 1'b1 : data_start_r;
     start_load_nxt = 1'b0;
     segment_rs_nxt = segment_rs_r;
     ended_nxt = ended_r;
@@ -331,10 +331,6 @@ module nv_ctu_decode
 
     if (ack) begin
       req_nxt = '0;
-    end
-    // the engine has read 9 bits at the segment start, so the segment data began one byte earlier
-    if (start_load_r) begin
-      data_start_nxt = escaped_r - 1'b1;
     end
     if (i_pic_start) begin
       dep_valid_nxt = 1'b0;
@@ -511,6 +507,7 @@ module nv_ctu_decode
             err_nxt.detail = SE_ENGINE_INIT;
             state_nxt = D_DROP;
           end else begin
+            // the engine has read 9 bits, so the segment data began one byte earlier
             start_load_nxt = seg_first_r;
             state_nxt = D_CTU_OPEN;
           end
@@ -753,6 +750,7 @@ module nv_ctu_decode
   // datapath registers
   always_ff @(posedge i_clk) begin
     data_start_r <= data_start_nxt;
+    escaped_r <= i_rsp_escaped;
     segment_rs_r <= segment_rs_nxt;
     ended_rs_r <= ended_rs_nxt;
     above_r <= above_nxt;
@@ -773,7 +771,6 @@ module nv_ctu_decode
       ctu_start_pos_r <= last_pos_r;
     end
     ctu_used_r <= last_pos_r - ctu_start_pos_r;
-    escaped_r <= i_rsp_escaped;
     if (state_r == D_NEXT) begin
       eos_escaped_r <= escaped_r;
       eos_partial_r <= last_pos_r[2:0] != '0;
