@@ -618,6 +618,34 @@
     pic_close_conceal(1, 1, 26);
   endtask
 
+  // end_of_slice_segment_flag leaves the read position at the next substream's entry point: legal on a byte
+  // boundary in row 0, an overrun one bit past it in row 1, raised before end_of_subset_one_bit is read
+  task automatic test_entry_overrun();
+    int serial = 0;
+    int entries[$] = '{60, 40};
+    mk_pic(64, 192);
+    pic.entropy_coding_sync = 1'b1;
+    mk_slice(SLICE_I, 0, 3, 26);
+    cur_qp = 26;
+    send_pic();
+    send_slice(entries);
+    seg_open(0, 0, BIN_INIT_CTX, 21);
+    intra_ctu(0, 0, 0, 0, 0, 0, 0, 1, 6, serial);
+    b_push(BIN_TERMINATE, 0, 1, 0, 1, "end_of_slice_segment_flag ending on the entry point", 0, 80);
+    bin_script[$].at_bit = 2000;
+    b_term(1, "end_of_subset_one_bit");
+    b_op(BIN_ALIGN, "byte_alignment", 80);
+    b_op(BIN_INIT_CTX, "row start contexts");
+    b_op(BIN_INIT_ENGINE, "engine initialization");
+    intra_ctu(1, 0, 1, 0, 1, 0, 0, 0, 6, serial);
+    b_push(BIN_TERMINATE, 0, 1, 0, 1, "end_of_slice_segment_flag one bit into the next substream", 0, 120);
+    bin_script[$].at_bit = 4001;
+    expect_err(ERR_RBSP_LEFTOVER, SE_ENTRY_POINT, 1, 0);
+    exp_err[$].bit_offset = 4001;
+    b_op(BIN_FINISH, "NAL unit given back");
+    pic_close_conceal(2, 1, 26);
+  endtask
+
   // cu_qp_delta_abs of 26 with a plus sign is outside -26..25 at 8 bits
   task automatic test_syntax_range();
     int modes[4] = '{1, 1, 1, 1};
@@ -656,6 +684,84 @@
     e_all(K_ABORT, '0, "K_ABORT");
     b_op(BIN_FINISH, "NAL unit given back");
     pic_close_conceal(0, 1, 30);
+  endtask
+
+  // mvd of -32768 (the lowest legal value) for x, then +32768 for y: abs_mvd_minus2 32766 in EG1 is 14 prefix
+  // ones, a zero and 15 suffix zeros
+  task automatic test_mvd_range();
+    int modes[4] = '{1, 1, 1, 1};
+    mk_pic(64, 64);
+    mk_slice(SLICE_P, 0, 1, 30);
+    send_pic();
+    send_slice(no_entries);
+    seg_open(0, 0, BIN_INIT_CTX, 11);
+    ctu_open(mk_info(0, 0, 0, 0, 0, 0, 0, 0, 1, 0));
+    sao_off();
+    b_reg(CTX_SPLIT_CU, 0, "split_cu_flag root");
+    b_reg(CTX_SKIP, 0, "cu_skip_flag");
+    b_reg(CTX_PRED_MODE, 0, "pred_mode_flag");
+    b_reg(CTX_PART_MODE, 1, "part_mode");
+    pred_cu_expect(0, 0, 6, PRED_INTER, PART_2NX2N, modes, 1);
+    b_reg(CTX_MERGE_FLAG, 0, "merge_flag");
+    b_reg(CTX_MVD_GT0, 1, "abs_mvd_greater0_flag x");
+    b_reg(CTX_MVD_GT0, 1, "abs_mvd_greater0_flag y");
+    b_reg(CTX_MVD_GT1, 1, "abs_mvd_greater1_flag x");
+    b_reg(CTX_MVD_GT1, 1, "abs_mvd_greater1_flag y");
+    for (int c = 0; c < 2; c++) begin
+      string axis;
+      axis = c == 0 ? "x" : "y";
+      for (int i = 0; i < 3; i++) begin
+        b_unary(4, 4, 15, {"abs_mvd_minus2 prefix ones ", axis});
+      end
+      b_unary(4, 3, 6, {"abs_mvd_minus2 prefix 110 ", axis});
+      for (int i = 0; i < 3; i++) begin
+        b_byp(4, 0, {"abs_mvd_minus2 suffix ", axis});
+      end
+      b_byp(4, c == 0 ? 1 : 0, {"abs_mvd_minus2 suffix and mvd_sign_flag ", axis});
+    end
+    expect_err(ERR_SYNTAX_RANGE, SE_MVD, 0, 0);
+    e_all(K_ABORT, '0, "K_ABORT");
+    b_op(BIN_FINISH, "NAL unit given back");
+    pic_close_conceal(0, 1, 30);
+  endtask
+
+  // end_of_subset_one_bit 0 after the first CTU row of a WPP picture: the record names the CTU that ended
+  task automatic test_end_of_subset();
+    int serial = 0;
+    int entries[$] = '{60};
+    mk_pic(64, 128);
+    pic.entropy_coding_sync = 1'b1;
+    mk_slice(SLICE_I, 0, 2, 26);
+    cur_qp = 26;
+    send_pic();
+    send_slice(entries);
+    seg_open(0, 0, BIN_INIT_CTX, 21);
+    intra_ctu(0, 0, 0, 0, 0, 0, 0, 1, 6, serial);
+    b_term(0, "end_of_slice_segment_flag");
+    b_term(0, "end_of_subset_one_bit of 0");
+    expect_err(ERR_END_OF_SLICE, SE_END_OF_SUBSET, 0, 0);
+    b_op(BIN_FINISH, "NAL unit given back");
+    pic_close_conceal(1, 1, 26);
+  endtask
+
+  // BIN_FINISH finds a 1 after rbsp_slice_segment_trailing_bits: the record names the segment's last CTU, which
+  // stays decoded
+  task automatic test_trailing();
+    int serial = 0;
+    mk_pic(128, 64);
+    mk_slice(SLICE_I, 0, 2, 26);
+    cur_qp = 26;
+    send_pic();
+    send_slice(no_entries);
+    seg_open(0, 0, BIN_INIT_CTX, 11);
+    intra_ctu(0, 0, 0, 0, 0, 0, 0, 1, 6, serial);
+    b_term(0, "end_of_slice_segment_flag");
+    intra_ctu(1, 1, 0, 1, 0, 0, 0, 0, 6, serial);
+    b_term(1, "end_of_slice_segment_flag");
+    b_op(BIN_SAVE_DEP, "dependent-slice store");
+    b_push(BIN_FINISH, 0, 0, 0, 0, "trailing bits with a 1 after the stop bit", 1);
+    expect_err(ERR_RBSP_LEFTOVER, SE_TRAILING, 1, 0);
+    pic_close(2, 0);
   endtask
 
   // ivlOffset 510 at the segment start, then a segment the concealment control skips
@@ -1046,6 +1152,10 @@
       "end_of_picture": test_end_of_picture();
       "wide": test_wide();
       "entry_mismatch": test_entry_mismatch();
+      "entry_overrun": test_entry_overrun();
+      "mvd_range": test_mvd_range();
+      "trailing": test_trailing();
+      "end_of_subset": test_end_of_subset();
       "syntax_range": test_syntax_range();
       "init_errors": test_init_errors();
       "dependent": test_dependent();
