@@ -65,23 +65,37 @@ module nv_inter_caps
 
   // a young block leaves room in every set for the largest need of the blocks ahead of it, because any of them
   // becomes the oldest before it and then looks up without waiting for the caps
+  logic [BLOCK_SLOTS-1:0] other;
+  logic [3:0]             set_need [SETS][BLOCK_SLOTS];
+  logic [5:0]             total_need [BLOCK_SLOTS];
+
   always_comb begin
-    older_total_max = '0;
-    for (int s = 0; s < SETS; s++) begin
-      older_set_max[s] = '0;
-    end
     for (int k = 0; k < BLOCK_SLOTS; k++) begin
-      if (i_slot_valid[k] && SLOT_IDX_W'(k) != i_cur) begin
+      other[k] = i_slot_valid[k] && SLOT_IDX_W'(k) != i_cur;
+    end
+  end
+
+  // the maxima are pairwise trees of compares, four levels over the 16 slots, to keep the cap within a cycle
+  always_comb begin
+    for (int k = 0; k < BLOCK_SLOTS; k++) begin
+      for (int s = 0; s < SETS; s++) begin
+        set_need[s][k] = other[k] ? need_set_r[k][s] : '0;
+      end
+      total_need[k] = other[k] ? need_total_r[k] : '0;
+    end
+    for (int width = BLOCK_SLOTS / 2; width >= 1; width = width >> 1) begin
+      for (int k = 0; k < width; k++) begin
         for (int s = 0; s < SETS; s++) begin
-          if (need_set_r[k][s] > older_set_max[s]) begin
-            older_set_max[s] = need_set_r[k][s];
-          end
+          set_need[s][k] = set_need[s][2 * k] > set_need[s][2 * k + 1] ? set_need[s][2 * k]
+                                                                        : set_need[s][2 * k + 1];
         end
-        if (need_total_r[k] > older_total_max) begin
-          older_total_max = need_total_r[k];
-        end
+        total_need[k] = total_need[2 * k] > total_need[2 * k + 1] ? total_need[2 * k] : total_need[2 * k + 1];
       end
     end
+    for (int s = 0; s < SETS; s++) begin
+      older_set_max[s] = set_need[s][0];
+    end
+    older_total_max = total_need[0];
   end
 
   always_ff @(posedge i_clk) begin
