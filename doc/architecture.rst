@@ -157,7 +157,10 @@ nv_ctu and nv_resid present requests (``bin_req_t``) from registers, and nv_caba
 the same cycle. ``ack`` is high in the cycle a request completes, and the requester then presents its next
 request, chosen with the returned bins, at the next edge. A request without ack is held unchanged. At most one
 requester is valid in a cycle: nv_resid only between taking a coded block from nv_ctu and its last bin, and
-nv_resid's busy flag, a register, keeps nv_ctu quiet meanwhile.
+nv_resid's busy flag keeps nv_ctu quiet meanwhile. Busy is the registered count of blocks taken and not finished,
+so it falls at the edge after the last bin, and nv_ctu's next request follows one cycle later. The cycle without a
+request at each return to nv_ctu keeps nv_resid's decision on its last bin out of nv_ctu's request path, which
+would otherwise run from nv_cabac through nv_resid into nv_ctu's parse state in one cycle.
 
 ================ ======================================================================================
 request          action
@@ -178,6 +181,13 @@ BIN_FINISH       check the slice segment's trailing bits and give the NAL unit b
 ``rsp.error`` marks a fault of the request (CABAC_OFFSET at initialization, TRUNCATED, RBSP_LEFTOVER, a wrong
 alignment bit), with the read position after it. nv_cabac has no error port. The requester raises the event,
 because it holds the slice and CTU position that the record needs.
+
+Timing of the bin loop
+~~~~~~~~~~~~~~~~~~~~~~
+
+The bin loop is the one path of the design that crosses units both ways in a cycle. It starts at the data port
+register of nv_bsdma and the request registers of nv_ctu and nv_resid, passes the request select and the engines
+of nv_cabac, and ends at the requesters' parse state and request registers and at the ring's read pointer. Because nv_resid's busy is a register, no path of the loop passes through nv_resid into nv_ctu.
 
 Control and memory ports
 ------------------------
