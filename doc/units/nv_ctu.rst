@@ -219,7 +219,7 @@ Residual handoff
 ~~~~~~~~~~~~~~~~
 
 A TU header whose block needs bins (cbf or pcm) is pushed, and the parser then presents no request until the tu
-register slice is empty and ``i_resid_busy`` is low. nv_resid drops busy in the cycle of its last bin. While the
+register slice is empty and ``i_resid_busy`` is low. nv_resid drops busy in the cycle after its last bin. While the
 tree waits, its two step copies stand for busy and idle instead of the two bin values, and busy selects between
 them as a returned bin would, so the next request can follow in the next cycle. Headers with cbf 0 need no wait.
 

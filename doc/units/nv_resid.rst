@@ -63,8 +63,8 @@ Ports
        to 0 when left open)
    * - ``o_busy``
      - out
-     - a header that needs bins has been taken and not all of its bins are decoded; low from the cycle of the
-       block's last bin
+     - a header that needs bins has been taken and not all of its bins are decoded; low from the cycle after
+       the block's last bin
    * - ``o_held``
      - out
      - the parse waits for room in the record queue
@@ -184,7 +184,7 @@ block's start state, so the block starts and takes its first bin in one cycle. T
 the one the parse forms from the header, which is asserted. Otherwise the parse takes the header one cycle later
 and the first request goes out the cycle after that.
 
-The unit test ``basic`` (``make test-resid``) measures 11,512 bins in 10,316 busy cycles on its random blocks,
+The unit test ``basic`` (``make test-resid``) measures 11,580 bins in 10,348 busy cycles on its random blocks,
 and every test prints its worst block. That is not a figure for real streams, which the top-level tests measure.
 
 Sign data hiding follows clause 7.3.8.11. When sign_data_hiding_enabled_flag is set, the block is not
@@ -200,9 +200,10 @@ Busy
 ~~~~
 
 ``o_busy`` rises at the edge that takes a header that needs bins into the input queue, and stays high while any
-such header is queued or has bins left. It falls in the cycle of the last bin of the last one, decided from the
-parse's next state, so nv_ctu can present its next request in the following cycle while the parse stores the
-last group and pushes its header. nv_ctu issues no bin request while busy is high or while such a header is still
+such header is queued or has bins left. It is the registered count of such headers and falls at the edge after
+the last bin of the last one, so nv_ctu presents its next request one cycle after that, while the parse stores the
+last group and pushes its header. Busy is not decided from the parse's next state, because that decision waits
+for the returned bin and would reach nv_ctu's parse state in the same cycle. nv_ctu issues no bin request while busy is high or while such a header is still
 in its output register, so the two requesters of nv_cabac never overlap. PCM blocks keep busy until the last
 sample is read.
 
@@ -333,8 +334,9 @@ Status
 
 Built: the whole residual_coding syntax of Main and Main 10, sign data hiding, transform skip, PCM samples, the
 tu stream records and the error reports. All tests listed above pass except ``handoff``, and so do the 72 clips of
-``make test-resid-clips``. ``handoff`` measures 9 idle cycles over 30 blocks (worst 4) between the bin that pushes
-a header and the block's first request, where none are allowed, and is listed as a known issue. A block starts
+``make test-resid-clips``. ``handoff`` measures 2 idle cycles over 30 blocks (worst 2) between the bin that pushes
+a header and the block's first request, where none are allowed, and is listed as a known issue. The same test
+counts 36 idle cycles at the 31 returns from nv_resid to nv_ctu, one at each return since busy is a register. A block starts
 in the cycle after that bin only when the parse is idle or pushing the header of the block before it. After the
 last bin of a block, the level commit and the group store still take one or two cycles before the next block can
 start, so a header that arrives within them, or waits in the input queue behind the block, starts one or two

@@ -457,8 +457,9 @@ module nv_resid #(
   end
 
   // every valid and ready output is low while reset is asserted
-  // low from the cycle of the last bin, so nv_ctu can request in the next cycle
-  assign o_busy      = pending_r != '0 && !(pending_r == PENDING_W'(1) && bins_done) && i_rst_n;
+  // busy comes from the count alone and falls at the edge after the last bin, so that the last bin's decision
+  // stays out of nv_ctu's request path
+  assign o_busy      = pending_r != '0 && i_rst_n;
   assign o_held      = !parse_idle && !queue_space && i_rst_n;
   assign o_err_valid = err_valid_r && i_rst_n;
   assign o_err       = err_r;
