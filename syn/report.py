@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
-"""Usage: syn/report.py SYNTH_DIR BUILD..
+"""Usage: syn/report.py [--whole] SYNTH_DIR BUILD..
+
+With --whole only the timing of the whole design from the log is given, as for a unit synthesized alone.
 
 A missing report or section, or a line that is not understood, ends the run with status 1 and no table.
 """
@@ -160,6 +162,35 @@ def read_estimate(path):
     return modules
 
 
+def read_whole(path):
+    """Cells and slack of the one timing of the whole design (note FLOW-040) and its latest path (FLOW-046)."""
+    summary = None
+    latest = None
+    for line in lines_of(path):
+        match = re.match(rf"Note: \[FLOW-040\] (\d+) cells, (\d+) of them registers, area ({NUMBER}); the clock of "
+                         rf"({NUMBER}) ps is (missed by|met with) ({NUMBER}) ps", line)
+        if match:
+            slack = float(match.group(6))
+            summary = {"cells": match.group(1), "registers": match.group(2), "area": float(match.group(3)),
+                       "slack": -slack if match.group(5) == "missed by" else slack}
+        elif line.startswith("Note: [FLOW-040]"):
+            raise ReportError(f"{path}: not understood: {line!r}")
+        match = re.match(r"Note: \[FLOW-046\] the latest path runs from (\S+) to (\S+?)[,;]", line)
+        if match:
+            latest = (match.group(1), match.group(2))
+        elif line.startswith("Note: [FLOW-046]"):
+            raise ReportError(f"{path}: not understood: {line!r}")
+    if summary is None or latest is None:
+        raise ReportError(f"{path}: no note FLOW-040 with its latest path (FLOW-046)")
+    summary["start"], summary["end"] = latest
+    return summary
+
+
+def whole_line(build, whole):
+    return (f"build {build}: {whole['cells']} cells, {whole['registers']} registers, area {whole['area']:.0f} um2, "
+            f"slack {whole['slack']:.0f} ps, latest path {short(whole['start'])} -> {short(whole['end'])}")
+
+
 def short(name):
     return re.sub(r"\$_\w+_$", "", re.sub(r"/(?:CLK|CK|clk|D|QN?|Y)$", "", name))
 
@@ -179,6 +210,7 @@ def distinct(paths):
 def build_report(root, build):
     folder = root / build
     results = read_results(folder / "results.txt")
+    whole = read_whole(folder / "log.txt")
     modules = read_area(folder / "area.txt")
     estimate = read_estimate(folder / "estimate.txt")
     out = [f"{'unit':8} {'cell area':>10} {'macros':>7} {'macro area':>11} {'worst slack':>12}"]
@@ -205,8 +237,10 @@ def build_report(root, build):
                f"{top_paths[0]['slack']:12.0f}")
     shown.append(("top", top_paths))
 
-    out[:0] = [f"build {build}: {results['cells']} cells, {results['registers']} registers, "
-               f"area {float(results['area']):.0f} um2, worst slack of the units {worst:.0f} ps, "
+    if results["cells"] != whole["cells"]:
+        raise ReportError(f"{folder}: {results['cells']} cells in results.txt, {whole['cells']} in log.txt")
+    out[:0] = [whole_line(build, whole), "",
+               f"diagnostic, each unit timed apart: worst slack of the units {worst:.0f} ps, "
                f"of the top level {top_paths[0]['slack']:.0f} ps", ""]
     out.append("")
     out.append("worst paths of each unit (slack in ps, logic depth in cells)")
@@ -218,15 +252,23 @@ def build_report(root, build):
 
 
 def main():
-    if len(sys.argv) < 3:
+    words = sys.argv[1:]
+    whole_only = words[:1] == ["--whole"]
+    if whole_only:
+        words = words[1:]
+    if len(words) < 2:
         print(__doc__.strip(), file=sys.stderr)
         return 2
-    root = Path(sys.argv[1])
+    root = Path(words[0])
     lines = ["nv_vdec synthesis, ASAP7 slow corner (SS, 0.63 V, 100 C), clock 3125 ps (320 MHz)",
-             "slack by the synthesis estimate of the layout (wires, clock tree, buffers), before placement", ""]
+             "slack by the synthesis estimate of the layout (wires, clock tree, buffers), before placement,",
+             "of one timing of the whole design with every path between registers across the units", ""]
     try:
-        for build in sys.argv[2:]:
-            lines += build_report(root, build) + [""]
+        for build in words[1:]:
+            if whole_only:
+                lines += [whole_line(build, read_whole(root / build / "log.txt")), ""]
+            else:
+                lines += build_report(root, build) + [""]
     except ReportError as error:
         print(f"report.py: {error}", file=sys.stderr)
         return 1
