@@ -175,20 +175,22 @@ def read_whole(path):
                        "slack": -slack if match.group(5) == "missed by" else slack}
         elif line.startswith("Note: [FLOW-040]"):
             raise ReportError(f"{path}: not understood: {line!r}")
-        match = re.match(r"Note: \[FLOW-046\] the latest path runs from (\S+) to (\S+?)[,;]", line)
+        match = re.match(r"Note: \[FLOW-046\] the latest path runs from (\S+) to (\S+?)"
+                         r"(?:[,;]| over borders \((\d+)\) )", line)
         if match:
-            latest = (match.group(1), match.group(2))
+            latest = (match.group(1), match.group(2), int(match.group(3) or 0))
         elif line.startswith("Note: [FLOW-046]"):
             raise ReportError(f"{path}: not understood: {line!r}")
     if summary is None or latest is None:
         raise ReportError(f"{path}: no note FLOW-040 with its latest path (FLOW-046)")
-    summary["start"], summary["end"] = latest
+    summary["start"], summary["end"], summary["borders"] = latest
     return summary
 
 
 def whole_line(build, whole):
     return (f"build {build}: {whole['cells']} cells, {whole['registers']} registers, area {whole['area']:.0f} um2, "
-            f"slack {whole['slack']:.0f} ps, latest path {short(whole['start'])} -> {short(whole['end'])}")
+            f"slack {whole['slack']:.0f} ps, latest path {short(whole['start'])} -> {short(whole['end'])}"
+            + (f" across {whole['borders']} unit ports" if whole["borders"] else ""))
 
 
 def short(name):
