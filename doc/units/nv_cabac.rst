@@ -59,9 +59,7 @@ terminate engine subtracts 2 from the range. A 1 ends the engine without renorma
 most one bit.
 
 The regular-bin loop runs from the requester's context index register through the context multiplexer, the rLPS
-table, the subtract and compare, renormalization and the requester's select into its request register. The
-context store has one read multiplexer for each requester, and the requester select picks between their outputs,
-so the select does not lie ahead of the 154-way read. Context
+table, the subtract and compare, renormalization and the requester's select into its request register. Context
 variables live in flip-flops and are written at the edge that completes the bin, so the next request already
 reads the updated state without a forwarding path.
 

@@ -3,11 +3,8 @@ module nv_cabac_ctx
 (
   input  logic                         i_clk,
   input  logic                         i_rst_n,
-  // regular bin port: one read per requester, the write at the selected index
+  // regular bin port
   input  logic [nv_pkg::CTX_IDX_W-1:0] i_rd_idx,
-  input  logic [nv_pkg::CTX_IDX_W-1:0] i_ctu_idx,
-  input  logic [nv_pkg::CTX_IDX_W-1:0] i_resid_idx,
-  input  logic                         i_sel_ctu,
   output ctx_t                         o_rd_ctx,
   input  logic                         i_wr_en,
   input  ctx_t                         i_wr_ctx,
@@ -29,14 +26,8 @@ module nv_cabac_ctx
   logic [STEP_W-1:0] step_r;
   logic [STEP_W-1:0] step_nxt;
 
-  // context read for the regular engine: both requesters' contexts are read and the requester select comes
-  // last, so that it stays off the bin loop ahead of the read
-  ctx_t ctu_ctx;
-  ctx_t resid_ctx;
-
-  assign ctu_ctx   = ctx_r[i_ctu_idx];
-  assign resid_ctx = ctx_r[i_resid_idx];
-  assign o_rd_ctx  = i_sel_ctu ? ctu_ctx : resid_ctx;
+  // context read for the regular engine
+  assign o_rd_ctx = ctx_r[i_rd_idx];
 
   // initialization of one group of contexts (9.3.2.2)
   logic [5:0]               qp_clip;
