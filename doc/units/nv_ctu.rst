@@ -132,10 +132,7 @@ and a neighbour-line write. ``BIN_SAVE_WPP`` follows the second CTU of each row 
 entropy_coding_sync is enabled. end_of_slice_segment_flag is a ``BIN_TERMINATE``. When it is 1, ``BIN_SAVE_DEP``
 and ``BIN_FINISH`` end the segment. When it is 0 and the next CTU starts a tile, or a row with entropy_coding_sync,
 end_of_subset_one_bit (``BIN_TERMINATE``, must be 1) and ``BIN_ALIGN`` precede the next substream, and the
-escaped position after the alignment must equal the entry point. That position is registered and compared with
-the entry point in the cycle after the alignment, and the segment's data start is taken from the registered
-position in the cycle after ``BIN_INIT_ENGINE``, so that nv_cabac's advance of the read position does not reach
-the parse state in the cycle of the response.
+escaped position after the alignment must equal the entry point.
 
 Neighbour line
 ~~~~~~~~~~~~~~

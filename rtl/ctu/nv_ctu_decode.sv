@@ -91,7 +91,6 @@ module nv_ctu_decode
     D_INFO,
     D_SUBSET,
     D_ALIGN,
-    D_ENTRY,
     D_CTX,
     D_ENGINE,
     D_CTU_OPEN,
@@ -127,11 +126,6 @@ module nv_ctu_decode
   logic [9:0]    substream_nxt;
   logic [OFFSET_W-1:0] data_start_r;
   logic [OFFSET_W-1:0] data_start_nxt;
-  // the escaped position of the last response, checked a cycle after an alignment or an engine start, so that
-  // the position's late advance stays out of the parse state
-  logic [OFFSET_W-1:0] escaped_r;
-  logic                start_load_r;
-  logic                start_load_nxt;
   ctb_addr_t     segment_rs_r;
   ctb_addr_t     segment_rs_nxt;
   logic          ended_r;
@@ -283,8 +277,7 @@ module nv_ctu_decode
     wpp_save_nxt = wpp_save_r;
     qp_reset_nxt = qp_reset_r;
     substream_nxt = substream_r;
-    data_start_nxt = start_load_r ? escaped_r - 1'b1 : data_start_r;
-    start_load_nxt = 1'b0;
+    data_start_nxt = data_start_r;
     segment_rs_nxt = segment_rs_r;
     ended_nxt = ended_r;
     ended_rs_nxt = ended_rs_r;
@@ -451,20 +444,15 @@ module nv_ctu_decode
             err_nxt.err_class = err_class_e'(i_rsp_value);
             err_nxt.detail = SE_ALIGN;
             state_nxt = D_DROP;
+          end else if (substream_r >= 10'(i_num_entry_points) || i_rsp_escaped != entry_target) begin
+            err_valid_nxt = 1'b1;
+            err_nxt.err_class = ERR_RBSP_LEFTOVER;
+            err_nxt.detail = SE_ENTRY_POINT;
+            state_nxt = D_DROP;
           end else begin
-            state_nxt = D_ENTRY;
+            substream_nxt = substream_r + 1'b1;
+            state_nxt = D_CTX;
           end
-        end
-      end
-      D_ENTRY: begin
-        if (substream_r >= 10'(i_num_entry_points) || escaped_r != entry_target) begin
-          err_valid_nxt = 1'b1;
-          err_nxt.err_class = ERR_RBSP_LEFTOVER;
-          err_nxt.detail = SE_ENTRY_POINT;
-          state_nxt = D_DROP;
-        end else begin
-          substream_nxt = substream_r + 1'b1;
-          state_nxt = D_CTX;
         end
       end
 
@@ -497,8 +485,10 @@ module nv_ctu_decode
             err_nxt.detail = SE_ENGINE_INIT;
             state_nxt = D_DROP;
           end else begin
-            // the engine has read 9 bits, so the segment data began one byte earlier
-            start_load_nxt = seg_first_r;
+            if (seg_first_r) begin
+              // the engine has read 9 bits, so the segment data began one byte earlier
+              data_start_nxt = i_rsp_escaped - 1'b1;
+            end
             state_nxt = D_CTU_OPEN;
           end
         end
@@ -704,7 +694,6 @@ module nv_ctu_decode
       wpp_save_r <= 1'b0;
       qp_reset_r <= 1'b0;
       substream_r <= '0;
-      start_load_r <= 1'b0;
       ended_r <= 1'b0;
       err_valid_r <= 1'b0;
       progress_valid_r <= 1'b0;
@@ -724,7 +713,6 @@ module nv_ctu_decode
       wpp_save_r <= wpp_save_nxt;
       qp_reset_r <= qp_reset_nxt;
       substream_r <= substream_nxt;
-      start_load_r <= start_load_nxt;
       ended_r <= ended_nxt;
       err_valid_r <= err_valid_nxt;
       progress_valid_r <= progress_valid_nxt;
@@ -739,7 +727,6 @@ module nv_ctu_decode
   // datapath registers
   always_ff @(posedge i_clk) begin
     data_start_r <= data_start_nxt;
-    escaped_r <= i_rsp_escaped;
     segment_rs_r <= segment_rs_nxt;
     ended_rs_r <= ended_rs_nxt;
     above_r <= above_nxt;
