@@ -247,3 +247,38 @@ requirements and the changed plan.
      - Every picture gets the tiled copy, concealed CTUs included.
      - top-level test trail_n_reference (a P picture of p10_72x40 whose nal_unit_type is flipped, referenced
        later, compared with the model).
+
+Busy of nv_resid as a register
+------------------------------
+
+To take the returned bin out of the path from nv_cabac through nv_resid into nv_ctu's parse state, nv_resid's
+busy flag became the registered count of blocks taken and not finished, so it falls at the edge after a block's
+last bin (Architecture, Bin interface). A reviewer who had no part in the change worked the hand-over cases
+through the architecture text and the changed RTL: a header taken at the edge where nv_ctu's register slice
+empties, a block taken in the cycle of the previous block's last bin, a PCM block, an abort and a reset. Busy is
+now high in a superset of the cycles in which it was high before, so the two requesters still never overlap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 18
+     - Every coded block now leaves one cycle without a request at its return to nv_ctu, so an intra CTU at
+       QP 22 with many coded transform blocks loses one cycle for each, and the bin rate and the CTU cycles
+       could fall below their targets.
+     - low
+     - None in the design. The figures were measured again on the changed design.
+     - ``make perf-bins`` 1.245 bins per busy cycle (target at least 1.0, 1.256 before); ``make perf-ctu``
+       2,060.7 cycles per 64x64 CTU (target at most 2,300, 2,057.8 before), every picture equal to ffmpeg's.
+   * - 19
+     - The idle cycles between nv_resid and nv_ctu change, so limits on them in the suites would no longer
+       describe the design.
+     - low
+     - The resid/handoff line of the known-issues list gives the new count (2 idle cycles over 30 blocks at
+       the hand-over, one at each of the 31 returns).
+     - nv_resid suite handoff; nv_ctu suite.
