@@ -4,7 +4,8 @@
 Each mutant is applied to a copy of rtl/ and dv/ under build/mutants/, and the unit's own suite runs on the
 copy. The mutant is killed when the suite fails (a failed check, an assertion or the testbench's cycle
 watchdog). A copy that does not build, or a wall-clock time-out, is not a kill. Survivors fail the run unless
-they are listed in waivers with a reason.
+they are listed in waivers with a reason. MUTANT_JOBS sets how many suites run at once (4), and ONLY_MUTANTS
+restricts the run to the listed identifiers.
 """
 import os
 import shutil
@@ -84,11 +85,13 @@ def main():
         return 1
     rows = [line.rstrip('\n').split('\t') for line in open(os.path.join(HERE, 'mutants.tsv'))][1:]
     rows = [row for row in rows if row[1] in units]
+    if os.environ.get('ONLY_MUTANTS'):
+        rows = [row for row in rows if row[0] in os.environ['ONLY_MUTANTS'].split()]
     if not rows:
         print('FAIL mutants: no mutant of a unit in ci_units')
         return 1
     failures = 0
-    with ThreadPoolExecutor(max_workers=4) as pool:
+    with ThreadPoolExecutor(max_workers=int(os.environ.get('MUTANT_JOBS', '4'))) as pool:
         outcomes = list(pool.map(lambda row: run_one(row, build), rows))
     for row, outcome in zip(rows, outcomes):
         note = ''
