@@ -3,7 +3,8 @@
 
 Each mutant is applied to a copy of rtl/ and dv/ under build/mutants/, and the unit's own suite runs on the
 copy. The mutant is killed when the suite fails (a failed check, an assertion or the testbench's cycle
-watchdog). A copy that does not build, or a wall-clock time-out, is not a kill. Survivors fail the run unless
+watchdog), and the failing test then passes on the copy with the line restored. A copy that does not build, a
+wall-clock time-out, or a test that fails without the mutant too, is not a kill. Survivors fail the run unless
 they are listed in waivers with a reason. MUTANT_JOBS sets how many suites run at once (4), and ONLY_MUTANTS
 restricts the run to the listed identifiers.
 """
@@ -40,13 +41,17 @@ def suite_tops(unit):
     return tops
 
 
-def run_one(row, build):
+def run_one(row, build, model):
     ident, unit, path, number, _, _, old, new, _ = row
     copy = os.path.join(build, ident)
     shutil.rmtree(copy, ignore_errors=True)
-    for folder in ('rtl', 'dv'):
+    for folder in ('rtl', 'dv', 'tools', 'syn', 'pnr'):
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(copy, folder),
                         ignore=shutil.ignore_patterns('build', '*.o'))
+    shutil.copy2(os.path.join(ROOT, 'Makefile'), copy)
+    # the model built once in the main build folder, newer than its sources, so the copy does not rebuild it
+    os.makedirs(os.path.join(copy, 'build', 'model'), exist_ok=True)
+    shutil.copy2(model, os.path.join(copy, 'build', 'model'))
     target = os.path.join(copy, path)
     lines = open(target).read().split('\n')
     # edits above a drawn line move it; it is found again as the nearest line with the same text
@@ -72,11 +77,33 @@ def run_one(row, build):
                                cwd=copy, capture_output=True, text=True, env=env, timeout=TIMEOUT)
     except subprocess.TimeoutExpired:
         return 'survived (wall-clock time-out)'
-    return 'killed' if suite.returncode != 0 else 'survived'
+    if suite.returncode == 0:
+        return 'survived'
+
+    # the failing test must pass on the same copy with the line restored, or the failure is not the mutant's
+    failing = [line.split()[1].split('/', 1)[1] for line in suite.stdout.split('\n') if line.startswith('FAIL ')]
+    if not failing:
+        return 'survived (the suite failed before any test)'
+    log = os.path.join(copy, 'build', unit, failing[0] + '.log')
+    shutil.copy2(log, log.replace('.log', '.mutant.log'))
+    lines[index] = line
+    with open(target, 'w') as handle:
+        handle.write('\n'.join(lines))
+    env['ONLY'] = failing[0]
+    try:
+        control = subprocess.run([os.path.join(copy, 'dv', 'bin', 'run_suite'), unit, os.path.join(copy, 'build')],
+                                 cwd=copy, capture_output=True, text=True, env=env, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return f'survived ({failing[0]} timed out unmutated)'
+    if control.returncode != 0:
+        return f'survived ({failing[0]} fails unmutated too)'
+    return f'killed by {failing[0]}'
 
 
 def main():
-    build = os.path.join(ROOT, sys.argv[1] if len(sys.argv) > 1 else 'build', 'mutants')
+    top_build = sys.argv[1] if len(sys.argv) > 1 else 'build'
+    build = os.path.join(ROOT, top_build, 'mutants')
+    model = os.path.join(ROOT, top_build, 'model', 'nv_model')
     os.makedirs(build, exist_ok=True)
     units = listed('ci_units')
     waivers = listed('waivers')
@@ -90,12 +117,16 @@ def main():
     if not rows:
         print('FAIL mutants: no mutant of a unit in ci_units')
         return 1
+    built = subprocess.run(['make', '-s', '-C', ROOT, 'model', f'BUILD={top_build}'], capture_output=True, text=True)
+    if built.returncode != 0 or not os.path.exists(model):
+        print('FAIL mutants: the reference model does not build')
+        return 1
     failures = 0
     with ThreadPoolExecutor(max_workers=int(os.environ.get('MUTANT_JOBS', '4'))) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, build), rows))
+        outcomes = list(pool.map(lambda row: run_one(row, build, model), rows))
     for row, outcome in zip(rows, outcomes):
         note = ''
-        if outcome != 'killed':
+        if not outcome.startswith('killed'):
             if row[0] in waivers:
                 note = f' (waived: {waivers[row[0]]})'
             else:
