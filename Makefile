@@ -42,10 +42,15 @@ test-cabac-model: top-model-refs
 test-ctu-clips test-resid-clips: test-%-clips:
 	dv/bin/run_suite $*/clips $(BUILD)
 
-# proofs: the ring's ordering (bounded, depth in the unit's document) and the single-step renormalization
+# proofs: the ring's ordering, the single-step renormalization, nv_ctl's jobs and error records, nv_axi's reads
+# and write bounds, nv_inter's cache; the depth of each bounded proof is in the test plan
 formal:
 	dv/formal/bsdma/run
 	dv/formal/cabac/run_proof
+	dv/formal/prove ctl jobs
+	dv/formal/prove ctl err_fifo
+	dv/formal/prove axi axi_read
+	dv/formal/prove axi axi_write
 
 # deliberate test bugs of the units listed in dv/mutants/ci_units, on copies under build/mutants
 mutants:
