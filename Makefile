@@ -52,9 +52,11 @@ formal:
 	dv/formal/prove axi axi_read
 	dv/formal/prove axi axi_write
 
-# deliberate test bugs of the units listed in dv/mutants/ci_units, on copies under build/mutants
+# deliberate test bugs of the units listed in dv/mutants/ci_units, on copies under build/mutants, then the
+# equivalence proof of the one survivor
 mutants:
 	dv/mutants/run.py $(BUILD)
+	dv/mutants/m35/run $(BUILD)
 
 # draws further mutant lines into the table; run once, commit the table before any run
 mutants-draw:
