@@ -8,7 +8,7 @@ SEED   ?= 1
 export SIM SIM_VERILATE SIM_ELAB SIM_ARGS
 
 
-.PHONY: all ci lint elab test test-cabac-model test-ctu-clips test-resid-clips formal mutants mutants-draw $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix test-,$(UNITS) top)
+.PHONY: all ci lint elab test test-cabac-model test-ctu-clips test-resid-clips formal formal-cover mutants mutants-draw $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix test-,$(UNITS) top)
 
 all: lint test elab
 
@@ -43,14 +43,16 @@ test-ctu-clips test-resid-clips: test-%-clips:
 	dv/bin/run_suite $*/clips $(BUILD)
 
 # proofs: the ring's ordering, the single-step renormalization, nv_ctl's jobs and error records, nv_axi's reads
-# and write bounds, nv_inter's cache; the depth of each bounded proof is in the test plan
+# and write bounds, FORMAL_JOBS at a time; the depth of each bounded proof is in the test plan
 formal:
-	dv/formal/bsdma/run
-	dv/formal/cabac/run_proof
-	dv/formal/prove ctl jobs
-	dv/formal/prove ctl err_fifo
-	dv/formal/prove axi axi_read
-	dv/formal/prove axi axi_write
+	dv/formal/run_all
+
+# the cover tasks that show how far the depth of each new bounded proof reaches; not part of the per-landing checks
+formal-cover:
+	dv/formal/prove ctl jobs reach
+	dv/formal/prove ctl err_fifo reach
+	dv/formal/prove axi axi_read reach
+	dv/formal/prove axi axi_write reach
 
 # deliberate test bugs of the units listed in dv/mutants/ci_units, on copies under build/mutants, then the
 # equivalence proof of the one survivor

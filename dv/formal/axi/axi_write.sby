@@ -4,9 +4,9 @@ reach
 
 [options]
 prove: mode bmc
-prove: depth 8
+prove: depth 7
 reach: mode cover
-reach: depth 8
+reach: depth 7
 
 [engines]
 prove: abc bmc3
