@@ -1,4 +1,9 @@
 -F ../../rtl/nv_vdec.f
+../formal/ctl/nv_ctl_jobs_sva.sv
+../formal/ctl/nv_ctl_err_sva.sv
+../formal/axi/nv_axi_rd_sva.sv
+../formal/axi/nv_axi_wr_sva.sv
+../formal/inter/nv_inter_cache_sva.sv
 ../tb/tb_nv_pkg.sv
 ../tb/tb_axi_mem.sv
 ../tb/tb_axil_host.sv
