@@ -789,6 +789,126 @@ and ``make coverage`` lists them and fails on them.
    * - every stream of the build in use
      - streams_16, small_streams_4
 
+Proofs and deliberate test bugs
+-------------------------------
+
+``make formal`` runs six proofs with SymbiYosys. Each checker is a small module that drives one unit or
+sub-module at small sizes, keeps its own picture of what the specification allows, and states the properties as
+immediate assertions, because the formal front end reads no other kind. A cover task beside each bounded proof
+shows that its depth reaches the case named. The same properties run as concurrent assertions in checkers bound
+into the unit (dv/formal/ctl, axi and inter, files ending in ``_sva.sv``), which the unit's testbench and the
+top-level testbench load, so every simulation checks them on real traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 22 18
+
+   * - Proof
+     - Properties
+     - Sizes
+     - Depth and result
+   * - ring order (nv_bsdma)
+     - bytes leave the ring in the order written (nv_bsdma unit document)
+     - 2-word ring
+     - 10 and 12 cycles, passes
+   * - renormalization (nv_cabac)
+     - the single-step engines equal the iterative loops
+     - combinational
+     - unbounded, passes
+   * - jobs (nv_ctl_jobs)
+     - every accepted job goes to the front end once and completes once, oldest first, under its own tag and
+       stream, including behind a killed job of another stream; a queue is refused only when 16 jobs are held;
+       a finished oldest job completes within 6 cycles once the completion FIFO has room, and a queued job is
+       loaded within 8 cycles of a free front-end record
+     - 16 slots, JOB_LIMIT below 48
+     - 22 cycles, passes
+   * - err_fifo (nv_ctl_err)
+     - every event is recorded once or counted as dropped and settles within 2 x sources + 4 quiet cycles, the
+       records of one source leave in the order of the events, with their source and class, and the FIFO count
+       equals the records pushed and not read
+     - 2 sources, 2-record FIFO, 8 events
+     - 13 cycles, passes
+   * - axi_read (nv_axi_rd)
+     - every beat reaches the port that asked, two cycles after the bus and only that port, in request order
+       per ID with its last and error flags, error data cleared, bursts in request order under their class's
+       ID, and no ID beyond its class's credits
+     - 5 ports, IDs 0, 1, 2, 8 and 9, bursts of 1 or 2 beats
+     - 11 cycles, passes
+   * - axi_write (nv_axi_wr)
+     - bursts go out in request order per port, and a beat outside the windows of its port and job has its
+       strobes cleared
+     - 3 ports, 4-beat buffers, 2 job slots, addresses and windows below 8 KB
+     - 7 cycles, passes
+   * - nv_inter's cache
+     - (not built, see below)
+     -
+     -
+
+The err_fifo proof is shallow: 13 cycles let the settling property follow events of the first four cycles only,
+and a step more took four times as long. The axi_write proof reaches only the first beats of the first bursts,
+as its eighth step took three minutes and its ninth did not finish. The write environment loads each slot's windows once, before its
+writes, so a reload racing a write is left to the simulation. The read proof uses five of the eleven IDs, so
+the 64-burst bound follows from the per-class credits, not from a proof over all IDs. The concurrent checkers
+have no such limits. No proof was built for nv_inter's cache: its 128 lines, 16-block table and the filters'
+unlock protocol would need a harness of their own, and the four properties (no locked victim, a line valid and
+ready only after a fill without error, no hit on a released picture number, the oldest block admitted) run only
+as concurrent assertions (nv_inter_cache_sva) in the unit's suite and the top-level suite.
+
+Each concurrent checker was seen to fire: a bound tightened in each of the jobs, error and cache checkers failed
+the completion, errors and basic8 tests. Two faults planted in copies of the RTL made the proofs fail: a
+completion started for a job that had not finished (jobs, a_done_order at cycle 8) and an arrival mask popped
+before all of its events were taken (err_fifo, a_settled at cycle 10).
+
+``make formal-cover`` runs the cover tasks beside the bounded proofs. Each cover was reached within the proof's
+depth, at the cycle given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 60 20
+
+   * - Proof
+     - Cover
+     - Reached at
+   * - jobs
+     - a full queue; a completion and a commit into the same slot; a completion, a kill and a front-end job of
+       another stream in one cycle
+     - 17, 17, 21
+   * - err_fifo
+     - a record dropped at a full FIFO; a record of source 1 read after the second of source 0
+     - 6, 10
+   * - axi_read
+     - a class at its credits taking a beat; beats of two IDs interleaved
+     - 7, 6
+   * - axi_write
+     - a beat outside its windows; a beat of job 1 written through the context window
+     - AXW_COVER
+
+Figures, measured on a machine shared with other jobs (load average about 45 on 8 cores), so the times are
+upper bounds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Make target
+     - Figure
+     - Value
+   * - formal
+     - the four new proofs, one at a time (commit FORMAL_COMMIT)
+     - FORMAL_TIME
+   * - mutants
+     - mutants killed or proved equivalent, of 30 (commit 24d2b89, one suite at a time, 6 minutes)
+     - 30, m35 by proof
+   * - mutants
+     - the two eqy runs of m35
+     - about 4 minutes
+
+The deliberate test bugs are listed in dv/mutants/mutants.tsv (30 rows, drawn by ``make mutants-draw``).
+``make mutants`` applies each to a copy of the RTL and runs the unit's suite on it, and a failing test counts as
+a kill only once it passes on the same copy with the line restored. ``make mutants`` then proves m35 equivalent
+with eqy (dv/mutants/m35/run), the only survivor, which stays listed in dv/mutants/waivers with that proof as its
+reason.
+
 Status
 ------
 

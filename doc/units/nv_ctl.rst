@@ -394,6 +394,10 @@ Not tested in the unit suite: an expiry of the job limit for a job that nv_bsdma
 expire, as it has not started), commits with a stream number at or above NUM_STREAMS (their context base is 0),
 and the small build's parameters, which are only linted.
 
+The job queue and the error manager each have a bounded proof in ``make formal`` (``jobs`` and ``err_fifo``,
+properties, sizes and depths in the test plan), and the same properties run as concurrent assertions in the
+checkers nv_ctl_jobs_sva and nv_ctl_err_sva, which ``make test-ctl`` and ``make test-top`` bind into the unit.
+
 Timing, by ``make synth`` (the synthesis estimate of the layout at the slow corner and 320 MHz, large build):
 the unit's worst slack is -16 ps, on o_hdr_job_valid, and o_ctu_abort_valid and o_ctu_abort miss by 16 and
 9 ps. Each is a register and one inverter. The synthesis gives these ports about 110 to 120 ps of the cycle and

@@ -283,6 +283,12 @@ samples come from the reference model: its ``--predict`` mode for the directed t
 for the clips. The figures are the cycles from the first record to the last sample over ten 64x64 CTBs of a
 10-bit picture, divided by ten, and the target is at most 2,300 cycles a CTB.
 
+The checker nv_inter_cache_sva, bound into nv_inter_cache by ``make test-inter`` and ``make test-top``, asserts
+that a miss never takes a locked line, that every read answers a queued miss, that a line is valid and ready only
+after a fill without error, that no lookup hits a line of a released picture number, and that the oldest block
+never waits for the caps and finds a free way for every miss. These properties have no formal proof (test plan,
+Proofs and deliberate test bugs).
+
 ================ ============================================================ ========= =====================
 test             case                                                         cycles    tile reads a CTB
                                                                               a CTB

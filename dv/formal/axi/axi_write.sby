@@ -4,9 +4,9 @@ reach
 
 [options]
 prove: mode bmc
-prove: depth 7
+prove: depth 8
 reach: mode cover
-reach: depth 7
+reach: depth 8
 
 [engines]
 prove: abc bmc3
