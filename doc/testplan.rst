@@ -838,15 +838,15 @@ top-level testbench load, so every simulation checks them on real traffic.
      - bursts go out in request order per port, and a beat outside the windows of its port and job has its
        strobes cleared
      - 3 ports, 4-beat buffers, 2 job slots, addresses and windows below 8 KB
-     - 7 cycles, passes
+     - 8 cycles, passes
    * - nv_inter's cache
      - (not built, see below)
      -
      -
 
 The err_fifo proof is shallow: 13 cycles let the settling property follow events of the first four cycles only,
-and a step more took four times as long. The axi_write proof reaches only the first beats of the first bursts,
-as its eighth step took three minutes and its ninth did not finish. The write environment loads each slot's windows once, before its
+and a step more took four times as long. The axi_write proof reaches only the first beat on W, at its last
+cycle, as one cycle more took three minutes. The write environment loads each slot's windows once, before its
 writes, so a reload racing a write is left to the simulation. The read proof uses five of the eleven IDs, so
 the 64-burst bound follows from the per-class credits, not from a proof over all IDs. The concurrent checkers
 have no such limits. No proof was built for nv_inter's cache: its 128 lines, 16-block table and the filters'
@@ -880,11 +880,12 @@ depth, at the cycle given.
      - a class at its credits taking a beat; beats of two IDs interleaved
      - 7, 6
    * - axi_write
-     - a beat outside its windows; a beat of job 1 written through the context window
-     - AXW_COVER
+     - a beat outside its windows
+     - 7
 
 Figures, measured on a machine shared with other jobs (load average about 45 on 8 cores), so the times are
-upper bounds:
+upper bounds. ``make formal`` as a whole, with the ring and renormalization proofs and FORMAL_JOBS at 4, was
+not timed, and the four new proofs alone took about 7 minutes one after another:
 
 .. list-table::
    :header-rows: 1
@@ -894,13 +895,16 @@ upper bounds:
      - Figure
      - Value
    * - formal
-     - the four new proofs, one at a time (commit FORMAL_COMMIT)
-     - FORMAL_TIME
+     - jobs, err_fifo and axi_read, one at a time (commit 006fa51)
+     - 215, 65 and 134 s
+   * - formal
+     - axi_write (commit ca89052)
+     - 22 s
    * - mutants
      - mutants killed or proved equivalent, of 30 (commit 24d2b89, one suite at a time, 6 minutes)
      - 30, m35 by proof
    * - mutants
-     - the two eqy runs of m35
+     - the two eqy runs of m35 (commit 71ebf99)
      - about 4 minutes
 
 The deliberate test bugs are listed in dv/mutants/mutants.tsv (30 rows, drawn by ``make mutants-draw``).
