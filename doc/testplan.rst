@@ -880,8 +880,8 @@ depth, at the cycle given.
      - a class at its credits taking a beat; beats of two IDs interleaved
      - 7, 6
    * - axi_write
-     - a beat outside its windows
-     - 7
+     - a beat outside its windows; a beat written
+     - 7, 7
 
 Figures, measured on a machine shared with other jobs (load average about 45 on 8 cores), so the times are
 upper bounds. ``make formal`` as a whole, with the ring and renormalization proofs and FORMAL_JOBS at 4, was

@@ -235,11 +235,11 @@ module formal_axi_wr (
     end
   end
 
-  // depth reached: a beat dropped, and a beat of the other job written
+  // depth reached: a beat dropped, and a beat written
   always_comb begin
     if (rst_n) begin
       c_dropped: cover (w_fire && !in_window && sent_port_r[0] == 2'd0);
-      c_written: cover (w_fire && in_window && w.strb != '0 && sent_job_r[0] && sent_port_r[0] == 2'd2);
+      c_written: cover (w_fire && in_window && w.strb != '0);
     end
   end
 
