@@ -854,8 +854,8 @@ unlock protocol would need a harness of their own, and the four properties (no l
 ready only after a fill without error, no hit on a released picture number, the oldest block admitted) run only
 as concurrent assertions (nv_inter_cache_sva) in the unit's suite and the top-level suite.
 
-Each concurrent checker was seen to fire: a bound tightened in each of the jobs, error and cache checkers failed
-the completion, errors and basic8 tests. Two faults planted in copies of the RTL made the proofs fail: a
+Each concurrent checker was seen to fire: a bound tightened or a condition inverted in the jobs, error, cache,
+read and write checkers failed the completion, errors, basic8 and (for both nv_axi checkers) basic tests. Two faults planted in copies of the RTL made the proofs fail: a
 completion started for a job that had not finished (jobs, a_done_order at cycle 8) and an arrival mask popped
 before all of its events were taken (err_fifo, a_settled at cycle 10).
 
