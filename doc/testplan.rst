@@ -901,11 +901,11 @@ not timed, and the four new proofs alone took about 7 minutes one after another:
      - axi_write (commit ca89052)
      - 22 s
    * - mutants
-     - mutants killed or proved equivalent, of 30 (commit 24d2b89, one suite at a time, 6 minutes)
-     - 30, m35 by proof
+     - mutants killed, of 30, with m35 survived and waived (commit b35b7b3, one suite at a time, 5 minutes)
+     - 29 killed
    * - mutants
-     - the two eqy runs of m35 (commit 71ebf99)
-     - about 4 minutes
+     - the two eqy runs of m35, both passing (this fix of the m35 script's build path, 3 minutes)
+     - m35 equivalent
 
 The deliberate test bugs are listed in dv/mutants/mutants.tsv (30 rows, drawn by ``make mutants-draw``).
 ``make mutants`` applies each to a copy of the RTL and runs the unit's suite on it, and a failing test counts as
