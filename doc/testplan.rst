@@ -904,7 +904,7 @@ not timed, and the four new proofs alone took about 7 minutes one after another:
      - mutants killed, of 30, with m35 survived and waived (commit b35b7b3, one suite at a time, 5 minutes)
      - 29 killed
    * - mutants
-     - the two eqy runs of m35, both passing (this fix of the m35 script's build path, 3 minutes)
+     - the two eqy runs of m35, both passing (the script of commit 16cb632, 3 minutes)
      - m35 equivalent
 
 The deliberate test bugs are listed in dv/mutants/mutants.tsv (30 rows, drawn by ``make mutants-draw``).
