@@ -11,7 +11,7 @@ TOP_SUITE_JOBS  ?= 3
 export SIM SIM_VERILATE SIM_ELAB SIM_ARGS
 
 
-.PHONY: all ci lint elab test test-cabac-model test-ctu-clips test-resid-clips formal mutants mutants-draw $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix test-,$(UNITS) top)
+.PHONY: all ci lint elab test test-cabac-model test-ctu-clips test-resid-clips formal formal-cover mutants mutants-draw $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix test-,$(UNITS) top)
 
 all: lint test elab
 
@@ -45,14 +45,23 @@ test-cabac-model: top-model-refs
 test-ctu-clips test-resid-clips: test-%-clips:
 	dv/bin/run_suite $*/clips $(BUILD)
 
-# proofs: the ring's ordering (bounded, depth in the unit's document) and the single-step renormalization
+# proofs: the ring's ordering, the single-step renormalization, nv_ctl's jobs and error records, nv_axi's reads
+# and write bounds, FORMAL_JOBS at a time; the depth of each bounded proof is in the test plan
 formal:
-	dv/formal/bsdma/run
-	dv/formal/cabac/run_proof
+	dv/formal/run_all
 
-# deliberate test bugs of the units listed in dv/mutants/ci_units, on copies under build/mutants
+# the cover tasks that show how far the depth of each new bounded proof reaches; not part of the per-landing checks
+formal-cover:
+	dv/formal/prove ctl jobs reach
+	dv/formal/prove ctl err_fifo reach
+	dv/formal/prove axi axi_read reach
+	dv/formal/prove axi axi_write reach
+
+# deliberate test bugs of the units listed in dv/mutants/ci_units, on copies under build/mutants, then the
+# equivalence proof of the one survivor
 mutants:
 	dv/mutants/run.py $(BUILD)
+	dv/mutants/m35/run $(BUILD)
 
 # draws further mutant lines into the table; run once, commit the table before any run
 mutants-draw:
