@@ -157,6 +157,163 @@ is still in the front end, the bitstream fetch stops, the rest of the picture is
 with status aborted. When it has left the front end, the back end finishes it and only the record is written.
 Every expiry is handled within 20,000 cycles.
 
+Constraints of the standard
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Besides the range of each element, the decoder checks the constraints below, which every conforming Main or
+Main 10 stream meets. A failure gives one record of the class shown, and the NAL unit is then handled as after
+any other error of its kind: a parameter set that fails is discarded, a slice segment whose header fails is
+not decoded, and a failure in slice data aborts the slice. Bit positions count from the first bit of the NAL
+unit header, so nal_unit_type begins at bit 1 and nuh_temporal_id_plus1 at bit 13. A position that names an
+element is the first bit of that element.
+
+NAL unit header and parameter sets:
+
+============= =========================================== ======================================================
+class         position                                    requirement
+============= =========================================== ======================================================
+SYNTAX_RANGE  bit 13                                      TemporalId is 0 in an IRAP picture (nal_unit_type 16
+                                                          to 23), a VPS and an SPS, and not 0 in a TSA or STSA
+                                                          picture (nal_unit_type 2 to 5)
+SYNTAX_RANGE  general_level_idc                           general_level_idc of a VPS or an SPS is a level of
+                                                          Table A.8 (30, 60, 63, 90, 93, 120, 123, 150, 153,
+                                                          156, 180, 183 or 186)
+SYNTAX_RANGE  the nesting flag                            sps_temporal_id_nesting_flag is 1 when
+                                                          sps_max_sub_layers_minus1 is 0, and
+                                                          vps_temporal_id_nesting_flag is 1 when
+                                                          vps_max_sub_layers_minus1 is 0
+SYNTAX_RANGE  pic_width_in_luma_samples                   the width squared is at most 8 x MaxLumaPs
+SYNTAX_RANGE  pic_height_in_luma_samples                  the height squared is at most 8 x MaxLumaPs, and
+                                                          PicSizeInSamplesY at most MaxLumaPs
+SYNTAX_RANGE  conf_win_right_offset                       2 x (conf_win_left_offset + conf_win_right_offset) is
+                                                          below the width
+SYNTAX_RANGE  conf_win_bottom_offset                      2 x (conf_win_top_offset + conf_win_bottom_offset) is
+                                                          below the height
+SYNTAX_RANGE  sps_max_dec_pic_buffering_minus1[i]         sps_max_dec_pic_buffering_minus1[i] + 1 is at most
+                                                          MaxDpbSize and the value is not below that of
+                                                          sub-layer i - 1
+SYNTAX_RANGE  sps_max_num_reorder_pics[i]                 sps_max_num_reorder_pics[i] is at most
+                                                          sps_max_dec_pic_buffering_minus1[i] and not below the
+                                                          value of sub-layer i - 1
+SYNTAX_RANGE  log2_diff_max_min_luma_coding_block_size    CtbLog2SizeY is 4 to 6
+SYNTAX_RANGE  log2_min_pcm_luma_coding_block_size_minus3  Log2MinIpcmCbSizeY is at least Min(MinCbLog2SizeY, 5)
+SYNTAX_RANGE  num_negative_pics                           num_negative_pics of an st_ref_pic_set( ), in an SPS
+                                                          or a slice segment header, is at most
+                                                          sps_max_dec_pic_buffering_minus1[sps_max_sub_layers_minus1]
+SYNTAX_RANGE  num_positive_pics                           num_positive_pics is at most that value less
+                                                          num_negative_pics
+RBSP_LEFTOVER the bit after the last element parsed       rbsp_trailing_bits( ) of a VPS, SPS or PPS is a 1 bit
+                                                          followed by zero bits to the end of the NAL unit
+============= =========================================== ======================================================
+
+MaxLumaPs comes from the level that the parameter set itself declares (Table A.8 of the standard). The largest
+side is the integer part of the square root of 8 x MaxLumaPs.
+
+================= ========== ============
+general_level_idc MaxLumaPs  largest side
+================= ========== ============
+30                36,864     543
+60                122,880    991
+63                245,760    1,402
+90                552,960    2,103
+93                983,040    2,804
+120, 123          2,228,224  4,222
+150, 153, 156     8,912,896  8,444
+180, 183, 186     35,651,584 16,888
+================= ========== ============
+
+MaxDpbSize follows A.4.2 with maxDpbPicBuf 6: it is 16 when PicSizeInSamplesY is at most MaxLumaPs / 4, 12 when
+at most MaxLumaPs / 2, 8 when at most 3 x MaxLumaPs / 4, and 6 above (the quotients rounded down). Where
+vps_extension_flag is 1, or an extension flag of an SPS or PPS other than its range extension flag is 1, the
+rest of the NAL unit is extension data, and only its last 1 bit is required. A unit that has no stop bit after
+its last element fails at the end of the unit. The limits of a PPS that depend on its SPS are checked at
+activation as before, as PARAM_SET.
+
+Slice segment header. The values that 7.4.7.1 requires to be the same in every slice segment header of a
+picture are compared, in each later segment, with those of the picture's first segment. The NAL unit header
+fields are compared in every later segment, dependent segments included, once first_slice_segment_in_pic_flag
+is read as 0 in a picture with an accepted first segment. The other fields are compared in independent
+segments.
+
+============= =========================================== ======================================================
+class         position                                    requirement
+============= =========================================== ======================================================
+SLICE_ORDER   bit 1                                       nal_unit_type equals the first segment's
+SLICE_ORDER   bit 13                                      TemporalId equals the first segment's
+SLICE_ORDER   that element                                no_output_of_prior_pics_flag, pic_output_flag,
+                                                          slice_pic_order_cnt_lsb and
+                                                          slice_temporal_mvp_enabled_flag equal the first
+                                                          segment's
+SLICE_ORDER   short_term_ref_pic_set_sps_flag             short_term_ref_pic_set_sps_flag,
+                                                          short_term_ref_pic_set_idx or the values of
+                                                          st_ref_pic_set( ), num_long_term_sps,
+                                                          num_long_term_pics and every long-term entry equal the
+                                                          first segment's
+SLICE_ORDER   collocated_ref_idx                          the collocated picture equals that of the first P or B
+                                                          segment of the picture with
+                                                          slice_temporal_mvp_enabled_flag 1
+============= =========================================== ======================================================
+
+The collocated picture is compared by its POC, not by collocated_from_l0_flag and collocated_ref_idx, because
+the reference picture lists may differ between slices. When collocated_ref_idx is inferred, the record is at
+the bit where it would begin. The reference picture set and the long-term entries are compared by their values,
+and any difference is recorded at the first bit of short_term_ref_pic_set_sps_flag, as for REF_MISSING.
+
+The other checks of the slice segment header:
+
+============= =========================================== ======================================================
+class         position                                    requirement
+============= =========================================== ======================================================
+SYNTAX_RANGE  num_long_term_pics                          NumNegativePics + NumPositivePics + num_long_term_sps
+                                                          + num_long_term_pics is at most
+                                                          sps_max_dec_pic_buffering_minus1[sps_max_sub_layers_minus1]
+SYNTAX_RANGE  the failing bit                             byte_alignment( ) is a 1 bit followed by zero bits
+REF_MISSING   short_term_ref_pic_set_sps_flag             no entry of RefPicSetStCurrBefore,
+                                                          RefPicSetStCurrAfter or RefPicSetLtCurr has a
+                                                          TemporalId above the current picture's
+SLICE_ORDER   slice_pic_order_cnt_lsb                     a RADL or RASL picture has a POC below that of its
+                                                          associated IRAP picture, and a trailing picture a POC
+                                                          above it
+SLICE_ORDER   slice_pic_order_cnt_lsb                     the POC differs from that of every picture of the same
+                                                          coded video sequence in the DPB
+============= =========================================== ======================================================
+
+The associated IRAP picture is the previous IRAP picture of the stream in decoding order. The RASL pictures of a
+CRA picture with NoRaslOutputFlag equal to 1 are skipped and not checked, and a stream that starts at a picture
+that is not IRAP has no associated IRAP picture until its first one. The DPB of the POC check is the set of
+pictures held for reference before the current picture's RPS is applied. A picture concealed whole is left out
+of it, because its POC is assigned by the decoder. An RPS entry whose TemporalId is above the current
+picture's is handled as a missing entry and replaced by the concealment reference.
+
+Slice data. The record gives the slice and the CTU being decoded, and the bit position that the arithmetic
+decoder has reached when the failure is found.
+
+============= =========================================== ======================================================
+class         position                                    requirement
+============= =========================================== ======================================================
+SYNTAX_RANGE  after the sign bin                          CuQpDeltaVal is -(26 + QpBdOffsetY / 2) to 25 +
+                                                          QpBdOffsetY / 2
+SYNTAX_RANGE  after the sign bin                          each MVD component is -2^15 to 2^15 - 1
+SYNTAX_RANGE  at the 18th one                             a coeff_abs_level_remaining prefix has fewer than 18
+                                                          ones, because 18 give a level outside the 16-bit range
+                                                          whatever cRiceParam and the suffix are
+SYNTAX_RANGE  after the level's last bin                  TransCoeffLevel is -32,768 to 32,767 (with a hidden
+                                                          sign, the level is checked when its sign is known)
+RBSP_LEFTOVER after the next substream's alignment        each substream but the last ends at the escaped byte
+                                                          position of its entry point
+END_OF_SLICE  after the bin                               end_of_subset_one_bit is 1
+END_OF_SLICE  after the bin                               the last CTU of the picture has
+                                                          end_of_slice_segment_flag 1
+============= =========================================== ======================================================
+
+merge_idx, ref_idx_l0, ref_idx_l1 and the other elements with a truncated binarization are bounded by it, so
+they need no check.
+
+Not checked: the smallest tile column (256 luma samples) and tile row (64) of the Main profile and the tile
+and slice-segment counts of Table A.8, because the clean test streams use smaller tiles than their levels
+allow; the sub-layer level_idc values; and the limits that join the VPS with the SPS, since an SPS is decoded
+without its VPS.
+
 Memory
 ------
 
