@@ -177,7 +177,7 @@ SYNTAX_RANGE  bit 13                                      TemporalId is 0 in an 
                                                           picture (nal_unit_type 2 to 5)
 SYNTAX_RANGE  general_level_idc                           general_level_idc of a VPS or an SPS is a level of
                                                           Table A.8 (30, 60, 63, 90, 93, 120, 123, 150, 153,
-                                                          156, 180, 183 or 186)
+                                                          156, 180, 183, 186 or 255)
 SYNTAX_RANGE  the nesting flag                            sps_temporal_id_nesting_flag is 1 when
                                                           sps_max_sub_layers_minus1 is 0, and
                                                           vps_temporal_id_nesting_flag is 1 when
@@ -206,21 +206,22 @@ RBSP_LEFTOVER the bit after the last element parsed       rbsp_trailing_bits( ) 
                                                           followed by zero bits to the end of the NAL unit
 ============= =========================================== ======================================================
 
-MaxLumaPs comes from the level that the parameter set itself declares (Table A.8 of the standard). The largest
-side is the integer part of the square root of 8 x MaxLumaPs.
+MaxLumaPs comes from the level that the parameter set itself declares (Table A.8 of the standard, where level
+8.5, general_level_idc 255, has the picture limits of level 6.2). The largest side is the integer part of the
+square root of 8 x MaxLumaPs.
 
-================= ========== ============
-general_level_idc MaxLumaPs  largest side
-================= ========== ============
-30                36,864     543
-60                122,880    991
-63                245,760    1,402
-90                552,960    2,103
-93                983,040    2,804
-120, 123          2,228,224  4,222
-150, 153, 156     8,912,896  8,444
-180, 183, 186     35,651,584 16,888
-================= ========== ============
+================== ========== ============
+general_level_idc  MaxLumaPs  largest side
+================== ========== ============
+30                 36,864     543
+60                 122,880    991
+63                 245,760    1,402
+90                 552,960    2,103
+93                 983,040    2,804
+120, 123           2,228,224  4,222
+150, 153, 156      8,912,896  8,444
+180, 183, 186, 255 35,651,584 16,888
+================== ========== ============
 
 MaxDpbSize follows A.4.2 with maxDpbPicBuf 6: it is 16 when PicSizeInSamplesY is at most MaxLumaPs / 4, 12 when
 at most MaxLumaPs / 2, 8 when at most 3 x MaxLumaPs / 4, and 6 above (the quotients rounded down). Where
