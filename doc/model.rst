@@ -54,6 +54,10 @@ Usage
      - runs only the inter prediction of the decoder (8.5.3.3.3 and 8.5.3.3.4) on the pictures and PUs of the
        text file IN and writes an ``ipred`` record per PU to OUT; the record formats of IN are listed at the top
        of predict.cpp. Unit tests use it for references and motion that no clip holds
+   * - ``--syntax FILE``
+     - every named element of the VPS, SPS, PPS and slice segment headers as it is read: the stream byte offset
+       and bit mask of its first bit, its bit position in the NAL unit, its name and value (the directed error
+       tests place their byte edits with it)
    * - ``--stats``
      - counts of the coding tools met (part modes, transform skip, sign hiding, SAO types, explicit weights,
        temporal candidates, substreams and others), used to confirm what a clip covers
@@ -66,9 +70,9 @@ Decoding process
 The model implements the decoding process of clause 8 and the parsing process of clause 9 for Main and
 Main 10:
 
-* NAL unit extraction with emulation-prevention removal (clause 7.4.2), VPS, SPS (without VUI, which the
-  decoding process does not use), PPS and slice segment headers, with range checks on the fields that bound
-  the decoding process;
+* NAL unit extraction with emulation-prevention removal (clause 7.4.2), VPS, SPS, PPS and slice segment
+  headers, with range checks on the fields that bound the decoding process; the VUI, hrd_parameters( ) and
+  the range extensions are read only to reach the trailing bits;
 * POC (8.3.1), the reference picture set with short-term prediction and long-term pictures (8.3.2),
   reference picture lists with modification (8.3.4), explicit weights (7.4.7.3);
 * CABAC (9.3): context initialization, the bit-serial arithmetic decoding engine with 9-bit registers,
@@ -100,8 +104,10 @@ Every check raises an error record of the class of the interface specification. 
      - Where the model finds it
    * - SYNTAX_RANGE
      - a checked header field, a motion vector difference, cu_qp_delta or coefficient level outside its range
-       in clause 7.4, an Exp-Golomb or Rice prefix longer than 32 bits, a nonzero alignment bit, a last
-       significant position outside the block
+       in clause 7.4, an Exp-Golomb prefix longer than 32 bits, a coeff_abs_level_remaining prefix of 18 ones,
+       a nonzero alignment bit, a last significant position outside the block; and the constraints of the
+       interface specification on TemporalId, the level (Table A.8 and MaxDpbSize), the sub-layer ordering
+       values, the PCM block sizes, the conformance window and the size of the RPS
    * - CABAC_OFFSET
      - the 9 bits read at an engine initialization are 510 or 511
    * - END_OF_SLICE
@@ -109,13 +115,15 @@ Every check raises an error record of the class of the interface specification. 
        gives it) or the picture end without end_of_slice_segment_flag, or end_of_subset_one_bit is 0
    * - RBSP_LEFTOVER
      - data other than zero bits and cabac_zero_words after the end of the segment, a substream that starts off
-       its entry point, more or fewer substreams than entry points
+       its entry point, more or fewer substreams than entry points, rbsp_trailing_bits( ) of a VPS, SPS or PPS
+       that is not a stop bit followed by zero bits (only a last 1 bit when extension data follows)
    * - CTU_BITS
      - a CTU reads more than 5 x RawCtuBits / 3 bits of slice data
    * - TRUNCATED
      - a read beyond the end of the NAL unit
    * - REF_MISSING
-     - an entry of RefPicSetStCurrBefore, StCurrAfter or LtCurr is not in the DPB or has another picture size
+     - an entry of RefPicSetStCurrBefore, StCurrAfter or LtCurr is not in the DPB, has another picture size or
+       a TemporalId above the current picture's
    * - PARAM_SET
      - a slice names a PPS or SPS never received (a PPS that arrives before its SPS is kept unparsed and checked
        when a slice names it), the first slice of a picture that is not IRAP activates an SPS whose content
@@ -124,8 +132,12 @@ Every check raises an error record of the class of the interface specification. 
        content was sent again (the record is at slice_pic_parameter_set_id and the segment is dropped like
        any segment whose header fails)
    * - SLICE_ORDER
-     - a segment starts before the next expected CTU, or a picture has no first slice segment; with ``--jobs``
-       also a second first slice segment in a job and a segment whose POC LSB differs from its picture's
+     - a segment starts before the next expected CTU, or a picture has no first slice segment; a later segment
+       whose nal_unit_type, TemporalId, PPS id, no_output_of_prior_pics_flag, pic_output_flag, POC LSB, RPS
+       and long-term syntax, slice_temporal_mvp_enabled_flag or collocated picture differs from the picture's
+       first segment; a leading picture whose POC is not below its IRAP picture's, a trailing picture whose
+       POC is not above it, a POC held by a decoded reference picture of the same sequence; with ``--jobs``
+       also a second first slice segment in a job
    * - UNSUPPORTED
      - chroma format other than 4:2:0, a bit depth above 10
 
@@ -167,6 +179,12 @@ The model decides these details where the specification leaves them open:
    * - POC of a record
      - the current picture's POC once the picture has started, 0 before (REF_MISSING included, which is found
        while the picture starts)
+   * - DPB of the POC check
+     - the decoded pictures held for reference, of the current coded video sequence; a picture concealed whole
+       and a grey picture made for a missing reference are left out
+   * - a later segment's collocated picture
+     - compared by POC with that of the picture's first P or B segment with TMVP on, after a missing
+       reference has been replaced, so a missing collocated picture compares as its replacement
 
 Dump formats
 ------------

@@ -67,6 +67,14 @@ std::vector<NalUnit> split_nal_units(const std::vector<uint8_t> &s) {
   return out;
 }
 
+FILE *BitReader::syntax_trace = nullptr;
+
+void BitReader::trace(size_t start, const char *name, long long value) const {
+  if (!syntax_trace || !traced_ || depth_ || !*name) return;
+  fprintf(syntax_trace, "%zu %02x %zu %s %lld\n", nal_->offset + escaped_byte(start), 0x80 >> (start & 7), start, name,
+          value);
+}
+
 uint32_t BitReader::u(int n, const char *name) {
   elem_ = pos_;
   uint32_t v = 0;
@@ -75,11 +83,17 @@ uint32_t BitReader::u(int n, const char *name) {
     v = (v << 1) | ((nal_->rbsp[pos_ >> 3] >> (7 - (pos_ & 7))) & 1);
     pos_++;
   }
+  trace(elem_, name, v);
   return v;
 }
 
 uint32_t BitReader::ue(const char *name, uint32_t max) {
   size_t start = pos_;
+  depth_++;
+  struct Leave {
+    int &d;
+    ~Leave() { d--; }
+  } leave{depth_};
   int zeros = 0;
   while (u(1, name) == 0) {
     zeros++;
@@ -90,13 +104,16 @@ uint32_t BitReader::ue(const char *name, uint32_t max) {
   }
   uint64_t v = ((1ull << zeros) - 1) + (zeros ? u(zeros, name) : 0);
   elem_ = start;
+  depth_--;
+  trace(start, name, (long long)v);
+  depth_++;
   if (v > max) fail(ERR_SYNTAX_RANGE, "%s = %llu out of range", name, (unsigned long long)v);
   return (uint32_t)v;
 }
 
 int32_t BitReader::se(const char *name, int32_t lo, int32_t hi) {
   uint32_t k = ue(name);
-  int64_t v = (k & 1) ? (int64_t)((k + 1) / 2) : -(int64_t)(k / 2);
+    int64_t v = (k & 1) ? (int64_t)((k + 1) / 2) : -(int64_t)(k / 2);
   if (v < lo || v > hi) fail(ERR_SYNTAX_RANGE, "%s = %lld out of range", name, (long long)v);
   return (int32_t)v;
 }

@@ -73,6 +73,7 @@ void Decoder::decode_stream(const std::vector<uint8_t> &stream) {
 
 void Decoder::decode_nal(const NalUnit &nal) {
   hdr_br_ = BitReader(&nal, 16);
+  hdr_br_.set_traced();
   BitReader &br = hdr_br_;
   cur_br_ = &hdr_br_;
   // a unit whose NAL header fails is dropped before it counts as slice data
@@ -82,6 +83,13 @@ void Decoder::decode_nal(const NalUnit &nal) {
     fail(ERR_SYNTAX_RANGE, "nuh_temporal_id_plus1 is 0");
   }
   if (nal.layer_id != 0) return;
+  bool irap = nal.type >= NAL_BLA_W_LP && nal.type <= 23;
+  bool sub_layer_switch = nal.type >= 2 && nal.type <= 5;
+  int tid = nal.temporal_id_plus1 - 1;
+  if (((irap || nal.type == NAL_VPS || nal.type == NAL_SPS) && tid != 0) || (sub_layer_switch && tid == 0)) {
+    br.mark(13);
+    fail(ERR_SYNTAX_RANGE, "TemporalId %d in a NAL unit of type %d", tid, nal.type);
+  }
   switch (nal.type) {
     case NAL_VPS: parse_vps(br); return;
     case NAL_SPS: parse_sps(br); return;
@@ -112,10 +120,6 @@ void Decoder::decode_nal(const NalUnit &nal) {
   if (sh.first_slice_in_pic) {
     start_picture(nal, sh);
     if (jobs) job_pic_started_ = true;
-  } else if (sh.pps_id != pps_active_.id) {
-    fail(ERR_SLICE_ORDER, "slice segment with a different PPS");
-  } else if (jobs && pic_active_ && sh.poc_lsb != cur_poc_lsb_) {
-    fail(ERR_SLICE_ORDER, "slice segment with another POC");
   }
   if (jobs) job_header_ok_ = true;
   if (skip_picture_) return;
@@ -137,6 +141,10 @@ void Decoder::decode_nal(const NalUnit &nal) {
   if (pps_active_.entropy_coding_sync) count("slice_wpp");
   if (sh.temporal_mvp) count("slice_tmvp");
   if (!sh.dependent) build_ref_lists(sh);
+  if (!sh.dependent && sh.slice_type != SLICE_I && sh.temporal_mvp && !pic_col_set_) {
+    pic_col_set_ = true;
+    pic_col_poc_ = ref_poc_[sh.collocated_from_l0 ? 0 : 1][sh.collocated_ref_idx];
+  }
   if (dumps_.slices) dump_slice(sh);
   in_slice_data_ = true;
   cur_br_ = &slice_dec_->br_;
@@ -144,7 +152,46 @@ void Decoder::decode_nal(const NalUnit &nal) {
   slice_dec_->decode_segment(nal, sh);
 }
 
+// PicOrderCntVal of 8.3.1 for a picture about to start, without changing the POC state
+int Decoder::picture_order_count(const SliceHeader &sh, const Sps &sps, bool new_cvs) const {
+  if (new_cvs) return sh.poc_lsb;
+  int max_lsb = 1 << sps.log2_max_poc_lsb;
+  int prev_lsb = prev_poc_tid0_ & (max_lsb - 1);
+  int prev_msb = prev_poc_tid0_ - prev_lsb;
+  int msb = prev_msb;
+  if (sh.poc_lsb < prev_lsb && prev_lsb - sh.poc_lsb >= max_lsb / 2)
+    msb = prev_msb + max_lsb;
+  else if (sh.poc_lsb > prev_lsb && sh.poc_lsb - prev_lsb > max_lsb / 2)
+    msb = prev_msb - max_lsb;
+  return msb + sh.poc_lsb;
+}
+
+// the order of a picture against its associated IRAP picture and the pictures of its coded video sequence, checked
+// before the picture changes any state
+void Decoder::check_picture_order(const NalUnit &nal, const SliceHeader &sh, const Sps &sps, bool new_cvs) {
+  if (nal.type == NAL_IDR_W_RADL || nal.type == NAL_IDR_N_LP || new_cvs) return;
+  int poc = picture_order_count(sh, sps, false);
+  bool irap = nal.type >= NAL_BLA_W_LP && nal.type <= 23;
+  bool leading = nal.type >= 6 && nal.type <= 9;
+  hdr_br_.mark(sh.poc_bit);
+  if (irap_seen_ && leading && poc >= irap_poc_)
+    fail(ERR_SLICE_ORDER, "leading picture with POC %d not before its IRAP picture's %d", poc, irap_poc_);
+  if (irap_seen_ && !leading && !irap && poc <= irap_poc_)
+    fail(ERR_SLICE_ORDER, "trailing picture with POC %d not after its IRAP picture's %d", poc, irap_poc_);
+  for (auto &p : dpb_)
+    if (p->is_ref && !p->missing && !p->concealed_whole && p->cvs == cvs_index_ && p->poc == poc)
+      fail(ERR_SLICE_ORDER, "POC %d is already in the DPB", poc);
+}
+
 void Decoder::start_picture(const NalUnit &nal, SliceHeader &sh) {
+  {
+    const Sps &sps = sps_[pps_[sh.pps_id].sps_id];
+    bool irap = nal.type >= NAL_BLA_W_LP && nal.type <= 23;
+    bool idr = nal.type == NAL_IDR_W_RADL || nal.type == NAL_IDR_N_LP;
+    bool no_rasl = irap ? (idr || nal.type <= NAL_BLA_N_LP || first_picture_ || after_eos_) : no_rasl_output_;
+    bool skip = (!irap && first_picture_ && job_starts.empty()) || ((nal.type == 8 || nal.type == NAL_RASL_R) && no_rasl);
+    if (!skip) check_picture_order(nal, sh, sps, irap && no_rasl);
+  }
   cur_poc_lsb_ = sh.poc_lsb;
   pps_active_ = pps_[sh.pps_id];
   sps_active_ = sps_[pps_active_.sps_id];
@@ -200,6 +247,10 @@ void Decoder::start_picture(const NalUnit &nal, SliceHeader &sh) {
   }
   first_picture_ = false;
   after_eos_ = false;
+  if (irap) {
+    irap_seen_ = true;
+    irap_poc_ = poc;
+  }
 
   // reference picture set (8.3.2)
   rps_st_curr_before_.clear();
@@ -246,6 +297,8 @@ void Decoder::start_picture(const NalUnit &nal, SliceHeader &sh) {
     for (Entry &e : entries) {
       if (e.pic) keep.push_back(e.pic);
       if (e.pic && !usable(e.pic)) e.pic = nullptr;
+      // a current entry above the picture's TemporalId is handled as a missing one
+      if (e.pic && e.list != 2 && e.list != 4 && e.pic->temporal_id > nal.temporal_id_plus1 - 1) e.pic = nullptr;
       if (!e.pic && (e.list == 0 || e.list == 1 || e.list == 3)) {
         // named at the start of the picture's RPS syntax, whichever entry is missing
         hdr_br_.mark(sh.rps_bit);
@@ -274,7 +327,11 @@ void Decoder::start_picture(const NalUnit &nal, SliceHeader &sh) {
   cur_->cvs = cvs_index_;
   cur_->output_flag = sh.pic_output_flag;
   cur_->decode_index = decode_count_++;
+  cur_->temporal_id = nal.temporal_id_plus1 - 1;
   cur_->damaged = reference_missing;
+  pic_first_sh_ = sh;
+  pic_temporal_id_ = cur_->temporal_id;
+  pic_col_set_ = false;
   for (Picture *r : rps_st_curr_before_) cur_->damaged |= r->damaged || r->missing;
   for (Picture *r : rps_st_curr_after_) cur_->damaged |= r->damaged || r->missing;
   for (Picture *r : rps_lt_curr_) cur_->damaged |= r->damaged || r->missing;
@@ -321,6 +378,44 @@ Picture *Decoder::generate_missing(int poc, bool lt) {
   return p.get();
 }
 
+// RefPicListTemp0 or RefPicListTemp1 of 8.3.4 with n entries; empty when the RPS has no current picture
+std::vector<Picture *> Decoder::initial_list(int l, int n, std::vector<bool> *lt) {
+  std::vector<Picture *> temp;
+  int total = (int)(rps_st_curr_before_.size() + rps_st_curr_after_.size() + rps_lt_curr_.size());
+  if (total == 0) return temp;
+  const auto &first = l == 0 ? rps_st_curr_before_ : rps_st_curr_after_;
+  const auto &second = l == 0 ? rps_st_curr_after_ : rps_st_curr_before_;
+  while ((int)temp.size() < n) {
+    for (Picture *p : first)
+      if ((int)temp.size() < n) {
+        temp.push_back(p);
+        lt->push_back(false);
+      }
+    for (Picture *p : second)
+      if ((int)temp.size() < n) {
+        temp.push_back(p);
+        lt->push_back(false);
+      }
+    for (Picture *p : rps_lt_curr_)
+      if ((int)temp.size() < n) {
+        temp.push_back(p);
+        lt->push_back(true);
+      }
+  }
+  return temp;
+}
+
+// POC of the picture that collocated_from_l0_flag and collocated_ref_idx of a segment select
+int Decoder::collocated_poc(const SliceHeader &sh) {
+  int l = sh.collocated_from_l0 ? 0 : 1;
+  int total = (int)(rps_st_curr_before_.size() + rps_st_curr_after_.size() + rps_lt_curr_.size());
+  std::vector<bool> lt;
+  std::vector<Picture *> temp = initial_list(l, std::max(sh.num_ref_idx[l], total), &lt);
+  if (temp.empty()) return INT32_MIN;
+  int k = sh.list_mod_flag[l] ? sh.list_entry[l][sh.collocated_ref_idx] : sh.collocated_ref_idx;
+  return temp[k]->poc;
+}
+
 void Decoder::build_ref_lists(SliceHeader &sh) {
   memset(ref_list_, 0, sizeof ref_list_);
   memset(ref_is_lt_, 0, sizeof ref_is_lt_);
@@ -329,27 +424,8 @@ void Decoder::build_ref_lists(SliceHeader &sh) {
   if (total == 0) fail(ERR_REF_MISSING, "no reference pictures for an inter slice");
   for (int l = 0; l < (sh.slice_type == SLICE_B ? 2 : 1); l++) {
     int n = std::max(sh.num_ref_idx[l], total);
-    std::vector<Picture *> temp;
     std::vector<bool> temp_lt;
-    const auto &first = l == 0 ? rps_st_curr_before_ : rps_st_curr_after_;
-    const auto &second = l == 0 ? rps_st_curr_after_ : rps_st_curr_before_;
-    while ((int)temp.size() < n) {
-      for (Picture *p : first)
-        if ((int)temp.size() < n) {
-          temp.push_back(p);
-          temp_lt.push_back(false);
-        }
-      for (Picture *p : second)
-        if ((int)temp.size() < n) {
-          temp.push_back(p);
-          temp_lt.push_back(false);
-        }
-      for (Picture *p : rps_lt_curr_)
-        if ((int)temp.size() < n) {
-          temp.push_back(p);
-          temp_lt.push_back(true);
-        }
-    }
+    std::vector<Picture *> temp = initial_list(l, n, &temp_lt);
     for (int i = 0; i < sh.num_ref_idx[l]; i++) {
       int k = sh.list_mod_flag[l] ? sh.list_entry[l][i] : i;
       ref_list_[l][i] = temp[k];
@@ -434,6 +510,7 @@ void Decoder::conceal_lost_picture() {
   cur_->output_flag = true;
   cur_->decode_index = decode_count_++;
   cur_->damaged = true;
+  cur_->concealed_whole = true;
   conceal_ref_ = ref;
   part_.build(sps_active_, pps_active_);
   slice_dec_.reset(new SliceDecoder(*this, sps_active_, pps_active_, part_, *cur_, dumps_));

@@ -10,7 +10,7 @@ static void usage() {
   fprintf(stderr,
           "usage: nv_model [-o out.yuv] [--pics dir] [--dump dir] [--memory file] [--motion file] [--bins file]\n"
           "                [--slices file] [--pictures file] [--predict in.txt out.txt]\n"
-          "                [--jobs file] [--ctu-map file]\n"
+          "                [--jobs file] [--ctu-map file] [--syntax file]\n"
           "                [--ctu file] [--errors file] [--stats] [--no-loop-filter] stream.hevc\n");
 }
 
@@ -66,6 +66,8 @@ int main(int argc, char **argv) {
       dumps.pictures = open(argv[++i]);
     else if (a == "--ctu-map" && has_value)
       dumps.ctu_map = open(argv[++i]);
+    else if (a == "--syntax" && has_value)
+      nv::BitReader::syntax_trace = open(argv[++i]);
     else if (a == "--jobs" && has_value)
       jobs = argv[++i];
     else if (a == "--predict" && i + 2 < argc) {

@@ -99,9 +99,15 @@ class BitReader {
   // escaped byte position from the start of the NAL unit, counting removed bytes before pos
   size_t escaped_byte(size_t bitpos) const;
   const NalUnit *nal() const { return nal_; }
+  // every named element read outside slice data: stream byte offset, bit mask, RBSP bit position, name, value
+  static FILE *syntax_trace;
+  void set_traced() { traced_ = true; }
 
  private:
+  void trace(size_t start, const char *name, long long value) const;
   const NalUnit *nal_ = nullptr;
+  int depth_ = 0;
+  bool traced_ = false;
   size_t pos_ = 0;
   size_t elem_ = 0;
 };
@@ -136,6 +142,7 @@ struct Sps {
   int vps_id = 0;
   int max_sub_layers = 1;
   int profile_idc = 0;
+  int level_idc = 0;
   int chroma_format_idc = 1;
   int width = 0, height = 0;
   bool conf_window = false;
@@ -228,6 +235,8 @@ struct SliceHeader {
   int slice_addr_rs = 0;      // SliceAddrRs of the slice the segment belongs to
   size_t addr_bit = 16;       // first bit of slice_segment_address, or of the header when it is absent
   size_t rps_bit = 0;         // first bit of short_term_ref_pic_set_sps_flag
+  size_t poc_bit = 0;         // first bit of slice_pic_order_cnt_lsb
+  std::vector<bool> rps_syntax; // the bits from short_term_ref_pic_set_sps_flag to the last long-term entry
   int slice_type = SLICE_I;
   bool pic_output_flag = true;
   int poc_lsb = 0;
@@ -300,6 +309,8 @@ struct Picture {
   int col_stride = 0;
   bool missing = false;
   bool damaged = false;
+  int temporal_id = 0;
+  bool concealed_whole = false;  // its POC was assigned by the decoder
 
   void alloc(int w, int h, int bdl, int bdc);
   uint16_t &at(int c, int x, int y) { return plane[c][(size_t)y * stride[c] + x]; }
@@ -386,6 +397,10 @@ class Decoder {
   void start_picture(const NalUnit &nal, SliceHeader &sh);
   void finish_picture();
   void build_ref_lists(SliceHeader &sh);
+  std::vector<Picture *> initial_list(int l, int n, std::vector<bool> *lt);
+  int collocated_poc(const SliceHeader &sh);
+  void check_picture_order(const NalUnit &nal, const SliceHeader &sh, const Sps &sps, bool new_cvs);
+  int picture_order_count(const SliceHeader &sh, const Sps &sps, bool new_cvs) const;
   void output_cvs();
   void bump();
   void dump_nals(const std::vector<NalUnit> &nals);
@@ -452,6 +467,14 @@ class Decoder {
   std::vector<uint8_t> active_pps_rbsp_;
   bool pps_changed_in_pic_ = false;
   int cur_poc_lsb_ = 0;
+  // the picture's first segment, against which its later segments are compared
+  SliceHeader pic_first_sh_;
+  int pic_temporal_id_ = 0;
+  bool pic_col_set_ = false;
+  int pic_col_poc_ = 0;
+  // the associated IRAP picture of leading and trailing pictures
+  bool irap_seen_ = false;
+  int irap_poc_ = 0;
 
   // job state when the host's jobs are given
   size_t job_index_ = 0;

@@ -73,7 +73,36 @@ static void parse_scaling_list(BitReader &br, ScalingList &sl) {
   sl.expand();
 }
 
-static void parse_profile_tier_level(BitReader &br, int max_sub_layers_minus1, int *profile_idc) {
+// the levels of Table A.8 and their MaxLumaPs
+static long max_luma_ps(int level_idc) {
+  switch (level_idc) {
+    case 30: return 36864;
+    case 60: return 122880;
+    case 63: return 245760;
+    case 90: return 552960;
+    case 93: return 983040;
+    case 120:
+    case 123: return 2228224;
+    case 150:
+    case 153:
+    case 156: return 8912896;
+    case 180:
+    case 183:
+    case 186:
+    case 255: return 35651584;
+    default: return 0;
+  }
+}
+
+// MaxDpbSize of A.4.2 with maxDpbPicBuf 6
+static int max_dpb_size(long pic_size, long max_luma_ps) {
+  if (pic_size <= (max_luma_ps >> 2)) return 16;
+  if (pic_size <= (max_luma_ps >> 1)) return 12;
+  if (pic_size <= ((3 * max_luma_ps) >> 2)) return 8;
+  return 6;
+}
+
+static void parse_profile_tier_level(BitReader &br, int max_sub_layers_minus1, int *profile_idc, int *level_idc) {
   br.u(2, "general_profile_space");
   br.u(1, "general_tier_flag");
   *profile_idc = (int)br.u(5, "general_profile_idc");
@@ -81,7 +110,8 @@ static void parse_profile_tier_level(BitReader &br, int max_sub_layers_minus1, i
   br.u(4, "general_source_flags");
   br.u(32, "general_reserved");
   br.u(12, "general_reserved");
-  br.u(8, "general_level_idc");
+  *level_idc = (int)br.u(8, "general_level_idc");
+  if (!max_luma_ps(*level_idc)) fail(ERR_SYNTAX_RANGE, "general_level_idc %d is no level of Table A.8", *level_idc);
   int prof_present[8] = {}, level_present[8] = {};
   for (int i = 0; i < max_sub_layers_minus1; i++) {
     prof_present[i] = br.flag("sub_layer_profile_present_flag");
@@ -99,8 +129,125 @@ static void parse_profile_tier_level(BitReader &br, int max_sub_layers_minus1, i
   }
 }
 
+// hrd_parameters (E.2.2) and sub_layer_hrd_parameters (E.2.3), read for their length
+static void parse_hrd(BitReader &br, bool common, int max_sub_layers_minus1, bool *nal_hrd, bool *vcl_hrd,
+                      bool *sub_pic) {
+  if (common) {
+    *nal_hrd = br.flag("nal_hrd_parameters_present_flag");
+    *vcl_hrd = br.flag("vcl_hrd_parameters_present_flag");
+    *sub_pic = false;
+    if (*nal_hrd || *vcl_hrd) {
+      *sub_pic = br.flag("sub_pic_hrd_params_present_flag");
+      if (*sub_pic) {
+        br.u(8, "tick_divisor_minus2");
+        br.u(5, "du_cpb_removal_delay_increment_length_minus1");
+        br.u(1, "sub_pic_cpb_params_in_pic_timing_sei_flag");
+        br.u(5, "dpb_output_delay_du_length_minus1");
+      }
+      br.u(4, "bit_rate_scale");
+      br.u(4, "cpb_size_scale");
+      if (*sub_pic) br.u(4, "cpb_size_du_scale");
+      br.u(5, "initial_cpb_removal_delay_length_minus1");
+      br.u(5, "au_cpb_removal_delay_length_minus1");
+      br.u(5, "dpb_output_delay_length_minus1");
+    }
+  }
+  for (int i = 0; i <= max_sub_layers_minus1; i++) {
+    bool fixed_general = br.flag("fixed_pic_rate_general_flag");
+    bool fixed_within = true;
+    if (!fixed_general) fixed_within = br.flag("fixed_pic_rate_within_cvs_flag");
+    bool low_delay = false;
+    if (fixed_within)
+      br.ue("elemental_duration_in_tc_minus1", 2047);
+    else
+      low_delay = br.flag("low_delay_hrd_flag");
+    int cpb_cnt = 1;
+    if (!low_delay) cpb_cnt = (int)br.ue("cpb_cnt_minus1", 31) + 1;
+    for (int k = 0; k < (*nal_hrd ? 1 : 0) + (*vcl_hrd ? 1 : 0); k++)
+      for (int j = 0; j < cpb_cnt; j++) {
+        br.ue("bit_rate_value_minus1");
+        br.ue("cpb_size_value_minus1");
+        if (*sub_pic) {
+          br.ue("cpb_size_du_value_minus1");
+          br.ue("bit_rate_du_value_minus1");
+        }
+        br.flag("cbr_flag");
+      }
+  }
+}
+
+// vui_parameters (E.2.1), read for their length
+static void parse_vui(BitReader &br, int max_sub_layers_minus1) {
+  if (br.flag("aspect_ratio_info_present_flag")) {
+    if (br.u(8, "aspect_ratio_idc") == 255) {
+      br.u(16, "sar_width");
+      br.u(16, "sar_height");
+    }
+  }
+  if (br.flag("overscan_info_present_flag")) br.flag("overscan_appropriate_flag");
+  if (br.flag("video_signal_type_present_flag")) {
+    br.u(3, "video_format");
+    br.flag("video_full_range_flag");
+    if (br.flag("colour_description_present_flag")) {
+      br.u(8, "colour_primaries");
+      br.u(8, "transfer_characteristics");
+      br.u(8, "matrix_coeffs");
+    }
+  }
+  if (br.flag("chroma_loc_info_present_flag")) {
+    br.ue("chroma_sample_loc_type_top_field", 5);
+    br.ue("chroma_sample_loc_type_bottom_field", 5);
+  }
+  br.flag("neutral_chroma_indication_flag");
+  br.flag("field_seq_flag");
+  br.flag("frame_field_info_present_flag");
+  if (br.flag("default_display_window_flag")) {
+    br.ue("def_disp_win_left_offset");
+    br.ue("def_disp_win_right_offset");
+    br.ue("def_disp_win_top_offset");
+    br.ue("def_disp_win_bottom_offset");
+  }
+  if (br.flag("vui_timing_info_present_flag")) {
+    br.u(32, "vui_num_units_in_tick");
+    br.u(32, "vui_time_scale");
+    if (br.flag("vui_poc_proportional_to_timing_flag")) br.ue("vui_num_ticks_poc_diff_one_minus1");
+    if (br.flag("vui_hrd_parameters_present_flag")) {
+      bool nal_hrd = false, vcl_hrd = false, sub_pic = false;
+      parse_hrd(br, true, max_sub_layers_minus1, &nal_hrd, &vcl_hrd, &sub_pic);
+    }
+  }
+  if (br.flag("bitstream_restriction_flag")) {
+    br.flag("tiles_fixed_structure_flag");
+    br.flag("motion_vectors_over_pic_boundaries_flag");
+    br.flag("restricted_ref_pic_lists_flag");
+    br.ue("min_spatial_segmentation_idc", 4095);
+    br.ue("max_bytes_per_pic_denom", 16);
+    br.ue("max_bits_per_min_cu_denom", 16);
+    br.ue("log2_max_mv_length_horizontal", 16);
+    br.ue("log2_max_mv_length_vertical", 15);
+  }
+}
+
+// rbsp_trailing_bits of a parameter set: the stop bit and zero bits to the end of the unit, or, when the rest is
+// extension data, a last 1 bit somewhere in it
+static void check_trailing_bits(BitReader &br, bool extension_data) {
+  size_t at = br.pos(), size = br.size_bits();
+  const auto &b = br.nal()->rbsp;
+  auto bit = [&](size_t p) { return (b[p >> 3] >> (7 - (p & 7))) & 1; };
+  br.mark(at);
+  bool any = false;
+  for (size_t p = at; p < size; p++) any |= bit(p) != 0;
+  if (!any) fail(ERR_RBSP_LEFTOVER, "no rbsp_stop_one_bit");
+  if (extension_data) return;
+  if (!bit(at)) fail(ERR_RBSP_LEFTOVER, "rbsp_stop_one_bit is 0");
+  for (size_t p = at + 1; p < size; p++)
+    if (bit(p)) fail(ERR_RBSP_LEFTOVER, "data after rbsp_stop_one_bit");
+}
+
 // st_ref_pic_set (7.3.7) with the derivation of 7.4.8
-static void parse_st_rps(BitReader &br, int idx, const std::vector<ShortTermRps> &sets, ShortTermRps &rps) {
+// max_pics is sps_max_dec_pic_buffering_minus1 of the highest sub-layer, which bounds an explicit set
+static void parse_st_rps(BitReader &br, int idx, const std::vector<ShortTermRps> &sets, ShortTermRps &rps,
+                         int max_pics) {
   int num_sets = (int)sets.size();
   bool inter = false;
   if (idx != 0) inter = br.flag("inter_ref_pic_set_prediction_flag");
@@ -174,8 +321,8 @@ static void parse_st_rps(BitReader &br, int idx, const std::vector<ShortTermRps>
       rps.used[nneg + k] = u1[k];
     }
   } else {
-    rps.num_negative = (int)br.ue("num_negative_pics", 16);
-    rps.num_positive = (int)br.ue("num_positive_pics", 16 - rps.num_negative);
+    rps.num_negative = (int)br.ue("num_negative_pics", std::min(16, max_pics));
+    rps.num_positive = (int)br.ue("num_positive_pics", std::min(16, max_pics) - rps.num_negative);
     int poc = 0;
     for (int i = 0; i < rps.num_negative; i++) {
       poc -= (int)br.ue("delta_poc_s0_minus1", 32767) + 1;
@@ -193,6 +340,42 @@ static void parse_st_rps(BitReader &br, int idx, const std::vector<ShortTermRps>
 
 void Decoder::parse_vps(BitReader &br) {
   int id = (int)br.u(4, "vps_video_parameter_set_id");
+  br.flag("vps_base_layer_internal_flag");
+  br.flag("vps_base_layer_available_flag");
+  br.u(6, "vps_max_layers_minus1");
+  int max_sub_layers_minus1 = (int)br.u(3, "vps_max_sub_layers_minus1");
+  if (max_sub_layers_minus1 > 6) fail(ERR_SYNTAX_RANGE, "vps_max_sub_layers_minus1");
+  if (!br.flag("vps_temporal_id_nesting_flag") && max_sub_layers_minus1 == 0)
+    fail(ERR_SYNTAX_RANGE, "vps_temporal_id_nesting_flag 0 with one sub-layer");
+  br.u(16, "vps_reserved_0xffff_16bits");
+  int profile_idc = 0, level_idc = 0;
+  parse_profile_tier_level(br, max_sub_layers_minus1, &profile_idc, &level_idc);
+  int ordering = br.flag("vps_sub_layer_ordering_info_present_flag");
+  for (int i = ordering ? 0 : max_sub_layers_minus1; i <= max_sub_layers_minus1; i++) {
+    br.ue("vps_max_dec_pic_buffering_minus1", 15);
+    br.ue("vps_max_num_reorder_pics", 15);
+    br.ue("vps_max_latency_increase_plus1");
+  }
+  int max_layer_id = (int)br.u(6, "vps_max_layer_id");
+  if (max_layer_id > 62) fail(ERR_SYNTAX_RANGE, "vps_max_layer_id");
+  int num_layer_sets = (int)br.ue("vps_num_layer_sets_minus1", 1023) + 1;
+  for (int i = 1; i < num_layer_sets; i++)
+    for (int j = 0; j <= max_layer_id; j++) br.flag("layer_id_included_flag");
+  if (br.flag("vps_timing_info_present_flag")) {
+    br.u(32, "vps_num_units_in_tick");
+    br.u(32, "vps_time_scale");
+    if (br.flag("vps_poc_proportional_to_timing_flag")) br.ue("vps_num_ticks_poc_diff_one_minus1");
+    int num_hrd = (int)br.ue("vps_num_hrd_parameters", num_layer_sets);
+    bool nal_hrd = false, vcl_hrd = false, sub_pic = false;
+    for (int i = 0; i < num_hrd; i++) {
+      br.ue("hrd_layer_set_idx", num_layer_sets - 1);
+      bool common = true;
+      if (i > 0) common = br.flag("cprms_present_flag");
+      parse_hrd(br, common, max_sub_layers_minus1, &nal_hrd, &vcl_hrd, &sub_pic);
+    }
+  }
+  bool extension = br.flag("vps_extension_flag");
+  check_trailing_bits(br, extension);
   vps_[id].valid = true;
 }
 
@@ -201,21 +384,28 @@ void Decoder::parse_sps(BitReader &br) {
   s.vps_id = (int)br.u(4, "sps_video_parameter_set_id");
   s.max_sub_layers = (int)br.u(3, "sps_max_sub_layers_minus1") + 1;
   if (s.max_sub_layers > 7) fail(ERR_SYNTAX_RANGE, "sps_max_sub_layers_minus1");
-  br.u(1, "sps_temporal_id_nesting_flag");
-  parse_profile_tier_level(br, s.max_sub_layers - 1, &s.profile_idc);
+  if (!br.flag("sps_temporal_id_nesting_flag") && s.max_sub_layers == 1)
+    fail(ERR_SYNTAX_RANGE, "sps_temporal_id_nesting_flag 0 with one sub-layer");
+  parse_profile_tier_level(br, s.max_sub_layers - 1, &s.profile_idc, &s.level_idc);
+  long max_luma = max_luma_ps(s.level_idc);
   s.id = (int)br.ue("sps_seq_parameter_set_id", 15);
   s.chroma_format_idc = (int)br.ue("chroma_format_idc", 3);
   if (s.chroma_format_idc != 1) fail(ERR_UNSUPPORTED, "chroma_format_idc %d", s.chroma_format_idc);
   s.width = (int)br.ue("pic_width_in_luma_samples", 16888);
   if (s.width == 0) fail(ERR_SYNTAX_RANGE, "pic_width_in_luma_samples = 0");
+  if ((long)s.width * s.width > 8 * max_luma) fail(ERR_SYNTAX_RANGE, "width %d beyond level %d", s.width, s.level_idc);
   s.height = (int)br.ue("pic_height_in_luma_samples", 16888);
   if (s.height == 0) fail(ERR_SYNTAX_RANGE, "pic_height_in_luma_samples = 0");
+  if ((long)s.height * s.height > 8 * max_luma || (long)s.width * s.height > max_luma)
+    fail(ERR_SYNTAX_RANGE, "%d x %d beyond level %d", s.width, s.height, s.level_idc);
   s.conf_window = br.flag("conformance_window_flag");
   if (s.conf_window) {
     s.conf_left = (int)br.ue("conf_win_left_offset", 8192);
     s.conf_right = (int)br.ue("conf_win_right_offset", 8192);
+    if (2 * (s.conf_left + s.conf_right) >= s.width) fail(ERR_SYNTAX_RANGE, "conformance window wider than the picture");
     s.conf_top = (int)br.ue("conf_win_top_offset", 8192);
     s.conf_bottom = (int)br.ue("conf_win_bottom_offset", 8192);
+    if (2 * (s.conf_top + s.conf_bottom) >= s.height) fail(ERR_SYNTAX_RANGE, "conformance window taller than the picture");
   }
   s.bit_depth_luma = (int)br.ue("bit_depth_luma_minus8", 8) + 8;
   if (s.bit_depth_luma > 10) fail(ERR_UNSUPPORTED, "luma bit depth above 10");
@@ -225,7 +415,13 @@ void Decoder::parse_sps(BitReader &br) {
   int ordering = br.flag("sps_sub_layer_ordering_info_present_flag");
   for (int i = ordering ? 0 : s.max_sub_layers - 1; i < s.max_sub_layers; i++) {
     s.max_dec_pic_buffering[i] = (int)br.ue("sps_max_dec_pic_buffering_minus1", 15) + 1;
+    if (s.max_dec_pic_buffering[i] > max_dpb_size((long)s.width * s.height, max_luma) ||
+        (ordering && i > 0 && s.max_dec_pic_buffering[i] < s.max_dec_pic_buffering[i - 1]))
+      fail(ERR_SYNTAX_RANGE, "sps_max_dec_pic_buffering_minus1 %d", s.max_dec_pic_buffering[i] - 1);
     s.max_num_reorder[i] = (int)br.ue("sps_max_num_reorder_pics", 15);
+    if (s.max_num_reorder[i] > s.max_dec_pic_buffering[i] - 1 ||
+        (ordering && i > 0 && s.max_num_reorder[i] < s.max_num_reorder[i - 1]))
+      fail(ERR_SYNTAX_RANGE, "sps_max_num_reorder_pics %d", s.max_num_reorder[i]);
     s.max_latency_increase_plus1[i] = (int)br.ue("sps_max_latency_increase_plus1");
   }
   s.log2_min_cb = (int)br.ue("log2_min_luma_coding_block_size_minus3", 3) + 3;
@@ -250,6 +446,7 @@ void Decoder::parse_sps(BitReader &br) {
     s.pcm_bit_depth_luma = (int)br.u(4, "pcm_sample_bit_depth_luma_minus1") + 1;
     s.pcm_bit_depth_chroma = (int)br.u(4, "pcm_sample_bit_depth_chroma_minus1") + 1;
     s.log2_min_pcm = (int)br.ue("log2_min_pcm_luma_coding_block_size_minus3", 2) + 3;
+    if (s.log2_min_pcm < std::min(s.log2_min_cb, 5)) fail(ERR_SYNTAX_RANGE, "Log2MinIpcmCbSizeY below MinCbLog2SizeY");
     s.log2_max_pcm = s.log2_min_pcm + (int)br.ue("log2_diff_max_min_pcm_luma_coding_block_size", 2);
     s.pcm_loop_filter_disabled = br.flag("pcm_loop_filter_disabled_flag");
     if (s.pcm_bit_depth_luma > s.bit_depth_luma || s.pcm_bit_depth_chroma > s.bit_depth_chroma ||
@@ -259,7 +456,7 @@ void Decoder::parse_sps(BitReader &br) {
   int num_st = (int)br.ue("num_short_term_ref_pic_sets", 64);
   s.st_rps.resize(num_st);
   for (int i = 0; i < num_st; i++) {
-    parse_st_rps(br, i, s.st_rps, s.st_rps[i]);
+    parse_st_rps(br, i, s.st_rps, s.st_rps[i], s.max_dec_pic_buffering[s.max_sub_layers - 1] - 1);
   }
   s.long_term_present = br.flag("long_term_ref_pics_present_flag");
   if (s.long_term_present) {
@@ -271,7 +468,17 @@ void Decoder::parse_sps(BitReader &br) {
   }
   s.temporal_mvp = br.flag("sps_temporal_mvp_enabled_flag");
   s.strong_intra_smoothing = br.flag("strong_intra_smoothing_enabled_flag");
-  // VUI and extensions carry nothing the decoding process uses
+  // VUI and extensions carry nothing the decoding process uses, but are read to find the trailing bits
+  if (br.flag("vui_parameters_present_flag")) parse_vui(br, s.max_sub_layers - 1);
+  bool extension_data = false;
+  if (br.flag("sps_extension_present_flag")) {
+    bool range = br.flag("sps_range_extension_flag");
+    extension_data = br.u(7, "sps_extension_7bits") != 0;
+    if (range)
+      for (int i = 0; i < 9; i++)
+        if (br.flag("sps_range_extension tool flag")) fail(ERR_UNSUPPORTED, "range extension tool in the SPS");
+  }
+  check_trailing_bits(br, extension_data);
 
   int min_cb = 1 << s.log2_min_cb;
   if (s.width == 0 || s.height == 0 || s.width % min_cb || s.height % min_cb)
@@ -350,6 +557,20 @@ void Decoder::parse_pps(BitReader &br) {
   p.lists_modification_present = br.flag("lists_modification_present_flag");
   p.log2_parallel_merge_level = (int)br.ue("log2_parallel_merge_level_minus2", 4) + 2;
   p.slice_header_extension_present = br.flag("slice_segment_header_extension_present_flag");
+  bool extension_data = false;
+  if (br.flag("pps_extension_present_flag")) {
+    bool range = br.flag("pps_range_extension_flag");
+    extension_data = br.u(7, "pps_extension_7bits") != 0;
+    if (range) {
+      if (p.transform_skip && br.ue("log2_max_transform_skip_block_size_minus2") != 0)
+        fail(ERR_UNSUPPORTED, "range extension tool in the PPS");
+      if (br.flag("cross_component_prediction_enabled_flag") || br.flag("chroma_qp_offset_list_enabled_flag"))
+        fail(ERR_UNSUPPORTED, "range extension tool in the PPS");
+      if (br.ue("log2_sao_offset_scale_luma") || br.ue("log2_sao_offset_scale_chroma"))
+        fail(ERR_UNSUPPORTED, "range extension tool in the PPS");
+    }
+  }
+  check_trailing_bits(br, extension_data);
   p.valid = true;
   pps_[p.id] = p;
   pps_rbsp_[p.id] = br.nal()->rbsp;
@@ -459,8 +680,23 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
     fail(ERR_SLICE_ORDER, "a second first slice segment in the job");
   if (!sh.first_slice_in_pic && !pic_active_ && !skip_picture_)
     fail(ERR_SLICE_ORDER, "slice segment without a first slice segment in the picture");
-  if (nal.type >= NAL_BLA_W_LP && nal.type <= 23) sh.no_output_of_prior_pics = br.flag("no_output_of_prior_pics_flag");
+  // a later segment is compared with the picture's first segment, element by element
+  bool later = !sh.first_slice_in_pic && pic_active_;
+  if (later && nal.type != nal_type_cur_) {
+    br.mark(1);
+    fail(ERR_SLICE_ORDER, "nal_unit_type %d in a picture of type %d", nal.type, nal_type_cur_);
+  }
+  if (later && nal.temporal_id_plus1 - 1 != pic_temporal_id_) {
+    br.mark(13);
+    fail(ERR_SLICE_ORDER, "TemporalId %d in a picture of TemporalId %d", nal.temporal_id_plus1 - 1, pic_temporal_id_);
+  }
+  if (nal.type >= NAL_BLA_W_LP && nal.type <= 23) {
+    sh.no_output_of_prior_pics = br.flag("no_output_of_prior_pics_flag");
+    if (later && sh.no_output_of_prior_pics != pic_first_sh_.no_output_of_prior_pics)
+      fail(ERR_SLICE_ORDER, "no_output_of_prior_pics_flag differs from the first segment's");
+  }
   sh.pps_id = (int)br.ue("slice_pic_parameter_set_id", 63);
+  if (later && sh.pps_id != pps_active_.id) fail(ERR_SLICE_ORDER, "slice segment with a different PPS");
   if (!pps_[sh.pps_id].valid && !pending_pps_[sh.pps_id].empty()) {
     BitReader pending(&pending_pps_nal_[sh.pps_id], 16);
     size_t id_start = br.element_start();
@@ -512,7 +748,11 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
     for (int i = 0; i < pps.num_extra_slice_header_bits; i++) br.u(1, "slice_reserved_flag");
     sh.slice_type = (int)br.ue("slice_type", 2);
     sh.pic_output_flag = true;
-    if (pps.output_flag_present) sh.pic_output_flag = br.flag("pic_output_flag");
+    if (pps.output_flag_present) {
+      sh.pic_output_flag = br.flag("pic_output_flag");
+      if (later && sh.pic_output_flag != pic_first_sh_.pic_output_flag)
+        fail(ERR_SLICE_ORDER, "pic_output_flag differs from the first segment's");
+    }
     bool idr = nal.type == NAL_IDR_W_RADL || nal.type == NAL_IDR_N_LP;
     if (nal.type >= NAL_BLA_W_LP && nal.type <= 23 && sh.slice_type != SLICE_I)
       fail(ERR_SYNTAX_RANGE, "IRAP picture with slice_type %d", sh.slice_type);
@@ -524,11 +764,13 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
     sh.st_rps_bits = 0;
     if (!idr) {
       sh.poc_lsb = (int)br.u(sps.log2_max_poc_lsb, "slice_pic_order_cnt_lsb");
+      sh.poc_bit = br.element_start();
+      if (later && sh.poc_lsb != pic_first_sh_.poc_lsb) fail(ERR_SLICE_ORDER, "slice segment with another POC");
       sh.st_rps_sps_flag = br.flag("short_term_ref_pic_set_sps_flag");
       sh.rps_bit = br.element_start();
       if (!sh.st_rps_sps_flag) {
         size_t start = br.pos();
-        parse_st_rps(br, (int)sps.st_rps.size(), sps.st_rps, sh.st_rps);
+        parse_st_rps(br, (int)sps.st_rps.size(), sps.st_rps, sh.st_rps, sps.max_dec_pic_buffering[sps.max_sub_layers - 1] - 1);
         sh.st_rps_bits = (int)(br.pos() - start);
       } else {
         if (sps.st_rps.empty()) fail(ERR_SYNTAX_RANGE, "short_term_ref_pic_set_sps_flag with no sets");
@@ -542,6 +784,9 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
         if (!sps.lt_poc_lsb.empty())
           sh.num_long_term_sps = (int)br.ue("num_long_term_sps", (uint32_t)sps.lt_poc_lsb.size());
         sh.num_long_term_pics = (int)br.ue("num_long_term_pics", 32 - sh.num_long_term_sps);
+        if (sh.st_rps.num_pics() + sh.num_long_term_sps + sh.num_long_term_pics >
+            sps.max_dec_pic_buffering[sps.max_sub_layers - 1] - 1)
+          fail(ERR_SYNTAX_RANGE, "%d pictures in the RPS", sh.st_rps.num_pics() + sh.num_long_term_sps + sh.num_long_term_pics);
         int msb_cycle_prev = 0;
         for (int i = 0; i < sh.num_long_term_sps + sh.num_long_term_pics; i++) {
           int lsb;
@@ -565,7 +810,17 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
           sh.lt_cycle[i] = cycle;
         }
       }
-      if (sps.temporal_mvp) sh.temporal_mvp = br.flag("slice_temporal_mvp_enabled_flag");
+      sh.rps_syntax.clear();
+      for (size_t p = sh.rps_bit; p < br.pos(); p++) sh.rps_syntax.push_back((nal.rbsp[p >> 3] >> (7 - (p & 7))) & 1);
+      if (later && sh.rps_syntax != pic_first_sh_.rps_syntax) {
+        br.mark(sh.rps_bit);
+        fail(ERR_SLICE_ORDER, "reference picture set differs from the first segment's");
+      }
+      if (sps.temporal_mvp) {
+        sh.temporal_mvp = br.flag("slice_temporal_mvp_enabled_flag");
+        if (later && sh.temporal_mvp != pic_first_sh_.temporal_mvp)
+          fail(ERR_SLICE_ORDER, "slice_temporal_mvp_enabled_flag differs from the first segment's");
+      }
     }
     sh.sao_luma = sh.sao_chroma = false;
     if (sps.sao) {
@@ -610,7 +865,12 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
       if (sh.temporal_mvp) {
         if (sh.slice_type == SLICE_B) sh.collocated_from_l0 = br.flag("collocated_from_l0_flag");
         int n = sh.num_ref_idx[sh.collocated_from_l0 ? 0 : 1];
+        size_t at = br.pos();
         if (n > 1) sh.collocated_ref_idx = (int)br.ue("collocated_ref_idx", n - 1);
+        if (later && pic_col_set_ && collocated_poc(sh) != pic_col_poc_) {
+          br.mark(at);
+          fail(ERR_SLICE_ORDER, "collocated picture differs from the picture's");
+        }
       }
       if ((pps.weighted_pred && sh.slice_type == SLICE_P) || (pps.weighted_bipred && sh.slice_type == SLICE_B)) {
         sh.weights_present = true;

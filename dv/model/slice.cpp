@@ -938,7 +938,8 @@ void SliceDecoder::residual_coding(int x0, int y0, int log2, int c, int16_t *coe
           int prefix = 0;
           while (cabac_.bypass()) {
             prefix++;
-            if (prefix > 32) fail(ERR_SYNTAX_RANGE, "coeff_abs_level_remaining prefix too long");
+            // 18 ones give a level beyond 16 bits whatever the Rice parameter and the suffix
+            if (prefix >= 18) fail(ERR_SYNTAX_RANGE, "coeff_abs_level_remaining prefix too long");
           }
           int rem;
           if (prefix <= 3) {
