@@ -152,6 +152,22 @@ concealed whole from the stream's active SPS and the most recent picture of its 
 status decoded, the damaged flag set, and the POC of that picture plus one. It takes a DPB slot as a short-term
 picture.
 
+No edge that has a sample of a concealed CTU on either side is deblocked, whichever CTU the edge belongs to. For
+SAO a concealed CTU counts as a slice of its own with slice_loop_filter_across_slices_enabled_flag equal to 0, and
+its own samples take no SAO.
+
+The PPS that a picture's first slice segment names, and the SPS that this PPS names, become active once
+slice_pic_parameter_set_id has passed its PARAM_SET checks, since 7.4.2.4.2 activates a parameter set when a slice
+segment refers to it. They stay active when a later element of the same header fails. A picture whose only slice
+header fails after that point is therefore concealed whole as above, also when the stream has decoded no picture
+before it. It is then mid-grey and takes the POC of the previous picture with TemporalId 0 plus one, which is 1 at
+the start of a stream.
+
+A slice segment is refused when its header fails, when it starts at or before a CTU already decoded (a repeated
+segment among them), and when it differs from its picture's first segment (SLICE_ORDER, another PPS id or POC
+included). A refused segment ends its slice. The dependent segments that follow it are dropped without a record
+until an independent segment is accepted, and their CTUs are concealed.
+
 A CTU watchdog expiry aborts the slice like a front-end error. A job-limit expiry ends its own job. When the job
 is still in the front end, the bitstream fetch stops, the rest of the picture is concealed and the job completes
 with status aborted. When it has left the front end, the back end finishes it and only the record is written.
