@@ -496,7 +496,7 @@ void Decoder::end_job() {
 // a job with slice data but no accepted slice header: the whole picture is concealed from the active SPS and
 // the most recent decoded picture, with that picture's POC plus one; the POC state is left alone
 void Decoder::conceal_lost_picture() {
-  if (first_picture_ || sps_active_.width == 0) return;
+  if (sps_active_.width == 0) return;
   const Sps &sps = sps_active_;
   Picture *ref = nullptr;
   for (auto &p : dpb_)

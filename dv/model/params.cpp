@@ -715,7 +715,14 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
   bool irap = nal.type >= NAL_BLA_W_LP && nal.type <= 23;
   if (sh.first_slice_in_pic && !irap && !active_sps_rbsp_.empty() && sps_rbsp_[pps.sps_id] != active_sps_rbsp_)
     fail(ERR_PARAM_SET, "the active SPS changes at a picture that is not IRAP");
-  if (sh.first_slice_in_pic) check_pps_limits(pps, sps);
+  if (sh.first_slice_in_pic) {
+    check_pps_limits(pps, sps);
+    // the reference activates the pair, which stays active when a later element of the header fails
+    pps_active_ = pps;
+    sps_active_ = sps;
+    active_sps_rbsp_ = sps_rbsp_[pps.sps_id];
+    active_pps_rbsp_ = pps_rbsp_[sh.pps_id];
+  }
   // the segment's own PPS may have been parsed with other contents, so it is dropped before anything else of it
   // is read
   if (!sh.first_slice_in_pic && pic_active_ && sh.pps_id == pps_active_.id && pps_changed_in_pic_)

@@ -24,6 +24,22 @@ TOP_DAMAGED  += $(TOP_CLASSES)
 TOP_EDITED   := b8_slices:xor:2388-80 b8_slices:xor:2822-80
 TOP_DAMAGED  += $(TOP_EDITED)
 
+# one byte edit for each constraint of the standard that the interface specification checks (its Errors section),
+# in the order of the suite's tests hdr_tid_irap to hdr_poc_repeat
+TOP_CONSTRAINTS := intra8_64x64:xor:84-03 p8_200x120:xor:33-03 p8_200x120:xor:2776-04 p8_crop_100x60:xor:49-01 \
+                   p8_crop_100x60:xor:34-01 writer_tile_motion:set:49-1e p8_200x120:set:49-1ea01920796589 \
+                   p8_200x120:set:55-90 p8_200x120:xor:56-01 p8_crop_100x60:set:54-00 b8_slices:xor:82-01 \
+                   b8_slices:xor:2820-02 b8_slices:xor:2821-03 b8_slices:xor:2823-80 b8_slices:xor:2825-80 \
+                   b8_slices:xor:2825-40 b8_slices:xor:3183-80 b8_slices:xor:1841-40 writer_output_flags:xor:174-10 \
+                   b8_slices:xor:2828-08 p8_200x120:xor:2777-03 p8_200x120:xor:2776-0c b8_open_gop:xor:1978-10 \
+                   p8_200x120:xor:3207-08
+TOP_DAMAGED  += $(TOP_CONSTRAINTS)
+
+# the concealment rules: a first slice header that fails after slice_pic_parameter_set_id with no picture before it,
+# and independent segments refused for another PPS id and another POC, each followed by dependent segments
+TOP_CONCEAL  := intra8_64x64:xor:85-08 writer_slices_dependent:xor:235-20 writer_slices_dependent:xor:3129-04
+TOP_DAMAGED  += $(TOP_CONCEAL)
+
 # writer streams that break a rule on purpose (PROFILE:SEED), decoded as writer_PROFILE and compared with the model
 # alone, with the access units of the writer as jobs; ctu_bits raises CTU_BITS, which no byte edit of a clip
 # reaches, sps_change changes the SPS at a P picture (sps_change_vui only its VUI) and pps_change the active PPS
