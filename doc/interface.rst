@@ -326,10 +326,9 @@ END_OF_SLICE  after the bin                               the last CTU of the pi
 merge_idx, ref_idx_l0, ref_idx_l1 and the other elements with a truncated binarization are bounded by it, so
 they need no check.
 
-Not checked: the smallest tile column (256 luma samples) and tile row (64) of the Main profile and the tile
-and slice-segment counts of Table A.8, because the clean test streams use smaller tiles than their levels
-allow; the sub-layer level_idc values; and the limits that join the VPS with the SPS, since an SPS is decoded
-without its VPS.
+Not checked: the smallest tile column (256 luma samples) and tile row (64) of the Main profile, the tile and
+slice-segment counts of Table A.8 and the sub-layer level_idc values, whose breach leaves the stream decodable;
+and the limits that join the VPS with the SPS, since an SPS is decoded without its VPS.
 
 Memory
 ------
