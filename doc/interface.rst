@@ -145,7 +145,9 @@ unit, and decoding resumes at the next independent slice segment. Every CTU of t
 is concealed, so each CTU of each picture is written exactly once. A concealed CTU is copied from the co-located
 CTU of the concealment reference (the DPB picture in the RPS with the nearest POC, the earlier one on a tie), or
 filled with mid-grey (128, or 512 for 10 bits) when there is none. Its motion is stored as intra. A picture that
-has a concealed CTU, or predicts from a damaged picture, is marked damaged in its completion record.
+has a concealed CTU, or one of whose slices has a damaged or missing picture in RefPicList0 or RefPicList1, is
+marked damaged in its completion record. An RPS entry that no list of the picture holds (a picture of I slices
+only, an entry of RefPicSetStFoll or LtFoll, or one beyond num_ref_idx_active) damages nothing.
 
 A picture whose only slice header is damaged, so that the job has slice data but no valid slice header, is
 concealed whole from the stream's active SPS and the most recent picture of its DPB, and completes with the
@@ -242,9 +244,13 @@ general_level_idc  MaxLumaPs  largest side
 MaxDpbSize follows A.4.2 with maxDpbPicBuf 6: it is 16 when PicSizeInSamplesY is at most MaxLumaPs / 4, 12 when
 at most MaxLumaPs / 2, 8 when at most 3 x MaxLumaPs / 4, and 6 above (the quotients rounded down). Where
 vps_extension_flag is 1, or an extension flag of an SPS or PPS other than its range extension flag is 1, the
-rest of the NAL unit is extension data, and only its last 1 bit is required. A unit that has no stop bit after
-its last element fails at the end of the unit. The limits of a PPS that depend on its SPS are checked at
-activation as before, as PARAM_SET.
+rest of the NAL unit is extension data, and only its last 1 bit is required. A unit that ends at its last
+element, or whose extension data holds no 1 bit, fails at the bit after that element, which is then the end of
+the unit. The limits of a PPS that depend on its SPS are checked at
+activation as before, as PARAM_SET. A width or height beyond the build or the job's largest picture is
+UNSUPPORTED at pic_width_in_luma_samples or pic_height_in_luma_samples, ahead of the level checks of the same
+element, and is checked again when a picture activates the SPS, at slice_pic_parameter_set_id, because a later
+job may have smaller buffers.
 
 Slice segment header. The values that 7.4.7.1 requires to be the same in every slice segment header of a
 picture are compared, in each later segment, with those of the picture's first segment. The NAL unit header
@@ -311,6 +317,9 @@ class         position                                    requirement
 SYNTAX_RANGE  after the sign bin                          CuQpDeltaVal is -(26 + QpBdOffsetY / 2) to 25 +
                                                           QpBdOffsetY / 2
 SYNTAX_RANGE  after the sign bin                          each MVD component is -2^15 to 2^15 - 1
+SYNTAX_RANGE  after the prefix bin                        the Exp-Golomb prefix of cu_qp_delta_abs (EG0) or
+                                                          abs_mvd_minus2 (EG1) leaves k at most 16, since a
+                                                          longer one gives a value outside the ranges above
 SYNTAX_RANGE  at the 18th one                             a coeff_abs_level_remaining prefix has fewer than 18
                                                           ones, because 18 give a level outside the 16-bit range
                                                           whatever cRiceParam and the suffix are
@@ -318,6 +327,9 @@ SYNTAX_RANGE  after the level's last bin                  TransCoeffLevel is -32
                                                           sign, the level is checked when its sign is known)
 RBSP_LEFTOVER after the next substream's alignment        each substream but the last ends at the escaped byte
                                                           position of its entry point
+RBSP_LEFTOVER after end_of_slice_segment_flag             a CTU that ends with end_of_slice_segment_flag 0 has
+                                                          read no bit of the next substream (the CTU that ended
+                                                          is recorded)
 END_OF_SLICE  after the bin                               end_of_subset_one_bit is 1
 END_OF_SLICE  after the bin                               the last CTU of the picture has
                                                           end_of_slice_segment_flag 1
