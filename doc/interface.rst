@@ -176,7 +176,7 @@ with status aborted. When it has left the front end, the back end finishes it an
 Every expiry is handled within 20,000 cycles.
 
 Constraints of the standard
-^^^^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Besides the range of each element, the decoder checks the constraints below, which every conforming Main or
 Main 10 stream meets. A failure gives one record of the class shown, and the NAL unit is then handled as after
