@@ -54,6 +54,9 @@ Usage
      - runs only the inter prediction of the decoder (8.5.3.3.3 and 8.5.3.3.4) on the pictures and PUs of the
        text file IN and writes an ``ipred`` record per PU to OUT; the record formats of IN are listed at the top
        of predict.cpp. Unit tests use it for references and motion that no clip holds
+   * - ``--largest W H``
+     - the job's largest picture: an SPS wider or taller is UNSUPPORTED on arrival and again at activation, as
+       for the job's buffers in the interface specification (the damage campaign passes its jobs' sizes)
    * - ``--syntax FILE``
      - every named element of the VPS, SPS, PPS and slice segment headers as it is read: the stream byte offset
        and bit mask of its first bit, its bit position in the NAL unit, its name and value (the directed error
@@ -115,7 +118,7 @@ Every check raises an error record of the class of the interface specification. 
        gives it) or the picture end without end_of_slice_segment_flag, or end_of_subset_one_bit is 0
    * - RBSP_LEFTOVER
      - data other than zero bits and cabac_zero_words after the end of the segment, a substream that starts off
-       its entry point, more or fewer substreams than entry points, rbsp_trailing_bits( ) of a VPS, SPS or PPS
+       its entry point or whose CTU reads into the next substream, more or fewer substreams than entry points, rbsp_trailing_bits( ) of a VPS, SPS or PPS
        that is not a stop bit followed by zero bits (only a last 1 bit when extension data follows)
    * - CTU_BITS
      - a CTU reads more than 5 x RawCtuBits / 3 bits of slice data
@@ -147,7 +150,8 @@ at the next independent segment. At the picture end every CTU that was not decod
 from the co-located CTB of the concealment reference, the picture of the current RPS present in the DPB with
 the nearest POC (the earlier one on a tie), or filled with mid-grey when there is none. A missing reference
 is replaced in the lists by the concealment reference, or by a grey picture. A picture with a concealed CTU,
-or a reference that is damaged or missing, is marked damaged in ``pictures.txt``. An error that conceals nothing
+or with a damaged or missing picture in a reference picture list of one of its slices, is marked damaged in
+``pictures.txt``; RPS entries that no list holds damage nothing. An error that conceals nothing
 (a repeated slice that is skipped, a fault in a parameter set) does not mark the picture.
 
 The model decides these details where the specification leaves them open:
@@ -170,8 +174,10 @@ The model decides these details where the specification leaves them open:
      - without ``--jobs`` a picture starts at every first_slice_segment_in_pic_flag, and a picture whose first
        segment is missing is not decoded. With ``--jobs`` a job whose VCL NAL units gave no accepted slice
        header is concealed whole, once an SPS has been active, from the most recently decoded picture (grey when
-       it has left the DPB or has another size), with that picture's POC plus one, PicOutputFlag 1 and the damaged
-       flag, and the POC state is left alone. A stream that starts at a picture that is not IRAP decodes it with
+       there is none, it has left the DPB or has another size), with that picture's POC plus one (the previous
+       TemporalId 0 POC plus one when there is none), PicOutputFlag 1 and the damaged flag, and the POC state is
+       left alone. A first segment activates its PPS and SPS once slice_pic_parameter_set_id has passed its
+       checks, even when the header fails later. A stream that starts at a picture that is not IRAP decodes it with
        its references missing.
    * - bit offset of a slice-data record
      - the position reached by the arithmetic decoder when the error is found; header records, their

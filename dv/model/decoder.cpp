@@ -256,8 +256,10 @@ void Decoder::start_picture(const NalUnit &nal, SliceHeader &sh) {
   rps_st_curr_before_.clear();
   rps_st_curr_after_.clear();
   rps_lt_curr_.clear();
+  rps_st_curr_before_missing_.clear();
+  rps_st_curr_after_missing_.clear();
+  rps_lt_curr_missing_.clear();
   std::vector<Picture *> keep;
-  bool reference_missing = false;
   conceal_ref_ = nullptr;
   if (!idr) {
     // entries: list 0 st-curr-before, 1 st-curr-after, 2 st-foll, 3 lt-curr, 4 lt-foll
@@ -299,11 +301,12 @@ void Decoder::start_picture(const NalUnit &nal, SliceHeader &sh) {
       if (e.pic && !usable(e.pic)) e.pic = nullptr;
       // a current entry above the picture's TemporalId is handled as a missing one
       if (e.pic && e.list != 2 && e.list != 4 && e.pic->temporal_id > nal.temporal_id_plus1 - 1) e.pic = nullptr;
+      bool stand_in = false;
       if (!e.pic && (e.list == 0 || e.list == 1 || e.list == 3)) {
+        stand_in = true;
         // named at the start of the picture's RPS syntax, whichever entry is missing
         hdr_br_.mark(sh.rps_bit);
         report_error(ERR_REF_MISSING, "reference picture with POC " + std::to_string(e.poc) + " missing");
-        reference_missing = true;
         e.pic = conceal_ref_ ? conceal_ref_ : generate_missing(e.poc, e.lt);
         keep.push_back(e.pic);
       }
@@ -311,6 +314,9 @@ void Decoder::start_picture(const NalUnit &nal, SliceHeader &sh) {
       if (e.list == 0) rps_st_curr_before_.push_back(e.pic);
       if (e.list == 1) rps_st_curr_after_.push_back(e.pic);
       if (e.list == 3) rps_lt_curr_.push_back(e.pic);
+      if (e.list == 0) rps_st_curr_before_missing_.push_back(stand_in);
+      if (e.list == 1) rps_st_curr_after_missing_.push_back(stand_in);
+      if (e.list == 3) rps_lt_curr_missing_.push_back(stand_in);
       if (e.lt) e.pic->long_term = true;
     }
   }
@@ -328,13 +334,11 @@ void Decoder::start_picture(const NalUnit &nal, SliceHeader &sh) {
   cur_->output_flag = sh.pic_output_flag;
   cur_->decode_index = decode_count_++;
   cur_->temporal_id = nal.temporal_id_plus1 - 1;
-  cur_->damaged = reference_missing;
+  // damaged only through the reference lists of its slices
+  cur_->damaged = false;
   pic_first_sh_ = sh;
   pic_temporal_id_ = cur_->temporal_id;
   pic_col_set_ = false;
-  for (Picture *r : rps_st_curr_before_) cur_->damaged |= r->damaged || r->missing;
-  for (Picture *r : rps_st_curr_after_) cur_->damaged |= r->damaged || r->missing;
-  for (Picture *r : rps_lt_curr_) cur_->damaged |= r->damaged || r->missing;
   part_.build(sps_active_, pps_active_);
   slice_dec_.reset(new SliceDecoder(*this, sps_active_, pps_active_, part_, *cur_, dumps_));
   pic_active_ = true;
@@ -379,28 +383,25 @@ Picture *Decoder::generate_missing(int poc, bool lt) {
 }
 
 // RefPicListTemp0 or RefPicListTemp1 of 8.3.4 with n entries; empty when the RPS has no current picture
-std::vector<Picture *> Decoder::initial_list(int l, int n, std::vector<bool> *lt) {
+std::vector<Picture *> Decoder::initial_list(int l, int n, std::vector<bool> *lt, std::vector<bool> *missing) {
   std::vector<Picture *> temp;
   int total = (int)(rps_st_curr_before_.size() + rps_st_curr_after_.size() + rps_lt_curr_.size());
   if (total == 0) return temp;
   const auto &first = l == 0 ? rps_st_curr_before_ : rps_st_curr_after_;
   const auto &second = l == 0 ? rps_st_curr_after_ : rps_st_curr_before_;
+  const auto &first_missing = l == 0 ? rps_st_curr_before_missing_ : rps_st_curr_after_missing_;
+  const auto &second_missing = l == 0 ? rps_st_curr_after_missing_ : rps_st_curr_before_missing_;
+  auto add = [&](const std::vector<Picture *> &set, const std::vector<bool> &stand_in, bool is_lt) {
+    for (size_t i = 0; i < set.size() && (int)temp.size() < n; i++) {
+      temp.push_back(set[i]);
+      lt->push_back(is_lt);
+      if (missing) missing->push_back(stand_in[i]);
+    }
+  };
   while ((int)temp.size() < n) {
-    for (Picture *p : first)
-      if ((int)temp.size() < n) {
-        temp.push_back(p);
-        lt->push_back(false);
-      }
-    for (Picture *p : second)
-      if ((int)temp.size() < n) {
-        temp.push_back(p);
-        lt->push_back(false);
-      }
-    for (Picture *p : rps_lt_curr_)
-      if ((int)temp.size() < n) {
-        temp.push_back(p);
-        lt->push_back(true);
-      }
+    add(first, first_missing, false);
+    add(second, second_missing, false);
+    add(rps_lt_curr_, rps_lt_curr_missing_, true);
   }
   return temp;
 }
@@ -424,13 +425,15 @@ void Decoder::build_ref_lists(SliceHeader &sh) {
   if (total == 0) fail(ERR_REF_MISSING, "no reference pictures for an inter slice");
   for (int l = 0; l < (sh.slice_type == SLICE_B ? 2 : 1); l++) {
     int n = std::max(sh.num_ref_idx[l], total);
-    std::vector<bool> temp_lt;
-    std::vector<Picture *> temp = initial_list(l, n, &temp_lt);
+    std::vector<bool> temp_lt, temp_missing;
+    std::vector<Picture *> temp = initial_list(l, n, &temp_lt, &temp_missing);
     for (int i = 0; i < sh.num_ref_idx[l]; i++) {
       int k = sh.list_mod_flag[l] ? sh.list_entry[l][i] : i;
       ref_list_[l][i] = temp[k];
       ref_is_lt_[l][i] = temp_lt[k];
       ref_poc_[l][i] = temp[k]->poc;
+      // a list entry that is damaged, or stands in for a missing picture, damages the picture
+      if (temp[k]->damaged || temp[k]->missing || temp_missing[k]) cur_->damaged = true;
     }
   }
 }

@@ -10,7 +10,7 @@ static void usage() {
   fprintf(stderr,
           "usage: nv_model [-o out.yuv] [--pics dir] [--dump dir] [--memory file] [--motion file] [--bins file]\n"
           "                [--slices file] [--pictures file] [--predict in.txt out.txt]\n"
-          "                [--jobs file] [--ctu-map file] [--syntax file]\n"
+          "                [--jobs file] [--ctu-map file] [--syntax file] [--largest width height]\n"
           "                [--ctu file] [--errors file] [--stats] [--no-loop-filter] stream.hevc\n");
 }
 
@@ -18,6 +18,7 @@ int main(int argc, char **argv) {
   nv::init_tables();
   nv::Dumps dumps;
   const char *input = nullptr, *out = nullptr, *pics = nullptr, *jobs = nullptr;
+  int largest_width = 0, largest_height = 0;
   bool stats = false, no_loop_filter = false;
   auto open = [](const char *name) {
     FILE *f = fopen(name, "w");
@@ -68,7 +69,11 @@ int main(int argc, char **argv) {
       dumps.ctu_map = open(argv[++i]);
     else if (a == "--syntax" && has_value)
       nv::BitReader::syntax_trace = open(argv[++i]);
-    else if (a == "--jobs" && has_value)
+    else if (a == "--largest" && i + 2 < argc) {
+      largest_width = atoi(argv[i + 1]);
+      largest_height = atoi(argv[i + 2]);
+      i += 2;
+    } else if (a == "--jobs" && has_value)
       jobs = argv[++i];
     else if (a == "--predict" && i + 2 < argc) {
       int rc = nv::run_predict(argv[i + 1], argv[i + 2]);
@@ -98,6 +103,8 @@ int main(int argc, char **argv) {
   std::vector<uint8_t> stream((std::istreambuf_iterator<char>(in)), std::istreambuf_iterator<char>());
 
   nv::Decoder dec(dumps);
+  dec.largest_width = largest_width;
+  dec.largest_height = largest_height;
   if (out) {
     dec.out_yuv = fopen(out, "wb");
     if (!dec.out_yuv) {

@@ -381,6 +381,7 @@ class Decoder {
   bool skip_loop_filter = false;  // to compare with ffmpeg -skip_loop_filter all
   std::string per_pic_dir;
   std::vector<size_t> job_starts;  // stream byte offsets where the host's jobs begin; empty without jobs
+  int largest_width = 0, largest_height = 0;  // the job's largest picture, 0 when not given
   int pictures_decoded = 0;
   int errors = 0;
 
@@ -397,7 +398,7 @@ class Decoder {
   void start_picture(const NalUnit &nal, SliceHeader &sh);
   void finish_picture();
   void build_ref_lists(SliceHeader &sh);
-  std::vector<Picture *> initial_list(int l, int n, std::vector<bool> *lt);
+  std::vector<Picture *> initial_list(int l, int n, std::vector<bool> *lt, std::vector<bool> *missing = nullptr);
   int collocated_poc(const SliceHeader &sh);
   void check_picture_order(const NalUnit &nal, const SliceHeader &sh, const Sps &sps, bool new_cvs);
   int picture_order_count(const SliceHeader &sh, const Sps &sps, bool new_cvs) const;
@@ -489,6 +490,8 @@ class Decoder {
   bool ref_is_lt_[2][16] = {};
   int ref_poc_[2][16] = {};
   std::vector<Picture *> rps_st_curr_before_, rps_st_curr_after_, rps_lt_curr_;
+  // the entries that stand in for a missing picture
+  std::vector<bool> rps_st_curr_before_missing_, rps_st_curr_after_missing_, rps_lt_curr_missing_;
 };
 
 }  // namespace nv

@@ -393,9 +393,12 @@ void Decoder::parse_sps(BitReader &br) {
   if (s.chroma_format_idc != 1) fail(ERR_UNSUPPORTED, "chroma_format_idc %d", s.chroma_format_idc);
   s.width = (int)br.ue("pic_width_in_luma_samples", 16888);
   if (s.width == 0) fail(ERR_SYNTAX_RANGE, "pic_width_in_luma_samples = 0");
+  if (largest_width && s.width > largest_width) fail(ERR_UNSUPPORTED, "width %d beyond the job's buffers", s.width);
   if ((long)s.width * s.width > 8 * max_luma) fail(ERR_SYNTAX_RANGE, "width %d beyond level %d", s.width, s.level_idc);
   s.height = (int)br.ue("pic_height_in_luma_samples", 16888);
   if (s.height == 0) fail(ERR_SYNTAX_RANGE, "pic_height_in_luma_samples = 0");
+  if (largest_height && s.height > largest_height)
+    fail(ERR_UNSUPPORTED, "height %d beyond the job's buffers", s.height);
   if ((long)s.height * s.height > 8 * max_luma || (long)s.width * s.height > max_luma)
     fail(ERR_SYNTAX_RANGE, "%d x %d beyond level %d", s.width, s.height, s.level_idc);
   s.conf_window = br.flag("conformance_window_flag");
@@ -696,6 +699,7 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
       fail(ERR_SLICE_ORDER, "no_output_of_prior_pics_flag differs from the first segment's");
   }
   sh.pps_id = (int)br.ue("slice_pic_parameter_set_id", 63);
+  size_t pps_id_bit = br.element_start();
   if (later && sh.pps_id != pps_active_.id) fail(ERR_SLICE_ORDER, "slice segment with a different PPS");
   if (!pps_[sh.pps_id].valid && !pending_pps_[sh.pps_id].empty()) {
     BitReader pending(&pending_pps_nal_[sh.pps_id], 16);
@@ -717,6 +721,10 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
     fail(ERR_PARAM_SET, "the active SPS changes at a picture that is not IRAP");
   if (sh.first_slice_in_pic) {
     check_pps_limits(pps, sps);
+    if ((largest_width && sps.width > largest_width) || (largest_height && sps.height > largest_height)) {
+      br.mark(pps_id_bit);
+      fail(ERR_UNSUPPORTED, "%d x %d beyond the job's buffers", sps.width, sps.height);
+    }
     // the reference activates the pair, which stays active when a later element of the header fails
     pps_active_ = pps;
     sps_active_ = sps;

@@ -204,6 +204,10 @@ void SliceDecoder::decode_segment_data(const NalUnit &nal, const SliceHeader &sh
     if (ts == end_ts_) fail(ERR_END_OF_SLICE, "slice reaches the next segment without end_of_slice_segment_flag");
     rs = part_.ts_to_rs[ts];
     if (ctb_slice_addr_[rs] >= 0) fail(ERR_END_OF_SLICE, "slice runs into decoded CTU %d", rs);
+    // a substream's last bit lies in its own bytes, so a read into the next one fails at once
+    if (substream < sh.num_entry_points && br_.pos() > 0 &&
+        br_.escaped_byte(br_.pos() - 1) - data_start >= entry + sh.entry_point_offset[substream])
+      fail(ERR_RBSP_LEFTOVER, "substream %d read into the next one", substream);
     bool new_tile = pps_.tiles && part_.tile_id[ts] != part_.tile_id[ts - 1];
     bool new_row = pps_.entropy_coding_sync &&
                    (rs % part_.w_ctbs == 0 || part_.tile_id[ts] != part_.tile_id[part_.rs_to_ts[rs - 1]]);
