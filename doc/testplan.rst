@@ -364,6 +364,39 @@ use the small build (4 streams, 1920x1088, 8 bits).
        FIFO holds 64 records that equal the model's first 64 field by field, ERR_DROPPED is 8, ERROR_DROPPED
        is set, each completion counts its job's errors as the model does, and every picture, damaged or not,
        equals the model's. The first 70 records come from the header parser, whose records follow job order
+   * - hdr_tid_irap, hdr_tid_sps, hdr_tid_tsa, hdr_level_undefined, hdr_nesting_flag, hdr_level_width,
+       hdr_level_dpb, hdr_reorder_dpb, hdr_ctb_size, hdr_conf_window, hdr_pps_trailing
+     - one byte edit (``TOP_CONSTRAINTS``) for each constraint of the NAL unit header and parameter sets in the
+       Errors section of the interface specification: TemporalId 2 in an IDR slice and 1 in an SPS, a TRAIL_R
+       picture turned into a TSA picture with TemporalId 0, general_level_idc 31, sps_temporal_id_nesting_flag
+       0 with one sub-layer, level 1 for a 768-sample width, level 1 with sps_max_dec_pic_buffering_minus1 8
+       at 200x120, sps_max_num_reorder_pics 4 above it, CtbLog2SizeY 7, a conformance window wider than the
+       picture, and a 1 bit after a PPS's stop bit
+   * - hdr_later_nal_type, hdr_later_tid, hdr_later_poc, hdr_later_rps, hdr_later_tmvp, hdr_later_collocated,
+       hdr_later_no_output, hdr_later_output_flag, hdr_header_alignment, hdr_ref_tid, hdr_leading_poc,
+       hdr_trailing_poc, hdr_poc_repeat
+     - the same for the slice segment header: a later segment of ``b8_slices`` (``writer_output_flags`` for
+       pic_output_flag) whose nal_unit_type, TemporalId, POC LSB, RPS, slice_temporal_mvp_enabled_flag,
+       collocated picture or no_output_of_prior_pics_flag differs from its first segment's, a zero
+       alignment_bit_equal_to_one, a P picture of ``p8_200x120`` raised to TemporalId 1 while the next one
+       references it, a P picture turned into a RADL picture, a RASL picture of ``b8_open_gop`` turned into a
+       trailing picture, and a POC LSB changed to that of the previous picture
+   * - written_level_size, written_pcm_min, written_rps_size, written_lt_sum
+     - writer profiles (``TOP_WRITTEN``) that break a limit no single byte edit reaches: 256x160 at level 1,
+       8x8 PCM blocks with 16x16 coding blocks, an SPS RPS of three pictures with
+       sps_max_dec_pic_buffering_minus1 2 (each SPS after a legal first sequence, so the stream has pictures),
+       and long-term entries beyond sps_max_dec_pic_buffering_minus1
+   * - written_qp_delta, written_mvd, written_level_prefix, written_level_range, written_last_ctu,
+       written_entry_point, written_end_of_subset
+     - writer profiles that break one slice-data limit once: CuQpDeltaVal 26, an MVD of 2^15, a level whose
+       coeff_abs_level_remaining prefix has 18 ones, a level of 32,768, end_of_slice_segment_flag 0 at the
+       picture's last CTU, the first entry point one byte late, and end_of_subset_one_bit 0
+   * - conceal_first_header, conceal_dependent_after_pps, conceal_dependent_after_poc, conceal_deblocking
+     - the concealment rules (``TOP_CONCEAL``): slice_type 6 in the first picture of ``intra8_64x64``, after its
+       PPS and SPS were activated (the picture concealed whole in grey with POC 1); an independent segment of
+       ``writer_slices_dependent`` refused for another PPS id in its IDR picture and for another POC in its
+       third picture, each followed by dependent segments that are concealed; and ``p8_200x120_truncate2`` for
+       the filtering next to concealed CTUs. All compared with the model
    * - ctu_watchdog
      - CTU_LIMIT of 1,000 cycles on ``intra8_64x64``: one WATCHDOG record per picture from the CTU watchdog
        (source 11) with the stream, POC, slice 0 and CTU 0, IRQ bit 4, completion within 20,000 cycles of the

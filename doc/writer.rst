@@ -101,6 +101,13 @@ The writer keeps every stream inside the constraints of the standard that a rand
   at least one picture in NumPicTotalCurr. The DPB size and reorder count in the SPS cover the plan.
 * The slice QP stays in -QpBdOffsetY to 51, CuQpDeltaVal in the range of 7.4.9.14, chroma offsets add up to
   -12 to 12, and coefficient levels stay far inside 16 bits.
+* The SPS keeps to the level it declares (general_level_idc 93 unless the profile sets it): the picture size
+  and sides within MaxLumaPs of Table A.8, sps_max_dec_pic_buffering_minus1 + 1 within MaxDpbSize of A.4.2,
+  sps_max_num_reorder_pics within the DPB size, every RPS of the SPS within sps_max_dec_pic_buffering_minus1
+  and PCM blocks no smaller than the smallest coding block. ``check_limits`` in ``stream.py`` refuses a
+  sequence that breaks them, unless its profile breaks them on purpose.
+* Every parameter set ends in a stop bit and zero bits, IRAP pictures, the VPS and the SPS have TemporalId 0,
+  and the pictures of upper sub-layers are TRAIL_N, TSA_N or STSA_N pictures that no picture references.
 * Entry point offsets count the emulation-prevention bytes of their substream (7.4.7.1). Because a substream
   and a slice header always end in a non-zero byte, escaping one substream never depends on another.
 
@@ -323,6 +330,31 @@ dv/tests/cases/writer_NAME.hevc, made with the seed that make_streams.sh lists.
      - CTB 16 with every coefficient coded at a level of 15,000 to 30,000, so each CTU takes about 11,500
        bits against the 5,120 that A.4.2 allows. The stream breaks that limit on purpose, so it is not in the
        committed set; the top-level CTU_BITS test writes it (``TOP_WRITTEN`` in ``dv/top/top.mk``)
+
+The profiles below break one constraint of the standard on purpose, each for the directed top-level test of
+its check (``TOP_WRITTEN``), so none is in the committed set. The SPS profiles put their broken SPS, with ids 1,
+after a legal 64x64 sequence, so the stream has pictures and the broken sequence is concealed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Profile
+     - Broken on purpose
+   * - level_size
+     - 256x160 at level 1, whose MaxLumaPs is 36,864
+   * - pcm_min
+     - PCM blocks from 8x8 with a smallest coding block of 16x16
+   * - rps_size
+     - an SPS RPS of three pictures with sps_max_dec_pic_buffering_minus1 2
+   * - lt_sum
+     - the inter_ltr pictures with sps_max_dec_pic_buffering_minus1 2, so short-term and long-term entries
+       together exceed it
+   * - qp_delta, mvd, level_prefix, level_range, last_ctu, entry_point, end_of_subset
+     - one slice-data limit, once in the stream at the first chance (``break_rule`` of the draw): CuQpDeltaVal
+       one above its range, an MVD of 2^15, a first coded level of 32,773 (a coeff_abs_level_remaining prefix
+       of 18 ones) or of 32,768, end_of_slice_segment_flag 0 at the last CTU of the picture, the first entry
+       point one byte late, and end_of_subset_one_bit 0
 
 The size column gives the coded size. The conformance window crops output_flags to 72x44 and conf_window to
 96x58 in this draw. ffmpeg outputs 2 of the 6 pictures of output_flags, because two have pic_output_flag 0 and

@@ -193,6 +193,9 @@ class PictureCoder:
             if self.pps.wpp and geo.width_ctbs > 1 and rs % geo.width_ctbs == 1:
                 self.wpp_store = copy_contexts(self.ctx)
             last = ts == seg_end - 1
+            if last and seg_end == geo.size_ctbs and self.breaks("last_ctu"):
+                # end_of_slice_segment_flag 0 at the picture's last CTU, then the flag the segment needs
+                self.enc.terminate(0)
             self.enc.terminate(1 if last else 0)
             if last:
                 self.bw.align_zero()
@@ -203,6 +206,8 @@ class PictureCoder:
             new_tile = self.pps.tiles is not None and geo.tile_of_rs[next_rs] != self.tile
             new_row = self.pps.wpp and next_rs % geo.width_ctbs == 0
             if new_tile or new_row:
+                if self.breaks("end_of_subset"):
+                    self.enc.terminate(0)
                 self.enc.terminate(1)
                 self.bw.align_zero()
                 end = len(self.bw.out)
@@ -503,9 +508,18 @@ class PictureCoder:
             enc.decision(ctx["mvp_flag"][0], self.rng.randint(0, 1))
         return False
 
+    def breaks(self, rule):
+        """True once in the stream for the rule that the draw breaks on purpose."""
+        if self.draw.break_rule != rule or self.draw.broken:
+            return False
+        self.draw.broken = True
+        return True
+
     def mvd_coding(self):
         enc, ctx = self.enc, self.ctx
         mvd = [self.draw_mvd(), self.draw_mvd()]
+        if self.breaks("mvd"):
+            mvd[0] = 1 << 15
         for v in mvd:
             enc.decision(ctx["abs_mvd_greater0_flag"][0], v != 0)
         for v in mvd:
@@ -585,6 +599,8 @@ class PictureCoder:
             value = self.rng.randint(-4, 4)
         else:
             value = self.rng.randint(low, high)
+        if self.breaks("qp_delta"):
+            value = high + 1
         self.stats["qp_deltas"] += 1
         magnitude = abs(value)
         prefix = min(magnitude, 5)
@@ -633,6 +649,12 @@ class PictureCoder:
             if self.chance(draw.density):
                 levels[k] = self.draw_level() * (1 if self.chance(0.5) else -1)
         levels[last_k] = self.draw_level() * (1 if self.chance(0.5) else -1)
+        # the first level coded takes cRiceParam 0 and base level 3: 32,773 needs a prefix of 18 ones, and
+        # 32,768 fits a prefix of 17 but not TransCoeffLevel
+        if self.breaks("level_prefix"):
+            levels[last_k] = 32773
+        elif self.breaks("level_range"):
+            levels[last_k] = 32768
         coeff = {}
         for k, value in enumerate(levels):
             xs, ys = sub_scan[k >> 4]

@@ -369,6 +369,93 @@ def pps_change(rng):
     return [sequence(sps, [first], pics, default_draw(), segment_starts=(0, 3), lf_across_all=True)]
 
 
+# streams that break one constraint of the standard on purpose, each for the directed test of its check; they
+# are no clean clips. A broken SPS follows a legal sequence, so the stream has pictures of a known size
+def _legal_first(rng):
+    sps = default_sps(width=64, height=64, log2_ctb=5)
+    return sequence(sps, [default_pps(init_qp=30)], plan_pictures(rng, sps, 2, inter=True), default_draw())
+
+
+def level_size(rng):
+    # 256 x 160 is more than the 36,864 samples of level 1, though each side is within its 543
+    sps = default_sps(sps_id=1, width=256, height=160, log2_ctb=5, level_idc=30, max_dec_pic_buffering_minus1=2)
+    pps = default_pps(pps_id=1, sps_id=1, init_qp=34)
+    return [_legal_first(rng), sequence(sps, [pps], plan_pictures(rng, sps, 2, inter=True, pps_ids=(1,)), default_draw(density=0.1),
+                     breaks_limits=True)]
+
+
+def pcm_min(rng):
+    # PCM blocks from 8x8 in a sequence whose smallest coding block is 16x16
+    sps = default_sps(sps_id=1, width=64, height=64, log2_ctb=5, log2_min_cb=4, log2_min_tb=2, pcm=NS(
+        bit_depth_luma=8, bit_depth_chroma=8, log2_min=3, log2_max=4, loop_filter_disabled=False))
+    pps = default_pps(pps_id=1, sps_id=1, init_qp=30)
+    return [_legal_first(rng), sequence(sps, [pps], plan_pictures(rng, sps, 2, pps_ids=(1,)), default_draw(), breaks_limits=True)]
+
+
+def rps_size(rng):
+    # an SPS reference picture set of three pictures with sps_max_dec_pic_buffering_minus1 equal to 2
+    sps = default_sps(sps_id=1, width=64, height=64, log2_ctb=5, max_dec_pic_buffering_minus1=2,
+                      st_rps=[[(-1, True), (-2, True), (-3, True)], [(-1, True)]])
+    pps = default_pps(pps_id=1, sps_id=1, init_qp=30)
+    return [_legal_first(rng), sequence(sps, [pps], plan_pictures(rng, sps, 2, inter=True, max_refs=1, pps_ids=(1,)), default_draw(),
+                     breaks_limits=True)]
+
+
+def lt_sum(rng):
+    # long-term pictures on top of a short-term set that already fills sps_max_dec_pic_buffering_minus1
+    sps = default_sps(width=96, height=64, log2_ctb=5, temporal_mvp=True, long_term_present=True,
+                      lt_sps=[(0, True), (0, False), (7, True)], log2_max_poc_lsb=4,
+                      st_rps=[[(-1, True)]], max_dec_pic_buffering_minus1=2)
+    pps = default_pps(init_qp=30, lists_modification=True, num_ref_l0_default=2)
+    pics = plan_pictures(rng, sps, 7, inter=True, max_refs=2, long_term=True, list_mod=True)
+    return [sequence(sps, [pps], pics, default_draw(), breaks_limits=True)]
+
+
+def _broken(base, rule):
+    """The profile base with one slice-data rule broken once, at the first chance the stream gives."""
+    def profile(rng):
+        seqs = base(rng)
+        for seq in seqs:
+            seq.draw.break_rule = rule
+        return seqs
+    profile.__name__ = rule
+    return profile
+
+
+def _qp_delta_base(rng):
+    sps = default_sps(width=64, height=64, log2_ctb=5)
+    pps = default_pps(init_qp=30, cu_qp_delta=True, diff_cu_qp_delta_depth=1)
+    return [sequence(sps, [pps], plan_pictures(rng, sps, 2, inter=True), default_draw())]
+
+
+def _mvd_base(rng):
+    sps = default_sps(width=64, height=64, log2_ctb=5)
+    pps = default_pps(init_qp=30)
+    pics = plan_pictures(rng, sps, 3, inter=True, max_refs=1)
+    return [sequence(sps, [pps], pics, default_draw(p_skip=0.0, p_merge=0.0, p_intra_in_p=0.0))]
+
+
+def _intra_base(rng):
+    sps = default_sps(width=64, height=64, log2_ctb=5)
+    pps = default_pps(init_qp=30)
+    return [sequence(sps, [pps], plan_pictures(rng, sps, 2), default_draw())]
+
+
+def _wpp_base(rng):
+    sps = default_sps(width=96, height=64, log2_ctb=5)
+    pps = default_pps(init_qp=30, wpp=True)
+    return [sequence(sps, [pps], plan_pictures(rng, sps, 2), default_draw())]
+
+
+qp_delta = _broken(_qp_delta_base, "qp_delta")
+mvd = _broken(_mvd_base, "mvd")
+level_prefix = _broken(_intra_base, "level_prefix")
+level_range = _broken(_intra_base, "level_range")
+last_ctu = _broken(_intra_base, "last_ctu")
+entry_point = _broken(_wpp_base, "entry_point")
+end_of_subset = _broken(_wpp_base, "end_of_subset")
+
+
 def _variant(base, **options):
     """The profile base with extra slice options; the draw differs, since the seed takes the variant's name."""
     def profile(rng):
@@ -398,7 +485,8 @@ PROFILES = {f.__name__: f for f in (
     inter_b, weighted, scaling_lists, sub_layers, pps_replace, ctb64_edges, bitdepth_mixed, bipred_same,
     wide_4096, tile_motion, tile_motion_apart, ctb16_across, output_flags_across, slices_dependent_across,
     pcm_bypass_luma_sao, wpp_luma_sao, pps_replace_luma_sao, ctu_bits, sps_resent, pps_resent, sps_change,
-    sps_change_vui, pps_change)}
+    sps_change_vui, pps_change, level_size, pcm_min, rps_size, lt_sum, qp_delta, mvd, level_prefix, level_range,
+    last_ctu, entry_point, end_of_subset)}
 
 # profiles whose streams ffmpeg refuses by design; they are checked against the reference model alone
 with open(os.path.join(os.path.dirname(os.path.abspath(__file__)), "model_only")) as _f:

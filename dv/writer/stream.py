@@ -94,10 +94,35 @@ def default_draw(**fields):
     draw = NS(p_split=[0.7, 0.5, 0.4, 0.3], p_nxn=0.3, p_bypass=0.0, p_pcm=0.0, p_pcm_zero=0.0,
               p_tskip=0.3, p_cbf_luma=0.6, p_cbf_chroma=0.4, p_split_tu=0.4, density=0.3,
               last_power=3.0, max_level=200, p_skip=0.3, p_merge=0.4, p_intra_in_p=0.1, mvd_max=300,
-              p_root_cbf=0.7, p_sao=0.7, p_sao_merge=0.3, p_large=0.0)
+              p_root_cbf=0.7, p_sao=0.7, p_sao_merge=0.3, p_large=0.0, break_rule=None, broken=False)
     for name, value in fields.items():
         setattr(draw, name, value)
     return draw
+
+
+# MaxLumaPs of the levels of Table A.8
+MAX_LUMA_PS = {30: 36864, 60: 122880, 63: 245760, 90: 552960, 93: 983040, 120: 2228224, 123: 2228224,
+               150: 8912896, 153: 8912896, 156: 8912896, 180: 35651584, 183: 35651584, 186: 35651584,
+               255: 35651584}
+
+
+def check_limits(sps):
+    """Raises ValueError when the SPS breaks a limit of its level (A.4.2, Table A.8) or of sub-layer ordering."""
+    max_luma = MAX_LUMA_PS.get(sps.level_idc)
+    if max_luma is None:
+        raise ValueError("level_idc %d is no level" % sps.level_idc)
+    size = sps.width * sps.height
+    if size > max_luma or max(sps.width, sps.height) ** 2 > 8 * max_luma:
+        raise ValueError("%d x %d beyond level %d" % (sps.width, sps.height, sps.level_idc))
+    dpb = 16 if size <= max_luma >> 2 else 12 if size <= max_luma >> 1 else 8 if size <= (3 * max_luma) >> 2 else 6
+    for dpb_minus1, reorder, _ in sps.sub_layer_info:
+        if dpb_minus1 + 1 > dpb or reorder > dpb_minus1:
+            raise ValueError("sub-layer ordering %d %d beyond MaxDpbSize %d" % (dpb_minus1, reorder, dpb))
+    for rps in sps.st_rps:
+        if len(rps) > sps.sub_layer_info[-1][0]:
+            raise ValueError("an RPS of the SPS larger than sps_max_dec_pic_buffering_minus1")
+    if sps.pcm is not None and sps.pcm.log2_min < min(sps.log2_min_cb, 5):
+        raise ValueError("PCM blocks smaller than the minimum coding block")
 
 
 def tiles(cols, rows, uniform=True, col_widths=(), row_heights=(), across=True):
@@ -352,6 +377,8 @@ class StreamWriter:
         if self.out and slice_options.get("end_of_sequence"):
             self.out += nal_unit(NAL_EOS, b"")
         self.unit_starts.append(len(self.out))
+        if not slice_options.get("breaks_limits"):
+            check_limits(sps)
         self.out += nal_unit(NAL_VPS, vps_rbsp(sps))
         self.out += nal_unit(NAL_SPS, sps_rbsp(sps))
         for pps in pps_list:
@@ -396,6 +423,10 @@ class StreamWriter:
                 sl = draw_slice(rng, sps, pps, pic, seg.address, options)
                 self.stats["slices"] += 1
             data, sizes, epb = coder.code_segment(sl, seg, seg.end)
+            if draw.break_rule == "entry_point" and not draw.broken and sizes:
+                # the first substream declared one byte longer than it is
+                sizes[0] += 1
+                draw.broken = True
             header = slice_header(sps, pps, pic, sl, seg, sizes)
             if rng.random() < options.get("p_cabac_zero_words", 0.0):
                 data += b"\x00\x00" * rng.randint(1, 3)
