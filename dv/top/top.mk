@@ -15,7 +15,7 @@ TOP_DAMAGED  := intra8_64x64:truncate:1 intra8_200x120:flip:1 p8_200x120:truncat
 # one clip for each error class that a byte edit raises (ARG of damage_clip.py, with - for a byte offset)
 TOP_CLASSES  := p8_crop_100x60:xor:50-80 intra8_64x64:set:87-ffff writer_intra_main10:xor:230-10 \
                 intra8_nosignhide:xor:89-80 p10_72x40:drop:4 p8_crop_100x60:drop:1 b8_slices:dup:6 \
-                writer_deblock_sao:xor:37-02 p10_72x40:xor:914-40 b8_slices:dup:5 p10_72x40:xor:912-02 \
+                writer_deblock_sao:xor:50-40 p10_72x40:xor:914-40 b8_slices:dup:5 p10_72x40:xor:912-02 \
                 b8_slices:xor:1369-10 intra8_64x64:xor:51-80
 TOP_DAMAGED  += $(TOP_CLASSES)
 
