@@ -301,12 +301,14 @@ SLICE_ORDER   slice_pic_order_cnt_lsb                     the POC differs from t
                                                           coded video sequence in the DPB
 ============= =========================================== ======================================================
 
-The associated IRAP picture is the previous IRAP picture of the stream in decoding order. The RASL pictures of a
-CRA picture with NoRaslOutputFlag equal to 1 are skipped and not checked, and a stream that starts at a picture
-that is not IRAP has no associated IRAP picture until its first one. The DPB of the POC check is the set of
-pictures held for reference before the current picture's RPS is applied. A picture concealed whole is left out
-of it, because its POC is assigned by the decoder. An RPS entry whose TemporalId is above the current
-picture's is handled as a missing entry and replaced by the concealment reference.
+The associated IRAP picture is the previous IRAP picture of the stream in decoding order. The RASL pictures of an
+IRAP picture with NoRaslOutputFlag equal to 1 (an IDR or BLA picture, or a CRA picture that starts the stream or
+follows an end of sequence) are skipped at their nal_unit_type, before their headers are parsed, so they raise no
+record. A stream that starts at a picture that is not IRAP has no associated IRAP picture until its first one. The
+DPB of the POC check is the set of pictures held for reference before the current picture's RPS is applied. A
+picture concealed whole is left out of it, because its POC is assigned by the decoder. An RPS entry whose
+TemporalId is above the current picture's is handled as a missing entry and replaced by the concealment
+reference.
 
 Slice data. The record gives the slice and the CTU being decoded, and the bit position that the arithmetic
 decoder has reached when the failure is found.
