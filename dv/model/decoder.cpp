@@ -108,6 +108,13 @@ void Decoder::decode_nal(const NalUnit &nal) {
   bool first = br.u(1) != 0;
   br.seek(16);
   if (jobs) job_vcl_seen_ = true;
+  // the RASL pictures of an IRAP picture with NoRaslOutputFlag 1 are skipped before their headers are parsed
+  if ((nal.type == 8 || nal.type == NAL_RASL_R) && no_rasl_output_ && !first_picture_) {
+    if (first && !(jobs && job_pic_started_)) finish_picture();
+    skip_picture_ = true;
+    if (jobs) job_header_ok_ = true;
+    return;
+  }
   if (first && !(jobs && job_pic_started_)) finish_picture();
   cur_br_ = &br;
   try {
