@@ -495,3 +495,11 @@ for a PPS changed inside a picture, ``make check-clips`` gives 66 identical, 6 k
 The job rules (``--jobs``) were added for the damage campaign and have been run on its 1,000 streams and on
 the error-class clips of the top-level suite, where they are compared with the design. After they were added,
 ``make check-clips`` still passed (55 identical, 6 known issues, 1 not compared).
+
+The constraints of the standard that the interface specification lists (levels, TemporalId, sub-layer ordering,
+trailing bits, the comparison of a picture's later segments with its first, POC order) were added with the
+VPS, VUI and extension parsing. With them ``make check-clips`` gives 66 identical, 6 known issues and 2 not
+compared, so no clean clip raises a record. Every legal profile of the bitstream writer was drawn on seeds 1 to
+6 and decoded by the model without a record (a throwaway loop over ``hevc_writer.py``, not a make target). The
+directed top-level tests of the new checks take their expected records from the model, and their byte edits
+were placed with ``--syntax``.
