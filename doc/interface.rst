@@ -307,8 +307,8 @@ follows an end of sequence) are skipped at their nal_unit_type, before their hea
 record. A stream that starts at a picture that is not IRAP has no associated IRAP picture until its first one. The
 DPB of the POC check is the set of pictures held for reference before the current picture's RPS is applied. A
 picture concealed whole is left out of it, because its POC is assigned by the decoder. An RPS entry whose
-TemporalId is above the current picture's is handled as a missing entry and replaced by the concealment
-reference.
+TemporalId is above the current picture's is handled as a missing entry: it is not chosen as the concealment
+reference, and it is replaced by that reference.
 
 Slice data. The record gives the slice and the CTU being decoded, and the bit position that the arithmetic
 decoder has reached when the failure is found.
