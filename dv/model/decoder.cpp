@@ -298,15 +298,20 @@ void Decoder::start_picture(const NalUnit &nal, SliceHeader &sh) {
       entries.push_back({target, !sh.st_rps.used[i] ? 2 : (i < sh.st_rps.num_negative ? 0 : 1), false, found});
     }
     // concealment reference: the present RPS picture nearest in POC, the earlier one on a tie
-    for (const Entry &e : entries) {
-      if (!e.pic || !usable(e.pic)) continue;
+    std::vector<bool> above_tid(entries.size());
+    for (size_t i = 0; i < entries.size(); i++)
+      above_tid[i] = entries[i].pic && entries[i].list != 2 && entries[i].list != 4 &&
+                     entries[i].pic->temporal_id > nal.temporal_id_plus1 - 1;
+    for (size_t i = 0; i < entries.size(); i++) {
+      const Entry &e = entries[i];
+      // a current entry above the picture's TemporalId counts as missing, so it is no concealment reference
+      if (!e.pic || !usable(e.pic) || above_tid[i]) continue;
       int d = std::abs(e.pic->poc - poc), best = conceal_ref_ ? std::abs(conceal_ref_->poc - poc) : INT32_MAX;
       if (d < best || (d == best && e.pic->poc < conceal_ref_->poc)) conceal_ref_ = e.pic;
     }
     for (Entry &e : entries) {
       if (e.pic) keep.push_back(e.pic);
       if (e.pic && !usable(e.pic)) e.pic = nullptr;
-      // a current entry above the picture's TemporalId is handled as a missing one
       if (e.pic && e.list != 2 && e.list != 4 && e.pic->temporal_id > nal.temporal_id_plus1 - 1) e.pic = nullptr;
       bool stand_in = false;
       if (!e.pic && (e.list == 0 || e.list == 1 || e.list == 3)) {
