@@ -342,7 +342,8 @@ after a legal 64x64 sequence, so the stream has pictures and the broken sequence
    * - Profile
      - Broken on purpose
    * - level_size
-     - 256x160 at level 1, whose MaxLumaPs is 36,864
+     - 256x160 at level 1, whose MaxLumaPs is 36,864, after a legal sequence of the same size at level 2, so
+       the job's buffers hold it
    * - pcm_min
      - PCM blocks from 8x8 with a smallest coding block of 16x16
    * - rps_size

@@ -371,17 +371,19 @@ def pps_change(rng):
 
 # streams that break one constraint of the standard on purpose, each for the directed test of its check; they
 # are no clean clips. A broken SPS follows a legal sequence, so the stream has pictures of a known size
-def _legal_first(rng):
-    sps = default_sps(width=64, height=64, log2_ctb=5)
+def _legal_first(rng, width=64, height=64, level_idc=93):
+    sps = default_sps(width=width, height=height, log2_ctb=5, level_idc=level_idc)
     return sequence(sps, [default_pps(init_qp=30)], plan_pictures(rng, sps, 2, inter=True), default_draw())
 
 
 def level_size(rng):
-    # 256 x 160 is more than the 36,864 samples of level 1, though each side is within its 543
+    # 256 x 160 is more than the 36,864 samples of level 1, though each side is within its 543; the legal first
+    # sequence has the same size at level 2, so the job's buffers hold the broken one
     sps = default_sps(sps_id=1, width=256, height=160, log2_ctb=5, level_idc=30, max_dec_pic_buffering_minus1=2)
     pps = default_pps(pps_id=1, sps_id=1, init_qp=34)
-    return [_legal_first(rng), sequence(sps, [pps], plan_pictures(rng, sps, 2, inter=True, pps_ids=(1,)), default_draw(density=0.1),
-                     breaks_limits=True)]
+    pics = plan_pictures(rng, sps, 2, inter=True, pps_ids=(1,))
+    return [_legal_first(rng, 256, 160, 60),
+            sequence(sps, [pps], pics, default_draw(density=0.1), breaks_limits=True)]
 
 
 def pcm_min(rng):
