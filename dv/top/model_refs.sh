@@ -24,6 +24,13 @@ for dir in "${dirs[@]}"; do
     mkdir -p "$out/$name"
     jobs=()
     [ -f "$dir/$name.jobs" ] && jobs=(--jobs "$dir/$name.jobs")
+    # the testbench's job buffers hold the coded size of the clip, or of the clean clip it was made from, in
+    # whole 64x64 blocks
+    info=$refs/$name.info
+    [ -f "$info" ] || info=$refs/${name%_*}.info
+    if [ -f "$info" ] && read -r _ _ _ _ buffer_width buffer_height < "$info"; then
+      jobs+=(--largest $(( (buffer_width + 63) / 64 * 64 )) $(( (buffer_height + 63) / 64 * 64 )))
+    fi
     "$model" "${jobs[@]}" --dump "$out/$name" -o "$out/$name/out.yuv" "$clip" > "$out/$name/model.log" 2>&1
     if [ $? -gt 1 ]; then
       echo "model_refs: the model fails on $name, see $out/$name/model.log" >&2
