@@ -147,7 +147,8 @@ Reference model
 ~~~~~~~~~~~~~~~
 
 ``make top-model-refs`` runs the reference model on every clip and on the damaged clips into
-``build/top/model/<clip>``. With ``+model=DIR`` the driver reads the model's ``pictures.txt`` and
+``build/top/model/<clip>``, with the job buffers of the testbench (the coded size of the clip, or of the clean
+clip it was made from, rounded up to whole 64x64 blocks) as ``--largest``. With ``+model=DIR`` the driver reads the model's ``pictures.txt`` and
 ``errors.txt`` for each clip and checks:
 
 * each decoded completion, in decode order, against the model's picture of the same index: POC, damaged flag,
