@@ -387,7 +387,7 @@ use the small build (4 streams, 1920x1088, 8 bits).
        8x8 PCM blocks with 16x16 coding blocks, an SPS RPS of three pictures with
        sps_max_dec_pic_buffering_minus1 2 (each SPS after a legal first sequence, so the stream has pictures),
        and long-term entries beyond sps_max_dec_pic_buffering_minus1
-   * - written_qp_delta_range, written_mvd, written_level_prefix, written_level_range, written_last_ctu,
+   * - written_cu_qp_delta_range, written_mvd, written_level_prefix, written_level_range, written_last_ctu,
        written_entry_point, written_end_of_subset
      - writer profiles that break one slice-data limit once: CuQpDeltaVal 26, an MVD of 2^15, a level whose
        coeff_abs_level_remaining prefix has 18 ones, a level of 32,768, end_of_slice_segment_flag 0 at the

@@ -48,7 +48,7 @@ TOP_WRITTEN  := ctu_bits:1 sps_change:1 sps_change_vui:1 pps_change:1
 
 # writer streams that break one constraint of the interface specification each: the level's picture size, the
 # PCM block sizes, the SPS and slice RPS sizes, and the slice-data limits
-TOP_WRITTEN  += level_size:1 pcm_min:1 rps_size:1 lt_sum:1 qp_delta_range:1 mvd:1 level_prefix:1 level_range:1 \
+TOP_WRITTEN  += level_size:1 pcm_min:1 rps_size:1 lt_sum:1 cu_qp_delta_range:1 mvd:1 level_prefix:1 level_range:1 \
                 last_ctu:1 entry_point:1 end_of_subset:1
 
 .PHONY: top-refs top-model-refs top-iso test-top-full perf-ctu perf-bins top-verilate wm-check-faults coverage

@@ -599,7 +599,7 @@ class PictureCoder:
             value = self.rng.randint(-4, 4)
         else:
             value = self.rng.randint(low, high)
-        if self.breaks("qp_delta_range"):
+        if self.breaks("cu_qp_delta_range"):
             value = high + 1
         self.stats["qp_deltas"] += 1
         magnitude = abs(value)

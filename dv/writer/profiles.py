@@ -449,7 +449,7 @@ def _wpp_base(rng):
     return [sequence(sps, [pps], plan_pictures(rng, sps, 2), default_draw())]
 
 
-qp_delta_range = _broken(_qp_delta_base, "qp_delta_range")
+cu_qp_delta_range = _broken(_qp_delta_base, "cu_qp_delta_range")
 mvd = _broken(_mvd_base, "mvd")
 level_prefix = _broken(_intra_base, "level_prefix")
 level_range = _broken(_intra_base, "level_range")
@@ -487,7 +487,7 @@ PROFILES = {f.__name__: f for f in (
     inter_b, weighted, scaling_lists, sub_layers, pps_replace, ctb64_edges, bitdepth_mixed, bipred_same,
     wide_4096, tile_motion, tile_motion_apart, ctb16_across, output_flags_across, slices_dependent_across,
     pcm_bypass_luma_sao, wpp_luma_sao, pps_replace_luma_sao, ctu_bits, sps_resent, pps_resent, sps_change,
-    sps_change_vui, pps_change, level_size, pcm_min, rps_size, lt_sum, qp_delta_range, mvd, level_prefix, level_range,
+    sps_change_vui, pps_change, level_size, pcm_min, rps_size, lt_sum, cu_qp_delta_range, mvd, level_prefix, level_range,
     last_ctu, entry_point, end_of_subset)}
 
 # profiles whose streams ffmpeg refuses by design; they are checked against the reference model alone
