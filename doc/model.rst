@@ -54,6 +54,13 @@ Usage
      - runs only the inter prediction of the decoder (8.5.3.3.3 and 8.5.3.3.4) on the pictures and PUs of the
        text file IN and writes an ``ipred`` record per PU to OUT; the record formats of IN are listed at the top
        of predict.cpp. Unit tests use it for references and motion that no clip holds
+   * - ``--largest W H``
+     - the job's largest picture: an SPS wider or taller is UNSUPPORTED on arrival and again at activation, as
+       for the job's buffers in the interface specification (the damage campaign passes its jobs' sizes)
+   * - ``--syntax FILE``
+     - every named element of the VPS, SPS, PPS and slice segment headers as it is read: the stream byte offset
+       and bit mask of its first bit, its bit position in the NAL unit, its name and value (the directed error
+       tests place their byte edits with it)
    * - ``--stats``
      - counts of the coding tools met (part modes, transform skip, sign hiding, SAO types, explicit weights,
        temporal candidates, substreams and others), used to confirm what a clip covers
@@ -66,9 +73,9 @@ Decoding process
 The model implements the decoding process of clause 8 and the parsing process of clause 9 for Main and
 Main 10:
 
-* NAL unit extraction with emulation-prevention removal (clause 7.4.2), VPS, SPS (without VUI, which the
-  decoding process does not use), PPS and slice segment headers, with range checks on the fields that bound
-  the decoding process;
+* NAL unit extraction with emulation-prevention removal (clause 7.4.2), VPS, SPS, PPS and slice segment
+  headers, with range checks on the fields that bound the decoding process; the VUI, hrd_parameters( ) and
+  the range extensions are read only to reach the trailing bits;
 * POC (8.3.1), the reference picture set with short-term prediction and long-term pictures (8.3.2),
   reference picture lists with modification (8.3.4), explicit weights (7.4.7.3);
 * CABAC (9.3): context initialization, the bit-serial arithmetic decoding engine with 9-bit registers,
@@ -100,8 +107,10 @@ Every check raises an error record of the class of the interface specification. 
      - Where the model finds it
    * - SYNTAX_RANGE
      - a checked header field, a motion vector difference, cu_qp_delta or coefficient level outside its range
-       in clause 7.4, an Exp-Golomb or Rice prefix longer than 32 bits, a nonzero alignment bit, a last
-       significant position outside the block
+       in clause 7.4, an Exp-Golomb prefix longer than 32 bits, a coeff_abs_level_remaining prefix of 18 ones,
+       a nonzero alignment bit, a last significant position outside the block; and the constraints of the
+       interface specification on TemporalId, the level (Table A.8 and MaxDpbSize), the sub-layer ordering
+       values, the PCM block sizes, the conformance window and the size of the RPS
    * - CABAC_OFFSET
      - the 9 bits read at an engine initialization are 510 or 511
    * - END_OF_SLICE
@@ -109,13 +118,15 @@ Every check raises an error record of the class of the interface specification. 
        gives it) or the picture end without end_of_slice_segment_flag, or end_of_subset_one_bit is 0
    * - RBSP_LEFTOVER
      - data other than zero bits and cabac_zero_words after the end of the segment, a substream that starts off
-       its entry point, more or fewer substreams than entry points
+       its entry point or whose CTU reads into the next substream, more or fewer substreams than entry points, rbsp_trailing_bits( ) of a VPS, SPS or PPS
+       that is not a stop bit followed by zero bits (only a last 1 bit when extension data follows)
    * - CTU_BITS
      - a CTU reads more than 5 x RawCtuBits / 3 bits of slice data
    * - TRUNCATED
      - a read beyond the end of the NAL unit
    * - REF_MISSING
-     - an entry of RefPicSetStCurrBefore, StCurrAfter or LtCurr is not in the DPB or has another picture size
+     - an entry of RefPicSetStCurrBefore, StCurrAfter or LtCurr is not in the DPB, has another picture size or
+       a TemporalId above the current picture's
    * - PARAM_SET
      - a slice names a PPS or SPS never received (a PPS that arrives before its SPS is kept unparsed and checked
        when a slice names it), the first slice of a picture that is not IRAP activates an SPS whose content
@@ -124,8 +135,12 @@ Every check raises an error record of the class of the interface specification. 
        content was sent again (the record is at slice_pic_parameter_set_id and the segment is dropped like
        any segment whose header fails)
    * - SLICE_ORDER
-     - a segment starts before the next expected CTU, or a picture has no first slice segment; with ``--jobs``
-       also a second first slice segment in a job and a segment whose POC LSB differs from its picture's
+     - a segment starts before the next expected CTU, or a picture has no first slice segment; a later segment
+       whose nal_unit_type, TemporalId, PPS id, no_output_of_prior_pics_flag, pic_output_flag, POC LSB, RPS
+       and long-term syntax, slice_temporal_mvp_enabled_flag or collocated picture differs from the picture's
+       first segment; a leading picture whose POC is not below its IRAP picture's, a trailing picture whose
+       POC is not above it, a POC held by a decoded reference picture of the same sequence; with ``--jobs``
+       also a second first slice segment in a job
    * - UNSUPPORTED
      - chroma format other than 4:2:0, a bit depth above 10
 
@@ -135,7 +150,8 @@ at the next independent segment. At the picture end every CTU that was not decod
 from the co-located CTB of the concealment reference, the picture of the current RPS present in the DPB with
 the nearest POC (the earlier one on a tie), or filled with mid-grey when there is none. A missing reference
 is replaced in the lists by the concealment reference, or by a grey picture. A picture with a concealed CTU,
-or a reference that is damaged or missing, is marked damaged in ``pictures.txt``. An error that conceals nothing
+or with a damaged or missing picture in a reference picture list of one of its slices, is marked damaged in
+``pictures.txt``; RPS entries that no list holds damage nothing. An error that conceals nothing
 (a repeated slice that is skipped, a fault in a parameter set) does not mark the picture.
 
 The model decides these details where the specification leaves them open:
@@ -158,8 +174,10 @@ The model decides these details where the specification leaves them open:
      - without ``--jobs`` a picture starts at every first_slice_segment_in_pic_flag, and a picture whose first
        segment is missing is not decoded. With ``--jobs`` a job whose VCL NAL units gave no accepted slice
        header is concealed whole, once an SPS has been active, from the most recently decoded picture (grey when
-       it has left the DPB or has another size), with that picture's POC plus one, PicOutputFlag 1 and the damaged
-       flag, and the POC state is left alone. A stream that starts at a picture that is not IRAP decodes it with
+       there is none, it has left the DPB or has another size), with that picture's POC plus one (the previous
+       TemporalId 0 POC plus one when there is none), PicOutputFlag 1 and the damaged flag, and the POC state is
+       left alone. A first segment activates its PPS and SPS once slice_pic_parameter_set_id has passed its
+       checks, even when the header fails later. A stream that starts at a picture that is not IRAP decodes it with
        its references missing.
    * - bit offset of a slice-data record
      - the position reached by the arithmetic decoder when the error is found; header records, their
@@ -167,6 +185,12 @@ The model decides these details where the specification leaves them open:
    * - POC of a record
      - the current picture's POC once the picture has started, 0 before (REF_MISSING included, which is found
        while the picture starts)
+   * - DPB of the POC check
+     - the decoded pictures held for reference, of the current coded video sequence; a picture concealed whole
+       and a grey picture made for a missing reference are left out
+   * - a later segment's collocated picture
+     - compared by POC with that of the picture's first P or B segment with TMVP on, after a missing
+       reference has been replaced, so a missing collocated picture compares as its replacement
 
 Dump formats
 ------------
@@ -471,3 +495,11 @@ for a PPS changed inside a picture, ``make check-clips`` gives 66 identical, 6 k
 The job rules (``--jobs``) were added for the damage campaign and have been run on its 1,000 streams and on
 the error-class clips of the top-level suite, where they are compared with the design. After they were added,
 ``make check-clips`` still passed (55 identical, 6 known issues, 1 not compared).
+
+The constraints of the standard that the interface specification lists (levels, TemporalId, sub-layer ordering,
+trailing bits, the comparison of a picture's later segments with its first, POC order) were added with the
+VPS, VUI and extension parsing. With them ``make check-clips`` gives 66 identical, 6 known issues and 2 not
+compared, so no clean clip raises a record. Every legal profile of the bitstream writer was drawn on seeds 1 to
+6 and decoded by the model without a record (a throwaway loop over ``hevc_writer.py``, not a make target). The
+directed top-level tests of the new checks take their expected records from the model, and their byte edits
+were placed with ``--syntax``.

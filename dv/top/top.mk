@@ -15,7 +15,7 @@ TOP_DAMAGED  := intra8_64x64:truncate:1 intra8_200x120:flip:1 p8_200x120:truncat
 # one clip for each error class that a byte edit raises (ARG of damage_clip.py, with - for a byte offset)
 TOP_CLASSES  := p8_crop_100x60:xor:50-80 intra8_64x64:set:87-ffff writer_intra_main10:xor:230-10 \
                 intra8_nosignhide:xor:89-80 p10_72x40:drop:4 p8_crop_100x60:drop:1 b8_slices:dup:6 \
-                writer_deblock_sao:xor:37-02 p10_72x40:xor:914-40 b8_slices:dup:5 p10_72x40:xor:912-02 \
+                writer_deblock_sao:xor:50-40 p10_72x40:xor:914-40 b8_slices:dup:5 p10_72x40:xor:912-02 \
                 b8_slices:xor:1369-10 intra8_64x64:xor:51-80
 TOP_DAMAGED  += $(TOP_CLASSES)
 
@@ -24,11 +24,32 @@ TOP_DAMAGED  += $(TOP_CLASSES)
 TOP_EDITED   := b8_slices:xor:2388-80 b8_slices:xor:2822-80
 TOP_DAMAGED  += $(TOP_EDITED)
 
+# one byte edit for each constraint of the standard that the interface specification checks (its Errors section),
+# in the order of the suite's tests hdr_tid_irap to hdr_poc_repeat
+TOP_CONSTRAINTS := intra8_64x64:xor:84-03 p8_200x120:xor:33-03 p8_200x120:xor:2776-04 p8_crop_100x60:xor:49-01 \
+                   p8_crop_100x60:xor:34-01 writer_tile_motion:set:49-1e p8_200x120:set:49-1ea01920796589 \
+                   p8_200x120:set:55-90 p8_200x120:xor:56-01 p8_crop_100x60:set:54-00 b8_slices:xor:82-01 \
+                   b8_slices:xor:2820-02 b8_slices:xor:2821-03 b8_slices:xor:2823-80 b8_slices:xor:2825-80 \
+                   b8_slices:xor:2825-40 b8_slices:xor:3183-80 b8_slices:xor:1841-40 writer_output_flags:xor:174-10 \
+                   b8_slices:xor:2828-08 p8_200x120:xor:2777-03 p8_200x120:xor:2776-0c b8_open_gop:xor:1978-10 \
+                   p8_200x120:xor:3207-08
+TOP_DAMAGED  += $(TOP_CONSTRAINTS)
+
+# the concealment rules: a first slice header that fails after slice_pic_parameter_set_id with no picture before it,
+# and independent segments refused for another PPS id and another POC, each followed by dependent segments
+TOP_CONCEAL  := intra8_64x64:xor:85-08 writer_slices_dependent:xor:235-20 writer_slices_dependent:xor:3129-04
+TOP_DAMAGED  += $(TOP_CONCEAL)
+
 # writer streams that break a rule on purpose (PROFILE:SEED), decoded as writer_PROFILE and compared with the model
 # alone, with the access units of the writer as jobs; ctu_bits raises CTU_BITS, which no byte edit of a clip
 # reaches, sps_change changes the SPS at a P picture (sps_change_vui only its VUI) and pps_change the active PPS
 # between two slices of a picture
 TOP_WRITTEN  := ctu_bits:1 sps_change:1 sps_change_vui:1 pps_change:1
+
+# writer streams that break one constraint of the interface specification each: the level's picture size, the
+# PCM block sizes, the SPS and slice RPS sizes, and the slice-data limits
+TOP_WRITTEN  += level_size:1 pcm_min:1 rps_size:1 lt_sum:1 cu_qp_delta_range:1 mvd:1 level_prefix:1 level_range:1 \
+                last_ctu:1 entry_point:1 end_of_subset:1
 
 .PHONY: top-refs top-model-refs top-iso test-top-full perf-ctu perf-bins top-verilate wm-check-faults coverage
 
