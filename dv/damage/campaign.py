@@ -175,10 +175,12 @@ def model_pictures(out, name):
 
 
 class Score:
-    def __init__(self):
+    def __init__(self, model):
         self.count = {}
         self.kinds = {}
         self.misses = []
+        self.model = model
+        self.clips = {}
 
     def kind(self, kind, column, passed):
         row = self.kinds.setdefault(kind, {})
@@ -324,52 +326,146 @@ def score_stream(entry, log, out, score):
                                first["class"], first["poc"], first["slice"], first["ctu"], jobs[job][0] + first["nal"],
                                first["bit"], e["class"], e["poc"], e["slice"], e["ctu"], e["nal"], e["bit"]))
 
-    # output pictures: undamaged ones equal to ffmpeg's picture of the clean stream
-    compare_outputs(entry, log, out, jobs, data, by_tag, tag_job, pictures, score)
+    # recovery against the campaign's own record of what it damaged
+    compare_outputs(entry, log, out, jobs, data, by_tag, pictures, score, score.clips)
 
 
-def compare_outputs(entry, log, out, jobs, data, by_tag, tag_job, pictures, score):
+VPS, SPS, PPS = 32, 33, 34
+IDR_BLA = range(16, 21)
+
+
+def nal_units(data):
+    """(type, bytes from the NAL unit header to the next start code) of every NAL unit."""
+    headers = nal_headers(data)
+    units = []
+    for k, h in enumerate(headers):
+        end = headers[k + 1] - 3 if k + 1 < len(headers) else len(data)
+        body = data[h:end].rstrip(b"\0")
+        if body:
+            units.append(((body[0] >> 1) & 0x3F, body))
+    return units
+
+
+class Clip:
+    """A base stream's access units, the parameter sets each carries, and the model's reference lists."""
+
+    def __init__(self, out, name, model):
+        base = os.path.join(out, "base", name)
+        data = open(base + ".hevc", "rb").read()
+        self.units = [data[first:last] for first, last in read_jobs(base + ".jobs")]
+        self.sets = [[body for t, body in nal_units(u) if t in (VPS, SPS, PPS)] for u in self.units]
+        self.first_vcl = [next((t for t, _ in nal_units(u) if t < 32), None) for u in self.units]
+        folder = base + ".pics"
+        self.pictures = sorted(os.listdir(folder)) if os.path.isdir(folder) else []
+        self.folder = folder
+        slices = base + ".slices"
+        if not os.path.exists(slices):
+            result = run([model, "--slices", slices, "-o", os.devnull, base + ".hevc"])
+            if result.returncode != 0:
+                raise RuntimeError("the model fails on the base stream %s" % name)
+        self.poc = []
+        self.refs = []
+        for line in open(slices):
+            word = line.split()
+            if word[0] == "pic":
+                self.poc.append(signed(word[1]))
+                self.refs.append(set())
+            elif word[0] == "slice" and self.refs:
+                for lst in range(2):
+                    for i in range(int(word[21 + lst], 16)):
+                        self.refs[-1].add(signed(word[24 + 32 * lst + 2 * (15 - i)]))
+
+    def picture(self, unit):
+        """ffmpeg's picture of an access unit (the model's, equal to ffmpeg's on every base stream)."""
+        prefix = "pic_%04d_" % unit
+        for name in self.pictures:
+            if name.startswith(prefix):
+                return open(os.path.join(self.folder, name), "rb").read()
+        return None
+
+
+def ground_truth(entry, out, jobs, data, clips):
+    """Per job of a damaged stream: the clean access unit it comes from, and whether it must decode clean.
+
+    A job is clean when its bytes are those of its clean access unit, the parameter sets received since the last
+    first access unit of a clip are those the clean stream gives, and every picture of its reference lists (from
+    the model's dump of the clean stream) is a clean job decoded since the last IDR or BLA picture."""
+    source = clips[entry["source"]]
+    origins = [(entry["source"], a) for a in range(len(source.units))]
+    if entry["kind"] == "splice_idr":
+        after = int(re.search(r"after unit (\d+)", entry["edit"]).group(1))
+        origins.insert(after + 1, (entry["donor"], 0))
+    truth = []
+    received, available = [], {}
+    for j, (first, last) in enumerate(jobs):
+        if j >= len(origins):
+            truth.append({"origin": None, "clean": False, "why": "no clean access unit"})
+            continue
+        name, a = origins[j]
+        clip = clips[name]
+        unit = data[first:last]
+        if a == 0:
+            received = []
+        received += [body for t, body in nal_units(unit) if t in (VPS, SPS, PPS)]
+        if a == 0 or clip.first_vcl[a] in IDR_BLA:
+            available = {}
+        why = []
+        if unit != clip.units[a]:
+            why.append("access unit changed")
+        if received != [body for sets in clip.sets[:a + 1] for body in sets]:
+            why.append("parameter sets changed")
+        lost = sorted(p for p in clip.refs[a] if not available.get((name, p)))
+        if lost:
+            why.append("references POC %s" % ",".join(str(p) for p in lost))
+        available[(name, clip.poc[a])] = not why
+        truth.append({"origin": (name, a), "clean": not why, "why": "; ".join(why)})
+    return truth
+
+
+def compare_outputs(entry, log, out, jobs, data, by_tag, pictures, score, clips):
+    """Recovery: every clean job's picture equal to ffmpeg's picture of the clean stream, and not marked damaged."""
     name = entry["name"]
-    base = os.path.join(out, "base", entry["source"])
-    base_data = open(base + ".hevc", "rb").read()
-    base_jobs = read_jobs(base + ".jobs")
-    width, height, depth = entry["width"], entry["height"], entry["depth"]
-    size = frame_bytes(width, height, depth)
-    clean_files = sorted(f for f in os.listdir(base + ".pics"))
+    for clip in (entry["source"], entry["donor"]):
+        if clip and clip not in clips:
+            clips[clip] = Clip(out, clip, score.model)
+    truth = ground_truth(entry, out, jobs, data, clips)
+    size = frame_bytes(entry["width"], entry["height"], entry["depth"])
     design_yuv = os.path.join(out, "sim", log["batch"], "out", name + ".yuv")
     design = open(design_yuv, "rb").read() if os.path.exists(design_yuv) else b""
     decoded_tags = [c["tag"] for c in log["completions"] if c["status"] == 0]
-    model_yuv = open(os.path.join(out, "model", name, "out.yuv"), "rb").read()
+    shown = {}
     for o in log["outputs"]:
-        c = by_tag.get(o["tag"])
-        j = tag_job.get(o["tag"])
-        if c is None or j is None:
+        shown.setdefault(o["tag"], o)
+    for j, t in enumerate(truth):
+        if not t["clean"]:
             continue
-        k = decoded_tags.index(o["tag"])
-        model_damaged = pictures[k]["damaged"] if k < len(pictures) else 1
-        if c["damaged"] or model_damaged:
+        clip_name, a = t["origin"]
+        reference = clips[clip_name].picture(a)
+        if reference is None:
             continue
-        unit = data[jobs[j][0]:jobs[j][1]]
-        clean = None
-        for b, (first, last) in enumerate(base_jobs):
-            if base_data[first:last] == unit:
-                clean = b
-        if clean is None or clean >= len(clean_files):
-            continue
-        reference = open(os.path.join(base + ".pics", clean_files[clean]), "rb").read()
-        seen = design[o["index"] * size:(o["index"] + 1) * size]
-        ok = seen == reference
-        score.add("undamaged pictures equal to ffmpeg's", ok)
+        tag = log["first_tag"] + j
+        c = by_tag.get(tag)
+        o = shown.get(tag)
+        poc = clips[clip_name].poc[a]
+        if o is None:
+            ok = False
+            why = "no output picture" if c is None or c["status"] == 0 else "job refused (status %d)" % c["status"]
+        else:
+            seen = design[o["index"] * size:(o["index"] + 1) * size]
+            ok = seen == reference
+            why = "picture missing from the output file" if not seen else "differs from ffmpeg's picture"
+        score.add("clean pictures equal to ffmpeg's", ok)
+        score.kind(entry["kind"], "recovered", ok)
         if not ok:
-            model = model_yuv[o["index"] * size:(o["index"] + 1) * size]
-            if not seen:
-                why = "picture missing from the output file"
-            elif model != reference:
-                why = ("picture not marked damaged differs from ffmpeg's picture of the clean stream, and so does "
-                       "the model's: no check of the specification finds this damage")
-            else:
-                why = "picture not marked damaged differs from ffmpeg's picture of the clean stream"
-            score.miss(entry, o["poc"], "-", why)
+            score.miss(entry, poc, "-", "clean picture (job %d): %s" % (j, why))
+        if c is not None and c["status"] == 0:
+            score.add("clean pictures not marked damaged", not c["damaged"])
+            if c["damaged"]:
+                score.miss(entry, poc, "-", "clean picture (job %d) marked damaged, %d CTUs concealed" % (
+                    j, c["concealed"]))
+            k = decoded_tags.index(tag)
+            if k < len(pictures) and pictures[k]["poc"] == c["poc"]:
+                score.add("clean pictures the model does not mark damaged", not pictures[k]["damaged"])
 
 
 def main():
@@ -408,7 +504,7 @@ def main():
             chosen += [e for e in entries if e["kind"] == kind][:args.per_kind]
         entries = sorted(chosen, key=lambda e: e["index"])
 
-    score = Score()
+    score = Score(args.model)
     usable = []
     prepared = []
     for entry in entries:
@@ -460,7 +556,7 @@ def rescore(args, out, start):
         for stream_name, log in parse_log(os.path.join(out, "sim", folder, "sim.log")).items():
             log["batch"] = folder
             logs[stream_name] = log
-    report(args, out, Score(), usable, logs, usable, len(folders), time.time() - start)
+    report(args, out, Score(args.model), usable, logs, usable, len(folders), time.time() - start)
 
 
 def report(args, out, score, usable, logs, entries, batches, elapsed):
@@ -474,7 +570,8 @@ def report(args, out, score, usable, logs, entries, batches, elapsed):
         "pictures with every CTU written exactly once": 1.0,
         "jobs completed within their bound": 1.0,
         "pictures concealed and marked as the model does": 1.0,
-        "undamaged pictures equal to ffmpeg's": 1.0,
+        "clean pictures equal to ffmpeg's": 1.0,
+        "clean pictures not marked damaged": 1.0,
         "streams with no write outside the job's buffers": 1.0,
         "streams run to their end": 1.0,
     }
@@ -493,13 +590,14 @@ def report(args, out, score, usable, logs, entries, batches, elapsed):
             figure, 100 * ratio, hit, total, 100 * target, "MET" if met else "MISSED"))
     if "watchdog expiries handled within 20,000 cycles" not in score.count:
         lines.append("FIGURE watchdog expiries handled within 20,000 cycles: no expiry seen")
-    lines.append("per kind: damaged slices flagged, flagged by the model, first record within 2 CTUs")
+    lines.append("per kind: damaged slices flagged, flagged by the model, first record within 2 CTUs, clean pictures "
+                 "equal to ffmpeg's")
     for kind, row in sorted(score.kinds.items()):
         cells = []
-        for column in ("flagged", "model", "near"):
+        for column in ("flagged", "model", "near", "recovered"):
             hit, total = row.get(column, (0, 0))
             cells.append("%d of %d" % (hit, total))
-        lines.append("  %-18s %-12s %-12s %s" % (kind, cells[0], cells[1], cells[2]))
+        lines.append("  %-18s %-12s %-12s %-12s %s" % (kind, cells[0], cells[1], cells[2], cells[3]))
     lines.append("misses (%d):" % len(score.misses))
     lines += ["  " + m for m in score.misses]
     report = "\n".join(lines) + "\n"
