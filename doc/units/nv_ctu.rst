@@ -109,8 +109,9 @@ takes the AUX_WEIGHT beats (forwarded to the cu stream) and the AUX_ENTRY beats.
 ``num_ref_idx_l1``. Each entry point is stored as the running sum of the offsets in a 512 x 32 RAM, so the
 expected start of substream k is the segment's first byte plus word k - 1.
 
-Then the intake sends a concealment query with the next expected CTU, emits the number of concealed CTUs that
-nv_ctl answers, and hands the segment to ``nv_ctu_decode``. K_PIC_END sends a query with ``pic_end`` set, emits the
+Then the intake sends a concealment query with the segment's address (``segment_addr_ts``), emits the number of
+concealed CTUs that nv_ctl answers, from the next expected CTU up to that address, and hands the segment to
+``nv_ctu_decode``. K_PIC_END sends a query with ``pic_end`` set, emits the
 concealed CTUs that close the picture, and forwards K_PIC_END to all four streams with a progress pulse.
 
 Segment decoding

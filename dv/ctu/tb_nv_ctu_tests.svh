@@ -441,10 +441,10 @@
     e.ctb_addr = 16'd1;
     exp_err.push_back(e);
 
-    // second slice: CTU 1 is concealed first
+    // second slice: the query names its address, and CTU 1 is concealed first
     mk_slice(SLICE_I, 2, 3, 28);
     send_slice(no_entries);
-    expect_query(1, 0, 1, 0);
+    expect_query(2, 0, 1, 0);
     info = mk_info(1, 1, 0, 1, 0, 0, 0, 0, 0, 1);
     e_all(K_CTU, PAY_W'(info), "concealed K_CTU");
     c = '0;

@@ -156,6 +156,7 @@ module nv_ctu
     .i_num_ref_l0(slice_r.num_ref_idx_l0),
     .i_num_ref_l1(slice_r.num_ref_idx_l1),
     .i_num_entry_points(slice_r.num_entry_points),
+    .i_segment_addr_ts(slice_r.segment_addr_ts),
     .i_pos(pos_r),
     .o_pos_init(in_pos_init),
     .o_pos_step(in_pos_step),

@@ -20,6 +20,7 @@ module nv_ctu_intake
   input  logic [4:0]            i_num_ref_l0,
   input  logic [4:0]            i_num_ref_l1,
   input  logic [8:0]            i_num_entry_points,
+  input  ctb_addr_t             i_segment_addr_ts,
   input  ctb_pos_t              i_pos,
   output logic                  o_pos_init,
   output logic                  o_pos_step,
@@ -461,7 +462,12 @@ module nv_ctu_intake
   assign o_progress_valid = progress_valid_r;
   assign o_progress = progress_r;
   assign o_conceal_query_valid = query_valid_r && state_r == I_QUERY;
-  assign o_conceal_query = '{job: i_job, next_ts: i_pos.ts, size_ctbs: i_size_ctbs, pic_end: pic_end_r};
+  // a segment asks with its own address, so the CTUs up to it are concealed and the segment is decoded; asking
+  // with the next expected CTU concealed nothing, and the decoder then gave the segment back
+  assign o_conceal_query = '{job: i_job,
+                             next_ts: pic_end_r ? i_pos.ts : i_segment_addr_ts,
+                             size_ctbs: i_size_ctbs,
+                             pic_end: pic_end_r};
 
 `ifndef SYNTHESIS
   property p_slice_fifo_bound;
