@@ -256,6 +256,14 @@ def score_stream(entry, log, out, score):
     if log["outside"]:
         score.miss(entry, "-", "-", "%d writes outside the job's buffers" % log["outside"])
 
+    # every output picture against the model's, damaged ones included; no target, listed for tracing
+    for o in log["outputs"]:
+        if o["result"].startswith("matches") or o["result"].startswith("differs"):
+            same = o["result"].startswith("matches")
+            score.add("output pictures equal to the model's", same)
+            if not same:
+                score.miss(entry, o["poc"], "-", "output picture %d differs from the model's (no target)" % o["index"])
+
     if entry["kind"] == "job_limit":
         return
 
@@ -363,23 +371,32 @@ class Clip:
             result = run([model, "--slices", slices, "-o", os.devnull, base + ".hevc"])
             if result.returncode != 0:
                 raise RuntimeError("the model fails on the base stream %s" % name)
-        self.poc = []
-        self.refs = []
+        refs = {}
+        current = None
         for line in open(slices):
             word = line.split()
             if word[0] == "pic":
-                self.poc.append(signed(word[1]))
-                self.refs.append(set())
-            elif word[0] == "slice" and self.refs:
+                current = refs.setdefault(signed(word[1]), set())
+            elif word[0] == "slice" and current is not None:
                 for lst in range(2):
                     for i in range(int(word[21 + lst], 16)):
-                        self.refs[-1].add(signed(word[24 + 32 * lst + 2 * (15 - i)]))
+                        current.add(signed(word[24 + 32 * lst + 2 * (15 - i)]))
+        # the picture of each access unit from the model's CTU map; a skipped RASL unit has none
+        jobs = read_jobs(base + ".jobs")
+        self.poc = [None] * len(jobs)
+        for line in open(base + ".ctus"):
+            word = line.split()
+            offset = int(word[2], 16)
+            for a, (first, last) in enumerate(jobs):
+                if first <= offset < last:
+                    self.poc[a] = signed(word[1])
+        self.refs = [refs.get(poc, set()) for poc in self.poc]
 
     def picture(self, unit):
         """ffmpeg's picture of an access unit (the model's, equal to ffmpeg's on every base stream)."""
-        prefix = "pic_%04d_" % unit
+        suffix = "_poc_%d.yuv" % self.poc[unit]
         for name in self.pictures:
-            if name.startswith(prefix):
+            if name.endswith(suffix):
                 return open(os.path.join(self.folder, name), "rb").read()
         return None
 
@@ -440,6 +457,8 @@ def compare_outputs(entry, log, out, jobs, data, by_tag, pictures, score, clips)
         if not t["clean"]:
             continue
         clip_name, a = t["origin"]
+        if clips[clip_name].poc[a] is None:
+            continue
         reference = clips[clip_name].picture(a)
         if reference is None:
             continue
