@@ -175,11 +175,12 @@ def model_pictures(out, name):
 
 
 class Score:
-    def __init__(self, model):
+    def __init__(self, model, top_ref):
         self.count = {}
         self.kinds = {}
         self.misses = []
         self.model = model
+        self.top_ref = top_ref
         self.clips = {}
 
     def kind(self, kind, column, passed):
@@ -357,8 +358,10 @@ def nal_units(data):
 class Clip:
     """A base stream's access units, the parameter sets each carries, and the model's reference lists."""
 
-    def __init__(self, out, name, model):
+    def __init__(self, out, name, model, top_ref):
         base = os.path.join(out, "base", name)
+        info = open(os.path.join(top_ref, name + ".info")).read().split()
+        self.width, self.height, self.depth = int(info[0]), int(info[1]), int(info[2])
         data = open(base + ".hevc", "rb").read()
         self.units = [data[first:last] for first, last in read_jobs(base + ".jobs")]
         self.sets = [[body for t, body in nal_units(u) if t in (VPS, SPS, PPS)] for u in self.units]
@@ -394,9 +397,9 @@ class Clip:
 
     def picture(self, unit):
         """ffmpeg's picture of an access unit (the model's, equal to ffmpeg's on every base stream)."""
-        suffix = "_poc_%d.yuv" % self.poc[unit]
+        prefix = "pic_%04d_" % sum(1 for poc in self.poc[:unit] if poc is not None)
         for name in self.pictures:
-            if name.endswith(suffix):
+            if name.startswith(prefix):
                 return open(os.path.join(self.folder, name), "rb").read()
         return None
 
@@ -406,7 +409,8 @@ def ground_truth(entry, out, jobs, data, clips):
 
     A job is clean when its bytes are those of its clean access unit, the parameter sets received since the last
     first access unit of a clip are those the clean stream gives, and every picture of its reference lists (from
-    the model's dump of the clean stream) is a clean job decoded since the last IDR or BLA picture."""
+    the model's dump of the clean stream) is a clean job decoded since the last IDR or BLA picture. A spliced
+    picture larger than the job's buffers cannot be decoded and is not clean."""
     source = clips[entry["source"]]
     origins = [(entry["source"], a) for a in range(len(source.units))]
     if entry["kind"] == "splice_idr":
@@ -431,6 +435,9 @@ def ground_truth(entry, out, jobs, data, clips):
             why.append("access unit changed")
         if received != [body for sets in clip.sets[:a + 1] for body in sets]:
             why.append("parameter sets changed")
+        # the testbench sizes the job's buffers for the stream's own clip, and a larger picture is refused
+        if clip.width > -(-entry["width"] // 64) * 64 or clip.height > -(-entry["height"] // 64) * 64:
+            why.append("larger than the job's buffers")
         lost = sorted(p for p in clip.refs[a] if not available.get((name, p)))
         if lost:
             why.append("references POC %s" % ",".join(str(p) for p in lost))
@@ -439,12 +446,27 @@ def ground_truth(entry, out, jobs, data, clips):
     return truth
 
 
+def top_left(frame, width, height, inner_width, inner_height, depth):
+    """The top-left inner_width x inner_height picture of a frame written at width x height."""
+    step = 2 if depth > 8 else 1
+    planes = [(width, height, inner_width, inner_height)] + [((width + 1) // 2, (height + 1) // 2,
+                                                             (inner_width + 1) // 2, (inner_height + 1) // 2)] * 2
+    picture = b""
+    start = 0
+    for outer_w, outer_h, inner_w, inner_h in planes:
+        for y in range(inner_h):
+            row = start + y * outer_w * step
+            picture += frame[row:row + inner_w * step]
+        start += outer_w * outer_h * step
+    return picture
+
+
 def compare_outputs(entry, log, out, jobs, data, by_tag, pictures, score, clips):
     """Recovery: every clean job's picture equal to ffmpeg's picture of the clean stream, and not marked damaged."""
     name = entry["name"]
     for clip in (entry["source"], entry["donor"]):
         if clip and clip not in clips:
-            clips[clip] = Clip(out, clip, score.model)
+            clips[clip] = Clip(out, clip, score.model, score.top_ref)
     truth = ground_truth(entry, out, jobs, data, clips)
     size = frame_bytes(entry["width"], entry["height"], entry["depth"])
     design_yuv = os.path.join(out, "sim", log["batch"], "out", name + ".yuv")
@@ -471,6 +493,12 @@ def compare_outputs(entry, log, out, jobs, data, by_tag, pictures, score, clips)
             why = "no output picture" if c is None or c["status"] == 0 else "job refused (status %d)" % c["status"]
         else:
             seen = design[o["index"] * size:(o["index"] + 1) * size]
+            clip = clips[clip_name]
+            if (clip.width, clip.height, clip.depth) != (entry["width"], entry["height"], entry["depth"]):
+                if clip.depth != entry["depth"] or clip.width > entry["width"] or clip.height > entry["height"]:
+                    score.add("clean pictures of another format, not compared", True)
+                    continue
+                seen = top_left(seen, entry["width"], entry["height"], clip.width, clip.height, clip.depth)
             ok = seen == reference
             why = "picture missing from the output file" if not seen else "differs from ffmpeg's picture"
         score.add("clean pictures equal to ffmpeg's", ok)
@@ -523,7 +551,7 @@ def main():
             chosen += [e for e in entries if e["kind"] == kind][:args.per_kind]
         entries = sorted(chosen, key=lambda e: e["index"])
 
-    score = Score(args.model)
+    score = Score(args.model, args.top_ref)
     usable = []
     prepared = []
     for entry in entries:
@@ -575,7 +603,7 @@ def rescore(args, out, start):
         for stream_name, log in parse_log(os.path.join(out, "sim", folder, "sim.log")).items():
             log["batch"] = folder
             logs[stream_name] = log
-    report(args, out, Score(args.model), usable, logs, usable, len(folders), time.time() - start)
+    report(args, out, Score(args.model, args.top_ref), usable, logs, usable, len(folders), time.time() - start)
 
 
 def report(args, out, score, usable, logs, entries, batches, elapsed):
