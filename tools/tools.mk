@@ -5,6 +5,9 @@ SIM_VERILATE    ?= poppy verilate
 SIM_ELAB        ?= poppy elab
 # the suites' tool-neutral words (seed=N, random-state=N:MODULE) become the simulator's options here
 SIM_ARGS        ?= $(CURDIR)/tools/sim_args
+# the damage campaign's simulations, with the build's threads capped: a build took 3.4 GB without the cap and 1.3 GB
+# with it, so three can run beside other work
+DAMAGE_SIM      ?= $(SIM) --build-threads 2
 sim_seed         = --seed $(1)
 
 ELAB            ?= gatesyn lint
