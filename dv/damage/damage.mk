@@ -3,7 +3,8 @@
 DAMAGE_DIR   := $(BUILD)/damage
 DAMAGE_SEED  ?= 1
 DAMAGE_COUNT ?= 1000
-DAMAGE_SIMS  ?= 4
+# three simulations at a time keep the campaign near 4 GB of memory (tools/README.rst)
+DAMAGE_SIMS  ?= 3
 # the subset runs beside nothing else in CI, at two simulations so that its memory stays well inside the machine's
 DAMAGE_CI_SIMS ?= 2
 
@@ -11,10 +12,10 @@ DAMAGE_CI_SIMS ?= 2
 
 # all streams; prints the figures beside their targets and the misses, and fails on a missed target
 damage-campaign: top-refs $(MODEL_BIN)
-	dv/damage/campaign.py --seed $(DAMAGE_SEED) --count $(DAMAGE_COUNT) --out $(DAMAGE_DIR) --sims $(DAMAGE_SIMS) \
+	SIM="$(DAMAGE_SIM)" dv/damage/campaign.py --seed $(DAMAGE_SEED) --count $(DAMAGE_COUNT) --out $(DAMAGE_DIR) --sims $(DAMAGE_SIMS) \
 	  --name campaign
 
 # the first five streams of each damage kind of the same draw, for CI; a miss listed as damage/ci does not fail
 damage-ci: top-refs $(MODEL_BIN)
-	dv/damage/campaign.py --seed $(DAMAGE_SEED) --count $(DAMAGE_COUNT) --out $(DAMAGE_DIR)-ci --sims $(DAMAGE_CI_SIMS) \
-	  --per-kind 5 --name ci --known damage/ci
+	SIM="$(DAMAGE_SIM)" dv/damage/campaign.py --seed $(DAMAGE_SEED) --count $(DAMAGE_COUNT) --out $(DAMAGE_DIR)-ci \
+	  --sims $(DAMAGE_CI_SIMS) --per-kind 5 --name ci --known damage/ci
