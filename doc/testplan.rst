@@ -465,17 +465,35 @@ slice (NAL offset) and reason.
      - every one
      - POC, damaged flag and concealed CTUs equal to the model's, in decode order, which is how resuming at the
        next slice is seen
-   * - undamaged pictures equal to ffmpeg's
+   * - clean pictures equal to ffmpeg's
      - every one
-     - every output picture that neither the design nor the model marks damaged and whose access unit is
-       unchanged, against ffmpeg's picture of the clean base stream
+     - every picture that the campaign's own record calls clean (below), whatever either decoder marks, against
+       ffmpeg's picture of the clean base stream; a clean picture that is refused or not output is a miss
+   * - clean pictures not marked damaged
+     - every one
+     - the damaged flag of the completion of every clean picture
    * - streams with no write outside the job's buffers, streams run to their end
      - every one
      - the memory model's write windows, and the stream's end line in the log
 
-Three more figures are printed without a target: damaged slices flagged by the model (what the specification's
-checks can find), first records equal to the model's in every field, and completions whose error count equals
-their records. ``make damage-campaign`` runs all 1,000 streams of seed 1, four simulations at a time, and writes
+Which pictures are clean comes from the campaign's construction, never from either decoder's marking. Each job
+of a damaged stream is paired with the access unit of the clean base stream it was made from (the donor's first
+access unit for a spliced one). A job is clean when its bytes equal that access unit, when the parameter sets
+received since the last first access unit of a clip are those of the clean stream, and when every picture of
+its reference picture lists is a clean job decoded since the last IDR or BLA picture. The lists are those of
+the model's slice dump of the clean base stream, so an RPS entry that no list uses makes no picture damaged. A
+spliced picture larger than the job's buffers, which the testbench sizes for the stream's own clip, must be
+refused and is not clean. A smaller spliced picture is compared in the top-left corner of the testbench's
+frame, and one of another bit depth is counted as not compared. The job-limit streams have no edit and are not
+scored for recovery. By this rule an unchanged IRAP picture after the damage is clean when the parameter sets
+in force are intact, and so is every later picture that references only clean ones. An IRAP picture that takes
+a damaged parameter set is not clean.
+
+Five more figures are printed without a target: damaged slices flagged by the model (what the specification's
+checks can find), first records equal to the model's in every field, completions whose error count equals
+their records, clean pictures that the model does not mark damaged, and output pictures equal to the model's,
+damaged ones included. A difference in the last figure is listed with the other misses, marked as having no
+target. ``make damage-campaign`` runs all 1,000 streams of seed 1, three simulations at a time, and writes
 ``build/damage/campaign.txt``. ``make damage-ci`` runs the first five streams of each kind of the same draw (55
 streams), two simulations at a time (``DAMAGE_CI_SIMS``), and passes when every target is met or when
 ``damage/ci`` stands in ``dv/known_issues``. A stream whose simulation stopped before its end fails the run
