@@ -80,6 +80,9 @@ names that CTB, its PUs start at once. Any other K_CTU (a tile boundary, or a K_
 finds no match. The guessed fetch is then dropped if it is still waiting for the watermark, or else allowed to
 finish, and the CTB's own entries are fetched before its PUs start.
 
+A picture concealed whole brings a K_PIC and no K_SLICE. The slice parameters held from the picture before it
+then name that picture's references, so no fetch, guessed or not, starts in a picture until its first K_SLICE.
+
 A fetch of a collocated picture with ``ref_pic_t.in_flight`` set, a guessed one as any other, is checked against
 the watermark with the job of the CTB's own picture, which the fetch keeps from its start. While ``wm.active`` is
 set, the fetch waits if ``wm.job`` is the collocated picture's job and ``wm.mf_rows`` does not yet cover the
@@ -269,6 +272,8 @@ col_third     two CTBs of a 128x64 picture whose collocated picture is in flight
               while the third job is named, none above the watermark after it
 col_own       as col_third, with the watermark handed to the CTB's own picture after 1,500 cycles, when the
               reads go ahead
+conceal_whole two CTBs with temporal prediction, then a picture of two concealed CTBs with no slice: no
+              collocated read in the second picture
 ============= ===================================================================================================
 
 The assertion p_pu_cycles checks the 16-cycle derivation of every PU in these runs. Not tested yet: concealed

@@ -763,6 +763,64 @@ module tb_nv_mvd;
     send(K_PIC_END, '0);
   endtask
 
+  // a picture concealed whole after a picture with temporal prediction: it brings no slice, so the slice held from
+  // the picture before must not start collocated reads
+  task automatic run_conceal_whole();
+    pic_param_t pic;
+    param_beat_t beat;
+    logic [PIC_PARAM_BEATS*64-1:0] pic_bits;
+    throughput_expect(2, 1'b0);
+    throughput_picture(2, 1'b0);
+    wait (pic_ends == 3);
+    tmvp_test = 1'b0;
+    pic = '0;
+    pic.job                       = 4'd4;
+    pic.poc                       = 32'd11;
+    pic.width                     = X_W'(128);
+    pic.height                    = Y_W'(64);
+    pic.log2_ctb                  = 3'd6;
+    pic.log2_parallel_merge_level = 3'd2;
+    pic.temporal_mvp_enabled      = 1'b1;
+    pic.refs[0].valid             = 1'b1;
+    pic.refs[0].poc               = 32'd10;
+    pic.refs[0].mf_base           = addr_t'(MF_BASE);
+    pic.conceal_slot              = 4'd0;
+    pic_bits = '0;
+    pic_bits[$bits(pic_param_t)-1:0] = pic;
+    for (int i = 0; i < int'(PIC_PARAM_BEATS); i++) begin
+      beat = '{aux: AUX_ENTRY, index: PARAM_IDX_W'(i), word: pic_bits[64*i +: 64]};
+      send(K_PIC, CU_PAYLOAD_W'(beat));
+    end
+    for (int c = 0; c < 2; c++) begin
+      cu_pu_t p;
+      mv_pu_t want;
+      ctu(c, c > 0, 1'b1);
+      p = '0;
+      p.log2_cb    = 3'd6;
+      p.pred_mode  = PRED_INTER;
+      p.pu_w       = 7'd64;
+      p.pu_h       = 7'd64;
+      p.inter_dir  = 2'd1;
+      p.last_in_cu = 1'b1;
+      send(K_DATA, CU_PAYLOAD_W'(p));
+      send(K_CTU_END, '0);
+      want = '0;
+      want.w          = 7'd64;
+      want.h          = 7'd64;
+      want.pred_l0    = 1'b1;
+      want.ref_l0     = '{grey: 1'b0, slot: 4'd0};
+      want.last_in_cu = 1'b1;
+      exp_pu_q.push_back(want);
+      for (int n = 0; n < 4; n++) begin
+        exp_edge_q.push_back('0);
+      end
+      for (int n = 0; n < 16; n++) begin
+        exp_mf_q.push_back('0);
+      end
+    end
+    send(K_PIC_END, '0);
+  endtask
+
   // CTBs of AMVP PUs with a zero difference: the first PU of the picture has (4, 0), and every later one
   // takes it from its left or upper neighbour, which is often the PU just before it
   task automatic amvp_params(input int width, input int height, input logic in_flight);
@@ -964,6 +1022,14 @@ module tb_nv_mvd;
       amvp_ctb(0, 1'b0, 1'b1);
       amvp_ctb(1, 1'b0, 1'b0);
       send(K_PIC_END, '0);
+    end else if (test_name == "conceal_whole") begin
+      tmvp_test = 1'b1;
+      for (int y = 0; y < 4; y++) begin
+        for (int x = 0; x < 4; x++) begin
+          col_field[y][x] = '0;
+        end
+      end
+      run_conceal_whole();
     end else if (test_name == "col_prefetch") begin
       tmvp_test = 1'b1;
       for (int y = 0; y < 4; y++) begin
@@ -976,7 +1042,7 @@ module tb_nv_mvd;
     end else begin
       run_p_slice();
     end
-    wait (pic_ends == (test_name == "throughput" || test_name == "col_drop" ? 6 : 3));
+    wait (pic_ends == (test_name inside {"throughput", "col_drop", "conceal_whole"} ? 6 : 3));
     repeat (50) @(posedge i_clk);
     if (test_name == "throughput") begin
       longint small_ctb;
@@ -1020,6 +1086,7 @@ module tb_nv_mvd;
          test_name == "col_prefetch" ? pus_seen == 40 && mf_reads == 8 && bus_errors == 1 && edges_seen == 8
                                          && mf_seen == 32 :
          test_name == "b_slice" ? pus_seen == 5 && mf_reads != 0 && mf_seen == 16 && edges_seen == 4 :
+         test_name == "conceal_whole" ? pus_seen == 42 && mf_reads != 0 && edges_seen == 16 && mf_seen == 64 :
          test_name == "throughput" ? pus_seen == 6 * 128 + 6 * 20 && mf_reads != 0 && edges_seen == 48
                                      && mf_seen == 12 * 16
                                                : pus_seen == 11 && edges_seen == 12 && mf_seen == 48)) begin

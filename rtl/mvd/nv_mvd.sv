@@ -164,13 +164,15 @@ module nv_mvd #(
   logic [Y_W-1:0] ctb_y0;
   logic           slice_inter;
   logic           slice_col;
+  logic           slice_valid_r;
   logic           col_needed;
 
   assign ctb_size    = 7'd1 << pic.log2_ctb;
   assign ctb_x0      = X_W'(ctu_r.ctb_x) << pic.log2_ctb;
   assign ctb_y0      = Y_W'(ctu_r.ctb_y) << pic.log2_ctb;
   assign slice_inter = slice.slice_type != SLICE_I;
-  assign slice_col   = slice_inter && slice.temporal_mvp_enabled && !col_entry.grey;
+  // a picture concealed whole brings no slice, and the held one names another picture's references
+  assign slice_col   = slice_valid_r && slice_inter && slice.temporal_mvp_enabled && !col_entry.grey;
   assign col_needed  = slice_col && !head_info.concealed;
 
   // collocated motion
@@ -620,12 +622,18 @@ module nv_mvd #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= M_IDLE;
-      bank_r  <= 1'b0;
+      state_r       <= M_IDLE;
+      bank_r        <= 1'b0;
+      slice_valid_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       if (pass_start) begin
         bank_r <= ~bank_r;
+      end
+      if (head_pop && state_r == M_IDLE && head.kind == K_PIC) begin
+        slice_valid_r <= 1'b0;
+      end else if (head_pop && state_r == M_IDLE && head.kind == K_SLICE) begin
+        slice_valid_r <= 1'b1;
       end
     end
   end
