@@ -75,13 +75,17 @@ def prepare(entry, out, model, top_ref):
     stream = os.path.join(out, "streams", name + ".hevc")
     folder = os.path.join(out, "model", name)
     os.makedirs(folder, exist_ok=True)
-    result = run([model, "--jobs", os.path.join(out, "streams", name + ".jobs"), "--errors",
-                  os.path.join(folder, "errors.txt"), "--pictures", os.path.join(folder, "pictures.txt"), "-o",
-                  os.path.join(folder, "out.yuv"), stream])
-    if result.returncode > 1:
-        return "the model fails: " + result.stderr.decode(errors="replace")[-200:]
     info = open(os.path.join(top_ref, entry["source"] + ".info")).read().split()
     width, height, depth = int(info[0]), int(info[1]), int(info[2])
+    # the job's buffers as the testbench sizes them, for a model that knows them
+    largest = []
+    if "--largest" in run([model]).stderr.decode(errors="replace"):
+        largest = ["--largest", str(-(-width // 64) * 64), str(-(-height // 64) * 64)]
+    result = run([model, "--jobs", os.path.join(out, "streams", name + ".jobs"), "--errors",
+                  os.path.join(folder, "errors.txt"), "--pictures", os.path.join(folder, "pictures.txt"), "-o",
+                  os.path.join(folder, "out.yuv")] + largest + [stream])
+    if result.returncode > 1:
+        return "the model fails: " + result.stderr.decode(errors="replace")[-200:]
     size = os.path.getsize(os.path.join(folder, "out.yuv"))
     os.makedirs(os.path.join(out, "ref"), exist_ok=True)
     with open(os.path.join(folder, "out.yuv"), "rb") as source, open(os.path.join(out, "ref", name + ".yuv"),
