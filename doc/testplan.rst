@@ -382,6 +382,11 @@ use the small build (4 streams, 1920x1088, 8 bits).
    * - slice_overrun
      - a flipped bit in the first slice of ``b8_slices`` makes it run into the second slice's first CTU without
        end_of_slice_segment_flag (END_OF_SLICE), compared with the model
+   * - conceal_resume
+     - a flipped bit in the one-CTU middle slice of the first picture of ``writer_inter_b`` ends its NAL unit
+       inside slice data (TRUNCATED at CTU 3): that CTU is concealed and the next slice is decoded, compared with
+       the model (damage stream d0061 of seed 1 concealed the rest of the picture before the concealment query
+       named the segment's address)
    * - sps_enlarged
      - the first SPS of ``intra8_64x64`` edited to 64x96 against 64x64 buffers: an UNSUPPORTED record for that
        job, no picture and no write outside the buffers, and the later units decode clean

@@ -144,3 +144,8 @@ coverage: top-iso
 	    --write-info $(COVERAGE_DIR)/coverage.info $(COVERAGE_DIR)/coverage.dat > $(COVERAGE_DIR)/annotate.log && \
 	  dv/bin/coverage_report.py $(COVERAGE_DIR)/coverage.dat --missed $(COVERAGE_DIR)/missed.txt; \
 	  report=$$?; [ $$runs -eq 0 ] && [ $$report -eq 0 ]
+
+# concealment: a flipped bit in the one-CTU middle slice of writer_inter_b's first picture ends that slice, and
+# decoding resumes at the next slice
+TOP_RESUME   := writer_inter_b:xor:438-80
+TOP_DAMAGED  += $(TOP_RESUME)
