@@ -387,6 +387,11 @@ use the small build (4 streams, 1920x1088, 8 bits).
        inside slice data (TRUNCATED at CTU 3): that CTU is concealed and the next slice is decoded, compared with
        the model (damage stream d0061 of seed 1 concealed the rest of the picture before the concealment query
        named the segment's address)
+   * - conceal_weighted
+     - ``writer_weighted`` cut in its second access unit, a P picture with explicit weights: the two CTUs after
+       the cut are concealed as plain copies, compared with the model (the design weighted them with the aborted
+       slice's weights, and a picture concealed whole at the start of a stream with whatever the slice record
+       held, as in damage stream d0024 of seed 1)
    * - sps_enlarged
      - the first SPS of ``intra8_64x64`` edited to 64x96 against 64x64 buffers: an UNSUPPORTED record for that
        job, no picture and no write outside the buffers, and the later units decode clean

@@ -177,6 +177,10 @@ offsets and a zero denominator. Explicit weighting is used when the slice carrie
 of a bi-predicted block goes to the list 0 buffer and list 1 combines with it, also when both lists use the same
 picture.
 
+A concealed CTU always takes the default weighting, because it is a copy of the concealment reference. Its slice
+record is that of the aborted slice, or, in a picture concealed whole, the record left from an earlier picture,
+whose weights do not apply.
+
 PU buffers and read-out
 ~~~~~~~~~~~~~~~~~~~~~~~
 

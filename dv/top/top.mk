@@ -149,3 +149,7 @@ coverage: top-iso
 # decoding resumes at the next slice
 TOP_RESUME   := writer_inter_b:xor:438-80
 TOP_DAMAGED  += $(TOP_RESUME)
+
+# concealment: the CTUs after a cut in a P slice with explicit weights are copied without the slice's weights
+TOP_UNWEIGHTED := writer_weighted:truncate:1
+TOP_DAMAGED    += $(TOP_UNWEIGHTED)

@@ -377,7 +377,8 @@ module nv_inter #(
     end
     if (state_r == I_WEIGHTS) begin
       weight_l0_r <= weight_q;
-      explicit_r  <= slice.weights_present &&
+      // a concealed CTU is a plain copy, and a picture concealed whole has no slice of its own to weight it
+      explicit_r  <= !ctu_r.concealed && slice.weights_present &&
                      ((slice.slice_type == SLICE_P && pic.weighted_pred) ||
                       (slice.slice_type == SLICE_B && pic.weighted_bipred));
     end
