@@ -511,12 +511,19 @@ either way, because its figures could not be scored (a simulation stopped by the
 was seen once with four at a time beside other work). One run with two simulations at a time took 505 s, on a
 machine shared with other work (load average near 40 on 8 cores).
 
-``make damage-campaign`` was run, five simulations at a time, in 44 minutes, on the design before nv_sao's mark
-compare, nv_hdr's checks of changed parameter sets and nv_bsdma's registered ports were changed; it has not been
-run since. Six of its 100
-simulations were stopped by the machine running out of memory, and ``campaign.py --resume`` ran those six again
-(7 minutes) before the figures below were scored. Most slices that are not flagged carry damage that the model does not find
-either (86.1 % are flagged by the model).
+The last complete run of ``make damage-campaign`` was made five simulations at a time, in 44 minutes, on the
+design before nv_sao's mark compare, nv_hdr's checks of changed parameter sets and nv_bsdma's registered ports
+were changed, and it was scored with the former recovery figure (pictures that neither decoder marked damaged).
+Six of its 100 simulations were stopped by the machine running out of memory and were run again with
+``campaign.py --resume``, which the rules of the campaign no longer allow. Its figures are in the first table
+below. Most slices that are not flagged carry damage that the model does not find either (86.1 % are flagged by
+the model).
+
+The campaign has not been completed on the current design. On a machine shared with other work it ran at about
+five streams a minute with three simulations at a time, so a full run takes more than three hours. Two runs were
+started: the first was stopped after 253 streams to run the design with the concealment query fixed, and in the
+second one simulation was stopped by the machine running out of memory after about 150 streams, so it is a
+failed run. Their logs served only to trace misses. ``make damage-ci`` was run on the final design (second table).
 
 =================================================== ======================= ===============
 figure (make damage-campaign, 1,000 streams)        measured                target
@@ -548,6 +555,30 @@ swap_param_set      53 of 60     53 of 60     41 of 53
 truncate_stream     40 of 40     40 of 40     40 of 40
 truncate_unit       80 of 80     80 of 80     80 of 80
 =================== ============ ============ ============
+
+``make damage-ci`` on commit ea79468 (55 streams, two simulations at a time, 421 s):
+
+=================================================== ======================= ===============
+figure (make damage-ci, 55 streams)                 measured                target
+=================================================== ======================= ===============
+damaged slices flagged                              82.0 % (41 of 50)       at least 95 %
+flagged slices with the first record within 2 CTUs  95.1 % (39 of 41)       at least 90 %
+watchdog expiries handled within 20,000 cycles      6 of 6                  every one
+pictures with every CTU written exactly once        87 of 89                every one
+jobs completed within their bound                   108 of 108              every one
+pictures concealed and marked as the model does     77 of 84                every one
+clean pictures equal to ffmpeg's                    30 of 30                every one
+clean pictures not marked damaged                   30 of 30                every one
+streams with no write outside the job's buffers     55 of 55                every one
+streams run to their end                            55 of 55                every one
+=================================================== ======================= ===============
+
+The two pictures not written exactly once and six of the seven marking differences come from the model and are
+settled by the interface specification on its side: the job's buffers (d0029), a first slice header that fails
+after activation (d0024, d0055) and a RASL picture after a spliced IDR picture (d0080). The seventh belongs to
+nv_hdr's dependent segments after a repeated first segment (d0019). d0024, d0029, d0055 and d0061 were run once
+more on commit a152134 with the model of the model's own branch: d0029, d0055 and d0061 then matched in pictures,
+marking and writes, and d0024 matched in marking but not in samples, which the nv_inter change of ea79468 fixed.
 
 Figures
 -------
