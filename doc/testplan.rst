@@ -508,8 +508,8 @@ target. ``make damage-campaign`` runs all 1,000 streams of seed 1, three simulat
 streams), two simulations at a time (``DAMAGE_CI_SIMS``), and passes when every target is met or when
 ``damage/ci`` stands in ``dv/known_issues``. A stream whose simulation stopped before its end fails the run
 either way, because its figures could not be scored (a simulation stopped by the machine running out of memory
-was seen once with four at a time beside other work). One run with two simulations at a time took 505 s, on a
-machine shared with other work (load average near 40 on 8 cores).
+was seen once with four at a time beside other work). The run on commit ea79468 took 421 s with two simulations
+at a time, on a machine shared with other work.
 
 The last complete run of ``make damage-campaign`` was made five simulations at a time, in 44 minutes, on the
 design before nv_sao's mark compare, nv_hdr's checks of changed parameter sets and nv_bsdma's registered ports
