@@ -99,8 +99,8 @@ Queue and dispatch
 
 The 16 job slots form a ring in commit order, and ``job_start_t.job`` is the slot. A commit writes the staged
 record and the context base of its stream into the record RAM at the tail slot and clears the slot's flags and
-counts. A commit finds the queue full when 16 jobs are queued or running, and a completion in the same cycle frees
-its slot only from the next cycle.
+counts. A commit finds the queue full when 16 jobs are queued or running, and a completion whose record is built
+in the same cycle frees its slot only from the next cycle, the cycle of its push.
 
 While ENABLE is set and the front-end record is free, the next queued job is read from the RAM, its windows are
 computed in two cycles (the buffer sizes, with their 16 x 16 products and the sum of the two reference-copy
@@ -137,7 +137,8 @@ after such a ``pic_info``.
 
 The oldest job completes when it has finished and the completion FIFO has room. Its record is built from the
 stored ``pic_info`` (zeros if none came), the slot's error and concealed-CTU counts and its start time, and is
-pushed into the FIFO. ``o_job_done`` pulses with the push, and the slot is free from the next cycle. A job that
+pushed into the FIFO in the next cycle. ``o_job_done`` pulses with the push, and the slot is already free in that
+cycle, because its record was taken when it was built, so a commit in the cycle of the push may reuse it. A job that
 finished out of order waits behind the older ones, and a finished job waits while the FIFO is full.
 
 .. list-table::
