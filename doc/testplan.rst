@@ -523,7 +523,16 @@ The campaign has not been completed on the current design. On a machine shared w
 five streams a minute with three simulations at a time, so a full run takes more than three hours. Two runs were
 started: the first was stopped after 253 streams to run the design with the concealment query fixed, and in the
 second one simulation was stopped by the machine running out of memory after about 150 streams, so it is a
-failed run. Their logs served only to trace misses. ``make damage-ci`` was run on the final design (second table).
+failed run. Their logs served only to trace misses. A third run, on commit 3368568, was stopped by hand at the
+end of the working session with 573 of the 1,000 streams finished. Over those streams it gave: pictures written
+exactly once 860 of 870, concealed and marked as the model does 796 of 855, clean pictures equal to ffmpeg's 251
+of 251 and not marked damaged 244 of 251, jobs within their bound 1,036 of 1,036, watchdog expiries handled 12 of
+12, no write outside the buffers in 573 of 573 streams, damaged slices flagged 87.1 % (the model 86.0 %) and first
+records within 2 CTUs 90.9 %. These are not campaign figures, since 427 streams did not run. Of the ten pictures
+not written once, eight are spliced or swapped parameter sets that the model decodes at a size the job's buffers
+cannot hold (d0029, d0204, d0431, d0547), and two are a 10-bit SPS swapped into an 8-bit job (d0328), whose
+P010 rows exceed the job's pitch: neither the design nor the model refuses such an SPS today.
+``make damage-ci`` was run on the final design (second table).
 
 =================================================== ======================= ===============
 figure (make damage-campaign, 1,000 streams)        measured                target
