@@ -529,9 +529,10 @@ exactly once 860 of 870, concealed and marked as the model does 796 of 855, clea
 of 251 and not marked damaged 244 of 251, jobs within their bound 1,036 of 1,036, watchdog expiries handled 12 of
 12, no write outside the buffers in 573 of 573 streams, damaged slices flagged 87.1 % (the model 86.0 %) and first
 records within 2 CTUs 90.9 %. These are not campaign figures, since 427 streams did not run. Of the ten pictures
-not written once, eight are spliced or swapped parameter sets that the model decodes at a size the job's buffers
-cannot hold (d0029, d0204, d0431, d0547), and two are a 10-bit SPS swapped into an 8-bit job (d0328), whose
-P010 rows exceed the job's pitch: neither the design nor the model refuses such an SPS today.
+not written once, four are spliced pictures larger than the job's buffers that the design refuses and this
+branch's model decodes (d0029, d0204; d0029 matched with the model of the model's own branch), two are a 10-bit
+SPS swapped into an 8-bit job (d0328), whose P010 rows exceed the job's pitch, which neither the design nor the
+model refuses today, and four (d0431, a swapped SPS, and d0547, a splice) were not traced.
 ``make damage-ci`` was run on the final design (second table).
 
 =================================================== ======================= ===============
