@@ -416,6 +416,16 @@ use the small build (4 streams, 1920x1088, 8 bits).
    * - slice_overrun
      - a flipped bit in the first slice of ``b8_slices`` makes it run into the second slice's first CTU without
        end_of_slice_segment_flag (END_OF_SLICE), compared with the model
+   * - conceal_resume
+     - a flipped bit in the one-CTU middle slice of the first picture of ``writer_inter_b`` ends its NAL unit
+       inside slice data (TRUNCATED at CTU 3): that CTU is concealed and the next slice is decoded, compared with
+       the model (damage stream d0061 of seed 1 concealed the rest of the picture before the concealment query
+       named the segment's address)
+   * - conceal_weighted
+     - ``writer_weighted`` cut in its second access unit, a P picture with explicit weights: the two CTUs after
+       the cut are concealed as plain copies, compared with the model (the design weighted them with the aborted
+       slice's weights, and a picture concealed whole at the start of a stream with whatever the slice record
+       held, as in damage stream d0024 of seed 1)
    * - sps_enlarged
      - the first SPS of ``intra8_64x64`` edited to 64x96 against 64x64 buffers: an UNSUPPORTED record for that
        job, no picture and no write outside the buffers, and the later units decode clean
@@ -499,30 +509,65 @@ slice (NAL offset) and reason.
      - every one
      - POC, damaged flag and concealed CTUs equal to the model's, in decode order, which is how resuming at the
        next slice is seen
-   * - undamaged pictures equal to ffmpeg's
+   * - clean pictures equal to ffmpeg's
      - every one
-     - every output picture that neither the design nor the model marks damaged and whose access unit is
-       unchanged, against ffmpeg's picture of the clean base stream
+     - every picture that the campaign's own record calls clean (below), whatever either decoder marks, against
+       ffmpeg's picture of the clean base stream; a clean picture that is refused or not output is a miss
+   * - clean pictures not marked damaged
+     - every one
+     - the damaged flag of the completion of every clean picture
    * - streams with no write outside the job's buffers, streams run to their end
      - every one
      - the memory model's write windows, and the stream's end line in the log
 
-Three more figures are printed without a target: damaged slices flagged by the model (what the specification's
-checks can find), first records equal to the model's in every field, and completions whose error count equals
-their records. ``make damage-campaign`` runs all 1,000 streams of seed 1, four simulations at a time, and writes
+Which pictures are clean comes from the campaign's construction, never from either decoder's marking. Each job
+of a damaged stream is paired with the access unit of the clean base stream it was made from (the donor's first
+access unit for a spliced one). A job is clean when its bytes equal that access unit, when the parameter sets
+received since the last first access unit of a clip are those of the clean stream, and when every picture of
+its reference picture lists is a clean job decoded since the last IDR or BLA picture. The lists are those of
+the model's slice dump of the clean base stream, so an RPS entry that no list uses makes no picture damaged. A
+spliced picture larger than the job's buffers, which the testbench sizes for the stream's own clip, must be
+refused and is not clean. A smaller spliced picture is compared in the top-left corner of the testbench's
+frame, and one of another bit depth is counted as not compared. The job-limit streams have no edit and are not
+scored for recovery. By this rule an unchanged IRAP picture after the damage is clean when the parameter sets
+in force are intact, and so is every later picture that references only clean ones. An IRAP picture that takes
+a damaged parameter set is not clean.
+
+Five more figures are printed without a target: damaged slices flagged by the model (what the specification's
+checks can find), first records equal to the model's in every field, completions whose error count equals
+their records, clean pictures that the model does not mark damaged, and output pictures equal to the model's,
+damaged ones included. A difference in the last figure is listed with the other misses, marked as having no
+target. ``make damage-campaign`` runs all 1,000 streams of seed 1, three simulations at a time, and writes
 ``build/damage/campaign.txt``. ``make damage-ci`` runs the first five streams of each kind of the same draw (55
 streams), two simulations at a time (``DAMAGE_CI_SIMS``), and passes when every target is met or when
 ``damage/ci`` stands in ``dv/known_issues``. A stream whose simulation stopped before its end fails the run
 either way, because its figures could not be scored (a simulation stopped by the machine running out of memory
-was seen once with four at a time beside other work). One run with two simulations at a time took 505 s, on a
-machine shared with other work (load average near 40 on 8 cores).
+was seen once with four at a time beside other work). The run on commit ea79468 took 421 s with two simulations
+at a time, on a machine shared with other work.
 
-``make damage-campaign`` was run, five simulations at a time, in 44 minutes, on the design before nv_sao's mark
-compare, nv_hdr's checks of changed parameter sets and nv_bsdma's registered ports were changed; it has not been
-run since. Six of its 100
-simulations were stopped by the machine running out of memory, and ``campaign.py --resume`` ran those six again
-(7 minutes) before the figures below were scored. Most slices that are not flagged carry damage that the model does not find
-either (86.1 % are flagged by the model).
+The last complete run of ``make damage-campaign`` was made five simulations at a time, in 44 minutes, on the
+design before nv_sao's mark compare, nv_hdr's checks of changed parameter sets and nv_bsdma's registered ports
+were changed, and it was scored with the former recovery figure (pictures that neither decoder marked damaged).
+Six of its 100 simulations were stopped by the machine running out of memory and were run again with
+``campaign.py --resume``, which the rules of the campaign no longer allow. Its figures are in the first table
+below. Most slices that are not flagged carry damage that the model does not find either (86.1 % are flagged by
+the model).
+
+The campaign has not been completed on the current design. On a machine shared with other work it ran at about
+five streams a minute with three simulations at a time, so a full run takes more than three hours. Two runs were
+started: the first was stopped after 253 streams to run the design with the concealment query fixed, and in the
+second one simulation was stopped by the machine running out of memory after about 150 streams, so it is a
+failed run. Their logs served only to trace misses. A third run, on commit 3368568, was stopped by hand at the
+end of the working session with 573 of the 1,000 streams finished. Over those streams it gave: pictures written
+exactly once 860 of 870, concealed and marked as the model does 796 of 855, clean pictures equal to ffmpeg's 251
+of 251 and not marked damaged 244 of 251, jobs within their bound 1,036 of 1,036, watchdog expiries handled 12 of
+12, no write outside the buffers in 573 of 573 streams, damaged slices flagged 87.1 % (the model 86.0 %) and first
+records within 2 CTUs 90.9 %. These are not campaign figures, since 427 streams did not run. Of the ten pictures
+not written once, four are spliced pictures larger than the job's buffers that the design refuses and this
+branch's model decodes (d0029, d0204; d0029 matched with the model of the model's own branch), two are a 10-bit
+SPS swapped into an 8-bit job (d0328), whose P010 rows exceed the job's pitch, which neither the design nor the
+model refuses today, and four (d0431, a swapped SPS, and d0547, a splice) were not traced.
+``make damage-ci`` was run on the final design (second table).
 
 =================================================== ======================= ===============
 figure (make damage-campaign, 1,000 streams)        measured                target
@@ -554,6 +599,30 @@ swap_param_set      53 of 60     53 of 60     41 of 53
 truncate_stream     40 of 40     40 of 40     40 of 40
 truncate_unit       80 of 80     80 of 80     80 of 80
 =================== ============ ============ ============
+
+``make damage-ci`` on commit ea79468 (55 streams, two simulations at a time, 421 s):
+
+=================================================== ======================= ===============
+figure (make damage-ci, 55 streams)                 measured                target
+=================================================== ======================= ===============
+damaged slices flagged                              82.0 % (41 of 50)       at least 95 %
+flagged slices with the first record within 2 CTUs  95.1 % (39 of 41)       at least 90 %
+watchdog expiries handled within 20,000 cycles      6 of 6                  every one
+pictures with every CTU written exactly once        87 of 89                every one
+jobs completed within their bound                   108 of 108              every one
+pictures concealed and marked as the model does     77 of 84                every one
+clean pictures equal to ffmpeg's                    30 of 30                every one
+clean pictures not marked damaged                   30 of 30                every one
+streams with no write outside the job's buffers     55 of 55                every one
+streams run to their end                            55 of 55                every one
+=================================================== ======================= ===============
+
+The two pictures not written exactly once and six of the seven marking differences come from the model and are
+settled by the interface specification on its side: the job's buffers (d0029), a first slice header that fails
+after activation (d0024, d0055) and a RASL picture after a spliced IDR picture (d0080). The seventh belongs to
+nv_hdr's dependent segments after a repeated first segment (d0019). d0024, d0029, d0055 and d0061 were run once
+more on commit a152134 with the model of the model's own branch: d0029, d0055 and d0061 then matched in pictures,
+marking and writes, and d0024 matched in marking but not in samples, which the nv_inter change of ea79468 fixed.
 
 Figures
 -------
