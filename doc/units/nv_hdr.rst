@@ -414,7 +414,9 @@ An SPS that exceeds the job's buffers or the build is refused on arrival and nev
 SPS can be used by a later job with smaller buffers, the picture size is checked again at activation.
 
 A NAL unit header with forbidden_zero_bit set or nuh_temporal_id_plus1 equal to 0 fails with SYNTAX_RANGE at
-that element (bit 0 or bit 13). The unit is dropped and does not count as slice data of its job.
+that element (bit 0 or bit 13). With nuh_layer_id 0, an IRAP picture (nal_unit_type 16 to 23), a VPS or an SPS
+with a TemporalId other than 0, and a TSA or STSA picture (nal_unit_type 2 to 5) with TemporalId 0, fail in the
+same way at bit 13. The unit is dropped and does not count as slice data of its job.
 
 A picture whose only slice header is damaged
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

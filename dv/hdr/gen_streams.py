@@ -805,6 +805,32 @@ def temporal_id_zero(outdir):
           adj=['err %d 13 0 0 4' % ERR_SYNTAX_RANGE, 'drop 1', 'status 1 1'])
 
 
+def with_header(unit, nal_type=None, tid=None):
+    out = bytearray(unit)
+    if nal_type is not None:
+        out[4] = (out[4] & 0x81) | (nal_type << 1)
+    if tid is not None:
+        out[5] = (out[5] & 0xf8) | (tid + 1)
+    return bytes(out)
+
+
+def temporal_id_rules(outdir):
+    """A VPS and an SPS with TemporalId 1, a TSA_N picture with TemporalId 0 and an IDR picture with TemporalId
+    1: each is SYNTAX_RANGE at nuh_temporal_id_plus1 and dropped. The reference stream has neither parameter set,
+    a TRAIL_R picture for the TSA_N one and the IDR picture with TemporalId 0."""
+    s = sps(sets=[('explicit', [(-1, 1)], [])])
+    head = [vps(), s, pps(0), slice_nal(19, 0, 0, 2, num_sets=1)]
+    p1 = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)
+    p2 = slice_nal(1, 0, 2, 1, rps_idx=0, num_sets=1)
+    idr = slice_nal(19, 0, 0, 2, num_sets=1)
+    damaged = head + [with_header(vps(), tid=1), with_header(s, tid=1), p1, with_header(p2, nal_type=2),
+                      with_header(idr, tid=1)]
+    write(outdir, 'temporal_id_rules', head + [p1, p2, idr], damaged=damaged,
+          adj=['err %d 13 0 0 4' % ERR_SYNTAX_RANGE, 'err %d 13 0 0 5' % ERR_SYNTAX_RANGE,
+               'err %d 13 0 0 7' % ERR_SYNTAX_RANGE, 'err %d 13 0 0 8' % ERR_SYNTAX_RANGE,
+               'drop 2', 'drop 3', 'status 2 1', 'status 3 1'])
+
+
 def pps_change_in_picture(outdir):
     """The picture's PPS is sent with another init_qp after the first of three segments of a P picture. The second
     segment fails at its slice_pic_parameter_set_id, the third, which names another PPS, fails there as
@@ -912,6 +938,7 @@ def main():
     segment_after_failed_first(outdir)
     first_flag_cleared(outdir)
     temporal_id_zero(outdir)
+    temporal_id_rules(outdir)
     pps_change_in_picture(outdir)
     pps_change_in_idr(outdir)
     pps_resent_in_picture(outdir)

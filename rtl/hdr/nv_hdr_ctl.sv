@@ -126,6 +126,8 @@ module nv_hdr_ctl
   output logic [5:0]                  o_top_rd_width
 );
 
+  localparam logic [5:0] NAL_TSA_N    = 6'd2;
+  localparam logic [5:0] NAL_STSA_R   = 6'd5;
   localparam logic [5:0] NAL_BLA_W_LP = 6'd16;
   localparam logic [5:0] NAL_IDR_W    = 6'd19;
   localparam logic [5:0] NAL_IDR_N    = 6'd20;
@@ -186,7 +188,9 @@ module nv_hdr_ctl
   logic [BITPOS_W-1:0]     rps_pos_r;
   logic [BITPOS_W-1:0]     addr_pos_r;
   logic                    slice_record;
-  logic                    tid_zero;
+  logic                    tid_bad;
+  logic                    tid_rule_bad;
+  logic [5:0]              hdr_type;
   logic                    skipped_nxt;
   logic                    skipped_r;
   hdr_state_e              state_nxt;
@@ -206,8 +210,16 @@ module nv_hdr_ctl
   // only a slice segment header record carries the segment's addresses
   assign slice_record = state_r == H_SLICE || state_r == H_ACT || state_r == H_SEGMENT;
 
-  // the NAL unit header is read as one element, so a cleared nuh_temporal_id_plus1 is placed at its own bits
-  assign tid_zero = state_r == H_NAL_HDR && i_rd_done && !i_rd_value[15] && i_rd_value[2:0] == 3'd0;
+  // TemporalId of IRAP, VPS, SPS, TSA and STSA units
+  assign hdr_type     = i_rd_value[14:9];
+  assign tid_rule_bad = i_rd_value[8:3] == 6'd0 &&
+                        ((((hdr_type >= NAL_BLA_W_LP && hdr_type <= 6'd23) || hdr_type == NAL_VPS ||
+                           hdr_type == NAL_SPS) && i_rd_value[2:0] != 3'd1) ||
+                         (hdr_type >= NAL_TSA_N && hdr_type <= NAL_STSA_R && i_rd_value[2:0] == 3'd1));
+
+  // the NAL unit header is read as one element, so a TemporalId fault is placed at nuh_temporal_id_plus1
+  assign tid_bad = state_r == H_NAL_HDR && i_rd_done && !i_rd_value[15] &&
+                   (i_rd_value[2:0] == 3'd0 || tid_rule_bad);
 
   assign o_rps_in_slice = state_r != H_PS;
   assign o_rps_idx      = state_r == H_PS ? i_ps_rps_idx : i_slice_rps_idx;
@@ -353,7 +365,7 @@ module nv_hdr_ctl
         if (i_rd_done) begin
           nal_type_nxt = i_rd_value[14:9];
           tid_nxt      = i_rd_value[2:0] - 3'd1;
-          if (i_rd_value[15] || i_rd_value[2:0] == 3'd0) begin
+          if (i_rd_value[15] || i_rd_value[2:0] == 3'd0 || tid_rule_bad) begin
             fail     = 1'b1;
             drop_nxt = 1'b1;
           end else if (i_rd_value[8:3] != 6'd0) begin
@@ -554,7 +566,7 @@ module nv_hdr_ctl
       err_nxt.nal_offset = i_hring.nal_offset;
       err_nxt.bit_offset = err_nxt.err_class == ERR_REF_MISSING ? rps_pos_r :
                            state_r == H_SEGMENT ? addr_pos_r :
-                           tid_zero ? BITPOS_W'(13) :
+                           tid_bad ? BITPOS_W'(13) :
                            i_rd_valid ? i_hring.bit_pos : elem_pos_r;
     end
   end
