@@ -211,7 +211,9 @@ Slice segment header
 Every element of 7.3.6 is read and checked, including dependent slice segments, num_extra_slice_header_bits,
 the short-term RPS (explicit, by index into the SPS, or inter-predicted from an SPS set), long-term
 pictures from the SPS table or coded in the header with their POC MSB cycles, list modification,
-pred_weight_table( ), entry points and the header extension, which is skipped. A dependent segment keeps
+pred_weight_table( ), entry points and the header extension, which is skipped. In byte_alignment( ) a
+cleared alignment_bit_equal_to_one or a set alignment zero bit is SYNTAX_RANGE at that bit. The zero bits are
+read one a cycle for that reason, which costs up to seven cycles a segment. A dependent segment keeps
 the parameters of the last independent segment of its picture. PicOrderCntVal follows 8.3.1, with
 NoRaslOutputFlag set for IDR and BLA pictures and for a CRA picture that starts the stream or follows an
 end of sequence. RASL pictures of a CRA picture with NoRaslOutputFlag = 1 are skipped (pic_info status

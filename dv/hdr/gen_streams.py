@@ -379,7 +379,8 @@ def pps(pps_id=0, sps_id=0, tiles=None, scaling=None, lists_mod=0, dependent=0, 
 
 def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_idx=0, num_sets=0,
               lt_present=False, num_lt_sps=0, lt=(), lt_sps_count=0, num_refs=1, lists_mod=False, num_curr=1,
-              lists=None, num_entry=None, qp_delta=0, address=0, addr_bits=0, dependent=None):
+              lists=None, num_entry=None, qp_delta=0, address=0, addr_bits=0, dependent=None, align=None):
+    global align_fault_bit
     w = Bits()
     w.u(1, 1 if address == 0 else 0)
     if 16 <= nal_type <= 23:
@@ -432,7 +433,16 @@ def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_i
             w.ue(15)
             for k in range(num_entry):
                 w.u(16, 100 + k)
+    start = len(w.bits)
     w.align()
+    # a broken byte_alignment( ): the alignment bit cleared, or the last zero bit set
+    if align == 'one':
+        w.bits[start] = 0
+        align_fault_bit = 16 + start
+    elif align == 'zero':
+        assert len(w.bits) - start > 1
+        w.bits[-1] = 1
+        align_fault_bit = 16 + len(w.bits) - 1
     return nal(nal_type, w.data() + bytes([0xa5, 0x5a, 0xc3, 0x3c] * 8))
 
 
@@ -831,6 +841,24 @@ def temporal_id_rules(outdir):
                'drop 2', 'drop 3', 'status 2 1', 'status 3 1'])
 
 
+def slice_alignment(outdir):
+    """The second segment of an IDR picture has alignment_bit_equal_to_one cleared, and the second segment of a P
+    picture has its last alignment zero bit set: SYNTAX_RANGE at the failing bit, the segment not sent."""
+    sets = [('explicit', [(-1, 1)], [])]
+    idr = slice_nal(19, 0, 0, 2, num_sets=1)
+    p1 = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)
+    p2 = slice_nal(1, 0, 2, 1, rps_idx=0, num_sets=1)
+    bad_idr = slice_nal(19, 0, 0, 2, num_sets=1, address=8, addr_bits=4, align='one')
+    idr_bit = align_fault_bit
+    bad_p = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1, address=8, addr_bits=4, qp_delta=1, align='zero')
+    p_bit = align_fault_bit
+    head = [aud(), vps(), sps(sets=sets), pps(0)]
+    damaged = head + [idr, bad_idr, aud(), p1, bad_p, aud(), p2]
+    write(outdir, 'slice_alignment', head + [idr, aud(), p1, aud(), p2], damaged=damaged,
+          adj=['err %d %d 8 8 5' % (ERR_SYNTAX_RANGE, idr_bit), 'err %d %d 8 8 8' % (ERR_SYNTAX_RANGE, p_bit),
+               'endaddr 0 8', 'endaddr 1 8'])
+
+
 def pps_change_in_picture(outdir):
     """The picture's PPS is sent with another init_qp after the first of three segments of a P picture. The second
     segment fails at its slice_pic_parameter_set_id, the third, which names another PPS, fails there as
@@ -939,6 +967,7 @@ def main():
     first_flag_cleared(outdir)
     temporal_id_zero(outdir)
     temporal_id_rules(outdir)
+    slice_alignment(outdir)
     pps_change_in_picture(outdir)
     pps_change_in_idr(outdir)
     pps_resent_in_picture(outdir)

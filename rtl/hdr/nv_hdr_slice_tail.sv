@@ -371,12 +371,10 @@ module nv_hdr_slice_tail
           done_nxt  = 1'b1;
           state_nxt = SH_IDLE;
         end else begin
+          // one bit a cycle, so that a fault is placed at the failing bit
           o_rd_valid = 1'b1;
-          o_rd_width = 6'd8 - 6'(i_bit_pos);
           if (i_rd_done) begin
-            fail      = i_rd_value != '0;
-            done_nxt  = !fail;
-            state_nxt = SH_IDLE;
+            fail = i_rd_value[0];
           end
         end
       end
