@@ -125,10 +125,12 @@ marks the SRAM copy stale.
 hrd_parameters( ) is parsed wherever it occurs (each one of the VPS timing information and the one of the
 SPS VUI) with the sub_layer_hrd_parameters( ) of every sub-layer, and its fields are range-checked like
 any other. With cprms_present_flag = 0 the flags of the previous hrd_parameters( ) of the VPS stay in
-force, as 7.4.3.1 specifies. After rbsp_stop_one_bit of a VPS or SPS, only zero bits up to the byte
-boundary may remain in the NAL unit. The check is skipped when vps_extension_flag is 1 or an SPS
-extension other than the range extension is present, because their data is ignored and its length is
-unknown.
+force, as 7.4.3.1 specifies. After rbsp_stop_one_bit of a VPS, SPS or PPS, only zero bits up to the byte
+boundary may remain in the NAL unit. When vps_extension_flag or pps_extension_present_flag is 1, or an SPS
+extension other than the range extension is present, the rest of the unit is extension data, which is
+ignored. Only a 1 bit after the flag (after the range extension fields in an SPS) is then required, as the
+stop bit. nv_bsdma never delivers a trailing zero byte, so a unit that does not end right after the flag
+or in its byte has one. Either fault is RBSP_LEFTOVER at the first bit after the last element read.
 
 Activation
 ^^^^^^^^^^
@@ -397,7 +399,8 @@ SYNTAX_RANGE  a field is outside its range in the NAL unit header (forbidden_zer
               slice segment header, rbsp_stop_one_bit is 0, a derived value (SliceQpY, a POC delta, a weight) is outside its
               range, a P or B slice has no current reference, or an Exp-Golomb code exceeds 32 bits
 TRUNCATED     the NAL unit ends inside an element
-RBSP_LEFTOVER a VPS or SPS has more than its alignment zero bits after rbsp_stop_one_bit
+RBSP_LEFTOVER a VPS, SPS or PPS has more than its alignment zero bits after rbsp_stop_one_bit, or no 1 bit
+              after the flag that begins its extension data
 PARAM_SET     a first slice segment names a PPS that was not received, its PPS names an SPS that was not
               received, the SPS id or content changes at a picture that is not IRAP, an SPS-dependent PPS
               limit fails, or a segment follows a PPS that changed the content of its picture's PPS
@@ -504,8 +507,7 @@ Not built or not tested:
   time can change the in_flight and damaged bits of a reference between two beats.
 - With cprms_present_flag = 0 the flags of the previous hrd_parameters( ) are kept as the standard says,
   and ffmpeg's parser instead reads them as 0, so no test covers that case.
-- The data of VPS and SPS extensions other than the range extension flags is not parsed, and the
-  trailing bits of such a set are not checked. PPS trailing bits are not checked for leftover data.
+- The data of VPS, SPS and PPS extensions other than the SPS range extension flags is not parsed.
 - A kill takes effect at the next NAL unit boundary. A kill in the middle of a job, a RASL picture
   skipped in the middle of a stream, an end of sequence NAL unit, long-term pictures with POC MSB cycles,
   B-slice list modification and the WPP entry-point limit have no directed test.

@@ -62,6 +62,23 @@ class Bits:
         while len(self.bits) % 8:
             self.bits.append(0)
 
+    def extension(self, ext, flags='', data_flags=''):
+        """The extension flag, the flags the parser reads, and what follows: 'data' gives data_flags and some
+        extension data with the trailing bits, 'last' leaves the last flag read the last 1 bit of the unit.
+        Returns the bit after the flags read, counting the NAL unit header."""
+        self.u(1, 1)
+        for b in flags:
+            self.u(1, int(b))
+        after = 16 + len(self.bits)
+        if ext == 'data':
+            for b in data_flags + '10110010111000101':
+                self.u(1, int(b))
+            self.trailing()
+        else:
+            while len(self.bits) % 8:
+                self.bits.append(0)
+        return after
+
     def data(self):
         out = bytearray()
         for i in range(0, len(self.bits), 8):
@@ -151,7 +168,8 @@ def hrd(w, common, max_sub, nal_hrd=1, vcl_hrd=1, sub_pic=1, layers=((1, 1, 0, 1
                     w.u(1, j & 1)
 
 
-def vps(max_sub=0, timing=False, tail=b''):
+def vps(max_sub=0, timing=False, tail=b'', ext=None):
+    global after_bit
     w = Bits()
     w.u(4, 0)
     w.u(2, 3)
@@ -186,8 +204,11 @@ def vps(max_sub=0, timing=False, tail=b''):
         w.u(6, 0)
         w.ue(0)
         w.u(1, 0)
-    w.u(1, 0)
-    w.trailing()
+    if ext:
+        after_bit = w.extension(ext)
+    else:
+        w.u(1, 0)
+        w.trailing()
     return nal(32, w.data() + tail)
 
 
@@ -243,7 +264,8 @@ def scaling_data(w, rng):
 
 def sps(sps_id=0, width=64, height=64, log2_ctb=4, sets=(), lt=(), scaling=None, max_dec_minus1=15,
         log2_poc=8, scaling_enabled=False, log2_min_cb=3, log2_min_tb=2, log2_max_tb=None, th_inter=1, th_intra=1,
-        max_sub=0, vui=None, tail=b''):
+        max_sub=0, vui=None, tail=b'', ext=None):
+    global after_bit
     w = Bits()
     w.u(4, 0)
     w.u(3, max_sub)
@@ -293,8 +315,11 @@ def sps(sps_id=0, width=64, height=64, log2_ctb=4, sets=(), lt=(), scaling=None,
     w.u(1, 1 if vui else 0)
     if vui:
         vui(w)
-    w.u(1, 0)
-    w.trailing()
+    if ext:
+        after_bit = w.extension(ext, flags='00000001')
+    else:
+        w.u(1, 0)
+        w.trailing()
     return nal(33, w.data() + tail)
 
 
@@ -328,7 +353,9 @@ def st_rps(w, idx, num, rps):
         prev = delta
 
 
-def pps(pps_id=0, sps_id=0, tiles=None, scaling=None, lists_mod=0, dependent=0, uniform=False, init_qp=0):
+def pps(pps_id=0, sps_id=0, tiles=None, scaling=None, lists_mod=0, dependent=0, uniform=False, init_qp=0,
+        tail=b'', ext=None):
+    global after_bit
     w = Bits()
     w.ue(pps_id)
     w.ue(sps_id)
@@ -372,9 +399,13 @@ def pps(pps_id=0, sps_id=0, tiles=None, scaling=None, lists_mod=0, dependent=0, 
     w.u(1, lists_mod)
     w.ue(0)
     w.u(1, 0)
-    w.u(1, 0)
-    w.trailing()
-    return nal(34, w.data())
+    if ext:
+        after_bit = w.extension(ext, data_flags='00000001')
+    else:
+        w.u(1, 0)
+        after_bit = 16 + len(w.bits) + 1
+        w.trailing()
+    return nal(34, w.data() + tail)
 
 
 def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_idx=0, num_sets=0,
@@ -859,6 +890,25 @@ def slice_alignment(outdir):
                'endaddr 0 8', 'endaddr 1 8'])
 
 
+def trailing_bits(outdir):
+    """Parameter sets sent again with their content: a PPS with a byte after its trailing bits, and a VPS, an SPS
+    and a PPS whose extension flag is the last 1 bit of the unit, are RBSP_LEFTOVER at the bit after the last
+    element and write nothing. A VPS, an SPS and a PPS with extension data and trailing bits, sent ahead of the
+    IDR picture, raise nothing."""
+    sets = [('explicit', [(-1, 1)], [])]
+    s = sps(sets=sets)
+    head = [vps(), s, pps(0), slice_nal(19, 0, 0, 2, num_sets=1)]
+    p1 = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)
+    bad = [pps(0, tail=b'\x80')]
+    bits = [after_bit]
+    for make in (vps, lambda ext: sps(sets=sets, ext=ext), lambda ext: pps(0, ext=ext)):
+        bad.append(make(ext='last'))
+        bits.append(after_bit)
+    good = [vps(ext='data'), sps(sets=sets, ext='data'), pps(0, ext='data')]
+    adj = ['err %d %d 0 0 %d' % (ERR_RBSP_LEFTOVER, bit, len(head) + 3 + i) for i, bit in enumerate(bits)]
+    write(outdir, 'trailing_bits', head + [p1], damaged=head[:3] + good + head[3:] + bad + [p1], adj=adj)
+
+
 def pps_change_in_picture(outdir):
     """The picture's PPS is sent with another init_qp after the first of three segments of a P picture. The second
     segment fails at its slice_pic_parameter_set_id, the third, which names another PPS, fails there as
@@ -968,6 +1018,7 @@ def main():
     temporal_id_zero(outdir)
     temporal_id_rules(outdir)
     slice_alignment(outdir)
+    trailing_bits(outdir)
     pps_change_in_picture(outdir)
     pps_change_in_idr(outdir)
     pps_resent_in_picture(outdir)

@@ -169,6 +169,9 @@ module nv_hdr_ctl
   logic                    drop_nxt;
   logic                    drop_r;
   logic [BITPOS_W-1:0]     elem_pos_r;
+  logic [BITPOS_W-1:0]     after_pos_r;
+  logic [BITPOS_W-1:0]     after_pos;
+  logic                    after_pending_r;
   err_event_t              err_nxt;
   err_event_t              err_r;
   logic                    err_valid_nxt;
@@ -220,6 +223,9 @@ module nv_hdr_ctl
   // the NAL unit header is read as one element, so a TemporalId fault is placed at nuh_temporal_id_plus1
   assign tid_bad = state_r == H_NAL_HDR && i_rd_done && !i_rd_value[15] &&
                    (i_rd_value[2:0] == 3'd0 || tid_rule_bad);
+
+  // the first bit after the last element, where leftover data begins
+  assign after_pos = after_pending_r ? i_hring.bit_pos : after_pos_r;
 
   assign o_rps_in_slice = state_r != H_PS;
   assign o_rps_idx      = state_r == H_PS ? i_ps_rps_idx : i_slice_rps_idx;
@@ -566,6 +572,7 @@ module nv_hdr_ctl
       err_nxt.nal_offset = i_hring.nal_offset;
       err_nxt.bit_offset = err_nxt.err_class == ERR_REF_MISSING ? rps_pos_r :
                            state_r == H_SEGMENT ? addr_pos_r :
+                           err_nxt.err_class == ERR_RBSP_LEFTOVER ? after_pos :
                            tid_bad ? BITPOS_W'(13) :
                            i_rd_valid ? i_hring.bit_pos : elem_pos_r;
     end
@@ -611,6 +618,10 @@ module nv_hdr_ctl
     o_held            <= held_nxt;
     if (i_rd_done) begin
       elem_pos_r <= i_hring.bit_pos;
+    end
+    after_pending_r <= i_rd_done;
+    if (after_pending_r) begin
+      after_pos_r <= i_hring.bit_pos;
     end
     if (i_slice_rps_flag) begin
       rps_pos_r <= i_hring.bit_pos;

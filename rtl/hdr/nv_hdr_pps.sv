@@ -16,6 +16,8 @@ module nv_hdr_pps
   output logic [5:0]                     o_rd_width,
   input  logic                           i_rd_done,
   input  logic [31:0]                    i_rd_value,
+  input  logic                           i_tail_ok,
+  input  logic                           i_tail_bad,
   // scaling_list_data( ) in the parameter-set parser's own parser
   output logic                           o_scaling_start,
   input  logic                           i_scaling_done,
@@ -56,7 +58,9 @@ module nv_hdr_pps
     P_MERGE,
     P_EXT,
     P_STOP,
-    P_SCALING_WAIT
+    P_SCALING_WAIT,
+    P_TAIL,
+    P_EXT_END
   } pps_state_e;
 
   pps_state_e                     state_r;
@@ -314,19 +318,35 @@ module nv_hdr_pps
       P_EXT: begin
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
-          if (i_rd_value[0]) begin
-            o_done    = 1'b1;
-            state_nxt = P_IDLE;
-          end else begin
-            state_nxt = P_STOP;
-          end
+          state_nxt = i_rd_value[0] ? P_EXT_END : P_STOP;
         end
       end
       P_STOP: begin
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
           fail      = !i_rd_value[0];
-          o_done    = !fail;
+          state_nxt = P_TAIL;
+        end
+      end
+
+      // rbsp_alignment_zero_bits and the end of the NAL unit
+      P_TAIL: begin
+        if (i_tail_ok) begin
+          o_done    = 1'b1;
+          state_nxt = P_IDLE;
+        end else if (i_tail_bad) begin
+          fail       = 1'b1;
+          fail_class = ERR_RBSP_LEFTOVER;
+        end
+      end
+
+      // the extensions are ignored, and only a 1 bit after pps_extension_present_flag is required
+      P_EXT_END: begin
+        if (i_tail_ok) begin
+          fail       = 1'b1;
+          fail_class = ERR_RBSP_LEFTOVER;
+        end else if (i_tail_bad) begin
+          o_done    = 1'b1;
           state_nxt = P_IDLE;
         end
       end

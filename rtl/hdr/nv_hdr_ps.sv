@@ -478,6 +478,8 @@ module nv_hdr_ps
     .o_rd_width(pps_rd_width),
     .i_rd_done(i_rd_done),
     .i_rd_value(i_rd_value),
+    .i_tail_ok(i_tail_ok),
+    .i_tail_bad(i_tail_bad),
     .o_scaling_start(pps_scaling_start),
     .i_scaling_done(scaling_done),
     .o_pps(pps),

@@ -73,7 +73,8 @@ module nv_hdr_sps_tail
     S_DERIVE_SIZE = 7'd51,
     S_STAGE_MAIN  = 7'd52,
     S_FLUSH_COUNT = 7'd53,
-    S_FLUSH_LT    = 7'd54
+    S_FLUSH_LT    = 7'd54,
+    S_EXT_END     = 7'd55
   } tail_state_e;
 
   tail_state_e             state_r;
@@ -374,7 +375,7 @@ module nv_hdr_sps_tail
         end
       end
 
-      // range extension tools are refused; the data of other extensions is ignored, and with it the trailing bits
+      // range extension tools are refused, and of other extensions only a 1 bit after the flags is required
       S_EXT: begin
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
@@ -387,7 +388,7 @@ module nv_hdr_sps_tail
         o_rd_width = 6'd8;
         if (i_rd_done) begin
           ext_other_nxt = i_rd_value[6:0] != '0;
-          state_nxt     = i_rd_value[7] ? S_RANGE_EXT : (i_rd_value[6:0] != '0 ? S_DERIVE : S_STOP);
+          state_nxt     = i_rd_value[7] ? S_RANGE_EXT : (i_rd_value[6:0] != '0 ? S_EXT_END : S_STOP);
         end
       end
       S_RANGE_EXT: begin
@@ -398,7 +399,15 @@ module nv_hdr_sps_tail
             fail       = 1'b1;
             fail_class = ERR_UNSUPPORTED;
           end
-          state_nxt = ext_other_r ? S_DERIVE : S_STOP;
+          state_nxt = ext_other_r ? S_EXT_END : S_STOP;
+        end
+      end
+      S_EXT_END: begin
+        if (i_tail_ok) begin
+          fail       = 1'b1;
+          fail_class = ERR_RBSP_LEFTOVER;
+        end else if (i_tail_bad) begin
+          state_nxt = S_DERIVE;
         end
       end
       S_STOP: begin

@@ -58,7 +58,8 @@ module nv_hdr_vps
     V_EXT,
     V_STOP,
     V_DONE,
-    V_TAIL
+    V_TAIL,
+    V_EXT_END
   } vps_state_e;
 
   vps_state_e   state_r;
@@ -309,11 +310,19 @@ module nv_hdr_vps
           state_nxt = V_HRD;
         end
       end
-      // vps_extension_data_flag is ignored, and with it the trailing bits
+      // vps_extension_data_flag is ignored, and only a 1 bit after the flag is required
       V_EXT: begin
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
-          state_nxt = i_rd_value[0] ? V_DONE : V_STOP;
+          state_nxt = i_rd_value[0] ? V_EXT_END : V_STOP;
+        end
+      end
+      V_EXT_END: begin
+        if (i_tail_ok) begin
+          fail       = 1'b1;
+          fail_class = ERR_RBSP_LEFTOVER;
+        end else if (i_tail_bad) begin
+          state_nxt = V_DONE;
         end
       end
       V_STOP: begin
