@@ -130,7 +130,9 @@ boundary may remain in the NAL unit. When vps_extension_flag or pps_extension_pr
 extension other than the range extension is present, the rest of the unit is extension data, which is
 ignored. Only a 1 bit after the flag (after the range extension fields in an SPS) is then required, as the
 stop bit. nv_bsdma never delivers a trailing zero byte, so a unit that does not end right after the flag
-or in its byte has one. Either fault is RBSP_LEFTOVER at the first bit after the last element read.
+or in its byte has one. Leftover data is RBSP_LEFTOVER at the first bit after the stop bit, and a unit with
+no 1 bit after the extension flag is RBSP_LEFTOVER at its end. Any PPS extension flag, the range extension
+flag included, is taken as the start of extension data, because no PPS extension is decoded.
 
 Activation
 ^^^^^^^^^^

@@ -65,7 +65,7 @@ class Bits:
     def extension(self, ext, flags='', data_flags=''):
         """The extension flag, the flags the parser reads, and what follows: 'data' gives data_flags and some
         extension data with the trailing bits, 'last' leaves the last flag read the last 1 bit of the unit.
-        Returns the bit after the flags read, counting the NAL unit header."""
+        Returns where a fault is recorded, counting the NAL unit header: the end of the unit for 'last'."""
         self.u(1, 1)
         for b in flags:
             self.u(1, int(b))
@@ -77,6 +77,7 @@ class Bits:
         else:
             while len(self.bits) % 8:
                 self.bits.append(0)
+            after = 16 + len(self.bits)
         return after
 
     def data(self):
@@ -891,9 +892,9 @@ def slice_alignment(outdir):
 
 
 def trailing_bits(outdir):
-    """Parameter sets sent again with their content: a PPS with a byte after its trailing bits, and a VPS, an SPS
-    and a PPS whose extension flag is the last 1 bit of the unit, are RBSP_LEFTOVER at the bit after the last
-    element and write nothing. A VPS, an SPS and a PPS with extension data and trailing bits, sent ahead of the
+    """Parameter sets sent again with their content: a PPS with a byte after its trailing bits (RBSP_LEFTOVER at
+    the bit after the stop bit), and a VPS, an SPS and a PPS whose extension flag is the last 1 bit of the unit
+    (RBSP_LEFTOVER at the end of the unit), write nothing. A VPS, an SPS and a PPS with extension data and trailing bits, sent ahead of the
     IDR picture, raise nothing."""
     sets = [('explicit', [(-1, 1)], [])]
     s = sps(sets=sets)

@@ -37,6 +37,7 @@ module nv_hdr_ctl
   input  logic                        i_ps_fail,
   input  err_class_e                  i_ps_fail_class,
   input  logic [7:0]                  i_ps_fail_detail,
+  input  logic                        i_ps_fail_at_end,
   input  logic [5:0]                  i_ps_id,
   input  logic                        i_ps_ok,
   input  logic                        i_ps_ram_en,
@@ -171,6 +172,7 @@ module nv_hdr_ctl
   logic [BITPOS_W-1:0]     elem_pos_r;
   logic [BITPOS_W-1:0]     after_pos_r;
   logic [BITPOS_W-1:0]     after_pos;
+  logic [BITPOS_W-1:0]     unit_end;
   logic                    after_pending_r;
   err_event_t              err_nxt;
   err_event_t              err_r;
@@ -224,8 +226,10 @@ module nv_hdr_ctl
   assign tid_bad = state_r == H_NAL_HDR && i_rd_done && !i_rd_value[15] &&
                    (i_rd_value[2:0] == 3'd0 || tid_rule_bad);
 
-  // the first bit after the last element, where leftover data begins
+  // the first bit after the last element, where leftover data begins, and the end of a unit that has no
+  // stop bit after its extension flag, which lies in the same byte
   assign after_pos = after_pending_r ? i_hring.bit_pos : after_pos_r;
+  assign unit_end  = after_pos[2:0] == 3'd0 ? after_pos : {after_pos[BITPOS_W-1:3] + 1'b1, 3'd0};
 
   assign o_rps_in_slice = state_r != H_PS;
   assign o_rps_idx      = state_r == H_PS ? i_ps_rps_idx : i_slice_rps_idx;
@@ -572,7 +576,7 @@ module nv_hdr_ctl
       err_nxt.nal_offset = i_hring.nal_offset;
       err_nxt.bit_offset = err_nxt.err_class == ERR_REF_MISSING ? rps_pos_r :
                            state_r == H_SEGMENT ? addr_pos_r :
-                           err_nxt.err_class == ERR_RBSP_LEFTOVER ? after_pos :
+                           err_nxt.err_class == ERR_RBSP_LEFTOVER ? (i_ps_fail_at_end ? unit_end : after_pos) :
                            tid_bad ? BITPOS_W'(13) :
                            i_rd_valid ? i_hring.bit_pos : elem_pos_r;
     end

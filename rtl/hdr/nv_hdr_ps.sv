@@ -21,6 +21,7 @@ module nv_hdr_ps
   output logic                     o_fail,
   output err_class_e               o_fail_class,
   output logic [7:0]               o_fail_detail,
+  output logic                     o_fail_at_end,
   // field reader
   output logic                     o_rd_valid,
   output rd_kind_e                 o_rd_kind,
@@ -80,6 +81,7 @@ module nv_hdr_ps
   logic                    pps_fail;
   err_class_e              pps_fail_class;
   logic [7:0]              pps_fail_detail;
+  logic                    pps_fail_at_end;
   logic                    pps_rd_valid;
   rd_kind_e                pps_rd_kind;
   logic [5:0]              pps_rd_width;
@@ -99,6 +101,7 @@ module nv_hdr_ps
   logic                    vps_fail;
   err_class_e              vps_fail_class;
   logic [7:0]              vps_fail_detail;
+  logic                    vps_fail_at_end;
   logic                    vps_rd_valid;
   rd_kind_e                vps_rd_kind;
   logic [5:0]              vps_rd_width;
@@ -149,6 +152,7 @@ module nv_hdr_ps
   logic                    sps_fail;
   err_class_e              sps_fail_class;
   logic [7:0]              sps_fail_detail;
+  logic                    sps_fail_at_end;
   logic                    sps_id_set;
   logic [5:0]              sps_id;
   logic                    sps_rd_valid;
@@ -307,6 +311,7 @@ module nv_hdr_ps
   assign o_id                 = id_r;
   assign o_fail               = fail && state_r != PS_IDLE;
   assign o_fail_class         = fail_class;
+  assign o_fail_at_end        = state_r == PS_SPS ? sps_fail_at_end : vps_fail_at_end || pps_fail_at_end;
   assign o_fail_detail        = state_r == PS_SPS ? sps_fail_detail :
                                 scaling_fail ? 8'd128 + scaling_fail_detail :
                                 vps_fail ? vps_fail_detail :
@@ -351,6 +356,7 @@ module nv_hdr_ps
     .o_fail(sps_fail),
     .o_fail_class(sps_fail_class),
     .o_fail_detail(sps_fail_detail),
+    .o_fail_at_end(sps_fail_at_end),
     .o_id_set(sps_id_set),
     .o_id(sps_id),
     .o_sps(sps),
@@ -414,6 +420,7 @@ module nv_hdr_ps
     .o_fail(vps_fail),
     .o_fail_class(vps_fail_class),
     .o_fail_detail(vps_fail_detail),
+    .o_fail_at_end(vps_fail_at_end),
     .o_rd_valid(vps_rd_valid),
     .o_rd_kind(vps_rd_kind),
     .o_rd_width(vps_rd_width),
@@ -473,6 +480,7 @@ module nv_hdr_ps
     .o_fail(pps_fail),
     .o_fail_class(pps_fail_class),
     .o_fail_detail(pps_fail_detail),
+    .o_fail_at_end(pps_fail_at_end),
     .o_rd_valid(pps_rd_valid),
     .o_rd_kind(pps_rd_kind),
     .o_rd_width(pps_rd_width),

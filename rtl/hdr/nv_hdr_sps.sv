@@ -18,6 +18,7 @@ module nv_hdr_sps
   output logic                     o_fail,
   output err_class_e               o_fail_class,
   output logic [7:0]               o_fail_detail,
+  output logic                     o_fail_at_end,
   output logic                     o_id_set,
   output logic [5:0]               o_id,
   output sps_rec_t                 o_sps,
@@ -118,6 +119,7 @@ module nv_hdr_sps
   sps_state_e              state_nxt;
   sps_rec_t                sps_r;
   sps_rec_t                sps_nxt;
+  logic                    rest_fail_at_end;
   logic [2:0]              sub_layers_r;
   logic [2:0]              sub_layers_nxt;
   logic [6:0]              count_r;
@@ -541,6 +543,7 @@ module nv_hdr_sps
   assign o_done        = done;
   assign o_fail        = fail && state_r != S_IDLE;
   assign o_fail_class  = fail_class;
+  assign o_fail_at_end = state_r == S_REST && rest_fail_at_end;
   assign o_fail_detail = state_r == S_REST ? rest_fail_detail :
                          i_scaling_fail ? 8'd128 + i_scaling_fail_detail :
                          i_ptl_fail ? i_ptl_fail_detail :
@@ -563,6 +566,7 @@ module nv_hdr_sps
     .o_fail(rest_fail),
     .o_fail_class(rest_fail_class),
     .o_fail_detail(rest_fail_detail),
+    .o_fail_at_end(rest_fail_at_end),
     .o_rd_valid(rest_rd_valid),
     .o_rd_kind(rest_rd_kind),
     .o_rd_width(rest_rd_width),

@@ -17,6 +17,7 @@ module nv_hdr_sps_tail
   output logic                     o_fail,
   output err_class_e               o_fail_class,
   output logic [7:0]               o_fail_detail,
+  output logic                     o_fail_at_end,
   // field reader
   output logic                     o_rd_valid,
   output rd_kind_e                 o_rd_kind,
@@ -466,6 +467,7 @@ module nv_hdr_sps_tail
   assign o_done        = done;
   assign o_fail        = fail && state_r != S_IDLE;
   assign o_fail_class  = fail_class;
+  assign o_fail_at_end = state_r == S_EXT_END;
   assign o_fail_detail = state_r == S_RPS_WAIT ? i_rps_fail_detail :
                          i_hrd_fail ? i_hrd_fail_detail :
                          state_r == S_VUI_WAIT ? vui_fail_detail :

@@ -11,6 +11,7 @@ module nv_hdr_vps
   output logic        o_fail,
   output err_class_e  o_fail_class,
   output logic [7:0]  o_fail_detail,
+  output logic        o_fail_at_end,
   // field reader and the rest of the NAL unit
   output logic        o_rd_valid,
   output rd_kind_e    o_rd_kind,
@@ -363,6 +364,7 @@ module nv_hdr_vps
   assign o_fail        = fail && state_r != V_IDLE;
   assign o_fail_class  = fail_class;
   assign o_fail_detail = 8'd64 + 8'(state_r);
+  assign o_fail_at_end = state_r == V_EXT_END;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
