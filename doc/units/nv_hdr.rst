@@ -218,7 +218,33 @@ pictures from the SPS table or coded in the header with their POC MSB cycles, li
 pred_weight_table( ), entry points and the header extension, which is skipped. In byte_alignment( ) a
 cleared alignment_bit_equal_to_one or a set alignment zero bit is SYNTAX_RANGE at that bit. The zero bits are
 read one a cycle for that reason, which costs up to seven cycles a segment. A dependent segment keeps
-the parameters of the last independent segment of its picture. PicOrderCntVal follows 8.3.1, with
+the parameters of the last independent segment of its picture.
+
+The values that 7.4.7.1 requires to be equal in every segment of a picture are kept from the picture's first
+segment and compared in each later one. Every fault below is SLICE_ORDER, and the segment is not sent:
+
+=========================================== ================================================= ==============
+compared                                    in                                                recorded at
+=========================================== ================================================= ==============
+nal_unit_type                               every later segment, dependent ones included      bit 1
+TemporalId                                  every later segment, dependent ones included      bit 13
+no_output_of_prior_pics_flag                independent segments, once dependent_slice_       bit 17
+                                            segment_flag is read
+slice_pic_parameter_set_id                  every later segment                               the element
+slice_pic_order_cnt_lsb                     independent segments                              the element
+pic_output_flag                             independent segments                              the element
+short_term_ref_pic_set_sps_flag to the      independent segments                              short_term_ref
+last long-term entry                                                                          _pic_set_sps
+                                                                                              _flag
+slice_temporal_mvp_enabled_flag             independent segments                              the element
+=========================================== ================================================= ==============
+
+The RPS and long-term elements are compared as a CRC-32 of the same form as the record CRC, over the value of
+every element read from short_term_ref_pic_set_sps_flag to the end of the long-term entries. Each value is
+registered before it is folded, and one state after the long-term entries waits for the last fold, which adds
+one or two cycles to an independent segment. A change is missed with a probability of about 2^-32. A
+segment whose no_output_of_prior_pics_flag differs and whose slice_pic_parameter_set_id also fails is recorded
+at slice_pic_parameter_set_id, because independence is known only after it. PicOrderCntVal follows 8.3.1, with
 NoRaslOutputFlag set for IDR and BLA pictures and for a CRA picture that starts the stream or follows an
 end of sequence. RASL pictures of a CRA picture with NoRaslOutputFlag = 1 are skipped (pic_info status
 SKIPPED).
@@ -408,7 +434,8 @@ PARAM_SET     a first slice segment names a PPS that was not received, its PPS n
               limit fails, or a segment follows a PPS that changed the content of its picture's PPS
 SLICE_ORDER   a segment with first_slice_segment_in_pic_flag = 1 follows a started picture, a later
               segment comes first, a segment's address in tile scan is not after the previous segment's
-              (a repeated segment among them), or a segment's PPS id or POC LSB differs from its picture's
+              (a repeated segment among them), a segment's PPS id or POC LSB differs from its picture's,
+              or another value that 7.4.7.1 keeps constant in a picture differs from its first segment's
 REF_MISSING   an entry of RefPicSetStCurrBefore, StCurrAfter or LtCurr is not in the DPB or has another size
 UNSUPPORTED   the profile is not Main, Main 10 or a format range extensions profile without range
               extension tools, chroma_format_idc is not 1, a bit depth exceeds MAX_BIT_DEPTH, the

@@ -265,7 +265,7 @@ def scaling_data(w, rng):
 
 def sps(sps_id=0, width=64, height=64, log2_ctb=4, sets=(), lt=(), scaling=None, max_dec_minus1=15,
         log2_poc=8, scaling_enabled=False, log2_min_cb=3, log2_min_tb=2, log2_max_tb=None, th_inter=1, th_intra=1,
-        max_sub=0, vui=None, tail=b'', ext=None):
+        max_sub=0, vui=None, tail=b'', ext=None, tmvp=0):
     global after_bit
     w = Bits()
     w.u(4, 0)
@@ -311,7 +311,7 @@ def sps(sps_id=0, width=64, height=64, log2_ctb=4, sets=(), lt=(), scaling=None,
         for lsb, used in lt:
             w.u(log2_poc, lsb)
             w.u(1, used)
-    w.u(1, 0)
+    w.u(1, tmvp)
     w.u(1, 0)
     w.u(1, 1 if vui else 0)
     if vui:
@@ -355,13 +355,13 @@ def st_rps(w, idx, num, rps):
 
 
 def pps(pps_id=0, sps_id=0, tiles=None, scaling=None, lists_mod=0, dependent=0, uniform=False, init_qp=0,
-        tail=b'', ext=None):
+        tail=b'', ext=None, output_flag=0):
     global after_bit
     w = Bits()
     w.ue(pps_id)
     w.ue(sps_id)
     w.u(1, dependent)
-    w.u(1, 0)
+    w.u(1, output_flag)
     w.u(3, 0)
     w.u(1, 0)
     w.u(1, 0)
@@ -411,12 +411,15 @@ def pps(pps_id=0, sps_id=0, tiles=None, scaling=None, lists_mod=0, dependent=0, 
 
 def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_idx=0, num_sets=0,
               lt_present=False, num_lt_sps=0, lt=(), lt_sps_count=0, num_refs=1, lists_mod=False, num_curr=1,
-              lists=None, num_entry=None, qp_delta=0, address=0, addr_bits=0, dependent=None, align=None):
+              lists=None, num_entry=None, qp_delta=0, address=0, addr_bits=0, dependent=None, align=None,
+              no_output=0, output=None, tmvp=None):
+    """output and tmvp are written when given, as pic_output_flag and slice_temporal_mvp_enabled_flag; the bit
+    of each element is left in element_bit."""
     global align_fault_bit
     w = Bits()
     w.u(1, 1 if address == 0 else 0)
     if 16 <= nal_type <= 23:
-        w.u(1, 0)
+        w.u(1, no_output)
     w.ue(pps_id)
     if address != 0:
         if dependent is not None:
@@ -428,8 +431,12 @@ def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_i
             w.align()
             return nal(nal_type, w.data() + bytes([0xa5, 0x5a, 0xc3, 0x3c] * 8))
     w.ue(slice_type)
+    if output is not None:
+        element_bit['output'] = 16 + len(w.bits)
+        w.u(1, output)
     if nal_type not in (19, 20):
         w.u(log2_poc, poc_lsb)
+        element_bit['rps'] = 16 + len(w.bits)
         if rps is not None:
             w.u(1, 0)
             st_rps(w, num_sets, num_sets, rps)
@@ -449,6 +456,9 @@ def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_i
                     w.u(log2_poc, entry[0])
                     w.u(1, entry[1])
                 w.u(1, 0)
+        if tmvp is not None:
+            element_bit['tmvp'] = 16 + len(w.bits)
+            w.u(1, tmvp)
     if slice_type != 2:
         w.u(1, 1)
         w.ue(num_refs - 1)
@@ -476,6 +486,9 @@ def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_i
         w.bits[-1] = 1
         align_fault_bit = 16 + len(w.bits) - 1
     return nal(nal_type, w.data() + bytes([0xa5, 0x5a, 0xc3, 0x3c] * 8))
+
+
+element_bit = {}
 
 
 def write(outdir, name, units, damaged=None, adj=()):
@@ -910,6 +923,49 @@ def trailing_bits(outdir):
     write(outdir, 'trailing_bits', head + [p1], damaged=head[:3] + good + head[3:] + bad + [p1], adj=adj)
 
 
+def picture_constants(outdir):
+    """Six pictures of two segments each, whose second segment differs from the first in one value that 7.4.7.1
+    requires to be the same: no_output_of_prior_pics_flag, nal_unit_type, TemporalId, the RPS coded explicitly
+    in place of the SPS set, pic_output_flag and slice_temporal_mvp_enabled_flag. Each is SLICE_ORDER and the
+    segment is not sent. The reference stream has the first segments only."""
+    sets = [('explicit', [(-1, 1)], [])]
+    head = [aud(), vps(), sps(sets=sets, tmvp=1), pps(0, output_flag=1)]
+
+    def first(nal_type, poc, out=1, tmvp=1):
+        if nal_type == 19:
+            return slice_nal(19, 0, 0, 2, num_sets=1, output=out)
+        return slice_nal(nal_type, 0, poc, 1, rps_idx=0, num_sets=1, output=out, tmvp=tmvp)
+
+    def second(nal_type, poc, **kw):
+        if nal_type == 19:
+            return slice_nal(19, 0, 0, 2, num_sets=1, address=8, addr_bits=4, output=1, **kw)
+        args = dict(rps_idx=0, num_sets=1, output=1, tmvp=1)
+        args.update(kw)
+        return slice_nal(nal_type, 0, poc, 1, address=8, addr_bits=4, **args)
+
+    bad = [second(19, 0, no_output=1), with_header(second(1, 1), nal_type=0), with_header(second(1, 2), tid=1)]
+    bits = [17, 1, 13]
+    bad.append(second(1, 3, rps=sets[0]))
+    bits.append(element_bit['rps'])
+    bad.append(second(1, 4, output=0))
+    bits.append(element_bit['output'])
+    bad.append(second(1, 5, tmvp=0))
+    bits.append(element_bit['tmvp'])
+    firsts = [first(19, 0)] + [first(1, poc) for poc in range(1, 6)]
+    units = list(head)
+    damaged = list(head)
+    adj = []
+    for pic, (one, two, bit) in enumerate(zip(firsts, bad, bits)):
+        if pic:
+            units.append(aud())
+            damaged.append(aud())
+        units.append(one)
+        damaged += [one, two]
+        at = 0 if bit in (1, 13, 17) else 8
+        adj += ['err %d %d %d %d %d' % (ERR_SLICE_ORDER, bit, at, at, len(damaged) - 1), 'endaddr %d 8' % pic]
+    write(outdir, 'picture_constants', units, damaged=damaged, adj=adj)
+
+
 def pps_change_in_picture(outdir):
     """The picture's PPS is sent with another init_qp after the first of three segments of a P picture. The second
     segment fails at its slice_pic_parameter_set_id, the third, which names another PPS, fails there as
@@ -1020,6 +1076,7 @@ def main():
     temporal_id_rules(outdir)
     slice_alignment(outdir)
     trailing_bits(outdir)
+    picture_constants(outdir)
     pps_change_in_picture(outdir)
     pps_change_in_idr(outdir)
     pps_resent_in_picture(outdir)

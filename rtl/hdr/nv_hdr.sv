@@ -91,6 +91,7 @@ module nv_hdr #(
   logic                    slice_fail;
   err_class_e              slice_fail_class;
   logic [7:0]              slice_fail_detail;
+  fail_at_e                slice_fail_at;
   logic                    slice_rd_valid;
   logic [6:0]              slice_rps_idx;
   logic                    slice_ram_en;
@@ -256,6 +257,7 @@ module nv_hdr #(
     .i_slice_fail(slice_fail),
     .i_slice_fail_class(slice_fail_class),
     .i_slice_fail_detail(slice_fail_detail),
+    .i_slice_fail_at(slice_fail_at),
     .i_slice_ram_en(slice_ram_en),
     .i_slice_rd_valid(slice_rd_valid),
     .i_slice_rps_flag(slice_rps_flag),
@@ -434,6 +436,7 @@ module nv_hdr #(
     .i_slice_abort(slice_abort),
     .i_slice_act_done(slice_act_done),
     .i_slice_ctx(slice_ctx),
+    .i_tid(tid_r),
     .i_slice_start(slice_start),
     .i_state_load_start(state_load_start),
     .i_top_rd_kind(top_rd_kind),
@@ -500,6 +503,7 @@ module nv_hdr #(
     .o_slice_fail(slice_fail),
     .o_slice_fail_class(slice_fail_class),
     .o_slice_fail_detail(slice_fail_detail),
+    .o_slice_fail_at(slice_fail_at),
     .o_slice_ram_en(slice_ram_en),
     .o_slice_rd_valid(slice_rd_valid),
     .o_slice_rps_flag(slice_rps_flag),

@@ -69,6 +69,7 @@ module nv_hdr_ctl
   input  logic                        i_slice_fail,
   input  err_class_e                  i_slice_fail_class,
   input  logic [7:0]                  i_slice_fail_detail,
+  input  fail_at_e                    i_slice_fail_at,
   input  logic                        i_slice_ram_en,
   input  logic                        i_slice_rd_valid,
   input  logic                        i_slice_rps_flag,
@@ -173,6 +174,8 @@ module nv_hdr_ctl
   logic [BITPOS_W-1:0]     after_pos_r;
   logic [BITPOS_W-1:0]     after_pos;
   logic [BITPOS_W-1:0]     unit_end;
+  logic                    slice_pos_fixed;
+  logic [BITPOS_W-1:0]     slice_pos;
   logic                    after_pending_r;
   err_event_t              err_nxt;
   err_event_t              err_r;
@@ -230,6 +233,17 @@ module nv_hdr_ctl
   // stop bit after its extension flag, which lies in the same byte
   assign after_pos = after_pending_r ? i_hring.bit_pos : after_pos_r;
   assign unit_end  = after_pos[2:0] == 3'd0 ? after_pos : {after_pos[BITPOS_W-1:3] + 1'b1, 3'd0};
+
+  // faults of a later segment recorded at an earlier element than the one being read
+  assign slice_pos_fixed = state_r == H_SLICE && i_slice_fail && i_slice_fail_at != AT_ELEMENT;
+  always_comb begin
+    case (i_slice_fail_at)
+      AT_NAL_TYPE:    slice_pos = BITPOS_W'(1);
+      AT_TEMPORAL_ID: slice_pos = BITPOS_W'(13);
+      AT_NO_OUTPUT:   slice_pos = BITPOS_W'(17);
+      default:        slice_pos = rps_pos_r;
+    endcase
+  end
 
   assign o_rps_in_slice = state_r != H_PS;
   assign o_rps_idx      = state_r == H_PS ? i_ps_rps_idx : i_slice_rps_idx;
@@ -576,6 +590,7 @@ module nv_hdr_ctl
       err_nxt.nal_offset = i_hring.nal_offset;
       err_nxt.bit_offset = err_nxt.err_class == ERR_REF_MISSING ? rps_pos_r :
                            state_r == H_SEGMENT ? addr_pos_r :
+                           slice_pos_fixed ? slice_pos :
                            err_nxt.err_class == ERR_RBSP_LEFTOVER ? (i_ps_fail_at_end ? unit_end : after_pos) :
                            tid_bad ? BITPOS_W'(13) :
                            i_rd_valid ? i_hring.bit_pos : elem_pos_r;

@@ -274,4 +274,13 @@ package nv_hdr_pkg;
     logic [4:0]               num_curr;
   } slice_hdr_t;
 
+  // where a slice segment header fault is recorded, when not at the element being read
+  typedef enum logic [2:0] {
+    AT_ELEMENT,
+    AT_NAL_TYPE,
+    AT_TEMPORAL_ID,
+    AT_NO_OUTPUT,
+    AT_RPS
+  } fail_at_e;
+
 endpackage

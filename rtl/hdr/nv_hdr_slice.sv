@@ -7,6 +7,7 @@ module nv_hdr_slice
   input  logic                     i_start,
   input  logic                     i_abort,
   input  logic [5:0]               i_nal_type,
+  input  logic [2:0]               i_tid,
   input  logic                     i_pic_started,
   input  poc_t                     i_pic_poc,
   input  logic                     i_first_pic,
@@ -26,6 +27,7 @@ module nv_hdr_slice
   output logic                     o_fail,
   output err_class_e               o_fail_class,
   output logic [7:0]               o_fail_detail,
+  output fail_at_e                 o_fail_at,
   output slice_hdr_t               o_hdr,
   output logic                     o_rps_flag,
   output logic                     o_addr_flag,
@@ -78,7 +80,8 @@ module nv_hdr_slice
     SH_ST_IDX    = 7'd17,
     SH_LT        = 7'd19,
     SH_TMVP      = 7'd20,
-    SH_TAIL      = 7'd45
+    SH_TAIL      = 7'd45,
+    SH_RPS_CHECK = 7'd46
   } slice_state_e;
 
   slice_state_e            state_r;
@@ -115,6 +118,28 @@ module nv_hdr_slice
   logic [8:0]              loop_nxt;
   logic                    done_r;
   logic                    done_nxt;
+
+  // values of the picture's first segment
+  logic [5:0]              pic_nal_type_r;
+  logic [2:0]              pic_tid_r;
+  logic                    pic_no_output_r;
+  logic                    pic_no_output_nxt;
+  logic                    pic_output_r;
+  logic                    pic_output_nxt;
+  logic                    pic_tmvp_r;
+  logic                    pic_tmvp_nxt;
+  logic [31:0]             pic_rps_sig_r;
+  logic [31:0]             pic_rps_sig_nxt;
+  logic                    no_output_diff_r;
+  logic                    no_output_diff_nxt;
+
+  // signature of the RPS and long-term elements
+  logic                    rps_region;
+  logic                    sig_pending_r;
+  logic [31:0]             sig_value_r;
+  logic [31:0]             rps_sig_r;
+  logic                    sig_clear;
+  fail_at_e                fail_at;
 
   logic                    fail;
   err_class_e              fail_class;
@@ -182,6 +207,16 @@ module nv_hdr_slice
     return result;
   endfunction
 
+  // CRC-32 step over one element value, MSB first
+  function automatic logic [31:0] crc_word(input logic [31:0] crc, input logic [31:0] value);
+    logic [31:0] result;
+    result = crc;
+    for (int b = 31; b >= 0; b--) begin
+      result = {result[30:0], 1'b0} ^ ((result[31] ^ value[b]) ? 32'h04C1_1DB7 : 32'd0);
+    end
+    return result;
+  endfunction
+
   assign nal_is_irap = i_nal_type >= 6'd16 && i_nal_type <= 6'd23;
   assign nal_is_idr  = i_nal_type == 6'd19 || i_nal_type == 6'd20;
   assign nal_is_rasl = i_nal_type == 6'd8 || i_nal_type == 6'd9;
@@ -229,6 +264,13 @@ module nv_hdr_slice
     sh_type_nxt = sh_type_r;
     sh_output_nxt = sh_output_r;
     sh_poc_lsb_nxt = sh_poc_lsb_r;
+    pic_no_output_nxt  = pic_no_output_r;
+    pic_output_nxt     = pic_output_r;
+    pic_tmvp_nxt       = pic_tmvp_r;
+    pic_rps_sig_nxt    = pic_rps_sig_r;
+    no_output_diff_nxt = no_output_diff_r;
+    sig_clear          = 1'b0;
+    fail_at            = AT_ELEMENT;
     sh_poc_nxt = sh_poc_r;
     sh_tmvp_nxt = sh_tmvp_r;
     indep_valid_nxt = indep_valid_r;
@@ -267,6 +309,7 @@ module nv_hdr_slice
         if (i_rd_done) begin
           sh_first_nxt      = i_rd_value[0];
           sh_no_output_nxt  = 1'b0;
+          no_output_diff_nxt = 1'b0;
           sh_dependent_nxt = 1'b0;
           if (nal_is_rasl && i_rasl_skip && !i_pic_started) begin
             skip      = 1'b1;
@@ -274,6 +317,14 @@ module nv_hdr_slice
           end else if (i_rd_value[0] == i_pic_started) begin
             fail       = 1'b1;
             fail_class = ERR_SLICE_ORDER;
+          end else if (!i_rd_value[0] && i_nal_type != pic_nal_type_r) begin
+            fail       = 1'b1;
+            fail_class = ERR_SLICE_ORDER;
+            fail_at    = AT_NAL_TYPE;
+          end else if (!i_rd_value[0] && i_tid != pic_tid_r) begin
+            fail       = 1'b1;
+            fail_class = ERR_SLICE_ORDER;
+            fail_at    = AT_TEMPORAL_ID;
           end else begin
             state_nxt = nal_is_irap ? SH_NOOUT : SH_PPS;
           end
@@ -283,7 +334,12 @@ module nv_hdr_slice
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
           sh_no_output_nxt = i_rd_value[0];
-          state_nxt        = SH_PPS;
+          if (sh_first_r) begin
+            pic_no_output_nxt = i_rd_value[0];
+          end
+          // compared once the segment is known to be independent
+          no_output_diff_nxt = !sh_first_r && i_rd_value[0] != pic_no_output_r;
+          state_nxt          = SH_PPS;
         end
       end
       SH_PPS: begin
@@ -325,7 +381,11 @@ module nv_hdr_slice
         o_rd_width = 6'(i_ctx.addr_bits);
         if (i_rd_done) begin
           sh_addr_nxt = i_rd_value[15:0];
-          if (i_rd_value >= 32'(i_ctx.size_ctbs)) begin
+          if (!sh_dependent_r && no_output_diff_r) begin
+            fail       = 1'b1;
+            fail_class = ERR_SLICE_ORDER;
+            fail_at    = AT_NO_OUTPUT;
+          end else if (i_rd_value >= 32'(i_ctx.size_ctbs)) begin
             fail = 1'b1;
           end else if (sh_dependent_r) begin
             sh_slice_addr_nxt = indep_addr_r;
@@ -375,7 +435,13 @@ module nv_hdr_slice
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
           sh_output_nxt = i_rd_value[0];
-          state_nxt     = SH_POC_LSB;
+          if (sh_first_r) begin
+            pic_output_nxt = i_rd_value[0];
+          end else if (i_rd_value[0] != pic_output_r) begin
+            fail       = 1'b1;
+            fail_class = ERR_SLICE_ORDER;
+          end
+          state_nxt = SH_POC_LSB;
         end
       end
       SH_POC_LSB: begin
@@ -395,6 +461,7 @@ module nv_hdr_slice
       end
       SH_POC_CALC: begin
         sh_poc_nxt = poc_calc;
+        sig_clear  = 1'b1;
         if (!sh_first_r && (i_pic_poc & lsb_mask) != 32'(sh_poc_lsb_r)) begin
           fail       = 1'b1;
           fail_class = ERR_SLICE_ORDER;
@@ -448,8 +515,7 @@ module nv_hdr_slice
             lt_start  = 1'b1;
             state_nxt = SH_LT;
           end else begin
-            tail_start = !i_ctx.temporal_mvp_enabled;
-            state_nxt  = i_ctx.temporal_mvp_enabled ? SH_TMVP : SH_TAIL;
+            state_nxt = SH_RPS_CHECK;
           end
         end
       end
@@ -463,16 +529,39 @@ module nv_hdr_slice
         if (lt_fail) begin
           fail = 1'b1;
         end else if (lt_done) begin
-          tail_start = !i_ctx.temporal_mvp_enabled;
-          state_nxt  = i_ctx.temporal_mvp_enabled ? SH_TMVP : SH_TAIL;
+          state_nxt = SH_RPS_CHECK;
+        end
+      end
+      // the last element is folded one cycle after it is read
+      SH_RPS_CHECK: begin
+        if (!sig_pending_r) begin
+          if (sh_first_r) begin
+            pic_rps_sig_nxt = rps_sig_r;
+          end
+          if (!sh_first_r && rps_sig_r != pic_rps_sig_r) begin
+            fail       = 1'b1;
+            fail_class = ERR_SLICE_ORDER;
+            fail_at    = AT_RPS;
+          end else begin
+            tail_start = !i_ctx.temporal_mvp_enabled;
+            state_nxt  = i_ctx.temporal_mvp_enabled ? SH_TMVP : SH_TAIL;
+          end
         end
       end
       SH_TMVP: begin
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
           sh_tmvp_nxt = i_rd_value[0];
-          tail_start  = 1'b1;
-          state_nxt   = SH_TAIL;
+          if (sh_first_r) begin
+            pic_tmvp_nxt = i_rd_value[0];
+          end
+          if (!sh_first_r && i_rd_value[0] != pic_tmvp_r) begin
+            fail       = 1'b1;
+            fail_class = ERR_SLICE_ORDER;
+          end else begin
+            tail_start = 1'b1;
+            state_nxt  = SH_TAIL;
+          end
         end
       end
       // the rest of the header in its own parser
@@ -520,6 +609,7 @@ module nv_hdr_slice
   assign o_drop        = drop;
   assign o_fail        = fail && state_r != SH_IDLE;
   assign o_fail_class  = fail_class;
+  assign o_fail_at     = fail_at;
   assign o_fail_detail = state_r == SH_ST_WAIT ? i_rps_fail_detail :
                          state_r == SH_LT ? lt_fail_detail :
                          state_r == SH_TAIL ? tail_fail_detail : 8'd64 + 8'(state_r);
@@ -632,6 +722,34 @@ module nv_hdr_slice
     sh_poc_lsb_r <= sh_poc_lsb_nxt;
     sh_poc_r <= sh_poc_nxt;
     sh_tmvp_r <= sh_tmvp_nxt;
+    pic_no_output_r <= pic_no_output_nxt;
+    pic_output_r <= pic_output_nxt;
+    pic_tmvp_r <= pic_tmvp_nxt;
+    pic_rps_sig_r <= pic_rps_sig_nxt;
+    no_output_diff_r <= no_output_diff_nxt;
+    // the NAL unit header of a first segment that reads its flag as 1
+    if (state_r == SH_FIRST && i_rd_done && i_rd_value[0]) begin
+      pic_nal_type_r <= i_nal_type;
+      pic_tid_r      <= i_tid;
+    end
+    sig_value_r <= i_rd_value;
+  end
+
+  // RPS signature, folded from a registered element so that it stays off the reader's path
+  assign rps_region = state_r == SH_ST_SPS || state_r == SH_ST_IDX || state_r == SH_ST_WAIT || state_r == SH_LT;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sig_pending_r <= 1'b0;
+      rps_sig_r     <= '1;
+    end else begin
+      sig_pending_r <= i_rd_done && rps_region;
+      if (sig_clear) begin
+        rps_sig_r <= '1;
+      end else if (sig_pending_r) begin
+        rps_sig_r <= crc_word(rps_sig_r, sig_value_r);
+      end
+    end
   end
 
 `ifndef SYNTHESIS
