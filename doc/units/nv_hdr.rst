@@ -218,7 +218,10 @@ pictures from the SPS table or coded in the header with their POC MSB cycles, li
 pred_weight_table( ), entry points and the header extension, which is skipped. In byte_alignment( ) a
 cleared alignment_bit_equal_to_one or a set alignment zero bit is SYNTAX_RANGE at that bit. The zero bits are
 read one a cycle for that reason, which costs up to seven cycles a segment. A dependent segment keeps
-the parameters of the last independent segment of its picture.
+the parameters of the last independent segment of its picture. A segment that is refused, for a fault of its
+header, as a repeated first segment or for SLICE_ORDER, invalidates those parameters. Every dependent segment
+after it is then dropped without a record, so its CTUs are concealed, until an independent segment is
+accepted.
 
 The values that 7.4.7.1 requires to be equal in every segment of a picture are kept from the picture's first
 segment and compared in each later one. Every fault below is SLICE_ORDER, and the segment is not sent:

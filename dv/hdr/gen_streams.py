@@ -966,6 +966,31 @@ def picture_constants(outdir):
     write(outdir, 'picture_constants', units, damaged=damaged, adj=adj)
 
 
+def dependent_after_refused(outdir):
+    """An IDR picture of segments at 0, 4 (dependent), 8 and 12 (dependent). Its first segment is repeated and
+    the copy refused (SLICE_ORDER at bit 16), so the dependent segment at 4 is dropped without a record and the
+    segments at 8 and 12 are decoded. In a P picture the independent segment at 8 names another PPS (SLICE_ORDER
+    at slice_pic_parameter_set_id), so the dependent one at 12 is dropped. The reference stream has neither
+    the copy nor the dropped segments."""
+    sets = [('explicit', [(-1, 1)], [])]
+    head = [aud(), vps(), sps(sets=sets), pps(0, dependent=1), pps(1, dependent=1)]
+
+    def seg(nal_type, poc, address, pps_id=0, dependent=None):
+        if nal_type == 19:
+            return slice_nal(19, pps_id, 0, 2, num_sets=1, address=address, addr_bits=4, dependent=dependent)
+        return slice_nal(1, pps_id, poc, 1, rps_idx=0, num_sets=1, address=address, addr_bits=4,
+                         dependent=dependent)
+
+    idr = [seg(19, 0, 0), seg(19, 0, 4, dependent=1), seg(19, 0, 8, dependent=0), seg(19, 0, 12, dependent=1)]
+    p1 = [seg(1, 1, 0), seg(1, 1, 4, dependent=1), seg(1, 1, 8, pps_id=1, dependent=0),
+          seg(1, 1, 12, dependent=1)]
+    units = head + [idr[0], idr[2], idr[3], aud(), p1[0], p1[1]]
+    damaged = head + [idr[0], idr[0], idr[1], idr[2], idr[3], aud(), p1[0], p1[1], p1[2], p1[3]]
+    write(outdir, 'dependent_after_refused', units, damaged=damaged,
+          adj=['err %d 16 0 0 6' % ERR_SLICE_ORDER, 'err %d 17 0 0 13' % ERR_SLICE_ORDER,
+               'endaddr 0 16', 'endaddr 4 8'])
+
+
 def pps_change_in_picture(outdir):
     """The picture's PPS is sent with another init_qp after the first of three segments of a P picture. The second
     segment fails at its slice_pic_parameter_set_id, the third, which names another PPS, fails there as
@@ -1077,6 +1102,7 @@ def main():
     slice_alignment(outdir)
     trailing_bits(outdir)
     picture_constants(outdir)
+    dependent_after_refused(outdir)
     pps_change_in_picture(outdir)
     pps_change_in_idr(outdir)
     pps_resent_in_picture(outdir)

@@ -97,6 +97,7 @@ module nv_hdr #(
   logic                    slice_ram_en;
   weight_t                 slice_weight;
   logic                    slice_abort;
+  logic                    slice_refused;
   logic                    out_weight_we;
   logic [4:0]              out_weight_index;
   logic                    out_entry_we;
@@ -305,6 +306,7 @@ module nv_hdr #(
     .o_rps_in_slice(rps_in_slice),
     .o_rps_max_dec(rps_max_dec),
     .o_slice_abort(slice_abort),
+    .o_slice_refused(slice_refused),
     .o_slice_act_done(slice_act_done),
     .o_slice_start(slice_start),
     .o_state_load_start(state_load_start),
@@ -434,6 +436,7 @@ module nv_hdr #(
     .i_rps_in_slice(rps_in_slice),
     .i_rps_max_dec(rps_max_dec),
     .i_slice_abort(slice_abort),
+    .i_slice_refused(slice_refused),
     .i_slice_act_done(slice_act_done),
     .i_slice_ctx(slice_ctx),
     .i_tid(tid_r),

@@ -119,6 +119,7 @@ module nv_hdr_ctl
   output logic                        o_rps_in_slice,
   output logic [3:0]                  o_rps_max_dec,
   output logic                        o_slice_abort,
+  output logic                        o_slice_refused,
   output logic                        o_slice_act_done,
   output logic                        o_slice_start,
   output logic                        o_state_load_start,
@@ -562,6 +563,7 @@ module nv_hdr_ctl
 
     // a reader fault or a failed element ends the NAL unit
     o_slice_abort = i_rd_trunc || i_rd_overflow || fail || act_abort;
+    o_slice_refused = o_slice_abort && slice_record;
     if (i_rd_trunc || i_rd_overflow || fail || act_abort) begin
       // a failed concealment of a lost header repeats a fault already recorded
       if (!act_abort && !o_conceal_mode) begin

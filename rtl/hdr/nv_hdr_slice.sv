@@ -6,6 +6,7 @@ module nv_hdr_slice
   input  logic                     i_rst_n,
   input  logic                     i_start,
   input  logic                     i_abort,
+  input  logic                     i_refused,
   input  logic [5:0]               i_nal_type,
   input  logic [2:0]               i_tid,
   input  logic                     i_pic_started,
@@ -179,7 +180,6 @@ module nv_hdr_slice
   err_class_e              tail_fail_class;
   logic [7:0]              tail_fail_detail;
   logic                    tail_indep_valid;
-  logic                    tail_early;
   logic                    tail_rd_valid;
   rd_kind_e                tail_rd_kind;
   logic [5:0]              tail_rd_width;
@@ -595,11 +595,12 @@ module nv_hdr_slice
     if (i_rps_fail && state_r == SH_ST_WAIT) begin
       fail = 1'b1;
     end
+    // a refused segment of any kind drops the dependent segments after it
     if (fail || i_abort) begin
       state_nxt = SH_IDLE;
-      if (!sh_dependent_r && (state_r == SH_TAIL ? !tail_early : state_r >= SH_EXTRA)) begin
-        indep_valid_nxt = 1'b0;
-      end
+    end
+    if (i_refused) begin
+      indep_valid_nxt = 1'b0;
     end
   end
 
@@ -663,7 +664,6 @@ module nv_hdr_slice
     .o_fail_class(tail_fail_class),
     .o_fail_detail(tail_fail_detail),
     .o_indep_valid(tail_indep_valid),
-    .o_early(tail_early),
     .o_rd_valid(tail_rd_valid),
     .o_rd_kind(tail_rd_kind),
     .o_rd_width(tail_rd_width),

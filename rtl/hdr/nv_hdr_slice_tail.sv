@@ -24,7 +24,6 @@ module nv_hdr_slice_tail
   output err_class_e               o_fail_class,
   output logic [7:0]               o_fail_detail,
   output logic                     o_indep_valid,
-  output logic                     o_early,
   // field reader
   output logic                     o_rd_valid,
   output rd_kind_e                 o_rd_kind,
@@ -397,8 +396,6 @@ module nv_hdr_slice_tail
                          state_r == SH_PWT ? pwt_fail_detail :
                          state_r == SH_ENTRY ? entry_fail_detail : 8'd64 + 8'(state_r);
   assign o_indep_valid = indep_valid_nxt;
-  // a dependent segment also passes these, and a fault there leaves the slice's header in use
-  assign o_early       = state_r == SH_NUM_ENTRY || state_r == SH_EXT_LEN || state_r == SH_ALIGN1;
 
   nv_hdr_lists u_lists (
     .i_clk(i_clk),
