@@ -787,6 +787,8 @@ module tb_nv_hdr #(
   int    job_max_width[int];
   longint conceal_poc[int];
   longint conceal_ref[int];
+  // a concealed picture expected to have no reference, so mid-grey
+  localparam longint CONCEAL_GREY = 64'h7fff_ffff_ffff;
   int    nowrite_sps[$];
   longint listpoc[$];
   bit    conceal_open;
@@ -839,6 +841,10 @@ module tb_nv_hdr #(
         end_addr_override[a] = b;
       end else if ($sscanf(line, "status %d %d", a, b) == 2) begin
         job_status[a] = b;
+      end else if ($sscanf(line, "conceal_grey %d %d", a, b) == 2) begin
+        conceal_poc[a] = b;
+        conceal_ref[a] = CONCEAL_GREY;
+        job_status[a] = 0;
       end else if ($sscanf(line, "conceal %d %d %d", a, b, c) == 3) begin
         conceal_poc[a] = b;
         conceal_ref[a] = c;
@@ -996,7 +1002,9 @@ module tb_nv_hdr #(
       job_index = info_jobs.pop_front();
       check("concealed picture POC", $signed(cur_pic.poc), conceal_poc[job_index]);
       void'(info_pocs.pop_front());
-      if (cur_pic.conceal_grey) begin
+      if (conceal_ref[job_index] == CONCEAL_GREY) begin
+        check("concealed picture without a reference is grey", cur_pic.conceal_grey, 1);
+      end else if (cur_pic.conceal_grey) begin
         $error("concealed picture has no reference");
         errors++;
       end else begin
