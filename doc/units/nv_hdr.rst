@@ -134,6 +134,41 @@ or in its byte has one. Leftover data is RBSP_LEFTOVER at the first bit after th
 no 1 bit after the extension flag is RBSP_LEFTOVER at its end. Any PPS extension flag, the range extension
 flag included, is taken as the start of extension data, because no PPS extension is decoded.
 
+The limits of the level that the VPS or SPS declares are checked as the elements arrive, with MaxLumaPs
+and the largest side (the integer part of the square root of 8 x MaxLumaPs) of Table A.8 of the standard.
+general_level_idc must be a level of that table or 255 (level 8.5, which later editions define without a
+picture size limit, and which x265 writes for lossless streams). The checks of the SPS, each SYNTAX_RANGE at
+the element named, are:
+
+=========================================== =========================================================
+element                                     requirement
+=========================================== =========================================================
+general_level_idc                           a level of Table A.8, or 255 (also in the VPS)
+sps_temporal_id_nesting_flag                1 when sps_max_sub_layers_minus1 is 0 (and
+                                            vps_temporal_id_nesting_flag likewise in the VPS)
+pic_width_in_luma_samples                   at most the largest side
+pic_height_in_luma_samples                  at most the largest side, and PicSizeInSamplesY at most
+                                            MaxLumaPs
+conf_win_right_offset                       2 x (conf_win_left_offset + conf_win_right_offset) below
+                                            the width
+conf_win_bottom_offset                      2 x (conf_win_top_offset + conf_win_bottom_offset) below
+                                            the height
+sps_max_dec_pic_buffering_minus1[i]         plus 1 at most MaxDpbSize (A.4.2), and not below the
+                                            value of sub-layer i - 1
+sps_max_num_reorder_pics[i]                 at most sps_max_dec_pic_buffering_minus1[i], and not
+                                            below the value of sub-layer i - 1
+log2_diff_max_min_luma_coding_block_size    CtbLog2SizeY 4 to 6
+log2_min_pcm_luma_coding_block_size_minus3  Log2MinIpcmCbSizeY at least Min(MinCbLog2SizeY, 5)
+=========================================== =========================================================
+
+MaxDpbSize is 16 when PicSizeInSamplesY is at most MaxLumaPs / 4, 12 when at most MaxLumaPs / 2, 8 when at
+most 3 x MaxLumaPs / 4 and 6 above, the quotients rounded down. The product PicSizeInSamplesY and its
+comparisons take two cycles after pic_height_in_luma_samples without a read, and each pair of conformance
+window offsets is compared in one such cycle after its second offset, so that none of these joins the
+reader's path. The level is decoded from a register in the same way, one cycle after general_level_idc.
+The limits of the tile and slice counts of Table A.8 and the minimum tile size of the Main profile are not
+checked, and neither are sub_layer_level_idc and the limits that join the VPS with the SPS.
+
 Activation
 ^^^^^^^^^^
 
@@ -425,9 +460,11 @@ nothing.
 ============= ==========================================================================================
 class         raised when
 ============= ==========================================================================================
-SYNTAX_RANGE  a field is outside its range in the NAL unit header (forbidden_zero_bit, TemporalId), VPS,
-              SPS, VUI, hrd_parameters( ), PPS, scaling_list_data( ), st_ref_pic_set( ) or
-              slice segment header, rbsp_stop_one_bit is 0, a derived value (SliceQpY, a POC delta, a weight) is outside its
+SYNTAX_RANGE  a field is outside its range in the NAL unit header (forbidden_zero_bit, TemporalId and the
+              TemporalId of the unit's type), VPS, SPS, VUI, hrd_parameters( ), PPS, scaling_list_data( ),
+              st_ref_pic_set( ) or slice segment header, a limit of the declared level or a cross-field limit
+              of the SPS fails, byte_alignment( ) of a slice segment header is broken,
+              rbsp_stop_one_bit is 0, a derived value (SliceQpY, a POC delta, a weight) is outside its
               range, a P or B slice has no current reference, or an Exp-Golomb code exceeds 32 bits
 TRUNCATED     the NAL unit ends inside an element
 RBSP_LEFTOVER a VPS, SPS or PPS has more than its alignment zero bits after rbsp_stop_one_bit, or no 1 bit
@@ -443,8 +480,7 @@ REF_MISSING   an entry of RefPicSetStCurrBefore, StCurrAfter or LtCurr is not in
 UNSUPPORTED   the profile is not Main, Main 10 or a format range extensions profile without range
               extension tools, chroma_format_idc is not 1, a bit depth exceeds MAX_BIT_DEPTH, the
               picture exceeds MAX_PIC_WIDTH, MAX_PIC_HEIGHT or the job's buffers, the picture is more
-              than 511 CTBs wide or 255 high, CtbSizeY is 8, or a slice segment has more than 511 entry
-              points
+              than 511 CTBs wide or 255 high, or a slice segment has more than 511 entry points
 ============= ==========================================================================================
 
 An SPS that exceeds the job's buffers or the build is refused on arrival and never written. Because an

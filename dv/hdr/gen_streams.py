@@ -103,7 +103,7 @@ def nal(nal_type, payload, tid=0):
     return b'\x00\x00\x00\x01' + bytes(out)
 
 
-def ptl(w, max_sub=0):
+def ptl(w, max_sub=0, level=123):
     w.u(2, 0)
     w.u(1, 0)
     w.u(5, 1)
@@ -112,7 +112,8 @@ def ptl(w, max_sub=0):
     w.u(32, 0)
     w.u(11, 0)
     w.u(1, 0)
-    w.u(8, 123)
+    element_bit['level'] = 16 + len(w.bits)
+    w.u(8, level)
     if max_sub:
         for _ in range(max_sub):
             w.u(1, 0)
@@ -169,16 +170,17 @@ def hrd(w, common, max_sub, nal_hrd=1, vcl_hrd=1, sub_pic=1, layers=((1, 1, 0, 1
                     w.u(1, j & 1)
 
 
-def vps(max_sub=0, timing=False, tail=b'', ext=None):
+def vps(max_sub=0, timing=False, tail=b'', ext=None, nesting=1, level=123):
     global after_bit
     w = Bits()
     w.u(4, 0)
     w.u(2, 3)
     w.u(6, 0)
     w.u(3, max_sub)
-    w.u(1, 1)
+    element_bit['nesting'] = 16 + len(w.bits)
+    w.u(1, nesting)
     w.u(16, 0xffff)
-    ptl(w, max_sub)
+    ptl(w, max_sub, level)
     w.u(1, 1)
     for _ in range(max_sub + 1):
         w.ue(15)
@@ -265,27 +267,38 @@ def scaling_data(w, rng):
 
 def sps(sps_id=0, width=64, height=64, log2_ctb=4, sets=(), lt=(), scaling=None, max_dec_minus1=15,
         log2_poc=8, scaling_enabled=False, log2_min_cb=3, log2_min_tb=2, log2_max_tb=None, th_inter=1, th_intra=1,
-        max_sub=0, vui=None, tail=b'', ext=None, tmvp=0):
+        max_sub=0, vui=None, tail=b'', ext=None, tmvp=0, level=123, conf=None, nesting=1):
+    """The bit of each element that a limit of the level or a cross-field limit checks is left in
+    element_bit."""
     global after_bit
     w = Bits()
     w.u(4, 0)
     w.u(3, max_sub)
-    w.u(1, 1)
-    ptl(w, max_sub)
+    element_bit['nesting'] = 16 + len(w.bits)
+    w.u(1, nesting)
+    ptl(w, max_sub, level)
     w.ue(sps_id)
     w.ue(1)
+    element_bit['width'] = 16 + len(w.bits)
     w.ue(width)
+    element_bit['height'] = 16 + len(w.bits)
     w.ue(height)
-    w.u(1, 0)
+    w.u(1, 1 if conf else 0)
+    if conf:
+        for name, offset in zip(('left', 'right', 'top', 'bottom'), conf):
+            element_bit['conf_' + name] = 16 + len(w.bits)
+            w.ue(offset)
     w.ue(0)
     w.ue(0)
     w.ue(log2_poc - 4)
     w.u(1, 1)
     for _ in range(max_sub + 1):
+        element_bit['dec_buf'] = 16 + len(w.bits)
         w.ue(max_dec_minus1)
         w.ue(0)
         w.ue(0)
     w.ue(log2_min_cb - 3)
+    element_bit['diff_cb'] = 16 + len(w.bits)
     w.ue(log2_ctb - log2_min_cb)
     w.ue(log2_min_tb - 2)
     w.ue((min(log2_ctb, 5) if log2_max_tb is None else log2_max_tb) - log2_min_tb)
@@ -455,7 +468,10 @@ def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_i
                 else:
                     w.u(log2_poc, entry[0])
                     w.u(1, entry[1])
-                w.u(1, 0)
+                # a third value is delta_poc_msb_cycle_lt
+                w.u(1, 1 if len(entry) > 2 else 0)
+                if len(entry) > 2:
+                    w.ue(entry[2])
         if tmvp is not None:
             element_bit['tmvp'] = 16 + len(w.bits)
             w.u(1, tmvp)
@@ -529,6 +545,8 @@ def sps_largest(outdir):
     units.append(slice_nal(1, 0, 4, 1, rps=('inter', 62, -1, [(1, 1), (1, 1), (1, 1)]), num_refs=2, num_curr=3,
                            **common))
     units.append(slice_nal(1, 0, 6, 1, rps=('explicit', [(-2, 1)], []), lt=[(0, 1)], lt_sps_count=1,
+                           num_refs=2, num_curr=2, **common))
+    units.append(slice_nal(1, 0, 7, 1, rps=('explicit', [(-1, 1)], []), lt=[(0, 1, 0)], lt_sps_count=1,
                            num_refs=2, num_curr=2, **common))
     write(outdir, 'sps_largest', units)
 
@@ -991,6 +1009,46 @@ def dependent_after_refused(outdir):
                'endaddr 0 16', 'endaddr 4 8'])
 
 
+def level_limits(outdir):
+    """SPSs of an unused id that break a limit of their level or a cross-field limit, and VPSs that break theirs,
+    each SYNTAX_RANGE at the element named and writing nothing: an undefined general_level_idc (in a VPS and an
+    SPS), a width above the largest side of level 1, a picture above its MaxLumaPs, a DPB above its MaxDpbSize,
+    conformance windows as wide and as high as the picture, CtbSizeY 8 and a cleared temporal_id_nesting_flag
+    (in a VPS and an SPS) with one sub-layer."""
+    sets = [('explicit', [(-1, 1)], [])]
+    head = [vps(), sps(sets=sets), pps(0), slice_nal(19, 0, 0, 2, num_sets=1)]
+    cases = [(lambda: vps(level=100), 'level'), (lambda: sps(1, sets=sets, level=100), 'level'),
+             (lambda: sps(1, width=560, sets=sets, level=30), 'width'),
+             (lambda: sps(1, width=256, height=160, sets=sets, level=30), 'height'),
+             (lambda: sps(1, width=192, height=192, max_dec_minus1=6, sets=sets, level=30), 'dec_buf'),
+             (lambda: sps(1, sets=sets, conf=(16, 16, 0, 0)), 'conf_right'),
+             (lambda: sps(1, sets=sets, conf=(0, 0, 20, 12)), 'conf_bottom'),
+             (lambda: sps(1, sets=sets, log2_ctb=3), 'diff_cb'),
+             (lambda: vps(nesting=0), 'nesting'), (lambda: sps(1, sets=sets, nesting=0), 'nesting')]
+    bad = []
+    adj = []
+    for make, element in cases:
+        bad.append(make())
+        adj.append('err %d %d 0 0 %d' % (ERR_SYNTAX_RANGE, element_bit[element], len(head) + len(bad) - 1))
+    # the same limits met: level 1 at its largest picture, with a DPB of 6
+    good = [sps(1, width=192, height=192, max_dec_minus1=5, sets=sets, level=30),
+            sps(2, width=536, height=64, max_dec_minus1=5, sets=sets, level=30, conf=(8, 23, 4, 27))]
+    p1 = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)
+    write(outdir, 'level_limits', head + [p1], damaged=head + bad + good + [p1], adj=adj)
+
+
+def first_header_fails(outdir):
+    """The only slice of a stream's first picture fails at slice_type, after its PPS and SPS were activated, so
+    the picture is concealed whole: mid-grey, with POC 1. The next IDR picture decodes. In the reference stream
+    the first picture is the same IDR picture."""
+    s = sps(sets=[('explicit', [(-1, 1)], [])])
+    idr = slice_nal(19, 0, 0, 2, num_sets=1)
+    head = [aud(), vps(), s, pps(0)]
+    damaged = head + [slice_nal(19, 0, 0, 5, num_sets=1), aud(), idr]
+    write(outdir, 'first_header_fails', head + [idr, aud(), idr], damaged=damaged,
+          adj=['err %d 19 0 0 4' % ERR_SYNTAX_RANGE, 'drop 0', 'conceal_grey 0 1'])
+
+
 def pps_change_in_picture(outdir):
     """The picture's PPS is sent with another init_qp after the first of three segments of a P picture. The second
     segment fails at its slice_pic_parameter_set_id, the third, which names another PPS, fails there as
@@ -1103,6 +1161,8 @@ def main():
     trailing_bits(outdir)
     picture_constants(outdir)
     dependent_after_refused(outdir)
+    level_limits(outdir)
+    first_header_fails(outdir)
     pps_change_in_picture(outdir)
     pps_change_in_idr(outdir)
     pps_resent_in_picture(outdir)

@@ -148,6 +148,7 @@ module nv_hdr #(
   err_class_e              ps_fail_class;
   logic [7:0]              ps_fail_detail;
   logic                    ps_fail_at_end;
+  logic                    ps_fail_after;
   logic                    ps_rd_valid;
   logic [6:0]              ps_rps_idx;
   logic [3:0]              ps_rps_max_dec;
@@ -231,6 +232,7 @@ module nv_hdr #(
     .i_ps_fail_class(ps_fail_class),
     .i_ps_fail_detail(ps_fail_detail),
     .i_ps_fail_at_end(ps_fail_at_end),
+    .i_ps_fail_after(ps_fail_after),
     .i_ps_id(ps_id),
     .i_ps_ok(ps_ok),
     .i_ps_ram_en(ps_ram_en),
@@ -476,6 +478,7 @@ module nv_hdr #(
     .o_ps_fail_class(ps_fail_class),
     .o_ps_fail_detail(ps_fail_detail),
     .o_ps_fail_at_end(ps_fail_at_end),
+    .o_ps_fail_after(ps_fail_after),
     .o_ps_id(ps_id),
     .o_ps_ok(ps_ok),
     .o_ps_ram_en(ps_ram_en),

@@ -38,6 +38,7 @@ module nv_hdr_ctl
   input  err_class_e                  i_ps_fail_class,
   input  logic [7:0]                  i_ps_fail_detail,
   input  logic                        i_ps_fail_at_end,
+  input  logic                        i_ps_fail_after,
   input  logic [5:0]                  i_ps_id,
   input  logic                        i_ps_ok,
   input  logic                        i_ps_ram_en,
@@ -236,7 +237,7 @@ module nv_hdr_ctl
   assign unit_end  = after_pos[2:0] == 3'd0 ? after_pos : {after_pos[BITPOS_W-1:3] + 1'b1, 3'd0};
 
   // faults of a later segment recorded at an earlier element than the one being read
-  assign slice_pos_fixed = state_r == H_SLICE && i_slice_fail && i_slice_fail_at != AT_ELEMENT;
+  assign slice_pos_fixed = state_r == H_SLICE && i_slice_fail_at != AT_ELEMENT;
   always_comb begin
     case (i_slice_fail_at)
       AT_NAL_TYPE:    slice_pos = BITPOS_W'(1);
@@ -562,8 +563,9 @@ module nv_hdr_ctl
     endcase
 
     // a reader fault or a failed element ends the NAL unit
-    o_slice_abort = i_rd_trunc || i_rd_overflow || fail || act_abort;
-    o_slice_refused = o_slice_abort && slice_record;
+    // the slice parser ends its own faults, so they are not fed back to it through the abort
+    o_slice_abort   = i_rd_trunc || i_rd_overflow || act_abort || (fail && state_r != H_SLICE);
+    o_slice_refused = (i_rd_trunc || i_rd_overflow || fail || act_abort) && slice_record;
     if (i_rd_trunc || i_rd_overflow || fail || act_abort) begin
       // a failed concealment of a lost header repeats a fault already recorded
       if (!act_abort && !o_conceal_mode) begin
@@ -585,18 +587,19 @@ module nv_hdr_ctl
         state_nxt = H_NAL_DONE;
       end
     end
-    if (err_valid_nxt) begin
-      err_nxt.job        = o_job.job;
-      err_nxt.slice_addr = slice_record ? i_sh.slice_addr : '0;
-      err_nxt.ctb_addr   = slice_record ? i_sh.addr : '0;
-      err_nxt.nal_offset = i_hring.nal_offset;
-      err_nxt.bit_offset = err_nxt.err_class == ERR_REF_MISSING ? rps_pos_r :
-                           state_r == H_SEGMENT ? addr_pos_r :
-                           slice_pos_fixed ? slice_pos :
-                           err_nxt.err_class == ERR_RBSP_LEFTOVER ? (i_ps_fail_at_end ? unit_end : after_pos) :
-                           tid_bad ? BITPOS_W'(13) :
-                           i_rd_valid ? i_hring.bit_pos : elem_pos_r;
-    end
+    // the place of an event is loaded in every cycle and read only with a valid event, and its choice depends
+    // on state, not on which check failed, to keep it short after the reader
+    err_nxt.job        = o_job.job;
+    err_nxt.slice_addr = slice_record ? i_sh.slice_addr : '0;
+    err_nxt.ctb_addr   = slice_record ? i_sh.addr : '0;
+    err_nxt.nal_offset = i_hring.nal_offset;
+    err_nxt.bit_offset = i_seq_ref_missing ? rps_pos_r :
+                         state_r == H_SEGMENT ? addr_pos_r :
+                         slice_pos_fixed ? slice_pos :
+                         state_r == H_PS && i_ps_fail_at_end ? unit_end :
+                         state_r == H_PS && i_ps_fail_after ? after_pos :
+                         tid_bad ? BITPOS_W'(13) :
+                         i_rd_valid ? i_hring.bit_pos : elem_pos_r;
   end
 
   assign o_err_valid = err_valid_r;

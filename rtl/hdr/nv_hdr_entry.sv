@@ -46,6 +46,10 @@ module nv_hdr_entry
   logic [8:0]    index_r;
   logic [8:0]    index_nxt;
   logic [11:0]   max_entry;
+  logic [12:0]   count_r;
+  logic [12:0]   count_nxt;
+  logic          check_r;
+  logic          check_nxt;
   logic          fail;
   err_class_e    fail_class;
 
@@ -64,6 +68,8 @@ module nv_hdr_entry
     num_entry_nxt  = num_entry_r;
     offset_len_nxt = offset_len_r;
     index_nxt      = index_r;
+    count_nxt      = count_r;
+    check_nxt      = 1'b0;
     fail           = 1'b0;
     fail_class     = ERR_SYNTAX_RANGE;
     o_done         = 1'b0;
@@ -86,20 +92,27 @@ module nv_hdr_entry
         end
       end
 
+      // the count is checked in the cycle after it is read, without a read, to keep the limit off the
+      // reader's path
       E_NUM: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          num_entry_nxt = i_rd_value[8:0];
-          index_nxt     = '0;
+        if (!check_r) begin
+          o_rd_valid = 1'b1;
+          o_rd_kind  = RD_UE;
+          if (i_rd_done) begin
+            num_entry_nxt = i_rd_value[8:0];
+            count_nxt     = i_rd_value[31:12] != '0 ? 13'h1000 : i_rd_value[12:0];
+            index_nxt     = '0;
+            check_nxt     = 1'b1;
+          end
+        end else begin
           // the entry-point RAM holds 512 offsets, fewer than tiles with WPP can need in the largest pictures
-          if (i_rd_value > 32'(max_entry)) begin
+          if (count_r > 13'(max_entry)) begin
             fail = 1'b1;
-          end else if (i_rd_value >= 32'(MAX_ENTRY)) begin
+          end else if (count_r >= 13'(MAX_ENTRY)) begin
             fail       = 1'b1;
             fail_class = ERR_UNSUPPORTED;
           end
-          if (i_rd_value != '0) begin
+          if (count_r != '0) begin
             state_nxt = E_OFFSET_LEN;
           end else begin
             o_done    = !fail;
@@ -150,8 +163,10 @@ module nv_hdr_entry
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= E_IDLE;
+      check_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
+      check_r <= check_nxt && !fail && !i_abort;
     end
   end
 
@@ -159,6 +174,7 @@ module nv_hdr_entry
     num_entry_r  <= num_entry_nxt;
     offset_len_r <= offset_len_nxt;
     index_r      <= index_nxt;
+    count_r      <= count_nxt;
   end
 
 `ifndef SYNTHESIS

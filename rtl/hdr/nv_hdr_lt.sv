@@ -184,13 +184,15 @@ module nv_hdr_lt
         o_rd_valid = 1'b1;
         o_rd_kind  = RD_UE;
         if (i_rd_done) begin
-          cycle_nxt        = cycle_r + i_rd_value;
-          poc_nxt[index_r] = i_poc - ((cycle_r + i_rd_value) << i_log2_max_poc_lsb) - (i_poc & i_lsb_mask) +
-                             poc_r[index_r];
-          state_nxt        = L_NEXT;
+          cycle_nxt = cycle_r + i_rd_value;
+          state_nxt = L_NEXT;
         end
       end
+      // the full POC is formed from the registered cycle count, off the reader's path
       L_NEXT: begin
+        if (msb_r[index_r]) begin
+          poc_nxt[index_r] = i_poc - (cycle_r << i_log2_max_poc_lsb) - (i_poc & i_lsb_mask) + poc_r[index_r];
+        end
         index_nxt = index_r + 4'd1;
         if (5'(index_r) + 5'd1 == total_r) begin
           o_done    = 1'b1;

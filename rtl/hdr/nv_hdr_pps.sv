@@ -11,6 +11,7 @@ module nv_hdr_pps
   output err_class_e                     o_fail_class,
   output logic [7:0]                     o_fail_detail,
   output logic                           o_fail_at_end,
+  output logic                           o_fail_after,
   // field reader
   output logic                           o_rd_valid,
   output rd_kind_e                       o_rd_kind,
@@ -371,6 +372,7 @@ module nv_hdr_pps
   assign o_fail_class  = fail_class;
   assign o_fail_detail = 8'd64 + 8'(state_r);
   assign o_fail_at_end = state_r == P_EXT_END;
+  assign o_fail_after  = state_r == P_TAIL;
   assign o_pps         = pps_r;
   assign o_col_w       = col_w_r;
   assign o_row_h       = row_h_r;

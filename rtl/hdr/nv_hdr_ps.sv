@@ -22,6 +22,7 @@ module nv_hdr_ps
   output err_class_e               o_fail_class,
   output logic [7:0]               o_fail_detail,
   output logic                     o_fail_at_end,
+  output logic                     o_fail_after,
   // field reader
   output logic                     o_rd_valid,
   output rd_kind_e                 o_rd_kind,
@@ -58,7 +59,7 @@ module nv_hdr_ps
   localparam logic [5:0] NAL_VPS = 6'd32;
   localparam logic [5:0] NAL_SPS = 6'd33;
 
-  // codes 2 to 54 and 57 belong to nv_hdr_sps, and every code appears in error details
+  // codes 2 to 54, 57, 62 and 63 belong to nv_hdr_sps, and every code appears in error details
   typedef enum logic [6:0] {
     PS_IDLE   = 7'd0,
     V_WAIT    = 7'd1,
@@ -82,6 +83,7 @@ module nv_hdr_ps
   err_class_e              pps_fail_class;
   logic [7:0]              pps_fail_detail;
   logic                    pps_fail_at_end;
+  logic                    pps_fail_after;
   logic                    pps_rd_valid;
   rd_kind_e                pps_rd_kind;
   logic [5:0]              pps_rd_width;
@@ -102,6 +104,7 @@ module nv_hdr_ps
   err_class_e              vps_fail_class;
   logic [7:0]              vps_fail_detail;
   logic                    vps_fail_at_end;
+  logic                    vps_fail_after;
   logic                    vps_rd_valid;
   rd_kind_e                vps_rd_kind;
   logic [5:0]              vps_rd_width;
@@ -112,6 +115,8 @@ module nv_hdr_ps
   logic                    ptl_start;
   logic                    ptl_done;
   logic                    ptl_profile_ok;
+  logic [25:0]             ptl_max_luma_ps;
+  logic [14:0]             ptl_max_side;
   logic                    ptl_fail;
   logic [7:0]              ptl_fail_detail;
   logic                    ptl_rd_valid;
@@ -153,6 +158,7 @@ module nv_hdr_ps
   err_class_e              sps_fail_class;
   logic [7:0]              sps_fail_detail;
   logic                    sps_fail_at_end;
+  logic                    sps_fail_after;
   logic                    sps_id_set;
   logic [5:0]              sps_id;
   logic                    sps_rd_valid;
@@ -312,6 +318,7 @@ module nv_hdr_ps
   assign o_fail               = fail && state_r != PS_IDLE;
   assign o_fail_class         = fail_class;
   assign o_fail_at_end        = state_r == PS_SPS ? sps_fail_at_end : vps_fail_at_end || pps_fail_at_end;
+  assign o_fail_after         = state_r == PS_SPS ? sps_fail_after : vps_fail_after || pps_fail_after;
   assign o_fail_detail        = state_r == PS_SPS ? sps_fail_detail :
                                 scaling_fail ? 8'd128 + scaling_fail_detail :
                                 vps_fail ? vps_fail_detail :
@@ -357,6 +364,7 @@ module nv_hdr_ps
     .o_fail_class(sps_fail_class),
     .o_fail_detail(sps_fail_detail),
     .o_fail_at_end(sps_fail_at_end),
+    .o_fail_after(sps_fail_after),
     .o_id_set(sps_id_set),
     .o_id(sps_id),
     .o_sps(sps),
@@ -384,6 +392,8 @@ module nv_hdr_ps
     .o_ptl_start(sps_ptl_start),
     .i_ptl_done(ptl_done),
     .i_ptl_profile_ok(ptl_profile_ok),
+    .i_max_luma_ps(ptl_max_luma_ps),
+    .i_max_side(ptl_max_side),
     .i_ptl_fail(ptl_fail),
     .i_ptl_fail_detail(ptl_fail_detail),
     .i_ptl_rd_valid(ptl_rd_valid),
@@ -421,6 +431,7 @@ module nv_hdr_ps
     .o_fail_class(vps_fail_class),
     .o_fail_detail(vps_fail_detail),
     .o_fail_at_end(vps_fail_at_end),
+    .o_fail_after(vps_fail_after),
     .o_rd_valid(vps_rd_valid),
     .o_rd_kind(vps_rd_kind),
     .o_rd_width(vps_rd_width),
@@ -444,6 +455,8 @@ module nv_hdr_ps
     .i_abort(i_abort),
     .o_done(ptl_done),
     .o_profile_ok(ptl_profile_ok),
+    .o_max_luma_ps(ptl_max_luma_ps),
+    .o_max_side(ptl_max_side),
     .o_fail(ptl_fail),
     .o_fail_detail(ptl_fail_detail),
     .o_rd_valid(ptl_rd_valid),
@@ -481,6 +494,7 @@ module nv_hdr_ps
     .o_fail_class(pps_fail_class),
     .o_fail_detail(pps_fail_detail),
     .o_fail_at_end(pps_fail_at_end),
+    .o_fail_after(pps_fail_after),
     .o_rd_valid(pps_rd_valid),
     .o_rd_kind(pps_rd_kind),
     .o_rd_width(pps_rd_width),

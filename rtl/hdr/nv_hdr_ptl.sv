@@ -10,6 +10,9 @@ module nv_hdr_ptl
   output logic        o_profile_ok,
   output logic        o_fail,
   output logic [7:0]  o_fail_detail,
+  // limits of general_level_idc, Table A.8
+  output logic [25:0] o_max_luma_ps,
+  output logic [14:0] o_max_side,
   // field reader
   output logic        o_rd_valid,
   output rd_kind_e    o_rd_kind,
@@ -30,7 +33,8 @@ module nv_hdr_ptl
     T_SUBFLAGS,
     T_SUBRES,
     T_SUBLAYER,
-    T_SKIP
+    T_SKIP,
+    T_LEVEL_CHECK
   } ptl_state_e;
 
   ptl_state_e   state_r;
@@ -46,6 +50,9 @@ module nv_hdr_ptl
   logic         profile_ok_r;
   logic         profile_ok_nxt;
   logic         fail;
+  logic [7:0]   level_r;
+  logic [7:0]   level_nxt;
+  logic         level_known;
 
   always_comb begin
     state_nxt      = state_r;
@@ -54,6 +61,7 @@ module nv_hdr_ptl
     sub_flags_nxt  = sub_flags_r;
     skip_nxt       = skip_r;
     profile_ok_nxt = profile_ok_r;
+    level_nxt      = level_r;
     fail           = 1'b0;
     o_done         = 1'b0;
     o_rd_valid     = 1'b0;
@@ -124,12 +132,19 @@ module nv_hdr_ptl
         o_rd_width = 6'd8;
         if (i_rd_done) begin
           count_nxt = '0;
-          if (sub_layers_r == '0) begin
-            o_done    = 1'b1;
-            state_nxt = T_IDLE;
-          end else begin
-            state_nxt = T_SUBFLAGS;
-          end
+          level_nxt = i_rd_value[7:0];
+          state_nxt = T_LEVEL_CHECK;
+        end
+      end
+      // a registered level, so that the table stays off the reader's path
+      T_LEVEL_CHECK: begin
+        if (!level_known) begin
+          fail = 1'b1;
+        end else if (sub_layers_r == '0) begin
+          o_done    = 1'b1;
+          state_nxt = T_IDLE;
+        end else begin
+          state_nxt = T_SUBFLAGS;
         end
       end
       T_SUBFLAGS: begin
@@ -186,6 +201,52 @@ module nv_hdr_ptl
     end
   end
 
+  // Table A.8
+  always_comb begin
+    level_known   = 1'b1;
+    o_max_luma_ps = 26'd35_651_584;
+    o_max_side    = 15'd16_888;
+    case (level_r)
+      8'd30: begin
+        o_max_luma_ps = 26'd36_864;
+        o_max_side    = 15'd543;
+      end
+      8'd60: begin
+        o_max_luma_ps = 26'd122_880;
+        o_max_side    = 15'd991;
+      end
+      8'd63: begin
+        o_max_luma_ps = 26'd245_760;
+        o_max_side    = 15'd1_402;
+      end
+      8'd90: begin
+        o_max_luma_ps = 26'd552_960;
+        o_max_side    = 15'd2_103;
+      end
+      8'd93: begin
+        o_max_luma_ps = 26'd983_040;
+        o_max_side    = 15'd2_804;
+      end
+      8'd120, 8'd123: begin
+        o_max_luma_ps = 26'd2_228_224;
+        o_max_side    = 15'd4_222;
+      end
+      8'd150, 8'd153, 8'd156: begin
+        o_max_luma_ps = 26'd8_912_896;
+        o_max_side    = 15'd8_444;
+      end
+      8'd180, 8'd183, 8'd186: begin
+      end
+      // level 8.5, which later editions of the standard define without a picture size limit
+      8'd255: begin
+        o_max_luma_ps = '1;
+      end
+      default: begin
+        level_known = 1'b0;
+      end
+    endcase
+  end
+
   assign o_profile_ok  = profile_ok_r;
   assign o_fail        = fail && state_r != T_IDLE;
   assign o_fail_detail = 8'd112 + 8'(state_r);
@@ -204,6 +265,7 @@ module nv_hdr_ptl
     sub_flags_r  <= sub_flags_nxt;
     skip_r       <= skip_nxt;
     profile_ok_r <= profile_ok_nxt;
+    level_r      <= level_nxt;
   end
 
 `ifndef SYNTHESIS

@@ -141,6 +141,7 @@ module nv_hdr_slice
   logic [31:0]             rps_sig_r;
   logic                    sig_clear;
   fail_at_e                fail_at;
+  logic                    refused_r;
 
   logic                    fail;
   err_class_e              fail_class;
@@ -599,7 +600,7 @@ module nv_hdr_slice
     if (fail || i_abort) begin
       state_nxt = SH_IDLE;
     end
-    if (i_refused) begin
+    if (refused_r) begin
       indep_valid_nxt = 1'b0;
     end
   end
@@ -742,7 +743,9 @@ module nv_hdr_slice
     if (!i_rst_n) begin
       sig_pending_r <= 1'b0;
       rps_sig_r     <= '1;
+      refused_r     <= 1'b0;
     end else begin
+      refused_r     <= i_refused;
       sig_pending_r <= i_rd_done && rps_region;
       if (sig_clear) begin
         rps_sig_r <= '1;

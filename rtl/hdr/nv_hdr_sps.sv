@@ -19,6 +19,7 @@ module nv_hdr_sps
   output err_class_e               o_fail_class,
   output logic [7:0]               o_fail_detail,
   output logic                     o_fail_at_end,
+  output logic                     o_fail_after,
   output logic                     o_id_set,
   output logic [5:0]               o_id,
   output sps_rec_t                 o_sps,
@@ -50,6 +51,8 @@ module nv_hdr_sps
   output logic                     o_ptl_start,
   input  logic                     i_ptl_done,
   input  logic                     i_ptl_profile_ok,
+  input  logic [25:0]              i_max_luma_ps,
+  input  logic [14:0]              i_max_side,
   input  logic                     i_ptl_fail,
   input  logic [7:0]               i_ptl_fail_detail,
   input  logic                     i_ptl_rd_valid,
@@ -112,6 +115,7 @@ module nv_hdr_sps
     S_PCM_DIFF    = 7'd33,
     S_PCM_LF      = 7'd34,
     S_SCALING_WAIT = 7'd57,
+    S_PIC_SIZE    = 7'd63,
     S_REST        = 7'd61
   } sps_state_e;
 
@@ -120,6 +124,11 @@ module nv_hdr_sps
   sps_rec_t                sps_r;
   sps_rec_t                sps_nxt;
   logic                    rest_fail_at_end;
+  logic                    rest_fail_after;
+  logic [24:0]             pic_samples_r;
+  logic [24:0]             pic_samples_nxt;
+  logic [4:0]              max_dpb_r;
+  logic [4:0]              max_dpb_nxt;
   logic [2:0]              sub_layers_r;
   logic [2:0]              sub_layers_nxt;
   logic [6:0]              count_r;
@@ -175,6 +184,8 @@ module nv_hdr_sps
     o_ram_wdata       = '0;
     o_psw_start       = 1'b0;
     rest_start        = 1'b0;
+    pic_samples_nxt   = pic_samples_r;
+    max_dpb_nxt       = max_dpb_r;
 
     if (i_clear) begin
       sps_nxt = '0;
@@ -209,8 +220,9 @@ module nv_hdr_sps
       S_NEST: begin
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
-          o_ptl_start = 1'b1;
-          state_nxt = S_PTL;
+          fail        = sub_layers_r == '0 && !i_rd_value[0];
+          o_ptl_start = !fail;
+          state_nxt   = S_PTL;
         end
       end
       S_PTL: begin
@@ -255,7 +267,7 @@ module nv_hdr_sps
         o_rd_valid = 1'b1;
         o_rd_kind  = RD_UE;
         if (i_rd_done) begin
-          if (i_rd_value == '0 || i_rd_value > 32'd16888) begin
+          if (i_rd_value == '0 || i_rd_value > 32'(i_max_side)) begin
             fail = 1'b1;
           end else if (state_r == S_WIDTH &&
                        (i_rd_value > MAX_PIC_WIDTH || i_rd_value > 32'(i_max_width))) begin
@@ -271,8 +283,31 @@ module nv_hdr_sps
             state_nxt     = S_HEIGHT;
           end else begin
             sps_nxt.height = i_rd_value[11:0];
-            state_nxt      = S_CONF_FLAG;
+            count_nxt      = '0;
+            state_nxt      = S_PIC_SIZE;
           end
+        end
+      end
+      // PicSizeInSamplesY against MaxLumaPs and the MaxDpbSize of A.4.2, over two cycles without a read, so
+      // that a fault is placed at pic_height_in_luma_samples
+      S_PIC_SIZE: begin
+        if (count_r == '0) begin
+          pic_samples_nxt = 25'(sps_r.width) * 25'(sps_r.height);
+          count_nxt       = 7'd1;
+        end else begin
+          if (26'(pic_samples_r) > i_max_luma_ps) begin
+            fail = 1'b1;
+          end
+          if (26'(pic_samples_r) <= (i_max_luma_ps >> 2)) begin
+            max_dpb_nxt = 5'd16;
+          end else if (26'(pic_samples_r) <= (i_max_luma_ps >> 1)) begin
+            max_dpb_nxt = 5'd12;
+          end else if (28'(pic_samples_r) <= ((28'(i_max_luma_ps) * 28'd3) >> 2)) begin
+            max_dpb_nxt = 5'd8;
+          end else begin
+            max_dpb_nxt = 5'd6;
+          end
+          state_nxt = S_CONF_FLAG;
         end
       end
       S_CONF_FLAG: begin
@@ -283,20 +318,26 @@ module nv_hdr_sps
         end
       end
       // offsets in chroma samples, kept in luma samples
+      // steps 2 and 5 check a pair of offsets without a read, so that a fault is placed at its second offset
       S_CONF: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value > 32'd4096;
-          case (count_r[1:0])
-            2'd0:    sps_nxt.conf_left   = 16'({i_rd_value[12:0], 1'b0});
-            2'd1:    sps_nxt.conf_right  = 16'({i_rd_value[12:0], 1'b0});
-            2'd2:    sps_nxt.conf_top    = 16'({i_rd_value[12:0], 1'b0});
-            default: sps_nxt.conf_bottom = 16'({i_rd_value[12:0], 1'b0});
-          endcase
-          count_nxt = count_r + 7'd1;
-          if (count_r == 7'd3) begin
-            state_nxt = S_BD_LUMA;
+        if (count_r == 7'd2) begin
+          fail      = 17'(sps_r.conf_left) + 17'(sps_r.conf_right) >= 17'(sps_r.width);
+          count_nxt = 7'd3;
+        end else if (count_r == 7'd5) begin
+          fail      = 17'(sps_r.conf_top) + 17'(sps_r.conf_bottom) >= 17'(sps_r.height);
+          state_nxt = S_BD_LUMA;
+        end else begin
+          o_rd_valid = 1'b1;
+          o_rd_kind  = RD_UE;
+          if (i_rd_done) begin
+            fail = i_rd_value > 32'd4096;
+            case (count_r[2:0])
+              3'd0:    sps_nxt.conf_left   = 16'({i_rd_value[12:0], 1'b0});
+              3'd1:    sps_nxt.conf_right  = 16'({i_rd_value[12:0], 1'b0});
+              3'd3:    sps_nxt.conf_top    = 16'({i_rd_value[12:0], 1'b0});
+              default: sps_nxt.conf_bottom = 16'({i_rd_value[12:0], 1'b0});
+            endcase
+            count_nxt = count_r + 7'd1;
           end
         end
       end
@@ -339,7 +380,8 @@ module nv_hdr_sps
         o_rd_valid = 1'b1;
         o_rd_kind  = RD_UE;
         if (i_rd_done) begin
-          fail = i_rd_value > 32'd15 || (count_r != '0 && i_rd_value[3:0] < sps_r.max_dec_pic_buffering_minus1);
+          fail = i_rd_value > 32'd15 || i_rd_value >= 32'(max_dpb_r) ||
+                 (count_r != '0 && i_rd_value[3:0] < sps_r.max_dec_pic_buffering_minus1);
           sps_nxt.max_dec_pic_buffering_minus1 = i_rd_value[3:0];
           state_nxt = S_REORDER;
         end
@@ -348,7 +390,8 @@ module nv_hdr_sps
         o_rd_valid = 1'b1;
         o_rd_kind  = RD_UE;
         if (i_rd_done) begin
-          fail = i_rd_value > 32'(sps_r.max_dec_pic_buffering_minus1);
+          fail = i_rd_value > 32'(sps_r.max_dec_pic_buffering_minus1) ||
+                 (count_r != '0 && i_rd_value[3:0] < sps_r.max_num_reorder);
           sps_nxt.max_num_reorder = i_rd_value[3:0];
           state_nxt = S_LATENCY;
         end
@@ -376,12 +419,8 @@ module nv_hdr_sps
         o_rd_valid = 1'b1;
         o_rd_kind  = RD_UE;
         if (i_rd_done) begin
-          if (i_rd_value > 32'd3 || 32'(sps_r.log2_min_cb) + i_rd_value > 32'd6) begin
-            fail = 1'b1;
-          end else if (32'(sps_r.log2_min_cb) + i_rd_value < 32'd4) begin
-            fail       = 1'b1;
-            fail_class = ERR_UNSUPPORTED;
-          end
+          fail = i_rd_value > 32'd3 || 32'(sps_r.log2_min_cb) + i_rd_value > 32'd6 ||
+                 32'(sps_r.log2_min_cb) + i_rd_value < 32'd4;
           sps_nxt.log2_ctb = sps_r.log2_min_cb + i_rd_value[2:0];
           state_nxt = S_MIN_TB;
         end
@@ -468,7 +507,7 @@ module nv_hdr_sps
         o_rd_kind  = RD_UE;
         if (i_rd_done) begin
           fail = i_rd_value > 32'd2 || i_rd_value + 32'd3 > 32'(max_tb_limit) ||
-                 i_rd_value + 32'd3 < 32'(sps_r.log2_min_cb);
+                 i_rd_value + 32'd3 < 32'(sps_r.log2_min_cb < 3'd5 ? sps_r.log2_min_cb : 3'd5);
           sps_nxt.log2_min_pcm = 3'(i_rd_value[1:0] + 2'd3);
           state_nxt = S_PCM_DIFF;
         end
@@ -544,6 +583,7 @@ module nv_hdr_sps
   assign o_fail        = fail && state_r != S_IDLE;
   assign o_fail_class  = fail_class;
   assign o_fail_at_end = state_r == S_REST && rest_fail_at_end;
+  assign o_fail_after  = state_r == S_REST && rest_fail_after;
   assign o_fail_detail = state_r == S_REST ? rest_fail_detail :
                          i_scaling_fail ? 8'd128 + i_scaling_fail_detail :
                          i_ptl_fail ? i_ptl_fail_detail :
@@ -567,6 +607,7 @@ module nv_hdr_sps
     .o_fail_class(rest_fail_class),
     .o_fail_detail(rest_fail_detail),
     .o_fail_at_end(rest_fail_at_end),
+    .o_fail_after(rest_fail_after),
     .o_rd_valid(rest_rd_valid),
     .o_rd_kind(rest_rd_kind),
     .o_rd_width(rest_rd_width),
@@ -609,7 +650,9 @@ module nv_hdr_sps
   end
 
   always_ff @(posedge i_clk) begin
-    sps_r       <= sps_nxt;
+    sps_r         <= sps_nxt;
+    pic_samples_r <= pic_samples_nxt;
+    max_dpb_r     <= max_dpb_nxt;
   end
 
 `ifndef SYNTHESIS

@@ -18,6 +18,7 @@ module nv_hdr_sps_tail
   output err_class_e               o_fail_class,
   output logic [7:0]               o_fail_detail,
   output logic                     o_fail_at_end,
+  output logic                     o_fail_after,
   // field reader
   output logic                     o_rd_valid,
   output rd_kind_e                 o_rd_kind,
@@ -75,7 +76,7 @@ module nv_hdr_sps_tail
     S_STAGE_MAIN  = 7'd52,
     S_FLUSH_COUNT = 7'd53,
     S_FLUSH_LT    = 7'd54,
-    S_EXT_END     = 7'd55
+    S_EXT_END     = 7'd62
   } tail_state_e;
 
   tail_state_e             state_r;
@@ -468,6 +469,7 @@ module nv_hdr_sps_tail
   assign o_fail        = fail && state_r != S_IDLE;
   assign o_fail_class  = fail_class;
   assign o_fail_at_end = state_r == S_EXT_END;
+  assign o_fail_after  = state_r == S_TAIL;
   assign o_fail_detail = state_r == S_RPS_WAIT ? i_rps_fail_detail :
                          i_hrd_fail ? i_hrd_fail_detail :
                          state_r == S_VUI_WAIT ? vui_fail_detail :

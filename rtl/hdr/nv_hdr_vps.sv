@@ -12,6 +12,7 @@ module nv_hdr_vps
   output err_class_e  o_fail_class,
   output logic [7:0]  o_fail_detail,
   output logic        o_fail_at_end,
+  output logic        o_fail_after,
   // field reader and the rest of the NAL unit
   output logic        o_rd_valid,
   output rd_kind_e    o_rd_kind,
@@ -152,6 +153,7 @@ module nv_hdr_vps
       V_NEST: begin
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
+          fail      = sub_layers_r == '0 && !i_rd_value[0];
           state_nxt = V_RES;
         end
       end
@@ -365,6 +367,7 @@ module nv_hdr_vps
   assign o_fail_class  = fail_class;
   assign o_fail_detail = 8'd64 + 8'(state_r);
   assign o_fail_at_end = state_r == V_EXT_END;
+  assign o_fail_after  = state_r == V_TAIL;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
