@@ -125,20 +125,24 @@ marks the SRAM copy stale.
 hrd_parameters( ) is parsed wherever it occurs (each one of the VPS timing information and the one of the
 SPS VUI) with the sub_layer_hrd_parameters( ) of every sub-layer, and its fields are range-checked like
 any other. With cprms_present_flag = 0 the flags of the previous hrd_parameters( ) of the VPS stay in
-force, as 7.4.3.1 specifies. After rbsp_stop_one_bit of a VPS, SPS or PPS, only zero bits up to the byte
-boundary may remain in the NAL unit. When vps_extension_flag or pps_extension_present_flag is 1, or an SPS
-extension other than the range extension is present, the rest of the unit is extension data, which is
-ignored. Only a 1 bit after the flag (after the range extension fields in an SPS) is then required, as the
-stop bit. nv_bsdma never delivers a trailing zero byte, so a unit that does not end right after the flag
-or in its byte has one. Leftover data is RBSP_LEFTOVER at the first bit after the stop bit, and a unit with
-no 1 bit after the extension flag is RBSP_LEFTOVER at its end. Any PPS extension flag, the range extension
-flag included, is taken as the start of extension data, because no PPS extension is decoded.
+force, as 7.4.3.1 specifies.
+
+rbsp_trailing_bits( ) of a VPS, SPS or PPS must be a 1 bit followed by zero bits to the end of the NAL unit.
+A stop bit of 0, a unit that ends where the stop bit should be, and any 1 bit after the stop bit are
+RBSP_LEFTOVER at the stop bit, the first bit after the last element parsed. When vps_extension_flag or
+pps_extension_present_flag is 1, or an SPS extension other than the range extension is present, the rest of
+the unit is extension data, which is ignored. Only a 1 bit after the flag (after the range extension fields
+in an SPS) is then required, and its absence is RBSP_LEFTOVER at the bit after the flag. nv_bsdma never
+delivers a trailing zero byte, so a unit that does not end in the byte of the flag has such a bit. Any PPS
+extension flag, the range extension flag included, is taken as the start of extension data, because no PPS
+extension is decoded.
 
 The limits of the level that the VPS or SPS declares are checked as the elements arrive, with MaxLumaPs
 and the largest side (the integer part of the square root of 8 x MaxLumaPs) of Table A.8 of the standard.
-general_level_idc must be a level of that table or 255 (level 8.5, which later editions define without a
-picture size limit, and which x265 writes for lossless streams). The checks of the SPS, each SYNTAX_RANGE at
-the element named, are:
+general_level_idc must be a level of that table or 255 (level 8.5 of later editions, which x265 writes for
+lossless streams), which is held to the limits of level 6.2. A picture size beyond the build or the job's
+buffers is UNSUPPORTED at the same element ahead of the level's limit. The checks of the SPS, each
+SYNTAX_RANGE at the element named, are:
 
 =========================================== =========================================================
 element                                     requirement
@@ -285,7 +289,10 @@ segment whose no_output_of_prior_pics_flag differs and whose slice_pic_parameter
 at slice_pic_parameter_set_id, because independence is known only after it. PicOrderCntVal follows 8.3.1, with
 NoRaslOutputFlag set for IDR and BLA pictures and for a CRA picture that starts the stream or follows an
 end of sequence. RASL pictures of a CRA picture with NoRaslOutputFlag = 1 are skipped (pic_info status
-SKIPPED).
+SKIPPED). The first segment of a picture other than an IRAP picture with NoRaslOutputFlag = 1 fails with
+SLICE_ORDER at slice_pic_order_cnt_lsb when its POC equals that of a DPB picture that was not concealed
+whole. The DPB compares the POC with its 16 entries and registers the answer, and the parser reads it two
+cycles after the POC is formed, before short_term_ref_pic_set_sps_flag.
 
 Picture setup
 ^^^^^^^^^^^^^
@@ -293,8 +300,11 @@ Picture setup
 After the first segment's header, the RPS is matched against the DPB one entry per cycle, long-term entries
 first so that their pictures are marked long-term before the short-term entries are looked up, as 8.3.2
 orders it. Each match compares the entry with all 16 DPB entries at once. A picture of another size
-counts as missing. Pictures in no RPS list are then marked unused, the concealment reference is chosen
-(the RPS picture present with the nearest POC, the earlier on a tie), and the lowest free DPB entry is
+counts as missing, and so does a picture of RefPicSetStCurrBefore, StCurrAfter or LtCurr whose TemporalId
+is above the current picture's (REF_MISSING, the entry replaced like any missing one). Each DPB entry keeps
+its picture's TemporalId and whether it was concealed whole for these checks. Pictures in no RPS list are then marked unused, the concealment reference is chosen
+(the RPS picture present with the nearest POC, the earlier on a tie, among those of no higher
+TemporalId), and the lowest free DPB entry is
 taken for the new picture. pic_info is sent, then the K_PIC beats and the scaling lists. The new picture
 enters the DPB at the end of the job.
 
@@ -463,20 +473,22 @@ class         raised when
 SYNTAX_RANGE  a field is outside its range in the NAL unit header (forbidden_zero_bit, TemporalId and the
               TemporalId of the unit's type), VPS, SPS, VUI, hrd_parameters( ), PPS, scaling_list_data( ),
               st_ref_pic_set( ) or slice segment header, a limit of the declared level or a cross-field limit
-              of the SPS fails, byte_alignment( ) of a slice segment header is broken,
-              rbsp_stop_one_bit is 0, a derived value (SliceQpY, a POC delta, a weight) is outside its
+              of the SPS fails, byte_alignment( ) of a slice segment header is broken, a derived value
+              (SliceQpY, a POC delta, a weight) is outside its
               range, a P or B slice has no current reference, or an Exp-Golomb code exceeds 32 bits
 TRUNCATED     the NAL unit ends inside an element
-RBSP_LEFTOVER a VPS, SPS or PPS has more than its alignment zero bits after rbsp_stop_one_bit, or no 1 bit
-              after the flag that begins its extension data
+RBSP_LEFTOVER rbsp_trailing_bits( ) of a VPS, SPS or PPS is missing or not a 1 bit and zero bits, or a unit
+              has no 1 bit after the flag that begins its extension data
 PARAM_SET     a first slice segment names a PPS that was not received, its PPS names an SPS that was not
               received, the SPS id or content changes at a picture that is not IRAP, an SPS-dependent PPS
               limit fails, or a segment follows a PPS that changed the content of its picture's PPS
 SLICE_ORDER   a segment with first_slice_segment_in_pic_flag = 1 follows a started picture, a later
               segment comes first, a segment's address in tile scan is not after the previous segment's
               (a repeated segment among them), a segment's PPS id or POC LSB differs from its picture's,
-              or another value that 7.4.7.1 keeps constant in a picture differs from its first segment's
-REF_MISSING   an entry of RefPicSetStCurrBefore, StCurrAfter or LtCurr is not in the DPB or has another size
+              another value that 7.4.7.1 keeps constant in a picture differs from its first segment's, or
+              a picture's POC equals that of a DPB picture of its coded video sequence
+REF_MISSING   an entry of RefPicSetStCurrBefore, StCurrAfter or LtCurr is not in the DPB, has another size
+              or a higher TemporalId
 UNSUPPORTED   the profile is not Main, Main 10 or a format range extensions profile without range
               extension tools, chroma_format_idc is not 1, a bit depth exceeds MAX_BIT_DEPTH, the
               picture exceeds MAX_PIC_WIDTH, MAX_PIC_HEIGHT or the job's buffers, the picture is more

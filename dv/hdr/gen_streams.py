@@ -65,7 +65,7 @@ class Bits:
     def extension(self, ext, flags='', data_flags=''):
         """The extension flag, the flags the parser reads, and what follows: 'data' gives data_flags and some
         extension data with the trailing bits, 'last' leaves the last flag read the last 1 bit of the unit.
-        Returns where a fault is recorded, counting the NAL unit header: the end of the unit for 'last'."""
+        Returns the bit after the flags read, counting the NAL unit header."""
         self.u(1, 1)
         for b in flags:
             self.u(1, int(b))
@@ -77,7 +77,6 @@ class Bits:
         else:
             while len(self.bits) % 8:
                 self.bits.append(0)
-            after = 16 + len(self.bits)
         return after
 
     def data(self):
@@ -368,7 +367,7 @@ def st_rps(w, idx, num, rps):
 
 
 def pps(pps_id=0, sps_id=0, tiles=None, scaling=None, lists_mod=0, dependent=0, uniform=False, init_qp=0,
-        tail=b'', ext=None, output_flag=0):
+        tail=b'', ext=None, output_flag=0, stop=None):
     global after_bit
     w = Bits()
     w.ue(pps_id)
@@ -417,8 +416,15 @@ def pps(pps_id=0, sps_id=0, tiles=None, scaling=None, lists_mod=0, dependent=0, 
         after_bit = w.extension(ext, data_flags='00000001')
     else:
         w.u(1, 0)
-        after_bit = 16 + len(w.bits) + 1
-        w.trailing()
+        # stop gives the bits in place of the trailing bits
+        after_bit = 16 + len(w.bits)
+        if stop is None:
+            w.trailing()
+        else:
+            for b in stop:
+                w.u(1, int(b))
+            while len(w.bits) % 8:
+                w.bits.append(0)
     return nal(34, w.data() + tail)
 
 
@@ -448,6 +454,7 @@ def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_i
         element_bit['output'] = 16 + len(w.bits)
         w.u(1, output)
     if nal_type not in (19, 20):
+        element_bit['poc_lsb'] = 16 + len(w.bits)
         w.u(log2_poc, poc_lsb)
         element_bit['rps'] = 16 + len(w.bits)
         if rps is not None:
@@ -923,9 +930,10 @@ def slice_alignment(outdir):
 
 
 def trailing_bits(outdir):
-    """Parameter sets sent again with their content: a PPS with a byte after its trailing bits (RBSP_LEFTOVER at
-    the bit after the stop bit), and a VPS, an SPS and a PPS whose extension flag is the last 1 bit of the unit
-    (RBSP_LEFTOVER at the end of the unit), write nothing. A VPS, an SPS and a PPS with extension data and trailing bits, sent ahead of the
+    """Parameter sets sent again with their content, each RBSP_LEFTOVER and writing nothing: a PPS with a byte
+    after its trailing bits, a PPS whose stop bit is 0 and followed by a 1 bit, and a PPS that ends where its
+    stop bit should be (its zero byte is not part of the unit), all recorded at the stop bit; and a VPS, an SPS and
+    a PPS whose extension flag is the last 1 bit of the unit, recorded at the bit after the flags read. A VPS, an SPS and a PPS with extension data and trailing bits, sent ahead of the
     IDR picture, raise nothing."""
     sets = [('explicit', [(-1, 1)], [])]
     s = sps(sets=sets)
@@ -933,6 +941,9 @@ def trailing_bits(outdir):
     p1 = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)
     bad = [pps(0, tail=b'\x80')]
     bits = [after_bit]
+    for stop in ('01', '0'):
+        bad.append(pps(0, stop=stop))
+        bits.append(after_bit)
     for make in (vps, lambda ext: sps(sets=sets, ext=ext), lambda ext: pps(0, ext=ext)):
         bad.append(make(ext='last'))
         bits.append(after_bit)
@@ -1049,6 +1060,30 @@ def first_header_fails(outdir):
           adj=['err %d 19 0 0 4' % ERR_SYNTAX_RANGE, 'drop 0', 'conceal_grey 0 1'])
 
 
+def poc_in_dpb(outdir):
+    """A P picture repeats the POC of the picture before it, which is still in the DPB: SLICE_ORDER at
+    slice_pic_order_cnt_lsb, and the picture is concealed whole with the POC of the last picture plus one."""
+    s = sps(sets=[('explicit', [(-1, 1)], [])])
+    units = [vps(), s, pps(0), slice_nal(19, 0, 0, 2, num_sets=1), slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1),
+             slice_nal(1, 0, 2, 1, rps_idx=0, num_sets=1)]
+    damaged = list(units)
+    damaged[-1] = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)
+    write(outdir, 'poc_in_dpb', units, damaged=damaged,
+          adj=['err %d %d 0 0 5' % (ERR_SLICE_ORDER, element_bit['poc_lsb']), 'drop 2', 'conceal 2 2 1'])
+
+
+def reference_temporal_id(outdir):
+    """A picture of TemporalId 0 names in RefPicSetStCurrBefore a picture of TemporalId 1: REF_MISSING at
+    short_term_ref_pic_set_sps_flag, and its list entry takes the concealment reference, which is not the
+    picture of TemporalId 1. The reference stream has the same pictures; only the lists differ."""
+    sets = [('explicit', [(-1, 1)], []), ('explicit', [(-1, 1), (-2, 1)], [])]
+    units = [vps(max_sub=1), sps(sets=sets, max_sub=1), pps(0), slice_nal(19, 0, 0, 2, num_sets=2),
+             with_header(slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=2), tid=1),
+             slice_nal(1, 0, 2, 1, rps_idx=1, num_sets=2, num_refs=2)]
+    write(outdir, 'reference_temporal_id', units,
+          adj=['err %d %d 0 0 5' % (ERR_REF_MISSING, rps_flag_bit(1, 0, 1)), 'listpoc 2 0 0 0'])
+
+
 def pps_change_in_picture(outdir):
     """The picture's PPS is sent with another init_qp after the first of three segments of a P picture. The second
     segment fails at its slice_pic_parameter_set_id, the third, which names another PPS, fails there as
@@ -1163,6 +1198,8 @@ def main():
     dependent_after_refused(outdir)
     level_limits(outdir)
     first_header_fails(outdir)
+    poc_in_dpb(outdir)
+    reference_temporal_id(outdir)
     pps_change_in_picture(outdir)
     pps_change_in_idr(outdir)
     pps_resent_in_picture(outdir)

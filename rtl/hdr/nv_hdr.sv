@@ -86,6 +86,8 @@ module nv_hdr #(
   logic                    slice_done;
   logic                    slice_skip;
   logic                    slice_rps_flag;
+  logic                    slice_poc_flag;
+  logic                    poc_in_dpb;
   logic                    slice_addr_flag;
   logic                    slice_drop;
   logic                    slice_fail;
@@ -148,7 +150,7 @@ module nv_hdr #(
   err_class_e              ps_fail_class;
   logic [7:0]              ps_fail_detail;
   logic                    ps_fail_at_end;
-  logic                    ps_fail_after;
+  logic                    ps_at_stop;
   logic                    ps_rd_valid;
   logic [6:0]              ps_rps_idx;
   logic [3:0]              ps_rps_max_dec;
@@ -232,7 +234,7 @@ module nv_hdr #(
     .i_ps_fail_class(ps_fail_class),
     .i_ps_fail_detail(ps_fail_detail),
     .i_ps_fail_at_end(ps_fail_at_end),
-    .i_ps_fail_after(ps_fail_after),
+    .i_ps_at_stop(ps_at_stop),
     .i_ps_id(ps_id),
     .i_ps_ok(ps_ok),
     .i_ps_ram_en(ps_ram_en),
@@ -264,6 +266,7 @@ module nv_hdr #(
     .i_slice_ram_en(slice_ram_en),
     .i_slice_rd_valid(slice_rd_valid),
     .i_slice_rps_flag(slice_rps_flag),
+    .i_slice_poc_flag(slice_poc_flag),
     .i_slice_addr_flag(slice_addr_flag),
     .i_slice_rps_idx(slice_rps_idx),
     .i_slice_skip(slice_skip),
@@ -366,6 +369,7 @@ module nv_hdr #(
     .i_rps_s1(rps_s1),
     .i_rps_used0(rps_used0),
     .i_rps_used1(rps_used1),
+    .o_poc_in_dpb(poc_in_dpb),
     .i_sh(sh),
     .i_slice_weight(slice_weight),
     .i_sps(sps),
@@ -478,7 +482,7 @@ module nv_hdr #(
     .o_ps_fail_class(ps_fail_class),
     .o_ps_fail_detail(ps_fail_detail),
     .o_ps_fail_at_end(ps_fail_at_end),
-    .o_ps_fail_after(ps_fail_after),
+    .o_ps_at_stop(ps_at_stop),
     .o_ps_id(ps_id),
     .o_ps_ok(ps_ok),
     .o_ps_ram_en(ps_ram_en),
@@ -513,6 +517,8 @@ module nv_hdr #(
     .o_slice_ram_en(slice_ram_en),
     .o_slice_rd_valid(slice_rd_valid),
     .o_slice_rps_flag(slice_rps_flag),
+    .o_slice_poc_flag(slice_poc_flag),
+    .i_poc_in_dpb(poc_in_dpb),
     .o_slice_addr_flag(slice_addr_flag),
     .o_slice_rps_idx(slice_rps_idx),
     .o_slice_skip(slice_skip),

@@ -106,6 +106,14 @@ module nv_hdr_act
   logic                           tiles_valid_r;
   logic                           tiles_valid_nxt;
   logic [31:0]                    crc_r;
+  logic                           check_r;
+  logic                           check_nxt;
+  logic                           crc_change_r;
+  logic                           crc_change_nxt;
+  logic                           too_big_r;
+  logic                           too_big_nxt;
+  logic                           limit_bad_r;
+  logic                           limit_bad_nxt;
   logic [31:0]                    crc_nxt;
   logic [31:0]                    pps_crc_r;
   logic [31:0]                    pps_crc_nxt;
@@ -224,6 +232,10 @@ module nv_hdr_act
 
   always_comb begin
     state_nxt            = state_r;
+    check_nxt            = 1'b0;
+    crc_change_nxt       = crc_change_r;
+    too_big_nxt          = too_big_r;
+    limit_bad_nxt        = limit_bad_r;
     pps_id_nxt           = pps_id_r;
     sps_nxt              = sps_r;
     pps_nxt              = pps_r;
@@ -341,19 +353,26 @@ module nv_hdr_act
         end
       end
 
-      // limits of the PPS that depend on its SPS, checked for the pair in use
+      // limits of the PPS that depend on its SPS, checked for the pair in use: the comparisons are
+      // registered in the first cycle and raise the fault in the second, to keep them apart from the error
+      // capture
       A_CHECK: begin
-        if (!i_irap && !i_conceal && i_active_valid && crc_r != i_active_crc) begin
+        if (!check_r) begin
+          check_nxt      = 1'b1;
+          crc_change_nxt = !i_irap && !i_conceal && i_active_valid && crc_r != i_active_crc;
+          too_big_nxt    = 32'(sps_r.width) > 32'(i_max_width) || 32'(sps_r.height) > 32'(i_max_height);
+          limit_bad_nxt  = $signed({pps_r.init_qp_minus26[6], pps_r.init_qp_minus26}) < -(8'sd26 + qp_bd_offset) ||
+                           pps_r.diff_cu_qp_delta_depth > sps_r.log2_ctb - sps_r.log2_min_cb ||
+                           pps_r.log2_parallel_merge_level > sps_r.log2_ctb ||
+                           (pps_r.scaling_list_present && !sps_r.scaling_list_enabled) ||
+                           (pps_r.tiles_enabled && (CTB_X_W'(pps_r.num_tile_cols_minus1) >= sps_r.width_ctbs ||
+                                                    CTB_Y_W'(pps_r.num_tile_rows_minus1) >= sps_r.height_ctbs));
+        end else if (crc_change_r) begin
           o_fail = 1'b1;
-        end else if (32'(sps_r.width) > 32'(i_max_width) || 32'(sps_r.height) > 32'(i_max_height)) begin
+        end else if (too_big_r) begin
           o_fail       = 1'b1;
           o_fail_class = ERR_UNSUPPORTED;
-        end else if ($signed({pps_r.init_qp_minus26[6], pps_r.init_qp_minus26}) < -(8'sd26 + qp_bd_offset) ||
-                     pps_r.diff_cu_qp_delta_depth > sps_r.log2_ctb - sps_r.log2_min_cb ||
-                     pps_r.log2_parallel_merge_level > sps_r.log2_ctb ||
-                     (pps_r.scaling_list_present && !sps_r.scaling_list_enabled) ||
-                     (pps_r.tiles_enabled && (CTB_X_W'(pps_r.num_tile_cols_minus1) >= sps_r.width_ctbs ||
-                                              CTB_Y_W'(pps_r.num_tile_rows_minus1) >= sps_r.height_ctbs))) begin
+        end else if (limit_bad_r) begin
           o_fail = 1'b1;
         end else begin
           state_nxt = tiles_valid_r ? A_TILES_WAIT : A_TILES;
@@ -400,6 +419,7 @@ module nv_hdr_act
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r            <= A_IDLE;
+      check_r            <= 1'b0;
       loaded_pps_valid_r <= 1'b0;
       loaded_sps_valid_r <= 1'b0;
       tiles_valid_r      <= 1'b0;
@@ -407,6 +427,7 @@ module nv_hdr_act
       pps_changed_r      <= 1'b0;
     end else begin
       state_r            <= state_nxt;
+      check_r            <= check_nxt;
       loaded_pps_valid_r <= loaded_pps_valid_nxt;
       loaded_sps_valid_r <= loaded_sps_valid_nxt;
       tiles_valid_r      <= tiles_valid_nxt;
@@ -417,6 +438,9 @@ module nv_hdr_act
 
   always_ff @(posedge i_clk) begin
     pps_id_r        <= pps_id_nxt;
+    crc_change_r    <= crc_change_nxt;
+    too_big_r       <= too_big_nxt;
+    limit_bad_r     <= limit_bad_nxt;
     sps_r           <= sps_nxt;
     pps_r           <= pps_nxt;
     col_w_r         <= col_w_nxt;

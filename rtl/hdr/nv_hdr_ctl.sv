@@ -38,7 +38,7 @@ module nv_hdr_ctl
   input  err_class_e                  i_ps_fail_class,
   input  logic [7:0]                  i_ps_fail_detail,
   input  logic                        i_ps_fail_at_end,
-  input  logic                        i_ps_fail_after,
+  input  logic                        i_ps_at_stop,
   input  logic [5:0]                  i_ps_id,
   input  logic                        i_ps_ok,
   input  logic                        i_ps_ram_en,
@@ -74,6 +74,7 @@ module nv_hdr_ctl
   input  logic                        i_slice_ram_en,
   input  logic                        i_slice_rd_valid,
   input  logic                        i_slice_rps_flag,
+  input  logic                        i_slice_poc_flag,
   input  logic                        i_slice_addr_flag,
   input  logic [6:0]                  i_slice_rps_idx,
   input  logic                        i_slice_skip,
@@ -175,7 +176,6 @@ module nv_hdr_ctl
   logic [BITPOS_W-1:0]     elem_pos_r;
   logic [BITPOS_W-1:0]     after_pos_r;
   logic [BITPOS_W-1:0]     after_pos;
-  logic [BITPOS_W-1:0]     unit_end;
   logic                    slice_pos_fixed;
   logic [BITPOS_W-1:0]     slice_pos;
   logic                    after_pending_r;
@@ -196,6 +196,7 @@ module nv_hdr_ctl
   logic [5:0]              nal_type_nxt;
   logic                    pic_started_nxt;
   logic [BITPOS_W-1:0]     rps_pos_r;
+  logic [BITPOS_W-1:0]     poc_pos_r;
   logic [BITPOS_W-1:0]     addr_pos_r;
   logic                    slice_record;
   logic                    tid_bad;
@@ -231,10 +232,8 @@ module nv_hdr_ctl
   assign tid_bad = state_r == H_NAL_HDR && i_rd_done && !i_rd_value[15] &&
                    (i_rd_value[2:0] == 3'd0 || tid_rule_bad);
 
-  // the first bit after the last element, where leftover data begins, and the end of a unit that has no
-  // stop bit after its extension flag, which lies in the same byte
+  // the first bit after the last element, where a stop bit after an extension flag is missing
   assign after_pos = after_pending_r ? i_hring.bit_pos : after_pos_r;
-  assign unit_end  = after_pos[2:0] == 3'd0 ? after_pos : {after_pos[BITPOS_W-1:3] + 1'b1, 3'd0};
 
   // faults of a later segment recorded at an earlier element than the one being read
   assign slice_pos_fixed = state_r == H_SLICE && i_slice_fail_at != AT_ELEMENT;
@@ -243,6 +242,7 @@ module nv_hdr_ctl
       AT_NAL_TYPE:    slice_pos = BITPOS_W'(1);
       AT_TEMPORAL_ID: slice_pos = BITPOS_W'(13);
       AT_NO_OUTPUT:   slice_pos = BITPOS_W'(17);
+      AT_POC_LSB:     slice_pos = poc_pos_r;
       default:        slice_pos = rps_pos_r;
     endcase
   end
@@ -570,7 +570,9 @@ module nv_hdr_ctl
       // a failed concealment of a lost header repeats a fault already recorded
       if (!act_abort && !o_conceal_mode) begin
         err_valid_nxt     = 1'b1;
-        err_nxt.err_class = i_rd_trunc ? ERR_TRUNCATED : (fail ? fail_class : ERR_SYNTAX_RANGE);
+        // a unit that ends where its stop bit should be lacks its trailing bits rather than an element
+        err_nxt.err_class = i_rd_trunc ? (state_r == H_PS && i_ps_at_stop ? ERR_RBSP_LEFTOVER : ERR_TRUNCATED) :
+                            (fail ? fail_class : ERR_SYNTAX_RANGE);
         err_nxt.detail    = state_r == H_PS ? i_ps_fail_detail :
                             state_r == H_SLICE ? i_slice_fail_detail :
                             state_r == H_ACT ? i_act_fail_detail :
@@ -596,8 +598,7 @@ module nv_hdr_ctl
     err_nxt.bit_offset = i_seq_ref_missing ? rps_pos_r :
                          state_r == H_SEGMENT ? addr_pos_r :
                          slice_pos_fixed ? slice_pos :
-                         state_r == H_PS && i_ps_fail_at_end ? unit_end :
-                         state_r == H_PS && i_ps_fail_after ? after_pos :
+                         state_r == H_PS && i_ps_fail_at_end ? after_pos :
                          tid_bad ? BITPOS_W'(13) :
                          i_rd_valid ? i_hring.bit_pos : elem_pos_r;
   end
@@ -646,6 +647,9 @@ module nv_hdr_ctl
     after_pending_r <= i_rd_done;
     if (after_pending_r) begin
       after_pos_r <= i_hring.bit_pos;
+    end
+    if (i_slice_poc_flag) begin
+      poc_pos_r <= i_hring.bit_pos;
     end
     if (i_slice_rps_flag) begin
       rps_pos_r <= i_hring.bit_pos;

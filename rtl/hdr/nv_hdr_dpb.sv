@@ -22,6 +22,9 @@ module nv_hdr_dpb
   input  poc_t                          i_cur_poc,
   input  logic [12:0]                   i_cur_width,
   input  logic [11:0]                   i_cur_height,
+  input  logic [2:0]                    i_cur_tid,
+  // a picture of the DPB that was not concealed whole has the POC of i_cur_poc, registered
+  output logic                          o_poc_in_dpb,
   output logic                          o_missing,
   output logic [7:0]                    o_missing_poc,
   input  logic [DPB_SIZE-1:0]           i_in_flight,
@@ -138,6 +141,7 @@ module nv_hdr_dpb
   curr_t                       pick1;
   logic [3:0]                  idx0;
   logic [3:0]                  idx1;
+  logic                        poc_match;
 
   assign num_curr   = n_before_r + n_after_r + n_ltc_r;
   assign o_num_curr = num_curr;
@@ -158,7 +162,20 @@ module nv_hdr_dpb
         hit_slot  = slot_t'(s);
       end
     end
-    hit_missing = !hit_found || !size_ok[hit_slot];
+    // a current entry of a higher TemporalId counts as missing
+    hit_missing = !hit_found || !size_ok[hit_slot] || dpb_r[hit_slot].tid > i_cur_tid;
+  end
+
+  // POC of the header against every picture not concealed whole, registered off the parser's path
+  always_comb begin
+    poc_match = 1'b0;
+    for (int s = 0; s < DPB_SIZE; s++) begin
+      poc_match |= dpb_r[s].valid && !dpb_r[s].concealed && dpb_r[s].poc == i_cur_poc;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_poc_in_dpb <= poc_match;
   end
 
   always_comb begin
@@ -174,7 +191,7 @@ module nv_hdr_dpb
 
   assign scan_dist      = dpb_r[scan_r].poc > i_cur_poc ? dpb_r[scan_r].poc - i_cur_poc
                                                         : i_cur_poc - dpb_r[scan_r].poc;
-  assign scan_candidate = dpb_r[scan_r].valid && size_ok[scan_r];
+  assign scan_candidate = dpb_r[scan_r].valid && size_ok[scan_r] && dpb_r[scan_r].tid <= i_cur_tid;
 
   // entry of the current RPS list at an index, in list 0 and list 1 order
   function automatic curr_t curr_entry(input logic list1, input logic [3:0] k, input logic [4:0] n_before,

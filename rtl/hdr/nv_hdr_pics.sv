@@ -80,7 +80,8 @@ module nv_hdr_pics
   output logic                        o_state_held_valid,
   output sps_rec_t                    o_state_held,
   output logic                        o_state_misc_valid,
-  output logic                        o_walk_mark_all
+  output logic                        o_walk_mark_all,
+  output logic                        o_poc_in_dpb
 );
 
   ctb_addr_t               conv_addr_rs;
@@ -361,6 +362,8 @@ module nv_hdr_pics
     .i_cur_poc(i_sh.poc),
     .i_cur_width(i_sps.width),
     .i_cur_height(i_sps.height),
+    .i_cur_tid(i_sh.tid),
+    .o_poc_in_dpb(o_poc_in_dpb),
     .o_missing(dpb_missing),
     .o_missing_poc(o_dpb_missing_poc),
     .i_in_flight(dpb_in_flight),

@@ -141,6 +141,8 @@ package nv_hdr_pkg;
     addr_t                    mf_base;
     logic [12:0]              width;
     logic [11:0]              height;
+    logic [2:0]               tid;
+    logic                     concealed;
   } dpb_entry_t;
 
   localparam int unsigned STATE_W = $bits(dpb_entry_t) > $bits(sps_rec_t) ? $bits(dpb_entry_t) : $bits(sps_rec_t);
@@ -272,6 +274,7 @@ package nv_hdr_pkg;
     logic [8:0]               num_entry;
     logic [4:0]               offset_len;
     logic [4:0]               num_curr;
+    logic [2:0]               tid;
   } slice_hdr_t;
 
   // where a slice segment header fault is recorded, when not at the element being read
@@ -280,7 +283,8 @@ package nv_hdr_pkg;
     AT_NAL_TYPE,
     AT_TEMPORAL_ID,
     AT_NO_OUTPUT,
-    AT_RPS
+    AT_RPS,
+    AT_POC_LSB
   } fail_at_e;
 
 endpackage

@@ -11,7 +11,7 @@ module nv_hdr_pps
   output err_class_e                     o_fail_class,
   output logic [7:0]                     o_fail_detail,
   output logic                           o_fail_at_end,
-  output logic                           o_fail_after,
+  output logic                           o_at_stop,
   // field reader
   output logic                           o_rd_valid,
   output rd_kind_e                       o_rd_kind,
@@ -326,7 +326,8 @@ module nv_hdr_pps
       P_STOP: begin
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
-          fail      = !i_rd_value[0];
+          fail       = !i_rd_value[0];
+          fail_class = ERR_RBSP_LEFTOVER;
           state_nxt = P_TAIL;
         end
       end
@@ -372,7 +373,7 @@ module nv_hdr_pps
   assign o_fail_class  = fail_class;
   assign o_fail_detail = 8'd64 + 8'(state_r);
   assign o_fail_at_end = state_r == P_EXT_END;
-  assign o_fail_after  = state_r == P_TAIL;
+  assign o_at_stop     = state_r == P_STOP;
   assign o_pps         = pps_r;
   assign o_col_w       = col_w_r;
   assign o_row_h       = row_h_r;

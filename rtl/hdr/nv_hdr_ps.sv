@@ -22,7 +22,7 @@ module nv_hdr_ps
   output err_class_e               o_fail_class,
   output logic [7:0]               o_fail_detail,
   output logic                     o_fail_at_end,
-  output logic                     o_fail_after,
+  output logic                     o_at_stop,
   // field reader
   output logic                     o_rd_valid,
   output rd_kind_e                 o_rd_kind,
@@ -83,7 +83,7 @@ module nv_hdr_ps
   err_class_e              pps_fail_class;
   logic [7:0]              pps_fail_detail;
   logic                    pps_fail_at_end;
-  logic                    pps_fail_after;
+  logic                    pps_at_stop;
   logic                    pps_rd_valid;
   rd_kind_e                pps_rd_kind;
   logic [5:0]              pps_rd_width;
@@ -104,7 +104,7 @@ module nv_hdr_ps
   err_class_e              vps_fail_class;
   logic [7:0]              vps_fail_detail;
   logic                    vps_fail_at_end;
-  logic                    vps_fail_after;
+  logic                    vps_at_stop;
   logic                    vps_rd_valid;
   rd_kind_e                vps_rd_kind;
   logic [5:0]              vps_rd_width;
@@ -158,7 +158,7 @@ module nv_hdr_ps
   err_class_e              sps_fail_class;
   logic [7:0]              sps_fail_detail;
   logic                    sps_fail_at_end;
-  logic                    sps_fail_after;
+  logic                    sps_at_stop;
   logic                    sps_id_set;
   logic [5:0]              sps_id;
   logic                    sps_rd_valid;
@@ -318,7 +318,7 @@ module nv_hdr_ps
   assign o_fail               = fail && state_r != PS_IDLE;
   assign o_fail_class         = fail_class;
   assign o_fail_at_end        = state_r == PS_SPS ? sps_fail_at_end : vps_fail_at_end || pps_fail_at_end;
-  assign o_fail_after         = state_r == PS_SPS ? sps_fail_after : vps_fail_after || pps_fail_after;
+  assign o_at_stop            = state_r == PS_SPS ? sps_at_stop : vps_at_stop || pps_at_stop;
   assign o_fail_detail        = state_r == PS_SPS ? sps_fail_detail :
                                 scaling_fail ? 8'd128 + scaling_fail_detail :
                                 vps_fail ? vps_fail_detail :
@@ -364,7 +364,7 @@ module nv_hdr_ps
     .o_fail_class(sps_fail_class),
     .o_fail_detail(sps_fail_detail),
     .o_fail_at_end(sps_fail_at_end),
-    .o_fail_after(sps_fail_after),
+    .o_at_stop(sps_at_stop),
     .o_id_set(sps_id_set),
     .o_id(sps_id),
     .o_sps(sps),
@@ -431,7 +431,7 @@ module nv_hdr_ps
     .o_fail_class(vps_fail_class),
     .o_fail_detail(vps_fail_detail),
     .o_fail_at_end(vps_fail_at_end),
-    .o_fail_after(vps_fail_after),
+    .o_at_stop(vps_at_stop),
     .o_rd_valid(vps_rd_valid),
     .o_rd_kind(vps_rd_kind),
     .o_rd_width(vps_rd_width),
@@ -494,7 +494,7 @@ module nv_hdr_ps
     .o_fail_class(pps_fail_class),
     .o_fail_detail(pps_fail_detail),
     .o_fail_at_end(pps_fail_at_end),
-    .o_fail_after(pps_fail_after),
+    .o_at_stop(pps_at_stop),
     .o_rd_valid(pps_rd_valid),
     .o_rd_kind(pps_rd_kind),
     .o_rd_width(pps_rd_width),

@@ -235,11 +235,8 @@ module nv_hdr_ptl
         o_max_luma_ps = 26'd8_912_896;
         o_max_side    = 15'd8_444;
       end
-      8'd180, 8'd183, 8'd186: begin
-      end
-      // level 8.5, which later editions of the standard define without a picture size limit
-      8'd255: begin
-        o_max_luma_ps = '1;
+      // level 8.5 of later editions is held to level 6.2's picture limits
+      8'd180, 8'd183, 8'd186, 8'd255: begin
       end
       default: begin
         level_known = 1'b0;

@@ -124,6 +124,8 @@ module nv_hdr_seq
   logic                    pic_damaged_r;
   pic_id_t                 pic_id_nxt;
   poc_t                    pic_poc_nxt;
+  logic [2:0]              pic_tid_r;
+  logic [2:0]              pic_tid_nxt;
   slot_t                   pic_slot_nxt;
   logic                    pic_slot_valid_nxt;
   logic                    pic_slot_valid_r;
@@ -144,6 +146,7 @@ module nv_hdr_seq
     pic_damaged_nxt     = pic_damaged_r || (i_mark && i_mark_id == o_pic_id);
     pic_id_nxt          = o_pic_id;
     pic_poc_nxt         = o_pic_poc;
+    pic_tid_nxt         = pic_tid_r;
     pic_slot_nxt        = o_pic_slot;
     pic_slot_valid_nxt  = pic_slot_valid_r;
     prev_segment_ts_nxt = prev_segment_ts_r;
@@ -208,6 +211,8 @@ module nv_hdr_seq
         o_dpb_insert_entry.mf_base         = i_job.rec.mf_base;
         o_dpb_insert_entry.width           = i_sps.width;
         o_dpb_insert_entry.height          = i_sps.height;
+        o_dpb_insert_entry.tid             = pic_tid_r;
+        o_dpb_insert_entry.concealed       = i_conceal_mode;
       end else begin
         // a picture without a DPB entry is never referenced, its number goes back at once
         o_ids_retire = 1'b1;
@@ -253,6 +258,7 @@ module nv_hdr_seq
       S_FINISH_WAIT: begin
         if (i_dpb_finish_done) begin
           pic_poc_nxt        = i_conceal_mode ? o_pic_poc : i_sh.poc;
+          pic_tid_nxt        = i_conceal_mode ? 3'd0 : i_sh.tid;
           pic_slot_nxt       = i_dpb_cur_slot;
           pic_slot_valid_nxt = !i_dpb_full;
           if (!i_conceal_mode) begin
@@ -417,6 +423,7 @@ module nv_hdr_seq
     o_slot_pic        <= slot_pic_nxt;
     o_pic_id          <= pic_id_nxt;
     o_pic_poc         <= pic_poc_nxt;
+    pic_tid_r         <= pic_tid_nxt;
     o_pic_slot        <= pic_slot_nxt;
     info_r            <= info_nxt;
     o_conceal_slot    <= conceal_slot_nxt;

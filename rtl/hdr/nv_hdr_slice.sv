@@ -31,6 +31,9 @@ module nv_hdr_slice
   output fail_at_e                 o_fail_at,
   output slice_hdr_t               o_hdr,
   output logic                     o_rps_flag,
+  output logic                     o_poc_flag,
+  // POC of a picture of the DPB, concealed ones left out, equal to the header's, two cycles after the POC
+  input  logic                     i_poc_in_dpb,
   output logic                     o_addr_flag,
   // field reader
   output logic                     o_rd_valid,
@@ -82,7 +85,8 @@ module nv_hdr_slice
     SH_LT        = 7'd19,
     SH_TMVP      = 7'd20,
     SH_TAIL      = 7'd45,
-    SH_RPS_CHECK = 7'd46
+    SH_RPS_CHECK = 7'd46,
+    SH_POC_CHECK = 7'd47
   } slice_state_e;
 
   slice_state_e            state_r;
@@ -246,6 +250,7 @@ module nv_hdr_slice
 
   // where the RPS syntax starts, which a REF_MISSING record names
   assign o_rps_flag = state_r == SH_ST_SPS;
+  assign o_poc_flag = state_r == SH_POC_LSB;
 
   // where slice_segment_address starts, which a segment order record names
   assign o_addr_flag = state_r == SH_ADDR;
@@ -469,8 +474,24 @@ module nv_hdr_slice
         end else if (nal_is_idr) begin
           state_nxt      = SH_ST_WAIT;
           loop_nxt       = 9'd1;
+        end else if (sh_first_r && !no_rasl) begin
+          loop_nxt  = '0;
+          state_nxt = SH_POC_CHECK;
         end else begin
           state_nxt = SH_ST_SPS;
+        end
+      end
+      // the DPB compares the registered POC and registers its answer, so it is read in the second cycle
+      SH_POC_CHECK: begin
+        loop_nxt = loop_r + 9'd1;
+        if (loop_r == 9'd1) begin
+          if (i_poc_in_dpb) begin
+            fail       = 1'b1;
+            fail_class = ERR_SLICE_ORDER;
+            fail_at    = AT_POC_LSB;
+          end else begin
+            state_nxt = SH_ST_SPS;
+          end
         end
       end
       SH_ST_SPS: begin
@@ -694,6 +715,7 @@ module nv_hdr_slice
     head.lt_used     = lt_used;
     head.lt_msb      = lt_msb;
     head.tmvp        = sh_tmvp_r;
+    head.tid         = i_tid;
   end
 
   always_ff @(posedge i_clk) begin

@@ -19,7 +19,7 @@ module nv_hdr_sps
   output err_class_e               o_fail_class,
   output logic [7:0]               o_fail_detail,
   output logic                     o_fail_at_end,
-  output logic                     o_fail_after,
+  output logic                     o_at_stop,
   output logic                     o_id_set,
   output logic [5:0]               o_id,
   output sps_rec_t                 o_sps,
@@ -124,7 +124,7 @@ module nv_hdr_sps
   sps_rec_t                sps_r;
   sps_rec_t                sps_nxt;
   logic                    rest_fail_at_end;
-  logic                    rest_fail_after;
+  logic                    rest_at_stop;
   logic [24:0]             pic_samples_r;
   logic [24:0]             pic_samples_nxt;
   logic [4:0]              max_dpb_r;
@@ -267,7 +267,8 @@ module nv_hdr_sps
         o_rd_valid = 1'b1;
         o_rd_kind  = RD_UE;
         if (i_rd_done) begin
-          if (i_rd_value == '0 || i_rd_value > 32'(i_max_side)) begin
+          // a size beyond the build or the job's buffers is refused ahead of the level's limit
+          if (i_rd_value == '0) begin
             fail = 1'b1;
           end else if (state_r == S_WIDTH &&
                        (i_rd_value > MAX_PIC_WIDTH || i_rd_value > 32'(i_max_width))) begin
@@ -277,6 +278,8 @@ module nv_hdr_sps
                        (i_rd_value > MAX_PIC_HEIGHT || i_rd_value > 32'(i_max_height))) begin
             fail       = 1'b1;
             fail_class = ERR_UNSUPPORTED;
+          end else if (i_rd_value > 32'(i_max_side)) begin
+            fail = 1'b1;
           end
           if (state_r == S_WIDTH) begin
             sps_nxt.width = i_rd_value[12:0];
@@ -583,7 +586,7 @@ module nv_hdr_sps
   assign o_fail        = fail && state_r != S_IDLE;
   assign o_fail_class  = fail_class;
   assign o_fail_at_end = state_r == S_REST && rest_fail_at_end;
-  assign o_fail_after  = state_r == S_REST && rest_fail_after;
+  assign o_at_stop     = state_r == S_REST && rest_at_stop;
   assign o_fail_detail = state_r == S_REST ? rest_fail_detail :
                          i_scaling_fail ? 8'd128 + i_scaling_fail_detail :
                          i_ptl_fail ? i_ptl_fail_detail :
@@ -607,7 +610,7 @@ module nv_hdr_sps
     .o_fail_class(rest_fail_class),
     .o_fail_detail(rest_fail_detail),
     .o_fail_at_end(rest_fail_at_end),
-    .o_fail_after(rest_fail_after),
+    .o_at_stop(rest_at_stop),
     .o_rd_valid(rest_rd_valid),
     .o_rd_kind(rest_rd_kind),
     .o_rd_width(rest_rd_width),

@@ -18,7 +18,7 @@ module nv_hdr_sps_tail
   output err_class_e               o_fail_class,
   output logic [7:0]               o_fail_detail,
   output logic                     o_fail_at_end,
-  output logic                     o_fail_after,
+  output logic                     o_at_stop,
   // field reader
   output logic                     o_rd_valid,
   output rd_kind_e                 o_rd_kind,
@@ -415,7 +415,8 @@ module nv_hdr_sps_tail
       S_STOP: begin
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
-          fail      = !i_rd_value[0];
+          fail       = !i_rd_value[0];
+          fail_class = ERR_RBSP_LEFTOVER;
           state_nxt = S_TAIL;
         end
       end
@@ -469,7 +470,7 @@ module nv_hdr_sps_tail
   assign o_fail        = fail && state_r != S_IDLE;
   assign o_fail_class  = fail_class;
   assign o_fail_at_end = state_r == S_EXT_END;
-  assign o_fail_after  = state_r == S_TAIL;
+  assign o_at_stop     = state_r == S_STOP;
   assign o_fail_detail = state_r == S_RPS_WAIT ? i_rps_fail_detail :
                          i_hrd_fail ? i_hrd_fail_detail :
                          state_r == S_VUI_WAIT ? vui_fail_detail :

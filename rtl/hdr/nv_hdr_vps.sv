@@ -12,7 +12,7 @@ module nv_hdr_vps
   output err_class_e  o_fail_class,
   output logic [7:0]  o_fail_detail,
   output logic        o_fail_at_end,
-  output logic        o_fail_after,
+  output logic        o_at_stop,
   // field reader and the rest of the NAL unit
   output logic        o_rd_valid,
   output rd_kind_e    o_rd_kind,
@@ -331,7 +331,8 @@ module nv_hdr_vps
       V_STOP: begin
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
-          fail      = !i_rd_value[0];
+          fail       = !i_rd_value[0];
+          fail_class = ERR_RBSP_LEFTOVER;
           state_nxt = V_TAIL;
         end
       end
@@ -367,7 +368,7 @@ module nv_hdr_vps
   assign o_fail_class  = fail_class;
   assign o_fail_detail = 8'd64 + 8'(state_r);
   assign o_fail_at_end = state_r == V_EXT_END;
-  assign o_fail_after  = state_r == V_TAIL;
+  assign o_at_stop     = state_r == V_STOP;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
