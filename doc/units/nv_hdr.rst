@@ -523,7 +523,7 @@ Status
 Built: every module above, with the behaviour this document describes. The unit is clean under the
 lint and slang front ends and passes the synthesis front-end check.
 
-Tested (make test-hdr, 80 tests, all passing): the testbench plays Annex B files through its own
+Tested (make test-hdr, 89 tests, all passing): the testbench plays Annex B files through its own
 emulation-prevention removal and ring model (data arriving a few bytes per cycle), feeds look-ahead
 records with random gaps, models the parameter-set memory with 4 to 40 cycles of latency and random
 backpressure, and checks every picture parameter, tile boundary, scaling-list byte, slice parameter,
@@ -570,6 +570,22 @@ with the completions seen so far. The suite runs:
   record), and with other content after the last segment of a picture and at the start of the next access
   unit (no record, and each later picture decoded with the content sent before it);
 - a P slice NAL unit with nuh_temporal_id_plus1 = 0 (SYNTAX_RANGE at bit 13, the picture not decoded);
+- the constraints of the standard, each in a test that fails without its check: a VPS and an SPS with
+  TemporalId 1, a TSA_N picture with TemporalId 0 and an IDR picture with TemporalId 1 (temporal_id_rules);
+  a cleared alignment bit and a set alignment zero bit (slice_alignment); a PPS with a byte after its
+  trailing bits, with a stop bit of 0, and ending where its stop bit should be, and a VPS, an SPS and a PPS
+  with no 1 bit after their extension flag, next to the three with extension data that pass
+  (trailing_bits); later segments that differ from the first in no_output_of_prior_pics_flag,
+  nal_unit_type, TemporalId, the RPS coding, pic_output_flag and slice_temporal_mvp_enabled_flag
+  (picture_constants); an undefined general_level_idc in a VPS and an SPS, a width, a picture size and a DPB
+  size above level 1's, conformance windows as wide and as high as the picture, CtbSizeY 8 and cleared
+  nesting flags, next to two SPSs at level 1's limits that pass (level_limits); a POC repeated while its
+  picture is in the DPB (poc_in_dpb, the picture concealed whole); and a reference of TemporalId 1 in
+  RefPicSetStCurrBefore of a picture of TemporalId 0 (reference_temporal_id, REF_MISSING and the entry
+  replaced by the POC 0 picture);
+- dependent segments after a repeated first segment and after a segment that names another PPS, dropped
+  until the next accepted independent segment (dependent_after_refused), and a stream whose first slice
+  header fails after activation, concealed mid-grey with POC 1 (first_header_fails);
 - damage marking: a picture reported damaged at completion whose successors start after that
   completion (DPB flag), or before it (ref_jobs), and a hierarchical-B clip with two damaged pictures;
 - a slow consumer, two runs from a random start state, a reset in mid-traffic and one while the first
@@ -589,13 +605,31 @@ Not built or not tested:
   and ffmpeg's parser instead reads them as 0, so no test covers that case.
 - The data of VPS, SPS and PPS extensions other than the SPS range extension flags is not parsed.
 - A kill takes effect at the next NAL unit boundary. A kill in the middle of a job, a RASL picture
-  skipped in the middle of a stream, an end of sequence NAL unit, long-term pictures with POC MSB cycles,
-  B-slice list modification and the WPP entry-point limit have no directed test.
+  skipped in the middle of a stream, an end of sequence NAL unit, long-term pictures with a POC MSB cycle
+  other than 0, B-slice list modification and the WPP entry-point limit have no directed test.
+- Not built from the constraints the interface specification lists: the collocated picture of a later
+  segment compared with the first P or B segment's, and the POC of a leading picture below, and of a
+  trailing picture above, its associated IRAP picture's (the POC of that IRAP picture is not kept in the
+  stream's state). Not tested by a directed test, though built: sps_max_num_reorder_pics not below the value
+  of the sub-layer before, the lower bound of log2_min_pcm_luma_coding_block_size_minus3, the
+  long-term entries of the RPS signature (only the short-term coding is varied in picture_constants), and
+  nal_unit_type or TemporalId differing in a dependent segment.
+- The interface specification now marks a picture damaged only through the pictures that its reference
+  lists hold, and no RPS entry that no list holds. nv_hdr still marks it through every entry of
+  RefPicSetStCurrBefore, StCurrAfter and LtCurr, as described under Damage.
 - When the DPB is full the new picture is not stored.
 - The CRCs of the SPS and PPS records can miss a change with a probability of about 2^-32, and a change
   in the data of an SPS extension other than the range extension is not seen.
-- nv_hdr_ctl holds about 610 lines without blank lines and comments, above the 600-line guide. nv_hdr_seq
-  holds 430, nv_hdr_pics 470 and nv_hdr 490.
-- Timing is known only from synthesis before placement: make synth (large build) gives nv_hdr a worst
-  setup slack of +48 ps at 320 MHz by the tool's estimate of the layout, and a cell area of 11,536. That
-  run had the PPS check and nv_hdr_lists, but not the VUI CRC of the SPS record, which was not synthesized.
+- Without blank lines and comments nv_hdr_slice holds about 740 lines, nv_hdr_ctl 660 and nv_hdr_sps 640,
+  above the 600-line guide. nv_hdr_seq holds 440, nv_hdr_pics 470 and nv_hdr 510.
+- nv_hdr as laid out before these checks missed setup at the slow corner by 63 ps, from its ring port into
+  the entry-point state and the error flags (see the layout document). It has not been laid out since.
+  The checks added here read no element in the cycle that checks it against another register (level,
+  PicSizeInSamplesY, conformance window, entry-point count, RPS signature, DPB POC, the activation's
+  limits), the error position is chosen by state rather than by the failing check, the error fields are
+  loaded in every cycle and read only with a valid event, and the slice parser is no longer aborted by
+  its own fault through nv_hdr_ctl. Synthesis of nv_hdr alone with pnr/unit.sdc (the layout's
+  constraints, commands in tools/) meets 320 MHz by the tool's estimate of the layout, as it did before
+  these changes, and the worst path is no longer from the ring port into err_r. The path report of the same
+  run still gives paths from the ring port of about -300 to -390 ps with its wire model, which did not
+  improve steadily between runs; the layout is what decides.

@@ -581,7 +581,6 @@ module nv_hdr_ctl
       o_ps_abort = 1'b1;
       if (o_conceal_mode) begin
         conceal_mode_nxt = 1'b0;
-        o_no_picture     = 1'b1;
         state_nxt        = H_LA_END;
       end else if (state_r == H_NAL_HDR && i_rd_value[14:9] <= 6'd31) begin
         state_nxt = H_LA_POP;
@@ -589,6 +588,11 @@ module nv_hdr_ctl
         state_nxt = H_NAL_DONE;
       end
     end
+    // only the activation runs in concealment, so its outcome alone ends the picture, off the reader's path
+    if (o_conceal_mode && state_r == H_ACT && (i_act_fail || i_act_mem_abort)) begin
+      o_no_picture = 1'b1;
+    end
+
     // the place of an event is loaded in every cycle and read only with a valid event, and its choice depends
     // on state, not on which check failed, to keep it short after the reader
     err_nxt.job        = o_job.job;
