@@ -279,6 +279,8 @@ short_term_ref_pic_set_sps_flag to the      independent segments                
 last long-term entry                                                                          _pic_set_sps
                                                                                               _flag
 slice_temporal_mvp_enabled_flag             independent segments                              the element
+the collocated picture                      P and B segments with TMVP                        collocated_ref
+                                                                                              _idx
 =========================================== ================================================= ==============
 
 The RPS and long-term elements are compared as a CRC-32 of the same form as the record CRC, over the value of
@@ -286,13 +288,24 @@ every element read from short_term_ref_pic_set_sps_flag to the end of the long-t
 registered before it is folded, and one state after the long-term entries waits for the last fold, which adds
 one or two cycles to an independent segment. A change is missed with a probability of about 2^-32. A
 segment whose no_output_of_prior_pics_flag differs and whose slice_pic_parameter_set_id also fails is recorded
-at slice_pic_parameter_set_id, because independence is known only after it. PicOrderCntVal follows 8.3.1, with
+at slice_pic_parameter_set_id, because independence is known only after it.
+
+The collocated picture is compared as the DPB entry (or grey) that the reference list entry named by
+collocated_from_l0_flag and collocated_ref_idx holds, after the lists are built, against that of the first P
+or B segment of the picture with slice_temporal_mvp_enabled_flag 1. nv_hdr_seq takes the entry in the cycle
+that starts the segment address conversion and compares it when the conversion is done, after the address
+order check. The record is at collocated_ref_idx, or where it would begin when it is inferred, with detail 97
+(the slice state of collocated_ref_idx). Two entries that name different missing pictures are both replaced
+by the concealment reference and compare equal. PicOrderCntVal follows 8.3.1, with
 NoRaslOutputFlag set for IDR and BLA pictures and for a CRA picture that starts the stream or follows an
 end of sequence. RASL pictures of a CRA picture with NoRaslOutputFlag = 1 are skipped (pic_info status
 SKIPPED). The first segment of a picture other than an IRAP picture with NoRaslOutputFlag = 1 fails with
 SLICE_ORDER at slice_pic_order_cnt_lsb when its POC equals that of a DPB picture that was not concealed
-whole. The DPB compares the POC with its 16 entries and registers the answer, and the parser reads it two
-cycles after the POC is formed, before short_term_ref_pic_set_sps_flag.
+whole, and so does a RADL or RASL picture whose POC is not below, or a trailing picture whose POC is not above,
+that of the stream's last IRAP picture. The POC of that IRAP picture is kept in the stream's state, and a
+stream that has had no IRAP picture since it was cleared is not checked. The DPB compares the POC with its
+16 entries and registers the answer, the order against the IRAP picture is registered in the same way, and
+the parser reads both two cycles after the POC is formed, before short_term_ref_pic_set_sps_flag.
 
 Picture setup
 ^^^^^^^^^^^^^
@@ -373,9 +386,9 @@ Per-stream state and in-flight pictures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The state table keeps, per stream, the VPS, SPS and PPS valid bits, the POC of the previous TemporalId 0
-picture, the first-picture and RASL-skip flags, the active SPS and PPS ids, the CRC of the active SPS
+picture, the POC of the last IRAP picture, the first-picture and RASL-skip flags, the active SPS and PPS ids, the CRC of the active SPS
 record and its main fields (word 0 of the record), the last decoded DPB entry and the 16 DPB entries (valid, long-term, damaged, job slot, picture number, POC, pitch, the two planes of the
-tiled reference copy, the motion-field base, width and height). Whether a DPB picture is still being
+tiled reference copy, the motion-field base, width, height, TemporalId and whether it was concealed whole). Whether a DPB picture is still being
 written is not stored. Per job slot a busy bit and the picture number of the slot's picture are kept, and
 ref_pic_t.in_flight is set when a DPB entry's job slot is busy with exactly that picture number. A
 completed job therefore never leaves a stale in-flight flag in another stream's stored DPB, and a reused
@@ -523,7 +536,7 @@ Status
 Built: every module above, with the behaviour this document describes. The unit is clean under the
 lint and slang front ends and passes the synthesis front-end check.
 
-Tested (make test-hdr, 89 tests, all passing): the testbench plays Annex B files through its own
+Tested (make test-hdr, 91 tests, all passing): the testbench plays Annex B files through its own
 emulation-prevention removal and ring model (data arriving a few bytes per cycle), feeds look-ahead
 records with random gaps, models the parameter-set memory with 4 to 40 cycles of latency and random
 backpressure, and checks every picture parameter, tile boundary, scaling-list byte, slice parameter,
@@ -577,7 +590,9 @@ with the completions seen so far. The suite runs:
   with no 1 bit after their extension flag, next to the three with extension data that pass
   (trailing_bits); later segments that differ from the first in no_output_of_prior_pics_flag,
   nal_unit_type, TemporalId, the RPS coding, pic_output_flag and slice_temporal_mvp_enabled_flag
-  (picture_constants); an undefined general_level_idc in a VPS and an SPS, a width, a picture size and a DPB
+  (picture_constants); a second P segment with TMVP that names another collocated picture
+  (collocated_picture); a trailing picture of POC 5 and a RADL picture of POC 9 after a CRA picture of POC 8
+  (leading_trailing_poc, both concealed whole); an undefined general_level_idc in a VPS and an SPS, a width, a picture size and a DPB
   size above level 1's, conformance windows as wide and as high as the picture, CtbSizeY 8 and cleared
   nesting flags, next to two SPSs at level 1's limits that pass (level_limits); a POC repeated while its
   picture is in the DPB (poc_in_dpb, the picture concealed whole); and a reference of TemporalId 1 in
@@ -607,10 +622,7 @@ Not built or not tested:
 - A kill takes effect at the next NAL unit boundary. A kill in the middle of a job, a RASL picture
   skipped in the middle of a stream, an end of sequence NAL unit, long-term pictures with a POC MSB cycle
   other than 0, B-slice list modification and the WPP entry-point limit have no directed test.
-- Not built from the constraints the interface specification lists: the collocated picture of a later
-  segment compared with the first P or B segment's, and the POC of a leading picture below, and of a
-  trailing picture above, its associated IRAP picture's (the POC of that IRAP picture is not kept in the
-  stream's state). Not tested by a directed test, though built: sps_max_num_reorder_pics not below the value
+- Not tested by a directed test, though built: sps_max_num_reorder_pics not below the value
   of the sub-layer before, the lower bound of log2_min_pcm_luma_coding_block_size_minus3, the
   long-term entries of the RPS signature (only the short-term coding is varied in picture_constants), and
   nal_unit_type or TemporalId differing in a dependent segment.

@@ -431,7 +431,7 @@ def pps(pps_id=0, sps_id=0, tiles=None, scaling=None, lists_mod=0, dependent=0, 
 def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_idx=0, num_sets=0,
               lt_present=False, num_lt_sps=0, lt=(), lt_sps_count=0, num_refs=1, lists_mod=False, num_curr=1,
               lists=None, num_entry=None, qp_delta=0, address=0, addr_bits=0, dependent=None, align=None,
-              no_output=0, output=None, tmvp=None):
+              no_output=0, output=None, tmvp=None, col_idx=0):
     """output and tmvp are written when given, as pic_output_flag and slice_temporal_mvp_enabled_flag; the bit
     of each element is left in element_bit."""
     global align_fault_bit
@@ -490,6 +490,10 @@ def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_i
             if lists is not None:
                 for e in lists:
                     w.u((num_curr - 1).bit_length(), e)
+        # collocated_ref_idx of a P slice with TMVP
+        element_bit['col_idx'] = 16 + len(w.bits)
+        if tmvp and num_refs > 1:
+            w.ue(col_idx)
         w.ue(0)
     w.se(qp_delta)
     if num_entry is not None:
@@ -1084,6 +1088,34 @@ def reference_temporal_id(outdir):
           adj=['err %d %d 0 0 5' % (ERR_REF_MISSING, rps_flag_bit(1, 0, 1)), 'listpoc 2 0 0 0'])
 
 
+def collocated_picture(outdir):
+    """The second segment of a P picture with TMVP names another collocated picture than the first:
+    SLICE_ORDER at collocated_ref_idx, and the segment is not sent."""
+    sets = [('explicit', [(-1, 1)], []), ('explicit', [(-1, 1), (-2, 1)], [])]
+    head = [aud(), vps(), sps(sets=sets, tmvp=1), pps(0), slice_nal(19, 0, 0, 2, num_sets=2), aud(),
+            slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=2, tmvp=1), aud()]
+    first = slice_nal(1, 0, 2, 1, rps_idx=1, num_sets=2, num_refs=2, tmvp=1, col_idx=0)
+    second = slice_nal(1, 0, 2, 1, rps_idx=1, num_sets=2, num_refs=2, tmvp=1, col_idx=1, address=8, addr_bits=4)
+    write(outdir, 'collocated_picture', head + [first], damaged=head + [first, second],
+          adj=['err %d %d 8 8 %d' % (ERR_SLICE_ORDER, element_bit['col_idx'], len(head) + 1), 'endaddr 2 8'])
+
+
+def leading_trailing_poc(outdir):
+    """After a CRA picture of POC 8 that starts the stream, a trailing picture of POC 5 and a RADL picture of
+    POC 9 break the order of POCs around their IRAP picture: SLICE_ORDER at slice_pic_order_cnt_lsb for each,
+    and each is concealed whole, with the POC of the last picture plus one. All pictures are intra."""
+    empty = ('explicit', [], [])
+    head = [aud(), vps(), sps(), pps(0), slice_nal(21, 0, 8, 2, rps=empty), aud()]
+    trailing = slice_nal(1, 0, 5, 2, rps=empty)
+    bit = element_bit['poc_lsb']
+    leading = slice_nal(7, 0, 9, 2, rps=empty)
+    units = head + [slice_nal(1, 0, 9, 2, rps=empty), aud(), slice_nal(1, 0, 10, 2, rps=empty)]
+    damaged = head + [trailing, aud(), leading]
+    write(outdir, 'leading_trailing_poc', units, damaged=damaged,
+          adj=['err %d %d 0 0 6' % (ERR_SLICE_ORDER, bit), 'err %d %d 0 0 8' % (ERR_SLICE_ORDER, bit),
+               'drop 1', 'drop 2', 'conceal 1 9 8', 'conceal 2 10 9'])
+
+
 def pps_change_in_picture(outdir):
     """The picture's PPS is sent with another init_qp after the first of three segments of a P picture. The second
     segment fails at its slice_pic_parameter_set_id, the third, which names another PPS, fails there as
@@ -1200,6 +1232,8 @@ def main():
     first_header_fails(outdir)
     poc_in_dpb(outdir)
     reference_temporal_id(outdir)
+    collocated_picture(outdir)
+    leading_trailing_poc(outdir)
     pps_change_in_picture(outdir)
     pps_change_in_idr(outdir)
     pps_resent_in_picture(outdir)

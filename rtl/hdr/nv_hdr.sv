@@ -87,6 +87,8 @@ module nv_hdr #(
   logic                    slice_skip;
   logic                    slice_rps_flag;
   logic                    slice_poc_flag;
+  logic                    slice_col_flag;
+  logic                    seq_col_fail;
   logic                    poc_in_dpb;
   logic                    slice_addr_flag;
   logic                    slice_drop;
@@ -267,6 +269,8 @@ module nv_hdr #(
     .i_slice_rd_valid(slice_rd_valid),
     .i_slice_rps_flag(slice_rps_flag),
     .i_slice_poc_flag(slice_poc_flag),
+    .i_slice_col_flag(slice_col_flag),
+    .i_seq_col_fail(seq_col_fail),
     .i_slice_addr_flag(slice_addr_flag),
     .i_slice_rps_idx(slice_rps_idx),
     .i_slice_skip(slice_skip),
@@ -369,6 +373,7 @@ module nv_hdr #(
     .i_rps_s1(rps_s1),
     .i_rps_used0(rps_used0),
     .i_rps_used1(rps_used1),
+    .o_seq_col_fail(seq_col_fail),
     .o_poc_in_dpb(poc_in_dpb),
     .i_sh(sh),
     .i_slice_weight(slice_weight),
@@ -518,6 +523,7 @@ module nv_hdr #(
     .o_slice_rd_valid(slice_rd_valid),
     .o_slice_rps_flag(slice_rps_flag),
     .o_slice_poc_flag(slice_poc_flag),
+    .o_slice_col_flag(slice_col_flag),
     .i_poc_in_dpb(poc_in_dpb),
     .o_slice_addr_flag(slice_addr_flag),
     .o_slice_rps_idx(slice_rps_idx),

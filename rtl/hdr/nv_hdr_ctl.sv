@@ -75,6 +75,8 @@ module nv_hdr_ctl
   input  logic                        i_slice_rd_valid,
   input  logic                        i_slice_rps_flag,
   input  logic                        i_slice_poc_flag,
+  input  logic                        i_slice_col_flag,
+  input  logic                        i_seq_col_fail,
   input  logic                        i_slice_addr_flag,
   input  logic [6:0]                  i_slice_rps_idx,
   input  logic                        i_slice_skip,
@@ -144,6 +146,8 @@ module nv_hdr_ctl
 
   // detail of a segment that is not after the previous one in tile scan
   localparam logic [7:0] SEGMENT_ORDER = 8'd22;
+  // detail of a collocated picture that differs, as the slice state of collocated_ref_idx
+  localparam logic [7:0] COLLOCATED    = 8'd97;
 
   typedef enum logic [6:0] {
     H_IDLE,
@@ -197,6 +201,7 @@ module nv_hdr_ctl
   logic                    pic_started_nxt;
   logic [BITPOS_W-1:0]     rps_pos_r;
   logic [BITPOS_W-1:0]     poc_pos_r;
+  logic [BITPOS_W-1:0]     col_pos_r;
   logic [BITPOS_W-1:0]     addr_pos_r;
   logic                    slice_record;
   logic                    tid_bad;
@@ -499,7 +504,7 @@ module nv_hdr_ctl
 
       // picture setup, lists, segment addresses and the slice stream in nv_hdr_seq
       H_SEGMENT: begin
-        if (i_seq_order_fail) begin
+        if (i_seq_order_fail || i_seq_col_fail) begin
           fail       = 1'b1;
           fail_class = ERR_SLICE_ORDER;
         end else if (i_seq_done) begin
@@ -576,7 +581,7 @@ module nv_hdr_ctl
         err_nxt.detail    = state_r == H_PS ? i_ps_fail_detail :
                             state_r == H_SLICE ? i_slice_fail_detail :
                             state_r == H_ACT ? i_act_fail_detail :
-                            state_r == H_SEGMENT ? SEGMENT_ORDER : 8'(state_r);
+                            state_r == H_SEGMENT ? (i_seq_col_fail ? COLLOCATED : SEGMENT_ORDER) : 8'(state_r);
       end
       o_ps_abort = 1'b1;
       if (o_conceal_mode) begin
@@ -600,7 +605,7 @@ module nv_hdr_ctl
     err_nxt.ctb_addr   = slice_record ? i_sh.addr : '0;
     err_nxt.nal_offset = i_hring.nal_offset;
     err_nxt.bit_offset = i_seq_ref_missing ? rps_pos_r :
-                         state_r == H_SEGMENT ? addr_pos_r :
+                         state_r == H_SEGMENT ? (i_seq_col_fail ? col_pos_r : addr_pos_r) :
                          slice_pos_fixed ? slice_pos :
                          state_r == H_PS && i_ps_fail_at_end ? after_pos :
                          tid_bad ? BITPOS_W'(13) :
@@ -651,6 +656,9 @@ module nv_hdr_ctl
     after_pending_r <= i_rd_done;
     if (after_pending_r) begin
       after_pos_r <= i_hring.bit_pos;
+    end
+    if (i_slice_col_flag) begin
+      col_pos_r <= i_hring.bit_pos;
     end
     if (i_slice_poc_flag) begin
       poc_pos_r <= i_hring.bit_pos;

@@ -17,6 +17,8 @@ module nv_hdr_lists
   output logic                     o_done,
   output logic                     o_fail,
   output logic [7:0]               o_fail_detail,
+  // the reader is at collocated_ref_idx, or where it would begin when inferred
+  output logic                     o_col_flag,
   // field reader
   output logic                     o_rd_valid,
   output rd_kind_e                 o_rd_kind,
@@ -43,6 +45,7 @@ module nv_hdr_lists
   lists_state_e            state_nxt;
   slice_lists_t            lists_r;
   slice_lists_t            lists_nxt;
+  logic                    col_pending_r;
   logic [8:0]              loop_r;
   logic [8:0]              loop_nxt;
   logic                    list_sel_r;
@@ -225,6 +228,16 @@ module nv_hdr_lists
   assign o_done        = done && !fail && !i_abort;
   assign o_fail        = fail && state_r != SH_IDLE;
   assign o_fail_detail = 8'd64 + 8'(state_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      col_pending_r <= 1'b0;
+    end else begin
+      col_pending_r <= state_r == SH_COL_L0 && i_slice_type == SLICE_B && i_rd_done;
+    end
+  end
+
+  assign o_col_flag = state_r == SH_COL_IDX || (state_r == SH_COL_L0 && i_slice_type != SLICE_B) || col_pending_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

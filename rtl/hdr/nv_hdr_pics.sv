@@ -81,7 +81,8 @@ module nv_hdr_pics
   output sps_rec_t                    o_state_held,
   output logic                        o_state_misc_valid,
   output logic                        o_walk_mark_all,
-  output logic                        o_poc_in_dpb
+  output logic                        o_poc_in_dpb,
+  output logic                        o_seq_col_fail
 );
 
   ctb_addr_t               conv_addr_rs;
@@ -236,6 +237,9 @@ module nv_hdr_pics
     .i_out_busy(out_busy),
     .i_out_done(out_done),
     .o_done(o_seq_done),
+    .o_col_fail(o_seq_col_fail),
+    .i_list0(dpb_list0),
+    .i_list1(dpb_list1),
     .o_order_fail(o_seq_order_fail),
     .o_ref_missing(o_seq_ref_missing),
     .o_started(o_seq_started),

@@ -161,6 +161,8 @@ package nv_hdr_pkg;
     logic [31:0]              active_crc;
     logic                     last_valid;
     slot_t                    last_slot;
+    logic                     irap_valid;
+    poc_t                     irap_poc;
   } stream_misc_t;
 
   localparam int unsigned MISC_W = $bits(stream_misc_t);

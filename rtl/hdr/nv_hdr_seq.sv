@@ -54,6 +54,10 @@ module nv_hdr_seq
   input  logic                        i_out_done,
   output logic                        o_done,
   output logic                        o_order_fail,
+  // the collocated picture differs from that of the picture's first P or B segment with TMVP
+  output logic                        o_col_fail,
+  input  ref_entry_t [MAX_REFS-1:0]   i_list0,
+  input  ref_entry_t [MAX_REFS-1:0]   i_list1,
   output logic                        o_ref_missing,
   output logic                        o_started,
   output stream_misc_t                o_misc,
@@ -125,6 +129,14 @@ module nv_hdr_seq
   pic_id_t                 pic_id_nxt;
   poc_t                    pic_poc_nxt;
   logic [2:0]              pic_tid_r;
+  ref_entry_t              col_r;
+  ref_entry_t              col_nxt;
+  logic                    col_check_r;
+  logic                    col_check_nxt;
+  ref_entry_t              pic_col_r;
+  ref_entry_t              pic_col_nxt;
+  logic                    pic_col_valid_r;
+  logic                    pic_col_valid_nxt;
   logic [2:0]              pic_tid_nxt;
   slot_t                   pic_slot_nxt;
   logic                    pic_slot_valid_nxt;
@@ -155,6 +167,11 @@ module nv_hdr_seq
 
     o_done             = 1'b0;
     o_order_fail       = 1'b0;
+    o_col_fail         = 1'b0;
+    col_nxt            = col_r;
+    col_check_nxt      = col_check_r;
+    pic_col_nxt        = pic_col_r;
+    pic_col_valid_nxt  = pic_col_valid_r;
     o_ref_missing      = 1'b0;
     o_started          = 1'b0;
     o_misc             = i_misc;
@@ -223,6 +240,9 @@ module nv_hdr_seq
       S_IDLE: begin
         if (i_segment) begin
           o_dpb_rps_begin = i_sh.first;
+          if (i_sh.first) begin
+            pic_col_valid_nxt = 1'b0;
+          end
           o_walk_start    = i_sh.first;
           state_nxt       = i_sh.first ? S_RPS : (i_sh.slice_type == SLICE_I || i_sh.dependent ? S_SEG : S_LIST);
         end else if (i_conceal) begin
@@ -314,7 +334,9 @@ module nv_hdr_seq
             o_misc.prev_tid0_poc = i_sh.poc;
           end
           if (i_nal_is_irap) begin
-            o_misc.rasl_skip = i_no_rasl;
+            o_misc.rasl_skip  = i_no_rasl;
+            o_misc.irap_valid = 1'b1;
+            o_misc.irap_poc   = i_sh.poc;
           end
           o_misc.first_pic = 1'b0;
         end
@@ -349,7 +371,10 @@ module nv_hdr_seq
       end
 
       // own and next segment addresses in tile scan
+      // the collocated picture is taken from the lists here and compared once the addresses are known
       S_SEG: begin
+        col_nxt       = i_sh.col_l0 ? i_list0[i_sh.col_idx] : i_list1[i_sh.col_idx];
+        col_check_nxt = i_sh.tmvp && i_sh.slice_type != SLICE_I;
         o_seg_start = 1'b1;
         state_nxt   = S_SEG_WAIT;
       end
@@ -358,7 +383,14 @@ module nv_hdr_seq
           if (!i_sh.first && i_seg_ts <= prev_segment_ts_r) begin
             o_order_fail = 1'b1;
             state_nxt    = S_IDLE;
+          end else if (col_check_r && pic_col_valid_r && col_r != pic_col_r) begin
+            o_col_fail = 1'b1;
+            state_nxt  = S_IDLE;
           end else begin
+            if (col_check_r && !pic_col_valid_r) begin
+              pic_col_valid_nxt = 1'b1;
+              pic_col_nxt       = col_r;
+            end
             prev_segment_ts_nxt = i_seg_ts;
             state_nxt           = S_SLICE_EMIT;
           end
@@ -408,6 +440,7 @@ module nv_hdr_seq
       pic_slot_valid_r <= 1'b0;
       pic_damaged_r    <= 1'b0;
       o_conceal_valid  <= 1'b0;
+      pic_col_valid_r  <= 1'b0;
     end else begin
       state_r          <= state_nxt;
       o_slot_busy      <= slot_busy_nxt;
@@ -415,6 +448,7 @@ module nv_hdr_seq
       pic_slot_valid_r <= pic_slot_valid_nxt;
       pic_damaged_r    <= pic_damaged_nxt;
       o_conceal_valid  <= conceal_valid_nxt;
+      pic_col_valid_r  <= pic_col_valid_nxt;
     end
   end
 
@@ -424,6 +458,9 @@ module nv_hdr_seq
     o_pic_id          <= pic_id_nxt;
     o_pic_poc         <= pic_poc_nxt;
     pic_tid_r         <= pic_tid_nxt;
+    col_r             <= col_nxt;
+    col_check_r       <= col_check_nxt;
+    pic_col_r         <= pic_col_nxt;
     o_pic_slot        <= pic_slot_nxt;
     info_r            <= info_nxt;
     o_conceal_slot    <= conceal_slot_nxt;

@@ -14,6 +14,9 @@ module nv_hdr_slice
   input  logic                     i_first_pic,
   input  logic                     i_rasl_skip,
   input  poc_t                     i_prev_tid0_poc,
+  // POC of the stream's last IRAP picture
+  input  logic                     i_irap_valid,
+  input  poc_t                     i_irap_poc,
   input  logic [5:0]               i_active_pps,
   input  logic [63:0]              i_pps_valid,
   input  logic                     i_pps_changed,
@@ -32,6 +35,7 @@ module nv_hdr_slice
   output slice_hdr_t               o_hdr,
   output logic                     o_rps_flag,
   output logic                     o_poc_flag,
+  output logic                     o_col_flag,
   // POC of a picture of the DPB, concealed ones left out, equal to the header's, two cycles after the POC
   input  logic                     i_poc_in_dpb,
   output logic                     o_addr_flag,
@@ -146,6 +150,11 @@ module nv_hdr_slice
   logic                    sig_clear;
   fail_at_e                fail_at;
   logic                    refused_r;
+  logic                    tail_col_flag;
+  logic                    nal_is_leading;
+  logic                    nal_is_trailing;
+  logic                    poc_order_bad_r;
+  logic                    poc_order_bad_nxt;
 
   logic                    fail;
   err_class_e              fail_class;
@@ -225,6 +234,8 @@ module nv_hdr_slice
   assign nal_is_irap = i_nal_type >= 6'd16 && i_nal_type <= 6'd23;
   assign nal_is_idr  = i_nal_type == 6'd19 || i_nal_type == 6'd20;
   assign nal_is_rasl = i_nal_type == 6'd8 || i_nal_type == 6'd9;
+  assign nal_is_leading  = i_nal_type >= 6'd6 && i_nal_type <= 6'd9;
+  assign nal_is_trailing = i_nal_type <= 6'd5;
   assign no_rasl     = nal_is_idr || (i_nal_type >= 6'd16 && i_nal_type <= 6'd18) || (i_nal_type == 6'd21 && i_first_pic);
 
   // picture order count, 8.3.1
@@ -251,6 +262,7 @@ module nv_hdr_slice
   // where the RPS syntax starts, which a REF_MISSING record names
   assign o_rps_flag = state_r == SH_ST_SPS;
   assign o_poc_flag = state_r == SH_POC_LSB;
+  assign o_col_flag = state_r == SH_TAIL && tail_col_flag;
 
   // where slice_segment_address starts, which a segment order record names
   assign o_addr_flag = state_r == SH_ADDR;
@@ -276,6 +288,7 @@ module nv_hdr_slice
     pic_rps_sig_nxt    = pic_rps_sig_r;
     no_output_diff_nxt = no_output_diff_r;
     sig_clear          = 1'b0;
+    poc_order_bad_nxt  = poc_order_bad_r;
     fail_at            = AT_ELEMENT;
     sh_poc_nxt = sh_poc_r;
     sh_tmvp_nxt = sh_tmvp_r;
@@ -482,10 +495,15 @@ module nv_hdr_slice
         end
       end
       // the DPB compares the registered POC and registers its answer, so it is read in the second cycle
+      // a leading picture's POC must be below, and a trailing picture's above, that of the last IRAP picture
       SH_POC_CHECK: begin
         loop_nxt = loop_r + 9'd1;
-        if (loop_r == 9'd1) begin
-          if (i_poc_in_dpb) begin
+        if (loop_r == 9'd0) begin
+          poc_order_bad_nxt = i_irap_valid &&
+                              ((nal_is_leading && $signed(sh_poc_r) >= $signed(i_irap_poc)) ||
+                               (nal_is_trailing && $signed(sh_poc_r) <= $signed(i_irap_poc)));
+        end else begin
+          if (i_poc_in_dpb || poc_order_bad_r) begin
             fail       = 1'b1;
             fail_class = ERR_SLICE_ORDER;
             fail_at    = AT_POC_LSB;
@@ -685,6 +703,7 @@ module nv_hdr_slice
     .o_fail(tail_fail),
     .o_fail_class(tail_fail_class),
     .o_fail_detail(tail_fail_detail),
+    .o_col_flag(tail_col_flag),
     .o_indep_valid(tail_indep_valid),
     .o_rd_valid(tail_rd_valid),
     .o_rd_kind(tail_rd_kind),
@@ -756,6 +775,7 @@ module nv_hdr_slice
       pic_tid_r      <= i_tid;
     end
     sig_value_r <= i_rd_value;
+    poc_order_bad_r <= poc_order_bad_nxt;
   end
 
   // RPS signature, folded from a registered element so that it stays off the reader's path

@@ -24,6 +24,7 @@ module nv_hdr_slice_tail
   output err_class_e               o_fail_class,
   output logic [7:0]               o_fail_detail,
   output logic                     o_indep_valid,
+  output logic                     o_col_flag,
   // field reader
   output logic                     o_rd_valid,
   output rd_kind_e                 o_rd_kind,
@@ -411,6 +412,7 @@ module nv_hdr_slice_tail
     .o_done(lists_done),
     .o_fail(lists_fail),
     .o_fail_detail(lists_fail_detail),
+    .o_col_flag(o_col_flag),
     .o_rd_valid(lists_rd_valid),
     .o_rd_kind(lists_rd_kind),
     .o_rd_width(lists_rd_width),
