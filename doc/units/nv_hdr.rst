@@ -131,11 +131,12 @@ rbsp_trailing_bits( ) of a VPS, SPS or PPS must be a 1 bit followed by zero bits
 A stop bit of 0, a unit that ends where the stop bit should be, and any 1 bit after the stop bit are
 RBSP_LEFTOVER at the stop bit, the first bit after the last element parsed. When vps_extension_flag or
 pps_extension_present_flag is 1, or an SPS extension other than the range extension is present, the rest of
-the unit is extension data, which is ignored. Only a 1 bit after the flag (after the range extension fields
-in an SPS) is then required, and its absence is RBSP_LEFTOVER at the bit after the flag. nv_bsdma never
-delivers a trailing zero byte, so a unit that does not end in the byte of the flag has such a bit. Any PPS
-extension flag, the range extension flag included, is taken as the start of extension data, because no PPS
-extension is decoded.
+the unit is extension data, which is ignored. Only a 1 bit after the flags (the eight extension flags of a
+PPS, the range extension fields of an SPS) is then required, and its absence is RBSP_LEFTOVER at the bit
+after them. A PPS that ends inside its eight extension flags is TRUNCATED there, and one whose eight flags
+are 0 has its trailing bits checked as usual. nv_bsdma never delivers a trailing zero byte, so a unit that
+does not end in the byte of the flags has such a bit. Any PPS extension flag, the range extension flag
+included, is taken as the start of extension data, because no PPS extension is decoded.
 
 The limits of the level that the VPS or SPS declares are checked as the elements arrive, with MaxLumaPs
 and the largest side (the integer part of the square root of 8 x MaxLumaPs) of Table A.8 of the standard.
@@ -253,7 +254,9 @@ Slice segment header
 
 Every element of 7.3.6 is read and checked, including dependent slice segments, num_extra_slice_header_bits,
 the short-term RPS (explicit, by index into the SPS, or inter-predicted from an SPS set), long-term
-pictures from the SPS table or coded in the header with their POC MSB cycles, list modification,
+pictures from the SPS table or coded in the header with their POC MSB cycles (NumNegativePics,
+NumPositivePics, num_long_term_sps and num_long_term_pics together at most
+sps_max_dec_pic_buffering_minus1, else SYNTAX_RANGE at num_long_term_pics), list modification,
 pred_weight_table( ), entry points and the header extension, which is skipped. In byte_alignment( ) a
 cleared alignment_bit_equal_to_one or a set alignment zero bit is SYNTAX_RANGE at that bit. The zero bits are
 read one a cycle for that reason, which costs up to seven cycles a segment. A dependent segment keeps
@@ -536,7 +539,7 @@ Status
 Built: every module above, with the behaviour this document describes. The unit is clean under the
 lint and slang front ends and passes the synthesis front-end check.
 
-Tested (make test-hdr, 91 tests, all passing): the testbench plays Annex B files through its own
+Tested (make test-hdr, 92 tests, all passing): the testbench plays Annex B files through its own
 emulation-prevention removal and ring model (data arriving a few bytes per cycle), feeds look-ahead
 records with random gaps, models the parameter-set memory with 4 to 40 cycles of latency and random
 backpressure, and checks every picture parameter, tile boundary, scaling-list byte, slice parameter,
@@ -586,13 +589,14 @@ with the completions seen so far. The suite runs:
 - the constraints of the standard, each in a test that fails without its check: a VPS and an SPS with
   TemporalId 1, a TSA_N picture with TemporalId 0 and an IDR picture with TemporalId 1 (temporal_id_rules);
   a cleared alignment bit and a set alignment zero bit (slice_alignment); a PPS with a byte after its
-  trailing bits, with a stop bit of 0, and ending where its stop bit should be, and a VPS, an SPS and a PPS
-  with no 1 bit after their extension flag, next to the three with extension data that pass
-  (trailing_bits); later segments that differ from the first in no_output_of_prior_pics_flag,
+  trailing bits, with a stop bit of 0, and ending where its stop bit should be, a VPS and an SPS with no 1
+  bit after their extension flags, and a PPS that ends inside its extension flags (TRUNCATED), next to the
+  three with extension data that pass (trailing_bits); later segments that differ from the first in no_output_of_prior_pics_flag,
   nal_unit_type, TemporalId, the RPS coding, pic_output_flag and slice_temporal_mvp_enabled_flag
   (picture_constants); a second P segment with TMVP that names another collocated picture
   (collocated_picture); a trailing picture of POC 5 and a RADL picture of POC 9 after a CRA picture of POC 8
-  (leading_trailing_poc, both concealed whole); an undefined general_level_idc in a VPS and an SPS, a width, a picture size and a DPB
+  (leading_trailing_poc, both concealed whole); an RPS of two short-term and one long-term picture with
+  sps_max_dec_pic_buffering_minus1 2 (rps_size, concealed whole); an undefined general_level_idc in a VPS and an SPS, a width, a picture size and a DPB
   size above level 1's, conformance windows as wide and as high as the picture, CtbSizeY 8 and cleared
   nesting flags, next to two SPSs at level 1's limits that pass (level_limits); a POC repeated while its
   picture is in the DPB (poc_in_dpb, the picture concealed whole); and a reference of TemporalId 1 in

@@ -467,6 +467,7 @@ def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_i
         if lt_present:
             if num_lt_sps > 0:
                 w.ue(lt_sps_count)
+            element_bit['num_lt_pics'] = 16 + len(w.bits)
             w.ue(len(lt) - lt_sps_count)
             for i, entry in enumerate(lt):
                 if i < lt_sps_count:
@@ -936,8 +937,10 @@ def slice_alignment(outdir):
 def trailing_bits(outdir):
     """Parameter sets sent again with their content, each RBSP_LEFTOVER and writing nothing: a PPS with a byte
     after its trailing bits, a PPS whose stop bit is 0 and followed by a 1 bit, and a PPS that ends where its
-    stop bit should be (its zero byte is not part of the unit), all recorded at the stop bit; and a VPS, an SPS and
-    a PPS whose extension flag is the last 1 bit of the unit, recorded at the bit after the flags read. A VPS, an SPS and a PPS with extension data and trailing bits, sent ahead of the
+    stop bit should be (its zero byte is not part of the unit), all recorded at the stop bit; and a VPS and an SPS
+    whose extension flag is the last 1 bit of the unit, recorded at the bit after the flags read. A PPS whose
+    pps_extension_present_flag is the last 1 bit ends inside the extension flags that follow it, so it is
+    TRUNCATED there. A VPS, an SPS and a PPS with extension data and trailing bits, sent ahead of the
     IDR picture, raise nothing."""
     sets = [('explicit', [(-1, 1)], [])]
     s = sps(sets=sets)
@@ -952,7 +955,9 @@ def trailing_bits(outdir):
         bad.append(make(ext='last'))
         bits.append(after_bit)
     good = [vps(ext='data'), sps(sets=sets, ext='data'), pps(0, ext='data')]
-    adj = ['err %d %d 0 0 %d' % (ERR_RBSP_LEFTOVER, bit, len(head) + 3 + i) for i, bit in enumerate(bits)]
+    # the PPS ends inside its extension flags, which are read before its extension data
+    classes = [ERR_RBSP_LEFTOVER] * (len(bits) - 1) + [ERR_TRUNCATED]
+    adj = ['err %d %d 0 0 %d' % (cls, bit, len(head) + 3 + i) for i, (cls, bit) in enumerate(zip(classes, bits))]
     write(outdir, 'trailing_bits', head + [p1], damaged=head[:3] + good + head[3:] + bad + [p1], adj=adj)
 
 
@@ -1116,6 +1121,22 @@ def leading_trailing_poc(outdir):
                'drop 1', 'drop 2', 'conceal 1 9 8', 'conceal 2 10 9'])
 
 
+def rps_size(outdir):
+    """With sps_max_dec_pic_buffering_minus1 2, a P picture names two short-term pictures and one long-term
+    picture: SYNTAX_RANGE at num_long_term_pics, and the picture is concealed whole. In the reference stream it
+    has the two short-term pictures only."""
+    sets = [('explicit', [(-1, 1)], []), ('explicit', [(-1, 1), (-2, 1)], [])]
+    s = sps(sets=sets, lt=[(0, 1)], max_dec_minus1=2)
+    common = dict(num_sets=2, lt_present=True, num_lt_sps=1)
+    units = [vps(), s, pps(0), slice_nal(19, 0, 0, 2, num_sets=2),
+             slice_nal(1, 0, 1, 1, rps_idx=0, **common),
+             slice_nal(1, 0, 2, 1, rps_idx=1, num_refs=2, **common)]
+    damaged = list(units)
+    damaged[-1] = slice_nal(1, 0, 2, 1, rps_idx=1, num_refs=2, lt=[(0, 1)], **common)
+    write(outdir, 'rps_size', units, damaged=damaged,
+          adj=['err %d %d 0 0 5' % (ERR_SYNTAX_RANGE, element_bit['num_lt_pics']), 'drop 2', 'conceal 2 2 1'])
+
+
 def pps_change_in_picture(outdir):
     """The picture's PPS is sent with another init_qp after the first of three segments of a P picture. The second
     segment fails at its slice_pic_parameter_set_id, the third, which names another PPS, fails there as
@@ -1234,6 +1255,7 @@ def main():
     reference_temporal_id(outdir)
     collocated_picture(outdir)
     leading_trailing_poc(outdir)
+    rps_size(outdir)
     pps_change_in_picture(outdir)
     pps_change_in_idr(outdir)
     pps_resent_in_picture(outdir)

@@ -11,6 +11,7 @@ module nv_hdr_lt
   input  logic [4:0]               i_log2_max_poc_lsb,
   input  logic [4:0]               i_num_neg,
   input  logic [4:0]               i_num_pos,
+  input  logic [3:0]               i_max_dec_minus1,
   input  poc_t                     i_poc,
   input  poc_t                     i_lsb_mask,
   output logic                     o_done,
@@ -123,7 +124,8 @@ module nv_hdr_lt
         o_rd_valid = 1'b1;
         o_rd_kind  = RD_UE;
         if (i_rd_done) begin
-          if (i_rd_value + 32'(sps_count_r) + 32'(i_num_neg) + 32'(i_num_pos) > 32'd16) begin
+          // the whole RPS within sps_max_dec_pic_buffering_minus1
+          if (i_rd_value + 32'(sps_count_r) + 32'(i_num_neg) + 32'(i_num_pos) > 32'(i_max_dec_minus1)) begin
             fail = 1'b1;
           end else begin
             total_nxt = 5'(i_rd_value) + 5'(sps_count_r);

@@ -257,6 +257,7 @@ module nv_hdr_parse
     .i_refused(i_slice_refused),
     .i_nal_type(i_nal_type),
     .i_tid(i_tid),
+    .i_max_dec_minus1(i_rps_max_dec),
     .i_pic_started(i_pic_started),
     .i_pic_poc(i_pic_poc),
     .i_first_pic(i_misc.first_pic),

@@ -62,7 +62,8 @@ module nv_hdr_pps
     P_STOP,
     P_SCALING_WAIT,
     P_TAIL,
-    P_EXT_END
+    P_EXT_END,
+    P_EXT_FLAGS
   } pps_state_e;
 
   pps_state_e                     state_r;
@@ -320,7 +321,15 @@ module nv_hdr_pps
       P_EXT: begin
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
-          state_nxt = i_rd_value[0] ? P_EXT_END : P_STOP;
+          state_nxt = i_rd_value[0] ? P_EXT_FLAGS : P_STOP;
+        end
+      end
+      // pps_range_extension_flag, the three other extension flags and pps_extension_4bits
+      P_EXT_FLAGS: begin
+        o_rd_valid = 1'b1;
+        o_rd_width = 6'd8;
+        if (i_rd_done) begin
+          state_nxt = i_rd_value[7:0] != '0 ? P_EXT_END : P_STOP;
         end
       end
       P_STOP: begin
@@ -343,7 +352,7 @@ module nv_hdr_pps
         end
       end
 
-      // the extensions are ignored, and only a 1 bit after pps_extension_present_flag is required
+      // the extensions are ignored, and only a 1 bit after the extension flags is required
       P_EXT_END: begin
         if (i_tail_ok) begin
           fail       = 1'b1;
