@@ -611,9 +611,8 @@ with the completions seen so far. The suite runs:
   parameter-set write is unanswered, a kill before the job starts, two interleaved streams (three
   clips), and the small build, which decodes 8-bit streams and refuses 10-bit ones.
 
-At top level, make test-top was run in full on the design before the collocated-picture and leading and
-trailing POC checks were added: 48 of its 50 cases pass, every decode case among them, so no new check
-flags a clean clip or a writer stream there. class_unsupported and err_fifo_damage fail on the same damaged
+At top level, make test-top was run in full on the design as it stands: 48 of its 50 cases pass, every
+decode case among them, so no new check flags a clean clip or a writer stream there. class_unsupported and err_fifo_damage fail on the same damaged
 stream (writer_deblock_sao_xor37-02), whose damage also clears general_level_idc. nv_hdr records
 SYNTAX_RANGE at general_level_idc (bit 112 of the SPS) ahead of the UNSUPPORTED at bit 123 that this branch's
 copy of the reference model expects, since that copy has no level check. The reference model that follows
@@ -650,7 +649,7 @@ Not built or not tested:
   loaded in every cycle and read only with a valid event, and the slice parser is no longer aborted by
   its own fault through nv_hdr_ctl. Synthesis of nv_hdr alone with pnr/unit.sdc (the layout's
   constraints, commands in tools/) meets 320 MHz by the tool's estimate of the layout, as it did before
-  these changes (+19 ps with every check of this document), and its worst path is no longer from the ring
-  port. The path report of the same runs still gives paths from the ring port of about -300 to -520 ps
+  these changes (+19 ps with every check of this document but the RPS size bound and the PPS extension
+  flags, which came last and were not synthesized), and its worst path is no longer from the ring port. The path report of the same runs still gives paths from the ring port of about -300 to -520 ps
   with its wire model, which moved between runs without a trend. The layout is what decides, and it has
   not been run.
