@@ -125,10 +125,54 @@ marks the SRAM copy stale.
 hrd_parameters( ) is parsed wherever it occurs (each one of the VPS timing information and the one of the
 SPS VUI) with the sub_layer_hrd_parameters( ) of every sub-layer, and its fields are range-checked like
 any other. With cprms_present_flag = 0 the flags of the previous hrd_parameters( ) of the VPS stay in
-force, as 7.4.3.1 specifies. After rbsp_stop_one_bit of a VPS or SPS, only zero bits up to the byte
-boundary may remain in the NAL unit. The check is skipped when vps_extension_flag is 1 or an SPS
-extension other than the range extension is present, because their data is ignored and its length is
-unknown.
+force, as 7.4.3.1 specifies.
+
+rbsp_trailing_bits( ) of a VPS, SPS or PPS must be a 1 bit followed by zero bits to the end of the NAL unit.
+A stop bit of 0, a unit that ends where the stop bit should be, and any 1 bit after the stop bit are
+RBSP_LEFTOVER at the stop bit, the first bit after the last element parsed. When vps_extension_flag or
+pps_extension_present_flag is 1, or an SPS extension other than the range extension is present, the rest of
+the unit is extension data, which is ignored. Only a 1 bit after the flags (the eight extension flags of a
+PPS, the range extension fields of an SPS) is then required, and its absence is RBSP_LEFTOVER at the bit
+after them. A PPS that ends inside its eight extension flags is TRUNCATED there, and one whose eight flags
+are 0 has its trailing bits checked as usual. nv_bsdma never delivers a trailing zero byte, so a unit that
+does not end in the byte of the flags has such a bit. Any PPS extension flag, the range extension flag
+included, is taken as the start of extension data, because no PPS extension is decoded.
+
+The limits of the level that the VPS or SPS declares are checked as the elements arrive, with MaxLumaPs
+and the largest side (the integer part of the square root of 8 x MaxLumaPs) of Table A.8 of the standard.
+general_level_idc must be a level of that table or 255 (level 8.5 of later editions, which x265 writes for
+lossless streams), which is held to the limits of level 6.2. A picture size beyond the build or the job's
+buffers is UNSUPPORTED at the same element ahead of the level's limit. The checks of the SPS, each
+SYNTAX_RANGE at the element named, are:
+
+=========================================== =========================================================
+element                                     requirement
+=========================================== =========================================================
+general_level_idc                           a level of Table A.8, or 255 (also in the VPS)
+sps_temporal_id_nesting_flag                1 when sps_max_sub_layers_minus1 is 0 (and
+                                            vps_temporal_id_nesting_flag likewise in the VPS)
+pic_width_in_luma_samples                   at most the largest side
+pic_height_in_luma_samples                  at most the largest side, and PicSizeInSamplesY at most
+                                            MaxLumaPs
+conf_win_right_offset                       2 x (conf_win_left_offset + conf_win_right_offset) below
+                                            the width
+conf_win_bottom_offset                      2 x (conf_win_top_offset + conf_win_bottom_offset) below
+                                            the height
+sps_max_dec_pic_buffering_minus1[i]         plus 1 at most MaxDpbSize (A.4.2), and not below the
+                                            value of sub-layer i - 1
+sps_max_num_reorder_pics[i]                 at most sps_max_dec_pic_buffering_minus1[i], and not
+                                            below the value of sub-layer i - 1
+log2_diff_max_min_luma_coding_block_size    CtbLog2SizeY 4 to 6
+log2_min_pcm_luma_coding_block_size_minus3  Log2MinIpcmCbSizeY at least Min(MinCbLog2SizeY, 5)
+=========================================== =========================================================
+
+MaxDpbSize is 16 when PicSizeInSamplesY is at most MaxLumaPs / 4, 12 when at most MaxLumaPs / 2, 8 when at
+most 3 x MaxLumaPs / 4 and 6 above, the quotients rounded down. The product PicSizeInSamplesY and its
+comparisons take two cycles after pic_height_in_luma_samples without a read, and each pair of conformance
+window offsets is compared in one such cycle after its second offset, so that none of these joins the
+reader's path. The level is decoded from a register in the same way, one cycle after general_level_idc.
+The limits of the tile and slice counts of Table A.8 and the minimum tile size of the Main profile are not
+checked, and neither are sub_layer_level_idc and the limits that join the VPS with the SPS.
 
 Activation
 ^^^^^^^^^^
@@ -210,12 +254,61 @@ Slice segment header
 
 Every element of 7.3.6 is read and checked, including dependent slice segments, num_extra_slice_header_bits,
 the short-term RPS (explicit, by index into the SPS, or inter-predicted from an SPS set), long-term
-pictures from the SPS table or coded in the header with their POC MSB cycles, list modification,
-pred_weight_table( ), entry points and the header extension, which is skipped. A dependent segment keeps
-the parameters of the last independent segment of its picture. PicOrderCntVal follows 8.3.1, with
+pictures from the SPS table or coded in the header with their POC MSB cycles (NumNegativePics,
+NumPositivePics, num_long_term_sps and num_long_term_pics together at most
+sps_max_dec_pic_buffering_minus1, else SYNTAX_RANGE at num_long_term_pics), list modification,
+pred_weight_table( ), entry points and the header extension, which is skipped. In byte_alignment( ) a
+cleared alignment_bit_equal_to_one or a set alignment zero bit is SYNTAX_RANGE at that bit. The zero bits are
+read one a cycle for that reason, which costs up to seven cycles a segment. A dependent segment keeps
+the parameters of the last independent segment of its picture. A segment that is refused, for a fault of its
+header, as a repeated first segment or for SLICE_ORDER, invalidates those parameters. Every dependent segment
+after it is then dropped without a record, so its CTUs are concealed, until an independent segment is
+accepted.
+
+The values that 7.4.7.1 requires to be equal in every segment of a picture are kept from the picture's first
+segment and compared in each later one. Every fault below is SLICE_ORDER, and the segment is not sent:
+
+=========================================== ================================================= ==============
+compared                                    in                                                recorded at
+=========================================== ================================================= ==============
+nal_unit_type                               every later segment, dependent ones included      bit 1
+TemporalId                                  every later segment, dependent ones included      bit 13
+no_output_of_prior_pics_flag                independent segments, once dependent_slice_       bit 17
+                                            segment_flag is read
+slice_pic_parameter_set_id                  every later segment                               the element
+slice_pic_order_cnt_lsb                     independent segments                              the element
+pic_output_flag                             independent segments                              the element
+short_term_ref_pic_set_sps_flag to the      independent segments                              short_term_ref
+last long-term entry                                                                          _pic_set_sps
+                                                                                              _flag
+slice_temporal_mvp_enabled_flag             independent segments                              the element
+the collocated picture                      P and B segments with TMVP                        collocated_ref
+                                                                                              _idx
+=========================================== ================================================= ==============
+
+The RPS and long-term elements are compared as a CRC-32 of the same form as the record CRC, over the value of
+every element read from short_term_ref_pic_set_sps_flag to the end of the long-term entries. Each value is
+registered before it is folded, and one state after the long-term entries waits for the last fold, which adds
+one or two cycles to an independent segment. A change is missed with a probability of about 2^-32. A
+segment whose no_output_of_prior_pics_flag differs and whose slice_pic_parameter_set_id also fails is recorded
+at slice_pic_parameter_set_id, because independence is known only after it.
+
+The collocated picture is compared as the DPB entry (or grey) that the reference list entry named by
+collocated_from_l0_flag and collocated_ref_idx holds, after the lists are built, against that of the first P
+or B segment of the picture with slice_temporal_mvp_enabled_flag 1. nv_hdr_seq takes the entry in the cycle
+that starts the segment address conversion and compares it when the conversion is done, after the address
+order check. The record is at collocated_ref_idx, or where it would begin when it is inferred, with detail 97
+(the slice state of collocated_ref_idx). Two entries that name different missing pictures are both replaced
+by the concealment reference and compare equal. PicOrderCntVal follows 8.3.1, with
 NoRaslOutputFlag set for IDR and BLA pictures and for a CRA picture that starts the stream or follows an
 end of sequence. RASL pictures of a CRA picture with NoRaslOutputFlag = 1 are skipped (pic_info status
-SKIPPED).
+SKIPPED). The first segment of a picture other than an IRAP picture with NoRaslOutputFlag = 1 fails with
+SLICE_ORDER at slice_pic_order_cnt_lsb when its POC equals that of a DPB picture that was not concealed
+whole, and so does a RADL or RASL picture whose POC is not below, or a trailing picture whose POC is not above,
+that of the stream's last IRAP picture. The POC of that IRAP picture is kept in the stream's state, and a
+stream that has had no IRAP picture since it was cleared is not checked. The DPB compares the POC with its
+16 entries and registers the answer, the order against the IRAP picture is registered in the same way, and
+the parser reads both two cycles after the POC is formed, before short_term_ref_pic_set_sps_flag.
 
 Picture setup
 ^^^^^^^^^^^^^
@@ -223,8 +316,11 @@ Picture setup
 After the first segment's header, the RPS is matched against the DPB one entry per cycle, long-term entries
 first so that their pictures are marked long-term before the short-term entries are looked up, as 8.3.2
 orders it. Each match compares the entry with all 16 DPB entries at once. A picture of another size
-counts as missing. Pictures in no RPS list are then marked unused, the concealment reference is chosen
-(the RPS picture present with the nearest POC, the earlier on a tie), and the lowest free DPB entry is
+counts as missing, and so does a picture of RefPicSetStCurrBefore, StCurrAfter or LtCurr whose TemporalId
+is above the current picture's (REF_MISSING, the entry replaced like any missing one). Each DPB entry keeps
+its picture's TemporalId and whether it was concealed whole for these checks. Pictures in no RPS list are then marked unused, the concealment reference is chosen
+(the RPS picture present with the nearest POC, the earlier on a tie, among those of no higher
+TemporalId), and the lowest free DPB entry is
 taken for the new picture. pic_info is sent, then the K_PIC beats and the scaling lists. The new picture
 enters the DPB at the end of the job.
 
@@ -293,9 +389,9 @@ Per-stream state and in-flight pictures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The state table keeps, per stream, the VPS, SPS and PPS valid bits, the POC of the previous TemporalId 0
-picture, the first-picture and RASL-skip flags, the active SPS and PPS ids, the CRC of the active SPS
+picture, the POC of the last IRAP picture, the first-picture and RASL-skip flags, the active SPS and PPS ids, the CRC of the active SPS
 record and its main fields (word 0 of the record), the last decoded DPB entry and the 16 DPB entries (valid, long-term, damaged, job slot, picture number, POC, pitch, the two planes of the
-tiled reference copy, the motion-field base, width and height). Whether a DPB picture is still being
+tiled reference copy, the motion-field base, width, height, TemporalId and whether it was concealed whole). Whether a DPB picture is still being
 written is not stored. Per job slot a busy bit and the picture number of the slot's picture are kept, and
 ref_pic_t.in_flight is set when a DPB entry's job slot is busy with exactly that picture number. A
 completed job therefore never leaves a stale in-flight flag in another stream's stored DPB, and a reused
@@ -390,31 +486,38 @@ nothing.
 ============= ==========================================================================================
 class         raised when
 ============= ==========================================================================================
-SYNTAX_RANGE  a field is outside its range in the NAL unit header (forbidden_zero_bit, TemporalId), VPS,
-              SPS, VUI, hrd_parameters( ), PPS, scaling_list_data( ), st_ref_pic_set( ) or
-              slice segment header, rbsp_stop_one_bit is 0, a derived value (SliceQpY, a POC delta, a weight) is outside its
+SYNTAX_RANGE  a field is outside its range in the NAL unit header (forbidden_zero_bit, TemporalId and the
+              TemporalId of the unit's type), VPS, SPS, VUI, hrd_parameters( ), PPS, scaling_list_data( ),
+              st_ref_pic_set( ) or slice segment header, a limit of the declared level or a cross-field limit
+              of the SPS fails, byte_alignment( ) of a slice segment header is broken, a derived value
+              (SliceQpY, a POC delta, a weight) is outside its
               range, a P or B slice has no current reference, or an Exp-Golomb code exceeds 32 bits
 TRUNCATED     the NAL unit ends inside an element
-RBSP_LEFTOVER a VPS or SPS has more than its alignment zero bits after rbsp_stop_one_bit
+RBSP_LEFTOVER rbsp_trailing_bits( ) of a VPS, SPS or PPS is missing or not a 1 bit and zero bits, or a unit
+              has no 1 bit after the flag that begins its extension data
 PARAM_SET     a first slice segment names a PPS that was not received, its PPS names an SPS that was not
               received, the SPS id or content changes at a picture that is not IRAP, an SPS-dependent PPS
               limit fails, or a segment follows a PPS that changed the content of its picture's PPS
 SLICE_ORDER   a segment with first_slice_segment_in_pic_flag = 1 follows a started picture, a later
               segment comes first, a segment's address in tile scan is not after the previous segment's
-              (a repeated segment among them), or a segment's PPS id or POC LSB differs from its picture's
-REF_MISSING   an entry of RefPicSetStCurrBefore, StCurrAfter or LtCurr is not in the DPB or has another size
+              (a repeated segment among them), a segment's PPS id or POC LSB differs from its picture's,
+              another value that 7.4.7.1 keeps constant in a picture differs from its first segment's, or
+              a picture's POC equals that of a DPB picture of its coded video sequence
+REF_MISSING   an entry of RefPicSetStCurrBefore, StCurrAfter or LtCurr is not in the DPB, has another size
+              or a higher TemporalId
 UNSUPPORTED   the profile is not Main, Main 10 or a format range extensions profile without range
               extension tools, chroma_format_idc is not 1, a bit depth exceeds MAX_BIT_DEPTH, the
               picture exceeds MAX_PIC_WIDTH, MAX_PIC_HEIGHT or the job's buffers, the picture is more
-              than 511 CTBs wide or 255 high, CtbSizeY is 8, or a slice segment has more than 511 entry
-              points
+              than 511 CTBs wide or 255 high, or a slice segment has more than 511 entry points
 ============= ==========================================================================================
 
 An SPS that exceeds the job's buffers or the build is refused on arrival and never written. Because an
 SPS can be used by a later job with smaller buffers, the picture size is checked again at activation.
 
 A NAL unit header with forbidden_zero_bit set or nuh_temporal_id_plus1 equal to 0 fails with SYNTAX_RANGE at
-that element (bit 0 or bit 13). The unit is dropped and does not count as slice data of its job.
+that element (bit 0 or bit 13). With nuh_layer_id 0, an IRAP picture (nal_unit_type 16 to 23), a VPS or an SPS
+with a TemporalId other than 0, and a TSA or STSA picture (nal_unit_type 2 to 5) with TemporalId 0, fail in the
+same way at bit 13. The unit is dropped and does not count as slice data of its job.
 
 A picture whose only slice header is damaged
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -436,7 +539,7 @@ Status
 Built: every module above, with the behaviour this document describes. The unit is clean under the
 lint and slang front ends and passes the synthesis front-end check.
 
-Tested (make test-hdr, 80 tests, all passing): the testbench plays Annex B files through its own
+Tested (make test-hdr, 92 tests, all passing): the testbench plays Annex B files through its own
 emulation-prevention removal and ring model (data arriving a few bytes per cycle), feeds look-ahead
 records with random gaps, models the parameter-set memory with 4 to 40 cycles of latency and random
 backpressure, and checks every picture parameter, tile boundary, scaling-list byte, slice parameter,
@@ -483,16 +586,38 @@ with the completions seen so far. The suite runs:
   record), and with other content after the last segment of a picture and at the start of the next access
   unit (no record, and each later picture decoded with the content sent before it);
 - a P slice NAL unit with nuh_temporal_id_plus1 = 0 (SYNTAX_RANGE at bit 13, the picture not decoded);
+- the constraints of the standard, each in a test that fails without its check: a VPS and an SPS with
+  TemporalId 1, a TSA_N picture with TemporalId 0 and an IDR picture with TemporalId 1 (temporal_id_rules);
+  a cleared alignment bit and a set alignment zero bit (slice_alignment); a PPS with a byte after its
+  trailing bits, with a stop bit of 0, and ending where its stop bit should be, a VPS and an SPS with no 1
+  bit after their extension flags, and a PPS that ends inside its extension flags (TRUNCATED), next to the
+  three with extension data that pass (trailing_bits); later segments that differ from the first in no_output_of_prior_pics_flag,
+  nal_unit_type, TemporalId, the RPS coding, pic_output_flag and slice_temporal_mvp_enabled_flag
+  (picture_constants); a second P segment with TMVP that names another collocated picture
+  (collocated_picture); a trailing picture of POC 5 and a RADL picture of POC 9 after a CRA picture of POC 8
+  (leading_trailing_poc, both concealed whole); an RPS of two short-term and one long-term picture with
+  sps_max_dec_pic_buffering_minus1 2 (rps_size, concealed whole); an undefined general_level_idc in a VPS and an SPS, a width, a picture size and a DPB
+  size above level 1's, conformance windows as wide and as high as the picture, CtbSizeY 8 and cleared
+  nesting flags, next to two SPSs at level 1's limits that pass (level_limits); a POC repeated while its
+  picture is in the DPB (poc_in_dpb, the picture concealed whole); and a reference of TemporalId 1 in
+  RefPicSetStCurrBefore of a picture of TemporalId 0 (reference_temporal_id, REF_MISSING and the entry
+  replaced by the POC 0 picture);
+- dependent segments after a repeated first segment and after a segment that names another PPS, dropped
+  until the next accepted independent segment (dependent_after_refused), and a stream whose first slice
+  header fails after activation, concealed mid-grey with POC 1 (first_header_fails);
 - damage marking: a picture reported damaged at completion whose successors start after that
   completion (DPB flag), or before it (ref_jobs), and a hierarchical-B clip with two damaged pictures;
 - a slow consumer, two runs from a random start state, a reset in mid-traffic and one while the first
   parameter-set write is unanswered, a kill before the job starts, two interleaved streams (three
   clips), and the small build, which decodes 8-bit streams and refuses 10-bit ones.
 
-At top level, each run as a single case on the design as it stands, class_param_set, class_slice_order,
-duplicate_first_slice, first_slice_flag_set, decode_p8, decode_b8 and damage_model of make test-top pass, and
-so do writer_pps_replace and writer_pps_replace_luma_sao of make test-top-full. The other cases of the two
-suites were not run on it.
+At top level, make test-top was run in full on the design as it stands: 48 of its 50 cases pass, every
+decode case among them, so no new check flags a clean clip or a writer stream there. class_unsupported and err_fifo_damage fail on the same damaged
+stream (writer_deblock_sao_xor37-02), whose damage also clears general_level_idc. nv_hdr records
+SYNTAX_RANGE at general_level_idc (bit 112 of the SPS) ahead of the UNSUPPORTED at bit 123 that this branch's
+copy of the reference model expects, since that copy has no level check. The reference model that follows
+the present interface specification gives the design's record for that stream. make test-top-full was not
+run.
 
 Not built or not tested:
 
@@ -500,16 +625,31 @@ Not built or not tested:
   time can change the in_flight and damaged bits of a reference between two beats.
 - With cprms_present_flag = 0 the flags of the previous hrd_parameters( ) are kept as the standard says,
   and ffmpeg's parser instead reads them as 0, so no test covers that case.
-- The data of VPS and SPS extensions other than the range extension flags is not parsed, and the
-  trailing bits of such a set are not checked. PPS trailing bits are not checked for leftover data.
+- The data of VPS, SPS and PPS extensions other than the SPS range extension flags is not parsed.
 - A kill takes effect at the next NAL unit boundary. A kill in the middle of a job, a RASL picture
-  skipped in the middle of a stream, an end of sequence NAL unit, long-term pictures with POC MSB cycles,
-  B-slice list modification and the WPP entry-point limit have no directed test.
+  skipped in the middle of a stream, an end of sequence NAL unit, long-term pictures with a POC MSB cycle
+  other than 0, B-slice list modification and the WPP entry-point limit have no directed test.
+- Not tested by a directed test, though built: sps_max_num_reorder_pics not below the value
+  of the sub-layer before, the lower bound of log2_min_pcm_luma_coding_block_size_minus3, the
+  long-term entries of the RPS signature (only the short-term coding is varied in picture_constants), and
+  nal_unit_type or TemporalId differing in a dependent segment.
+- The interface specification now marks a picture damaged only through the pictures that its reference
+  lists hold, and no RPS entry that no list holds. nv_hdr still marks it through every entry of
+  RefPicSetStCurrBefore, StCurrAfter and LtCurr, as described under Damage.
 - When the DPB is full the new picture is not stored.
 - The CRCs of the SPS and PPS records can miss a change with a probability of about 2^-32, and a change
   in the data of an SPS extension other than the range extension is not seen.
-- nv_hdr_ctl holds about 610 lines without blank lines and comments, above the 600-line guide. nv_hdr_seq
-  holds 430, nv_hdr_pics 470 and nv_hdr 490.
-- Timing is known only from synthesis before placement: make synth (large build) gives nv_hdr a worst
-  setup slack of +48 ps at 320 MHz by the tool's estimate of the layout, and a cell area of 11,536. That
-  run had the PPS check and nv_hdr_lists, but not the VUI CRC of the SPS record, which was not synthesized.
+- Without blank lines and comments nv_hdr_slice holds about 740 lines, nv_hdr_ctl 660 and nv_hdr_sps 640,
+  above the 600-line guide. nv_hdr_seq holds 440, nv_hdr_pics 470 and nv_hdr 510.
+- nv_hdr as laid out before these checks missed setup at the slow corner by 63 ps, from its ring port into
+  the entry-point state and the error flags (see the layout document). It has not been laid out since.
+  The checks added here read no element in the cycle that checks it against another register (level,
+  PicSizeInSamplesY, conformance window, entry-point count, RPS signature, DPB POC, the activation's
+  limits), the error position is chosen by state rather than by the failing check, the error fields are
+  loaded in every cycle and read only with a valid event, and the slice parser is no longer aborted by
+  its own fault through nv_hdr_ctl. Synthesis of nv_hdr alone with pnr/unit.sdc (the layout's
+  constraints, commands in tools/) meets 320 MHz by the tool's estimate of the layout, as it did before
+  these changes (+19 ps with every check of this document but the RPS size bound and the PPS extension
+  flags, which came last and were not synthesized), and its worst path is no longer from the ring port. The path report of the same runs still gives paths from the ring port of about -300 to -520 ps
+  with its wire model, which moved between runs without a trend. The layout is what decides, and it has
+  not been run.

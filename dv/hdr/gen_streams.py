@@ -62,6 +62,23 @@ class Bits:
         while len(self.bits) % 8:
             self.bits.append(0)
 
+    def extension(self, ext, flags='', data_flags=''):
+        """The extension flag, the flags the parser reads, and what follows: 'data' gives data_flags and some
+        extension data with the trailing bits, 'last' leaves the last flag read the last 1 bit of the unit.
+        Returns the bit after the flags read, counting the NAL unit header."""
+        self.u(1, 1)
+        for b in flags:
+            self.u(1, int(b))
+        after = 16 + len(self.bits)
+        if ext == 'data':
+            for b in data_flags + '10110010111000101':
+                self.u(1, int(b))
+            self.trailing()
+        else:
+            while len(self.bits) % 8:
+                self.bits.append(0)
+        return after
+
     def data(self):
         out = bytearray()
         for i in range(0, len(self.bits), 8):
@@ -85,7 +102,7 @@ def nal(nal_type, payload, tid=0):
     return b'\x00\x00\x00\x01' + bytes(out)
 
 
-def ptl(w, max_sub=0):
+def ptl(w, max_sub=0, level=123):
     w.u(2, 0)
     w.u(1, 0)
     w.u(5, 1)
@@ -94,7 +111,8 @@ def ptl(w, max_sub=0):
     w.u(32, 0)
     w.u(11, 0)
     w.u(1, 0)
-    w.u(8, 123)
+    element_bit['level'] = 16 + len(w.bits)
+    w.u(8, level)
     if max_sub:
         for _ in range(max_sub):
             w.u(1, 0)
@@ -151,15 +169,17 @@ def hrd(w, common, max_sub, nal_hrd=1, vcl_hrd=1, sub_pic=1, layers=((1, 1, 0, 1
                     w.u(1, j & 1)
 
 
-def vps(max_sub=0, timing=False, tail=b''):
+def vps(max_sub=0, timing=False, tail=b'', ext=None, nesting=1, level=123):
+    global after_bit
     w = Bits()
     w.u(4, 0)
     w.u(2, 3)
     w.u(6, 0)
     w.u(3, max_sub)
-    w.u(1, 1)
+    element_bit['nesting'] = 16 + len(w.bits)
+    w.u(1, nesting)
     w.u(16, 0xffff)
-    ptl(w, max_sub)
+    ptl(w, max_sub, level)
     w.u(1, 1)
     for _ in range(max_sub + 1):
         w.ue(15)
@@ -186,8 +206,11 @@ def vps(max_sub=0, timing=False, tail=b''):
         w.u(6, 0)
         w.ue(0)
         w.u(1, 0)
-    w.u(1, 0)
-    w.trailing()
+    if ext:
+        after_bit = w.extension(ext)
+    else:
+        w.u(1, 0)
+        w.trailing()
     return nal(32, w.data() + tail)
 
 
@@ -243,26 +266,38 @@ def scaling_data(w, rng):
 
 def sps(sps_id=0, width=64, height=64, log2_ctb=4, sets=(), lt=(), scaling=None, max_dec_minus1=15,
         log2_poc=8, scaling_enabled=False, log2_min_cb=3, log2_min_tb=2, log2_max_tb=None, th_inter=1, th_intra=1,
-        max_sub=0, vui=None, tail=b''):
+        max_sub=0, vui=None, tail=b'', ext=None, tmvp=0, level=123, conf=None, nesting=1):
+    """The bit of each element that a limit of the level or a cross-field limit checks is left in
+    element_bit."""
+    global after_bit
     w = Bits()
     w.u(4, 0)
     w.u(3, max_sub)
-    w.u(1, 1)
-    ptl(w, max_sub)
+    element_bit['nesting'] = 16 + len(w.bits)
+    w.u(1, nesting)
+    ptl(w, max_sub, level)
     w.ue(sps_id)
     w.ue(1)
+    element_bit['width'] = 16 + len(w.bits)
     w.ue(width)
+    element_bit['height'] = 16 + len(w.bits)
     w.ue(height)
-    w.u(1, 0)
+    w.u(1, 1 if conf else 0)
+    if conf:
+        for name, offset in zip(('left', 'right', 'top', 'bottom'), conf):
+            element_bit['conf_' + name] = 16 + len(w.bits)
+            w.ue(offset)
     w.ue(0)
     w.ue(0)
     w.ue(log2_poc - 4)
     w.u(1, 1)
     for _ in range(max_sub + 1):
+        element_bit['dec_buf'] = 16 + len(w.bits)
         w.ue(max_dec_minus1)
         w.ue(0)
         w.ue(0)
     w.ue(log2_min_cb - 3)
+    element_bit['diff_cb'] = 16 + len(w.bits)
     w.ue(log2_ctb - log2_min_cb)
     w.ue(log2_min_tb - 2)
     w.ue((min(log2_ctb, 5) if log2_max_tb is None else log2_max_tb) - log2_min_tb)
@@ -288,13 +323,16 @@ def sps(sps_id=0, width=64, height=64, log2_ctb=4, sets=(), lt=(), scaling=None,
         for lsb, used in lt:
             w.u(log2_poc, lsb)
             w.u(1, used)
-    w.u(1, 0)
+    w.u(1, tmvp)
     w.u(1, 0)
     w.u(1, 1 if vui else 0)
     if vui:
         vui(w)
-    w.u(1, 0)
-    w.trailing()
+    if ext:
+        after_bit = w.extension(ext, flags='00000001')
+    else:
+        w.u(1, 0)
+        w.trailing()
     return nal(33, w.data() + tail)
 
 
@@ -328,12 +366,14 @@ def st_rps(w, idx, num, rps):
         prev = delta
 
 
-def pps(pps_id=0, sps_id=0, tiles=None, scaling=None, lists_mod=0, dependent=0, uniform=False, init_qp=0):
+def pps(pps_id=0, sps_id=0, tiles=None, scaling=None, lists_mod=0, dependent=0, uniform=False, init_qp=0,
+        tail=b'', ext=None, output_flag=0, stop=None):
+    global after_bit
     w = Bits()
     w.ue(pps_id)
     w.ue(sps_id)
     w.u(1, dependent)
-    w.u(1, 0)
+    w.u(1, output_flag)
     w.u(3, 0)
     w.u(1, 0)
     w.u(1, 0)
@@ -372,18 +412,33 @@ def pps(pps_id=0, sps_id=0, tiles=None, scaling=None, lists_mod=0, dependent=0, 
     w.u(1, lists_mod)
     w.ue(0)
     w.u(1, 0)
-    w.u(1, 0)
-    w.trailing()
-    return nal(34, w.data())
+    if ext:
+        after_bit = w.extension(ext, data_flags='00000001')
+    else:
+        w.u(1, 0)
+        # stop gives the bits in place of the trailing bits
+        after_bit = 16 + len(w.bits)
+        if stop is None:
+            w.trailing()
+        else:
+            for b in stop:
+                w.u(1, int(b))
+            while len(w.bits) % 8:
+                w.bits.append(0)
+    return nal(34, w.data() + tail)
 
 
 def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_idx=0, num_sets=0,
               lt_present=False, num_lt_sps=0, lt=(), lt_sps_count=0, num_refs=1, lists_mod=False, num_curr=1,
-              lists=None, num_entry=None, qp_delta=0, address=0, addr_bits=0, dependent=None):
+              lists=None, num_entry=None, qp_delta=0, address=0, addr_bits=0, dependent=None, align=None,
+              no_output=0, output=None, tmvp=None, col_idx=0):
+    """output and tmvp are written when given, as pic_output_flag and slice_temporal_mvp_enabled_flag; the bit
+    of each element is left in element_bit."""
+    global align_fault_bit
     w = Bits()
     w.u(1, 1 if address == 0 else 0)
     if 16 <= nal_type <= 23:
-        w.u(1, 0)
+        w.u(1, no_output)
     w.ue(pps_id)
     if address != 0:
         if dependent is not None:
@@ -395,8 +450,13 @@ def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_i
             w.align()
             return nal(nal_type, w.data() + bytes([0xa5, 0x5a, 0xc3, 0x3c] * 8))
     w.ue(slice_type)
+    if output is not None:
+        element_bit['output'] = 16 + len(w.bits)
+        w.u(1, output)
     if nal_type not in (19, 20):
+        element_bit['poc_lsb'] = 16 + len(w.bits)
         w.u(log2_poc, poc_lsb)
+        element_bit['rps'] = 16 + len(w.bits)
         if rps is not None:
             w.u(1, 0)
             st_rps(w, num_sets, num_sets, rps)
@@ -407,6 +467,7 @@ def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_i
         if lt_present:
             if num_lt_sps > 0:
                 w.ue(lt_sps_count)
+            element_bit['num_lt_pics'] = 16 + len(w.bits)
             w.ue(len(lt) - lt_sps_count)
             for i, entry in enumerate(lt):
                 if i < lt_sps_count:
@@ -415,7 +476,13 @@ def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_i
                 else:
                     w.u(log2_poc, entry[0])
                     w.u(1, entry[1])
-                w.u(1, 0)
+                # a third value is delta_poc_msb_cycle_lt
+                w.u(1, 1 if len(entry) > 2 else 0)
+                if len(entry) > 2:
+                    w.ue(entry[2])
+        if tmvp is not None:
+            element_bit['tmvp'] = 16 + len(w.bits)
+            w.u(1, tmvp)
     if slice_type != 2:
         w.u(1, 1)
         w.ue(num_refs - 1)
@@ -424,6 +491,10 @@ def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_i
             if lists is not None:
                 for e in lists:
                     w.u((num_curr - 1).bit_length(), e)
+        # collocated_ref_idx of a P slice with TMVP
+        element_bit['col_idx'] = 16 + len(w.bits)
+        if tmvp and num_refs > 1:
+            w.ue(col_idx)
         w.ue(0)
     w.se(qp_delta)
     if num_entry is not None:
@@ -432,8 +503,20 @@ def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_i
             w.ue(15)
             for k in range(num_entry):
                 w.u(16, 100 + k)
+    start = len(w.bits)
     w.align()
+    # a broken byte_alignment( ): the alignment bit cleared, or the last zero bit set
+    if align == 'one':
+        w.bits[start] = 0
+        align_fault_bit = 16 + start
+    elif align == 'zero':
+        assert len(w.bits) - start > 1
+        w.bits[-1] = 1
+        align_fault_bit = 16 + len(w.bits) - 1
     return nal(nal_type, w.data() + bytes([0xa5, 0x5a, 0xc3, 0x3c] * 8))
+
+
+element_bit = {}
 
 
 def write(outdir, name, units, damaged=None, adj=()):
@@ -474,6 +557,8 @@ def sps_largest(outdir):
     units.append(slice_nal(1, 0, 4, 1, rps=('inter', 62, -1, [(1, 1), (1, 1), (1, 1)]), num_refs=2, num_curr=3,
                            **common))
     units.append(slice_nal(1, 0, 6, 1, rps=('explicit', [(-2, 1)], []), lt=[(0, 1)], lt_sps_count=1,
+                           num_refs=2, num_curr=2, **common))
+    units.append(slice_nal(1, 0, 7, 1, rps=('explicit', [(-1, 1)], []), lt=[(0, 1, 0)], lt_sps_count=1,
                            num_refs=2, num_curr=2, **common))
     write(outdir, 'sps_largest', units)
 
@@ -805,6 +890,253 @@ def temporal_id_zero(outdir):
           adj=['err %d 13 0 0 4' % ERR_SYNTAX_RANGE, 'drop 1', 'status 1 1'])
 
 
+def with_header(unit, nal_type=None, tid=None):
+    out = bytearray(unit)
+    if nal_type is not None:
+        out[4] = (out[4] & 0x81) | (nal_type << 1)
+    if tid is not None:
+        out[5] = (out[5] & 0xf8) | (tid + 1)
+    return bytes(out)
+
+
+def temporal_id_rules(outdir):
+    """A VPS and an SPS with TemporalId 1, a TSA_N picture with TemporalId 0 and an IDR picture with TemporalId
+    1: each is SYNTAX_RANGE at nuh_temporal_id_plus1 and dropped. The reference stream has neither parameter set,
+    a TRAIL_R picture for the TSA_N one and the IDR picture with TemporalId 0."""
+    s = sps(sets=[('explicit', [(-1, 1)], [])])
+    head = [vps(), s, pps(0), slice_nal(19, 0, 0, 2, num_sets=1)]
+    p1 = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)
+    p2 = slice_nal(1, 0, 2, 1, rps_idx=0, num_sets=1)
+    idr = slice_nal(19, 0, 0, 2, num_sets=1)
+    damaged = head + [with_header(vps(), tid=1), with_header(s, tid=1), p1, with_header(p2, nal_type=2),
+                      with_header(idr, tid=1)]
+    write(outdir, 'temporal_id_rules', head + [p1, p2, idr], damaged=damaged,
+          adj=['err %d 13 0 0 4' % ERR_SYNTAX_RANGE, 'err %d 13 0 0 5' % ERR_SYNTAX_RANGE,
+               'err %d 13 0 0 7' % ERR_SYNTAX_RANGE, 'err %d 13 0 0 8' % ERR_SYNTAX_RANGE,
+               'drop 2', 'drop 3', 'status 2 1', 'status 3 1'])
+
+
+def slice_alignment(outdir):
+    """The second segment of an IDR picture has alignment_bit_equal_to_one cleared, and the second segment of a P
+    picture has its last alignment zero bit set: SYNTAX_RANGE at the failing bit, the segment not sent."""
+    sets = [('explicit', [(-1, 1)], [])]
+    idr = slice_nal(19, 0, 0, 2, num_sets=1)
+    p1 = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)
+    p2 = slice_nal(1, 0, 2, 1, rps_idx=0, num_sets=1)
+    bad_idr = slice_nal(19, 0, 0, 2, num_sets=1, address=8, addr_bits=4, align='one')
+    idr_bit = align_fault_bit
+    bad_p = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1, address=8, addr_bits=4, qp_delta=1, align='zero')
+    p_bit = align_fault_bit
+    head = [aud(), vps(), sps(sets=sets), pps(0)]
+    damaged = head + [idr, bad_idr, aud(), p1, bad_p, aud(), p2]
+    write(outdir, 'slice_alignment', head + [idr, aud(), p1, aud(), p2], damaged=damaged,
+          adj=['err %d %d 8 8 5' % (ERR_SYNTAX_RANGE, idr_bit), 'err %d %d 8 8 8' % (ERR_SYNTAX_RANGE, p_bit),
+               'endaddr 0 8', 'endaddr 1 8'])
+
+
+def trailing_bits(outdir):
+    """Parameter sets sent again with their content, each RBSP_LEFTOVER and writing nothing: a PPS with a byte
+    after its trailing bits, a PPS whose stop bit is 0 and followed by a 1 bit, and a PPS that ends where its
+    stop bit should be (its zero byte is not part of the unit), all recorded at the stop bit; and a VPS and an SPS
+    whose extension flag is the last 1 bit of the unit, recorded at the bit after the flags read. A PPS whose
+    pps_extension_present_flag is the last 1 bit ends inside the extension flags that follow it, so it is
+    TRUNCATED there. A VPS, an SPS and a PPS with extension data and trailing bits, sent ahead of the
+    IDR picture, raise nothing."""
+    sets = [('explicit', [(-1, 1)], [])]
+    s = sps(sets=sets)
+    head = [vps(), s, pps(0), slice_nal(19, 0, 0, 2, num_sets=1)]
+    p1 = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)
+    bad = [pps(0, tail=b'\x80')]
+    bits = [after_bit]
+    for stop in ('01', '0'):
+        bad.append(pps(0, stop=stop))
+        bits.append(after_bit)
+    for make in (vps, lambda ext: sps(sets=sets, ext=ext), lambda ext: pps(0, ext=ext)):
+        bad.append(make(ext='last'))
+        bits.append(after_bit)
+    good = [vps(ext='data'), sps(sets=sets, ext='data'), pps(0, ext='data')]
+    # the PPS ends inside its extension flags, which are read before its extension data
+    classes = [ERR_RBSP_LEFTOVER] * (len(bits) - 1) + [ERR_TRUNCATED]
+    adj = ['err %d %d 0 0 %d' % (cls, bit, len(head) + 3 + i) for i, (cls, bit) in enumerate(zip(classes, bits))]
+    write(outdir, 'trailing_bits', head + [p1], damaged=head[:3] + good + head[3:] + bad + [p1], adj=adj)
+
+
+def picture_constants(outdir):
+    """Six pictures of two segments each, whose second segment differs from the first in one value that 7.4.7.1
+    requires to be the same: no_output_of_prior_pics_flag, nal_unit_type, TemporalId, the RPS coded explicitly
+    in place of the SPS set, pic_output_flag and slice_temporal_mvp_enabled_flag. Each is SLICE_ORDER and the
+    segment is not sent. The reference stream has the first segments only."""
+    sets = [('explicit', [(-1, 1)], [])]
+    head = [aud(), vps(), sps(sets=sets, tmvp=1), pps(0, output_flag=1)]
+
+    def first(nal_type, poc, out=1, tmvp=1):
+        if nal_type == 19:
+            return slice_nal(19, 0, 0, 2, num_sets=1, output=out)
+        return slice_nal(nal_type, 0, poc, 1, rps_idx=0, num_sets=1, output=out, tmvp=tmvp)
+
+    def second(nal_type, poc, **kw):
+        if nal_type == 19:
+            return slice_nal(19, 0, 0, 2, num_sets=1, address=8, addr_bits=4, output=1, **kw)
+        args = dict(rps_idx=0, num_sets=1, output=1, tmvp=1)
+        args.update(kw)
+        return slice_nal(nal_type, 0, poc, 1, address=8, addr_bits=4, **args)
+
+    bad = [second(19, 0, no_output=1), with_header(second(1, 1), nal_type=0), with_header(second(1, 2), tid=1)]
+    bits = [17, 1, 13]
+    bad.append(second(1, 3, rps=sets[0]))
+    bits.append(element_bit['rps'])
+    bad.append(second(1, 4, output=0))
+    bits.append(element_bit['output'])
+    bad.append(second(1, 5, tmvp=0))
+    bits.append(element_bit['tmvp'])
+    firsts = [first(19, 0)] + [first(1, poc) for poc in range(1, 6)]
+    units = list(head)
+    damaged = list(head)
+    adj = []
+    for pic, (one, two, bit) in enumerate(zip(firsts, bad, bits)):
+        if pic:
+            units.append(aud())
+            damaged.append(aud())
+        units.append(one)
+        damaged += [one, two]
+        at = 0 if bit in (1, 13, 17) else 8
+        adj += ['err %d %d %d %d %d' % (ERR_SLICE_ORDER, bit, at, at, len(damaged) - 1), 'endaddr %d 8' % pic]
+    write(outdir, 'picture_constants', units, damaged=damaged, adj=adj)
+
+
+def dependent_after_refused(outdir):
+    """An IDR picture of segments at 0, 4 (dependent), 8 and 12 (dependent). Its first segment is repeated and
+    the copy refused (SLICE_ORDER at bit 16), so the dependent segment at 4 is dropped without a record and the
+    segments at 8 and 12 are decoded. In a P picture the independent segment at 8 names another PPS (SLICE_ORDER
+    at slice_pic_parameter_set_id), so the dependent one at 12 is dropped. The reference stream has neither
+    the copy nor the dropped segments."""
+    sets = [('explicit', [(-1, 1)], [])]
+    head = [aud(), vps(), sps(sets=sets), pps(0, dependent=1), pps(1, dependent=1)]
+
+    def seg(nal_type, poc, address, pps_id=0, dependent=None):
+        if nal_type == 19:
+            return slice_nal(19, pps_id, 0, 2, num_sets=1, address=address, addr_bits=4, dependent=dependent)
+        return slice_nal(1, pps_id, poc, 1, rps_idx=0, num_sets=1, address=address, addr_bits=4,
+                         dependent=dependent)
+
+    idr = [seg(19, 0, 0), seg(19, 0, 4, dependent=1), seg(19, 0, 8, dependent=0), seg(19, 0, 12, dependent=1)]
+    p1 = [seg(1, 1, 0), seg(1, 1, 4, dependent=1), seg(1, 1, 8, pps_id=1, dependent=0),
+          seg(1, 1, 12, dependent=1)]
+    units = head + [idr[0], idr[2], idr[3], aud(), p1[0], p1[1]]
+    damaged = head + [idr[0], idr[0], idr[1], idr[2], idr[3], aud(), p1[0], p1[1], p1[2], p1[3]]
+    write(outdir, 'dependent_after_refused', units, damaged=damaged,
+          adj=['err %d 16 0 0 6' % ERR_SLICE_ORDER, 'err %d 17 0 0 13' % ERR_SLICE_ORDER,
+               'endaddr 0 16', 'endaddr 4 8'])
+
+
+def level_limits(outdir):
+    """SPSs of an unused id that break a limit of their level or a cross-field limit, and VPSs that break theirs,
+    each SYNTAX_RANGE at the element named and writing nothing: an undefined general_level_idc (in a VPS and an
+    SPS), a width above the largest side of level 1, a picture above its MaxLumaPs, a DPB above its MaxDpbSize,
+    conformance windows as wide and as high as the picture, CtbSizeY 8 and a cleared temporal_id_nesting_flag
+    (in a VPS and an SPS) with one sub-layer."""
+    sets = [('explicit', [(-1, 1)], [])]
+    head = [vps(), sps(sets=sets), pps(0), slice_nal(19, 0, 0, 2, num_sets=1)]
+    cases = [(lambda: vps(level=100), 'level'), (lambda: sps(1, sets=sets, level=100), 'level'),
+             (lambda: sps(1, width=560, sets=sets, level=30), 'width'),
+             (lambda: sps(1, width=256, height=160, sets=sets, level=30), 'height'),
+             (lambda: sps(1, width=192, height=192, max_dec_minus1=6, sets=sets, level=30), 'dec_buf'),
+             (lambda: sps(1, sets=sets, conf=(16, 16, 0, 0)), 'conf_right'),
+             (lambda: sps(1, sets=sets, conf=(0, 0, 20, 12)), 'conf_bottom'),
+             (lambda: sps(1, sets=sets, log2_ctb=3), 'diff_cb'),
+             (lambda: vps(nesting=0), 'nesting'), (lambda: sps(1, sets=sets, nesting=0), 'nesting')]
+    bad = []
+    adj = []
+    for make, element in cases:
+        bad.append(make())
+        adj.append('err %d %d 0 0 %d' % (ERR_SYNTAX_RANGE, element_bit[element], len(head) + len(bad) - 1))
+    # the same limits met: level 1 at its largest picture, with a DPB of 6
+    good = [sps(1, width=192, height=192, max_dec_minus1=5, sets=sets, level=30),
+            sps(2, width=536, height=64, max_dec_minus1=5, sets=sets, level=30, conf=(8, 23, 4, 27))]
+    p1 = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)
+    write(outdir, 'level_limits', head + [p1], damaged=head + bad + good + [p1], adj=adj)
+
+
+def first_header_fails(outdir):
+    """The only slice of a stream's first picture fails at slice_type, after its PPS and SPS were activated, so
+    the picture is concealed whole: mid-grey, with POC 1. The next IDR picture decodes. In the reference stream
+    the first picture is the same IDR picture."""
+    s = sps(sets=[('explicit', [(-1, 1)], [])])
+    idr = slice_nal(19, 0, 0, 2, num_sets=1)
+    head = [aud(), vps(), s, pps(0)]
+    damaged = head + [slice_nal(19, 0, 0, 5, num_sets=1), aud(), idr]
+    write(outdir, 'first_header_fails', head + [idr, aud(), idr], damaged=damaged,
+          adj=['err %d 19 0 0 4' % ERR_SYNTAX_RANGE, 'drop 0', 'conceal_grey 0 1'])
+
+
+def poc_in_dpb(outdir):
+    """A P picture repeats the POC of the picture before it, which is still in the DPB: SLICE_ORDER at
+    slice_pic_order_cnt_lsb, and the picture is concealed whole with the POC of the last picture plus one."""
+    s = sps(sets=[('explicit', [(-1, 1)], [])])
+    units = [vps(), s, pps(0), slice_nal(19, 0, 0, 2, num_sets=1), slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1),
+             slice_nal(1, 0, 2, 1, rps_idx=0, num_sets=1)]
+    damaged = list(units)
+    damaged[-1] = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)
+    write(outdir, 'poc_in_dpb', units, damaged=damaged,
+          adj=['err %d %d 0 0 5' % (ERR_SLICE_ORDER, element_bit['poc_lsb']), 'drop 2', 'conceal 2 2 1'])
+
+
+def reference_temporal_id(outdir):
+    """A picture of TemporalId 0 names in RefPicSetStCurrBefore a picture of TemporalId 1: REF_MISSING at
+    short_term_ref_pic_set_sps_flag, and its list entry takes the concealment reference, which is not the
+    picture of TemporalId 1. The reference stream has the same pictures; only the lists differ."""
+    sets = [('explicit', [(-1, 1)], []), ('explicit', [(-1, 1), (-2, 1)], [])]
+    units = [vps(max_sub=1), sps(sets=sets, max_sub=1), pps(0), slice_nal(19, 0, 0, 2, num_sets=2),
+             with_header(slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=2), tid=1),
+             slice_nal(1, 0, 2, 1, rps_idx=1, num_sets=2, num_refs=2)]
+    write(outdir, 'reference_temporal_id', units,
+          adj=['err %d %d 0 0 5' % (ERR_REF_MISSING, rps_flag_bit(1, 0, 1)), 'listpoc 2 0 0 0'])
+
+
+def collocated_picture(outdir):
+    """The second segment of a P picture with TMVP names another collocated picture than the first:
+    SLICE_ORDER at collocated_ref_idx, and the segment is not sent."""
+    sets = [('explicit', [(-1, 1)], []), ('explicit', [(-1, 1), (-2, 1)], [])]
+    head = [aud(), vps(), sps(sets=sets, tmvp=1), pps(0), slice_nal(19, 0, 0, 2, num_sets=2), aud(),
+            slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=2, tmvp=1), aud()]
+    first = slice_nal(1, 0, 2, 1, rps_idx=1, num_sets=2, num_refs=2, tmvp=1, col_idx=0)
+    second = slice_nal(1, 0, 2, 1, rps_idx=1, num_sets=2, num_refs=2, tmvp=1, col_idx=1, address=8, addr_bits=4)
+    write(outdir, 'collocated_picture', head + [first], damaged=head + [first, second],
+          adj=['err %d %d 8 8 %d' % (ERR_SLICE_ORDER, element_bit['col_idx'], len(head) + 1), 'endaddr 2 8'])
+
+
+def leading_trailing_poc(outdir):
+    """After a CRA picture of POC 8 that starts the stream, a trailing picture of POC 5 and a RADL picture of
+    POC 9 break the order of POCs around their IRAP picture: SLICE_ORDER at slice_pic_order_cnt_lsb for each,
+    and each is concealed whole, with the POC of the last picture plus one. All pictures are intra."""
+    empty = ('explicit', [], [])
+    head = [aud(), vps(), sps(), pps(0), slice_nal(21, 0, 8, 2, rps=empty), aud()]
+    trailing = slice_nal(1, 0, 5, 2, rps=empty)
+    bit = element_bit['poc_lsb']
+    leading = slice_nal(7, 0, 9, 2, rps=empty)
+    units = head + [slice_nal(1, 0, 9, 2, rps=empty), aud(), slice_nal(1, 0, 10, 2, rps=empty)]
+    damaged = head + [trailing, aud(), leading]
+    write(outdir, 'leading_trailing_poc', units, damaged=damaged,
+          adj=['err %d %d 0 0 6' % (ERR_SLICE_ORDER, bit), 'err %d %d 0 0 8' % (ERR_SLICE_ORDER, bit),
+               'drop 1', 'drop 2', 'conceal 1 9 8', 'conceal 2 10 9'])
+
+
+def rps_size(outdir):
+    """With sps_max_dec_pic_buffering_minus1 2, a P picture names two short-term pictures and one long-term
+    picture: SYNTAX_RANGE at num_long_term_pics, and the picture is concealed whole. In the reference stream it
+    has the two short-term pictures only."""
+    sets = [('explicit', [(-1, 1)], []), ('explicit', [(-1, 1), (-2, 1)], [])]
+    s = sps(sets=sets, lt=[(0, 1)], max_dec_minus1=2)
+    common = dict(num_sets=2, lt_present=True, num_lt_sps=1)
+    units = [vps(), s, pps(0), slice_nal(19, 0, 0, 2, num_sets=2),
+             slice_nal(1, 0, 1, 1, rps_idx=0, **common),
+             slice_nal(1, 0, 2, 1, rps_idx=1, num_refs=2, **common)]
+    damaged = list(units)
+    damaged[-1] = slice_nal(1, 0, 2, 1, rps_idx=1, num_refs=2, lt=[(0, 1)], **common)
+    write(outdir, 'rps_size', units, damaged=damaged,
+          adj=['err %d %d 0 0 5' % (ERR_SYNTAX_RANGE, element_bit['num_lt_pics']), 'drop 2', 'conceal 2 2 1'])
+
+
 def pps_change_in_picture(outdir):
     """The picture's PPS is sent with another init_qp after the first of three segments of a P picture. The second
     segment fails at its slice_pic_parameter_set_id, the third, which names another PPS, fails there as
@@ -912,6 +1244,18 @@ def main():
     segment_after_failed_first(outdir)
     first_flag_cleared(outdir)
     temporal_id_zero(outdir)
+    temporal_id_rules(outdir)
+    slice_alignment(outdir)
+    trailing_bits(outdir)
+    picture_constants(outdir)
+    dependent_after_refused(outdir)
+    level_limits(outdir)
+    first_header_fails(outdir)
+    poc_in_dpb(outdir)
+    reference_temporal_id(outdir)
+    collocated_picture(outdir)
+    leading_trailing_poc(outdir)
+    rps_size(outdir)
     pps_change_in_picture(outdir)
     pps_change_in_idr(outdir)
     pps_resent_in_picture(outdir)

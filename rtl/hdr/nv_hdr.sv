@@ -86,16 +86,22 @@ module nv_hdr #(
   logic                    slice_done;
   logic                    slice_skip;
   logic                    slice_rps_flag;
+  logic                    slice_poc_flag;
+  logic                    slice_col_flag;
+  logic                    seq_col_fail;
+  logic                    poc_in_dpb;
   logic                    slice_addr_flag;
   logic                    slice_drop;
   logic                    slice_fail;
   err_class_e              slice_fail_class;
   logic [7:0]              slice_fail_detail;
+  fail_at_e                slice_fail_at;
   logic                    slice_rd_valid;
   logic [6:0]              slice_rps_idx;
   logic                    slice_ram_en;
   weight_t                 slice_weight;
   logic                    slice_abort;
+  logic                    slice_refused;
   logic                    out_weight_we;
   logic [4:0]              out_weight_index;
   logic                    out_entry_we;
@@ -145,6 +151,8 @@ module nv_hdr #(
   logic                    ps_fail;
   err_class_e              ps_fail_class;
   logic [7:0]              ps_fail_detail;
+  logic                    ps_fail_at_end;
+  logic                    ps_at_stop;
   logic                    ps_rd_valid;
   logic [6:0]              ps_rps_idx;
   logic [3:0]              ps_rps_max_dec;
@@ -227,6 +235,8 @@ module nv_hdr #(
     .i_ps_fail(ps_fail),
     .i_ps_fail_class(ps_fail_class),
     .i_ps_fail_detail(ps_fail_detail),
+    .i_ps_fail_at_end(ps_fail_at_end),
+    .i_ps_at_stop(ps_at_stop),
     .i_ps_id(ps_id),
     .i_ps_ok(ps_ok),
     .i_ps_ram_en(ps_ram_en),
@@ -254,9 +264,13 @@ module nv_hdr #(
     .i_slice_fail(slice_fail),
     .i_slice_fail_class(slice_fail_class),
     .i_slice_fail_detail(slice_fail_detail),
+    .i_slice_fail_at(slice_fail_at),
     .i_slice_ram_en(slice_ram_en),
     .i_slice_rd_valid(slice_rd_valid),
     .i_slice_rps_flag(slice_rps_flag),
+    .i_slice_poc_flag(slice_poc_flag),
+    .i_slice_col_flag(slice_col_flag),
+    .i_seq_col_fail(seq_col_fail),
     .i_slice_addr_flag(slice_addr_flag),
     .i_slice_rps_idx(slice_rps_idx),
     .i_slice_skip(slice_skip),
@@ -301,6 +315,7 @@ module nv_hdr #(
     .o_rps_in_slice(rps_in_slice),
     .o_rps_max_dec(rps_max_dec),
     .o_slice_abort(slice_abort),
+    .o_slice_refused(slice_refused),
     .o_slice_act_done(slice_act_done),
     .o_slice_start(slice_start),
     .o_state_load_start(state_load_start),
@@ -358,6 +373,8 @@ module nv_hdr #(
     .i_rps_s1(rps_s1),
     .i_rps_used0(rps_used0),
     .i_rps_used1(rps_used1),
+    .o_seq_col_fail(seq_col_fail),
+    .o_poc_in_dpb(poc_in_dpb),
     .i_sh(sh),
     .i_slice_weight(slice_weight),
     .i_sps(sps),
@@ -430,8 +447,10 @@ module nv_hdr #(
     .i_rps_in_slice(rps_in_slice),
     .i_rps_max_dec(rps_max_dec),
     .i_slice_abort(slice_abort),
+    .i_slice_refused(slice_refused),
     .i_slice_act_done(slice_act_done),
     .i_slice_ctx(slice_ctx),
+    .i_tid(tid_r),
     .i_slice_start(slice_start),
     .i_state_load_start(state_load_start),
     .i_top_rd_kind(top_rd_kind),
@@ -467,6 +486,8 @@ module nv_hdr #(
     .o_ps_fail(ps_fail),
     .o_ps_fail_class(ps_fail_class),
     .o_ps_fail_detail(ps_fail_detail),
+    .o_ps_fail_at_end(ps_fail_at_end),
+    .o_ps_at_stop(ps_at_stop),
     .o_ps_id(ps_id),
     .o_ps_ok(ps_ok),
     .o_ps_ram_en(ps_ram_en),
@@ -497,9 +518,13 @@ module nv_hdr #(
     .o_slice_fail(slice_fail),
     .o_slice_fail_class(slice_fail_class),
     .o_slice_fail_detail(slice_fail_detail),
+    .o_slice_fail_at(slice_fail_at),
     .o_slice_ram_en(slice_ram_en),
     .o_slice_rd_valid(slice_rd_valid),
     .o_slice_rps_flag(slice_rps_flag),
+    .o_slice_poc_flag(slice_poc_flag),
+    .o_slice_col_flag(slice_col_flag),
+    .i_poc_in_dpb(poc_in_dpb),
     .o_slice_addr_flag(slice_addr_flag),
     .o_slice_rps_idx(slice_rps_idx),
     .o_slice_skip(slice_skip),

@@ -37,6 +37,8 @@ module nv_hdr_ctl
   input  logic                        i_ps_fail,
   input  err_class_e                  i_ps_fail_class,
   input  logic [7:0]                  i_ps_fail_detail,
+  input  logic                        i_ps_fail_at_end,
+  input  logic                        i_ps_at_stop,
   input  logic [5:0]                  i_ps_id,
   input  logic                        i_ps_ok,
   input  logic                        i_ps_ram_en,
@@ -68,9 +70,13 @@ module nv_hdr_ctl
   input  logic                        i_slice_fail,
   input  err_class_e                  i_slice_fail_class,
   input  logic [7:0]                  i_slice_fail_detail,
+  input  fail_at_e                    i_slice_fail_at,
   input  logic                        i_slice_ram_en,
   input  logic                        i_slice_rd_valid,
   input  logic                        i_slice_rps_flag,
+  input  logic                        i_slice_poc_flag,
+  input  logic                        i_slice_col_flag,
+  input  logic                        i_seq_col_fail,
   input  logic                        i_slice_addr_flag,
   input  logic [6:0]                  i_slice_rps_idx,
   input  logic                        i_slice_skip,
@@ -117,6 +123,7 @@ module nv_hdr_ctl
   output logic                        o_rps_in_slice,
   output logic [3:0]                  o_rps_max_dec,
   output logic                        o_slice_abort,
+  output logic                        o_slice_refused,
   output logic                        o_slice_act_done,
   output logic                        o_slice_start,
   output logic                        o_state_load_start,
@@ -126,6 +133,8 @@ module nv_hdr_ctl
   output logic [5:0]                  o_top_rd_width
 );
 
+  localparam logic [5:0] NAL_TSA_N    = 6'd2;
+  localparam logic [5:0] NAL_STSA_R   = 6'd5;
   localparam logic [5:0] NAL_BLA_W_LP = 6'd16;
   localparam logic [5:0] NAL_IDR_W    = 6'd19;
   localparam logic [5:0] NAL_IDR_N    = 6'd20;
@@ -137,6 +146,8 @@ module nv_hdr_ctl
 
   // detail of a segment that is not after the previous one in tile scan
   localparam logic [7:0] SEGMENT_ORDER = 8'd22;
+  // detail of a collocated picture that differs, as the slice state of collocated_ref_idx
+  localparam logic [7:0] COLLOCATED    = 8'd97;
 
   typedef enum logic [6:0] {
     H_IDLE,
@@ -167,6 +178,11 @@ module nv_hdr_ctl
   logic                    drop_nxt;
   logic                    drop_r;
   logic [BITPOS_W-1:0]     elem_pos_r;
+  logic [BITPOS_W-1:0]     after_pos_r;
+  logic [BITPOS_W-1:0]     after_pos;
+  logic                    slice_pos_fixed;
+  logic [BITPOS_W-1:0]     slice_pos;
+  logic                    after_pending_r;
   err_event_t              err_nxt;
   err_event_t              err_r;
   logic                    err_valid_nxt;
@@ -184,9 +200,13 @@ module nv_hdr_ctl
   logic [5:0]              nal_type_nxt;
   logic                    pic_started_nxt;
   logic [BITPOS_W-1:0]     rps_pos_r;
+  logic [BITPOS_W-1:0]     poc_pos_r;
+  logic [BITPOS_W-1:0]     col_pos_r;
   logic [BITPOS_W-1:0]     addr_pos_r;
   logic                    slice_record;
-  logic                    tid_zero;
+  logic                    tid_bad;
+  logic                    tid_rule_bad;
+  logic [5:0]              hdr_type;
   logic                    skipped_nxt;
   logic                    skipped_r;
   hdr_state_e              state_nxt;
@@ -206,8 +226,31 @@ module nv_hdr_ctl
   // only a slice segment header record carries the segment's addresses
   assign slice_record = state_r == H_SLICE || state_r == H_ACT || state_r == H_SEGMENT;
 
-  // the NAL unit header is read as one element, so a cleared nuh_temporal_id_plus1 is placed at its own bits
-  assign tid_zero = state_r == H_NAL_HDR && i_rd_done && !i_rd_value[15] && i_rd_value[2:0] == 3'd0;
+  // TemporalId of IRAP, VPS, SPS, TSA and STSA units
+  assign hdr_type     = i_rd_value[14:9];
+  assign tid_rule_bad = i_rd_value[8:3] == 6'd0 &&
+                        ((((hdr_type >= NAL_BLA_W_LP && hdr_type <= 6'd23) || hdr_type == NAL_VPS ||
+                           hdr_type == NAL_SPS) && i_rd_value[2:0] != 3'd1) ||
+                         (hdr_type >= NAL_TSA_N && hdr_type <= NAL_STSA_R && i_rd_value[2:0] == 3'd1));
+
+  // the NAL unit header is read as one element, so a TemporalId fault is placed at nuh_temporal_id_plus1
+  assign tid_bad = state_r == H_NAL_HDR && i_rd_done && !i_rd_value[15] &&
+                   (i_rd_value[2:0] == 3'd0 || tid_rule_bad);
+
+  // the first bit after the last element, where a stop bit after an extension flag is missing
+  assign after_pos = after_pending_r ? i_hring.bit_pos : after_pos_r;
+
+  // faults of a later segment recorded at an earlier element than the one being read
+  assign slice_pos_fixed = state_r == H_SLICE && i_slice_fail_at != AT_ELEMENT;
+  always_comb begin
+    case (i_slice_fail_at)
+      AT_NAL_TYPE:    slice_pos = BITPOS_W'(1);
+      AT_TEMPORAL_ID: slice_pos = BITPOS_W'(13);
+      AT_NO_OUTPUT:   slice_pos = BITPOS_W'(17);
+      AT_POC_LSB:     slice_pos = poc_pos_r;
+      default:        slice_pos = rps_pos_r;
+    endcase
+  end
 
   assign o_rps_in_slice = state_r != H_PS;
   assign o_rps_idx      = state_r == H_PS ? i_ps_rps_idx : i_slice_rps_idx;
@@ -353,7 +396,7 @@ module nv_hdr_ctl
         if (i_rd_done) begin
           nal_type_nxt = i_rd_value[14:9];
           tid_nxt      = i_rd_value[2:0] - 3'd1;
-          if (i_rd_value[15] || i_rd_value[2:0] == 3'd0) begin
+          if (i_rd_value[15] || i_rd_value[2:0] == 3'd0 || tid_rule_bad) begin
             fail     = 1'b1;
             drop_nxt = 1'b1;
           end else if (i_rd_value[8:3] != 6'd0) begin
@@ -461,7 +504,7 @@ module nv_hdr_ctl
 
       // picture setup, lists, segment addresses and the slice stream in nv_hdr_seq
       H_SEGMENT: begin
-        if (i_seq_order_fail) begin
+        if (i_seq_order_fail || i_seq_col_fail) begin
           fail       = 1'b1;
           fail_class = ERR_SLICE_ORDER;
         end else if (i_seq_done) begin
@@ -525,21 +568,24 @@ module nv_hdr_ctl
     endcase
 
     // a reader fault or a failed element ends the NAL unit
-    o_slice_abort = i_rd_trunc || i_rd_overflow || fail || act_abort;
+    // the slice parser ends its own faults, so they are not fed back to it through the abort
+    o_slice_abort   = i_rd_trunc || i_rd_overflow || act_abort || (fail && state_r != H_SLICE);
+    o_slice_refused = (i_rd_trunc || i_rd_overflow || fail || act_abort) && slice_record;
     if (i_rd_trunc || i_rd_overflow || fail || act_abort) begin
       // a failed concealment of a lost header repeats a fault already recorded
       if (!act_abort && !o_conceal_mode) begin
         err_valid_nxt     = 1'b1;
-        err_nxt.err_class = i_rd_trunc ? ERR_TRUNCATED : (fail ? fail_class : ERR_SYNTAX_RANGE);
+        // a unit that ends where its stop bit should be lacks its trailing bits rather than an element
+        err_nxt.err_class = i_rd_trunc ? (state_r == H_PS && i_ps_at_stop ? ERR_RBSP_LEFTOVER : ERR_TRUNCATED) :
+                            (fail ? fail_class : ERR_SYNTAX_RANGE);
         err_nxt.detail    = state_r == H_PS ? i_ps_fail_detail :
                             state_r == H_SLICE ? i_slice_fail_detail :
                             state_r == H_ACT ? i_act_fail_detail :
-                            state_r == H_SEGMENT ? SEGMENT_ORDER : 8'(state_r);
+                            state_r == H_SEGMENT ? (i_seq_col_fail ? COLLOCATED : SEGMENT_ORDER) : 8'(state_r);
       end
       o_ps_abort = 1'b1;
       if (o_conceal_mode) begin
         conceal_mode_nxt = 1'b0;
-        o_no_picture     = 1'b1;
         state_nxt        = H_LA_END;
       end else if (state_r == H_NAL_HDR && i_rd_value[14:9] <= 6'd31) begin
         state_nxt = H_LA_POP;
@@ -547,16 +593,23 @@ module nv_hdr_ctl
         state_nxt = H_NAL_DONE;
       end
     end
-    if (err_valid_nxt) begin
-      err_nxt.job        = o_job.job;
-      err_nxt.slice_addr = slice_record ? i_sh.slice_addr : '0;
-      err_nxt.ctb_addr   = slice_record ? i_sh.addr : '0;
-      err_nxt.nal_offset = i_hring.nal_offset;
-      err_nxt.bit_offset = err_nxt.err_class == ERR_REF_MISSING ? rps_pos_r :
-                           state_r == H_SEGMENT ? addr_pos_r :
-                           tid_zero ? BITPOS_W'(13) :
-                           i_rd_valid ? i_hring.bit_pos : elem_pos_r;
+    // only the activation runs in concealment, so its outcome alone ends the picture, off the reader's path
+    if (o_conceal_mode && state_r == H_ACT && (i_act_fail || i_act_mem_abort)) begin
+      o_no_picture = 1'b1;
     end
+
+    // the place of an event is loaded in every cycle and read only with a valid event, and its choice depends
+    // on state, not on which check failed, to keep it short after the reader
+    err_nxt.job        = o_job.job;
+    err_nxt.slice_addr = slice_record ? i_sh.slice_addr : '0;
+    err_nxt.ctb_addr   = slice_record ? i_sh.addr : '0;
+    err_nxt.nal_offset = i_hring.nal_offset;
+    err_nxt.bit_offset = i_seq_ref_missing ? rps_pos_r :
+                         state_r == H_SEGMENT ? (i_seq_col_fail ? col_pos_r : addr_pos_r) :
+                         slice_pos_fixed ? slice_pos :
+                         state_r == H_PS && i_ps_fail_at_end ? after_pos :
+                         tid_bad ? BITPOS_W'(13) :
+                         i_rd_valid ? i_hring.bit_pos : elem_pos_r;
   end
 
   assign o_err_valid = err_valid_r;
@@ -599,6 +652,16 @@ module nv_hdr_ctl
     o_held            <= held_nxt;
     if (i_rd_done) begin
       elem_pos_r <= i_hring.bit_pos;
+    end
+    after_pending_r <= i_rd_done;
+    if (after_pending_r) begin
+      after_pos_r <= i_hring.bit_pos;
+    end
+    if (i_slice_col_flag) begin
+      col_pos_r <= i_hring.bit_pos;
+    end
+    if (i_slice_poc_flag) begin
+      poc_pos_r <= i_hring.bit_pos;
     end
     if (i_slice_rps_flag) begin
       rps_pos_r <= i_hring.bit_pos;

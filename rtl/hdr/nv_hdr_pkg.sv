@@ -141,6 +141,8 @@ package nv_hdr_pkg;
     addr_t                    mf_base;
     logic [12:0]              width;
     logic [11:0]              height;
+    logic [2:0]               tid;
+    logic                     concealed;
   } dpb_entry_t;
 
   localparam int unsigned STATE_W = $bits(dpb_entry_t) > $bits(sps_rec_t) ? $bits(dpb_entry_t) : $bits(sps_rec_t);
@@ -159,6 +161,8 @@ package nv_hdr_pkg;
     logic [31:0]              active_crc;
     logic                     last_valid;
     slot_t                    last_slot;
+    logic                     irap_valid;
+    poc_t                     irap_poc;
   } stream_misc_t;
 
   localparam int unsigned MISC_W = $bits(stream_misc_t);
@@ -272,6 +276,17 @@ package nv_hdr_pkg;
     logic [8:0]               num_entry;
     logic [4:0]               offset_len;
     logic [4:0]               num_curr;
+    logic [2:0]               tid;
   } slice_hdr_t;
+
+  // where a slice segment header fault is recorded, when not at the element being read
+  typedef enum logic [2:0] {
+    AT_ELEMENT,
+    AT_NAL_TYPE,
+    AT_TEMPORAL_ID,
+    AT_NO_OUTPUT,
+    AT_RPS,
+    AT_POC_LSB
+  } fail_at_e;
 
 endpackage

@@ -10,12 +10,16 @@ module nv_hdr_pps
   output logic                           o_fail,
   output err_class_e                     o_fail_class,
   output logic [7:0]                     o_fail_detail,
+  output logic                           o_fail_at_end,
+  output logic                           o_at_stop,
   // field reader
   output logic                           o_rd_valid,
   output rd_kind_e                       o_rd_kind,
   output logic [5:0]                     o_rd_width,
   input  logic                           i_rd_done,
   input  logic [31:0]                    i_rd_value,
+  input  logic                           i_tail_ok,
+  input  logic                           i_tail_bad,
   // scaling_list_data( ) in the parameter-set parser's own parser
   output logic                           o_scaling_start,
   input  logic                           i_scaling_done,
@@ -56,7 +60,10 @@ module nv_hdr_pps
     P_MERGE,
     P_EXT,
     P_STOP,
-    P_SCALING_WAIT
+    P_SCALING_WAIT,
+    P_TAIL,
+    P_EXT_END,
+    P_EXT_FLAGS
   } pps_state_e;
 
   pps_state_e                     state_r;
@@ -314,19 +321,44 @@ module nv_hdr_pps
       P_EXT: begin
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
-          if (i_rd_value[0]) begin
-            o_done    = 1'b1;
-            state_nxt = P_IDLE;
-          end else begin
-            state_nxt = P_STOP;
-          end
+          state_nxt = i_rd_value[0] ? P_EXT_FLAGS : P_STOP;
+        end
+      end
+      // pps_range_extension_flag, the three other extension flags and pps_extension_4bits
+      P_EXT_FLAGS: begin
+        o_rd_valid = 1'b1;
+        o_rd_width = 6'd8;
+        if (i_rd_done) begin
+          state_nxt = i_rd_value[7:0] != '0 ? P_EXT_END : P_STOP;
         end
       end
       P_STOP: begin
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
-          fail      = !i_rd_value[0];
-          o_done    = !fail;
+          fail       = !i_rd_value[0];
+          fail_class = ERR_RBSP_LEFTOVER;
+          state_nxt = P_TAIL;
+        end
+      end
+
+      // rbsp_alignment_zero_bits and the end of the NAL unit
+      P_TAIL: begin
+        if (i_tail_ok) begin
+          o_done    = 1'b1;
+          state_nxt = P_IDLE;
+        end else if (i_tail_bad) begin
+          fail       = 1'b1;
+          fail_class = ERR_RBSP_LEFTOVER;
+        end
+      end
+
+      // the extensions are ignored, and only a 1 bit after the extension flags is required
+      P_EXT_END: begin
+        if (i_tail_ok) begin
+          fail       = 1'b1;
+          fail_class = ERR_RBSP_LEFTOVER;
+        end else if (i_tail_bad) begin
+          o_done    = 1'b1;
           state_nxt = P_IDLE;
         end
       end
@@ -349,6 +381,8 @@ module nv_hdr_pps
   assign o_fail        = fail && state_r != P_IDLE;
   assign o_fail_class  = fail_class;
   assign o_fail_detail = 8'd64 + 8'(state_r);
+  assign o_fail_at_end = state_r == P_EXT_END;
+  assign o_at_stop     = state_r == P_STOP;
   assign o_pps         = pps_r;
   assign o_col_w       = col_w_r;
   assign o_row_h       = row_h_r;

@@ -21,6 +21,8 @@ module nv_hdr_ps
   output logic                     o_fail,
   output err_class_e               o_fail_class,
   output logic [7:0]               o_fail_detail,
+  output logic                     o_fail_at_end,
+  output logic                     o_at_stop,
   // field reader
   output logic                     o_rd_valid,
   output rd_kind_e                 o_rd_kind,
@@ -57,7 +59,7 @@ module nv_hdr_ps
   localparam logic [5:0] NAL_VPS = 6'd32;
   localparam logic [5:0] NAL_SPS = 6'd33;
 
-  // codes 2 to 54 and 57 belong to nv_hdr_sps, and every code appears in error details
+  // codes 2 to 54, 57, 62 and 63 belong to nv_hdr_sps, and every code appears in error details
   typedef enum logic [6:0] {
     PS_IDLE   = 7'd0,
     V_WAIT    = 7'd1,
@@ -80,6 +82,8 @@ module nv_hdr_ps
   logic                    pps_fail;
   err_class_e              pps_fail_class;
   logic [7:0]              pps_fail_detail;
+  logic                    pps_fail_at_end;
+  logic                    pps_at_stop;
   logic                    pps_rd_valid;
   rd_kind_e                pps_rd_kind;
   logic [5:0]              pps_rd_width;
@@ -99,6 +103,8 @@ module nv_hdr_ps
   logic                    vps_fail;
   err_class_e              vps_fail_class;
   logic [7:0]              vps_fail_detail;
+  logic                    vps_fail_at_end;
+  logic                    vps_at_stop;
   logic                    vps_rd_valid;
   rd_kind_e                vps_rd_kind;
   logic [5:0]              vps_rd_width;
@@ -109,6 +115,8 @@ module nv_hdr_ps
   logic                    ptl_start;
   logic                    ptl_done;
   logic                    ptl_profile_ok;
+  logic [25:0]             ptl_max_luma_ps;
+  logic [14:0]             ptl_max_side;
   logic                    ptl_fail;
   logic [7:0]              ptl_fail_detail;
   logic                    ptl_rd_valid;
@@ -149,6 +157,8 @@ module nv_hdr_ps
   logic                    sps_fail;
   err_class_e              sps_fail_class;
   logic [7:0]              sps_fail_detail;
+  logic                    sps_fail_at_end;
+  logic                    sps_at_stop;
   logic                    sps_id_set;
   logic [5:0]              sps_id;
   logic                    sps_rd_valid;
@@ -307,6 +317,8 @@ module nv_hdr_ps
   assign o_id                 = id_r;
   assign o_fail               = fail && state_r != PS_IDLE;
   assign o_fail_class         = fail_class;
+  assign o_fail_at_end        = state_r == PS_SPS ? sps_fail_at_end : vps_fail_at_end || pps_fail_at_end;
+  assign o_at_stop            = state_r == PS_SPS ? sps_at_stop : vps_at_stop || pps_at_stop;
   assign o_fail_detail        = state_r == PS_SPS ? sps_fail_detail :
                                 scaling_fail ? 8'd128 + scaling_fail_detail :
                                 vps_fail ? vps_fail_detail :
@@ -351,6 +363,8 @@ module nv_hdr_ps
     .o_fail(sps_fail),
     .o_fail_class(sps_fail_class),
     .o_fail_detail(sps_fail_detail),
+    .o_fail_at_end(sps_fail_at_end),
+    .o_at_stop(sps_at_stop),
     .o_id_set(sps_id_set),
     .o_id(sps_id),
     .o_sps(sps),
@@ -378,6 +392,8 @@ module nv_hdr_ps
     .o_ptl_start(sps_ptl_start),
     .i_ptl_done(ptl_done),
     .i_ptl_profile_ok(ptl_profile_ok),
+    .i_max_luma_ps(ptl_max_luma_ps),
+    .i_max_side(ptl_max_side),
     .i_ptl_fail(ptl_fail),
     .i_ptl_fail_detail(ptl_fail_detail),
     .i_ptl_rd_valid(ptl_rd_valid),
@@ -414,6 +430,8 @@ module nv_hdr_ps
     .o_fail(vps_fail),
     .o_fail_class(vps_fail_class),
     .o_fail_detail(vps_fail_detail),
+    .o_fail_at_end(vps_fail_at_end),
+    .o_at_stop(vps_at_stop),
     .o_rd_valid(vps_rd_valid),
     .o_rd_kind(vps_rd_kind),
     .o_rd_width(vps_rd_width),
@@ -437,6 +455,8 @@ module nv_hdr_ps
     .i_abort(i_abort),
     .o_done(ptl_done),
     .o_profile_ok(ptl_profile_ok),
+    .o_max_luma_ps(ptl_max_luma_ps),
+    .o_max_side(ptl_max_side),
     .o_fail(ptl_fail),
     .o_fail_detail(ptl_fail_detail),
     .o_rd_valid(ptl_rd_valid),
@@ -473,11 +493,15 @@ module nv_hdr_ps
     .o_fail(pps_fail),
     .o_fail_class(pps_fail_class),
     .o_fail_detail(pps_fail_detail),
+    .o_fail_at_end(pps_fail_at_end),
+    .o_at_stop(pps_at_stop),
     .o_rd_valid(pps_rd_valid),
     .o_rd_kind(pps_rd_kind),
     .o_rd_width(pps_rd_width),
     .i_rd_done(i_rd_done),
     .i_rd_value(i_rd_value),
+    .i_tail_ok(i_tail_ok),
+    .i_tail_bad(i_tail_bad),
     .o_scaling_start(pps_scaling_start),
     .i_scaling_done(scaling_done),
     .o_pps(pps),

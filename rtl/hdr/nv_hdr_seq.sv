@@ -54,6 +54,10 @@ module nv_hdr_seq
   input  logic                        i_out_done,
   output logic                        o_done,
   output logic                        o_order_fail,
+  // the collocated picture differs from that of the picture's first P or B segment with TMVP
+  output logic                        o_col_fail,
+  input  ref_entry_t [MAX_REFS-1:0]   i_list0,
+  input  ref_entry_t [MAX_REFS-1:0]   i_list1,
   output logic                        o_ref_missing,
   output logic                        o_started,
   output stream_misc_t                o_misc,
@@ -124,6 +128,16 @@ module nv_hdr_seq
   logic                    pic_damaged_r;
   pic_id_t                 pic_id_nxt;
   poc_t                    pic_poc_nxt;
+  logic [2:0]              pic_tid_r;
+  ref_entry_t              col_r;
+  ref_entry_t              col_nxt;
+  logic                    col_check_r;
+  logic                    col_check_nxt;
+  ref_entry_t              pic_col_r;
+  ref_entry_t              pic_col_nxt;
+  logic                    pic_col_valid_r;
+  logic                    pic_col_valid_nxt;
+  logic [2:0]              pic_tid_nxt;
   slot_t                   pic_slot_nxt;
   logic                    pic_slot_valid_nxt;
   logic                    pic_slot_valid_r;
@@ -144,6 +158,7 @@ module nv_hdr_seq
     pic_damaged_nxt     = pic_damaged_r || (i_mark && i_mark_id == o_pic_id);
     pic_id_nxt          = o_pic_id;
     pic_poc_nxt         = o_pic_poc;
+    pic_tid_nxt         = pic_tid_r;
     pic_slot_nxt        = o_pic_slot;
     pic_slot_valid_nxt  = pic_slot_valid_r;
     prev_segment_ts_nxt = prev_segment_ts_r;
@@ -152,6 +167,11 @@ module nv_hdr_seq
 
     o_done             = 1'b0;
     o_order_fail       = 1'b0;
+    o_col_fail         = 1'b0;
+    col_nxt            = col_r;
+    col_check_nxt      = col_check_r;
+    pic_col_nxt        = pic_col_r;
+    pic_col_valid_nxt  = pic_col_valid_r;
     o_ref_missing      = 1'b0;
     o_started          = 1'b0;
     o_misc             = i_misc;
@@ -208,6 +228,8 @@ module nv_hdr_seq
         o_dpb_insert_entry.mf_base         = i_job.rec.mf_base;
         o_dpb_insert_entry.width           = i_sps.width;
         o_dpb_insert_entry.height          = i_sps.height;
+        o_dpb_insert_entry.tid             = pic_tid_r;
+        o_dpb_insert_entry.concealed       = i_conceal_mode;
       end else begin
         // a picture without a DPB entry is never referenced, its number goes back at once
         o_ids_retire = 1'b1;
@@ -218,6 +240,9 @@ module nv_hdr_seq
       S_IDLE: begin
         if (i_segment) begin
           o_dpb_rps_begin = i_sh.first;
+          if (i_sh.first) begin
+            pic_col_valid_nxt = 1'b0;
+          end
           o_walk_start    = i_sh.first;
           state_nxt       = i_sh.first ? S_RPS : (i_sh.slice_type == SLICE_I || i_sh.dependent ? S_SEG : S_LIST);
         end else if (i_conceal) begin
@@ -253,6 +278,7 @@ module nv_hdr_seq
       S_FINISH_WAIT: begin
         if (i_dpb_finish_done) begin
           pic_poc_nxt        = i_conceal_mode ? o_pic_poc : i_sh.poc;
+          pic_tid_nxt        = i_conceal_mode ? 3'd0 : i_sh.tid;
           pic_slot_nxt       = i_dpb_cur_slot;
           pic_slot_valid_nxt = !i_dpb_full;
           if (!i_conceal_mode) begin
@@ -308,7 +334,9 @@ module nv_hdr_seq
             o_misc.prev_tid0_poc = i_sh.poc;
           end
           if (i_nal_is_irap) begin
-            o_misc.rasl_skip = i_no_rasl;
+            o_misc.rasl_skip  = i_no_rasl;
+            o_misc.irap_valid = 1'b1;
+            o_misc.irap_poc   = i_sh.poc;
           end
           o_misc.first_pic = 1'b0;
         end
@@ -343,7 +371,10 @@ module nv_hdr_seq
       end
 
       // own and next segment addresses in tile scan
+      // the collocated picture is taken from the lists here and compared once the addresses are known
       S_SEG: begin
+        col_nxt       = i_sh.col_l0 ? i_list0[i_sh.col_idx] : i_list1[i_sh.col_idx];
+        col_check_nxt = i_sh.tmvp && i_sh.slice_type != SLICE_I;
         o_seg_start = 1'b1;
         state_nxt   = S_SEG_WAIT;
       end
@@ -352,7 +383,14 @@ module nv_hdr_seq
           if (!i_sh.first && i_seg_ts <= prev_segment_ts_r) begin
             o_order_fail = 1'b1;
             state_nxt    = S_IDLE;
+          end else if (col_check_r && pic_col_valid_r && col_r != pic_col_r) begin
+            o_col_fail = 1'b1;
+            state_nxt  = S_IDLE;
           end else begin
+            if (col_check_r && !pic_col_valid_r) begin
+              pic_col_valid_nxt = 1'b1;
+              pic_col_nxt       = col_r;
+            end
             prev_segment_ts_nxt = i_seg_ts;
             state_nxt           = S_SLICE_EMIT;
           end
@@ -402,6 +440,7 @@ module nv_hdr_seq
       pic_slot_valid_r <= 1'b0;
       pic_damaged_r    <= 1'b0;
       o_conceal_valid  <= 1'b0;
+      pic_col_valid_r  <= 1'b0;
     end else begin
       state_r          <= state_nxt;
       o_slot_busy      <= slot_busy_nxt;
@@ -409,6 +448,7 @@ module nv_hdr_seq
       pic_slot_valid_r <= pic_slot_valid_nxt;
       pic_damaged_r    <= pic_damaged_nxt;
       o_conceal_valid  <= conceal_valid_nxt;
+      pic_col_valid_r  <= pic_col_valid_nxt;
     end
   end
 
@@ -417,6 +457,10 @@ module nv_hdr_seq
     o_slot_pic        <= slot_pic_nxt;
     o_pic_id          <= pic_id_nxt;
     o_pic_poc         <= pic_poc_nxt;
+    pic_tid_r         <= pic_tid_nxt;
+    col_r             <= col_nxt;
+    col_check_r       <= col_check_nxt;
+    pic_col_r         <= pic_col_nxt;
     o_pic_slot        <= pic_slot_nxt;
     info_r            <= info_nxt;
     o_conceal_slot    <= conceal_slot_nxt;

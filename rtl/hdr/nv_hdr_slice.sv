@@ -6,12 +6,18 @@ module nv_hdr_slice
   input  logic                     i_rst_n,
   input  logic                     i_start,
   input  logic                     i_abort,
+  input  logic                     i_refused,
   input  logic [5:0]               i_nal_type,
+  input  logic [2:0]               i_tid,
+  input  logic [3:0]               i_max_dec_minus1,
   input  logic                     i_pic_started,
   input  poc_t                     i_pic_poc,
   input  logic                     i_first_pic,
   input  logic                     i_rasl_skip,
   input  poc_t                     i_prev_tid0_poc,
+  // POC of the stream's last IRAP picture
+  input  logic                     i_irap_valid,
+  input  poc_t                     i_irap_poc,
   input  logic [5:0]               i_active_pps,
   input  logic [63:0]              i_pps_valid,
   input  logic                     i_pps_changed,
@@ -26,8 +32,13 @@ module nv_hdr_slice
   output logic                     o_fail,
   output err_class_e               o_fail_class,
   output logic [7:0]               o_fail_detail,
+  output fail_at_e                 o_fail_at,
   output slice_hdr_t               o_hdr,
   output logic                     o_rps_flag,
+  output logic                     o_poc_flag,
+  output logic                     o_col_flag,
+  // POC of a picture of the DPB, concealed ones left out, equal to the header's, two cycles after the POC
+  input  logic                     i_poc_in_dpb,
   output logic                     o_addr_flag,
   // field reader
   output logic                     o_rd_valid,
@@ -78,7 +89,9 @@ module nv_hdr_slice
     SH_ST_IDX    = 7'd17,
     SH_LT        = 7'd19,
     SH_TMVP      = 7'd20,
-    SH_TAIL      = 7'd45
+    SH_TAIL      = 7'd45,
+    SH_RPS_CHECK = 7'd46,
+    SH_POC_CHECK = 7'd47
   } slice_state_e;
 
   slice_state_e            state_r;
@@ -115,6 +128,34 @@ module nv_hdr_slice
   logic [8:0]              loop_nxt;
   logic                    done_r;
   logic                    done_nxt;
+
+  // values of the picture's first segment
+  logic [5:0]              pic_nal_type_r;
+  logic [2:0]              pic_tid_r;
+  logic                    pic_no_output_r;
+  logic                    pic_no_output_nxt;
+  logic                    pic_output_r;
+  logic                    pic_output_nxt;
+  logic                    pic_tmvp_r;
+  logic                    pic_tmvp_nxt;
+  logic [31:0]             pic_rps_sig_r;
+  logic [31:0]             pic_rps_sig_nxt;
+  logic                    no_output_diff_r;
+  logic                    no_output_diff_nxt;
+
+  // signature of the RPS and long-term elements
+  logic                    rps_region;
+  logic                    sig_pending_r;
+  logic [31:0]             sig_value_r;
+  logic [31:0]             rps_sig_r;
+  logic                    sig_clear;
+  fail_at_e                fail_at;
+  logic                    refused_r;
+  logic                    tail_col_flag;
+  logic                    nal_is_leading;
+  logic                    nal_is_trailing;
+  logic                    poc_order_bad_r;
+  logic                    poc_order_bad_nxt;
 
   logic                    fail;
   err_class_e              fail_class;
@@ -154,7 +195,6 @@ module nv_hdr_slice
   err_class_e              tail_fail_class;
   logic [7:0]              tail_fail_detail;
   logic                    tail_indep_valid;
-  logic                    tail_early;
   logic                    tail_rd_valid;
   rd_kind_e                tail_rd_kind;
   logic [5:0]              tail_rd_width;
@@ -182,9 +222,21 @@ module nv_hdr_slice
     return result;
   endfunction
 
+  // CRC-32 step over one element value, MSB first
+  function automatic logic [31:0] crc_word(input logic [31:0] crc, input logic [31:0] value);
+    logic [31:0] result;
+    result = crc;
+    for (int b = 31; b >= 0; b--) begin
+      result = {result[30:0], 1'b0} ^ ((result[31] ^ value[b]) ? 32'h04C1_1DB7 : 32'd0);
+    end
+    return result;
+  endfunction
+
   assign nal_is_irap = i_nal_type >= 6'd16 && i_nal_type <= 6'd23;
   assign nal_is_idr  = i_nal_type == 6'd19 || i_nal_type == 6'd20;
   assign nal_is_rasl = i_nal_type == 6'd8 || i_nal_type == 6'd9;
+  assign nal_is_leading  = i_nal_type >= 6'd6 && i_nal_type <= 6'd9;
+  assign nal_is_trailing = i_nal_type <= 6'd5;
   assign no_rasl     = nal_is_idr || (i_nal_type >= 6'd16 && i_nal_type <= 6'd18) || (i_nal_type == 6'd21 && i_first_pic);
 
   // picture order count, 8.3.1
@@ -210,6 +262,8 @@ module nv_hdr_slice
 
   // where the RPS syntax starts, which a REF_MISSING record names
   assign o_rps_flag = state_r == SH_ST_SPS;
+  assign o_poc_flag = state_r == SH_POC_LSB;
+  assign o_col_flag = state_r == SH_TAIL && tail_col_flag;
 
   // where slice_segment_address starts, which a segment order record names
   assign o_addr_flag = state_r == SH_ADDR;
@@ -229,6 +283,14 @@ module nv_hdr_slice
     sh_type_nxt = sh_type_r;
     sh_output_nxt = sh_output_r;
     sh_poc_lsb_nxt = sh_poc_lsb_r;
+    pic_no_output_nxt  = pic_no_output_r;
+    pic_output_nxt     = pic_output_r;
+    pic_tmvp_nxt       = pic_tmvp_r;
+    pic_rps_sig_nxt    = pic_rps_sig_r;
+    no_output_diff_nxt = no_output_diff_r;
+    sig_clear          = 1'b0;
+    poc_order_bad_nxt  = poc_order_bad_r;
+    fail_at            = AT_ELEMENT;
     sh_poc_nxt = sh_poc_r;
     sh_tmvp_nxt = sh_tmvp_r;
     indep_valid_nxt = indep_valid_r;
@@ -267,6 +329,7 @@ module nv_hdr_slice
         if (i_rd_done) begin
           sh_first_nxt      = i_rd_value[0];
           sh_no_output_nxt  = 1'b0;
+          no_output_diff_nxt = 1'b0;
           sh_dependent_nxt = 1'b0;
           if (nal_is_rasl && i_rasl_skip && !i_pic_started) begin
             skip      = 1'b1;
@@ -274,6 +337,14 @@ module nv_hdr_slice
           end else if (i_rd_value[0] == i_pic_started) begin
             fail       = 1'b1;
             fail_class = ERR_SLICE_ORDER;
+          end else if (!i_rd_value[0] && i_nal_type != pic_nal_type_r) begin
+            fail       = 1'b1;
+            fail_class = ERR_SLICE_ORDER;
+            fail_at    = AT_NAL_TYPE;
+          end else if (!i_rd_value[0] && i_tid != pic_tid_r) begin
+            fail       = 1'b1;
+            fail_class = ERR_SLICE_ORDER;
+            fail_at    = AT_TEMPORAL_ID;
           end else begin
             state_nxt = nal_is_irap ? SH_NOOUT : SH_PPS;
           end
@@ -283,7 +354,12 @@ module nv_hdr_slice
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
           sh_no_output_nxt = i_rd_value[0];
-          state_nxt        = SH_PPS;
+          if (sh_first_r) begin
+            pic_no_output_nxt = i_rd_value[0];
+          end
+          // compared once the segment is known to be independent
+          no_output_diff_nxt = !sh_first_r && i_rd_value[0] != pic_no_output_r;
+          state_nxt          = SH_PPS;
         end
       end
       SH_PPS: begin
@@ -325,7 +401,11 @@ module nv_hdr_slice
         o_rd_width = 6'(i_ctx.addr_bits);
         if (i_rd_done) begin
           sh_addr_nxt = i_rd_value[15:0];
-          if (i_rd_value >= 32'(i_ctx.size_ctbs)) begin
+          if (!sh_dependent_r && no_output_diff_r) begin
+            fail       = 1'b1;
+            fail_class = ERR_SLICE_ORDER;
+            fail_at    = AT_NO_OUTPUT;
+          end else if (i_rd_value >= 32'(i_ctx.size_ctbs)) begin
             fail = 1'b1;
           end else if (sh_dependent_r) begin
             sh_slice_addr_nxt = indep_addr_r;
@@ -375,7 +455,13 @@ module nv_hdr_slice
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
           sh_output_nxt = i_rd_value[0];
-          state_nxt     = SH_POC_LSB;
+          if (sh_first_r) begin
+            pic_output_nxt = i_rd_value[0];
+          end else if (i_rd_value[0] != pic_output_r) begin
+            fail       = 1'b1;
+            fail_class = ERR_SLICE_ORDER;
+          end
+          state_nxt = SH_POC_LSB;
         end
       end
       SH_POC_LSB: begin
@@ -395,14 +481,36 @@ module nv_hdr_slice
       end
       SH_POC_CALC: begin
         sh_poc_nxt = poc_calc;
+        sig_clear  = 1'b1;
         if (!sh_first_r && (i_pic_poc & lsb_mask) != 32'(sh_poc_lsb_r)) begin
           fail       = 1'b1;
           fail_class = ERR_SLICE_ORDER;
         end else if (nal_is_idr) begin
           state_nxt      = SH_ST_WAIT;
           loop_nxt       = 9'd1;
+        end else if (sh_first_r && !no_rasl) begin
+          loop_nxt  = '0;
+          state_nxt = SH_POC_CHECK;
         end else begin
           state_nxt = SH_ST_SPS;
+        end
+      end
+      // the DPB compares the registered POC and registers its answer, so it is read in the second cycle
+      // a leading picture's POC must be below, and a trailing picture's above, that of the last IRAP picture
+      SH_POC_CHECK: begin
+        loop_nxt = loop_r + 9'd1;
+        if (loop_r == 9'd0) begin
+          poc_order_bad_nxt = i_irap_valid &&
+                              ((nal_is_leading && $signed(sh_poc_r) >= $signed(i_irap_poc)) ||
+                               (nal_is_trailing && $signed(sh_poc_r) <= $signed(i_irap_poc)));
+        end else begin
+          if (i_poc_in_dpb || poc_order_bad_r) begin
+            fail       = 1'b1;
+            fail_class = ERR_SLICE_ORDER;
+            fail_at    = AT_POC_LSB;
+          end else begin
+            state_nxt = SH_ST_SPS;
+          end
         end
       end
       SH_ST_SPS: begin
@@ -448,8 +556,7 @@ module nv_hdr_slice
             lt_start  = 1'b1;
             state_nxt = SH_LT;
           end else begin
-            tail_start = !i_ctx.temporal_mvp_enabled;
-            state_nxt  = i_ctx.temporal_mvp_enabled ? SH_TMVP : SH_TAIL;
+            state_nxt = SH_RPS_CHECK;
           end
         end
       end
@@ -463,16 +570,39 @@ module nv_hdr_slice
         if (lt_fail) begin
           fail = 1'b1;
         end else if (lt_done) begin
-          tail_start = !i_ctx.temporal_mvp_enabled;
-          state_nxt  = i_ctx.temporal_mvp_enabled ? SH_TMVP : SH_TAIL;
+          state_nxt = SH_RPS_CHECK;
+        end
+      end
+      // the last element is folded one cycle after it is read
+      SH_RPS_CHECK: begin
+        if (!sig_pending_r) begin
+          if (sh_first_r) begin
+            pic_rps_sig_nxt = rps_sig_r;
+          end
+          if (!sh_first_r && rps_sig_r != pic_rps_sig_r) begin
+            fail       = 1'b1;
+            fail_class = ERR_SLICE_ORDER;
+            fail_at    = AT_RPS;
+          end else begin
+            tail_start = !i_ctx.temporal_mvp_enabled;
+            state_nxt  = i_ctx.temporal_mvp_enabled ? SH_TMVP : SH_TAIL;
+          end
         end
       end
       SH_TMVP: begin
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
           sh_tmvp_nxt = i_rd_value[0];
-          tail_start  = 1'b1;
-          state_nxt   = SH_TAIL;
+          if (sh_first_r) begin
+            pic_tmvp_nxt = i_rd_value[0];
+          end
+          if (!sh_first_r && i_rd_value[0] != pic_tmvp_r) begin
+            fail       = 1'b1;
+            fail_class = ERR_SLICE_ORDER;
+          end else begin
+            tail_start = 1'b1;
+            state_nxt  = SH_TAIL;
+          end
         end
       end
       // the rest of the header in its own parser
@@ -506,11 +636,12 @@ module nv_hdr_slice
     if (i_rps_fail && state_r == SH_ST_WAIT) begin
       fail = 1'b1;
     end
+    // a refused segment of any kind drops the dependent segments after it
     if (fail || i_abort) begin
       state_nxt = SH_IDLE;
-      if (!sh_dependent_r && (state_r == SH_TAIL ? !tail_early : state_r >= SH_EXTRA)) begin
-        indep_valid_nxt = 1'b0;
-      end
+    end
+    if (refused_r) begin
+      indep_valid_nxt = 1'b0;
     end
   end
 
@@ -520,6 +651,7 @@ module nv_hdr_slice
   assign o_drop        = drop;
   assign o_fail        = fail && state_r != SH_IDLE;
   assign o_fail_class  = fail_class;
+  assign o_fail_at     = fail_at;
   assign o_fail_detail = state_r == SH_ST_WAIT ? i_rps_fail_detail :
                          state_r == SH_LT ? lt_fail_detail :
                          state_r == SH_TAIL ? tail_fail_detail : 8'd64 + 8'(state_r);
@@ -534,6 +666,7 @@ module nv_hdr_slice
     .i_log2_max_poc_lsb(i_ctx.log2_max_poc_lsb),
     .i_num_neg(i_rps_num_neg),
     .i_num_pos(i_rps_num_pos),
+    .i_max_dec_minus1(i_max_dec_minus1),
     .i_poc(sh_poc_r),
     .i_lsb_mask(lsb_mask),
     .o_done(lt_done),
@@ -572,8 +705,8 @@ module nv_hdr_slice
     .o_fail(tail_fail),
     .o_fail_class(tail_fail_class),
     .o_fail_detail(tail_fail_detail),
+    .o_col_flag(tail_col_flag),
     .o_indep_valid(tail_indep_valid),
-    .o_early(tail_early),
     .o_rd_valid(tail_rd_valid),
     .o_rd_kind(tail_rd_kind),
     .o_rd_width(tail_rd_width),
@@ -603,6 +736,7 @@ module nv_hdr_slice
     head.lt_used     = lt_used;
     head.lt_msb      = lt_msb;
     head.tmvp        = sh_tmvp_r;
+    head.tid         = i_tid;
   end
 
   always_ff @(posedge i_clk) begin
@@ -632,6 +766,37 @@ module nv_hdr_slice
     sh_poc_lsb_r <= sh_poc_lsb_nxt;
     sh_poc_r <= sh_poc_nxt;
     sh_tmvp_r <= sh_tmvp_nxt;
+    pic_no_output_r <= pic_no_output_nxt;
+    pic_output_r <= pic_output_nxt;
+    pic_tmvp_r <= pic_tmvp_nxt;
+    pic_rps_sig_r <= pic_rps_sig_nxt;
+    no_output_diff_r <= no_output_diff_nxt;
+    // the NAL unit header of a first segment that reads its flag as 1
+    if (state_r == SH_FIRST && i_rd_done && i_rd_value[0]) begin
+      pic_nal_type_r <= i_nal_type;
+      pic_tid_r      <= i_tid;
+    end
+    sig_value_r <= i_rd_value;
+    poc_order_bad_r <= poc_order_bad_nxt;
+  end
+
+  // RPS signature, folded from a registered element so that it stays off the reader's path
+  assign rps_region = state_r == SH_ST_SPS || state_r == SH_ST_IDX || state_r == SH_ST_WAIT || state_r == SH_LT;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sig_pending_r <= 1'b0;
+      rps_sig_r     <= '1;
+      refused_r     <= 1'b0;
+    end else begin
+      refused_r     <= i_refused;
+      sig_pending_r <= i_rd_done && rps_region;
+      if (sig_clear) begin
+        rps_sig_r <= '1;
+      end else if (sig_pending_r) begin
+        rps_sig_r <= crc_word(rps_sig_r, sig_value_r);
+      end
+    end
   end
 
 `ifndef SYNTHESIS

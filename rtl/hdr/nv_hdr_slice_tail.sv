@@ -24,7 +24,7 @@ module nv_hdr_slice_tail
   output err_class_e               o_fail_class,
   output logic [7:0]               o_fail_detail,
   output logic                     o_indep_valid,
-  output logic                     o_early,
+  output logic                     o_col_flag,
   // field reader
   output logic                     o_rd_valid,
   output rd_kind_e                 o_rd_kind,
@@ -371,12 +371,10 @@ module nv_hdr_slice_tail
           done_nxt  = 1'b1;
           state_nxt = SH_IDLE;
         end else begin
+          // one bit a cycle, so that a fault is placed at the failing bit
           o_rd_valid = 1'b1;
-          o_rd_width = 6'd8 - 6'(i_bit_pos);
           if (i_rd_done) begin
-            fail      = i_rd_value != '0;
-            done_nxt  = !fail;
-            state_nxt = SH_IDLE;
+            fail = i_rd_value[0];
           end
         end
       end
@@ -399,8 +397,6 @@ module nv_hdr_slice_tail
                          state_r == SH_PWT ? pwt_fail_detail :
                          state_r == SH_ENTRY ? entry_fail_detail : 8'd64 + 8'(state_r);
   assign o_indep_valid = indep_valid_nxt;
-  // a dependent segment also passes these, and a fault there leaves the slice's header in use
-  assign o_early       = state_r == SH_NUM_ENTRY || state_r == SH_EXT_LEN || state_r == SH_ALIGN1;
 
   nv_hdr_lists u_lists (
     .i_clk(i_clk),
@@ -416,6 +412,7 @@ module nv_hdr_slice_tail
     .o_done(lists_done),
     .o_fail(lists_fail),
     .o_fail_detail(lists_fail_detail),
+    .o_col_flag(o_col_flag),
     .o_rd_valid(lists_rd_valid),
     .o_rd_kind(lists_rd_kind),
     .o_rd_width(lists_rd_width),

@@ -11,6 +11,8 @@ module nv_hdr_vps
   output logic        o_fail,
   output err_class_e  o_fail_class,
   output logic [7:0]  o_fail_detail,
+  output logic        o_fail_at_end,
+  output logic        o_at_stop,
   // field reader and the rest of the NAL unit
   output logic        o_rd_valid,
   output rd_kind_e    o_rd_kind,
@@ -58,7 +60,8 @@ module nv_hdr_vps
     V_EXT,
     V_STOP,
     V_DONE,
-    V_TAIL
+    V_TAIL,
+    V_EXT_END
   } vps_state_e;
 
   vps_state_e   state_r;
@@ -150,6 +153,7 @@ module nv_hdr_vps
       V_NEST: begin
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
+          fail      = sub_layers_r == '0 && !i_rd_value[0];
           state_nxt = V_RES;
         end
       end
@@ -309,17 +313,26 @@ module nv_hdr_vps
           state_nxt = V_HRD;
         end
       end
-      // vps_extension_data_flag is ignored, and with it the trailing bits
+      // vps_extension_data_flag is ignored, and only a 1 bit after the flag is required
       V_EXT: begin
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
-          state_nxt = i_rd_value[0] ? V_DONE : V_STOP;
+          state_nxt = i_rd_value[0] ? V_EXT_END : V_STOP;
+        end
+      end
+      V_EXT_END: begin
+        if (i_tail_ok) begin
+          fail       = 1'b1;
+          fail_class = ERR_RBSP_LEFTOVER;
+        end else if (i_tail_bad) begin
+          state_nxt = V_DONE;
         end
       end
       V_STOP: begin
         o_rd_valid = 1'b1;
         if (i_rd_done) begin
-          fail      = !i_rd_value[0];
+          fail       = !i_rd_value[0];
+          fail_class = ERR_RBSP_LEFTOVER;
           state_nxt = V_TAIL;
         end
       end
@@ -354,6 +367,8 @@ module nv_hdr_vps
   assign o_fail        = fail && state_r != V_IDLE;
   assign o_fail_class  = fail_class;
   assign o_fail_detail = 8'd64 + 8'(state_r);
+  assign o_fail_at_end = state_r == V_EXT_END;
+  assign o_at_stop     = state_r == V_STOP;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
