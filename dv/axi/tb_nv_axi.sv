@@ -898,6 +898,8 @@ module tb_nv_axi;
         rst_n <= 1'b0;
         repeat (6) @(posedge clk);
         clear_models();
+        // no burst is planned until every job's bounds are loaded again, as a job's bounds come before its traffic
+        traffic_on = 1'b0;
         rst_n <= 1'b1;
         // first cycle after reset: every request port must take a request
         @(negedge clk);
@@ -905,6 +907,7 @@ module tb_nv_axi;
           fail("a requester port is not ready in the first cycle after reset");
         end
         load_bounds();
+        traffic_on = 1'b1;
       end
     end
 

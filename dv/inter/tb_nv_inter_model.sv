@@ -476,12 +476,16 @@ module tb_nv_inter_model;
           bits[$bits(slice_param_t)-1:0] = sp;
           send_beats(K_SLICE, bits, SLICE_PARAM_BEATS);
           for (int k = 0; k < pics[p].weights[slice].size(); k++) begin
-            rec_t   w;
-            weight_t wt;
-            w  = pics[p].weights[slice][k];
-            wt = weight_t'(pack(w.values[1:6], '{12, 9, 12, 9, 11, 9}));
-            send(K_AUX, MV_PAYLOAD_W'(param_beat_t'('{aux: AUX_WEIGHT, index: PARAM_IDX_W'(w.values[0]),
-                                                      word: 64'(wt)})));
+            rec_t        w;
+            weight_t     wt;
+            param_beat_t beat;
+            w          = pics[p].weights[slice][k];
+            wt         = weight_t'(pack(w.values[1:6], '{12, 9, 12, 9, 11, 9}));
+            beat       = '0;
+            beat.aux   = AUX_WEIGHT;
+            beat.index = PARAM_IDX_W'(w.values[0]);
+            beat.word  = 64'(wt);
+            send(K_AUX, MV_PAYLOAD_W'(beat));
           end
         end
         send(K_CTU, MV_PAYLOAD_W'(info));

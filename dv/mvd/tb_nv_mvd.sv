@@ -74,6 +74,7 @@ module tb_nv_mvd;
   int             edges_seen;
   int             mf_seen;
   int             pic_ends;
+  int             pics_expected;
   int             aborts;
 
   // collocated motion field: 16-byte entries, 4 per 64-byte row of the 64-wide picture
@@ -976,7 +977,9 @@ module tb_nv_mvd;
     end else begin
       run_p_slice();
     end
-    wait (pic_ends == (test_name == "throughput" || test_name == "col_drop" ? 6 : 3));
+    // the count is set apart, as Verilator writes a string compared inside a wait into C++ without escapes
+    pics_expected = test_name == "throughput" || test_name == "col_drop" ? 6 : 3;
+    wait (pic_ends == pics_expected);
     repeat (50) @(posedge i_clk);
     if (test_name == "throughput") begin
       longint small_ctb;
