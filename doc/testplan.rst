@@ -747,47 +747,72 @@ suite.
 Cover points
 ------------
 
-These are the points the suite is built to reach. The testbench has no covergroup, so none of them is collected,
-and ``make coverage`` lists them and fails on them.
+These are the points the suite is built to reach. Each is collected by the covergroups of
+``dv/tb/tb_nv_vdec_cover.sv``, which watches the ports of ``nv_vdec`` and counts the pictures that the host
+model writes out. A point is hit when each of its bins has a non-zero count in ``make coverage``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 34 24 42
 
    * - Point
      - Reached by
+     - Bins
    * - commit refused into a full queue
      - queue_full, irq
+     - ``cg_status.refused.commit_refused``
    * - error FIFO full, record dropped and counted
      - err_fifo_full, err_fifo_damage
+     - ``cg_status.dropped.counted``
    * - read and write of one register in one cycle
      - same_cycle, reset_traffic
+     - ``cg_host.same_cycle.read_and_write``
    * - register access and commit in the first cycle after reset
      - reset_traffic, random_init
+     - ``cg_host.first_access.access``, ``cg_host.first_commit.commit``
    * - reset with reads in flight
      - reset_traffic
+     - ``cg_host.reset_reads.in_flight``
    * - DECERR on a descriptor read
      - queue_full, irq, err_fifo_full
+     - ``cg_descriptor.decerr.decerr``
    * - job-limit expiry in the front end
      - job_limit
+     - ``cg_error.job_limit.expired``, ``cg_completion.status_kind.aborted``
    * - completion statuses decoded, no picture and aborted
      - decode_*, params_only, job_limit
+     - ``cg_completion.status_kind.decoded``, ``cg_completion.status_kind.no_picture``, ``cg_completion.status_kind.aborted``
    * - completion status skipped RASL
      - b8_cra_start
+     - ``cg_completion.status_kind.skipped_rasl``
    * - damaged picture with concealed CTUs
      - damage_truncate, damage_truncate_p8
+     - ``cg_completion.concealment.damaged_concealed``
    * - UNSUPPORTED for buffer size and for bit depth
      - params_only, small_unsupported
+     - ``cg_error.unsupported.buffer_size``, ``cg_error.unsupported.bit_depth``
    * - NV12 and P010 output, non-zero conformance window
      - decode_intra8, decode_intra10, decode_p8
+     - ``cg_output.format.nv12``, ``cg_output.format.p010``, ``cg_window.window.cropped``
    * - pictures reordered for output (B hierarchies)
      - decode_b8, b8_hier_200x120
+     - ``cg_completion.reorder.earlier_poc``
    * - access unit split over several buffers at odd addresses
      - decode_split, split_b8_slices
+     - ``cg_descriptor.layout.not_last_x_odd``
    * - read data of different IDs interleaved
      - decode_split
+     - ``cg_read.interleaved.other_id``
    * - every stream of the build in use
      - streams_16, small_streams_4
+     - ``cg_completion.streams.every_stream``
+
+A register read is matched to its address in handshake order, and a completion or error record is sampled at the
+write of COMP_POP or ERR_POP from the words read before it. A completion counts as reordered when its POC is
+below that of the stream's previous decoded picture since the last IRAP picture. A descriptor is a read of ID 1
+inside the testbench's descriptor region, its bytes 0 to 7 giving the buffer address and bit 0 of bytes 12 to 15
+the LAST flag. The UNSUPPORTED bins take the detail codes of ``nv_hdr`` (9 and 10 for the SPS picture size, 165
+for the activation check against the job's buffers, 13 and 14 for the bit depths).
 
 Status
 ------

@@ -70,6 +70,9 @@ module tb_job_queue #(
   int unsigned     errors = 0;
   longint unsigned total_ctus = 0;
   longint unsigned total_pictures = 0;
+  int unsigned     nv12_pictures = 0;
+  int unsigned     p010_pictures = 0;
+  int unsigned     cropped_pictures = 0;
   longint unsigned first_commit = 0;
   longint unsigned last_done = 0;
   longint unsigned startup_sum = 0;
@@ -949,6 +952,9 @@ module tb_job_queue #(
              !compare ? "not compared" : mismatches == 0 ? (from_model ? "matches the model" : "matches")
              : (from_model ? "differs from the model" : "differs"));
     clip_output[c]++;
+    if (bps == 1) nv12_pictures++;
+    else p010_pictures++;
+    if (rec.conf_left != 0 || rec.conf_right != 0 || rec.conf_top != 0 || rec.conf_bottom != 0) cropped_pictures++;
   endtask
 
   // a clip that shares its stream with an earlier clip of the list starts once that clip's last unit is committed,

@@ -210,6 +210,39 @@ module tb_nv_vdec #(
     .i_clk(i_clk)
   );
 
+  tb_nv_vdec_cover #(
+    .NUM_STREAMS(NUM_STREAMS)
+  ) u_cover (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_awvalid         (s_awvalid),
+    .i_awready         (s_awready),
+    .i_awaddr          (s_awaddr),
+    .i_wvalid          (s_wvalid),
+    .i_wready          (s_wready),
+    .i_wdata           (s_wdata),
+    .i_arvalid         (s_arvalid),
+    .i_arready         (s_arready),
+    .i_araddr          (s_araddr),
+    .i_rvalid          (s_rvalid),
+    .i_rready          (s_rready),
+    .i_rdata           (s_rdata),
+    .i_m_arvalid       (m_arvalid),
+    .i_m_arready       (m_arready),
+    .i_m_arid          (m_arid),
+    .i_m_araddr        (m_araddr),
+    .i_m_arlen         (m_arlen),
+    .i_m_rvalid        (m_rvalid),
+    .i_m_rready        (m_rready),
+    .i_m_rid           (m_rid),
+    .i_m_rdata         (m_rdata),
+    .i_m_rresp         (m_rresp),
+    .i_m_rlast         (m_rlast),
+    .i_nv12_pictures   (u_jobs.nv12_pictures),
+    .i_p010_pictures   (u_jobs.p010_pictures),
+    .i_cropped_pictures(u_jobs.cropped_pictures)
+  );
+
   // cycle watchdog
   always @(posedge i_clk) begin
     if (cycle == max_cycles) begin

@@ -3,6 +3,7 @@
 ../tb/tb_axi_mem.sv
 ../tb/tb_axil_host.sv
 ../tb/tb_job_queue.sv
+../tb/tb_nv_vdec_cover.sv
 ../tb/tb_nv_vdec.sv
 ../tb/tb_front_end_check.sv
 ../top/tb_nv_vdec_reuse.sv
