@@ -13,7 +13,7 @@ export SIM SIM_VERILATE SIM_ELAB SIM_ARGS
 all: lint test elab
 
 # the per-landing checks, run by .ci/run
-ci: lint elab test damage-ci formal mutants
+ci: lint elab test damage-ci coverage formal mutants
 
 # lint: both simulators' front ends on each build
 lint: $(addprefix lint-,$(BUILDS))

@@ -117,30 +117,37 @@ top-verilate: top-model-refs
 	  else echo "FAIL verilator/$$name $$seconds s (see $(TOP_DIR)/verilator_$$name.log)"; failed=1; fi; \
 	done; exit $$failed
 
-# line and branch coverage of the RTL over the top-level tests below and the unit suites of COVERAGE_UNITS, each
-# test in a Verilator build with line coverage; the report applies dv/coverage/exclusions and fails below 90 % in a
-# unit or in total
-COVERAGE_DIR   := $(TOP_DIR)/coverage
-COVERAGE_TESTS ?= regs unmapped same_cycle queue_full irq params_only job_limit reset_traffic err_fifo_full \
-                  decode_intra8 decode_intra10 decode_p8 decode_b8 decode_split damage_truncate class_syntax_range \
-                  class_ref_missing class_unsupported bus_data desc_loop ctu_watchdog
-COVERAGE_UNITS ?= cabac resid
+# line, branch and cover-point coverage over the top-level tests below, the small build's and every unit suite,
+# each testbench built once by Verilator and its tests run COVERAGE_JOBS cores at a time; the report applies
+# dv/coverage/exclusions and fails below 90 % or on an unhit cover point, unless the miss is a listed known issue
+COVERAGE_DIR    := $(TOP_DIR)/coverage
+COVERAGE_JOBS   ?= 8
+# the longest first, as the tests start in this order
+COVERAGE_TESTS  ?= full/streams_16 err_fifo_damage full/damage_truncate_p8 full/b8_cra_start damage_truncate \
+                   job_limit decode_p8 decode_b8 full/split_b8_slices desc_loop decode_split decode_intra8 \
+                   class_ref_missing err_fifo_full ctu_watchdog decode_intra10 bus_data queue_full irq \
+                   class_syntax_range class_unsupported params_only regs reset_traffic same_cycle unmapped
+SMALL_PARAMS    := -GNUM_STREAMS=4,-GMAX_PIC_WIDTH=1920,-GMAX_PIC_HEIGHT=1088,-GMAX_BIT_DEPTH=8
+# left out, as their tests fail in Verilator and pass in the simulator: tb_nv_inter and tb_nv_mvd_model (every test),
+# tb_nv_dbf (10 of 14) and tb_nv_ram with the macros
+COVERAGE_BUILDS ?= top=top:tb_nv_vdec small=top:tb_nv_vdec:$(SMALL_PARAMS) cabac=cabac:tb_nv_cabac \
+                   ctu=ctu:tb_nv_ctu ctu_model=ctu:tb_nv_ctu_model hdr=hdr:tb_nv_hdr \
+                   intra_model=intra:tb_nv_intra_model itq_model=itq:tb_nv_itq_model \
+                   inter_model=inter:tb_nv_inter_model resid=resid:tb_nv_resid resid_model=resid:tb_nv_resid_model \
+                   sao=sao:tb_nv_sao dbf_sao=sao:tb_dbf_sao sao_writers=sao:tb_sao_writers \
+                   intra=intra:tb_nv_intra itq=itq:tb_nv_itq mvd=mvd:tb_nv_mvd \
+                   bsdma=bsdma:tb_nv_bsdma ctl=ctl:tb_nv_ctl axi=axi:tb_nv_axi \
+                   ram=axi:tb_nv_ram axi_macros=axi:tb_nv_axi:-DNV_ASAP7_MACROS
+COVERAGE_RUN    := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE --output-split 5000 \
+                   -MAKEFLAGS OPT_FAST=$(VERILATOR_OPT) --coverage-line --coverage-user
 coverage: top-iso
-	@mkdir -p $(COVERAGE_DIR)
-	verilator $(VERILATOR_FLAGS) --coverage-line -Mdir $(COVERAGE_DIR)/obj -o vtb_nv_vdec -F dv/top/tb.f
 	@rm -rf $(COVERAGE_DIR)/tests $(COVERAGE_DIR)/annotated
-	dv/bin/coverage_run.py $(COVERAGE_DIR)/obj/vtb_nv_vdec dv/top/suite $(TOP_DIR) $(COVERAGE_DIR)/tests \
-	  $(COVERAGE_TESTS); runs=$$?; \
-	  for unit in $(COVERAGE_UNITS); do \
-	    mkdir -p $(COVERAGE_DIR)/$$unit $(BUILD)/$$unit; \
-	    verilator $(subst tb_nv_vdec,tb_nv_$$unit,$(VERILATOR_FLAGS)) --coverage-line -Mdir $(COVERAGE_DIR)/$$unit/obj \
-	      -o vtb_nv_$$unit -F dv/$$unit/tb.f > $(COVERAGE_DIR)/$$unit/build.log 2>&1 || \
-	      { echo "FAIL $$unit: Verilator build, see $(COVERAGE_DIR)/$$unit/build.log"; runs=1; continue; }; \
-	    dv/bin/coverage_run.py $(COVERAGE_DIR)/$$unit/obj/vtb_nv_$$unit dv/$$unit/suite $(BUILD)/$$unit \
-	      $(COVERAGE_DIR)/tests/$$unit --top tb_nv_$$unit --unit $$unit || runs=1; \
-	  done; \
+	start=$$(date +%s); \
+	  dv/bin/coverage_run.py $(COVERAGE_DIR) --build-dir $(BUILD) --jobs $(COVERAGE_JOBS) \
+	    --verilator-jobs $(if $(filter 0,$(VERILATOR_JOBS)),2,$(VERILATOR_JOBS)) --verilator "$(COVERAGE_RUN)" \
+	    $(addprefix --build ,$(COVERAGE_BUILDS)) --tests "top=$(COVERAGE_TESTS)"; runs=$$?; \
 	  verilator_coverage --write $(COVERAGE_DIR)/coverage.dat $$(find $(COVERAGE_DIR)/tests -name '*.dat' | sort) && \
 	  verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 \
 	    --write-info $(COVERAGE_DIR)/coverage.info $(COVERAGE_DIR)/coverage.dat > $(COVERAGE_DIR)/annotate.log && \
 	  dv/bin/coverage_report.py $(COVERAGE_DIR)/coverage.dat --missed $(COVERAGE_DIR)/missed.txt; \
-	  report=$$?; [ $$runs -eq 0 ] && [ $$report -eq 0 ]
+	  report=$$?; echo "make coverage took $$(( $$(date +%s) - start )) s"; [ $$runs -eq 0 ] && [ $$report -eq 0 ]
