@@ -2,6 +2,7 @@
 # coverage_report.py DATA: line and branch coverage of the RTL per unit from Verilator's merged coverage data,
 # with the exclusions applied, and the test plan's cover points
 import argparse
+import glob
 import os
 import re
 import sys
@@ -101,12 +102,41 @@ def read_points(path):
     return points
 
 
-def read_exclusions(path):
+# the lines from each `ifndef SYNTHESIS to its `endif in the RTL files, as (file, first, last)
+def synthesis_off(files):
+    ranges = []
+    for path in files:
+        with open(os.path.join(ROOT, path)) as source:
+            lines = source.read().split('\n')
+        number = 0
+        while number < len(lines):
+            if re.match(r'\s*`ifndef\s+SYNTHESIS\b', lines[number]):
+                depth = 1
+                last = number + 1
+                while depth and last < len(lines):
+                    if re.match(r'\s*`if(n?def)\b', lines[last]):
+                        depth += 1
+                    elif re.match(r'\s*`endif\b', lines[last]):
+                        depth -= 1
+                    last += 1
+                if depth:
+                    raise ParseError(f'{path}:{number + 1}: `ifndef SYNTHESIS without its `endif')
+                ranges.append((path, number + 1, last))
+                number = last
+            number += 1
+    return ranges
+
+
+def read_exclusions(path, files):
     rules = []
     with open(path) as listing:
         for number, line in enumerate(listing, 1):
             text = line.strip()
             if not text or text.startswith('#'):
+                continue
+            match = re.fullmatch(r'`ifndef SYNTHESIS\s+(\S.*)', text)
+            if match:
+                rules += [(file, first, last, match.group(1), number) for file, first, last in synthesis_off(files)]
                 continue
             match = re.fullmatch(r'(rtl/\S+\.sv):(\d+)(?:-(\d+))?\s+(\S.*)', text)
             if not match:
@@ -163,7 +193,8 @@ def main():
     try:
         rtl_files = file_list(args.filelist)
         points = read_points(args.data)
-        rules = read_exclusions(args.exclusions)
+        sources = sorted(set(rtl_files) | set(glob.glob('rtl/**/*.sv', root_dir=ROOT, recursive=True)))
+        rules = read_exclusions(args.exclusions, sources)
         plan_points = cover_points(args.testplan)
     except (ParseError, OSError, UnicodeDecodeError) as error:
         print(f'FAIL coverage: {error}')
@@ -248,6 +279,10 @@ def main():
     branch_percent = percent(total[2], total[3])
     print(f'{"total":<8} {total[0]:>7}/{total[1]:<7} {line_percent:6.1f} {total[2]:>7}/{total[3]:<7} '
           f'{branch_percent:6.1f} {total[4]:>8}')
+    all_lines = [sum(count > 0 for count in line_hits.values()), len(line_hits)]
+    all_branches = [sum(count > 0 for count in branch_hits.values()), len(branch_hits)]
+    print(f'without the exclusions: {percent(*all_lines):.1f} % of lines ({all_lines[0]} of {all_lines[1]}) and '
+          f'{percent(*all_branches):.1f} % of branches ({all_branches[0]} of {all_branches[1]})')
     known = known_issues()
     if line_percent < args.target or branch_percent < args.target:
         if 'coverage/figures' in known:

@@ -122,11 +122,12 @@ top-verilate: top-model-refs
 # dv/coverage/exclusions and fails below 90 % or on an unhit cover point, unless the miss is a listed known issue
 COVERAGE_DIR    := $(TOP_DIR)/coverage
 COVERAGE_JOBS   ?= 8
-# the longest first, as the tests start in this order
-COVERAGE_TESTS  ?= full/streams_16 err_fifo_damage full/damage_truncate_p8 full/b8_cra_start damage_truncate \
-                   job_limit decode_p8 decode_b8 full/split_b8_slices desc_loop decode_split decode_intra8 \
-                   class_ref_missing err_fifo_full ctu_watchdog decode_intra10 bus_data queue_full irq \
+# the longest first, as the tests start in this order; the tests of the full suite reach cover points that are
+# not reached in this list
+COVERAGE_TESTS  ?= full/b8_cra_start damage_truncate job_limit decode_p8 decode_b8 desc_loop decode_split \
+                   decode_intra8 class_ref_missing err_fifo_full ctu_watchdog decode_intra10 bus_data queue_full irq \
                    class_syntax_range class_unsupported params_only regs reset_traffic same_cycle unmapped
+COVERAGE_SMALL  ?= small_regs small_unmapped small_unsupported
 SMALL_PARAMS    := -GNUM_STREAMS=4,-GMAX_PIC_WIDTH=1920,-GMAX_PIC_HEIGHT=1088,-GMAX_BIT_DEPTH=8
 # left out, as their tests fail in Verilator and pass in the simulator: tb_nv_inter and tb_nv_mvd_model (every test),
 # tb_nv_dbf (10 of 14) and tb_nv_ram with the macros
@@ -145,7 +146,8 @@ coverage: top-iso
 	start=$$(date +%s); \
 	  dv/bin/coverage_run.py $(COVERAGE_DIR) --build-dir $(BUILD) --jobs $(COVERAGE_JOBS) \
 	    --verilator-jobs $(if $(filter 0,$(VERILATOR_JOBS)),2,$(VERILATOR_JOBS)) --verilator "$(COVERAGE_RUN)" \
-	    $(addprefix --build ,$(COVERAGE_BUILDS)) --tests "top=$(COVERAGE_TESTS)"; runs=$$?; \
+	    $(addprefix --build ,$(COVERAGE_BUILDS)) --tests "top=$(COVERAGE_TESTS)" \
+	    --tests "small=$(COVERAGE_SMALL)"; runs=$$?; \
 	  verilator_coverage --write $(COVERAGE_DIR)/coverage.dat $$(find $(COVERAGE_DIR)/tests -name '*.dat' | sort) && \
 	  verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 \
 	    --write-info $(COVERAGE_DIR)/coverage.info $(COVERAGE_DIR)/coverage.dat > $(COVERAGE_DIR)/annotate.log && \
