@@ -105,10 +105,10 @@ def main():
     known = known_issues()
     failed = []
     lock = threading.Condition()
-    # builds run at most build_slots at a time, and tests take the cores that the builds leave
+    # builds take up to three quarters of the cores, and tests the rest until every build is done
     cores_total = max(args.jobs, 1)
     build_cores = min(args.verilator_jobs, cores_total)
-    build_slots = max(1, cores_total // (2 * build_cores))
+    build_slots = max(1, 3 * cores_total // (4 * build_cores))
     free = [cores_total]
     builds_running = [0]
     builds_pending = [len(args.build)]
