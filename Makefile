@@ -4,8 +4,9 @@ UNITS  := axi ctl bsdma hdr cabac ctu resid mvd inter itq intra dbf sao
 BUILDS := large small
 BUILD  := build
 SEED   ?= 1
-# tests of one suite run at a time; a top-level simulation can take several GiB
-UNIT_SUITE_JOBS ?= 4
+# tests of one suite run at a time; a top-level simulation can take several GiB, and the unit suites share
+# files between tests, so they keep to one
+UNIT_SUITE_JOBS ?= 1
 TOP_SUITE_JOBS  ?= 3
 
 export SIM SIM_VERILATE SIM_ELAB SIM_ARGS

@@ -519,14 +519,18 @@ def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_i
 element_bit = {}
 
 
+def replace(path, data):
+    # tests of a suite can run at once and read these files, so each one is written whole under a new name first
+    temp = '%s.%d' % (path, os.getpid())
+    with open(temp, 'wb') as f:
+        f.write(data)
+    os.replace(temp, path)
+
+
 def write(outdir, name, units, damaged=None, adj=()):
-    with open(os.path.join(outdir, name + '.ref.hevc'), 'wb') as f:
-        f.write(b''.join(units))
-    with open(os.path.join(outdir, name + '.hevc'), 'wb') as f:
-        f.write(b''.join(damaged if damaged is not None else units))
-    with open(os.path.join(outdir, name + '.adj'), 'w') as f:
-        for line in adj:
-            f.write(line + '\n')
+    replace(os.path.join(outdir, name + '.ref.hevc'), b''.join(units))
+    replace(os.path.join(outdir, name + '.hevc'), b''.join(damaged if damaged is not None else units))
+    replace(os.path.join(outdir, name + '.adj'), ''.join(line + '\n' for line in adj).encode())
 
 
 def sps_largest(outdir):

@@ -238,7 +238,7 @@ module tb_nv_inter;
     string kind;
     $fclose(model_fd);
     // the test runs in the build folder's inter folder, and the model is built beside it
-    if ($system("make -s -C ../.. model BUILD=$(cd .. && pwd) > /dev/null") != 0) begin
+    if ($system("flock ../.model.lock make -s -C ../.. model BUILD=$(cd .. && pwd) > /dev/null") != 0) begin
       $error("the reference model does not build");
       errors++;
       return;

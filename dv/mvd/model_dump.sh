@@ -7,7 +7,8 @@ out=$2
 damaged=${3:-}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=$(cd "$(dirname "$out")" && pwd)/..
-make -s -C "$root" model BUILD="$build" >/dev/null
+# tests of a suite can run at once, so one of them builds the model while the others wait
+flock "$build/.model.lock" make -s -C "$root" model BUILD="$build" >/dev/null
 mkdir -p "$out"
 status=0
 "$build/model/nv_model" --dump "$out" "$clip" > "$out/model.log" || status=$?
