@@ -54,13 +54,13 @@ module nv_sao_region
 
   // region geometry of the current plane, in plane samples
   logic            chroma_r;
-  logic [6:0]      size;
-  logic [X_W-1:0]  x0;
-  logic [Y_W-1:0]  y0;
-  logic            first_col;
-  logic            first_row;
-  logic            last_col;
-  logic            last_row;
+  logic [6:0]      size_r;
+  logic [X_W-1:0]  x0_r;
+  logic [Y_W-1:0]  y0_r;
+  logic            first_col_r;
+  logic            first_row_r;
+  logic            last_col_r;
+  logic            last_row_r;
   logic            tile_right_r;
   logic [X_W-1:0]  plane_width;
   logic [Y_W-1:0]  plane_height;
@@ -77,29 +77,22 @@ module nv_sao_region
   logic [Y_W-1:0]  out_y_start;
   logic [2:0]      border;
 
-  assign size         = 7'd1 << pic_r.log2_ctb;
-  assign x0           = X_W'(info_r.ctb_x) << pic_r.log2_ctb;
-  assign y0           = Y_W'(info_r.ctb_y) << pic_r.log2_ctb;
-  assign first_col    = info_r.ctb_x == '0;
-  assign first_row    = info_r.ctb_y == '0;
-  assign last_col     = info_r.ctb_x == pic_r.width_ctbs - 1'b1;
-  assign last_row     = info_r.ctb_y == pic_r.height_ctbs - 1'b1;
   // luma areas are shifted by 4, chroma areas by 2; the window adds the column buffer's border
   assign border       = chroma_r ? 3'd2 : 3'd4;
   assign plane_width  = chroma_r ? pic_r.width >> 1 : pic_r.width;
   assign plane_height = chroma_r ? pic_r.height >> 1 : pic_r.height;
-  assign plane_x0     = chroma_r ? x0 >> 1 : x0;
-  assign plane_y0     = chroma_r ? y0 >> 1 : y0;
-  assign plane_size   = chroma_r ? size >> 1 : size;
+  assign plane_x0     = chroma_r ? x0_r >> 1 : x0_r;
+  assign plane_y0     = chroma_r ? y0_r >> 1 : y0_r;
+  assign plane_size   = chroma_r ? size_r >> 1 : size_r;
 
-  assign region_x_start = first_col ? '0 : plane_x0 - X_W'(border);
-  assign region_x_end   = last_col ? plane_width : plane_x0 + X_W'(plane_size) - X_W'(border);
-  assign region_y_start = first_row ? '0 : plane_y0 - Y_W'(border);
-  assign region_y_end   = last_row ? plane_height : plane_y0 + Y_W'(plane_size) - Y_W'(border);
-  assign window_x       = first_col ? '0 : region_x_start - X_W'(border);
-  assign out_x_start    = first_col ? '0 : region_x_start - 1'b1;
-  assign out_x_end      = last_col ? plane_width : region_x_end - 1'b1;
-  assign out_y_start    = first_row ? '0 : region_y_start - 1'b1;
+  assign region_x_start = first_col_r ? '0 : plane_x0 - X_W'(border);
+  assign region_x_end   = last_col_r ? plane_width : plane_x0 + X_W'(plane_size) - X_W'(border);
+  assign region_y_start = first_row_r ? '0 : plane_y0 - Y_W'(border);
+  assign region_y_end   = last_row_r ? plane_height : plane_y0 + Y_W'(plane_size) - Y_W'(border);
+  assign window_x       = first_col_r ? '0 : region_x_start - X_W'(border);
+  assign out_x_start    = first_col_r ? '0 : region_x_start - 1'b1;
+  assign out_x_end      = last_col_r ? plane_width : region_x_end - 1'b1;
+  assign out_y_start    = first_row_r ? '0 : region_y_start - 1'b1;
 
   // the next CTB column starts another tile
   logic tile_right;
@@ -298,7 +291,7 @@ module nv_sao_region
   assign shift_window = incoming_done_r && !compute_busy_r && !col_data_pending_r;
   assign compute_start = shift_window && incoming_y_r >= out_y_start + 1'b1;
   assign flush_start  = state_r == R_FLUSH && !compute_busy_r;
-  assign flush_done   = state_r == R_FLUSH && !compute_busy_r && !(last_row && below_y_r != (Y_W + 1)'(region_y_end) + 1'b1);
+  assign flush_done   = state_r == R_FLUSH && !compute_busy_r && !(last_row_r && below_y_r != (Y_W + 1)'(region_y_end) + 1'b1);
 
   // SAO lanes
 
@@ -377,8 +370,8 @@ module nv_sao_region
       own_ctb   = ctbs[ctb_select(x, y, plane_x0, plane_y0)];
       comp      = !chroma_r ? own_ctb.sao.luma : (index[0] ? own_ctb.sao.cr : own_ctb.sao.cb);
       center    = middle_row_r[index];
-      keep_row  = 3'(((chroma_r ? y << 1 : y) & (Y_W + 1)'(size - 7'd1)) >> 3);
-      keep_col  = 3'(((chroma_r ? x << 1 : x) & (X_W + 1)'(size - 7'd1)) >> 3);
+      keep_row  = 3'(((chroma_r ? y << 1 : y) & (Y_W + 1)'(size_r - 7'd1)) >> 3);
+      keep_col  = 3'(((chroma_r ? x << 1 : x) & (X_W + 1)'(size_r - 7'd1)) >> 3);
       offset    = '0;
       band      = 5'(center >> (bit_depth - 4'd5));
       band      = band - comp.band_position;
@@ -440,18 +433,18 @@ module nv_sao_region
       out_beat.y     = (Y_W + 1)'(compute_y_r);
       out_beat.x     = window_x + X_W'(chroma_r ? {1'b0, compute_lane_r[6:1]} : compute_lane_r);
       out_beat.count = 8'(compute_lane_end_r - compute_lane_r);
-      out_beat.hold  = !last_col && !tile_right_r;
+      out_beat.hold  = !last_col_r && !tile_right_r;
     end else if (compute_busy_r) begin
       out_push       = 1'b1;
       out_beat.kind  = OUT_SAMPLES;
       out_beat.y     = (Y_W + 1)'(compute_y_r);
       out_beat.x     = window_x + X_W'(chroma_r ? {1'b0, compute_lane_r[6:1]} : compute_lane_r);
       out_beat.count = compute_lane_end_r - compute_lane_r > 7'd8 ? 8'd8 : 8'(compute_lane_end_r - compute_lane_r);
-    end else if (state_r == R_END && last_col && i_dbk_valid && i_dbk.kind == K_CTU_END) begin
+    end else if (state_r == R_END && last_col_r && i_dbk_valid && i_dbk.kind == K_CTU_END) begin
       // the CTB row's rows above the next row's areas are written once the last CTB of the row is
       out_push      = 1'b1;
       out_beat.kind = OUT_MARK;
-      out_beat.y    = last_row ? (Y_W + 1)'(pic_r.height) : (Y_W + 1)'(y0) + (Y_W + 1)'(size) - (Y_W + 1)'(6);
+      out_beat.y    = last_row_r ? (Y_W + 1)'(pic_r.height) : (Y_W + 1)'(y0_r) + (Y_W + 1)'(size_r) - (Y_W + 1)'(6);
     end else if (state_r == R_PIC_END) begin
       out_push      = 1'b1;
       out_beat.kind = OUT_PIC_END;
@@ -533,7 +526,7 @@ module nv_sao_region
       R_CTB:   o_dbk_pop = i_dbk_valid;
       R_MASK:  o_dbk_pop = i_dbk_valid;
       R_ROWS:  o_dbk_pop = beat_in;
-      R_END:   o_dbk_pop = i_dbk_valid && i_dbk.kind == K_CTU_END && (!last_col || out_ready);
+      R_END:   o_dbk_pop = i_dbk_valid && i_dbk.kind == K_CTU_END && (!last_col_r || out_ready);
       R_PIC_END: o_dbk_pop = out_ready;
       default: o_dbk_pop = 1'b0;
     endcase
@@ -545,25 +538,25 @@ module nv_sao_region
   // the next CTB of the row still reads the rows above from the words its window overlaps, so this CTB
   // stores only the words left of that window; the next CTB stores the rest from its own window
   assign fetch_words = 7'((lane_of(region_x_end, window_x, chroma_r) + 7'd7) >> 3);
-  assign store_words = last_col ? fetch_words
+  assign store_words = last_col_r ? fetch_words
                      : 7'(lane_of(plane_x0 + X_W'(plane_size) - X_W'({border, 1'b0}), window_x, chroma_r) >> 3);
 
   always_comb begin
     above_rd_en  = state_r == R_FETCH && fetch_step_r == '0 && !chroma_r;
     column_rd_en = state_r == R_FETCH && fetch_step_r == '0 && !chroma_r;
-    row_rd_en    = state_r == R_FETCH && !first_row && 7'(fetch_step_r) < fetch_words;
+    row_rd_en    = state_r == R_FETCH && !first_row_r && 7'(fetch_step_r) < fetch_words;
     row_rd_addr  = ROW_AW'((window_x << (chroma_r ? 1 : 0)) >> 3) + ROW_AW'(fetch_step_r);
     // the column buffer word of the next row is read as the previous row completes
-    col_rd_en    = !first_col && ((state_r == R_FETCH && fetch_step_r == '0)
+    col_rd_en    = !first_col_r && ((state_r == R_FETCH && fetch_step_r == '0)
                                   || (row_complete && Y_W'(incoming_y_r + 1'b1) < region_y_end));
     col_rd_addr  = COL_LUMA_AW'(state_r == R_FETCH ? region_y_start : incoming_y_r + 1'b1);
-    col_wr_en    = !last_col && row_complete;
+    col_wr_en    = !last_col_r && row_complete;
     col_wr_addr  = COL_LUMA_AW'(incoming_y_r);
-    row_wr_en    = state_r == R_STORE && !last_row && 7'(store_step_r) < store_words;
+    row_wr_en    = state_r == R_STORE && !last_row_r && 7'(store_step_r) < store_words;
     row_wr_addr  = ROW_AW'((window_x << (chroma_r ? 1 : 0)) >> 3) + ROW_AW'(store_step_r);
     row_wr_data  = {below_row_r[8 * store_step_r +: 8], middle_row_r[8 * store_step_r +: 8]};
-    edge_rd_en   = state_r == R_FETCH && !first_row && tile_right_r && 7'(fetch_step_r) + 7'd1 == fetch_words;
-    edge_wr_en   = state_r == R_STORE && !last_row && tile_right_r && 7'(store_step_r) + 7'd1 == fetch_words;
+    edge_rd_en   = state_r == R_FETCH && !first_row_r && tile_right_r && 7'(fetch_step_r) + 7'd1 == fetch_words;
+    edge_wr_en   = state_r == R_STORE && !last_row_r && tile_right_r && 7'(store_step_r) + 7'd1 == fetch_words;
     above_wr_en  = state_r == R_END && i_dbk_valid && i_dbk.kind == K_CTU_END;
     column_wr_en = above_wr_en;
   end
@@ -676,7 +669,7 @@ module nv_sao_region
       endcase
 
       // the output row engine: a header, then 8 lanes a cycle
-      if (compute_start || flush_start && last_row && below_y_r == (Y_W + 1)'(region_y_end)) begin
+      if (compute_start || flush_start && last_row_r && below_y_r == (Y_W + 1)'(region_y_end)) begin
         compute_busy_r     <= 1'b1;
         compute_header_r   <= 1'b1;
       end else if (engine_step) begin
@@ -695,6 +688,18 @@ module nv_sao_region
     end
     if (o_dbk_pop && state_r == R_IDLE && i_dbk.kind == K_CTU) begin
       info_r <= ctu_info_t'(i_dbk.payload[CTU_INFO_W-1:0]);
+    end
+
+    // info_r and pic_r hold for the whole CTB and nothing reads the geometry before R_FETCH, so it is
+    // registered in R_CTB to keep the shift by log2_ctb and the compares off the lane path
+    if (state_r == R_CTB) begin
+      size_r      <= 7'd1 << pic_r.log2_ctb;
+      x0_r        <= X_W'(info_r.ctb_x) << pic_r.log2_ctb;
+      y0_r        <= Y_W'(info_r.ctb_y) << pic_r.log2_ctb;
+      first_col_r <= info_r.ctb_x == '0;
+      first_row_r <= info_r.ctb_y == '0;
+      last_col_r  <= info_r.ctb_x == pic_r.width_ctbs - 1'b1;
+      last_row_r  <= info_r.ctb_y == pic_r.height_ctbs - 1'b1;
     end
     if (o_dbk_pop && state_r == R_CTB) begin
       tile_right_r           <= tile_right;
@@ -717,7 +722,7 @@ module nv_sao_region
       incoming_y_r <= region_y_start;
       below_y_r    <= (Y_W + 1)'(region_y_start);
     end
-    if (state_r == R_FETCH && fetch_step_r != '0 && !first_row) begin
+    if (state_r == R_FETCH && fetch_step_r != '0 && !first_row_r) begin
       if (tile_right_r && 7'(fetch_step_r) == fetch_words) begin
         middle_row_r[8 * (fetch_step_r - 4'd1) +: 8] <= edge_rd_data[0];
         below_row_r[8 * (fetch_step_r - 4'd1) +: 8]  <= edge_rd_data[1];
@@ -746,13 +751,13 @@ module nv_sao_region
       below_y_r    <= (Y_W + 1)'(incoming_y_r) + 1'b1;
       incoming_y_r <= incoming_y_r + 1'b1;
     end
-    if (flush_start && last_row && below_y_r == (Y_W + 1)'(region_y_end)) begin
+    if (flush_start && last_row_r && below_y_r == (Y_W + 1)'(region_y_end)) begin
       above_row_r  <= middle_row_r;
       middle_row_r <= below_row_r;
       below_y_r    <= below_y_r + 1'b1;
     end
 
-    if (compute_start || (flush_start && last_row && below_y_r == (Y_W + 1)'(region_y_end))) begin
+    if (compute_start || (flush_start && last_row_r && below_y_r == (Y_W + 1)'(region_y_end))) begin
       compute_y_r        <= compute_start ? incoming_y_r - 1'b1 : Y_W'(below_y_r - 1'b1);
       compute_lane_r     <= lane_of(out_x_start, window_x, chroma_r);
       compute_lane_end_r <= lane_of(out_x_end, window_x, chroma_r);
@@ -783,6 +788,43 @@ module nv_sao_region
       (compute_busy_r && !out_ready) |=> ($stable(compute_lane_r) && $stable(compute_header_r));
   endproperty
   assert property (p_engine_holds);
+
+  // the CTB geometry is loaded in R_CTB, before any state or the engine reads it
+  logic geometry_loaded_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      geometry_loaded_r <= 1'b0;
+    end else if (state_r == R_CTB) begin
+      geometry_loaded_r <= 1'b1;
+    end else if (state_r == R_IDLE || state_r == R_PIC_END) begin
+      geometry_loaded_r <= 1'b0;
+    end
+  end
+
+  property p_geometry_loaded;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (state_r inside {R_FETCH, R_ROWS, R_FLUSH, R_STORE, R_END} || compute_busy_r) |-> geometry_loaded_r;
+  endproperty
+  assert property (p_geometry_loaded);
+
+  property p_rows_after_geometry;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      beat_in |-> geometry_loaded_r && $past(geometry_loaded_r);
+  endproperty
+  assert property (p_rows_after_geometry);
+
+  property p_geometry_holds;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      geometry_loaded_r |-> size_r == 7'd1 << pic_r.log2_ctb
+                            && x0_r == X_W'(info_r.ctb_x) << pic_r.log2_ctb
+                            && y0_r == Y_W'(info_r.ctb_y) << pic_r.log2_ctb
+                            && first_col_r == (info_r.ctb_x == '0)
+                            && first_row_r == (info_r.ctb_y == '0)
+                            && last_col_r == (info_r.ctb_x == pic_r.width_ctbs - 1'b1)
+                            && last_row_r == (info_r.ctb_y == pic_r.height_ctbs - 1'b1);
+  endproperty
+  assert property (p_geometry_holds);
 `endif
 
 endmodule
