@@ -8,7 +8,7 @@ PNR_SYNTH_FLAGS  = --same-polarity --keep-macros -D NV_ASAP7_MACROS --threads $(
 
 # unit netlist and the stages that guide the proof: unit, folder
 # the whole file list is read, since some units import the packages of others
-pnr_synth = $(SYNTH) --top nv_$(1) $(PNR_SYNTH_FLAGS) --sdc pnr/unit.sdc \
+pnr_synth = $(SYNTH) --top nv_$(1) $(PNR_SYNTH_FLAGS) $(addprefix -G,$(call pnr_sizes,$(1))) --sdc pnr/unit.sdc \
   --stages $(2)/eq/in/stages --stat $(2)/synth/area.txt -o $(2)/synth/nv_$(1).v \
   -F rtl/nv_vdec.f > $(2)/synth/log.txt 2>&1
 
@@ -23,7 +23,8 @@ pnr_flow = MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/p
 # The rule on pulses at clock and clear pins is off: the units have one clock, no clock gates and only
 # synchronous resets, so no register output reaches a clock or clear pin, and the checker otherwise stops at
 # registers that synthesis rebuilt without a partner in the RTL.
-pnr_ref = $(SYNTH) ref --top nv_$(1) -D NV_ASAP7_MACROS $(addprefix --lib ,$(SYNTH_LIBS) $(SYNTH_MACROS)) \
+pnr_ref = $(SYNTH) ref --top nv_$(1) -D NV_ASAP7_MACROS $(addprefix -G,$(call pnr_sizes,$(1))) \
+  $(addprefix --lib ,$(SYNTH_LIBS) $(SYNTH_MACROS)) \
   --findings $(2)/eq/findings.txt -o $(2)/eq/in/ref.v \
   -F rtl/nv_vdec.f > $(2)/eq/ref_log.txt 2>&1
 
