@@ -5,6 +5,11 @@ PNR_THREADS    ?= 4
 PNR_EQUIV_WALL ?= 1800
 PNR_DIR         = $(BUILD)/pnr
 
+# units laid out at the small build's sizes, because their full size does not fit one layout run
+PNR_SMALL_UNITS ?=
+PNR_SMALL_SIZES  = NUM_STREAMS=4 MAX_PIC_WIDTH=1920 MAX_PIC_HEIGHT=1088 MAX_BIT_DEPTH=8
+pnr_sizes        = $(if $(filter $(1),$(PNR_SMALL_UNITS)),$(PNR_SMALL_SIZES))
+
 .PHONY: pnr pnr-summary $(addprefix pnr-,$(UNITS)) $(addprefix pnr-equiv-,$(UNITS))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
@@ -20,6 +25,7 @@ $(addprefix pnr-,$(UNITS)): pnr-%:
 	@test -d "$(ASAP7_LIB)" || { echo "no ASAP7 libraries at $(ASAP7_LIB)"; exit 1; }
 	rm -rf $(PNR_DIR)/$*
 	mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/eq/in
+	echo $(or $(call pnr_sizes,$*),large) > $(PNR_DIR)/$*/sizes
 	$(call pnr_synth,$*,$(PNR_DIR)/$*); echo $$? > $(PNR_DIR)/$*/synth/status
 	test "$$(cat $(PNR_DIR)/$*/synth/status)" = 0 || exit 0; \
 	  $(call pnr_flow,$*,$(PNR_DIR)/$*,finish,) > $(PNR_DIR)/$*/flow.log 2>&1; echo $$? > $(PNR_DIR)/$*/flow_status
@@ -41,20 +47,25 @@ test "$$(cat $(PNR_DIR)/$*/flow_status)" = 0 || exit 0; \
   $(call pnr_equiv,$*,$(PNR_DIR)/$*); echo $$? > $(abspath $(PNR_DIR))/$*/eq/status
 endef
 
-# the small build's netlist (make synth-small) in the top-level register test, from unknown values
-GATE_DIR    = $(BUILD)/gate
-GATE_SIZES  = NUM_STREAMS=4 MAX_PIC_WIDTH=1920 MAX_PIC_HEIGHT=1088 MAX_BIT_DEPTH=8
-GATE_WORDS ?= seed=11 +test=regs $(addprefix -G,$(GATE_SIZES))
+# the netlist of each build (make synth, make synth-small) in the top-level register test, from unknown values
+GATE_DIR          = $(BUILD)/gate
+GATE_BUILDS      ?= large small
+GATE_SIZES_large  = NUM_STREAMS=16 MAX_PIC_WIDTH=4096 MAX_PIC_HEIGHT=2176 MAX_BIT_DEPTH=10
+GATE_SIZES_small  = $(PNR_SMALL_SIZES)
+gate_words        = seed=11 +test=regs $(addprefix -G,$(GATE_SIZES_$(1)))
 
-.PHONY: gate-top
+.PHONY: gate-top $(addprefix gate-top-,$(BUILDS))
 
-gate-top:
-	@test -f $(SYNTH_DIR)/small/nv_vdec.v || { echo "no netlist of the small build: run make synth-small"; exit 1; }
-	mkdir -p $(GATE_DIR)
-	pnr/gate_top.py $(SYNTH_DIR)/small/nv_vdec.v $(GATE_DIR) $(GATE_SIZES)
-	$(call pnr_gate_sim,$(GATE_DIR),$(GATE_WORDS)) > $(abspath $(GATE_DIR))/regs.log 2>&1; \
-	  echo "exit $$?" >> $(abspath $(GATE_DIR))/regs.log
-	tail -5 $(GATE_DIR)/regs.log
-	grep -q '^exit 0$$' $(GATE_DIR)/regs.log && grep -q '^TEST PASSED' $(GATE_DIR)/regs.log && \
-	  ! grep -q '^TEST FAILED' $(GATE_DIR)/regs.log && \
-	  grep -q '^gate: reset left with every control output known' $(GATE_DIR)/regs.log
+gate-top: $(addprefix gate-top-,$(GATE_BUILDS))
+
+$(addprefix gate-top-,$(BUILDS)): gate-top-%:
+	@test -f $(SYNTH_DIR)/$*/nv_vdec.v || { echo "no netlist of the $* build: run make synth SYNTH_BUILDS=$*"; exit 1; }
+	rm -rf $(GATE_DIR)/$*
+	mkdir -p $(GATE_DIR)/$*
+	pnr/gate_top.py $(SYNTH_DIR)/$*/nv_vdec.v $(GATE_DIR)/$* $(GATE_SIZES_$*)
+	$(call pnr_gate_sim,$(GATE_DIR)/$*,$(call gate_words,$*)) > $(abspath $(GATE_DIR))/$*/regs.log 2>&1; \
+	  echo "exit $$?" >> $(abspath $(GATE_DIR))/$*/regs.log
+	tail -5 $(GATE_DIR)/$*/regs.log
+	grep -q '^exit 0$$' $(GATE_DIR)/$*/regs.log && grep -q '^TEST PASSED' $(GATE_DIR)/$*/regs.log && \
+	  ! grep -q '^TEST FAILED' $(GATE_DIR)/$*/regs.log && \
+	  grep -q '^gate: reset left with every control output known' $(GATE_DIR)/$*/regs.log

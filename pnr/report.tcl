@@ -62,5 +62,8 @@ foreach corner $::env(CORNERS) {
     -fields {fanout cap slew} > $::env(PNR_PATHS)_$corner.setup.txt
   report_checks -corner $corner -path_delay min -group_path_count 5 -endpoint_path_count 1 \
     > $::env(PNR_PATHS)_$corner.hold.txt
+
+  # the tree's delay to the registers, against the estimate that the port clock carries
+  report_clock_latency -corner $corner > $::env(PNR_PATHS)_$corner.latency.txt
 }
 close $out

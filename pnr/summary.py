@@ -45,6 +45,18 @@ def read_report(path):
     return found
 
 
+def read_sizes(path):
+    """large, or small where the unit ran at the small build's parameters."""
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    text = path.read_text().strip()
+    if text == "large":
+        return text
+    if text and all(re.fullmatch(r"[A-Z_]+=\d+", word) for word in text.split()):
+        return "small"
+    raise ReportError(f"{path}: not understood: {text!r}")
+
+
 def read_drc(path):
     if not path.is_file():
         raise ReportError(f"{path}: missing")
@@ -62,6 +74,7 @@ def unit_line(folder, unit):
                          ("report", base / "report_status")]:
         if status_of(status) != 0:
             raise ReportError(f"{unit}: {step} ended with status {status_of(status)}")
+    sizes = read_sizes(base / "sizes")
     figures = read_report(base / "report.txt")
     drc = read_drc(base / f"flow/logs/asap7/nv_{unit}/base/5_2_route.json")
     equivalence = status_of(base / "eq/status")
@@ -78,7 +91,7 @@ def unit_line(folder, unit):
     if equivalence != 0:
         failed.append(f"equivalence (status {equivalence})")
 
-    cells = [unit, f"{figures['cells']:.0f}", f"{figures['cell_area']:.0f}", f"{figures['macros']:.0f}",
+    cells = [unit, sizes, f"{figures['cells']:.0f}", f"{figures['cell_area']:.0f}", f"{figures['macros']:.0f}",
              f"{figures['macro_area']:.0f}", f"{figures['unrouted']:.0f}/{figures['nets']:.0f}", str(drc)]
     cells += [f"{figures[f'{kind}_{corner}']:.0f}" for corner in CORNERS for kind in ("setup", "hold")]
     cells += ["pass" if equivalence == 0 else "fail", "pass" if not failed else "FAIL: " + ", ".join(failed)]
@@ -89,7 +102,7 @@ def main():
     if len(sys.argv) < 3:
         sys.exit(__doc__.strip())
     folder = Path(sys.argv[1])
-    head = ["unit", "cells", "cell um2", "macros", "macro um2", "unrouted", "DRC",
+    head = ["unit", "sizes", "cells", "cell um2", "macros", "macro um2", "unrouted", "DRC",
             "WC setup", "WC hold", "BC setup", "BC hold", "equivalence", "result"]
     rows = []
     failures = 0
@@ -97,7 +110,7 @@ def main():
         try:
             cells, failed = unit_line(folder, unit)
         except (ReportError, ValueError) as error:
-            cells, failed = [unit] + ["-"] * 11 + [f"FAIL: {error}"], [str(error)]
+            cells, failed = [unit] + ["-"] * 12 + [f"FAIL: {error}"], [str(error)]
         rows.append(cells)
         failures += bool(failed)
 
