@@ -22,11 +22,16 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# nv_intra's hundreds of fakeregfile_32x46 bring about 150 pins each out on one 16.8 um edge, and a 2 um halo left
+# global routing short of tracks around them
+MACRO_PLACE_HALO_intra  = 6 6
+export MACRO_PLACE_HALO = $(or $(MACRO_PLACE_HALO_$(PNR_UNIT)),2 2)
 
 # floorplan and placement
 # nv_axi's hold buffers on its wide input buses need more room than 40 % leaves for global routing
-CORE_UTILIZATION_axi = 25
+CORE_UTILIZATION_axi   = 25
+CORE_UTILIZATION_intra = 20
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(PNR_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
