@@ -5,8 +5,9 @@ PNR_THREADS    ?= 4
 PNR_EQUIV_WALL ?= 1800
 PNR_DIR         = $(BUILD)/pnr
 
-# units laid out at the small build's sizes, because their full size does not fit one layout run
-PNR_SMALL_UNITS ?=
+# units past 40,000 cells that are laid out at the small build's sizes, since a layout run of their full size
+# either failed or did not fit the time
+PNR_SMALL_UNITS ?= intra sao inter dbf hdr itq
 PNR_SMALL_SIZES  = NUM_STREAMS=4 MAX_PIC_WIDTH=1920 MAX_PIC_HEIGHT=1088 MAX_BIT_DEPTH=8
 pnr_sizes        = $(if $(filter $(1),$(PNR_SMALL_UNITS)),$(PNR_SMALL_SIZES))
 
