@@ -2,7 +2,7 @@
 
 PNR_UNITS      ?= $(UNITS)
 PNR_THREADS    ?= 4
-PNR_EQUIV_WALL ?= 1800
+PNR_EQUIV_WALL ?= 5400
 PNR_DIR         = $(BUILD)/pnr
 
 # units past 40,000 cells that are laid out at the small build's sizes, since a layout run of their full size
