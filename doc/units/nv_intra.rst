@@ -244,7 +244,10 @@ into a builder's registers. In the synthesis of the whole large build with the e
 slow corner, RAMs as macros), nv_intra meets the 3,125 ps clock by the synthesis estimate of the layout with
 100 ps to spare, and the worst paths reported end in the projected references of a builder. The edge capture
 adds a lane select behind the write data of the buffer and registers its line words before they are written.
-No layout was run.
+The unit was laid out at the small build's sizes only (``make pnr-intra``, Layout document): it routes with no
+DRC violation and meets setup with 328 ps and hold with 21 ps to spare at the slow and fast corners. At the large
+build's sizes, with the settings of the other units, global routing stayed far short of tracks around the 448
+register-file macros of its buffers and was stopped.
 
 Edge capture and output
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -447,4 +450,4 @@ overlapped with the reconstruction of the current one, and the capture of the ri
 they are written. Every test passes except ``throughput_budget``, which is listed in ``dv/known_issues``. A CTU of
 coded 32x32 CUs takes 832 cycles (``throughput_budget``) against the architecture's 768, a random intra CTU 869
 (``throughput``) and a CTU of 4x4 blocks 2,128 (``throughput_small``). Not done: the overlap of two CTUs, which
-the budget would need besides a resid stream of fewer records. Not run: layout.
+the budget would need besides a resid stream of fewer records. Layout ran at the small build's sizes only.
