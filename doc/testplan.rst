@@ -264,6 +264,8 @@ Tests
 one decode test per clip of ``dv/tests/cases`` plus multi-stream and split-buffer runs. The full suite is
 written by ``dv/top/make_full_suite.sh`` and is regenerated when clips are added. Tests named ``small_``
 use the small build (4 streams, 1920x1088, 8 bits).
+``make gate-top`` runs regs on the synthesized netlist of each build, with every register starting unknown
+and every control output required to be known after reset (Layout, section Gate-level test).
 
 .. list-table::
    :header-rows: 1
