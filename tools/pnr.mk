@@ -46,6 +46,7 @@ pnr_equiv = printf '%s\n' \
   "coarse_cells: true" \
   "clock: ['i_clk']" \
   "control_rule: off" \
+  $(if $(filter $(1),$(PNR_EQUIV_RESET_UNITS)),"reset: {i_rst_n: 0}" "reset_cycles: 1") \
   "hints: ['in/stages']" \
   "budget_wall_s: $(PNR_EQUIV_WALL)" > $(2)/eq/job.yaml && \
   cd $(2)/eq && $(EQUIV) --config job.yaml > log.txt 2>&1
