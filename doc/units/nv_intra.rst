@@ -245,7 +245,8 @@ slow corner, RAMs as macros), nv_intra meets the 3,125 ps clock by the synthesis
 100 ps to spare, and the worst paths reported end in the projected references of a builder. The edge capture
 adds a lane select behind the write data of the buffer and registers its line words before they are written.
 The unit was laid out at the small build's sizes only (``make pnr-intra``, Layout document): it routes with no
-DRC violation and meets setup with 328 ps and hold with 21 ps to spare at the slow and fast corners. At the large
+DRC violation, meets setup with 328 ps and hold with 21 ps to spare at the slow and fast corners, and is proved
+equal to its RTL from reset. At the large
 build's sizes, with the settings of the other units, global routing stayed far short of tracks around the 448
 register-file macros of its buffers and was stopped.
 
