@@ -4,10 +4,10 @@ UNITS  := axi ctl bsdma hdr cabac ctu resid mvd inter itq intra dbf sao
 BUILDS := large small
 BUILD  := build
 SEED   ?= 1
-# tests of one suite run at a time; a top-level simulation can take several GiB, and the unit suites share
+# tests of one suite run at a time; a top-level simulation can take up to 8 GiB, and the unit suites share
 # files between tests, so they keep to one
 UNIT_SUITE_JOBS ?= 1
-TOP_SUITE_JOBS  ?= 3
+TOP_SUITE_JOBS  ?= 2
 
 export SIM SIM_VERILATE SIM_ELAB SIM_ARGS
 
