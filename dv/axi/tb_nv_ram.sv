@@ -23,11 +23,14 @@ module tb_nv_ram;
     $error("%0d: %s", cycle, msg);
   endtask
 
+  // random data is drawn into whole 32-bit pieces and then cut to width, because Verilator keeps the bits of a
+  // part-select that runs past the top of a vector, and they then fail the compare against the trimmed RAM output
   `define RAM_1P_CHECK(NAME, W, D) \
     if (1) begin : NAME \
       logic en, we; \
       logic [$clog2(D)-1:0] addr; \
       logic [W-1:0] wdata, rdata, model [D], expect_data; \
+      logic [(W+31)/32*32-1:0] random_bits; \
       logic [D-1:0] written; \
       logic pending; \
       nv_ram_1p #(.WIDTH(W), .DEPTH(D)) u_ram (.i_clk(clk), .i_en(en), .i_we(we), .i_addr(addr), .i_wdata(wdata), .o_rdata(rdata)); \
@@ -40,7 +43,8 @@ module tb_nv_ram;
           en = $urandom_range(0, 3) != 0; \
           addr = $clog2(D)'($urandom_range(0, D - 1)); \
           we = !written[addr] || $urandom_range(0, 1); \
-          for (int b = 0; b < W; b += 32) wdata[b +: 32] = $urandom(); \
+          for (int b = 0; b < W; b += 32) random_bits[b +: 32] = $urandom(); \
+          wdata = W'(random_bits); \
           if (en && we) begin model[addr] = wdata; written[addr] = 1'b1; end \
           if (en && !we) begin expect_data = model[addr]; pending = 1'b1; end \
           @(negedge clk); \
@@ -54,6 +58,7 @@ module tb_nv_ram;
       logic rd_en, wr_en; \
       logic [$clog2(D)-1:0] rd_addr, wr_addr; \
       logic [W-1:0] wr_data, rd_data, model [D], expect_data; \
+      logic [(W+31)/32*32-1:0] random_bits; \
       logic [D-1:0] written; \
       logic pending; \
       nv_ram_1r1w #(.WIDTH(W), .DEPTH(D)) u_ram (.i_clk(clk), .i_rd_en(rd_en), .i_rd_addr(rd_addr), .o_rd_data(rd_data), \
@@ -66,7 +71,8 @@ module tb_nv_ram;
           if (pending) checked++; \
           wr_en = $urandom_range(0, 1); \
           wr_addr = $clog2(D)'($urandom_range(0, D - 1)); \
-          for (int b = 0; b < W; b += 32) wr_data[b +: 32] = $urandom(); \
+          for (int b = 0; b < W; b += 32) random_bits[b +: 32] = $urandom(); \
+          wr_data = W'(random_bits); \
           rd_addr = $clog2(D)'($urandom_range(0, D - 1)); \
           rd_en = written[rd_addr] && !(wr_en && wr_addr == rd_addr) && $urandom_range(0, 3) != 0; \
           if (rd_en) begin expect_data = model[rd_addr]; pending = 1'b1; end \
