@@ -518,15 +518,22 @@ module tb_nv_inter;
   end
 
   // stimulus
+  // the tasks set send_valid and one process drives mv_valid from it, because Verilator commits the
+  // nonblocking assignments of a variable in the order of their statements, not in the order they ran, so
+  // the clear at the end of one record undid the set of the next one
+  logic send_valid;
+
+  always @(send_valid) mv_valid <= send_valid;
+
   task automatic send(input rec_kind_e kind, input logic [MV_PAYLOAD_W-1:0] payload);
     mv.kind    <= kind;
     mv.payload <= payload;
-    mv_valid   <= 1'b1;
+    send_valid = 1'b1;
     @(posedge i_clk);
     while (!mv_ready) begin
       @(posedge i_clk);
     end
-    mv_valid <= 1'b0;
+    send_valid = 1'b0;
   endtask
 
   task automatic send_param(input rec_kind_e kind, input aux_kind_e aux, input int index, input logic [63:0] word);
@@ -952,6 +959,7 @@ module tb_nv_inter;
 
   initial begin
     mv_valid     = 1'b0;
+    send_valid   = 1'b0;
     mv           = '0;
     wm           = '0;
     errors       = 0;
@@ -1008,8 +1016,8 @@ module tb_nv_inter;
         end
       join_any
       disable fork;
-      i_rst_n  <= 1'b0;
-      mv_valid <= 1'b0;
+      i_rst_n    <= 1'b0;
+      send_valid = 1'b0;
       repeat (3) @(posedge i_clk);
       in_pu      = 1'b0;
       out_pu     = 0;

@@ -343,15 +343,22 @@ module tb_nv_inter_model;
   end
 
   // stimulus
+  // the tasks set send_valid and one process drives mv_valid from it, because Verilator commits the
+  // nonblocking assignments of a variable in the order of their statements, not in the order they ran, so
+  // the clear at the end of one record undid the set of the next one
+  logic send_valid;
+
+  always @(send_valid) mv_valid <= send_valid;
+
   task automatic send(input rec_kind_e kind, input logic [MV_PAYLOAD_W-1:0] payload);
     mv.kind    <= kind;
     mv.payload <= payload;
-    mv_valid   <= 1'b1;
+    send_valid = 1'b1;
     @(posedge i_clk);
     while (!mv_ready) begin
       @(posedge i_clk);
     end
-    mv_valid <= 1'b0;
+    send_valid = 1'b0;
   endtask
 
   task automatic send_beats(input rec_kind_e kind, input logic [PIC_PARAM_BEATS*64-1:0] bits, input int beats);
@@ -533,6 +540,7 @@ module tb_nv_inter_model;
 
   initial begin
     mv_valid    = 1'b0;
+    send_valid  = 1'b0;
     mv          = '0;
     errors      = 0;
     cycles      = 0;

@@ -311,15 +311,22 @@ module tb_nv_mvd;
   end
 
   // stimulus
+  // the tasks set send_valid and one process drives cu_valid from it, because Verilator commits the
+  // nonblocking assignments of a variable in the order of their statements, not in the order they ran, so
+  // the clear at the end of one record undid the set of the next one
+  logic send_valid;
+
+  always @(send_valid) cu_valid <= send_valid;
+
   task automatic send(input rec_kind_e kind, input logic [CU_PAYLOAD_W-1:0] payload);
     cu.kind    <= kind;
     cu.payload <= payload;
-    cu_valid   <= 1'b1;
+    send_valid = 1'b1;
     @(posedge i_clk);
     while (!cu_ready) begin
       @(posedge i_clk);
     end
-    cu_valid <= 1'b0;
+    send_valid = 1'b0;
   endtask
 
   task automatic send_params(input pic_param_t pic, input slice_param_t slice);
@@ -903,6 +910,7 @@ module tb_nv_mvd;
 
   initial begin
     cu_valid   = 1'b0;
+    send_valid = 1'b0;
     cu         = '0;
     errors     = 0;
     cycles     = 0;
