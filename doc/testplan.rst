@@ -740,14 +740,14 @@ and prints the figures. A test that fails fails the run unless it is listed for 
 ``verilator/UNIT/TEST`` when it fails in Verilator alone. The report lists every line and branch missed, by file
 and line, in ``build/top/coverage/missed.txt``.
 
-The testbenches ``tb_nv_inter``, ``tb_nv_inter_model``, ``tb_nv_mvd`` and ``tb_nv_mvd_model`` are not built,
-because their tests fail in Verilator while they pass in the simulator. ``tb_nv_inter`` finds reads outside every
-reference plane from the first tiles on, both ``nv_inter`` testbenches fire ``nv_inter_cache``'s assertion
-p_unlocked_by_rows and run on without ending, and both ``nv_mvd`` testbenches fire ``nv_mvd_pu``'s assertion
-p_merge_index and see motion vectors other than the expected ones. The cause has not been found, and a difference
-of the design between the two simulators is not ruled out. The same holds for 10 of the 14 tests of ``tb_nv_dbf``
-(the deblocked samples differ from the model's) and for ``tb_nv_ram`` with ``NV_ASAP7_MACROS`` (read data differs
-from the written), so these are not built either. Also not run are pic_number_reuse (another testbench top),
+Every unit testbench is built. Four of them once failed in Verilator alone, each for a cause now mended.
+``tb_nv_inter``, ``tb_nv_inter_model``, ``tb_nv_mvd`` and ``tb_nv_mvd_model`` cleared an input's valid at the end of
+one record and set it again for the next in the same time step, from two processes, and Verilator applies the
+non-blocking assignments to one variable in source order, so every record after the first of a run was lost. The
+valid is now driven from one process. ``tb_nv_ram`` filled data words narrower than a multiple of 32 bits past
+their top. ``tb_nv_dbf`` failed through the RTL: the last beat of a parameter record in nv_dbf_collect wrote past
+the top of its register, which synthesis drops and Verilator stored over the next variable. The beats now land in
+a register padded to whole beats, in nv_dbf_collect and in nv_sao_region. Also not run are pic_number_reuse (another testbench top),
 random_init (Verilator's random start state draws every variable, the testbench's included, where the simulator
 draws only ``nv_vdec``'s registers) and, for run time, the other tests of the top-level suites, among them
 streams_16, small_streams_4_isolation, err_fifo_damage, damage_truncate_p8 and split_b8_slices, whose cover points

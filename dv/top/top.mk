@@ -150,13 +150,11 @@ COVERAGE_TESTS  ?= full/b8_cra_start damage_truncate job_limit decode_p8 decode_
                    class_syntax_range class_unsupported params_only regs reset_traffic same_cycle unmapped
 COVERAGE_SMALL  ?= small_regs small_unmapped small_unsupported
 SMALL_PARAMS    := -GNUM_STREAMS=4,-GMAX_PIC_WIDTH=1920,-GMAX_PIC_HEIGHT=1088,-GMAX_BIT_DEPTH=8
-# tb_nv_dbf is left out, as most of its tests fail in Verilator's coverage build and pass in the simulator. The last
-# slice beat in nv_dbf_collect writes past the top of slice_r, and Verilator stores those bits over the next variable.
 COVERAGE_BUILDS ?= top=top:tb_nv_vdec small=top:tb_nv_vdec:$(SMALL_PARAMS) cabac=cabac:tb_nv_cabac \
                    ctu=ctu:tb_nv_ctu ctu_model=ctu:tb_nv_ctu_model hdr=hdr:tb_nv_hdr \
                    intra_model=intra:tb_nv_intra_model itq_model=itq:tb_nv_itq_model \
                    resid=resid:tb_nv_resid resid_model=resid:tb_nv_resid_model \
-                   sao=sao:tb_nv_sao dbf_sao=sao:tb_dbf_sao sao_writers=sao:tb_sao_writers \
+                   dbf=dbf:tb_nv_dbf sao=sao:tb_nv_sao dbf_sao=sao:tb_dbf_sao sao_writers=sao:tb_sao_writers \
                    intra=intra:tb_nv_intra itq=itq:tb_nv_itq \
                    bsdma=bsdma:tb_nv_bsdma ctl=ctl:tb_nv_ctl axi=axi:tb_nv_axi \
                    ram=axi:tb_nv_ram axi_macros=axi:tb_nv_axi:-DNV_ASAP7_MACROS \

@@ -46,11 +46,20 @@ module nv_dbf_collect
   ctu_ctx_t [1:0] ctx_r;
 
   // the whole parameter records are kept; this unit reads some of their fields
+  // the last beat of a record runs past its top, so the beats land in padded shadows
+  localparam int unsigned PIC_BITS   = PIC_PARAM_BEATS * PARAM_W;
+  localparam int unsigned SLICE_BITS = SLICE_PARAM_BEATS * PARAM_W;
+
   /* verilator lint_off UNUSEDSIGNAL */
-  pic_param_t   pic_r;
-  logic         tile_right;
-  slice_param_t slice_r;
+  logic [PIC_BITS-1:0]   pic_bits_r;
+  logic [SLICE_BITS-1:0] slice_bits_r;
+  pic_param_t            pic_r;
+  logic                  tile_right;
+  slice_param_t          slice_r;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pic_r   = pic_param_t'(pic_bits_r[$bits(pic_param_t)-1:0]);
+  assign slice_r = slice_param_t'(slice_bits_r[$bits(slice_param_t)-1:0]);
 
   logic        pic_slot_r;
   logic        pic_out_slot_r;
@@ -216,10 +225,10 @@ module nv_dbf_collect
   // parameter shadows and maps
   always_ff @(posedge i_clk) begin
     if (lf_pop && state_r == C_IDLE && i_lf.kind == K_PIC && int'(lf_beat.index) < PIC_PARAM_BEATS) begin
-      pic_r[PARAM_W * lf_beat.index +: PARAM_W] <= lf_beat.word;
+      pic_bits_r[PARAM_W * lf_beat.index +: PARAM_W] <= lf_beat.word;
     end
     if (lf_pop && state_r == C_IDLE && i_lf.kind == K_SLICE && int'(lf_beat.index) < SLICE_PARAM_BEATS) begin
-      slice_r[PARAM_W * lf_beat.index +: PARAM_W] <= lf_beat.word;
+      slice_bits_r[PARAM_W * lf_beat.index +: PARAM_W] <= lf_beat.word;
     end
 
     if (start_ctu) begin

@@ -46,10 +46,16 @@ module nv_sao_region
   state_e state_r;
 
   // the whole picture record is kept; the region reads some of its fields
+  // the last beat of the record runs past its top, so the beats land in a padded shadow
+  localparam int unsigned PIC_BITS = PIC_PARAM_BEATS * PARAM_W;
+
   /* verilator lint_off UNUSEDSIGNAL */
-  pic_param_t pic_r;
-  ctu_info_t  info_r;
+  logic [PIC_BITS-1:0] pic_bits_r;
+  pic_param_t          pic_r;
+  ctu_info_t           info_r;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pic_r = pic_param_t'(pic_bits_r[$bits(pic_param_t)-1:0]);
   logic       pic_valid_r;
 
   // region geometry of the current plane, in plane samples
@@ -684,7 +690,7 @@ module nv_sao_region
   // datapath registers
   always_ff @(posedge i_clk) begin
     if (o_dbk_pop && state_r == R_IDLE && i_dbk.kind == K_PIC) begin
-      pic_r[PARAM_W * param_beat.index +: PARAM_W] <= param_beat.word;
+      pic_bits_r[PARAM_W * param_beat.index +: PARAM_W] <= param_beat.word;
     end
     if (o_dbk_pop && state_r == R_IDLE && i_dbk.kind == K_CTU) begin
       info_r <= ctu_info_t'(i_dbk.payload[CTU_INFO_W-1:0]);
