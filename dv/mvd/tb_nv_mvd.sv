@@ -203,8 +203,36 @@ module tb_nv_mvd;
   longint pu_cycles[$];
   logic   pu_first[$];
   logic   ctb_open;
+  // framing of the mv, edge and mf streams: K_CTU opens a CTU, K_CTU_END or K_ABORT closes it
+  logic   [2:0] frame_open = '0;
+
+  function automatic void frame(input int stream, input rec_kind_e kind);
+    string names[3] = '{"mv", "edge", "mf"};
+    if (kind == K_CTU) begin
+      if (frame_open[stream]) begin
+        $error("%s stream: K_CTU while a CTU is open", names[stream]);
+        errors++;
+      end
+      frame_open[stream] = 1'b1;
+    end else if (kind == K_CTU_END || kind == K_ABORT) begin
+      if (!frame_open[stream]) begin
+        $error("%s stream: %s with no CTU open", names[stream], kind.name());
+        errors++;
+      end
+      frame_open[stream] = 1'b0;
+    end
+  endfunction
 
   always @(posedge i_clk) begin
+    if (mv_valid && mv_ready) begin
+      frame(0, mv.kind);
+    end
+    if (edge_valid && edge_ready) begin
+      frame(1, edge_rec.kind);
+    end
+    if (mf_valid && mf_ready) begin
+      frame(2, mf.kind);
+    end
     if (mv_valid && mv_ready && mv.kind == K_CTU_END) begin
       mv_end_cycles.push_back(cycles);
     end
