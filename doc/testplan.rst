@@ -1080,7 +1080,10 @@ not timed, and the four new proofs alone took about 7 minutes one after another:
      - the two eqy runs of m35, both passing (the script of commit 16cb632, 3 minutes)
      - m35 equivalent
 
-The deliberate test bugs are listed in dv/mutants/mutants.tsv (30 rows, drawn by ``make mutants-draw``).
+The deliberate test bugs are listed in dv/mutants/mutants.tsv (30 rows, drawn by ``make mutants-draw``). m26 left
+the table when the header checks moved its line more than 50 lines from where it was drawn, and the next draw
+added m40 (an aborted CTB's K_CTU on nv_mvd's edge stream), which survived the nv_mvd suite until its testbench
+checked the framing of the three output streams; ctb32 now kills it.
 ``make mutants`` applies each to a copy of the RTL and runs the unit's suite on it, and a failing test counts as
 a kill only once it passes on the same copy with the line restored. ``make mutants`` then proves m35 equivalent
 with eqy (dv/mutants/m35/run), the only survivor, which stays listed in dv/mutants/waivers with that proof as its
