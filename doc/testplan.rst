@@ -770,7 +770,8 @@ On commit 48d4b39, with the header checks, the concealment fixes and the model's
 ``make coverage`` from nothing (COVERAGE_JOBS=3, beside other runs) gave 96.0 % of the lines (8,070 of 8,406) and
 91.4 % of the branches (6,277 of 6,867), every cover point hit, over 401 tests of 20 builds in 1,710 s. nv_axi
 (88.9 % and 87.2 %), nv_hdr (85.3 % of branches) and nv_mvd (86.3 % of branches) stay below 90 % on their own.
-The testbenches of nv_dbf, nv_inter and nv_mvd's model were not in that run; they were added back afterwards.
+The testbenches tb_nv_dbf, tb_nv_inter, tb_nv_inter_model, tb_nv_mvd, tb_nv_mvd_model and tb_nv_ram with the
+macros were not in that run; they were added back afterwards.
 
 .. list-table::
    :header-rows: 1
