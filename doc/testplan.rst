@@ -1090,7 +1090,9 @@ not timed, and the four new proofs alone took about 7 minutes one after another:
 The deliberate test bugs are listed in dv/mutants/mutants.tsv (30 rows, drawn by ``make mutants-draw``). m26 left
 the table when the header checks moved its line more than 50 lines from where it was drawn, and the next draw
 added m40 (an aborted CTB's K_CTU on nv_mvd's edge stream), which survived the nv_mvd suite until its testbench
-checked the framing of the three output streams; ctb32 now kills it.
+checked the framing of the three output streams; ctb32 now kills it. m16 left in the same way when nv_sao_region's
+CTB geometry became a register and its line changed, and the next draw added m41 (nv_cabac's regular engine),
+which basic kills.
 ``make mutants`` applies each to a copy of the RTL and runs the unit's suite on it, and a failing test counts as
 a kill only once it passes on the same copy with the line restored. ``make mutants`` then proves m35 equivalent
 with eqy (dv/mutants/m35/run), the only survivor, which stays listed in dv/mutants/waivers with that proof as its
