@@ -198,7 +198,8 @@ signal         between          meaning
 fe_job         nv_ctl, nv_bsdma the next job (``job_start_t``) in commit order, popped when the unit starts it
 hdr_job        nv_ctl, nv_hdr   the same records for nv_hdr
 bounds         nv_ctl, nv_axi   the buffer windows of a job slot, loaded at dispatch
-pic_info       nv_hdr, nv_ctl   one per job: POC, DPB slot, output flags and status for the completion record
+pic_info       nv_hdr, nv_ctl   POC, DPB slot, output flags, status and reference damage for the completion
+                                record, at a picture's start and again at its end
 progress       nv_ctu, nv_ctl   one per CTU issued, decoded or concealed, and one at the picture's end
 held           nv_ctu, nv_ctl   the front end waits on a full output stream; the CTU watchdog stops
 conceal_query  nv_ctu, nv_ctl   before each segment's first CTU and at the picture's end: how many CTUs to

@@ -64,7 +64,7 @@ Ports
      - concealment questions of nv_ctu and their answers
    * - ``i_pic_info*``
      - in
-     - picture information of nv_hdr, one pulse per job
+     - picture information of nv_hdr, one or two pulses per job, of which the last is kept
    * - ``i_pic_done*``
      - in
      - the picture's last write response, from nv_sao

@@ -82,7 +82,8 @@ i_la_valid/ready      in    look-ahead records, o_la_ready is combinational from
 o_ps_rd_*             out   record loads, read ID 1
 o_psw_wr_*            out   record writes, write ID 2
 o_slice_valid/ready   out   slice stream, registered (4-entry output FIFO)
-o_pic_info_valid      out   one registered pulse per job
+o_pic_info_valid      out   registered pulses: one at a picture's start and one before its K_PIC_END, or
+                            one for a job without a picture
 i_job_done_valid      in    completion of a job slot, which ends the in-flight state of its picture
 i_job_done_damaged    in    with i_job_done_valid: the completed picture is damaged
 i_release             in    a picture number whose cache lines nv_inter has dropped (pic_release_t)
@@ -423,20 +424,30 @@ back as nv_inter processes records already sent, so the wait ends.
 Damage
 ~~~~~~
 
-A DPB entry is damaged when its picture was concealed as a whole picture, used a damaged or missing
-picture of RefPicSetStCurrBefore, StCurrAfter or LtCurr, or completed with the damaged flag of its
+A DPB entry is damaged when its picture was concealed as a whole picture, has a damaged or missing picture
+in RefPicList0 or RefPicList1 of one of its accepted segments, or completed with the damaged flag of its
 completion record. A fault found by nv_hdr damages a picture only through the CTUs that it leaves to
 concealment, which the completion reports, so a skipped duplicate slice segment damages nothing. The last is known only at completion: i_job_done_damaged marks the
 picture that the job wrote, by its picture number, in the current DPB and in a 512-bit flag vector that is
 applied to entries loaded from the state table of any stream. The vector bit is cleared when the number
 is taken again.
 
-A reference whose job is still running when a picture starts cannot yet show its damage. Its job slot is
-set in pic_info.ref_jobs, and nv_ctl adds that slot's completion damage to the picture's completion
-record. The damaged flag of the completion record therefore spreads to every picture that predicts from
-a damaged picture, directly or through its collocated motion field (which is always in RefPicSetStCurr),
-until an IRAP picture, which uses no reference. RefPicSetStCurr covers both lists, so a reference of the
-RPS that no list entry names also spreads damage, as in the reference model.
+While the lists of a P or B segment are built, nv_hdr_dpb sets a bit for each DPB entry that an active list
+entry names, and notes an entry that stands in for a missing picture. When nv_hdr_seq accepts the segment
+(after the address order and collocated picture checks), it adds the damaged flags of those entries to
+pic_info.uses_damaged_ref, and the job slot of each of them still being written to pic_info.ref_jobs. A
+refused segment adds nothing, and a dependent segment has the lists of its independent segment. The RPS
+entries that no list of the picture uses (those of RefPicSetStFoll and LtFoll, those beyond
+num_ref_idx_active, every entry of a picture of I slices) damage nothing.
+
+The lists of later segments are known only after pic_info has been sent at the picture's start, so
+nv_hdr_seq sends pic_info again, with the same fields and the damage of every segment, in the cycle after
+it starts K_PIC_END. nv_ctl keeps the last pic_info of a slot, and the back end cannot complete the picture
+before K_PIC_END, so the completion record always takes the second one. A reference whose job is still
+running cannot yet show its damage, and nv_ctl adds the completion damage of the slots in ref_jobs to the
+picture's completion record. The damaged flag therefore spreads to every picture that predicts from a
+damaged picture, directly or through its collocated motion field (always a list entry), until an IRAP
+picture, which uses no reference.
 
 Deadlock
 ~~~~~~~~
@@ -551,9 +562,11 @@ delay, and checks in every picture record that the picture's number is held by n
 every DPB entry carries the number and the tiled reference-copy planes of the picture it names, and that
 every released number was held and is in no DPB entry. It stands for nv_ctl in reporting completions,
 with the damaged flag of a completion built from the picture's own damage, uses_damaged_ref and the
-completions of the slots in ref_jobs. Where the test asks for it, this flag is compared with the damage
-that the RPS of each picture implies (from trace_expect.py), and the damaged flag of every DPB entry
-with the completions seen so far. The suite runs:
+completions of the slots in ref_jobs, taken from the last pic_info of the slot. It checks that a decoded
+picture sends its second pic_info before K_PIC_END, with the POC of the first. Where the test asks for it,
+the completion flag is compared with the damage that the RPS entries used by the reference lists of each
+picture imply (from trace_expect.py), and the damaged flag of every DPB entry with the completions seen so
+far. The suite runs:
 
 - every clip of dv/tests/cases;
 - directed streams from dv/hdr/gen_streams.py: an SPS at the largest short-term RPS, long-term and
@@ -633,9 +646,6 @@ Not built or not tested:
   of the sub-layer before, the lower bound of log2_min_pcm_luma_coding_block_size_minus3, the
   long-term entries of the RPS signature (only the short-term coding is varied in picture_constants), and
   nal_unit_type or TemporalId differing in a dependent segment.
-- The interface specification now marks a picture damaged only through the pictures that its reference
-  lists hold, and no RPS entry that no list holds. nv_hdr still marks it through every entry of
-  RefPicSetStCurrBefore, StCurrAfter and LtCurr, as described under Damage.
 - When the DPB is full the new picture is not stored.
 - The CRCs of the SPS and PPS records can miss a change with a probability of about 2^-32, and a change
   in the data of an SPS extension other than the range extension is not seen.

@@ -442,6 +442,9 @@ module tb_nv_hdr #(
   // damaged reference, or when a reference still in flight at its start completed damaged
   bit   slot_damaged[16];
   bit   info_uses_damaged[16];
+  // a decoded picture sends pic_info at its start and again before its end, with the damage of its lists
+  bit   info_open[16];
+  poc_t info_poc_first[16];
   logic [MAX_JOBS-1:0] info_ref_jobs[16];
   int   damage_jobs[$];
   int   damage_by_dpb;
@@ -577,13 +580,15 @@ module tb_nv_hdr #(
     end
   endtask
 
-  // damage: the expected flag of a picture follows from its RPS and from the pictures told damaged
+  // damage: the expected flag of a picture follows from the RPS entries that its slices' lists use and from
+  // the pictures told damaged
   typedef struct {
     int     job_index;
     int     stream;
     longint poc;
     longint ref_poc[$];
     bit     ref_present[$];
+    bit     ref_used[$];
     bit     checked;
   } pic_note_t;
 
@@ -607,7 +612,8 @@ module tb_nv_hdr #(
     want = forced_damage(slot_note[slot].job_index);
     foreach (slot_note[slot].ref_poc[k]) begin
       key = pic_key(slot_note[slot].stream, slot_note[slot].ref_poc[k]);
-      if (!slot_note[slot].ref_present[k] || (exp_damaged.exists(key) && exp_damaged[key])) begin
+      if (slot_note[slot].ref_used[k] &&
+          (!slot_note[slot].ref_present[k] || (exp_damaged.exists(key) && exp_damaged[key]))) begin
         want = 1'b1;
       end
     end
@@ -629,7 +635,7 @@ module tb_nv_hdr #(
     string key;
     foreach (note.ref_poc[k]) begin
       key = pic_key(note.stream, note.ref_poc[k]);
-      if (!note.ref_present[k] || (exp_damaged.exists(key) && exp_damaged[key])) begin
+      if (note.ref_used[k] && (!note.ref_present[k] || (exp_damaged.exists(key) && exp_damaged[key]))) begin
         return 1'b1;
       end
     end
@@ -997,6 +1003,7 @@ module tb_nv_hdr #(
     slot_note[cur_pic.job].poc       = $signed(cur_pic.poc);
     slot_note[cur_pic.job].ref_poc.delete();
     slot_note[cur_pic.job].ref_present.delete();
+    slot_note[cur_pic.job].ref_used.delete();
     slot_note[cur_pic.job].checked   = 1'b0;
     if (info_jobs.size() != 0 && conceal_poc.exists(info_jobs[0])) begin
       job_index = info_jobs.pop_front();
@@ -1057,6 +1064,7 @@ module tb_nv_hdr #(
       for (int k = 0; k < int'(refs[0]); k++) begin
         slot_note[cur_pic.job].ref_poc.push_back(refs[1 + 2 * k]);
         slot_note[cur_pic.job].ref_present.push_back(refs[2 + 2 * k] != 0);
+        slot_note[cur_pic.job].ref_used.push_back(1'b0);
       end
       slot_note[cur_pic.job].checked = 1'b1;
       exp_at_start[pic_key(int'(cur_pic.stream), $signed(cur_pic.poc))] = damage_known(slot_note[cur_pic.job]);
@@ -1175,6 +1183,11 @@ module tb_nv_hdr #(
         end
       end
       for (int i = 0; i < int'(l[1]); i++) begin
+        foreach (slot_note[cur_pic.job].ref_poc[k]) begin
+          if (slot_note[cur_pic.job].ref_poc[k] == l[2 + i]) begin
+            slot_note[cur_pic.job].ref_used[k] = 1'b1;
+          end
+        end
         entry = lst == 0 ? cur_slice.list0[i] : cur_slice.list1[i];
         if (entry.grey) begin
           $error("list %0d entry %0d is grey, expected POC %0d", lst, i, l[2 + i]);
@@ -1197,6 +1210,9 @@ module tb_nv_hdr #(
     split_ints(next_line("E"), l);
     for (int k = 1; k < l.size(); k++) begin
       exp_entries.push_back(l[k]);
+    end
+    if (slot_note[cur_pic.job].checked) begin
+      exp_at_start[pic_key(int'(cur_pic.stream), $signed(cur_pic.poc))] = damage_known(slot_note[cur_pic.job]);
     end
     slices_seen++;
   endtask
@@ -1288,6 +1304,10 @@ module tb_nv_hdr #(
             pic_end_seen++;
           end
           conceal_open = 1'b0;
+          if (info_open[cur_pic.job]) begin
+            $error("picture end of job slot %0d before its second pic_info", cur_pic.job);
+            errors++;
+          end
           done_queue.push_back(int'(cur_pic.job));
           done_time.push_back(cycle + $urandom_range(done_min, done_max));
         end
@@ -1306,7 +1326,19 @@ module tb_nv_hdr #(
   bit refused;
   int refusals;
   always @(posedge i_clk) begin
-    if (i_rst_n && pic_info_valid) begin
+    if (i_rst_n && pic_info_valid && info_open[pic_info.job]) begin
+      info_open[pic_info.job] = 1'b0;
+      check("status of the second pic_info", pic_info.status, DONE_DECODED);
+      check("POC of the second pic_info", pic_info.poc, info_poc_first[pic_info.job]);
+      if (info_uses_damaged[pic_info.job] && !pic_info.uses_damaged_ref) begin
+        $error("job %0d: the damage of the first pic_info is lost in the second", pic_info.job);
+        errors++;
+      end
+      info_uses_damaged[pic_info.job] = pic_info.uses_damaged_ref;
+      info_ref_jobs[pic_info.job]     = pic_info.ref_jobs;
+    end else if (i_rst_n && pic_info_valid) begin
+      info_open[pic_info.job]         = pic_info.status == DONE_DECODED;
+      info_poc_first[pic_info.job]    = pic_info.poc;
       info_uses_damaged[pic_info.job] = pic_info.uses_damaged_ref;
       info_ref_jobs[pic_info.job]     = pic_info.ref_jobs;
       info_cycle[pic_info.job]        = cycle;
@@ -1465,6 +1497,7 @@ module tb_nv_hdr #(
     id_held.delete();
     foreach (slot_note[k]) begin
       slot_note[k].checked = 1'b0;
+      info_open[k] = 1'b0;
     end
   endtask
 

@@ -121,10 +121,10 @@ module nv_hdr_dpb
   ref_entry_t [MAX_REFS-1:0]   list0_nxt;
   ref_entry_t [MAX_REFS-1:0]   list1_r;
   ref_entry_t [MAX_REFS-1:0]   list1_nxt;
-  logic                        damaged_r;
-  logic                        damaged_nxt;
-  logic [MAX_JOBS-1:0]         ref_jobs_r;
-  logic [MAX_JOBS-1:0]         ref_jobs_nxt;
+  logic [DPB_SIZE-1:0]         used_r;
+  logic [DPB_SIZE-1:0]         used_nxt;
+  logic                        list_missing_r;
+  logic                        list_missing_nxt;
 
   logic [DPB_SIZE-1:0]         size_ok;
   logic [DPB_SIZE-1:0]         st_hit;
@@ -244,8 +244,8 @@ module nv_hdr_dpb
     wrap1_nxt       = wrap1_r;
     list0_nxt       = list0_r;
     list1_nxt       = list1_r;
-    damaged_nxt     = damaged_r;
-    ref_jobs_nxt    = ref_jobs_r;
+    used_nxt         = used_r;
+    list_missing_nxt = list_missing_r;
 
     if (i_clear) begin
       for (int s = 0; s < DPB_SIZE; s++) begin
@@ -263,8 +263,8 @@ module nv_hdr_dpb
       n_before_nxt = '0;
       n_after_nxt  = '0;
       n_ltc_nxt    = '0;
-      damaged_nxt  = 1'b0;
-      ref_jobs_nxt = '0;
+      used_nxt         = '0;
+      list_missing_nxt = 1'b0;
     end
     if (i_mark_all_unused) begin
       for (int s = 0; s < DPB_SIZE; s++) begin
@@ -299,20 +299,10 @@ module nv_hdr_dpb
         default: begin
         end
       endcase
-      if (i_rps_kind == RPS_ST_BEFORE || i_rps_kind == RPS_ST_AFTER || i_rps_kind == RPS_LT_CURR) begin
-        if (hit_missing) begin
-          missing_nxt     = 1'b1;
-          missing_poc_nxt = i_rps_poc;
-          damaged_nxt     = 1'b1;
-        end else begin
-          // a reference still being decoded reports its damage at its completion
-          if (dpb_r[hit_slot].damaged) begin
-            damaged_nxt = 1'b1;
-          end
-          if (i_in_flight[hit_slot]) begin
-            ref_jobs_nxt[dpb_r[hit_slot].job] = 1'b1;
-          end
-        end
+      if ((i_rps_kind == RPS_ST_BEFORE || i_rps_kind == RPS_ST_AFTER || i_rps_kind == RPS_LT_CURR) &&
+          hit_missing) begin
+        missing_nxt     = 1'b1;
+        missing_poc_nxt = i_rps_poc;
       end
     end
 
@@ -334,6 +324,8 @@ module nv_hdr_dpb
           wrap1_nxt = '0;
           list0_nxt = '0;
           list1_nxt = '0;
+          used_nxt         = '0;
+          list_missing_nxt = 1'b0;
           state_nxt = D_LIST;
         end
       end
@@ -355,17 +347,27 @@ module nv_hdr_dpb
         end
       end
 
+      // pictures that the active entries use, for the damage of the picture
       D_LIST: begin
         if (num_curr != '0) begin
           if ({1'b0, scan_r} < i_num_l0) begin
             list0_nxt[scan_r] = pick0.missing ? '{grey: !best_valid_r, slot: best_slot_r}
                                               : '{grey: 1'b0, slot: pick0.slot};
+            list_missing_nxt |= pick0.missing;
+            if (!pick0.missing) begin
+              used_nxt[pick0.slot] = 1'b1;
+            end
           end
           if ({1'b0, scan_r} < i_num_l1) begin
             list1_nxt[scan_r] = pick1.missing ? '{grey: !best_valid_r, slot: best_slot_r}
                                               : '{grey: 1'b0, slot: pick1.slot};
+            list_missing_nxt |= pick1.missing;
+            if (!pick1.missing) begin
+              used_nxt[pick1.slot] = 1'b1;
+            end
           end
         end else begin
+          list_missing_nxt |= i_num_l0 != '0 || i_num_l1 != '0;
           list0_nxt[scan_r] = '{grey: !best_valid_r, slot: best_slot_r};
           list1_nxt[scan_r] = '{grey: !best_valid_r, slot: best_slot_r};
         end
@@ -406,8 +408,21 @@ module nv_hdr_dpb
   assign o_release_mask  = release_r;
   assign o_conceal_valid = best_valid_r;
   assign o_conceal_slot  = best_slot_r;
-  assign o_uses_damaged  = damaged_r;
-  assign o_ref_jobs      = ref_jobs_r;
+
+  // damage of the pictures that the last lists use; a reference still being decoded reports its damage at
+  // its completion, through its job slot
+  always_comb begin
+    o_uses_damaged = list_missing_r;
+    o_ref_jobs     = '0;
+    for (int s = 0; s < DPB_SIZE; s++) begin
+      if (used_r[s]) begin
+        o_uses_damaged |= dpb_r[s].damaged;
+        if (i_in_flight[s]) begin
+          o_ref_jobs[dpb_r[s].job] = 1'b1;
+        end
+      end
+    end
+  end
   assign o_list_done     = list_done_r;
   assign o_list0         = list0_r;
   assign o_list1         = list1_r;
@@ -428,8 +443,8 @@ module nv_hdr_dpb
       list_done_r   <= 1'b0;
       wrap0_r       <= '0;
       wrap1_r       <= '0;
-      damaged_r     <= 1'b0;
-      ref_jobs_r    <= '0;
+      used_r         <= '0;
+      list_missing_r <= 1'b0;
     end else begin
       state_r       <= state_nxt;
       keep_r        <= keep_nxt;
@@ -445,8 +460,8 @@ module nv_hdr_dpb
       list_done_r   <= list_done_nxt;
       wrap0_r       <= wrap0_nxt;
       wrap1_r       <= wrap1_nxt;
-      damaged_r     <= damaged_nxt;
-      ref_jobs_r    <= ref_jobs_nxt;
+      used_r         <= used_nxt;
+      list_missing_r <= list_missing_nxt;
     end
   end
 

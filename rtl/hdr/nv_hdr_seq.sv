@@ -319,8 +319,7 @@ module nv_hdr_seq
         info_nxt.irap                         = !i_conceal_mode && i_nal_is_irap;
         info_nxt.no_output_of_prior_pics      = !i_conceal_mode && i_nal_is_irap && i_no_rasl &&
                                                 (i_nal_type == NAL_CRA || i_sh.no_output);
-        info_nxt.uses_damaged_ref             = i_conceal_mode || i_dpb_uses_damaged;
-        info_nxt.ref_jobs                     = i_conceal_mode ? '0 : i_dpb_ref_jobs;
+        info_nxt.uses_damaged_ref             = i_conceal_mode;
         info_nxt.conf_left                    = i_sps.conf_left;
         info_nxt.conf_right                   = i_sps.conf_right;
         info_nxt.conf_top                     = i_sps.conf_top;
@@ -391,6 +390,12 @@ module nv_hdr_seq
               pic_col_valid_nxt = 1'b1;
               pic_col_nxt       = col_r;
             end
+            // only the lists of an accepted segment damage the picture; a dependent one has its
+            // independent segment's
+            if (!i_sh.dependent && i_sh.slice_type != SLICE_I) begin
+              info_nxt.uses_damaged_ref = info_r.uses_damaged_ref || i_dpb_uses_damaged;
+              info_nxt.ref_jobs         = info_r.ref_jobs | i_dpb_ref_jobs;
+            end
             prev_segment_ts_nxt = i_seg_ts;
             state_nxt           = S_SLICE_EMIT;
           end
@@ -409,9 +414,10 @@ module nv_hdr_seq
         end
       end
 
-      // end of the picture
+      // end of the picture, with pic_info sent again to carry the damage of every segment's lists
       S_END_EMIT: begin
         if (!i_out_busy) begin
+          info_valid_nxt  = 1'b1;
           o_out_end_start = 1'b1;
           state_nxt       = S_END_WAIT;
         end
