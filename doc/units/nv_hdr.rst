@@ -130,14 +130,18 @@ force, as 7.4.3.1 specifies.
 
 rbsp_trailing_bits( ) of a VPS, SPS or PPS must be a 1 bit followed by zero bits to the end of the NAL unit.
 A stop bit of 0, a unit that ends where the stop bit should be, and any 1 bit after the stop bit are
-RBSP_LEFTOVER at the stop bit, the first bit after the last element parsed. When vps_extension_flag or
-pps_extension_present_flag is 1, or an SPS extension other than the range extension is present, the rest of
-the unit is extension data, which is ignored. Only a 1 bit after the flags (the eight extension flags of a
-PPS, the range extension fields of an SPS) is then required, and its absence is RBSP_LEFTOVER at the bit
-after them. A PPS that ends inside its eight extension flags is TRUNCATED there, and one whose eight flags
-are 0 has its trailing bits checked as usual. nv_bsdma never delivers a trailing zero byte, so a unit that
-does not end in the byte of the flags has such a bit. Any PPS extension flag, the range extension flag
-included, is taken as the start of extension data, because no PPS extension is decoded.
+RBSP_LEFTOVER at the stop bit, the first bit after the last element parsed. The range extension of an SPS or
+PPS is parsed when its flag is set. When vps_extension_flag is 1, or an SPS or PPS extension flag other than
+the range extension flag is 1, the rest of the unit after the flags and the range extension is extension
+data, which is ignored. Only a 1 bit after them is then required, and its absence is RBSP_LEFTOVER at the
+bit after them. A PPS that ends inside its eight extension flags is TRUNCATED there, and one whose other
+extension flags are 0 has its trailing bits checked as usual. nv_bsdma never delivers a trailing zero byte,
+so a unit that does not end in the byte of the flags has such a bit.
+
+pps_range_extension( ) must leave every tool off. log2_max_transform_skip_block_size_minus2 (present with
+transform_skip_enabled_flag), log2_sao_offset_scale_luma and log2_sao_offset_scale_chroma must be 0, and
+cross_component_prediction_enabled_flag and chroma_qp_offset_list_enabled_flag must be 0. Any other value is
+UNSUPPORTED at that element, as a range extension tool flag of the SPS is.
 
 The limits of the level that the VPS or SPS declares are checked as the elements arrive, with MaxLumaPs
 and the largest side (the integer part of the square root of 8 x MaxLumaPs) of Table A.8 of the standard.
@@ -518,12 +522,18 @@ REF_MISSING   an entry of RefPicSetStCurrBefore, StCurrAfter or LtCurr is not in
               or a higher TemporalId
 UNSUPPORTED   the profile is not Main, Main 10 or a format range extensions profile without range
               extension tools, chroma_format_idc is not 1, a bit depth exceeds MAX_BIT_DEPTH, the
-              picture exceeds MAX_PIC_WIDTH, MAX_PIC_HEIGHT or the job's buffers, the picture is more
-              than 511 CTBs wide or 255 high, or a slice segment has more than 511 entry points
+              picture exceeds MAX_PIC_WIDTH, MAX_PIC_HEIGHT or the job's buffers, a row exceeds the job's
+              pitch, the picture is more than 511 CTBs wide or 255 high, a slice segment has more than
+              511 entry points, or pps_range_extension( ) turns a tool on
 ============= ==========================================================================================
 
 An SPS that exceeds the job's buffers or the build is refused on arrival and never written. Because an
 SPS can be used by a later job with smaller buffers, the picture size is checked again at activation.
+A row of the picture takes pic_width_in_luma_samples bytes, or twice that when either bit depth is above 8,
+and must fit the job's pitch. The row is checked on arrival at bit_depth_chroma_minus8, where both depths
+are known, ahead of that element's own checks, and again at activation. Both are UNSUPPORTED, the second at
+slice_pic_parameter_set_id like the size check. The comparisons with the pitch are registered from the width
+and the pitch before the depths are read, so they add nothing behind the field reader.
 
 A NAL unit header with forbidden_zero_bit set or nuh_temporal_id_plus1 equal to 0 fails with SYNTAX_RANGE at
 that element (bit 0 or bit 13). With nuh_layer_id 0, an IRAP picture (nal_unit_type 16 to 23), a VPS or an SPS
@@ -550,7 +560,7 @@ Status
 Built: every module above, with the behaviour this document describes. The unit is clean under the
 lint and slang front ends and passes the synthesis front-end check.
 
-Tested (make test-hdr, 92 tests, all passing): the testbench plays Annex B files through its own
+Tested (make test-hdr, 94 tests, all passing): the testbench plays Annex B files through its own
 emulation-prevention removal and ring model (data arriving a few bytes per cycle), feeds look-ahead
 records with random gaps, models the parameter-set memory with 4 to 40 cycles of latency and random
 backpressure, and checks every picture parameter, tile boundary, scaling-list byte, slice parameter,
@@ -618,6 +628,11 @@ far. The suite runs:
 - dependent segments after a repeated first segment and after a segment that names another PPS, dropped
   until the next accepted independent segment (dependent_after_refused), and a stream whose first slice
   header fails after activation, concealed mid-grey with POC 1 (first_header_fails);
+- PPSs with a range extension: three with every tool off, one of them with extension data after it and one
+  with transform skip, that raise nothing, each of the five tools turned on (UNSUPPORTED at its element) and
+  a cleared stop bit after the range extension (RBSP_LEFTOVER) (pps_range_extension);
+- a 10-bit SPS whose rows do not fit the job's pitch, refused at bit_depth_chroma_minus8 and not written,
+  and a written one whose picture is refused at activation in a later job with a shorter pitch (sps_pitch);
 - damage marking: a picture reported damaged at completion whose successors start after that
   completion (DPB flag), or before it (ref_jobs), and a hierarchical-B clip with two damaged pictures;
 - a slow consumer, two runs from a random start state, a reset in mid-traffic and one while the first
@@ -638,7 +653,7 @@ Not built or not tested:
   time can change the in_flight and damaged bits of a reference between two beats.
 - With cprms_present_flag = 0 the flags of the previous hrd_parameters( ) are kept as the standard says,
   and ffmpeg's parser instead reads them as 0, so no test covers that case.
-- The data of VPS, SPS and PPS extensions other than the SPS range extension flags is not parsed.
+- The data of VPS, SPS and PPS extensions other than the range extensions is not parsed.
 - A kill takes effect at the next NAL unit boundary. A kill in the middle of a job, a RASL picture
   skipped in the middle of a stream, an end of sequence NAL unit, long-term pictures with a POC MSB cycle
   other than 0, B-slice list modification and the WPP entry-point limit have no directed test.

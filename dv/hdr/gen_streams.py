@@ -266,7 +266,7 @@ def scaling_data(w, rng):
 
 def sps(sps_id=0, width=64, height=64, log2_ctb=4, sets=(), lt=(), scaling=None, max_dec_minus1=15,
         log2_poc=8, scaling_enabled=False, log2_min_cb=3, log2_min_tb=2, log2_max_tb=None, th_inter=1, th_intra=1,
-        max_sub=0, vui=None, tail=b'', ext=None, tmvp=0, level=123, conf=None, nesting=1):
+        max_sub=0, vui=None, tail=b'', ext=None, tmvp=0, level=123, conf=None, nesting=1, bit_depth=8):
     """The bit of each element that a limit of the level or a cross-field limit checks is left in
     element_bit."""
     global after_bit
@@ -287,8 +287,9 @@ def sps(sps_id=0, width=64, height=64, log2_ctb=4, sets=(), lt=(), scaling=None,
         for name, offset in zip(('left', 'right', 'top', 'bottom'), conf):
             element_bit['conf_' + name] = 16 + len(w.bits)
             w.ue(offset)
-    w.ue(0)
-    w.ue(0)
+    w.ue(bit_depth - 8)
+    element_bit['bd_chroma'] = 16 + len(w.bits)
+    w.ue(bit_depth - 8)
     w.ue(log2_poc - 4)
     w.u(1, 1)
     for _ in range(max_sub + 1):
@@ -367,7 +368,11 @@ def st_rps(w, idx, num, rps):
 
 
 def pps(pps_id=0, sps_id=0, tiles=None, scaling=None, lists_mod=0, dependent=0, uniform=False, init_qp=0,
-        tail=b'', ext=None, output_flag=0, stop=None):
+        tail=b'', ext=None, output_flag=0, stop=None, tskip=0, range_ext=None, other_ext=False):
+    """range_ext gives pps_range_extension( ) as (log2_max_transform_skip_block_size_minus2,
+    cross_component_prediction_enabled_flag, chroma_qp_offset_list_enabled_flag, log2_sao_offset_scale_luma,
+    log2_sao_offset_scale_chroma); the first bit of each of its elements is left in element_bit. other_ext
+    sets pps_extension_4bits to 1 after it, so extension data follows."""
     global after_bit
     w = Bits()
     w.ue(pps_id)
@@ -381,7 +386,7 @@ def pps(pps_id=0, sps_id=0, tiles=None, scaling=None, lists_mod=0, dependent=0, 
     w.ue(0)
     w.se(init_qp)
     w.u(1, 0)
-    w.u(1, 0)
+    w.u(1, tskip)
     w.u(1, 0)
     w.se(0)
     w.se(0)
@@ -412,7 +417,27 @@ def pps(pps_id=0, sps_id=0, tiles=None, scaling=None, lists_mod=0, dependent=0, 
     w.u(1, lists_mod)
     w.ue(0)
     w.u(1, 0)
-    if ext:
+    if range_ext is not None:
+        w.u(1, 1)
+        w.u(8, 0x81 if other_ext else 0x80)
+        names = ('tskip', 'ccp', 'cqo', 'sao_luma', 'sao_chroma')
+        for name, value in zip(names, range_ext):
+            if name == 'tskip' and not tskip:
+                continue
+            element_bit['rx_' + name] = 16 + len(w.bits)
+            if name in ('ccp', 'cqo'):
+                w.u(1, value)
+            else:
+                w.ue(value)
+            # the offset list is not written, as the unit is refused at the flag
+            if name == 'cqo' and value:
+                break
+        after_bit = 16 + len(w.bits)
+        if other_ext:
+            for b in '10110010111000101':
+                w.u(1, int(b))
+        w.trailing()
+    elif ext:
         after_bit = w.extension(ext, data_flags='00000001')
     else:
         w.u(1, 0)
@@ -965,6 +990,48 @@ def trailing_bits(outdir):
     write(outdir, 'trailing_bits', head + [p1], damaged=head[:3] + good + head[3:] + bad + [p1], adj=adj)
 
 
+def pps_range_extension(outdir):
+    """PPSs sent again with a range extension. One with every tool off, one with every tool off and extension data
+    after it, and one with transform skip whose largest transform-skip size is the default raise nothing. Each
+    tool turned on is UNSUPPORTED at its element: a larger transform-skip size, cross-component prediction, the
+    chroma QP offset list and the two SAO offset scales. The one before the last ends with a cleared stop bit
+    after a range extension with every tool off (RBSP_LEFTOVER at the bit after it)."""
+    sets = [('explicit', [(-1, 1)], [])]
+    head = [vps(), sps(sets=sets), pps(0), slice_nal(19, 0, 0, 2, num_sets=1)]
+    p1 = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)
+    off = (0, 0, 0, 0, 0)
+    good = [pps(1, range_ext=off), pps(2, range_ext=off, other_ext=True), pps(3, tskip=1, range_ext=off)]
+    bad = []
+    adj = []
+    for tools, element in (((1, 0, 0, 0, 0), 'rx_tskip'), ((0, 1, 0, 0, 0), 'rx_ccp'), ((0, 0, 1, 0, 0), 'rx_cqo'),
+                           ((0, 0, 0, 1, 0), 'rx_sao_luma'), ((0, 0, 0, 0, 2), 'rx_sao_chroma')):
+        bad.append(pps(4, tskip=1, range_ext=tools))
+        adj.append('err %d %d 0 0 %d' % (ERR_UNSUPPORTED, element_bit[element], len(head) + 3 + len(bad) - 1))
+    leftover = bytearray(pps(5, range_ext=off))
+    # the stop bit is the lowest 1 bit of the last byte
+    last = leftover[-1]
+    leftover[-1] = 0 if last & (last - 1) == 0 else last & (last - 1)
+    bad.append(bytes(leftover))
+    adj.append('err %d %d 0 0 %d' % (ERR_RBSP_LEFTOVER, after_bit, len(head) + 3 + len(bad) - 1))
+    write(outdir, 'pps_range_extension', head + [p1], damaged=head[:3] + good + head[3:] + bad + [p1], adj=adj)
+
+
+def sps_pitch(outdir):
+    """A 10-bit SPS 128 samples wide in a job whose pitch holds 128 bytes a row is UNSUPPORTED at
+    bit_depth_chroma_minus8 and never written, so its picture names an SPS never received (PARAM_SET). Another SPS
+    of that size arrives with a pitch of 256 bytes and is written, and the next job, whose pitch of 192 bytes is
+    short again, refuses its picture at activation (UNSUPPORTED at slice_pic_parameter_set_id)."""
+    refused = sps(sps_id=1, width=128, height=64, bit_depth=10)
+    bit = element_bit['bd_chroma']
+    s = sps(width=128, height=64, bit_depth=10)
+    units = [vps(), refused, pps(1, sps_id=1), slice_nal(19, 1, 0, 2), vps(), s, pps(0), slice_nal(19, 0, 0, 2),
+             slice_nal(19, 0, 0, 2)]
+    write(outdir, 'sps_pitch', units,
+          adj=['pitch 0 128', 'err %d %d 0 0 1' % (ERR_UNSUPPORTED, bit), 'err %d 18' % ERR_PARAM_SET, 'drop 0',
+               'status 0 1', 'nowrite_sps 1', 'pitch 1 256', 'pitch 2 192', 'err %d 18' % ERR_UNSUPPORTED,
+               'drop 2', 'status 2 1'])
+
+
 def picture_constants(outdir):
     """Six pictures of two segments each, whose second segment differs from the first in one value that 7.4.7.1
     requires to be the same: no_output_of_prior_pics_flag, nal_unit_type, TemporalId, the RPS coded explicitly
@@ -1252,6 +1319,8 @@ def main():
     slice_alignment(outdir)
     trailing_bits(outdir)
     picture_constants(outdir)
+    pps_range_extension(outdir)
+    sps_pitch(outdir)
     dependent_after_refused(outdir)
     level_limits(outdir)
     first_header_fails(outdir)

@@ -415,7 +415,7 @@ module tb_nv_hdr #(
     job.rec.luma_base     = 40'h01_0000_0000 + 40'(jobs_sent) * 40'h100_0000;
     job.rec.chroma_base   = 40'h01_0080_0000 + 40'(jobs_sent) * 40'h100_0000;
     job.rec.mf_base       = 40'h01_00f0_0000 + 40'(jobs_sent) * 40'h100_0000;
-    job.rec.pitch         = 16'd4096;
+    job.rec.pitch         = job_pitch.exists(jobs_sent) ? 16'(job_pitch[jobs_sent]) : 16'd4096;
     job.rec.ref_base      = 40'h02_0000_0000 + 40'(jobs_sent) * 40'h100_0000;
     job.rec.ref_luma_size = 32'h0090_0000;
     job.rec.max_width     = job_max_width.exists(jobs_sent) ? 16'(job_max_width[jobs_sent]) : 16'd4096;
@@ -791,6 +791,7 @@ module tb_nv_hdr #(
   int    end_addr_override[int];
   int    job_status[int];
   int    job_max_width[int];
+  int    job_pitch[int];
   longint conceal_poc[int];
   longint conceal_ref[int];
   // a concealed picture expected to have no reference, so mid-grey
@@ -857,6 +858,8 @@ module tb_nv_hdr #(
         job_status[a] = 0;
       end else if ($sscanf(line, "max_width %d %d", a, b) == 2) begin
         job_max_width[a] = b;
+      end else if ($sscanf(line, "pitch %d %d", a, b) == 2) begin
+        job_pitch[a] = b;
       end else if ($sscanf(line, "listpoc %d %d %d %d", a, b, c, d) == 4) begin
         listpoc.push_back(a);
         listpoc.push_back(b);

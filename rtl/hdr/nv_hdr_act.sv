@@ -13,6 +13,7 @@ module nv_hdr_act
   input  addr_t                           i_context_base,
   input  logic [15:0]                     i_max_width,
   input  logic [15:0]                     i_max_height,
+  input  pitch_t                          i_pitch,
   input  logic [SPS_SLOTS-1:0]            i_sps_valid,
   input  logic                            i_active_valid,
   input  logic [3:0]                      i_active_sps,
@@ -360,7 +361,10 @@ module nv_hdr_act
         if (!check_r) begin
           check_nxt      = 1'b1;
           crc_change_nxt = !i_irap && !i_conceal && i_active_valid && crc_r != i_active_crc;
-          too_big_nxt    = 32'(sps_r.width) > 32'(i_max_width) || 32'(sps_r.height) > 32'(i_max_height);
+          // a row of samples above 8 bits takes two bytes each, and must fit the job's pitch
+          too_big_nxt    = 32'(sps_r.width) > 32'(i_max_width) || 32'(sps_r.height) > 32'(i_max_height) ||
+                           (32'(sps_r.width) << (sps_r.bit_depth_luma > 4'd8 || sps_r.bit_depth_chroma > 4'd8)) >
+                           32'(i_pitch);
           limit_bad_nxt  = $signed({pps_r.init_qp_minus26[6], pps_r.init_qp_minus26}) < -(8'sd26 + qp_bd_offset) ||
                            pps_r.diff_cu_qp_delta_depth > sps_r.log2_ctb - sps_r.log2_min_cb ||
                            pps_r.log2_parallel_merge_level > sps_r.log2_ctb ||

@@ -63,7 +63,12 @@ module nv_hdr_pps
     P_SCALING_WAIT,
     P_TAIL,
     P_EXT_END,
-    P_EXT_FLAGS
+    P_EXT_FLAGS,
+    P_RX_TSKIP,
+    P_RX_CCP,
+    P_RX_CQO,
+    P_RX_SAO_LUMA,
+    P_RX_SAO_CHROMA
   } pps_state_e;
 
   pps_state_e                     state_r;
@@ -76,6 +81,8 @@ module nv_hdr_pps
   logic [MAX_TILE_ROWS-1:0][7:0]  row_h_nxt;
   logic [6:0]                     count_r;
   logic [6:0]                     count_nxt;
+  logic                           ext_data_r;
+  logic                           ext_data_nxt;
   logic                           fail;
   err_class_e                     fail_class;
 
@@ -85,6 +92,7 @@ module nv_hdr_pps
     col_w_nxt       = col_w_r;
     row_h_nxt       = row_h_r;
     count_nxt       = count_r;
+    ext_data_nxt    = ext_data_r;
     fail            = 1'b0;
     fail_class      = ERR_SYNTAX_RANGE;
     o_done          = 1'b0;
@@ -329,7 +337,33 @@ module nv_hdr_pps
         o_rd_valid = 1'b1;
         o_rd_width = 6'd8;
         if (i_rd_done) begin
-          state_nxt = i_rd_value[7:0] != '0 ? P_EXT_END : P_STOP;
+          ext_data_nxt = i_rd_value[6:0] != '0;
+          if (i_rd_value[7]) begin
+            state_nxt = pps_r.transform_skip_enabled ? P_RX_TSKIP : P_RX_CCP;
+          end else begin
+            state_nxt = i_rd_value[6:0] != '0 ? P_EXT_END : P_STOP;
+          end
+        end
+      end
+
+      // pps_range_extension( ): every tool must be off
+      P_RX_TSKIP, P_RX_SAO_LUMA, P_RX_SAO_CHROMA: begin
+        o_rd_valid = 1'b1;
+        o_rd_kind  = RD_UE;
+        if (i_rd_done) begin
+          fail       = i_rd_value != '0;
+          fail_class = ERR_UNSUPPORTED;
+          state_nxt  = state_r == P_RX_TSKIP    ? P_RX_CCP :
+                       state_r == P_RX_SAO_LUMA ? P_RX_SAO_CHROMA :
+                       ext_data_r               ? P_EXT_END : P_STOP;
+        end
+      end
+      P_RX_CCP, P_RX_CQO: begin
+        o_rd_valid = 1'b1;
+        if (i_rd_done) begin
+          fail       = i_rd_value[0];
+          fail_class = ERR_UNSUPPORTED;
+          state_nxt  = state_r == P_RX_CCP ? P_RX_CQO : P_RX_SAO_LUMA;
         end
       end
       P_STOP: begin
@@ -352,7 +386,8 @@ module nv_hdr_pps
         end
       end
 
-      // the extensions are ignored, and only a 1 bit after the extension flags is required
+      // extension data other than the range extension is ignored, and only a 1 bit after the flags or the range
+      // extension is required
       P_EXT_END: begin
         if (i_tail_ok) begin
           fail       = 1'b1;
@@ -389,11 +424,13 @@ module nv_hdr_pps
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= P_IDLE;
-      count_r <= '0;
+      state_r    <= P_IDLE;
+      count_r    <= '0;
+      ext_data_r <= 1'b0;
     end else begin
-      state_r <= state_nxt;
-      count_r <= count_nxt;
+      state_r    <= state_nxt;
+      count_r    <= count_nxt;
+      ext_data_r <= ext_data_nxt;
     end
   end
 

@@ -13,6 +13,7 @@ module nv_hdr_sps
   input  logic                     i_abort,
   input  logic [15:0]              i_max_width,
   input  logic [15:0]              i_max_height,
+  input  pitch_t                   i_pitch,
   output logic                     o_busy,
   output logic                     o_done,
   output logic                     o_fail,
@@ -128,6 +129,8 @@ module nv_hdr_sps
   logic [24:0]             pic_samples_r;
   logic [24:0]             pic_samples_nxt;
   logic [4:0]              max_dpb_r;
+  logic                    row_over_8_r;
+  logic                    row_over_16_r;
   logic [4:0]              max_dpb_nxt;
   logic [2:0]              sub_layers_r;
   logic [2:0]              sub_layers_nxt;
@@ -344,11 +347,17 @@ module nv_hdr_sps
           end
         end
       end
+      // a row that does not fit the job's pitch is refused at bit_depth_chroma_minus8, where both depths are
+      // known, ahead of the element's own checks
       S_BD_LUMA, S_BD_CHROMA: begin
         o_rd_valid = 1'b1;
         o_rd_kind  = RD_UE;
         if (i_rd_done) begin
-          if (i_rd_value > 32'd8) begin
+          if (state_r == S_BD_CHROMA &&
+              (row_over_8_r || (row_over_16_r && (sps_r.bit_depth_luma > 4'd8 || i_rd_value != '0)))) begin
+            fail       = 1'b1;
+            fail_class = ERR_UNSUPPORTED;
+          end else if (i_rd_value > 32'd8) begin
             fail = 1'b1;
           end else if (i_rd_value + 32'd8 > MAX_BIT_DEPTH) begin
             fail       = 1'b1;
@@ -656,6 +665,8 @@ module nv_hdr_sps
     sps_r         <= sps_nxt;
     pic_samples_r <= pic_samples_nxt;
     max_dpb_r     <= max_dpb_nxt;
+    row_over_8_r  <= 17'(sps_r.width) > 17'(i_pitch);
+    row_over_16_r <= {3'd0, sps_r.width, 1'b0} > 17'(i_pitch);
   end
 
 `ifndef SYNTHESIS
