@@ -93,14 +93,16 @@ contiguous: a whole tile is one aligned 8-beat burst, and the rows of an area th
 row give a shorter burst. Bytes outside the picture are never written (their strobes are 0). The two banks
 let one band fill while the other is written.
 
-Output and copy share write ID 0. Each writer offers a write request only when the last beat of that burst is
-already in its data FIFO, and a round-robin arbiter passes one request a cycle, sends the bursts' data in the
+Output and copy share write ID 0. Both writers, and the motion field's, end in the same burst stage
+(nv_sao_burst), which holds the request, data and mark FIFOs and the completion counts. A writer offers a write
+request only when the last beat of that burst is already in its data FIFO, and a round-robin arbiter passes one request a cycle, sends the bursts' data in the
 order of the requests and routes each write response back to its writer in that order. A writer's data never
 waits for its own commands after its request is granted, so neither writer can block the other. A watermark
 mark follows the last CTB of each CTB row, which holds no tail, and takes effect in each writer once every
-write it issued before the mark is acknowledged (the copy path first writes out its open band). Each writer counts
-its issued and acknowledged writes, a mark keeps the issued count at its arrival, and the mark is taken once the
-acknowledged count is at or past that count. An equal compare is not enough: a picture's end mark follows its last
+write it issued before the mark is acknowledged (the copy path first writes out its open band). The burst stage counts
+the requests it has queued and the writes acknowledged, a mark keeps the queued count at its arrival, and the
+mark is taken once the acknowledged count is at or past that count. A mark therefore waits behind the second
+request of a segment split at 4 KB until that request is queued. An equal compare is not enough: a picture's end mark follows its last
 row mark with the same count, and an acknowledge of the next picture's first write can arrive in the cycle the
 row mark is taken. The sample watermark is the lower of the
 two writers' values: Y0 + S - 6 (the rows that both the luma and the chroma areas have finished). The

@@ -31,8 +31,6 @@ module nv_sao_copy
   localparam int unsigned RAM_DEPTH  = 2 * BANK_WORDS;
   localparam int unsigned RAM_AW     = $clog2(RAM_DEPTH);
   localparam int unsigned DATA_DEPTH = 16;
-  localparam int unsigned REQ_DEPTH  = 4;
-  localparam int unsigned MARK_DEPTH = 4;
 
   typedef struct packed {
     logic [31:0][7:0] data;
@@ -47,12 +45,6 @@ module nv_sao_copy
     logic [3:0] rows;
     logic [2:0] columns;
   } band_t;
-
-  typedef struct packed {
-    logic [15:0]  issued;
-    logic [Y_W:0] rows;
-    logic         finish;
-  } mark_t;
 
   function automatic logic [RAM_AW-1:0] word_addr(input logic bank, input logic [2:0] row, input logic [2:0] column);
     return RAM_AW'(bank) * RAM_AW'(BANK_WORDS) + RAM_AW'(row) * RAM_AW'(COLUMNS) + RAM_AW'(column);
@@ -84,11 +76,6 @@ module nv_sao_copy
   logic             read_valid_r;
   logic             read_last_r;
 
-  logic [15:0]      issued_r;
-  logic [15:0]      acked_r;
-  logic [Y_W:0]     rows_r;
-  logic [4:0]       complete_r;
-
   logic             take;
   logic             close;
   logic             segment_continues;
@@ -107,16 +94,11 @@ module nv_sao_copy
   logic             req_push;
   mem_wr_req_t      req_in;
   logic             req_ready;
-  logic             req_valid;
   logic             data_push;
   mem_wr_data_t     data_in;
   logic [4:0]       data_count;
   logic             mark_push;
-  mark_t            mark_in;
   logic             mark_ready;
-  logic             mark_valid;
-  logic             mark_pop;
-  mark_t            mark_head;
 
   // a data chunk placed into the window
   always_comb begin
@@ -146,7 +128,6 @@ module nv_sao_copy
     take      = 1'b0;
     close     = 1'b0;
     mark_push = 1'b0;
-    mark_in   = '0;
     if (!flush_r && i_cmd_valid) begin
       case (i_cmd.kind)
         WR_SEGMENT: begin
@@ -164,9 +145,6 @@ module nv_sao_copy
             take      = !emit_busy_r && mark_ready;
             mark_push = take;
           end
-          mark_in.issued = issued_r;
-          mark_in.rows   = i_cmd.rows;
-          mark_in.finish = i_cmd.kind == WR_END;
         end
         default: take = 1'b1;
       endcase
@@ -326,90 +304,36 @@ module nv_sao_copy
   assign data_in.strb = ram_rd_data.strb;
   assign data_in.last = read_last_r;
 
-  nv_fifo #(
-    .WIDTH($bits(mem_wr_req_t)),
-    .DEPTH(REQ_DEPTH)
-  ) u_req_fifo (
+  nv_sao_burst #(
+    .DATA_DEPTH(DATA_DEPTH)
+  ) u_burst (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push_valid(req_push),
-    .o_push_ready(req_ready),
-    .i_push_data(req_in),
-    .o_pop_valid(req_valid),
-    .i_pop_ready(i_wr_req_ready && complete_r != '0),
-    .o_pop_data(o_wr_req),
-    .o_count()
+    .i_req_valid(req_push),
+    .o_req_ready(req_ready),
+    .i_req(req_in),
+    .i_data_valid(data_push),
+    .o_data_ready(),
+    .i_data(data_in),
+    .o_data_count(data_count),
+    .i_mark_valid(mark_push),
+    .o_mark_ready(mark_ready),
+    .i_mark_rows(i_cmd.rows),
+    .i_mark_finish(i_cmd.kind == WR_END),
+    .o_wr_req_valid(o_wr_req_valid),
+    .i_wr_req_ready(i_wr_req_ready),
+    .o_wr_req(o_wr_req),
+    .o_wr_data_valid(o_wr_data_valid),
+    .i_wr_data_ready(i_wr_data_ready),
+    .o_wr_data(o_wr_data),
+    .i_wr_rsp_valid(i_wr_rsp_valid),
+    .o_rows(o_rows),
+    .o_done(o_done)
   );
 
-  nv_fifo #(
-    .WIDTH($bits(mem_wr_data_t)),
-    .DEPTH(DATA_DEPTH)
-  ) u_data_fifo (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(data_push),
-    .o_push_ready(),
-    .i_push_data(data_in),
-    .o_pop_valid(o_wr_data_valid),
-    .i_pop_ready(i_wr_data_ready),
-    .o_pop_data(o_wr_data),
-    .o_count(data_count)
-  );
-
-  nv_fifo #(
-    .WIDTH($bits(mark_t)),
-    .DEPTH(MARK_DEPTH)
-  ) u_mark_fifo (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(mark_push),
-    .o_push_ready(mark_ready),
-    .i_push_data(mark_in),
-    .o_pop_valid(mark_valid),
-    .i_pop_ready(mark_pop),
-    .o_pop_data(mark_head),
-    .o_count()
-  );
-
-  // a request leaves only when its burst's last beat is in the data FIFO
-  logic req_pop;
-
-  assign req_pop        = req_valid && i_wr_req_ready && complete_r != '0;
-  assign o_wr_req_valid = req_valid && complete_r != '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      issued_r   <= '0;
-      acked_r    <= '0;
-      rows_r     <= '0;
-      complete_r <= '0;
-    end else begin
-      issued_r   <= issued_r + 16'(req_push);
-      acked_r    <= acked_r + 16'(i_wr_rsp_valid);
-      complete_r <= complete_r + 5'(data_push && data_in.last) - 5'(req_pop);
-      if (mark_pop) begin
-        rows_r <= mark_head.finish ? '0 : mark_head.rows;
-      end
-    end
-  end
-
-  // a mark takes effect once every write issued before it is acknowledged; the count is compared at or past
-  // the mark's, because marks with equal counts follow each other and the next picture's acknowledges can
-  // move the count on between them
-  logic signed [15:0] acked_past;
-
-  assign acked_past  = acked_r - mark_head.issued;
-  assign mark_pop    = mark_valid && acked_past >= 0;
   assign o_cmd_ready = take;
-  assign o_rows      = rows_r;
-  assign o_done      = mark_pop && mark_head.finish;
 
 `ifndef SYNTHESIS
-  property p_data_room;
-    @(posedge i_clk) disable iff (!i_rst_n) data_push |-> 32'(data_count) < DATA_DEPTH;
-  endproperty
-  assert property (p_data_room);
-
   property p_band_columns;
     @(posedge i_clk) disable iff (!i_rst_n)
       (take && i_cmd.kind == WR_SEGMENT) |-> (i_cmd.length != '0 && 32'(columns_nxt) <= COLUMNS);
@@ -425,11 +349,6 @@ module nv_sao_copy
     @(posedge i_clk) disable iff (!i_rst_n) close |-> !emit_busy_r && !segment_open_r;
   endproperty
   assert property (p_close_free);
-
-  property p_no_overtake;
-    @(posedge i_clk) disable iff (!i_rst_n) i_wr_rsp_valid |-> acked_r != issued_r;
-  endproperty
-  assert property (p_no_overtake);
 `endif
 
 endmodule

@@ -28,14 +28,6 @@ module nv_sao_write
 );
 
   localparam int unsigned DATA_DEPTH = 8;
-  localparam int unsigned REQ_DEPTH  = 4;
-  localparam int unsigned MARK_DEPTH = 4;
-
-  typedef struct packed {
-    logic [15:0]  issued;
-    logic [Y_W:0] rows;
-    logic         finish;
-  } mark_t;
 
   // 64-byte window over the current and the next 32-byte beat
   logic [63:0][7:0] window_r;
@@ -45,16 +37,11 @@ module nv_sao_write
   addr_t            segment_end_r;
   logic             segment_open_r;
   logic             flush_r;
-  logic [15:0]      issued_r;
-  logic [15:0]      acked_r;
-  logic [Y_W:0]     rows_r;
 
   // segment requests, split at 4 KB
   logic             req_push;
   mem_wr_req_t      req_in;
   logic             req_ready;
-  logic             req_valid;
-  logic [3:0]       complete_r;
   logic             req_push_second;
   mem_wr_req_t      req_second_r;
   logic             req_second_pending_r;
@@ -64,11 +51,7 @@ module nv_sao_write
   logic             data_ready;
   logic [3:0]       data_count;
   logic             mark_push;
-  mark_t            mark_in;
   logic             mark_ready;
-  logic             mark_valid;
-  logic             mark_pop;
-  mark_t            mark_head;
 
   logic             take;
   logic             data_room;
@@ -115,7 +98,6 @@ module nv_sao_write
     req_in      = '0;
     req_in.job  = i_job;
     data_in     = '0;
-    mark_in     = '0;
     if (flush_r) begin
       // the segment's last partial beats
       data_push      = strobe_r[31:0] != '0 && data_ready;
@@ -146,11 +128,9 @@ module nv_sao_write
           end
         end
         WR_MARK, WR_END: begin
-          take      = !segment_open_r && mark_ready;
+          // a mark counts the requests before it, so it waits for a split segment's second request
+          take      = !segment_open_r && mark_ready && !req_second_pending_r;
           mark_push = take;
-          mark_in.issued = issued_r;
-          mark_in.rows   = i_cmd.rows;
-          mark_in.finish = i_cmd.kind == WR_END;
         end
         default: take = 1'b1;
       endcase
@@ -163,16 +143,12 @@ module nv_sao_write
     if (!i_rst_n) begin
       segment_open_r       <= 1'b0;
       flush_r              <= 1'b0;
-      issued_r             <= '0;
-      acked_r              <= '0;
-      rows_r               <= '0;
       req_second_pending_r <= 1'b0;
       strobe_r             <= '0;
     end else begin
       if (take && i_cmd.kind == WR_SEGMENT) begin
         segment_open_r <= 1'b1;
         strobe_r       <= '0;
-        issued_r       <= issued_r + (segment_split ? 16'd2 : 16'd1);
         if (segment_split) begin
           req_second_pending_r <= 1'b1;
         end
@@ -194,12 +170,6 @@ module nv_sao_write
       if (flush_r && (data_ready || strobe_r[31:0] == '0)) begin
         flush_r  <= 1'b0;
         strobe_r <= '0;
-      end
-      if (i_wr_rsp_valid) begin
-        acked_r <= acked_r + 16'd1;
-      end
-      if (mark_pop) begin
-        rows_r <= mark_head.finish ? '0 : mark_head.rows;
       end
     end
   end
@@ -224,93 +194,41 @@ module nv_sao_write
     end
   end
 
-  nv_fifo #(
-    .WIDTH($bits(mem_wr_req_t)),
-    .DEPTH(REQ_DEPTH)
-  ) u_req_fifo (
+  nv_sao_burst #(
+    .DATA_DEPTH(DATA_DEPTH)
+  ) u_burst (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push_valid(req_push || req_push_second),
-    .o_push_ready(req_ready),
-    .i_push_data(req_push ? req_in : req_second_r),
-    .o_pop_valid(req_valid),
-    .i_pop_ready(i_wr_req_ready && complete_r != '0),
-    .o_pop_data(o_wr_req),
-    .o_count()
+    .i_req_valid(req_push || req_push_second),
+    .o_req_ready(req_ready),
+    .i_req(req_push ? req_in : req_second_r),
+    .i_data_valid(data_push),
+    .o_data_ready(data_ready),
+    .i_data(data_in),
+    .o_data_count(data_count),
+    .i_mark_valid(mark_push),
+    .o_mark_ready(mark_ready),
+    .i_mark_rows(i_cmd.rows),
+    .i_mark_finish(i_cmd.kind == WR_END),
+    .o_wr_req_valid(o_wr_req_valid),
+    .i_wr_req_ready(i_wr_req_ready),
+    .o_wr_req(o_wr_req),
+    .o_wr_data_valid(o_wr_data_valid),
+    .i_wr_data_ready(i_wr_data_ready),
+    .o_wr_data(o_wr_data),
+    .i_wr_rsp_valid(i_wr_rsp_valid),
+    .o_rows(o_rows),
+    .o_done(o_done)
   );
 
-  nv_fifo #(
-    .WIDTH($bits(mem_wr_data_t)),
-    .DEPTH(DATA_DEPTH)
-  ) u_data_fifo (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(data_push),
-    .o_push_ready(data_ready),
-    .i_push_data(data_in),
-    .o_pop_valid(o_wr_data_valid),
-    .i_pop_ready(i_wr_data_ready),
-    .o_pop_data(o_wr_data),
-    .o_count(data_count)
-  );
-
-  nv_fifo #(
-    .WIDTH($bits(mark_t)),
-    .DEPTH(MARK_DEPTH)
-  ) u_mark_fifo (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(mark_push),
-    .o_push_ready(mark_ready),
-    .i_push_data(mark_in),
-    .o_pop_valid(mark_valid),
-    .i_pop_ready(mark_pop),
-    .o_pop_data(mark_head),
-    .o_count()
-  );
-
-  // a request leaves only when its burst's last beat is in the data FIFO, so a port shared with another
-  // writer never waits for this writer's commands
-  logic req_pop;
-
-  assign req_pop        = req_valid && i_wr_req_ready && complete_r != '0;
-  assign o_wr_req_valid = req_valid && complete_r != '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      complete_r <= '0;
-    end else begin
-      complete_r <= complete_r + 4'(data_push && data_in.last) - 4'(req_pop);
-    end
-  end
-
-  // a mark takes effect once every write issued before it is acknowledged; the count is compared at or past
-  // the mark's, because marks with equal counts follow each other and the next picture's acknowledges can
-  // move the count on between them
-  logic signed [15:0] acked_past;
-
-  assign acked_past  = acked_r - mark_head.issued;
-  assign mark_pop    = mark_valid && acked_past >= 0;
   assign o_cmd_ready = take;
-  assign o_rows      = rows_r;
-  assign o_done      = mark_pop && mark_head.finish;
 
 `ifndef SYNTHESIS
-  property p_data_room;
-    @(posedge i_clk) disable iff (!i_rst_n) data_push |-> data_ready;
-  endproperty
-  assert property (p_data_room);
-
   property p_segment_fits;
     @(posedge i_clk) disable iff (!i_rst_n)
       (take && i_cmd.kind == WR_SEGMENT) |-> (i_cmd.length != '0 && i_cmd.length <= 8'd192);
   endproperty
   assert property (p_segment_fits);
-
-  property p_no_overtake;
-    @(posedge i_clk) disable iff (!i_rst_n) i_wr_rsp_valid |-> acked_r != issued_r;
-  endproperty
-  assert property (p_no_overtake);
 `endif
 
 endmodule
