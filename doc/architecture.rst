@@ -225,11 +225,14 @@ the reading picture in decoding order, so a picture named other than the referen
 anything from the reader, and ``wm`` moves on until it names the reference, whose rows only rise, or the reading
 picture, when every earlier picture has been written. A reader must therefore never let a read of a later
 picture hold back one of an earlier picture. The cost is a needless wait when the reference is complete and a
-picture between it and the reading picture is still in nv_sao. A clear ``wm.active`` is taken to mean that
-every earlier picture has been written, which holds only if a picture's parameters reach nv_sao before a block
-of a later picture reaches a reader. The design does not enforce that order through nv_intra and nv_dbf. The
-top-level testbench asserts it at every read of a reference in flight (Top-level test plan, Readers'
-watermark).
+picture between it and the reading picture is still in nv_sao. A clear ``wm.active``, or a ``wm.job`` that is the reading picture's, is taken to mean that every earlier
+picture has been written. Pictures enter nv_sao in stream order because the K_PIC record of a picture travels in
+the dbk chain itself, behind every record of the picture before it, and nv_intra and nv_dbf pass their streams
+in order. That order does not by itself keep a picture's parameters ahead of a later picture's blocks at a
+reader, because the readers sit upstream of nv_intra and nv_dbf. nv_vdec therefore asserts both sides: pictures enter
+nv_sao in the order their jobs started in nv_hdr, and a read that goes ahead of a reference in
+flight that ``wm`` does not name finds that reference written. The top-level testbench also checks every read of
+a reference in flight against the watermark (Top-level test plan, Readers' watermark).
 
 nv_hdr keeps a DPB entry in flight until job_done names its job, so a repeated host tag or a reused slot never
 makes a finished reference wait for its rows.

@@ -232,6 +232,10 @@ is taken as finished, because a slot is reused only after its job completed. The
 figures (the miss's ``rows_needed`` and the fetch's ``rows_needed_r``), so an error in that arithmetic is left to
 the unit tests.
 
+nv_vdec carries two more assertions of its own, from the same job starts and pic_done. Pictures must enter nv_sao
+in the order their jobs started, and a read of a reference in flight that goes ahead while ``wm`` names another
+picture, or no picture, must find the reference finished. These run in every top-level test.
+
 ``make wm-check-faults`` shows that the assertion can fail. The faults below are deliberate test bugs, each
 applied to a copy of the sources under the build folder and never to the design, and each must end the decode of
 b8_wpp_ctu16 with the assertion's message. Both leave every picture of that decode equal to ffmpeg's, so only

@@ -699,4 +699,75 @@ module nv_vdec #(
     .o_err(err[nv_pkg::ERR_SRC_SAO])
   );
 
+`ifndef SYNTHESIS
+  // stream order of the job slots, and whether nv_sao has written each slot's picture since its start
+  logic [31:0]                 start_count_r;
+  logic [31:0]                 start_order_r [nv_pkg::MAX_JOBS];
+  logic [nv_pkg::MAX_JOBS-1:0] written_r;
+  logic [31:0]                 entered_order_r;
+  logic                        entered_any_r;
+  logic                        sao_pic_enter;
+  nv_pkg::job_t                sao_pic_job;
+
+  assign sao_pic_enter = u_sao.pic_push;
+  assign sao_pic_job   = u_sao.pic.job;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_count_r   <= '0;
+      written_r       <= '0;
+      entered_order_r <= '0;
+      entered_any_r   <= 1'b0;
+      for (int job = 0; job < nv_pkg::MAX_JOBS; job++) begin
+        start_order_r[job] <= '0;
+      end
+    end else begin
+      if (hdr_job_valid && hdr_job_ready) begin
+        start_count_r                <= start_count_r + 1'b1;
+        start_order_r[hdr_job.job]   <= start_count_r;
+        written_r[hdr_job.job]       <= 1'b0;
+      end
+      if (pic_done_valid) begin
+        written_r[pic_done] <= 1'b1;
+      end
+      if (sao_pic_enter) begin
+        entered_order_r <= start_order_r[sao_pic_job];
+        entered_any_r   <= 1'b1;
+      end
+    end
+  end
+
+  // a slot started after the reading picture was reused, which happens only once its earlier job has completed
+  function automatic logic written_before(input nv_pkg::job_t ref_job, input nv_pkg::job_t reader);
+    return written_r[ref_job] || $signed(start_order_r[ref_job] - start_order_r[reader]) > 0;
+  endfunction
+
+  // pictures enter nv_sao in the order nv_hdr started their jobs
+  property p_sao_stream_order;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (sao_pic_enter && entered_any_r) |-> $signed(start_order_r[sao_pic_job] - entered_order_r) > 0;
+  endproperty
+  assert property (p_sao_stream_order)
+    else $error("a picture of job %0d enters nv_sao out of stream order", $sampled(sao_pic_job));
+
+  // a read that goes ahead of a reference in flight while wm names another picture, or none, must find the
+  // reference written
+  property p_tile_read_order;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (u_inter.u_cache.u_fill.miss_pop && u_inter.u_cache.u_fill.miss_head.in_flight
+       && !(wm.active && wm.job == u_inter.u_cache.u_fill.miss_head.ref_job))
+        |-> written_before(u_inter.u_cache.u_fill.miss_head.ref_job, u_inter.u_cache.u_fill.miss_head.job);
+  endproperty
+  assert property (p_tile_read_order)
+    else $error("nv_inter reads job %0d's picture ahead of its pic_done", $sampled(u_inter.u_cache.u_fill.miss_head.ref_job));
+
+  property p_col_read_order;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (u_mvd.u_col.pend_push && u_mvd.u_col.in_flight_r && !(wm.active && wm.job == u_mvd.u_col.pic_job_r))
+        |-> written_before(u_mvd.u_col.pic_job_r, u_mvd.u_col.job_r);
+  endproperty
+  assert property (p_col_read_order)
+    else $error("nv_mvd reads job %0d's motion field ahead of its pic_done", $sampled(u_mvd.u_col.pic_job_r));
+`endif
+
 endmodule
