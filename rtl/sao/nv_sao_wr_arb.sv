@@ -40,12 +40,13 @@ module nv_sao_wr_arb
   always_comb begin
     grant_valid = 1'b0;
     grant       = last_r;
-    for (int step = 1; step <= SOURCES; step++) begin
-      logic [SOURCE_W-1:0] source;
-      source = SOURCE_W'((int'(last_r) + step) % SOURCES);
-      if (!grant_valid && i_req_valid[source]) begin
-        grant_valid = 1'b1;
-        grant       = source;
+    // sources after the last grant first, then the others
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int source = 0; source < SOURCES; source++) begin
+        if (!grant_valid && i_req_valid[source] && ((pass == 0) == (source > int'(last_r)))) begin
+          grant_valid = 1'b1;
+          grant       = SOURCE_W'(source);
+        end
       end
     end
     if (hold_r) begin
@@ -65,18 +66,16 @@ module nv_sao_wr_arb
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      last_r <= '0;
-      hold_r <= 1'b0;
+      last_r        <= '0;
+      hold_r        <= 1'b0;
+      hold_source_r <= '0;
     end else begin
-      hold_r <= o_wr_req_valid && !i_wr_req_ready;
+      hold_r        <= o_wr_req_valid && !i_wr_req_ready;
+      hold_source_r <= grant;
       if (issue) begin
         last_r <= grant;
       end
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    hold_source_r <= grant;
   end
 
   // data follows the order of the requests
