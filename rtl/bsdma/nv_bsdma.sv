@@ -1,35 +1,35 @@
 module nv_bsdma #(
-  parameter int unsigned NUM_STREAMS = 16,
-  parameter int unsigned MAX_PIC_WIDTH = 4096,
-  parameter int unsigned MAX_PIC_HEIGHT = 2176,
-  parameter int unsigned MAX_BIT_DEPTH = 10
+    parameter int unsigned NUM_STREAMS = 16,
+    parameter int unsigned MAX_PIC_WIDTH = 4096,
+    parameter int unsigned MAX_PIC_HEIGHT = 2176,
+    parameter int unsigned MAX_BIT_DEPTH = 10
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic i_job_valid,
-  output logic o_job_ready,
-  input  nv_pkg::job_start_t i_job,
-  input  logic i_kill_valid,
-  input  nv_pkg::job_t i_kill,
-  output logic o_desc_rd_req_valid,
-  input  logic i_desc_rd_req_ready,
-  output nv_axi_pkg::mem_rd_req_t o_desc_rd_req,
-  input  logic i_desc_rd_data_valid,
-  input  nv_axi_pkg::mem_rd_data_t i_desc_rd_data,
-  output logic o_bs_rd_req_valid,
-  input  logic i_bs_rd_req_ready,
-  output nv_axi_pkg::mem_rd_req_t o_bs_rd_req,
-  input  logic i_bs_rd_data_valid,
-  input  nv_axi_pkg::mem_rd_data_t i_bs_rd_data,
-  output nv_pkg::ring_port_t o_hring,
-  input  nv_pkg::ring_ctl_t i_hring_ctl,
-  output nv_pkg::ring_port_t o_dring,
-  input  nv_pkg::ring_ctl_t i_dring_ctl,
-  output logic o_la_valid,
-  input  logic i_la_ready,
-  output nv_pkg::lookahead_t o_la,
-  output logic o_err_valid,
-  output nv_pkg::err_event_t o_err
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_job_valid,
+    output logic o_job_ready,
+    input nv_pkg::job_start_t i_job,
+    input logic i_kill_valid,
+    input nv_pkg::job_t i_kill,
+    output logic o_desc_rd_req_valid,
+    input logic i_desc_rd_req_ready,
+    output nv_axi_pkg::mem_rd_req_t o_desc_rd_req,
+    input logic i_desc_rd_data_valid,
+    input nv_axi_pkg::mem_rd_data_t i_desc_rd_data,
+    output logic o_bs_rd_req_valid,
+    input logic i_bs_rd_req_ready,
+    output nv_axi_pkg::mem_rd_req_t o_bs_rd_req,
+    input logic i_bs_rd_data_valid,
+    input nv_axi_pkg::mem_rd_data_t i_bs_rd_data,
+    output nv_pkg::ring_port_t o_hring,
+    input nv_pkg::ring_ctl_t i_hring_ctl,
+    output nv_pkg::ring_port_t o_dring,
+    input nv_pkg::ring_ctl_t i_dring_ctl,
+    output logic o_la_valid,
+    input logic i_la_ready,
+    output nv_pkg::lookahead_t o_la,
+    output logic o_err_valid,
+    output nv_pkg::err_event_t o_err
 );
 
   import nv_pkg::*;
@@ -37,55 +37,55 @@ module nv_bsdma #(
   import nv_bsdma_pkg::*;
 
   // requester 0 is the look-ahead path, requester 1 the ring path
-  localparam int unsigned NUM_PATHS    = 2;
-  localparam int unsigned PATH_LA      = 0;
-  localparam int unsigned PATH_RING    = 1;
+  localparam int unsigned NUM_PATHS = 2;
+  localparam int unsigned PATH_LA = 0;
+  localparam int unsigned PATH_RING = 1;
   localparam int unsigned PATH_CREDITS = CREDITS_BITSTREAM / NUM_PATHS;
-  localparam int unsigned RING_WORDS   = 256;
+  localparam int unsigned RING_WORDS = 256;
 
 
-  logic                      start_ready [NUM_PATHS];
-  logic                      desc_req_valid [NUM_PATHS];
-  mem_rd_req_t               desc_req [NUM_PATHS];
-  logic                      desc_rsp_valid [NUM_PATHS];
-  logic                      bs_req_valid [NUM_PATHS];
-  mem_rd_req_t               bs_req [NUM_PATHS];
-  logic                      bs_rsp_valid [NUM_PATHS];
-  logic                      lanes_valid [NUM_PATHS];
-  lanes_t                    lanes [NUM_PATHS];
-  logic [2:0]                take_bytes [NUM_PATHS];
-  logic                      take_marker [NUM_PATHS];
-  logic                      rec_valid [NUM_PATHS];
-  logic                      rec_ready [NUM_PATHS];
-  nal_rec_t                  rec [NUM_PATHS];
-  logic                      err_valid [NUM_PATHS];
-  err_event_t                err [NUM_PATHS];
+  logic              start_ready      [NUM_PATHS];
+  logic              desc_req_valid   [NUM_PATHS];
+  mem_rd_req_t       desc_req         [NUM_PATHS];
+  logic              desc_rsp_valid   [NUM_PATHS];
+  logic              bs_req_valid     [NUM_PATHS];
+  mem_rd_req_t       bs_req           [NUM_PATHS];
+  logic              bs_rsp_valid     [NUM_PATHS];
+  logic              lanes_valid      [NUM_PATHS];
+  lanes_t            lanes            [NUM_PATHS];
+  logic        [2:0] take_bytes       [NUM_PATHS];
+  logic              take_marker      [NUM_PATHS];
+  logic              rec_valid        [NUM_PATHS];
+  logic              rec_ready        [NUM_PATHS];
+  nal_rec_t          rec              [NUM_PATHS];
+  logic              err_valid        [NUM_PATHS];
+  err_event_t        err              [NUM_PATHS];
 
-  logic                      desc_grant;
-  logic                      desc_lock_r;
-  logic                      desc_lock_sel_r;
-  logic                      desc_prio_r;
-  logic                      desc_owner;
-  logic                      desc_owner_valid;
-  logic                      bs_grant;
-  logic                      bs_lock_r;
-  logic                      bs_lock_sel_r;
-  logic                      bs_prio_r;
-  logic                      bs_owner;
-  logic                      bs_owner_valid;
-  logic                      desc_order_ready;
-  logic                      bs_order_ready;
-  logic [1:0]                desc_order_count;
-  logic [3:0]                bs_order_count;
+  logic              desc_grant;
+  logic              desc_lock_r;
+  logic              desc_lock_sel_r;
+  logic              desc_prio_r;
+  logic              desc_owner;
+  logic              desc_owner_valid;
+  logic              bs_grant;
+  logic              bs_lock_r;
+  logic              bs_lock_sel_r;
+  logic              bs_prio_r;
+  logic              bs_owner;
+  logic              bs_owner_valid;
+  logic              desc_order_ready;
+  logic              bs_order_ready;
+  logic        [1:0] desc_order_count;
+  logic        [3:0] bs_order_count;
 
   // job hand-off from the look-ahead path to the ring path
-  logic                      handoff_valid_r;
-  job_t                      handoff_job_r;
-  addr_t                     handoff_desc_r;
-  logic                      handoff_killed_r;
-  logic                      job_pop;
-  logic                      handoff_take;
-  logic                      pop_killed;
+  logic              handoff_valid_r;
+  job_t              handoff_job_r;
+  addr_t             handoff_desc_r;
+  logic              handoff_killed_r;
+  logic              job_pop;
+  logic              handoff_take;
+  logic              pop_killed;
 
   assign o_job_ready  = i_rst_n && start_ready[PATH_LA] && !handoff_valid_r;
   assign job_pop      = i_job_valid && o_job_ready;
@@ -119,48 +119,48 @@ module nv_bsdma #(
   // fetch paths
   for (genvar p = 0; p < NUM_PATHS; p++) begin : g_path
     nv_bsdma_fetch #(
-      .CREDITS(PATH_CREDITS),
-      .QUEUE_BEATS(32),
-      .MAX_BURST_BEATS(8),
-      .REPORT(p == PATH_RING)
+        .CREDITS(PATH_CREDITS),
+        .QUEUE_BEATS(32),
+        .MAX_BURST_BEATS(8),
+        .REPORT(p == PATH_RING)
     ) u_fetch (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_start_valid(p == PATH_LA ? job_pop : handoff_take),
-      .o_start_ready(start_ready[p]),
-      .i_start_job(p == PATH_LA ? i_job.job : handoff_job_r),
-      .i_start_desc(p == PATH_LA ? i_job.rec.desc_addr : handoff_desc_r),
-      .i_start_killed(p == PATH_LA ? 1'b0 : handoff_killed_r),
-      .i_kill_valid(i_kill_valid),
-      .i_kill(i_kill),
-      .o_desc_req_valid(desc_req_valid[p]),
-      .i_desc_req_ready(i_desc_rd_req_ready && desc_grant == 1'(p)),
-      .o_desc_req(desc_req[p]),
-      .i_desc_rsp_valid(desc_rsp_valid[p]),
-      .i_desc_rsp(i_desc_rd_data),
-      .o_bs_req_valid(bs_req_valid[p]),
-      .i_bs_req_ready(i_bs_rd_req_ready && bs_grant == 1'(p)),
-      .o_bs_req(bs_req[p]),
-      .i_bs_rsp_valid(bs_rsp_valid[p]),
-      .i_bs_rsp(i_bs_rd_data),
-      .o_lanes_valid(lanes_valid[p]),
-      .o_lanes(lanes[p]),
-      .i_take_bytes(take_bytes[p]),
-      .i_take_marker(take_marker[p]),
-      .o_err_valid(err_valid[p]),
-      .o_err(err[p])
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_start_valid(p == PATH_LA ? job_pop : handoff_take),
+        .o_start_ready(start_ready[p]),
+        .i_start_job(p == PATH_LA ? i_job.job : handoff_job_r),
+        .i_start_desc(p == PATH_LA ? i_job.rec.desc_addr : handoff_desc_r),
+        .i_start_killed(p == PATH_LA ? 1'b0 : handoff_killed_r),
+        .i_kill_valid(i_kill_valid),
+        .i_kill(i_kill),
+        .o_desc_req_valid(desc_req_valid[p]),
+        .i_desc_req_ready(i_desc_rd_req_ready && desc_grant == 1'(p)),
+        .o_desc_req(desc_req[p]),
+        .i_desc_rsp_valid(desc_rsp_valid[p]),
+        .i_desc_rsp(i_desc_rd_data),
+        .o_bs_req_valid(bs_req_valid[p]),
+        .i_bs_req_ready(i_bs_rd_req_ready && bs_grant == 1'(p)),
+        .o_bs_req(bs_req[p]),
+        .i_bs_rsp_valid(bs_rsp_valid[p]),
+        .i_bs_rsp(i_bs_rd_data),
+        .o_lanes_valid(lanes_valid[p]),
+        .o_lanes(lanes[p]),
+        .i_take_bytes(take_bytes[p]),
+        .i_take_marker(take_marker[p]),
+        .o_err_valid(err_valid[p]),
+        .o_err(err[p])
     );
 
     nv_bsdma_nal u_nal (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_lanes_valid(lanes_valid[p]),
-      .i_lanes(lanes[p]),
-      .o_take_bytes(take_bytes[p]),
-      .o_take_marker(take_marker[p]),
-      .o_rec_valid(rec_valid[p]),
-      .i_rec_ready(rec_ready[p]),
-      .o_rec(rec[p])
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_lanes_valid(lanes_valid[p]),
+        .i_lanes(lanes[p]),
+        .o_take_bytes(take_bytes[p]),
+        .o_take_marker(take_marker[p]),
+        .o_rec_valid(rec_valid[p]),
+        .i_rec_ready(rec_ready[p]),
+        .o_rec(rec[p])
     );
   end
 
@@ -213,33 +213,33 @@ module nv_bsdma #(
   end
 
   nv_fifo #(
-    .WIDTH(1),
-    .DEPTH(NUM_PATHS)
+      .WIDTH(1),
+      .DEPTH(NUM_PATHS)
   ) u_desc_order (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(o_desc_rd_req_valid && i_desc_rd_req_ready),
-    .o_push_ready(desc_order_ready),
-    .i_push_data(desc_grant),
-    .o_pop_valid(desc_owner_valid),
-    .i_pop_ready(i_desc_rd_data_valid),
-    .o_pop_data(desc_owner),
-    .o_count(desc_order_count)
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(o_desc_rd_req_valid && i_desc_rd_req_ready),
+      .o_push_ready(desc_order_ready),
+      .i_push_data(desc_grant),
+      .o_pop_valid(desc_owner_valid),
+      .i_pop_ready(i_desc_rd_data_valid),
+      .o_pop_data(desc_owner),
+      .o_count(desc_order_count)
   );
 
   nv_fifo #(
-    .WIDTH(1),
-    .DEPTH(CREDITS_BITSTREAM)
+      .WIDTH(1),
+      .DEPTH(CREDITS_BITSTREAM)
   ) u_bs_order (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(o_bs_rd_req_valid && i_bs_rd_req_ready),
-    .o_push_ready(bs_order_ready),
-    .i_push_data(bs_grant),
-    .o_pop_valid(bs_owner_valid),
-    .i_pop_ready(i_bs_rd_data_valid && i_bs_rd_data.last),
-    .o_pop_data(bs_owner),
-    .o_count(bs_order_count)
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(o_bs_rd_req_valid && i_bs_rd_req_ready),
+      .o_push_ready(bs_order_ready),
+      .i_push_data(bs_grant),
+      .o_pop_valid(bs_owner_valid),
+      .i_pop_ready(i_bs_rd_data_valid && i_bs_rd_data.last),
+      .o_pop_data(bs_owner),
+      .o_count(bs_order_count)
   );
 
   assign desc_rsp_valid[0] = i_desc_rd_data_valid && !desc_owner;
@@ -249,41 +249,41 @@ module nv_bsdma #(
 
   // look-ahead records
   nv_bsdma_la u_la (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_rec_valid(rec_valid[PATH_LA]),
-    .o_rec_ready(rec_ready[PATH_LA]),
-    .i_rec(rec[PATH_LA]),
-    .o_la_valid(o_la_valid),
-    .i_la_ready(i_la_ready),
-    .o_la(o_la)
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rec_valid(rec_valid[PATH_LA]),
+      .o_rec_ready(rec_ready[PATH_LA]),
+      .i_rec(rec[PATH_LA]),
+      .o_la_valid(o_la_valid),
+      .i_la_ready(i_la_ready),
+      .o_la(o_la)
   );
 
   // ring writes: NAL units go to the two rings alternately
-  logic                      cur_open_r;
-  logic                      cur_sel_r;
-  logic                      alloc_sel_r;
-  logic                      ring_free [NUM_PATHS];
-  logic                      ring_wr_ready [NUM_PATHS];
-  logic                      ring_done [NUM_PATHS];
-  ring_port_t                ring_port [NUM_PATHS];
-  ring_port_t                ring_port_nxt [NUM_PATHS];
-  logic                      ring_alloc [NUM_PATHS];
-  logic                      ring_wr [NUM_PATHS];
-  logic                      ring_close [NUM_PATHS];
-  logic [5:0]                ring_advance [NUM_PATHS];
-  logic                      ring_done_pulse [NUM_PATHS];
-  nal_rec_t                  ring_rec;
-  logic                      rec_take;
-  logic                      needs_write;
-  logic                      needs_alloc;
+  logic             cur_open_r;
+  logic             cur_sel_r;
+  logic             alloc_sel_r;
+  logic             ring_free      [NUM_PATHS];
+  logic             ring_wr_ready  [NUM_PATHS];
+  logic             ring_done      [NUM_PATHS];
+  ring_port_t       ring_port      [NUM_PATHS];
+  ring_port_t       ring_port_nxt  [NUM_PATHS];
+  logic             ring_alloc     [NUM_PATHS];
+  logic             ring_wr        [NUM_PATHS];
+  logic             ring_close     [NUM_PATHS];
+  logic       [5:0] ring_advance   [NUM_PATHS];
+  logic             ring_done_pulse[NUM_PATHS];
+  nal_rec_t         ring_rec;
+  logic             rec_take;
+  logic             needs_write;
+  logic             needs_alloc;
 
-  assign ring_rec    = rec[PATH_RING];
+  assign ring_rec = rec[PATH_RING];
   assign needs_write = cur_open_r;
   assign needs_alloc = ring_rec.open || ring_rec.job_end;
   assign rec_ready[PATH_RING] = (!needs_write || ring_wr_ready[cur_sel_r])
                                 && (!needs_alloc || ring_free[alloc_sel_r]);
-  assign rec_take    = rec_valid[PATH_RING] && rec_ready[PATH_RING];
+  assign rec_take = rec_valid[PATH_RING] && rec_ready[PATH_RING];
 
   always_comb begin
     for (int r = 0; r < 2; r++) begin
@@ -313,22 +313,22 @@ module nv_bsdma #(
   end
 
   // read ports: the header port takes NAL units in allocation order, the data port in hand-over order
-  logic                      hdr_sel_r;
-  logic                      hdr_sel_nxt;
-  logic                      data_sel_r;
-  logic                      data_sel_nxt;
-  logic                      data_owned_r [2];
-  logic                      data_owned_nxt [2];
-  logic                      done_nxt [2];
-  logic                      hdr_valid;
-  logic                      hdr_valid_r;
-  logic                      hdr_valid_nxt;
-  ring_port_t                hring_r;
-  logic                      data_valid;
-  logic                      data_valid_r;
-  logic                      data_valid_nxt;
-  ring_port_t                dring_r;
-  logic                      hdr_finish;
+  logic       hdr_sel_r;
+  logic       hdr_sel_nxt;
+  logic       data_sel_r;
+  logic       data_sel_nxt;
+  logic       data_owned_r   [2];
+  logic       data_owned_nxt [2];
+  logic       done_nxt       [2];
+  logic       hdr_valid;
+  logic       hdr_valid_r;
+  logic       hdr_valid_nxt;
+  ring_port_t hring_r;
+  logic       data_valid;
+  logic       data_valid_r;
+  logic       data_valid_nxt;
+  ring_port_t dring_r;
+  logic       hdr_finish;
 
   assign hdr_valid  = hdr_valid_r;
   assign data_valid = data_valid_r;
@@ -358,10 +358,10 @@ module nv_bsdma #(
       data_owned_nxt[r] = ring_alloc[r] ? 1'b0
                           : data_owned_r[r] || (hdr_valid && hdr_sel_r == 1'(r) && i_hring_ctl.handover
                                                 && !i_hring_ctl.done);
-      done_nxt[r]       = !ring_alloc[r] && (ring_done[r] || ring_done_pulse[r]);
+      done_nxt[r] = !ring_alloc[r] && (ring_done[r] || ring_done_pulse[r]);
     end
 
-    hdr_sel_nxt   = i_rst_n && (hdr_finish ? !hdr_sel_r : hdr_sel_r);
+    hdr_sel_nxt = i_rst_n && (hdr_finish ? !hdr_sel_r : hdr_sel_r);
     hdr_valid_nxt = i_rst_n && ring_port_nxt[hdr_sel_nxt].valid && !data_owned_nxt[hdr_sel_nxt]
                     && !done_nxt[hdr_sel_nxt];
 
@@ -399,27 +399,27 @@ module nv_bsdma #(
 
   for (genvar r = 0; r < 2; r++) begin : g_ring
     nv_bsdma_ring #(
-      .WORDS(RING_WORDS)
+        .WORDS(RING_WORDS)
     ) u_ring (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_alloc(ring_alloc[r]),
-      .i_alloc_job(ring_rec.job),
-      .i_alloc_offset(ring_rec.nal_offset),
-      .i_alloc_marker(ring_rec.job_end),
-      .o_free(ring_free[r]),
-      .i_wr(ring_wr[r]),
-      .i_wr_count(ring_rec.count),
-      .i_wr_bytes(ring_rec.bytes),
-      .i_wr_epb(ring_rec.epb),
-      .i_wr_pending_zeros(ring_rec.pending_zeros),
-      .i_close(ring_close[r]),
-      .o_wr_ready(ring_wr_ready[r]),
-      .i_advance(ring_advance[r]),
-      .i_done(ring_done_pulse[r]),
-      .o_done(ring_done[r]),
-      .o_port(ring_port[r]),
-      .o_port_nxt(ring_port_nxt[r])
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_alloc(ring_alloc[r]),
+        .i_alloc_job(ring_rec.job),
+        .i_alloc_offset(ring_rec.nal_offset),
+        .i_alloc_marker(ring_rec.job_end),
+        .o_free(ring_free[r]),
+        .i_wr(ring_wr[r]),
+        .i_wr_count(ring_rec.count),
+        .i_wr_bytes(ring_rec.bytes),
+        .i_wr_epb(ring_rec.epb),
+        .i_wr_pending_zeros(ring_rec.pending_zeros),
+        .i_close(ring_close[r]),
+        .o_wr_ready(ring_wr_ready[r]),
+        .i_advance(ring_advance[r]),
+        .i_done(ring_done_pulse[r]),
+        .o_done(ring_done[r]),
+        .o_port(ring_port[r]),
+        .o_port_nxt(ring_port_nxt[r])
     );
   end
 
@@ -441,13 +441,17 @@ module nv_bsdma #(
 
   property p_desc_hold;
     @(posedge i_clk) disable iff (!i_rst_n)
-      o_desc_rd_req_valid && !i_desc_rd_req_ready |=> o_desc_rd_req_valid && $stable(o_desc_rd_req);
+      o_desc_rd_req_valid && !i_desc_rd_req_ready |=> o_desc_rd_req_valid && $stable(
+        o_desc_rd_req
+    );
   endproperty
   assert property (p_desc_hold);
 
   property p_bs_hold;
     @(posedge i_clk) disable iff (!i_rst_n)
-      o_bs_rd_req_valid && !i_bs_rd_req_ready |=> o_bs_rd_req_valid && $stable(o_bs_rd_req);
+      o_bs_rd_req_valid && !i_bs_rd_req_ready |=> o_bs_rd_req_valid && $stable(
+        o_bs_rd_req
+    );
   endproperty
   assert property (p_bs_hold);
 
@@ -485,14 +489,22 @@ module nv_bsdma #(
   property p_dring_copy;
     @(posedge i_clk) disable iff (!i_rst_n)
       o_dring.valid == (ring_port[data_sel_r].valid && data_owned_r[data_sel_r] && !ring_done[data_sel_r])
-      && port_fields(o_dring) === port_fields(ring_port[data_sel_r]);
+      && port_fields(
+        o_dring
+    ) === port_fields(
+        ring_port[data_sel_r]
+    );
   endproperty
   assert property (p_dring_copy);
 
   property p_hring_copy;
     @(posedge i_clk) disable iff (!i_rst_n)
       o_hring.valid == (ring_port[hdr_sel_r].valid && !data_owned_r[hdr_sel_r] && !ring_done[hdr_sel_r])
-      && port_fields(o_hring) === port_fields(ring_port[hdr_sel_r]);
+      && port_fields(
+        o_hring
+    ) === port_fields(
+        ring_port[hdr_sel_r]
+    );
   endproperty
   assert property (p_hring_copy);
 

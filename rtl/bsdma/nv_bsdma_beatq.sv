@@ -1,38 +1,38 @@
 module nv_bsdma_beatq #(
-  parameter int unsigned DEPTH = 32
+    parameter int unsigned DEPTH = 32
 ) (
-  input  logic                         i_clk,
-  input  logic                         i_rst_n,
-  input  logic                         i_push,
-  input  nv_bsdma_pkg::beat_t          i_push_beat,
-  output logic                         o_pop_valid,
-  input  logic                         i_pop,
-  output nv_bsdma_pkg::beat_t          o_pop_beat,
-  output logic [$clog2(DEPTH+1)-1:0]   o_count
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_push,
+    input  nv_bsdma_pkg::beat_t                       i_push_beat,
+    output logic                                      o_pop_valid,
+    input  logic                                      i_pop,
+    output nv_bsdma_pkg::beat_t                       o_pop_beat,
+    output logic                [$clog2(DEPTH+1)-1:0] o_count
 );
 
   import nv_bsdma_pkg::*;
 
-  localparam int unsigned PTR_W   = $clog2(DEPTH);
+  localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
-  localparam int unsigned WIDTH   = $bits(beat_t);
+  localparam int unsigned WIDTH = $bits(beat_t);
 
-  logic [PTR_W-1:0]   wr_ptr_r;
-  logic [PTR_W-1:0]   rd_ptr_r;
-  logic [COUNT_W-1:0] ram_count_r;
-  logic [COUNT_W-1:0] ram_count_nxt;
-  logic [COUNT_W-1:0] count_r;
-  logic [COUNT_W-1:0] count_nxt;
-  logic               read_pending_r;
-  logic               rd_en;
-  logic [WIDTH-1:0]   rd_data;
+  logic  [  PTR_W-1:0] wr_ptr_r;
+  logic  [  PTR_W-1:0] rd_ptr_r;
+  logic  [COUNT_W-1:0] ram_count_r;
+  logic  [COUNT_W-1:0] ram_count_nxt;
+  logic  [COUNT_W-1:0] count_r;
+  logic  [COUNT_W-1:0] count_nxt;
+  logic                read_pending_r;
+  logic                rd_en;
+  logic  [  WIDTH-1:0] rd_data;
 
   // two output registers behind the one-cycle RAM read, the head always in the first
-  beat_t              out_beat_r [2];
-  beat_t              rd_beat;
-  logic [1:0]         out_count_r;
-  logic [1:0]         out_count_nxt;
-  logic               pop;
+  beat_t               out_beat_r     [2];
+  beat_t               rd_beat;
+  logic  [        1:0] out_count_r;
+  logic  [        1:0] out_count_nxt;
+  logic                pop;
 
   assign pop         = i_pop && o_pop_valid;
   assign o_pop_valid = out_count_r != 2'd0;
@@ -42,8 +42,7 @@ module nv_bsdma_beatq #(
 
   // read ahead while the output registers have room for the word in flight
   always_comb begin
-    rd_en = ram_count_r != '0
-            && (32'(out_count_r) + 32'(read_pending_r) - 32'(pop)) < 32'd2;
+    rd_en = ram_count_r != '0 && (32'(out_count_r) + 32'(read_pending_r) - 32'(pop)) < 32'd2;
   end
 
   always_comb begin
@@ -87,16 +86,16 @@ module nv_bsdma_beatq #(
   end
 
   nv_ram_1r1w #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
   ) u_ram (
-    .i_clk(i_clk),
-    .i_rd_en(rd_en),
-    .i_rd_addr(rd_ptr_r),
-    .o_rd_data(rd_data),
-    .i_wr_en(i_push),
-    .i_wr_addr(wr_ptr_r),
-    .i_wr_data(WIDTH'(i_push_beat))
+      .i_clk(i_clk),
+      .i_rd_en(rd_en),
+      .i_rd_addr(rd_ptr_r),
+      .o_rd_data(rd_data),
+      .i_wr_en(i_push),
+      .i_wr_addr(wr_ptr_r),
+      .i_wr_data(WIDTH'(i_push_beat))
   );
 
 `ifndef SYNTHESIS

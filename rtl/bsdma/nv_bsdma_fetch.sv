@@ -1,44 +1,44 @@
 module nv_bsdma_fetch #(
-  parameter int unsigned CREDITS         = 4,
-  parameter int unsigned QUEUE_BEATS     = 32,
-  parameter int unsigned MAX_BURST_BEATS = 8,
-  parameter bit          REPORT          = 1'b1
+    parameter int unsigned CREDITS         = 4,
+    parameter int unsigned QUEUE_BEATS     = 32,
+    parameter int unsigned MAX_BURST_BEATS = 8,
+    parameter bit          REPORT          = 1'b1
 ) (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
-  input  logic                       i_start_valid,
-  output logic                       o_start_ready,
-  input  nv_pkg::job_t               i_start_job,
-  input  nv_pkg::addr_t              i_start_desc,
-  input  logic                       i_start_killed,
-  input  logic                       i_kill_valid,
-  input  nv_pkg::job_t               i_kill,
-  output logic                       o_desc_req_valid,
-  input  logic                       i_desc_req_ready,
-  output nv_axi_pkg::mem_rd_req_t    o_desc_req,
-  input  logic                       i_desc_rsp_valid,
-  input  nv_axi_pkg::mem_rd_data_t   i_desc_rsp,
-  output logic                       o_bs_req_valid,
-  input  logic                       i_bs_req_ready,
-  output nv_axi_pkg::mem_rd_req_t    o_bs_req,
-  input  logic                       i_bs_rsp_valid,
-  input  nv_axi_pkg::mem_rd_data_t   i_bs_rsp,
-  output logic                       o_lanes_valid,
-  output nv_bsdma_pkg::lanes_t       o_lanes,
-  input  logic [2:0]                 i_take_bytes,
-  input  logic                       i_take_marker,
-  output logic                       o_err_valid,
-  output nv_pkg::err_event_t         o_err
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_start_valid,
+    output logic                           o_start_ready,
+    input  nv_pkg::job_t                   i_start_job,
+    input  nv_pkg::addr_t                  i_start_desc,
+    input  logic                           i_start_killed,
+    input  logic                           i_kill_valid,
+    input  nv_pkg::job_t                   i_kill,
+    output logic                           o_desc_req_valid,
+    input  logic                           i_desc_req_ready,
+    output nv_axi_pkg::mem_rd_req_t        o_desc_req,
+    input  logic                           i_desc_rsp_valid,
+    input  nv_axi_pkg::mem_rd_data_t       i_desc_rsp,
+    output logic                           o_bs_req_valid,
+    input  logic                           i_bs_req_ready,
+    output nv_axi_pkg::mem_rd_req_t        o_bs_req,
+    input  logic                           i_bs_rsp_valid,
+    input  nv_axi_pkg::mem_rd_data_t       i_bs_rsp,
+    output logic                           o_lanes_valid,
+    output nv_bsdma_pkg::lanes_t           o_lanes,
+    input  logic                     [2:0] i_take_bytes,
+    input  logic                           i_take_marker,
+    output logic                           o_err_valid,
+    output nv_pkg::err_event_t             o_err
 );
 
   import nv_pkg::*;
   import nv_axi_pkg::*;
   import nv_bsdma_pkg::*;
 
-  localparam int unsigned QCOUNT_W  = $clog2(QUEUE_BEATS + 1);
-  localparam int unsigned CREDIT_W  = $clog2(CREDITS + 1);
-  localparam int unsigned BURST_W   = $clog2(MAX_BURST_BEATS + 1);
-  localparam int unsigned PAGE_W    = 12 - BYTE_IDX_W;
+  localparam int unsigned QCOUNT_W = $clog2(QUEUE_BEATS + 1);
+  localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
+  localparam int unsigned BURST_W = $clog2(MAX_BURST_BEATS + 1);
+  localparam int unsigned PAGE_W = 12 - BYTE_IDX_W;
 
   typedef enum logic [1:0] {
     J_IDLE,
@@ -53,80 +53,80 @@ module nv_bsdma_fetch #(
     logic [OFFSET_W-1:0]   offset;
   } read_info_t;
 
-  job_state_e              state_r;
-  job_t                    job_r;
-  logic                    killed_r;
-  logic                    kill_hit;
-  logic                    start_killed;
+  job_state_e                           state_r;
+  job_t                                 job_r;
+  logic                                 killed_r;
+  logic                                 kill_hit;
+  logic                                 start_killed;
 
   // descriptor walk
-  logic                    desc_req_valid_r;
-  addr_t                   desc_req_addr_r;
-  logic                    desc_wait_r;
-  logic                    desc_end_r;
-  logic                    desc_limit_r;
-  logic [DESC_CNT_W-1:0]   desc_count_r;
-  addr_t                   desc_next_r;
-  logic                    hold_valid_r;
-  addr_t                   hold_addr_r;
-  logic [LEN_W-1:0]        hold_len_r;
-  logic                    hold_last_r;
-  logic                    desc_issue;
-  logic                    desc_rsp_ok;
+  logic                                 desc_req_valid_r;
+  addr_t                                desc_req_addr_r;
+  logic                                 desc_wait_r;
+  logic                                 desc_end_r;
+  logic                                 desc_limit_r;
+  logic        [        DESC_CNT_W-1:0] desc_count_r;
+  addr_t                                desc_next_r;
+  logic                                 hold_valid_r;
+  addr_t                                hold_addr_r;
+  logic        [             LEN_W-1:0] hold_len_r;
+  logic                                 hold_last_r;
+  logic                                 desc_issue;
+  logic                                 desc_rsp_ok;
 
   // buffer being read
-  logic                    buf_active_r;
-  addr_t                   buf_addr_r;
-  logic [LEN_W:0]          buf_span_r;
-  logic                    buf_last_r;
-  logic [OFFSET_W-1:0]     end_offset_r;
-  logic [OFFSET_W-1:0]     read_offset_r;
-  logic                    buf_load;
-  logic                    buf_finish;
+  logic                                 buf_active_r;
+  addr_t                                buf_addr_r;
+  logic        [               LEN_W:0] buf_span_r;
+  logic                                 buf_last_r;
+  logic        [          OFFSET_W-1:0] end_offset_r;
+  logic        [          OFFSET_W-1:0] read_offset_r;
+  logic                                 buf_load;
+  logic                                 buf_finish;
 
   // read requests
-  logic                    req_valid_r;
-  mem_rd_req_t             req_r;
-  logic [CREDIT_W-1:0]     inflight_r;
-  logic [QCOUNT_W-1:0]     reserved_r;
-  logic                    req_load;
-  logic [BYTE_IDX_W-1:0]   first_byte;
-  logic [PAGE_W:0]         page_beats;
-  logic [BURST_W-1:0]      need_beats;
-  logic [BURST_W-1:0]      burst_beats;
-  logic [BYTE_IDX_W+BURST_W-1:0] burst_bytes;
-  logic                    burst_ends_buffer;
-  logic [BYTE_IDX_W-1:0]   last_hi;
-  logic [QCOUNT_W:0]       free_beats;
+  logic                                 req_valid_r;
+  mem_rd_req_t                          req_r;
+  logic        [          CREDIT_W-1:0] inflight_r;
+  logic        [          QCOUNT_W-1:0] reserved_r;
+  logic                                 req_load;
+  logic        [        BYTE_IDX_W-1:0] first_byte;
+  logic        [              PAGE_W:0] page_beats;
+  logic        [           BURST_W-1:0] need_beats;
+  logic        [           BURST_W-1:0] burst_beats;
+  logic        [BYTE_IDX_W+BURST_W-1:0] burst_bytes;
+  logic                                 burst_ends_buffer;
+  logic        [        BYTE_IDX_W-1:0] last_hi;
+  logic        [            QCOUNT_W:0] free_beats;
 
   // returning beats
-  read_info_t              info_head;
-  logic                    info_valid;
-  logic                    info_push_ready;
-  logic [CREDIT_W-1:0]     info_count;
-  logic                    first_beat_r;
-  logic                    beat_error_r;
-  logic                    beat_last;
-  logic                    queue_push;
-  beat_t                   queue_beat;
-  logic [QCOUNT_W-1:0]     queue_count;
-  logic                    marker_push;
-  logic                    data_error;
+  read_info_t                           info_head;
+  logic                                 info_valid;
+  logic                                 info_push_ready;
+  logic        [          CREDIT_W-1:0] info_count;
+  logic                                 first_beat_r;
+  logic                                 beat_error_r;
+  logic                                 beat_last;
+  logic                                 queue_push;
+  beat_t                                queue_beat;
+  logic        [          QCOUNT_W-1:0] queue_count;
+  logic                                 marker_push;
+  logic                                 data_error;
 
   // unpacking
-  logic                    head_valid;
-  beat_t                   head_beat;
-  logic                    head_pop;
-  logic                    started_r;
-  logic [BYTE_IDX_W-1:0]   byte_ptr_r;
-  logic [BYTE_IDX_W-1:0]   cur_ptr;
-  logic [BYTE_IDX_W:0]     beat_left;
+  logic                                 head_valid;
+  beat_t                                head_beat;
+  logic                                 head_pop;
+  logic                                 started_r;
+  logic        [        BYTE_IDX_W-1:0] byte_ptr_r;
+  logic        [        BYTE_IDX_W-1:0] cur_ptr;
+  logic        [          BYTE_IDX_W:0] beat_left;
 
-  logic                    err_valid_r;
-  err_event_t              err_r;
+  logic                                 err_valid_r;
+  err_event_t                           err_r;
 
-  assign kill_hit      = i_kill_valid && i_kill == job_r && state_r != J_IDLE;
-  assign start_killed  = i_start_killed || (i_kill_valid && i_kill == i_start_job);
+  assign kill_hit = i_kill_valid && i_kill == job_r && state_r != J_IDLE;
+  assign start_killed = i_start_killed || (i_kill_valid && i_kill == i_start_job);
   assign o_start_ready = state_r == J_IDLE;
 
   // descriptor requests, one outstanding
@@ -136,11 +136,11 @@ module nv_bsdma_fetch #(
   assign desc_rsp_ok = desc_wait_r && i_desc_rsp_valid && state_r == J_RUN && !killed_r
                        && !i_desc_rsp.error;
 
-  assign o_desc_req_valid  = desc_req_valid_r;
-  assign o_desc_req.job    = job_r;
+  assign o_desc_req_valid = desc_req_valid_r;
+  assign o_desc_req.job = job_r;
   assign o_desc_req.sub_id = '0;
-  assign o_desc_req.addr   = {desc_req_addr_r[ADDR_W-1:BYTE_IDX_W], BYTE_IDX_W'(0)};
-  assign o_desc_req.len    = '0;
+  assign o_desc_req.addr = {desc_req_addr_r[ADDR_W-1:BYTE_IDX_W], BYTE_IDX_W'(0)};
+  assign o_desc_req.len = '0;
 
   // burst sizing from the span between the beat-aligned read address and the buffer's end
   assign first_byte = buf_addr_r[BYTE_IDX_W-1:0];
@@ -171,19 +171,19 @@ module nv_bsdma_fetch #(
                       && inflight_r != CREDIT_W'(CREDITS) && info_push_ready
                       && (QCOUNT_W + 1)'(burst_beats) <= free_beats;
   assign buf_finish = state_r == J_RUN && buf_active_r && buf_span_r == '0;
-  assign buf_load   = state_r == J_RUN && !killed_r && !buf_active_r && hold_valid_r;
+  assign buf_load = state_r == J_RUN && !killed_r && !buf_active_r && hold_valid_r;
 
   assign o_bs_req_valid = req_valid_r;
-  assign o_bs_req       = req_r;
+  assign o_bs_req = req_r;
 
   // returning beats: the first of a read starts at lo, the last of a buffer ends at hi
-  assign beat_last  = i_bs_rsp_valid && i_bs_rsp.last;
+  assign beat_last = i_bs_rsp_valid && i_bs_rsp.last;
   assign queue_push = (i_bs_rsp_valid && !killed_r) || marker_push;
   assign data_error = REPORT && beat_last && !killed_r && (beat_error_r || i_bs_rsp.error);
 
   always_comb begin
-    queue_beat        = '0;
-    queue_beat.job    = job_r;
+    queue_beat     = '0;
+    queue_beat.job = job_r;
     if (marker_push) begin
       queue_beat.marker = 1'b1;
     end else begin
@@ -197,32 +197,35 @@ module nv_bsdma_fetch #(
                        && free_beats != '0;
 
   nv_fifo #(
-    .WIDTH($bits(read_info_t)),
-    .DEPTH(CREDITS)
+      .WIDTH($bits(read_info_t)),
+      .DEPTH(CREDITS)
   ) u_info (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(req_load),
-    .o_push_ready(info_push_ready),
-    .i_push_data({first_byte, burst_ends_buffer ? last_hi : BYTE_IDX_W'(BEAT_BYTES - 1),
-                  read_offset_r + OFFSET_W'(first_byte)}),
-    .o_pop_valid(info_valid),
-    .i_pop_ready(beat_last),
-    .o_pop_data(info_head),
-    .o_count(info_count)
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(req_load),
+      .o_push_ready(info_push_ready),
+      .i_push_data({
+        first_byte,
+        burst_ends_buffer ? last_hi : BYTE_IDX_W'(BEAT_BYTES - 1),
+        read_offset_r + OFFSET_W'(first_byte)
+      }),
+      .o_pop_valid(info_valid),
+      .i_pop_ready(beat_last),
+      .o_pop_data(info_head),
+      .o_count(info_count)
   );
 
   nv_bsdma_beatq #(
-    .DEPTH(QUEUE_BEATS)
+      .DEPTH(QUEUE_BEATS)
   ) u_queue (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push(queue_push),
-    .i_push_beat(queue_beat),
-    .o_pop_valid(head_valid),
-    .i_pop(head_pop),
-    .o_pop_beat(head_beat),
-    .o_count(queue_count)
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push(queue_push),
+      .i_push_beat(queue_beat),
+      .o_pop_valid(head_valid),
+      .i_pop(head_pop),
+      .o_pop_beat(head_beat),
+      .o_count(queue_count)
   );
 
   // job sequencing
@@ -307,7 +310,7 @@ module nv_bsdma_fetch #(
         desc_limit_r <= 1'b1;
       end
       if (desc_wait_r && i_desc_rsp_valid && state_r == J_RUN && !killed_r && i_desc_rsp.error) begin
-        desc_end_r   <= 1'b1;
+        desc_end_r <= 1'b1;
       end
       if (desc_rsp_ok) begin
         hold_valid_r <= 1'b1;
@@ -347,27 +350,28 @@ module nv_bsdma_fetch #(
       end_offset_r <= '0;
     end
     if (desc_rsp_ok) begin
-      hold_addr_r <= i_desc_rsp.data[DESC_ADDR_LSB +: ADDR_W];
-      hold_len_r  <= i_desc_rsp.data[DESC_LEN_LSB +: LEN_W];
+      hold_addr_r <= i_desc_rsp.data[DESC_ADDR_LSB+:ADDR_W];
+      hold_len_r  <= i_desc_rsp.data[DESC_LEN_LSB+:LEN_W];
       hold_last_r <= i_desc_rsp.data[DESC_FLAG_LSB];
-      desc_next_r <= i_desc_rsp.data[DESC_NEXT_LSB +: ADDR_W];
+      desc_next_r <= i_desc_rsp.data[DESC_NEXT_LSB+:ADDR_W];
     end
     if (buf_load) begin
-      buf_addr_r    <= hold_addr_r;
+      buf_addr_r <= hold_addr_r;
       buf_span_r    <= hold_len_r == '0 ? '0 : {1'b0, hold_len_r} + (LEN_W + 1)'(hold_addr_r[BYTE_IDX_W-1:0]);
-      buf_last_r    <= hold_last_r;
+      buf_last_r <= hold_last_r;
       read_offset_r <= end_offset_r - OFFSET_W'(hold_addr_r[BYTE_IDX_W-1:0]);
-      end_offset_r  <= end_offset_r + hold_len_r;
+      end_offset_r <= end_offset_r + hold_len_r;
     end
     if (req_load) begin
-      req_r.job       <= job_r;
-      req_r.sub_id    <= '0;
-      req_r.addr      <= {buf_addr_r[ADDR_W-1:BYTE_IDX_W], BYTE_IDX_W'(0)};
-      req_r.len       <= 4'(burst_beats - 1'b1);
-      buf_addr_r      <= {buf_addr_r[ADDR_W-1:BYTE_IDX_W] + (ADDR_W - BYTE_IDX_W)'(burst_beats),
-                          BYTE_IDX_W'(0)};
-      buf_span_r      <= burst_ends_buffer ? '0 : buf_span_r - (LEN_W + 1)'(burst_bytes);
-      read_offset_r   <= read_offset_r + OFFSET_W'(burst_bytes);
+      req_r.job <= job_r;
+      req_r.sub_id <= '0;
+      req_r.addr <= {buf_addr_r[ADDR_W-1:BYTE_IDX_W], BYTE_IDX_W'(0)};
+      req_r.len <= 4'(burst_beats - 1'b1);
+      buf_addr_r <= {
+        buf_addr_r[ADDR_W-1:BYTE_IDX_W] + (ADDR_W - BYTE_IDX_W)'(burst_beats), BYTE_IDX_W'(0)
+      };
+      buf_span_r <= burst_ends_buffer ? '0 : buf_span_r - (LEN_W + 1)'(burst_bytes);
+      read_offset_r <= read_offset_r + OFFSET_W'(burst_bytes);
     end
     if (data_error) begin
       err_r            <= '0;
@@ -388,8 +392,8 @@ module nv_bsdma_fetch #(
   assign o_err       = err_r;
 
   // unpacking: four bytes a cycle from the head beat
-  assign cur_ptr   = started_r ? byte_ptr_r : head_beat.lo;
-  assign beat_left = {1'b0, head_beat.hi} - {1'b0, cur_ptr} + 1'b1;
+  assign cur_ptr     = started_r ? byte_ptr_r : head_beat.lo;
+  assign beat_left   = {1'b0, head_beat.hi} - {1'b0, cur_ptr} + 1'b1;
 
   always_comb begin
     o_lanes        = '0;
@@ -398,7 +402,7 @@ module nv_bsdma_fetch #(
     if (!head_beat.marker) begin
       o_lanes.count = beat_left > (BYTE_IDX_W + 1)'(LANES) ? 3'(LANES) : 3'(beat_left);
       for (int lane = 0; lane < LANES; lane++) begin
-        o_lanes.bytes[8*lane +: 8] = head_beat.data[8*(BYTE_IDX_W'(cur_ptr + BYTE_IDX_W'(lane))) +: 8];
+        o_lanes.bytes[8*lane+:8] = head_beat.data[8*(BYTE_IDX_W'(cur_ptr+BYTE_IDX_W'(lane)))+:8];
       end
     end
   end
@@ -434,8 +438,7 @@ module nv_bsdma_fetch #(
   assert property (p_credits);
 
   property p_queue_room;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      32'(queue_count) + 32'(reserved_r) <= 32'(QUEUE_BEATS);
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(queue_count) + 32'(reserved_r) <= 32'(QUEUE_BEATS);
   endproperty
   assert property (p_queue_room);
 
@@ -451,13 +454,17 @@ module nv_bsdma_fetch #(
 
   property p_bs_req_hold;
     @(posedge i_clk) disable iff (!i_rst_n)
-      o_bs_req_valid && !i_bs_req_ready |=> o_bs_req_valid && $stable(o_bs_req);
+      o_bs_req_valid && !i_bs_req_ready |=> o_bs_req_valid && $stable(
+        o_bs_req
+    );
   endproperty
   assert property (p_bs_req_hold);
 
   property p_desc_req_hold;
     @(posedge i_clk) disable iff (!i_rst_n)
-      o_desc_req_valid && !i_desc_req_ready |=> o_desc_req_valid && $stable(o_desc_req);
+      o_desc_req_valid && !i_desc_req_ready |=> o_desc_req_valid && $stable(
+        o_desc_req
+    );
   endproperty
   assert property (p_desc_req_hold);
 

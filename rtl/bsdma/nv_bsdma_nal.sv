@@ -1,13 +1,13 @@
 module nv_bsdma_nal (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
-  input  logic                   i_lanes_valid,
-  input  nv_bsdma_pkg::lanes_t   i_lanes,
-  output logic [2:0]             o_take_bytes,
-  output logic                   o_take_marker,
-  output logic                   o_rec_valid,
-  input  logic                   i_rec_ready,
-  output nv_bsdma_pkg::nal_rec_t o_rec
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_lanes_valid,
+    input  nv_bsdma_pkg::lanes_t         i_lanes,
+    output logic                   [2:0] o_take_bytes,
+    output logic                         o_take_marker,
+    output logic                         o_rec_valid,
+    input  logic                         i_rec_ready,
+    output nv_bsdma_pkg::nal_rec_t       o_rec
 );
 
   import nv_pkg::*;
@@ -18,23 +18,23 @@ module nv_bsdma_nal (
     M_NAL
   } mode_e;
 
-  mode_e                 mode_r;
-  mode_e                 mode_nxt;
-  logic [1:0]            zeros_r;
-  logic [1:0]            zeros_nxt;
-  logic                  epb_pending_r;
-  logic                  epb_pending_nxt;
-  logic [OFFSET_W-1:0]   offset_r;
-  logic [OFFSET_W-1:0]   offset_nxt;
-  logic [OFFSET_W-1:0]   offset_step [LANES+1];
+  mode_e                   mode_r;
+  mode_e                   mode_nxt;
+  logic     [         1:0] zeros_r;
+  logic     [         1:0] zeros_nxt;
+  logic                    epb_pending_r;
+  logic                    epb_pending_nxt;
+  logic     [OFFSET_W-1:0] offset_r;
+  logic     [OFFSET_W-1:0] offset_nxt;
+  logic     [OFFSET_W-1:0] offset_step     [LANES+1];
 
-  logic                  rec_valid_r;
-  nal_rec_t              rec_r;
-  nal_rec_t              rec_nxt;
-  logic                  advance;
-  logic                  emit;
-  logic [2:0]            take;
-  logic                  take_marker;
+  logic                    rec_valid_r;
+  nal_rec_t                rec_r;
+  nal_rec_t                rec_nxt;
+  logic                    advance;
+  logic                    emit;
+  logic     [         2:0] take;
+  logic                    take_marker;
 
   assign advance = i_lanes_valid && (!rec_valid_r || i_rec_ready);
 
@@ -79,7 +79,7 @@ module nv_bsdma_nal (
       end
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
-        value = i_lanes.bytes[8*lane +: 8];
+        value = i_lanes.bytes[8*lane+:8];
         if (!stop && 3'(lane) < i_lanes.count) begin
           take = 3'(lane + 1);
           if (mode_nxt == M_SEARCH) begin
@@ -87,7 +87,7 @@ module nv_bsdma_nal (
               zeros_nxt = zeros_nxt == 2'd2 ? 2'd2 : zeros_nxt + 1'b1;
             end else if (value == 8'h01 && zeros_nxt == 2'd2) begin
               rec_nxt.open       = 1'b1;
-              rec_nxt.nal_offset = offset_step[lane + 1];
+              rec_nxt.nal_offset = offset_step[lane+1];
               mode_nxt           = M_NAL;
               zeros_nxt          = '0;
               epb_pending_nxt    = 1'b0;
@@ -105,7 +105,7 @@ module nv_bsdma_nal (
             rec_nxt.close         = 1'b1;
             rec_nxt.pending_zeros = 2'd2;
             rec_nxt.open          = 1'b1;
-            rec_nxt.nal_offset    = offset_step[lane + 1];
+            rec_nxt.nal_offset    = offset_step[lane+1];
             zeros_nxt             = '0;
             epb_pending_nxt       = 1'b0;
             stop                  = 1'b1;
@@ -113,11 +113,11 @@ module nv_bsdma_nal (
             epb_pending_nxt = 1'b1;
             zeros_nxt       = '0;
           end else begin
-            rec_nxt.bytes[8*rec_nxt.count +: 8] = value;
-            rec_nxt.epb[2'(rec_nxt.count)]      = epb_pending_nxt;
-            rec_nxt.count                       = rec_nxt.count + 1'b1;
-            epb_pending_nxt                     = 1'b0;
-            zeros_nxt                           = value == 8'h00 ? zeros_nxt + 1'b1 : '0;
+            rec_nxt.bytes[8*rec_nxt.count+:8] = value;
+            rec_nxt.epb[2'(rec_nxt.count)]    = epb_pending_nxt;
+            rec_nxt.count                     = rec_nxt.count + 1'b1;
+            epb_pending_nxt                   = 1'b0;
+            zeros_nxt                         = value == 8'h00 ? zeros_nxt + 1'b1 : '0;
           end
         end
       end
@@ -162,8 +162,9 @@ module nv_bsdma_nal (
 
 `ifndef SYNTHESIS
   property p_rec_hold;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(o_rec);
+    @(posedge i_clk) disable iff (!i_rst_n) o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
+        o_rec
+    );
   endproperty
   assert property (p_rec_hold);
 

@@ -1,28 +1,28 @@
 module nv_cabac #(
-  parameter int unsigned NUM_STREAMS = 16,
-  parameter int unsigned MAX_PIC_WIDTH = 4096,
-  parameter int unsigned MAX_PIC_HEIGHT = 2176,
-  parameter int unsigned MAX_BIT_DEPTH = 10
+    parameter int unsigned NUM_STREAMS = 16,
+    parameter int unsigned MAX_PIC_WIDTH = 4096,
+    parameter int unsigned MAX_PIC_HEIGHT = 2176,
+    parameter int unsigned MAX_BIT_DEPTH = 10
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  nv_pkg::ring_port_t i_dring,
-  output nv_pkg::ring_ctl_t o_dring_ctl,
-  input  nv_pkg::bin_req_t i_ctu_bin_req,
-  output nv_pkg::bin_rsp_t o_ctu_bin_rsp,
-  input  nv_pkg::bin_req_t i_resid_bin_req,
-  output nv_pkg::bin_rsp_t o_resid_bin_rsp,
-  input  logic i_held,
-  output logic o_busy,
-  output logic [2:0] o_bins
+    input logic i_clk,
+    input logic i_rst_n,
+    input nv_pkg::ring_port_t i_dring,
+    output nv_pkg::ring_ctl_t o_dring_ctl,
+    input nv_pkg::bin_req_t i_ctu_bin_req,
+    output nv_pkg::bin_rsp_t o_ctu_bin_rsp,
+    input nv_pkg::bin_req_t i_resid_bin_req,
+    output nv_pkg::bin_rsp_t o_resid_bin_rsp,
+    input logic i_held,
+    output logic o_busy,
+    output logic [2:0] o_bins
 );
 
   import nv_pkg::*;
   import nv_cabac_pkg::*;
 
-  localparam int unsigned ADV_W          = 6;
-  localparam int unsigned REGULAR_BITS   = 6;
-  localparam int unsigned INIT_BITS      = 9;
+  localparam int unsigned ADV_W = 6;
+  localparam int unsigned REGULAR_BITS = 6;
+  localparam int unsigned INIT_BITS = 9;
   localparam logic [RANGE_W-1:0] INIT_RANGE = RANGE_W'(510);
 
   // requester select: at most one is valid
@@ -33,10 +33,10 @@ module nv_cabac #(
   assign req     = sel_ctu ? i_ctu_bin_req : i_resid_bin_req;
 
   // ring window, bits past avail read as zero
-  logic              ring_ok;
-  logic [ADV_W-1:0]  avail;
-  logic [31:0]       bits;
-  logic [31:0]       avail_mask;
+  logic             ring_ok;
+  logic [ADV_W-1:0] avail;
+  logic [     31:0] bits;
+  logic [     31:0] avail_mask;
 
   assign ring_ok    = i_dring.valid && !i_dring.job_end;
   assign avail      = i_dring.avail > 6'd32 ? 6'd32 : i_dring.avail;
@@ -50,16 +50,16 @@ module nv_cabac #(
   logic [RANGE_W-1:0] offset_nxt;
   logic               live_r;
   logic               live_nxt;
-  logic [2:0]         bins_r;
-  logic [2:0]         bins_nxt;
+  logic [        2:0] bins_r;
+  logic [        2:0] bins_nxt;
   logic               busy_r;
   logic               live_req_r;
   logic               live_delayed_r;
   logic               held_r;
 
   // counts of the request
-  logic [2:0] byp_count;
-  logic [4:0] raw_count;
+  logic [        2:0] byp_count;
+  logic [        4:0] raw_count;
 
   assign byp_count = req.count == '0 ? 3'd1 : (req.count > 5'd4 ? 3'd4 : 3'(req.count));
   assign raw_count = req.count == '0 ? 5'd1 : (req.count > 5'd16 ? 5'd16 : req.count);
@@ -75,49 +75,49 @@ module nv_cabac #(
                                 req.op == BIN_SAVE_DEP || req.op == BIN_LOAD_DEP);
 
   nv_cabac_ctx u_ctx (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_rd_idx(req.ctx),
-    .o_rd_ctx(ctx_rd),
-    .i_wr_en(ctx_wr),
-    .i_wr_ctx(ctx_upd),
-    .i_op_valid(set_op),
-    .i_op(req.op),
-    .i_slice_qp(req.slice_qp),
-    .i_init_type(req.init_type),
-    .o_done(set_done)
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_idx(req.ctx),
+      .o_rd_ctx(ctx_rd),
+      .i_wr_en(ctx_wr),
+      .i_wr_ctx(ctx_upd),
+      .i_op_valid(set_op),
+      .i_op(req.op),
+      .i_slice_qp(req.slice_qp),
+      .i_init_type(req.init_type),
+      .o_done(set_done)
   );
 
   // regular, bypass and terminate engines
-  logic [3:0]         eng_value;
-  logic [2:0]         eng_count;
+  logic [        3:0] eng_value;
+  logic [        2:0] eng_count;
   logic [RANGE_W-1:0] eng_range;
   logic [RANGE_W-1:0] eng_offset;
-  logic [2:0]         eng_need;
+  logic [        2:0] eng_need;
   logic               eng_terminated;
 
   nv_cabac_engine u_engine (
-    .i_op(req.op),
-    .i_count(byp_count),
-    .i_range(range_r),
-    .i_offset(offset_r),
-    .i_ctx(ctx_rd),
-    .i_bits(bits),
-    .o_value(eng_value),
-    .o_count(eng_count),
-    .o_range(eng_range),
-    .o_offset(eng_offset),
-    .o_ctx(ctx_upd),
-    .o_need(eng_need),
-    .o_terminated(eng_terminated)
+      .i_op(req.op),
+      .i_count(byp_count),
+      .i_range(range_r),
+      .i_offset(offset_r),
+      .i_ctx(ctx_rd),
+      .i_bits(bits),
+      .o_value(eng_value),
+      .o_count(eng_count),
+      .o_range(eng_range),
+      .o_offset(eng_offset),
+      .o_ctx(ctx_upd),
+      .o_need(eng_need),
+      .o_terminated(eng_terminated)
   );
 
   // alignment and raw reads
-  logic [2:0]  align_bits;
-  logic [7:0]  align_mask;
+  logic [ 2:0] align_bits;
+  logic [ 7:0] align_mask;
   logic        align_nonzero;
   logic [15:0] raw_value;
-  logic [8:0]  init_offset;
+  logic [ 8:0] init_offset;
 
   assign align_bits    = 3'(4'd8 - {1'b0, i_dring.bit_pos[2:0]});
   assign align_mask    = ~(8'hff >> align_bits);
@@ -132,47 +132,46 @@ module nv_cabac #(
   logic [ADV_W-1:0] need;
   logic [ADV_W-1:0] adv;
   logic             have;
-  logic [15:0]      value;
-  logic [4:0]       count;
+  logic [     15:0] value;
+  logic [      4:0] count;
   logic             done;
 
   always_comb begin
     unique case (req.op)
-      BIN_REGULAR:      want = ADV_W'(REGULAR_BITS);
-      BIN_BYPASS,
-      BIN_BYPASS_UNARY: want = ADV_W'(byp_count);
-      BIN_TERMINATE:    want = ADV_W'(1);
-      BIN_RAW:          want = ADV_W'(raw_count);
-      BIN_ALIGN:        want = ADV_W'(align_bits);
-      BIN_INIT_ENGINE:  want = ADV_W'(INIT_BITS);
-      default:          want = '0;
+      BIN_REGULAR:                  want = ADV_W'(REGULAR_BITS);
+      BIN_BYPASS, BIN_BYPASS_UNARY: want = ADV_W'(byp_count);
+      BIN_TERMINATE:                want = ADV_W'(1);
+      BIN_RAW:                      want = ADV_W'(raw_count);
+      BIN_ALIGN:                    want = ADV_W'(align_bits);
+      BIN_INIT_ENGINE:              want = ADV_W'(INIT_BITS);
+      default:                      want = '0;
     endcase
   end
 
   assign have = ring_ok && (avail >= want || i_dring.nal_end);
 
   always_comb begin
-    ack       = 1'b0;
-    error     = 1'b0;
-    need      = '0;
-    value     = '0;
-    count     = 5'd1;
-    done      = 1'b0;
-    ctx_wr    = 1'b0;
-    range_nxt = range_r;
+    ack        = 1'b0;
+    error      = 1'b0;
+    need       = '0;
+    value      = '0;
+    count      = 5'd1;
+    done       = 1'b0;
+    ctx_wr     = 1'b0;
+    range_nxt  = range_r;
     offset_nxt = offset_r;
-    live_nxt  = live_r;
-    bins_nxt  = '0;
+    live_nxt   = live_r;
+    bins_nxt   = '0;
 
     if (req.valid) begin
       unique case (req.op)
         BIN_REGULAR, BIN_BYPASS, BIN_BYPASS_UNARY, BIN_TERMINATE: begin
-          ack        = have;
-          need       = ADV_W'(eng_need);
-          value      = 16'(eng_value);
-          count      = 5'(eng_count);
-          error      = need > avail;
-          ctx_wr     = have && req.op == BIN_REGULAR && i_rst_n;
+          ack    = have;
+          need   = ADV_W'(eng_need);
+          value  = 16'(eng_value);
+          count  = 5'(eng_count);
+          error  = need > avail;
+          ctx_wr = have && req.op == BIN_REGULAR && i_rst_n;
           if (have) begin
             range_nxt  = eng_range;
             offset_nxt = eng_offset;
@@ -237,10 +236,10 @@ module nv_cabac #(
   // read position after the request: a carry-select on the bytes the advance crosses
   logic [28:0] byte_base;
   logic [31:0] escaped_base;
-  logic [5:0]  pos_low;
-  logic [2:0]  byte_step;
-  logic [28:0] byte_cand [8];
-  logic [31:0] escaped_cand [8];
+  logic [5:0] pos_low;
+  logic [2:0] byte_step;
+  logic [28:0] byte_cand[8];
+  logic [31:0] escaped_cand[8];
 
   assign byte_base    = i_dring.bit_pos[31:3];
   assign escaped_base = {3'b000, byte_base} + i_dring.removed;
@@ -263,13 +262,13 @@ module nv_cabac #(
   assign ack_out = ack && i_rst_n;
 
   always_comb begin
-    rsp.ack         = ack_out;
-    rsp.value       = value;
-    rsp.count       = count;
-    rsp.error       = ack_out && error;
-    rsp.bit_pos     = {byte_cand[byte_step], pos_low[2:0]};
-    rsp.escaped_pos = escaped_cand[byte_step];
-    rsp.nal_offset  = i_dring.nal_offset;
+    rsp.ack             = ack_out;
+    rsp.value           = value;
+    rsp.count           = count;
+    rsp.error           = ack_out && error;
+    rsp.bit_pos         = {byte_cand[byte_step], pos_low[2:0]};
+    rsp.escaped_pos     = escaped_cand[byte_step];
+    rsp.nal_offset      = i_dring.nal_offset;
 
     o_ctu_bin_rsp       = rsp;
     o_ctu_bin_rsp.ack   = ack_out && sel_ctu;
@@ -281,7 +280,7 @@ module nv_cabac #(
   always_comb begin
     o_dring_ctl.advance  = i_rst_n && ring_ok && (ack || (req.valid && req.op == BIN_FINISH)) ? adv : '0;
     o_dring_ctl.handover = 1'b0;
-    o_dring_ctl.done     = i_rst_n && done;
+    o_dring_ctl.done = i_rst_n && done;
   end
 
   // state
@@ -316,8 +315,8 @@ module nv_cabac #(
 `ifndef SYNTHESIS
   // iterative renormalization of 9.3.4.3.3, the reference for the single-step one
   function automatic logic [2*RANGE_W-1:0] renorm_loop(input logic [RANGE_W-1:0] range_in,
-                                                      input logic [RANGE_W-1:0] offset_in,
-                                                      input logic [31:0] window);
+                                                       input logic [RANGE_W-1:0] offset_in,
+                                                       input logic [31:0] window);
     logic [RANGE_W-1:0] r;
     logic [RANGE_W-1:0] o;
     int                 k;
@@ -332,11 +331,10 @@ module nv_cabac #(
     return {r, o};
   endfunction
 
-  function automatic logic [2*RANGE_W-1:0] regular_loop(input logic [RANGE_W-1:0] range_in,
-                                                       input logic [RANGE_W-1:0] offset_in,
-                                                       input logic [STATE_W-1:0] state,
-                                                       input logic [31:0] window);
-    logic [7:0]         lps;
+  function automatic logic [2*RANGE_W-1:0] regular_loop(
+      input logic [RANGE_W-1:0] range_in, input logic [RANGE_W-1:0] offset_in,
+      input logic [STATE_W-1:0] state, input logic [31:0] window);
+    logic [        7:0] lps;
     logic [RANGE_W-1:0] r;
     logic [RANGE_W-1:0] o;
     lps = RANGE_LPS[state][range_in[7:6]];
@@ -357,7 +355,9 @@ module nv_cabac #(
   property p_renorm_single_step;
     @(posedge i_clk) disable iff (!i_rst_n)
       (req.valid && req.op == BIN_REGULAR && ack) |->
-        {range_nxt, offset_nxt} == regular_loop(range_r, offset_r, ctx_rd.state, bits);
+        {range_nxt, offset_nxt} == regular_loop(
+        range_r, offset_r, ctx_rd.state, bits
+    );
   endproperty
   assert property (p_renorm_single_step);
 
@@ -384,7 +384,9 @@ module nv_cabac #(
   property p_nal_unit_held;
     @(posedge i_clk) disable iff (!i_rst_n)
       (i_dring.valid && !o_dring_ctl.done) |=>
-        (!i_dring.valid || $stable({i_dring.job, i_dring.nal_offset, i_dring.nal_type, i_dring.temporal_id_plus1}));
+        (!i_dring.valid || $stable(
+        {i_dring.job, i_dring.nal_offset, i_dring.nal_type, i_dring.temporal_id_plus1}
+    ));
   endproperty
   assert property (p_nal_unit_held);
 
@@ -394,25 +396,28 @@ module nv_cabac #(
   assert property (p_advance_within_window);
 
   property p_ctu_request_held;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (i_ctu_bin_req.valid && !o_ctu_bin_rsp.ack) |=> $stable(i_ctu_bin_req);
+    @(posedge i_clk) disable iff (!i_rst_n) (i_ctu_bin_req.valid && !o_ctu_bin_rsp.ack) |=> $stable(
+        i_ctu_bin_req
+    );
   endproperty
   assert property (p_ctu_request_held);
 
   property p_resid_request_held;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (i_resid_bin_req.valid && !o_resid_bin_rsp.ack) |=> $stable(i_resid_bin_req);
+      (i_resid_bin_req.valid && !o_resid_bin_rsp.ack) |=> $stable(
+        i_resid_bin_req
+    );
   endproperty
   assert property (p_resid_request_held);
 
   // idle cycles where the bin interface changes hands, printed at the end of the simulation; a switch that
   // idles longer than +handoff_idle_max cycles fails
-  int unsigned handoff_count [2];
-  int unsigned handoff_idle [2];
-  int unsigned idle_run;
-  int unsigned idle_total;
-  int          idle_max;
-  logic [1:0]  last_owner;
+  int unsigned       handoff_count[2];
+  int unsigned       handoff_idle [2];
+  int unsigned       idle_run;
+  int unsigned       idle_total;
+  int                idle_max;
+  logic        [1:0] last_owner;
 
   initial begin
     handoff_count = '{0, 0};
@@ -428,32 +433,37 @@ module nv_cabac #(
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_owner <= 2'd0;
-      idle_run <= 0;
+      idle_run   <= 0;
     end else if (req.valid) begin
       if (last_owner != 2'd0 && last_owner != (sel_ctu ? 2'd1 : 2'd2)) begin
         handoff_count[sel_ctu] <= handoff_count[sel_ctu] + 1;
-        handoff_idle[sel_ctu] <= handoff_idle[sel_ctu] + idle_run;
+        handoff_idle[sel_ctu]  <= handoff_idle[sel_ctu] + idle_run;
         assert (idle_max < 0 || int'(idle_run) <= idle_max)
-          else $error("nv_cabac: %0d idle cycles before the %s takes the bin interface", idle_run,
-                      sel_ctu ? "nv_ctu" : "nv_resid");
+        else
+          $error(
+              "nv_cabac: %0d idle cycles before the %s takes the bin interface",
+              idle_run,
+              sel_ctu ? "nv_ctu" : "nv_resid"
+          );
       end
       idle_run <= 0;
       if (ack) begin
         last_owner <= sel_ctu ? 2'd1 : 2'd2;
       end
     end else if (live_r && !i_held) begin
-      idle_run <= idle_run + 1;
+      idle_run   <= idle_run + 1;
       idle_total <= idle_total + 1;
     end else if (!live_r) begin
       last_owner <= 2'd0;
-      idle_run <= 0;
+      idle_run   <= 0;
     end
   end
 
   final begin
     if (handoff_count[0] + handoff_count[1] != 0) begin
-      $display("nv_cabac hand-off: nv_ctu to nv_resid %0d times, %0d idle cycles; nv_resid to nv_ctu %0d times, %0d idle cycles; %0d idle cycles in all",
-               handoff_count[0], handoff_idle[0], handoff_count[1], handoff_idle[1], idle_total);
+      $display(
+          "nv_cabac hand-off: nv_ctu to nv_resid %0d times, %0d idle cycles; nv_resid to nv_ctu %0d times, %0d idle cycles; %0d idle cycles in all",
+          handoff_count[0], handoff_idle[0], handoff_count[1], handoff_idle[1], idle_total);
     end
   end
 

@@ -1,27 +1,27 @@
 module nv_cabac_ctx
   import nv_cabac_pkg::*;
 (
-  input  logic                         i_clk,
-  input  logic                         i_rst_n,
-  // regular bin port
-  input  logic [nv_pkg::CTX_IDX_W-1:0] i_rd_idx,
-  output ctx_t                         o_rd_ctx,
-  input  logic                         i_wr_en,
-  input  ctx_t                         i_wr_ctx,
-  // whole-set operations, held until o_done
-  input  logic                         i_op_valid,
-  input  nv_pkg::bin_op_e              i_op,
-  input  logic [nv_pkg::QP_W-1:0]      i_slice_qp,
-  input  logic [1:0]                   i_init_type,
-  output logic                         o_done
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    // regular bin port
+    input  logic            [nv_pkg::CTX_IDX_W-1:0] i_rd_idx,
+    output ctx_t                                    o_rd_ctx,
+    input  logic                                    i_wr_en,
+    input  ctx_t                                    i_wr_ctx,
+    // whole-set operations, held until o_done
+    input  logic                                    i_op_valid,
+    input  nv_pkg::bin_op_e                         i_op,
+    input  logic            [     nv_pkg::QP_W-1:0] i_slice_qp,
+    input  logic            [                  1:0] i_init_type,
+    output logic                                    o_done
 );
 
-  localparam int unsigned STORE_DEPTH  = 2 * NUM_GROUPS;
+  localparam int unsigned STORE_DEPTH = 2 * NUM_GROUPS;
   localparam int unsigned STORE_ADDR_W = $clog2(STORE_DEPTH);
-  localparam int unsigned STEP_W       = $clog2(NUM_GROUPS + 1);
-  localparam int unsigned LAST_GROUP   = NUM_GROUPS - 1;
+  localparam int unsigned STEP_W = $clog2(NUM_GROUPS + 1);
+  localparam int unsigned LAST_GROUP = NUM_GROUPS - 1;
 
-  ctx_t ctx_r [nv_pkg::NUM_CTX];
+  ctx_t ctx_r[nv_pkg::NUM_CTX];
 
   logic [STEP_W-1:0] step_r;
   logic [STEP_W-1:0] step_nxt;
@@ -30,9 +30,9 @@ module nv_cabac_ctx
   assign o_rd_ctx = ctx_r[i_rd_idx];
 
   // initialization of one group of contexts (9.3.2.2)
-  logic [5:0]               qp_clip;
-  logic [GROUP_IDX_W-1:0]   init_group;
-  ctx_t                     init_ctx [CTX_PER_GROUP];
+  logic [            5:0] qp_clip;
+  logic [GROUP_IDX_W-1:0] init_group;
+  ctx_t                   init_ctx   [CTX_PER_GROUP];
 
   always_comb begin
     logic signed [nv_pkg::QP_W-1:0] qp_signed;
@@ -50,14 +50,14 @@ module nv_cabac_ctx
 
   always_comb begin
     for (int j = 0; j < CTX_PER_GROUP; j++) begin
-      logic [7:0]         value;
-      logic signed [7:0]  slope;
-      logic signed [7:0]  intercept;
+      logic        [ 7:0] value;
+      logic signed [ 7:0] slope;
+      logic signed [ 7:0] intercept;
       logic signed [14:0] product;
       logic signed [14:0] pre;
-      logic [1:0]         type_sel;
+      logic        [ 1:0] type_sel;
       type_sel  = i_init_type > 2'd2 ? 2'd2 : i_init_type;
-      value     = INIT_VALUE[type_sel][int'(init_group) * CTX_PER_GROUP + j];
+      value     = INIT_VALUE[type_sel][int'(init_group)*CTX_PER_GROUP+j];
       slope     = $signed({4'd0, value[7:4]}) * 8'sd5 - 8'sd45;
       intercept = $signed({1'b0, value[3:0], 3'b000}) - 8'sd16;
       product   = 15'(slope * $signed({1'b0, qp_clip}));
@@ -78,22 +78,22 @@ module nv_cabac_ctx
   end
 
   // store of the WPP and dependent-slice sets, one word per group
-  logic                     is_init;
-  logic                     is_save;
-  logic                     is_load;
-  logic                     is_dep;
-  logic                     store_en;
-  logic                     store_we;
-  logic [STORE_ADDR_W-1:0]  store_addr;
-  logic [GROUP_W-1:0]       store_wdata;
-  logic [GROUP_W-1:0]       store_rdata;
-  logic [GROUP_IDX_W-1:0]   load_group;
-  logic                     last_step;
+  logic                    is_init;
+  logic                    is_save;
+  logic                    is_load;
+  logic                    is_dep;
+  logic                    store_en;
+  logic                    store_we;
+  logic [STORE_ADDR_W-1:0] store_addr;
+  logic [     GROUP_W-1:0] store_wdata;
+  logic [     GROUP_W-1:0] store_rdata;
+  logic [ GROUP_IDX_W-1:0] load_group;
+  logic                    last_step;
 
-  assign is_init = i_op_valid && i_op == nv_pkg::BIN_INIT_CTX;
-  assign is_save = i_op_valid && (i_op == nv_pkg::BIN_SAVE_WPP || i_op == nv_pkg::BIN_SAVE_DEP);
-  assign is_load = i_op_valid && (i_op == nv_pkg::BIN_LOAD_WPP || i_op == nv_pkg::BIN_LOAD_DEP);
-  assign is_dep  = i_op == nv_pkg::BIN_SAVE_DEP || i_op == nv_pkg::BIN_LOAD_DEP;
+  assign is_init    = i_op_valid && i_op == nv_pkg::BIN_INIT_CTX;
+  assign is_save    = i_op_valid && (i_op == nv_pkg::BIN_SAVE_WPP || i_op == nv_pkg::BIN_SAVE_DEP);
+  assign is_load    = i_op_valid && (i_op == nv_pkg::BIN_LOAD_WPP || i_op == nv_pkg::BIN_LOAD_DEP);
+  assign is_dep     = i_op == nv_pkg::BIN_SAVE_DEP || i_op == nv_pkg::BIN_LOAD_DEP;
 
   assign last_step  = is_load ? step_r == STEP_W'(NUM_GROUPS) : step_r == STEP_W'(LAST_GROUP);
   assign o_done     = i_rst_n && (is_init || is_save || is_load) && last_step;
@@ -110,15 +110,15 @@ module nv_cabac_ctx
   end
 
   nv_ram_1p #(
-    .WIDTH(GROUP_W),
-    .DEPTH(STORE_DEPTH)
+      .WIDTH(GROUP_W),
+      .DEPTH(STORE_DEPTH)
   ) u_store (
-    .i_clk(i_clk),
-    .i_en(store_en),
-    .i_we(store_we),
-    .i_addr(store_addr),
-    .i_wdata(store_wdata),
-    .o_rdata(store_rdata)
+      .i_clk(i_clk),
+      .i_en(store_en),
+      .i_we(store_we),
+      .i_addr(store_addr),
+      .i_wdata(store_wdata),
+      .o_rdata(store_rdata)
   );
 
   // step counter of the whole-set operations
@@ -144,7 +144,7 @@ module nv_cabac_ctx
     end
     if (is_init && i_rst_n) begin
       for (int j = 0; j < CTX_PER_GROUP; j++) begin
-        ctx_r[int'(init_group) * CTX_PER_GROUP + j] <= init_ctx[j];
+        ctx_r[int'(init_group)*CTX_PER_GROUP+j] <= init_ctx[j];
       end
     end
     if (is_load && i_rst_n && step_r != '0) begin
@@ -167,7 +167,9 @@ module nv_cabac_ctx
 
   property p_op_held;
     @(posedge i_clk) disable iff (!i_rst_n)
-      ((is_init || is_save || is_load) && !o_done) |=> (i_op_valid && i_op == $past(i_op));
+      ((is_init || is_save || is_load) && !o_done) |=> (i_op_valid && i_op == $past(
+        i_op
+    ));
   endproperty
   assert property (p_op_held);
 `endif

@@ -1,31 +1,31 @@
 module nv_cabac_engine
   import nv_cabac_pkg::*;
 (
-  input  nv_pkg::bin_op_e     i_op,
-  input  logic [2:0]          i_count,
-  input  logic [RANGE_W-1:0]  i_range,
-  input  logic [RANGE_W-1:0]  i_offset,
-  input  ctx_t                i_ctx,
-  input  logic [31:0]         i_bits,
-  output logic [3:0]          o_value,
-  output logic [2:0]          o_count,
-  output logic [RANGE_W-1:0]  o_range,
-  output logic [RANGE_W-1:0]  o_offset,
-  output ctx_t                o_ctx,
-  output logic [2:0]          o_need,
-  output logic                o_terminated
+    input  nv_pkg::bin_op_e               i_op,
+    input  logic            [        2:0] i_count,
+    input  logic            [RANGE_W-1:0] i_range,
+    input  logic            [RANGE_W-1:0] i_offset,
+    input  ctx_t                          i_ctx,
+    input  logic            [       31:0] i_bits,
+    output logic            [        3:0] o_value,
+    output logic            [        2:0] o_count,
+    output logic            [RANGE_W-1:0] o_range,
+    output logic            [RANGE_W-1:0] o_offset,
+    output ctx_t                          o_ctx,
+    output logic            [        2:0] o_need,
+    output logic                          o_terminated
 );
 
   localparam int unsigned BYPASS_MAX = 4;
 
   // regular decision: all four rLPS of the state are looked up, the range picks one
-  logic [7:0]         lps_row [4];
-  logic [7:0]         range_lps;
-  logic [2:0]         shift_lps;
+  logic [        7:0] lps_row        [4];
+  logic [        7:0] range_lps;
+  logic [        2:0] shift_lps;
   logic [RANGE_W-1:0] range_mps;
   logic               is_lps;
   logic               reg_bin;
-  logic [2:0]         reg_shift;
+  logic [        2:0] reg_shift;
   logic [RANGE_W-1:0] reg_range;
   logic [RANGE_W-1:0] reg_offset_sub;
   logic [RANGE_W-1:0] reg_offset;
@@ -61,15 +61,15 @@ module nv_cabac_engine
   end
 
   // bypass: four chained compare-subtract steps, each taking one window bit
-  logic [RANGE_W-1:0] byp_offset [BYPASS_MAX+1];
+  logic [RANGE_W-1:0] byp_offset[BYPASS_MAX+1];
   logic [BYPASS_MAX-1:0] byp_bin;
-  logic [RANGE_W:0]   byp_trial [BYPASS_MAX];
+  logic [RANGE_W:0] byp_trial[BYPASS_MAX];
 
   always_comb begin
     byp_offset[0] = i_offset;
     for (int i = 0; i < BYPASS_MAX; i++) begin
       byp_trial[i] = {byp_offset[i], i_bits[31-i]};
-      byp_bin[i]   = byp_trial[i] >= {1'b0, i_range};
+      byp_bin[i] = byp_trial[i] >= {1'b0, i_range};
       byp_offset[i+1] = byp_bin[i] ? RANGE_W'(byp_trial[i] - {1'b0, i_range})
                                    : byp_trial[i][RANGE_W-1:0];
     end
@@ -115,15 +115,15 @@ module nv_cabac_engine
         o_need   = reg_shift;
       end
       nv_pkg::BIN_BYPASS, nv_pkg::BIN_BYPASS_UNARY: begin
-        o_count  = byp_count;
-        o_value  = 4'({byp_bin[0], byp_bin[1], byp_bin[2], byp_bin[3]} >> (3'd4 - byp_count));
+        o_count = byp_count;
+        o_value = 4'({byp_bin[0], byp_bin[1], byp_bin[2], byp_bin[3]} >> (3'd4 - byp_count));
         unique case (byp_count)
           3'd1:    o_offset = byp_offset[1];
           3'd2:    o_offset = byp_offset[2];
           3'd3:    o_offset = byp_offset[3];
           default: o_offset = byp_offset[4];
         endcase
-        o_need   = byp_count;
+        o_need = byp_count;
       end
       nv_pkg::BIN_TERMINATE: begin
         o_value = {3'b000, term_bin};

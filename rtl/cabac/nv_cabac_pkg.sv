@@ -1,11 +1,11 @@
 package nv_cabac_pkg;
 
-  localparam int unsigned STATE_W        = 6;
-  localparam int unsigned RANGE_W        = 9;
-  localparam int unsigned CTX_PER_GROUP  = 14;
-  localparam int unsigned NUM_GROUPS     = nv_pkg::NUM_CTX / CTX_PER_GROUP;
-  localparam int unsigned GROUP_W        = CTX_PER_GROUP * nv_pkg::CTX_STATE_W;
-  localparam int unsigned GROUP_IDX_W    = $clog2(NUM_GROUPS);
+  localparam int unsigned STATE_W = 6;
+  localparam int unsigned RANGE_W = 9;
+  localparam int unsigned CTX_PER_GROUP = 14;
+  localparam int unsigned NUM_GROUPS = nv_pkg::NUM_CTX / CTX_PER_GROUP;
+  localparam int unsigned GROUP_W = CTX_PER_GROUP * nv_pkg::CTX_STATE_W;
+  localparam int unsigned GROUP_IDX_W = $clog2(NUM_GROUPS);
   localparam int unsigned NUM_INIT_TYPES = 3;
 
   // one context variable: probability state and most probable symbol
@@ -15,6 +15,7 @@ package nv_cabac_pkg;
   } ctx_t;
 
   // rangeTabLps, ITU-T H.265 table 9-46, indexed [pStateIdx][qRangeIdx]
+  // verilog_format: off
   localparam logic [7:0] RANGE_LPS [64][4] = '{
     '{8'd128, 8'd176, 8'd208, 8'd240}, '{8'd128, 8'd167, 8'd197, 8'd227},
     '{8'd128, 8'd158, 8'd187, 8'd216}, '{8'd123, 8'd150, 8'd178, 8'd205},
@@ -49,8 +50,10 @@ package nv_cabac_pkg;
     '{8'd6,   8'd8,   8'd9,   8'd11},  '{8'd6,   8'd7,   8'd9,   8'd10},
     '{8'd6,   8'd7,   8'd8,   8'd9},   '{8'd2,   8'd2,   8'd2,   8'd2}
   };
+  // verilog_format: on
 
   // transIdxLps, ITU-T H.265 table 9-47
+  // verilog_format: off
   localparam logic [STATE_W-1:0] NEXT_LPS [64] = '{
     6'd0,  6'd0,  6'd1,  6'd2,  6'd2,  6'd4,  6'd4,  6'd5,
     6'd6,  6'd7,  6'd8,  6'd9,  6'd9,  6'd11, 6'd11, 6'd12,
@@ -61,6 +64,7 @@ package nv_cabac_pkg;
     6'd33, 6'd33, 6'd34, 6'd34, 6'd35, 6'd35, 6'd35, 6'd36,
     6'd36, 6'd36, 6'd37, 6'd37, 6'd37, 6'd38, 6'd38, 6'd63
   };
+  // verilog_format: on
 
   // renormalization shift after an LPS: leading zeros of rLPS in a 9-bit range
   function automatic logic [2:0] lps_shift(input logic [7:0] r);
@@ -76,6 +80,7 @@ package nv_cabac_pkg;
 
   // initValue per context for initType 0, 1 and 2 (ITU-T H.265 tables 9-5 to 9-37),
   // in the context order of the CTX_* offsets of nv_pkg; 154 stands where an initType has none
+  // verilog_format: off
   localparam logic [7:0] INIT_VALUE [NUM_INIT_TYPES][nv_pkg::NUM_CTX] = '{
     '{
       // sao_merge, sao_type_idx, split_cu_flag
@@ -160,5 +165,6 @@ package nv_cabac_pkg;
       8'd107, 8'd167, 8'd91, 8'd107, 8'd107, 8'd167
     }
   };
+  // verilog_format: on
 
 endpackage

@@ -382,8 +382,8 @@ module nv_ctl_jobs (
   // damaged flag of the last job completed in each slot; a reference in flight completes before its users
   logic [MAX_JOBS-1:0] slot_damaged_r;
 
-  assign info    = info_seen_r[head_r] ? info_data : '0;
-  assign status  = killed_r[head_r] ? DONE_ABORTED : info.status;
+  assign info = info_seen_r[head_r] ? info_data : '0;
+  assign status = killed_r[head_r] ? DONE_ABORTED : info.status;
   assign damaged = conceal_count_r[head_r] != '0 || info.uses_damaged_ref || (info.ref_jobs & slot_damaged_r) != '0;
 
   always_comb begin
@@ -435,15 +435,15 @@ module nv_ctl_jobs (
     end
   end
 
-  assign o_comp_push      = comp_push_r;
-  assign o_comp_record    = comp_record_r;
-  assign o_job_done_valid = job_done_valid_r;
-  assign o_job_done       = job_done_r;
+  assign o_comp_push        = comp_push_r;
+  assign o_comp_record      = comp_record_r;
+  assign o_job_done_valid   = job_done_valid_r;
+  assign o_job_done         = job_done_r;
   assign o_job_done_damaged = job_done_damaged_r;
 
   // oldest job still in the front end
-  assign o_fe_active      = started_r[fe_cur_r] && !fe_done_r[fe_cur_r];
-  assign o_fe_job_current = fe_cur_r;
+  assign o_fe_active        = started_r[fe_cur_r] && !fe_done_r[fe_cur_r];
+  assign o_fe_job_current   = fe_cur_r;
 
   // sequential state
   always_comb begin

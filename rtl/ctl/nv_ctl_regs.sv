@@ -205,19 +205,19 @@ module nv_ctl_regs #(
 
   // job commit: refused when the queue is full, and then nothing changes
   logic refuse;
-  assign o_commit                 = wr_commit && !i_queue_full;
-  assign refuse                   = wr_commit && i_queue_full;
+  assign o_commit                     = wr_commit && !i_queue_full;
+  assign refuse                       = wr_commit && i_queue_full;
 
-  assign o_commit_rec.stream      = job_word_r[0][3:0];
-  assign o_commit_rec.flags       = job_word_r[0][15:8];
-  assign o_commit_rec.tag         = job_word_r[0][31:16];
-  assign o_commit_rec.desc_addr   = {job_word_r[2][7:0], job_word_r[1]};
-  assign o_commit_rec.luma_base   = {job_word_r[4][7:0], job_word_r[3]};
-  assign o_commit_rec.chroma_base = {job_word_r[6][7:0], job_word_r[5]};
-  assign o_commit_rec.mf_base     = {job_word_r[8][7:0], job_word_r[7]};
-  assign o_commit_rec.pitch       = job_word_r[9][15:0];
-  assign o_commit_rec.max_width   = job_word_r[10][15:0];
-  assign o_commit_rec.max_height  = job_word_r[10][31:16];
+  assign o_commit_rec.stream          = job_word_r[0][3:0];
+  assign o_commit_rec.flags           = job_word_r[0][15:8];
+  assign o_commit_rec.tag             = job_word_r[0][31:16];
+  assign o_commit_rec.desc_addr       = {job_word_r[2][7:0], job_word_r[1]};
+  assign o_commit_rec.luma_base       = {job_word_r[4][7:0], job_word_r[3]};
+  assign o_commit_rec.chroma_base     = {job_word_r[6][7:0], job_word_r[5]};
+  assign o_commit_rec.mf_base         = {job_word_r[8][7:0], job_word_r[7]};
+  assign o_commit_rec.pitch           = job_word_r[9][15:0];
+  assign o_commit_rec.max_width       = job_word_r[10][15:0];
+  assign o_commit_rec.max_height      = job_word_r[10][31:16];
   assign o_commit_rec.ref_base        = {job_word_r[12][7:0], job_word_r[11]};
   assign o_commit_rec.ref_luma_size   = job_word_r[13];
   assign o_commit_rec.ref_chroma_size = job_word_r[14];
