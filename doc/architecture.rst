@@ -21,7 +21,7 @@ nothing else.
                           | motion_edge, mf  |               | recon
                           |                  v               v
                           +-------------> nv_dbf ---dbk---> nv_sao --> picture and motion-field writes
-   nv_axi: one AXI4 master; read IDs 0 (bitstream), 1 (control), 2 (motion field), 8-15 (reference)
+   nv_axi: one AXI4 master, read IDs 0 (bitstream), 1 (control), 2 (motion field), 8-15 (reference)
 
 Shared types live in two packages. nv_pkg holds the build limits, error classes, the job, picture and slice
 parameter records, every stream record and the control records between nv_ctl and the units. nv_axi_pkg holds
@@ -39,8 +39,8 @@ kind (``rec_kind_e``) and a payload.
 ========== =================================================================================================
 kind       meaning
 ========== =================================================================================================
-K_PIC      one beat of the picture parameters (``pic_param_t``), sent as PIC_PARAM_BEATS beats of 64 bits;
-           beat i holds bits [64 i +: 64] of the record
+K_PIC      one beat of the picture parameters (``pic_param_t``), sent as PIC_PARAM_BEATS beats of 64 bits,
+           of which beat i holds bits [64 i +: 64] of the record
 K_SLICE    one beat of the slice parameters (``slice_param_t``), SLICE_PARAM_BEATS beats, same rule
 K_AUX      an auxiliary beat: an entry point, the weights of one reference index, or 8 bytes of scaling lists
 K_CTU      start of a CTU, with ``ctu_info_t`` in the low bits of the payload
@@ -80,7 +80,7 @@ resid        nv_itq       nv_intra     K_CTU, per TU one RESID_TU (``zero`` when
                                        even row in the low half)
 ipred        nv_inter     nv_intra     K_CTU, per inter PU one IPRED_PU, its luma rows, then its CbCr rows
 recon        nv_intra     nv_dbf       K_CTU, the CTB's luma rows and then its interleaved CbCr rows, 8 samples
-                                       a beat, K_CTU_END; an aborted CTU never reaches it
+                                       a beat, K_CTU_END. An aborted CTU never reaches it
 dbk          nv_dbf       nv_sao       deblocked areas with the CTU's SAO parameters and exclusions, in the
                                        layout of the deblocking unit's package
 ============ ============ ============ =====================================================================
@@ -114,15 +114,15 @@ slice_param_t.slice_qp        SliceQpY in two's complement (negative at 10 bits)
 lf stream                     a CU's LF_TU records come before its LF_CU, because QpY is known only after
                               the CU's first coded transform block
 tu_cmd_t.qp                   the component's Qp' (with the bit-depth offset)
-tu_header_t.num_groups        saturates at 31; the coefficient groups end on ``last``
+tu_header_t.num_groups        saturates at 31, and the coefficient groups end on ``last``
 tu_coeff_t.coeff              raster order in the 4x4 group, coeff[4y + x]
-TU_PCM beats                  raw PCM samples; nv_itq shifts them to the bit depth before the resid stream
+TU_PCM beats                  raw PCM samples, which nv_itq shifts to the bit depth before the resid stream
 cu_pu_t.inter_dir             0 for merge, skip and intra
-coding units without a        no TU_HEADER and no PRED_TU; their boundary is still a transform edge for
-transform tree                deblocking
+coding units without a        no TU_HEADER and no PRED_TU, although their boundary is still a transform edge
+transform tree                for deblocking
 pred_tu_t                     x and y are luma positions in the CTB, intra_mode the final mode of the
                               block's component
-ipred and recon chroma        interleaved Cb, Cr (Cb in even samples); a 4-wide prediction block fills the
+ipred and recon chroma        interleaved Cb, Cr (Cb in even samples). A 4-wide prediction block fills the
                               low 4 luma samples or the first 2 pairs
 recon                         samples outside the picture are zero
 concealed CTU                 ctu_info_t.slice_addr_rs is all ones, so it matches no slice
@@ -167,11 +167,11 @@ request          action
 ================ ======================================================================================
 BIN_REGULAR      one bin with context ``ctx`` (offsets CTX_* of nv_pkg, 154 contexts)
 BIN_BYPASS       ``count`` (1 to 4) bypass bins in one cycle, the first in value[count-1]
-BIN_BYPASS_UNARY up to ``count`` bypass bins, stopping after the first 0; rsp.count gives the number
+BIN_BYPASS_UNARY up to ``count`` bypass bins, stopping after the first 0, with their number in rsp.count
 BIN_TERMINATE    one terminate bin
 BIN_ALIGN        skip to the next byte boundary (pcm_alignment_zero_bit, byte_alignment())
 BIN_RAW          ``count`` (1 to 16) raw bits, for PCM samples
-BIN_INIT_CTX     initialize the contexts for ``slice_qp`` and ``init_type``; several cycles
+BIN_INIT_CTX     initialize the contexts for ``slice_qp`` and ``init_type``, over several cycles
 BIN_INIT_ENGINE  initialize the arithmetic decoder at the byte-aligned pointer
 BIN_SAVE_WPP     copy the contexts to the WPP store (BIN_LOAD_WPP back)
 BIN_SAVE_DEP     copy the contexts to the dependent-slice store (BIN_LOAD_DEP back)
@@ -200,13 +200,13 @@ hdr_job        nv_ctl, nv_hdr   the same records for nv_hdr
 bounds         nv_ctl, nv_axi   the buffer windows of a job slot, loaded at dispatch
 pic_info       nv_hdr, nv_ctl   one per job: POC, DPB slot, output flags and status for the completion record
 progress       nv_ctu, nv_ctl   one per CTU issued, decoded or concealed, and one at the picture's end
-held           nv_ctu, nv_ctl   the front end waits on a full output stream; the CTU watchdog stops
+held           nv_ctu, nv_ctl   the front end waits on a full output stream, and the CTU watchdog stops
 conceal_query  nv_ctu, nv_ctl   before each segment's first CTU and at the picture's end: how many CTUs to
                                 conceal first, or skip the segment (SLICE_ORDER)
-ctu_abort      nv_ctl, nv_ctu   the CTU watchdog expired; the slice is aborted
+ctu_abort      nv_ctl, nv_ctu   the CTU watchdog expired, so the slice is aborted
 kill           nv_ctl, units    the job limit expired while the job is in the front end
 pic_done       nv_sao, nv_ctl   the picture's last write response
-job_done       nv_ctl, nv_hdr   the job completed; its DPB entry is no longer in flight
+job_done       nv_ctl, nv_hdr   the job completed, and its DPB entry is no longer in flight
 wm             nv_sao, readers  watermarks of the picture being written
 ============== ================ ==========================================================================
 
@@ -215,7 +215,7 @@ of a reference (``ref_pic_t``) with ``in_flight`` set is decided with the job of
 reading picture) and, while ``wm.active`` is set, waits in two cases:
 
 * ``wm.job`` is the reference's job and the rows read are not all below ``wm.sample_rows`` (``wm.mf_rows`` for
-  motion fields);
+  motion fields).
 * ``wm.job`` is neither the reference's job nor the reading picture's job, because the reference may still be
   queued behind the picture named.
 

@@ -11,7 +11,7 @@ NV12     8-bit luma and chroma. Luma sample (x, y) at luma_base + y x pitch + x.
          interleaved plane at chroma_base + y x pitch, with Cb of column x at byte 2x and Cr at byte 2x + 1.
 P010     when either bit depth exceeds 8. Each sample is 16 bits, little-endian, with the value in the upper
          bits (a 10-bit sample shifted left by 6, an 8-bit one by 8). Luma (x, y) at luma_base + y x pitch
-         + 2x; Cb of chroma column x at chroma_base + y x pitch + 4x and Cr at 4x + 2.
+         + 2x. Cb of chroma column x is at chroma_base + y x pitch + 4x and Cr at 4x + 2.
 ======== ================================================================================================
 
 Every picture is also written as a tiled reference copy, from which the decoder reads all reference samples.
@@ -47,5 +47,5 @@ poc_diff_l0      79:72  the same for list 0
 long_term_l1     80     the list 1 reference is a long-term picture
 long_term_l0     81
 pred_l1          82     list 1 is used
-pred_l0          83     list 0 is used; an intra or concealed block has neither
+pred_l0          83     list 0 is used (an intra or concealed block has neither)
 ================ ====== ===================================================================================

@@ -153,18 +153,18 @@ high bits. The advance thus meets the 6-level shift, one selection and a short a
 =================== =====================================================================================
 field               value
 =================== =====================================================================================
-valid               a NAL unit or job-end marker is attached; a NAL unit is shown once its two header
+valid               a NAL unit or job-end marker is attached. A NAL unit is shown once its two header
                     bytes have arrived or it has ended
-window              the 32 RBSP bits at the read pointer, MSB first; bits beyond avail are zero
+window              the 32 RBSP bits at the read pointer, MSB first, with the bits beyond avail zero
 avail               min(32, RBSP bits held in the shift register)
 nal_end             the NAL unit has ended and all its bits are in the shift register, so avail below 32
                     means the end
 bit_pos             bits advanced since the first bit of the NAL unit header
 removed             emulation-prevention bytes removed before the RBSP byte at the pointer, including one
-                    directly before that byte; valid whenever avail is above 0 or nal_end is set. A 03
+                    directly before that byte, valid whenever avail is above 0 or nal_end is set. A 03
                     after a final cabac_zero_word has no RBSP byte after it and is not counted
 nal_offset          byte offset of the first header byte in the job's byte stream
-nal_type            nal_unit_type from the header; 63 for a NAL unit with no bytes
+nal_type            nal_unit_type from the header, or 63 for a NAL unit with no bytes
 temporal_id_plus1   from the header
 job_end             the entry is the job-end marker
 job                 job slot
@@ -195,7 +195,7 @@ register, and pops the next job only when the ring path has taken the previous o
 ahead. Its start-code stage feeds nv_bsdma_la, which captures the first ten bytes of every NAL unit (the
 two-byte header and the first 64 RBSP bits, emulation prevention already removed). For every NAL unit with a
 nal_unit_type of 0 to 31 (any layer, reserved types included, because nv_hdr pops one record for each such NAL
-unit), a record is pushed when ten bytes are captured or the NAL unit ends; missing bytes read as zero. A NAL
+unit), a record is pushed when ten bytes are captured or the NAL unit ends, and missing bytes read as zero. A NAL
 unit without bytes gives no record. After the job's marker a record with job_end follows. Records leave through
 a 2-entry FIFO with a registered output.
 
@@ -234,11 +234,11 @@ recorded once.
 ====== ===================== ==================================================================================
 detail name                  nal_offset and meaning
 ====== ===================== ==================================================================================
-0x01   descriptor error      job offset where the data stops; a descriptor read had an error response, the
+0x01   descriptor error      job offset where the data stops. A descriptor read had an error response, and the
                              job's data ends there
-0x02   data error            job offset of the first byte of the read; one record per read with an error beat,
-                             the data is used as zeros
-0x03   descriptor limit      job offset where the data stops; 64 descriptors were used without LAST
+0x02   data error            job offset of the first byte of the read. One record is given per read with an
+                             error beat, and the data is used as zeros
+0x03   descriptor limit      job offset where the data stops, after 64 descriptors without LAST
 ====== ===================== ==================================================================================
 
 A data-error record takes the output before a waiting descriptor record. Data errors can only come from reads
@@ -261,7 +261,7 @@ staging (per ring)          16 bytes     takes 4 bytes a cycle while a word wait
 shift register (per ring)   192 bits     32-bit window plus room for one word in flight and one arriving
 descriptor owner FIFO       2            at most one descriptor read per path
 bitstream owner FIFO        8            the port's credits
-look-ahead output FIFO      2            registered output; nv_hdr peeks at the head while parsing a slice
+look-ahead output FIFO      2            registered output, whose head nv_hdr peeks at while parsing a slice
 =========================== ============ ==========================================================================
 
 Deadlock freedom
@@ -335,7 +335,7 @@ desc_error      error response on a descriptor of every other job
 desc_limit      a descriptor that links to itself, ends after 64 buffers with a limit record
 data_error      an error beat inside a buffer of every other job, data as zeros and exactly one record for it
 kill            a long job killed while on the header port, and a job killed 0 to 3 cycles after it is taken
-rate            one 16 KB NAL unit read at 32 bits a cycle; fails below 3.5 RBSP bytes a cycle
+rate            one 16 KB NAL unit read at 32 bits a cycle, failing below 3.5 RBSP bytes a cycle
 reset           reset in mid-traffic, outputs checked during reset, then a fresh set of jobs
 random_state    the random test from a random initial state of the unit
 =============== ===================================================================================================
@@ -364,6 +364,6 @@ the worst slack 1 ps worse in a run on the same design and was taken back. The p
 the same cycles as before (p_hring_copy and p_dring_copy), and ``make perf-bins`` still measures 1.256 bins a
 busy cycle.
 
-Not done: the proof is bounded and covers the ring alone; the look-ahead path's bitstream reads and the raw beat queue are
-covered by simulation only; nothing checks the unit against nv_hdr and nv_cabac, which is left to the
+Not done: the proof is bounded and covers the ring alone. The look-ahead path's bitstream reads and the raw beat
+queue are covered by simulation only, and nothing checks the unit against nv_hdr and nv_cabac apart from the
 top-level tests. Bytes outside NAL units and forbidden sequences inside them are not reported as errors.

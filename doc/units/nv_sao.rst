@@ -118,8 +118,8 @@ Throughput and depths
 
 A 64-sample output row takes a header and 9 lane cycles, so a 64x64 CTB takes about 1,000 cycles of the SAO
 engine, below the CTU budget though above the 768 of the architecture's table. Both writers take one command a
-cycle, so the copy does not slow the engine. The dbk FIFO holds 8 records and the mf FIFO 8; the output FIFO of
-the engine holds 16 beats. Two pictures may be in the unit, one still being written while the next one's
+cycle, so the copy does not slow the engine. The dbk FIFO holds 8 records, the mf FIFO 8 and the output FIFO of
+the engine 16 beats. Two pictures may be in the unit, one still being written while the next one's
 parameters arrive.
 
 The write budget is 768 beats for a 10-bit 64x64 CTU, output and copy together. ``make test-sao`` (test
