@@ -250,22 +250,27 @@ into nv_axi_rd and nv_axi_wr.
    * - Test
      - Checks
    * - basic
-     - every read beat against the memory pattern, in order per port and per reference ID; credits per ID never
-       exceeded; AR and AW attributes, no 4 KB crossing; AW only after all beats of its burst were accepted;
-       final memory contents against the scoreboard; responses and their drop flags
+     - every read beat against the memory pattern, in order per port and per reference ID, the credits of each
+       ID, the AR and AW attributes with no 4 KB crossing, AW only after all beats of its burst were accepted,
+       the final memory contents against the scoreboard, and the responses with their drop flags
    * - heavy_backpressure
      - the same with 60 % backpressure
    * - errors
-     - SLVERR and DECERR pages on reads and writes: error beats zeroed and flagged, responses, one BUS event per
-       failing ps or mf read, failing write or dropped burst with its job, port and kind, and none for failing
-       bs, desc and ref reads; the test fails unless the bs, desc and ref ports, and the ps and mf ports
-       together, met at least one error
+     - SLVERR and DECERR pages on reads and writes. Error beats must be zeroed and flagged, and one BUS event
+       with its job, port and kind must follow each failing ps or mf read, failing write or dropped burst, with
+       none for failing bs, desc and ref reads. The test fails unless the bs, desc and ref ports, and the ps and
+       mf ports together, met at least one error
    * - bounds
      - 40 % of bursts aimed outside the job windows: strobes cleared, memory outside the windows untouched
    * - ref_edges
      - after random traffic, directed picture-port writes at the edges of the reference-copy window of four job
        slots: the last beats inside it are written with no BUS event, and one beat past its end or before its start
        is dropped with exactly one BUS event
+   * - bounds_forward
+     - after random traffic, the bounds of three job slots are loaded again, with the luma window moved by 4 KB,
+       while one burst inside only the new window and one inside only the old window pass the first write
+       stage. Every beat must take the loaded bounds through the forwarding path, so the first burst is written
+       and the second dropped with one BUS event, and the test counts the forwarded beats
    * - reset
      - three resets in mid-traffic, no valid or ready during reset, every request port ready in the first cycle
        after reset, traffic checked again afterwards
@@ -276,8 +281,13 @@ into nv_axi_rd and nv_axi_wr.
    * - macros_errors
      - the errors test with RAMs mapped to the macro models
 
-Not tested: the forwarding of a bounds load that meets a read of the same slot, which the testbench cannot
-provoke on purpose, and the loss of an error event, which the assertion would report.
+Not tested: the loss of an error event, which the assertion would report.
+
+The unit's own tests reach every branch of its logic but those inside its functions (class_credits,
+port_class, class_id, id_class and port_id). Verilator counts no point in a function body, although the
+scoreboard sees every read class and write ID in use. The unit's own suite, built by dv/bin/coverage_run.py with
+the Verilator options of ``make coverage`` (tb_nv_axi with and without the macros), reaches 131 of 149
+branches (87.9 %), all 18 misses inside those functions.
 
 Timing, by ``make synth`` (the synthesis estimate of the layout at the slow corner and 320 MHz, large build):
 the unit's worst slack is -11 ps, on o_bs_rd_data, and o_psw_wr_rsp misses by 9 ps. Each is a register and

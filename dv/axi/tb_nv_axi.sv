@@ -824,6 +824,46 @@ module tb_nv_axi;
     end
   endtask
 
+  // bounds loaded for a job while its bursts pass the first write stage: every beat takes the loaded window
+  // through the forwarding path, not the stale word of the bounds RAM
+  int unsigned forwarded_beats;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_wr.s0_fire && u_dut.u_wr.bounds_collide) forwarded_beats++;
+  end
+
+  task automatic bounds_forward();
+    for (int j = 2; j < 16; j += 5) begin
+      job_bounds_t previous;
+      job_bounds_t moved;
+      logic [39:0] target;
+      int unsigned forwarded_before;
+      int len;
+      previous        = job_bounds[j];
+      moved           = previous;
+      moved.luma_lo   = previous.luma_lo + 40'h1000;
+      moved.luma_hi   = previous.luma_hi + 40'h1000;
+      job_bounds[j]   = moved;
+      forwarded_before = forwarded_beats;
+      @(posedge clk);
+      bounds_valid <= 1'b1;
+      bounds_job   <= job_t'(j);
+      bounds       <= moved;
+      @(posedge clk);
+      // inside the moved window only, then inside the previous window only
+      target = moved.luma_hi - 40'd64;
+      len    = target[11:5] == 7'h7F ? 0 : 1;
+      plan_directed(0, job_t'(j), target, len);
+      plan_directed(0, job_t'(j), previous.luma_lo, 0);
+      drain();
+      bounds_valid <= 1'b0;
+      check(!planned[0][planned[0].size()-2].dropped && planned[0][planned[0].size()-1].dropped,
+            "the test planned its bursts on the wrong side of the moved window");
+      check(forwarded_beats >= forwarded_before + 2 + len, $sformatf(
+            "job %0d: %0d beats took the forwarded bounds", j, forwarded_beats - forwarded_before));
+    end
+  endtask
+
   task automatic check_final();
     for (int q = 0; q < RD_QUEUES; q++) begin
       if (expect_q[q].size() != 0)
@@ -881,8 +921,9 @@ module tb_nv_axi;
       end
       default: ;
     endcase
-    cycle        = 0;
-    failures     = 0;
+    cycle           = 0;
+    failures        = 0;
+    forwarded_beats = 0;
     traffic_on   = 1'b0;
     bounds_valid = 1'b0;
     clear_models();
@@ -914,6 +955,7 @@ module tb_nv_axi;
     repeat (traffic_cycles) @(posedge clk);
     drain();
     if (test == "ref_edges") ref_edges();
+    if (test == "bounds_forward") bounds_forward();
     check_final();
 
     $display(
