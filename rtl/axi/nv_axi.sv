@@ -262,18 +262,6 @@ module nv_axi #(
         .o_pop_data(queued[s]),
         .o_count(count)
     );
-
-`ifndef SYNTHESIS
-    property p_no_lost_event;
-      @(posedge i_clk) disable iff (!i_rst_n) src_valid[s] |-> push_ready;
-    endproperty
-    assert property (p_no_lost_event);
-
-    property p_count_bound;
-      @(posedge i_clk) disable iff (!i_rst_n) int'(count) <= ERR_DEPTH;
-    endproperty
-    assert property (p_count_bound);
-`endif
   end
 
   always_comb begin
@@ -359,6 +347,18 @@ module nv_axi #(
     ) |-> o_m_axi_rready;
   endproperty
   assert property (p_rready);
+
+  for (genvar s = 0; s < ERR_SOURCES; s++) begin : g_err_check
+    property p_no_lost_event;
+      @(posedge i_clk) disable iff (!i_rst_n) src_valid[s] |-> g_err[s].push_ready;
+    endproperty
+    assert property (p_no_lost_event);
+
+    property p_count_bound;
+      @(posedge i_clk) disable iff (!i_rst_n) int'(g_err[s].count) <= ERR_DEPTH;
+    endproperty
+    assert property (p_count_bound);
+  end
 `endif
 
 endmodule

@@ -59,13 +59,6 @@ module nv_ctl_err #(
         .o_pop_data(queued[s]),
         .o_count(count)
     );
-
-`ifndef SYNTHESIS
-    property p_count;
-      @(posedge i_clk) disable iff (!i_rst_n) queued_valid[s] == (count != '0);
-    endproperty
-    assert property (p_count);
-`endif
   end
 
   // arrival order: one mask of sources a cycle, each entry naming at least one queued event
@@ -251,6 +244,13 @@ module nv_ctl_err #(
     );
   endproperty
   assert property (p_one_pick);
+
+  for (genvar s = 0; s < SOURCES; s++) begin : g_src_check
+    property p_count;
+      @(posedge i_clk) disable iff (!i_rst_n) queued_valid[s] == (g_src[s].count != '0);
+    endproperty
+    assert property (p_count);
+  end
 `endif
 
 endmodule

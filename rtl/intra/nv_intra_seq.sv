@@ -356,30 +356,6 @@ module nv_intra_seq
     end
   end
 
-`ifndef SYNTHESIS
-  property p_pop_valid;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (o_pred_pop |-> i_pred_valid) and (o_resid_pop |-> i_resid_valid) and (o_ipred_pop |-> i_ipred_valid);
-  endproperty
-  assert property (p_pop_valid);
-
-  property p_one_pred_record;
-    @(posedge i_clk) disable iff (!i_rst_n) !(o_dispatch_take && o_cu_take);
-  endproperty
-  assert property (p_one_pred_record);
-
-  property p_cmd_room;
-    @(posedge i_clk) disable iff (!i_rst_n) o_out_cmd_push |-> i_out_cmd_ready;
-  endproperty
-  assert property (p_cmd_room);
-
-  // blocks are handed on only while a CTU is being decoded
-  property p_take_in_ctu;
-    @(posedge i_clk) disable iff (!i_rst_n) o_dispatch_take || o_cu_take |-> state_r == M_CU;
-  endproperty
-  assert property (p_take_in_ctu);
-`endif
-
   assign o_ctu_start      = state_r == M_IDLE && i_pred_valid && i_pred_kind == K_CTU;
   assign o_cu_active      = state_r == M_CU;
   assign o_inter_active   = state_r == M_INTER;
@@ -407,5 +383,30 @@ module nv_intra_seq
   assign o_cu_y           = cu_y_r;
   assign o_cu_log2        = cu_log2_r;
   assign o_cu_mode        = cu_mode_r;
+
+
+`ifndef SYNTHESIS
+  property p_pop_valid;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (o_pred_pop |-> i_pred_valid) and (o_resid_pop |-> i_resid_valid) and (o_ipred_pop |-> i_ipred_valid);
+  endproperty
+  assert property (p_pop_valid);
+
+  property p_one_pred_record;
+    @(posedge i_clk) disable iff (!i_rst_n) !(o_dispatch_take && o_cu_take);
+  endproperty
+  assert property (p_one_pred_record);
+
+  property p_cmd_room;
+    @(posedge i_clk) disable iff (!i_rst_n) o_out_cmd_push |-> i_out_cmd_ready;
+  endproperty
+  assert property (p_cmd_room);
+
+  // blocks are handed on only while a CTU is being decoded
+  property p_take_in_ctu;
+    @(posedge i_clk) disable iff (!i_rst_n) o_dispatch_take || o_cu_take |-> state_r == M_CU;
+  endproperty
+  assert property (p_take_in_ctu);
+`endif
 
 endmodule
