@@ -283,11 +283,10 @@ into nv_axi_rd and nv_axi_wr.
 
 Not tested: the loss of an error event, which the assertion would report.
 
-The unit's own tests reach every branch of its logic but those inside its functions (class_credits,
-port_class, class_id, id_class and port_id). Verilator counts no point in a function body, although the
-scoreboard sees every read class and write ID in use. The unit's own suite, built by dv/bin/coverage_run.py with
-the Verilator options of ``make coverage`` (tb_nv_axi with and without the macros), reaches 131 of 149
-branches (87.9 %), all 18 misses inside those functions.
+The unit's own suite, built by dv/bin/coverage_run.py with the Verilator options of ``make coverage`` (tb_nv_axi
+with and without the macros), reaches 148 of 149 branches (99.3 %) and 171 of 172 lines. The one miss is the
+default arm of port_id, which three write ports never reach. Before the functions set a result and returned
+once, Verilator counted none of their case arms, and the same suite gave 131 of 149.
 
 Timing, by ``make synth`` (the synthesis estimate of the layout at the slow corner and 320 MHz, large build):
 the unit's worst slack is -11 ps, on o_bs_rd_data, and o_psw_wr_rsp misses by 9 ps. Each is a register and

@@ -40,39 +40,48 @@ module nv_axi_rd #(
   localparam int unsigned PEND_W = JOB_W + 1;
 
   function automatic int unsigned class_credits(input int unsigned cls);
+    int unsigned credits;
     case (cls)
-      0:       return CREDITS_BITSTREAM;
-      1:       return CREDITS_CONTROL;
-      2:       return CREDITS_MOTION;
-      default: return CREDITS_PER_REF;
+      0:       credits = CREDITS_BITSTREAM;
+      1:       credits = CREDITS_CONTROL;
+      2:       credits = CREDITS_MOTION;
+      default: credits = CREDITS_PER_REF;
     endcase
+    return credits;
   endfunction
 
   // request class: bitstream, control (desc and ps), motion, then one per reference ID
   function automatic logic [3:0] port_class(input int unsigned port, input logic [2:0] sub_id);
+    logic [3:0] cls;
     case (port)
-      RD_PORT_BS:   return 4'd0;
-      RD_PORT_DESC: return 4'd1;
-      RD_PORT_PS:   return 4'd1;
-      RD_PORT_MF:   return 4'd2;
-      default:      return 4'd3 + 4'(sub_id);
+      RD_PORT_BS:   cls = 4'd0;
+      RD_PORT_DESC: cls = 4'd1;
+      RD_PORT_PS:   cls = 4'd1;
+      RD_PORT_MF:   cls = 4'd2;
+      default:      cls = 4'd3 + 4'(sub_id);
     endcase
+    return cls;
   endfunction
 
   function automatic axi_id_t class_id(input logic [3:0] cls);
+    axi_id_t id;
     case (cls)
-      4'd0:    return RID_BITSTREAM;
-      4'd1:    return RID_CONTROL;
-      4'd2:    return RID_MOTION;
-      default: return RID_REF_BASE + AXI_ID_W'(cls - 4'd3);
+      4'd0:    id = RID_BITSTREAM;
+      4'd1:    id = RID_CONTROL;
+      4'd2:    id = RID_MOTION;
+      default: id = RID_REF_BASE + AXI_ID_W'(cls - 4'd3);
     endcase
+    return id;
   endfunction
 
   function automatic logic [3:0] id_class(input axi_id_t id);
+    logic [3:0] cls;
     if (id >= RID_REF_BASE) begin
-      return 4'd3 + 4'(id - RID_REF_BASE);
+      cls = 4'd3 + 4'(id - RID_REF_BASE);
+    end else begin
+      cls = 4'(id);
     end
-    return 4'(id);
+    return cls;
   endfunction
 
   // request slices

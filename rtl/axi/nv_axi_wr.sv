@@ -48,12 +48,14 @@ module nv_axi_wr #(
   localparam int unsigned PORT_W = $clog2(PORTS);
 
   function automatic axi_id_t port_id(input logic [PORT_W-1:0] port);
+    axi_id_t id;
     case (port)
-      PORT_W'(WR_PORT_PIC): return WID_PICTURE;
-      PORT_W'(WR_PORT_MFW): return WID_MOTION;
-      PORT_W'(WR_PORT_PSW): return WID_PARAM;
-      default:              return WID_PARAM;
+      PORT_W'(WR_PORT_PIC): id = WID_PICTURE;
+      PORT_W'(WR_PORT_MFW): id = WID_MOTION;
+      PORT_W'(WR_PORT_PSW): id = WID_PARAM;
+      default:              id = WID_PARAM;
     endcase
+    return id;
   endfunction
 
   typedef struct packed {
@@ -250,7 +252,7 @@ module nv_axi_wr #(
   axi_addr_t beat_addr;
   axi_addr_t beat_end;
   logic [7:0] end_offset;
-  assign beat_addr  = {head.req.addr[AXI_ADDR_W-1:12], head.req.addr[11:5] + 7'(beat_index_r), 5'd0};
+  assign beat_addr = {head.req.addr[AXI_ADDR_W-1:12], head.req.addr[11:5] + 7'(beat_index_r), 5'd0};
 
   // the end of the last beat of a page is the next page, taken from an increment that runs beside the offset add
   assign end_offset = {1'b0, head.req.addr[11:5]} + 8'(beat_index_r) + 8'd1;
