@@ -456,7 +456,9 @@ module tb_nv_axi;
     job = job_t'($urandom_range(0, 15));
     case (p)
       0: begin
-        case ($urandom_range(0, 2))
+        case ($urandom_range(
+            0, 2
+        ))
           0:       addr = job_bounds[job].luma_lo;
           1:       addr = job_bounds[job].chroma_lo;
           default: addr = job_bounds[job].ref_lo;
@@ -769,7 +771,8 @@ module tb_nv_axi;
   endtask
 
   // one burst planned by the test instead of the random requester
-  task automatic plan_directed(input int p, input job_t job, input logic [39:0] addr, input int len);
+  task automatic plan_directed(input int p, input job_t job, input logic [39:0] addr,
+                               input int len);
     wr_burst_t w;
     w.req.job  = job;
     w.req.addr = addr;
@@ -811,8 +814,10 @@ module tb_nv_axi;
       drain();
       check(planned[0][planned[0].size()-1].dropped, "the test planned no drop past the copy");
       check(raised_q.size() == raised_before + 1 && dropped_bursts == dropped_before + 1, $sformatf(
-            "job %0d: %0d BUS records for one beat past the reference copy", j,
-            raised_q.size() - raised_before));
+            "job %0d: %0d BUS records for one beat past the reference copy",
+            j,
+            raised_q.size() - raised_before
+            ));
       plan_directed(0, job_t'(j), b.ref_lo - 40'd32, 0);
       drain();
       check(raised_q.size() == raised_before + 2, $sformatf(
@@ -839,11 +844,11 @@ module tb_nv_axi;
       logic [39:0] target;
       int unsigned forwarded_before;
       int len;
-      previous        = job_bounds[j];
-      moved           = previous;
-      moved.luma_lo   = previous.luma_lo + 40'h1000;
-      moved.luma_hi   = previous.luma_hi + 40'h1000;
-      job_bounds[j]   = moved;
+      previous         = job_bounds[j];
+      moved            = previous;
+      moved.luma_lo    = previous.luma_lo + 40'h1000;
+      moved.luma_hi    = previous.luma_hi + 40'h1000;
+      job_bounds[j]    = moved;
       forwarded_before = forwarded_beats;
       @(posedge clk);
       bounds_valid <= 1'b1;
@@ -924,8 +929,8 @@ module tb_nv_axi;
     cycle           = 0;
     failures        = 0;
     forwarded_beats = 0;
-    traffic_on   = 1'b0;
-    bounds_valid = 1'b0;
+    traffic_on      = 1'b0;
+    bounds_valid    = 1'b0;
     clear_models();
 
     repeat (5) @(posedge clk);

@@ -2,19 +2,19 @@ package tb_bsdma_pkg;
 
   // one NAL unit as the reference parser finds it in a byte stream
   class nal_c;
-    int unsigned     offset;
-    byte unsigned    rbsp[$];
-    bit              epb[$];
-    int              nal_type;
-    int              layer_id;
-    int              tid;
+    int unsigned  offset;
+    byte unsigned rbsp     [$];
+    bit           epb      [$];
+    int           nal_type;
+    int           layer_id;
+    int           tid;
 
     function bit vcl();
       return rbsp.size() >= 1 && nal_type <= 31;
     endfunction
 
     function bit bit_at(int unsigned pos);
-      return rbsp[pos / 8][7 - (pos % 8)];
+      return rbsp[pos/8][7-(pos%8)];
     endfunction
 
     // emulation-prevention bytes that precede an RBSP byte at or before the pointer's byte
@@ -32,7 +32,7 @@ package tb_bsdma_pkg;
       bits = '0;
       for (int k = 0; k < 8; k++) begin
         if (k + 2 < rbsp.size()) begin
-          bits[63-8*k -: 8] = rbsp[k+2];
+          bits[63-8*k-:8] = rbsp[k+2];
         end
       end
       return bits;
@@ -131,8 +131,8 @@ package tb_bsdma_pkg;
   endfunction
 
   // an RBSP with a NAL unit header, random payload and either a stop byte or cabac_zero_words
-  function automatic void random_rbsp(int unsigned max_len, int unsigned zero_pct, bit cabac_zero_words,
-                                      ref byte unsigned rbsp[$]);
+  function automatic void random_rbsp(int unsigned max_len, int unsigned zero_pct,
+                                      bit cabac_zero_words, ref byte unsigned rbsp[$]);
     int unsigned len;
     int          nal_type;
     int          pick;
@@ -148,14 +148,17 @@ package tb_bsdma_pkg;
       nal_type = $urandom_range(63);
     end
     rbsp.push_back(byte'(nal_type << 1));
-    rbsp.push_back(byte'(1 + $urandom_range(6)) | ($urandom_range(9) == 0 ? byte'($urandom_range(31) << 3) : 8'h00));
+    rbsp.push_back(byte'(1 + $urandom_range(6)) | ($urandom_range(9) == 0 ? byte'($urandom_range(31
+                   ) << 3) : 8'h00));
     len = $urandom_range(max_len);
     repeat (len) begin
       rbsp.push_back(random_byte(zero_pct));
     end
     rbsp.push_back(byte'(8'h80 | $urandom_range(127)));
     if (cabac_zero_words) begin
-      repeat (1 + $urandom_range(3)) begin
+      repeat (1 + $urandom_range(
+          3
+      )) begin
         rbsp.push_back(8'h00);
         rbsp.push_back(8'h00);
       end

@@ -6,63 +6,63 @@ module tb_nv_bsdma;
   import tb_bsdma_pkg::*;
 
   localparam int unsigned DESC_CREDITS = 2;
-  localparam int unsigned BS_CREDITS   = CREDITS_BITSTREAM;
+  localparam int unsigned BS_CREDITS = CREDITS_BITSTREAM;
 
-  logic clk;
-  logic rst_n;
+  logic         clk;
+  logic         rst_n;
 
-  logic               job_valid;
-  logic               job_ready;
-  job_start_t         job;
-  logic               kill_valid;
-  job_t               kill;
-  logic               desc_req_valid;
-  logic               desc_req_ready;
-  mem_rd_req_t        desc_req;
-  logic               desc_data_valid;
-  mem_rd_data_t       desc_data;
-  logic               bs_req_valid;
-  logic               bs_req_ready;
-  mem_rd_req_t        bs_req;
-  logic               bs_data_valid;
-  mem_rd_data_t       bs_data;
-  ring_port_t         hring;
-  ring_ctl_t          hring_ctl;
-  ring_port_t         dring;
-  ring_ctl_t          dring_ctl;
-  logic               la_valid;
-  logic               la_ready;
-  lookahead_t         la;
-  logic               err_valid;
-  err_event_t         err;
+  logic         job_valid;
+  logic         job_ready;
+  job_start_t   job;
+  logic         kill_valid;
+  job_t         kill;
+  logic         desc_req_valid;
+  logic         desc_req_ready;
+  mem_rd_req_t  desc_req;
+  logic         desc_data_valid;
+  mem_rd_data_t desc_data;
+  logic         bs_req_valid;
+  logic         bs_req_ready;
+  mem_rd_req_t  bs_req;
+  logic         bs_data_valid;
+  mem_rd_data_t bs_data;
+  ring_port_t   hring;
+  ring_ctl_t    hring_ctl;
+  ring_port_t   dring;
+  ring_ctl_t    dring_ctl;
+  logic         la_valid;
+  logic         la_ready;
+  lookahead_t   la;
+  logic         err_valid;
+  err_event_t   err;
 
   nv_bsdma u_dut (
-    .i_clk(clk),
-    .i_rst_n(rst_n),
-    .i_job_valid(job_valid),
-    .o_job_ready(job_ready),
-    .i_job(job),
-    .i_kill_valid(kill_valid),
-    .i_kill(kill),
-    .o_desc_rd_req_valid(desc_req_valid),
-    .i_desc_rd_req_ready(desc_req_ready),
-    .o_desc_rd_req(desc_req),
-    .i_desc_rd_data_valid(desc_data_valid),
-    .i_desc_rd_data(desc_data),
-    .o_bs_rd_req_valid(bs_req_valid),
-    .i_bs_rd_req_ready(bs_req_ready),
-    .o_bs_rd_req(bs_req),
-    .i_bs_rd_data_valid(bs_data_valid),
-    .i_bs_rd_data(bs_data),
-    .o_hring(hring),
-    .i_hring_ctl(hring_ctl),
-    .o_dring(dring),
-    .i_dring_ctl(dring_ctl),
-    .o_la_valid(la_valid),
-    .i_la_ready(la_ready),
-    .o_la(la),
-    .o_err_valid(err_valid),
-    .o_err(err)
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_job_valid(job_valid),
+      .o_job_ready(job_ready),
+      .i_job(job),
+      .i_kill_valid(kill_valid),
+      .i_kill(kill),
+      .o_desc_rd_req_valid(desc_req_valid),
+      .i_desc_rd_req_ready(desc_req_ready),
+      .o_desc_rd_req(desc_req),
+      .i_desc_rd_data_valid(desc_data_valid),
+      .i_desc_rd_data(desc_data),
+      .o_bs_rd_req_valid(bs_req_valid),
+      .i_bs_rd_req_ready(bs_req_ready),
+      .o_bs_rd_req(bs_req),
+      .i_bs_rd_data_valid(bs_data_valid),
+      .i_bs_rd_data(bs_data),
+      .o_hring(hring),
+      .i_hring_ctl(hring_ctl),
+      .o_dring(dring),
+      .i_dring_ctl(dring_ctl),
+      .o_la_valid(la_valid),
+      .i_la_ready(la_ready),
+      .o_la(la),
+      .o_err_valid(err_valid),
+      .o_err(err)
   );
 
   initial begin
@@ -71,28 +71,28 @@ module tb_nv_bsdma;
   end
 
   // test settings
-  string       test_name;
-  int unsigned num_jobs;
-  int unsigned max_nals;
-  int unsigned max_payload;
-  int unsigned zero_pct;
-  int unsigned max_buffer;
-  int unsigned lat_min;
-  int unsigned lat_max;
-  int unsigned ready_pct;
-  int unsigned gap_pct;
-  int unsigned consume_pct;
-  int unsigned la_ready_pct;
-  int unsigned watchdog;
-  int          failures;
+  string           test_name;
+  int unsigned     num_jobs;
+  int unsigned     max_nals;
+  int unsigned     max_payload;
+  int unsigned     zero_pct;
+  int unsigned     max_buffer;
+  int unsigned     lat_min;
+  int unsigned     lat_max;
+  int unsigned     ready_pct;
+  int unsigned     gap_pct;
+  int unsigned     consume_pct;
+  int unsigned     la_ready_pct;
+  int unsigned     watchdog;
+  int              failures;
   longint unsigned cycle;
 
   // memory model: sparse bytes, error ranges, two read ports with latency and backpressure
 
-  byte unsigned     mem [longint unsigned];
-  longint unsigned  err_lo[$];
-  longint unsigned  err_hi[$];
-  longint unsigned  alloc_next;
+  byte unsigned    mem          [longint unsigned];
+  longint unsigned err_lo       [$];
+  longint unsigned err_hi       [$];
+  longint unsigned alloc_next;
 
   function automatic byte unsigned mem_byte(longint unsigned addr);
     return mem.exists(addr) ? mem[addr] : 8'h00;
@@ -139,7 +139,7 @@ module tb_nv_bsdma;
       data.error = 1'b1;
     end else begin
       for (int k = 0; k < 32; k++) begin
-        data.data[8*k +: 8] = mem_byte(base + k);
+        data.data[8*k+:8] = mem_byte(base + k);
       end
     end
     return data;
@@ -150,33 +150,35 @@ module tb_nv_bsdma;
   class job_c;
     int unsigned     slot;
     longint unsigned desc_addr;
-    byte unsigned    stream[$];
-    byte unsigned    delivered[$];
-    nal_c            nals[$];
-    nal_c            gen[$];
+    byte unsigned    stream            [$];
+    byte unsigned    delivered         [$];
+    nal_c            nals              [$];
+    nal_c            gen               [$];
     bit              kill_mode;
     bit              expect_desc_error;
     bit              expect_desc_limit;
     bit              expect_data_error;
     int unsigned     limit_offset;
-    longint unsigned buf_addr[$];
-    int unsigned     buf_len[$];
+    longint unsigned buf_addr          [$];
+    int unsigned     buf_len           [$];
     bit              cut_short;
   endclass
 
-  job_c        jobs[$];
-  job_c        hdr_jobs[$];
-  job_c        la_jobs[$];
+  job_c        jobs      [$];
+  job_c        hdr_jobs  [$];
+  job_c        la_jobs   [$];
   int unsigned job_index;
 
   // a stream of random NAL units; forced cut points put buffer boundaries inside 00 00 03 03
   function automatic void build_stream(job_c j, bit tail_zero_words, ref int unsigned cuts[$]);
-    byte unsigned rbsp[$];
-    byte unsigned esc[$];
+    byte unsigned rbsp  [$];
+    byte unsigned esc   [$];
     int unsigned  count;
     nal_c         nal;
     count = 1 + $urandom_range(max_nals - 1);
-    repeat ($urandom_range(2)) begin
+    repeat ($urandom_range(
+        2
+    )) begin
       j.stream.push_back(8'h00);
     end
     for (int n = 0; n < count; n++) begin
@@ -202,7 +204,9 @@ module tb_nv_bsdma;
         nal.rbsp.push_back(rbsp[i]);
       end
       j.gen.push_back(nal);
-      repeat ($urandom_range(3)) begin
+      repeat ($urandom_range(
+          3
+      )) begin
         j.stream.push_back(8'h00);
       end
     end
@@ -214,8 +218,8 @@ module tb_nv_bsdma;
     int unsigned     size;
     int unsigned     index;
     longint unsigned buf_addr[$];
-    int unsigned     buf_len[$];
-    longint unsigned descs[$];
+    int unsigned     buf_len [$];
+    longint unsigned descs   [$];
     pos = 0;
     while (pos < j.stream.size()) begin
       size = 1 + $urandom_range(max_buffer - 1);
@@ -231,7 +235,7 @@ module tb_nv_bsdma;
       buf_addr.push_back(alloc(size, $urandom_range(1) ? 1 : 32));
       buf_len.push_back(size);
       for (int unsigned k = 0; k < size; k++) begin
-        mem[buf_addr[$] + k] = j.stream[pos + k];
+        mem[buf_addr[$]+k] = j.stream[pos+k];
       end
       pos += size;
       if ($urandom_range(9) == 0) begin
@@ -244,12 +248,12 @@ module tb_nv_bsdma;
     end
     foreach (descs[i]) begin
       for (int k = 0; k < 8; k++) begin
-        mem[descs[i] + k]      = byte'(buf_addr[i] >> (8 * k));
-        mem[descs[i] + 16 + k] = i + 1 < descs.size() ? byte'(descs[i+1] >> (8 * k)) : byte'($urandom);
+        mem[descs[i]+k]    = byte'(buf_addr[i] >> (8 * k));
+        mem[descs[i]+16+k] = i + 1 < descs.size() ? byte'(descs[i+1] >> (8 * k)) : byte'($urandom);
       end
       for (int k = 0; k < 4; k++) begin
-        mem[descs[i] + 8 + k]  = byte'(buf_len[i] >> (8 * k));
-        mem[descs[i] + 12 + k] = k == 0 ? byte'(i + 1 == descs.size()) : 8'h00;
+        mem[descs[i]+8+k]  = byte'(buf_len[i] >> (8 * k));
+        mem[descs[i]+12+k] = k == 0 ? byte'(i + 1 == descs.size()) : 8'h00;
       end
     end
     j.desc_addr = descs[0];
@@ -271,7 +275,7 @@ module tb_nv_bsdma;
         break;
       end
       for (int unsigned k = 0; k < buf_len[i]; k++) begin
-        j.delivered.push_back(j.stream[pos + k]);
+        j.delivered.push_back(j.stream[pos+k]);
       end
       pos += buf_len[i];
     end
@@ -297,7 +301,8 @@ module tb_nv_bsdma;
     $error("%0d: %s", cycle, msg);
   endfunction
 
-  function automatic void check_window(string port, ring_port_t p, nal_c nal, int unsigned ptr, bit killed);
+  function automatic void check_window(string port, ring_port_t p, nal_c nal, int unsigned ptr,
+                                       bit killed);
     int unsigned total;
     int unsigned remaining;
     total     = nal.rbsp.size() * 8;
@@ -313,18 +318,20 @@ module tb_nv_bsdma;
     end
     for (int i = 0; i < int'(p.avail) && ptr + i < total; i++) begin
       if (p.window[31-i] !== nal.bit_at(ptr + i)) begin
-        fail($sformatf("%s window bit %0d at RBSP bit %0d of NAL at offset %0d", port, i, ptr, nal.offset));
+        fail($sformatf(
+             "%s window bit %0d at RBSP bit %0d of NAL at offset %0d", port, i, ptr, nal.offset));
         if (failures < 3) begin
           $display("window %h avail %0d; RBSP bytes from %0d:", p.window, p.avail, ptr / 8);
           for (int k = 0; k < 6 && ptr / 8 + k < nal.rbsp.size(); k++) begin
-            $display("  %h epb %0d", nal.rbsp[ptr / 8 + k], nal.epb[ptr / 8 + k]);
+            $display("  %h epb %0d", nal.rbsp[ptr/8+k], nal.epb[ptr/8+k]);
           end
         end
         break;
       end
     end
     if ((p.avail != 0 || p.nal_end) && p.removed != nal.removed_at(ptr)) begin
-      fail($sformatf("%s removed %0d, expected %0d at bit %0d", port, p.removed, nal.removed_at(ptr), ptr));
+      fail($sformatf(
+           "%s removed %0d, expected %0d at bit %0d", port, p.removed, nal.removed_at(ptr), ptr));
     end
     if (p.nal_offset != nal.offset) begin
       fail($sformatf("%s nal_offset %0d, expected %0d", port, p.nal_offset, nal.offset));
@@ -333,15 +340,15 @@ module tb_nv_bsdma;
 
   // header and data consumers
 
-  job_c        hdr_job;
-  int unsigned hdr_nal_index;
-  nal_c        hdr_nal;
-  int unsigned hdr_ptr;
-  int unsigned hdr_target;
+  job_c            hdr_job;
+  int unsigned     hdr_nal_index;
+  nal_c            hdr_nal;
+  int unsigned     hdr_ptr;
+  int unsigned     hdr_target;
   longint unsigned rate_start;
-  bit          hdr_handover;
-  bit          hdr_seen;
-  int unsigned jobs_finished;
+  bit              hdr_handover;
+  bit              hdr_seen;
+  int unsigned     jobs_finished;
 
   typedef struct {
     nal_c        nal;
@@ -350,7 +357,7 @@ module tb_nv_bsdma;
     bit          killed;
   } handed_t;
 
-  handed_t     handed[$];
+  handed_t     handed    [$];
   bit          data_busy;
   handed_t     data_cur;
   int unsigned data_stop;
@@ -368,7 +375,9 @@ module tb_nv_bsdma;
     if (test_name == "rate") begin
       return most;
     end
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: return most;
       1: return 1;
       default: return $urandom_range(most);
@@ -423,11 +432,12 @@ module tb_nv_bsdma;
         fail($sformatf("nal_type %0d, expected %0d", hring.nal_type, hdr_nal.nal_type));
       end
       if (hring.temporal_id_plus1 != hdr_nal.tid[2:0] && hdr_nal.rbsp.size() >= 2) begin
-        fail($sformatf("temporal_id_plus1 %0d, expected %0d", hring.temporal_id_plus1, hdr_nal.tid));
+        fail($sformatf("temporal_id_plus1 %0d, expected %0d", hring.temporal_id_plus1, hdr_nal.tid
+             ));
       end
-      hdr_handover = hdr_nal.nal_type < 32 && hdr_nal.rbsp.size() > 2 && $urandom_range(3) != 0
-                     && test_name != "rate";
-      rate_start   = cycle;
+      hdr_handover = hdr_nal.nal_type < 32 && hdr_nal.rbsp.size() > 2 && $urandom_range(3) != 0 &&
+          test_name != "rate";
+      rate_start = cycle;
       if (hdr_handover) begin
         hdr_target = 8 * (2 + $urandom_range(hdr_nal.rbsp.size() - 2));
       end else if ($urandom_range(7) == 0) begin
@@ -443,7 +453,7 @@ module tb_nv_bsdma;
       hdr_job.cut_short = 1'b1;
     end
     if (hdr_job.kill_mode && hring.nal_end && hdr_target > hdr_ptr + hring.avail) begin
-      hdr_target = hdr_ptr + hring.avail;
+      hdr_target   = hdr_ptr + hring.avail;
       hdr_handover = 1'b0;
     end
     if (hdr_ptr == hdr_target) begin
@@ -487,10 +497,11 @@ module tb_nv_bsdma;
         fail("data port shows a NAL unit that was never handed over");
         return;
       end
-      data_cur  = handed.pop_front();
+      data_cur = handed.pop_front();
       data_busy = 1'b1;
-      total     = data_cur.nal.rbsp.size() * 8;
-      data_stop = $urandom_range(19) == 0 ? data_cur.ptr + $urandom_range(total - data_cur.ptr) : total;
+      total = data_cur.nal.rbsp.size() * 8;
+      data_stop = $urandom_range(19) == 0 ? data_cur.ptr + $urandom_range(total - data_cur.ptr) :
+          total;
     end
     if (dring.job != data_cur.slot) begin
       fail($sformatf("data port job %0d, expected %0d", dring.job, data_cur.slot));
@@ -538,7 +549,8 @@ module tb_nv_bsdma;
     end
     if (la.job_end) begin
       if (la_index < la_job.nals.size() && !la_job.kill_mode) begin
-        fail($sformatf("look-ahead job end before the NAL unit at %0d", la_job.nals[la_index].offset));
+        fail($sformatf("look-ahead job end before the NAL unit at %0d", la_job.nals[la_index].offset
+             ));
       end
       la_job = null;
       return;
@@ -550,9 +562,15 @@ module tb_nv_bsdma;
     if (la.nal_offset != la_job.nals[la_index].offset
         || la.nal_type != la_job.nals[la_index].nal_type[5:0]
         || (la.header_bits != la_job.nals[la_index].header_bits() && !la_job.kill_mode)) begin
-      fail($sformatf("look-ahead record offset %0d type %0d bits %h, expected %0d %0d %h", la.nal_offset,
-                     la.nal_type, la.header_bits, la_job.nals[la_index].offset, la_job.nals[la_index].nal_type,
-                     la_job.nals[la_index].header_bits()));
+      fail($sformatf(
+           "look-ahead record offset %0d type %0d bits %h, expected %0d %0d %h",
+           la.nal_offset,
+           la.nal_type,
+           la.header_bits,
+           la_job.nals[la_index].offset,
+           la_job.nals[la_index].nal_type,
+           la_job.nals[la_index].header_bits()
+           ));
     end
     la_index++;
   endtask
@@ -579,7 +597,9 @@ module tb_nv_bsdma;
     end
     if (bs_req_valid && bs_req_ready) begin
       if (bs_req.addr[4:0] != 0 || (int'(bs_req.addr[11:5]) + int'(bs_req.len)) >= 128) begin
-        fail($sformatf("bitstream read at %h len %0d is misaligned or crosses 4 KB", bs_req.addr, bs_req.len));
+        fail($sformatf(
+             "bitstream read at %h len %0d is misaligned or crosses 4 KB", bs_req.addr, bs_req.len
+             ));
       end
       pend.req = bs_req;
       pend.due = cycle + lat_min + $urandom_range(lat_max - lat_min);
@@ -593,7 +613,9 @@ module tb_nv_bsdma;
     // responses in order, with gaps
     desc_data_valid = 1'b0;
     desc_data       = '0;
-    if (desc_pending.size() > 0 && desc_pending[0].due <= cycle && $urandom_range(99) >= gap_pct) begin
+    if (desc_pending.size() > 0 && desc_pending[0].due <= cycle && $urandom_range(
+            99
+        ) >= gap_pct) begin
       desc_data_valid = 1'b1;
       desc_data       = read_beat(desc_pending[0].req, 0);
       void'(desc_pending.pop_front());
@@ -616,7 +638,7 @@ module tb_nv_bsdma;
 
   // errors reported by the unit
 
-  err_event_t  errors[$];
+  err_event_t errors[$];
 
   task automatic check_errors();
     foreach (jobs[i]) begin
@@ -632,8 +654,12 @@ module tb_nv_bsdma;
               fail($sformatf("job %0d: wrong descriptor error detail %0d", i, errors[e].detail));
             end
             if (errors[e].nal_offset != jobs[i].limit_offset) begin
-              fail($sformatf("job %0d: descriptor error at offset %0d, expected %0d", i, errors[e].nal_offset,
-                             jobs[i].limit_offset));
+              fail($sformatf(
+                   "job %0d: descriptor error at offset %0d, expected %0d",
+                   i,
+                   errors[e].nal_offset,
+                   jobs[i].limit_offset
+                   ));
             end
           end else if (errors[e].detail == DETAIL_DATA_ERROR) begin
             found_data++;
@@ -656,11 +682,11 @@ module tb_nv_bsdma;
   // scenario
 
   longint unsigned reset_at;
-  int unsigned kill_job;
-  int unsigned kill_delay;
+  int unsigned     kill_job;
+  int unsigned     kill_delay;
   longint unsigned kill_at;
-  bit          kill_sent;
-  bit          kill_late;
+  bit              kill_sent;
+  bit              kill_late;
 
   task automatic setup();
     job_c j;
@@ -767,14 +793,14 @@ module tb_nv_bsdma;
           longint unsigned buffer;
           buffer = alloc(7, 1);
           foreach (j.stream[k]) begin
-            mem[buffer + k] = j.stream[k];
+            mem[buffer+k] = j.stream[k];
           end
           for (int k = 0; k < 8; k++) begin
-            mem[j.desc_addr + k]      = byte'(buffer >> (8 * k));
-            mem[j.desc_addr + 16 + k] = byte'(j.desc_addr >> (8 * k));
+            mem[j.desc_addr+k]    = byte'(buffer >> (8 * k));
+            mem[j.desc_addr+16+k] = byte'(j.desc_addr >> (8 * k));
           end
           for (int k = 0; k < 8; k++) begin
-            mem[j.desc_addr + 8 + k] = k == 0 ? 8'd7 : 8'h00;
+            mem[j.desc_addr+8+k] = k == 0 ? 8'd7 : 8'h00;
           end
         end
         j.delivered.delete();
@@ -834,8 +860,12 @@ module tb_nv_bsdma;
       if (!jobs[i].expect_desc_error && !jobs[i].expect_desc_limit && !jobs[i].expect_data_error) begin
         // the reference parser must find exactly the generated NAL units
         if (jobs[i].nals.size() != jobs[i].gen.size()) begin
-          fail($sformatf("job %0d: parser found %0d NAL units of %0d", i, jobs[i].nals.size(),
-                         jobs[i].gen.size()));
+          fail($sformatf(
+               "job %0d: parser found %0d NAL units of %0d",
+               i,
+               jobs[i].nals.size(),
+               jobs[i].gen.size()
+               ));
         end else begin
           foreach (jobs[i].gen[n]) begin
             if (jobs[i].gen[n].rbsp != jobs[i].nals[n].rbsp || jobs[i].gen[n].offset != jobs[i].nals[n].offset) begin
@@ -924,14 +954,14 @@ module tb_nv_bsdma;
     hdr_job          = null;
     hdr_seen         = 1'b0;
     handed.delete();
-    data_busy        = 1'b0;
-    la_job           = null;
+    data_busy = 1'b0;
+    la_job    = null;
     jobs.delete();
     hdr_jobs.delete();
     la_jobs.delete();
     errors.delete();
-    job_index        = 0;
-    jobs_finished    = 0;
+    job_index     = 0;
+    jobs_finished = 0;
     for (int i = 0; i < num_jobs; i++) begin
       jobs.push_back(new_job((i + 5) % MAX_JOBS));
       parse_stream(jobs[i].delivered, jobs[i].nals);
@@ -952,35 +982,35 @@ module tb_nv_bsdma;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "basic";
     end
-    failures      = 0;
-    cycle         = 0;
-    job_valid     = 1'b0;
-    job           = '0;
-    kill_valid    = 1'b0;
-    kill          = '0;
-    desc_req_ready = 1'b0;
-    bs_req_ready  = 1'b0;
-    desc_data_valid = 1'b0;
-    desc_data     = '0;
-    bs_data_valid = 1'b0;
-    bs_data       = '0;
-    hring_ctl     = '0;
-    dring_ctl     = '0;
-    la_ready      = 1'b0;
-    hdr_job       = null;
-    la_job        = null;
-    hdr_seen      = 1'b0;
-    data_busy     = 1'b0;
-    jobs_finished = 0;
-    data_nals     = 0;
-    job_index     = 0;
-    kill_sent     = 1'b0;
-    kill_late     = 1'b0;
-    kill_delay    = 0;
-    kill_at       = 0;
-    bs_beat       = 0;
+    failures         = 0;
+    cycle            = 0;
+    job_valid        = 1'b0;
+    job              = '0;
+    kill_valid       = 1'b0;
+    kill             = '0;
+    desc_req_ready   = 1'b0;
+    bs_req_ready     = 1'b0;
+    desc_data_valid  = 1'b0;
+    desc_data        = '0;
+    bs_data_valid    = 1'b0;
+    bs_data          = '0;
+    hring_ctl        = '0;
+    dring_ctl        = '0;
+    la_ready         = 1'b0;
+    hdr_job          = null;
+    la_job           = null;
+    hdr_seen         = 1'b0;
+    data_busy        = 1'b0;
+    jobs_finished    = 0;
+    data_nals        = 0;
+    job_index        = 0;
+    kill_sent        = 1'b0;
+    kill_late        = 1'b0;
+    kill_delay       = 0;
+    kill_at          = 0;
+    bs_beat          = 0;
     desc_outstanding = 0;
-    bs_outstanding = 0;
+    bs_outstanding   = 0;
     setup();
     $display("test %s: %0d jobs", test_name, jobs.size());
 
@@ -1018,8 +1048,11 @@ module tb_nv_bsdma;
 
     repeat (20) @(negedge clk);
     if (bs_outstanding != 0 || desc_outstanding != 0) begin
-      fail($sformatf("%0d bitstream and %0d descriptor reads still outstanding", bs_outstanding,
-                     desc_outstanding));
+      fail($sformatf(
+           "%0d bitstream and %0d descriptor reads still outstanding",
+           bs_outstanding,
+           desc_outstanding
+           ));
     end
     if (hring.valid || dring.valid || la_valid) begin
       fail("a port still shows an entry after the last job");
@@ -1035,7 +1068,8 @@ module tb_nv_bsdma;
         end
       end
     end
-    $display("%0d cycles, %0d jobs, %0d NAL units through the data port", cycle, jobs.size(), data_nals);
+    $display("%0d cycles, %0d jobs, %0d NAL units through the data port", cycle, jobs.size(),
+             data_nals);
     if (failures == 0) begin
       $display("TEST PASSED");
     end else begin

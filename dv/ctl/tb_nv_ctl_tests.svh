@@ -128,8 +128,8 @@ task automatic t_first_access();
     bready  = 1'b1;
     rready  = 1'b1;
     // the two responses may come in either order
-    got_r = 1'b0;
-    got_b = 1'b0;
+    got_r   = 1'b0;
+    got_b   = 1'b0;
     while (!got_r || !got_b) begin
       if (rvalid && !got_r) begin
         got_r = 1'b1;
@@ -329,7 +329,7 @@ task automatic t_errors();
       jobs[0].errors++;
     end
     @(negedge clk);
-    err_valid = '0;
+    err_valid              = '0;
     err_valid[ERR_SRC_AXI] = 1'b1;
     err[ERR_SRC_AXI]       = late[0];
     @(negedge clk);
@@ -350,8 +350,8 @@ task automatic t_errors();
   // records follow the order of the events, and those of one cycle are in unit order
   for (int n = 0; n < NUM_ERR_SRC + 3; n++) begin
     pop_error(got, valid);
-    check(got.w == err_expect[n].w, $sformatf("burst record %0d: W0 %08h, expected %08h", n, got.w[0],
-                                              err_expect[n].w[0]));
+    check(got.w == err_expect[n].w, $sformatf(
+          "burst record %0d: W0 %08h, expected %08h", n, got.w[0], err_expect[n].w[0]));
   end
   err_expect.delete();
 
@@ -485,13 +485,15 @@ task automatic t_watchdog_held();
 
   // the same CTU expires once, however long it takes to be concealed
   wait_cycles(1000);
-  check(abort_log.size() == 1, $sformatf("%0d CTU watchdog expiries for one CTU", abort_log.size()));
+  check(abort_log.size() == 1, $sformatf("%0d CTU watchdog expiries for one CTU", abort_log.size()
+        ));
   expect_reg(R_STATUS, 32'h007F_0000, 32'h0001_0000, "one WATCHDOG record for one CTU");
 
   // the next CTU is watched again
   pulse_progress(d, 1, 1'b1, 1'b0);
   wait_cycles(340);
-  check(abort_log.size() == 2 && int'(abort_log[1]) == jobs[d].slot, "CTU watchdog not armed by the next CTU");
+  check(abort_log.size() == 2 && int'(abort_log[1]) == jobs[d].slot,
+        "CTU watchdog not armed by the next CTU");
   expect_reg(R_STATUS, 32'h007F_0000, 32'h0002_0000, "a WATCHDOG record for the next CTU");
   jobs[d].errors = 2;
   wr(R_CTU_LIMIT, 0);
@@ -937,11 +939,13 @@ task automatic wait_record(input longint unsigned expiry, input int records_befo
     rd(R_ERR_DROPPED, dropped);
     done = int'(status[22:16]) > records_before || dropped >= dropped_target;
   end
-  check(done, $sformatf("%s: no record and no drop within %0d cycles of the expiry", what, HANDLED_CYCLES));
+  check(done, $sformatf(
+        "%s: no record and no drop within %0d cycles of the expiry", what, HANDLED_CYCLES));
   $display("%s: record written or dropped by %0d cycles after the expiry", what, cycle - expiry);
 endtask
 
-function automatic logic watchdog_record(input err_rec_t r, input int source, input int detail, input int index);
+function automatic logic watchdog_record(input err_rec_t r, input int source, input int detail,
+                                         input int index);
   return r.w[0][0] && r.w[0][4:1] == 4'(ERR_WATCHDOG) && r.w[0][31:24] == 8'(source)
          && r.w[0][23:16] == 8'(detail) && r.w[0][11:8] == jobs[index].w[0][3:0]
          && r.w[1] == {16'd0, jobs[index].w[0][31:16]};
@@ -974,7 +978,8 @@ task automatic t_limit_queued();
   jobs[0].aborted = 1'b1;
   jobs[0].errors  = 1;
   pop_error(r, valid);
-  check(watchdog_record(r, 12, 2, 0), $sformatf("job-limit record W0 %08h W1 %08h", r.w[0], r.w[1]));
+  check(watchdog_record(r, 12, 2, 0), $sformatf("job-limit record W0 %08h W1 %08h", r.w[0], r.w[1]
+        ));
 
   // the front end drops the rest of the first job and takes the next one
   fe_accept = 100;
@@ -1095,7 +1100,8 @@ task automatic t_limit_full();
   pulse_progress(1, 0, 1'b0, 1'b0);
   expiry = cycle + 600;
   while (abort_log.size() == 0 && cycle < expiry + HANDLED_CYCLES) @(negedge clk);
-  check(abort_log.size() == 1 && int'(abort_log[0]) == jobs[1].slot, "no CTU abort with a full error FIFO");
+  check(abort_log.size() == 1 && int'(abort_log[0]) == jobs[1].slot,
+        "no CTU abort with a full error FIFO");
   $display("CTU watchdog: abort %0d cycles after the expiry", longint'(cycle) - longint'(expiry));
   wait_record(expiry, 64, 2, "CTU watchdog with a full error FIFO");
   expect_reg(R_ERR_DROPPED, '1, 2, "ERR_DROPPED after the CTU watchdog");
@@ -1109,7 +1115,8 @@ task automatic t_limit_full();
   // the 64 records are the ones raised before the expiries
   for (int n = 0; n < 64; n++) begin
     pop_error(r, valid);
-    check(valid && r.w[0][4:1] == 4'(ERR_CTU_BITS), $sformatf("record %0d is not one raised before", n));
+    check(valid && r.w[0][4:1] == 4'(ERR_CTU_BITS), $sformatf(
+          "record %0d is not one raised before", n));
   end
   check_completion(0);
   check_completion(1);

@@ -49,7 +49,7 @@ task automatic push_mf_ctu(input ctu_info_t info, input bit random_entries);
     value = random_entries ? mf_entry_t'({$urandom, $urandom, $urandom}) : '0;
     if (x16 * 16 < width && y16 * 16 < height) begin
       if (random_entries) begin
-        mf_sent[longint'(MF_BASE) + longint'(y16) * ((width + 63) / 64) * 64 + longint'(x16) * 16] = value;
+        mf_sent[longint'(MF_BASE)+longint'(y16)*((width+63)/64)*64+longint'(x16)*16] = value;
       end
       rec = '0;
       rec.kind = K_DATA;
@@ -109,7 +109,7 @@ task automatic write_beat(ref mem_wr_req_t reqs[$], ref int beat_index, input me
     errors++;
   end
   for (int k = 0; k < 32; k++) begin
-    if (data.strb[k]) memory[address + k] = data.data[8 * k +: 8];
+    if (data.strb[k]) memory[address+k] = data.data[8*k+:8];
   end
   if (data.last != (beat_index == int'(req.len))) begin
     $error("WLAST %0d on beat %0d of a %0d-beat burst", data.last, beat_index, int'(req.len) + 1);
@@ -127,9 +127,9 @@ endtask
 
 always @(posedge clk) begin
   if (rst_n) begin
-    pic_req_ready <= $urandom_range(99) >= stall_percent;
+    pic_req_ready  <= $urandom_range(99) >= stall_percent;
     pic_data_ready <= $urandom_range(99) >= stall_percent;
-    mfw_req_ready <= $urandom_range(99) >= stall_percent;
+    mfw_req_ready  <= $urandom_range(99) >= stall_percent;
     mfw_data_ready <= $urandom_range(99) >= stall_percent;
     if (pic_req_valid && pic_req_ready) pic_reqs.push_back(pic_req);
     if (mfw_req_valid && mfw_req_ready) mfw_reqs.push_back(mfw_req);
@@ -173,7 +173,7 @@ function automatic int read_sample(int c, int x, int y);
   else address = base + longint'(y) * PITCH + (p010 ? 4 * x + 2 * (c - 1) : 2 * x + (c - 1));
   if (p010) begin
     if (!memory.exists(address) || !memory.exists(address + 1)) return -1;
-    value = (int'(memory[address + 1]) & 255) * 256 + (int'(memory[address]) & 255);
+    value = (int'(memory[address+1]) & 255) * 256 + (int'(memory[address]) & 255);
     return value >> (16 - (c == 0 ? bd_luma : bd_chroma));
   end
   if (!memory.exists(address)) return -1;
@@ -195,7 +195,7 @@ function automatic int read_copy_sample(int c, int x, int y);
   address = copy_address(base, b, y);
   if (p010) begin
     if (!memory.exists(address) || !memory.exists(copy_address(base, b + 1, y))) return -1;
-    value = (int'(memory[copy_address(base, b + 1, y)]) & 255) * 256 + (int'(memory[address]) & 255);
+    value = (int'(memory[copy_address(base, b+1, y)]) & 255) * 256 + (int'(memory[address]) & 255);
     return value >> (16 - (c == 0 ? bd_luma : bd_chroma));
   end
   if (!memory.exists(address)) return -1;
@@ -211,8 +211,18 @@ function automatic int compare_written(input int shown);
         int seen = read_sample(c, x, y);
         int want = expected_sample(c, x, y);
         if (seen != want) begin
-          if (mismatches < shown) $error("plane %0d (%0d,%0d) = %0d, expected %0d%s", c, x, y, seen, want,
-                                         sample_note(c, x, y));
+          if (mismatches < shown)
+            $error(
+                "plane %0d (%0d,%0d) = %0d, expected %0d%s",
+                c,
+                x,
+                y,
+                seen,
+                want,
+                sample_note(
+                    c, x, y
+                )
+            );
           mismatches++;
         end
       end
@@ -227,7 +237,7 @@ function automatic int compare_mf();
   foreach (mf_sent[address]) begin
     logic [127:0] value;
     for (int k = 0; k < 16; k++) begin
-      value[8 * k +: 8] = memory.exists(address + k) ? memory[address + k] : 8'hxx;
+      value[8*k+:8] = memory.exists(address + k) ? memory[address+k] : 8'hxx;
     end
     if (value !== 128'(mf_sent[address])) begin
       if (mismatches < 40) $error("motion field at %h differs", address);
@@ -248,7 +258,11 @@ function automatic int compare_copy();
       for (int tx = 0; tx < (row_bytes + 31) / 32; tx++) begin
         int tile_errors = 0;
         for (int y = 8 * ty; y < 8 * ty + 8 && y < rows; y++) begin
-          for (int x = 32 * tx / bytes_per_sample; x < (32 * tx + 32) / bytes_per_sample && x < width; x++) begin
+          for (
+              int x = 32 * tx / bytes_per_sample;
+              x < (32 * tx + 32) / bytes_per_sample && x < width;
+              x++
+          ) begin
             int c = plane == 0 ? 0 : 1 + x % 2;
             int sx = plane == 0 ? x : x / 2;
             int seen = read_copy_sample(c, sx, y);
@@ -257,7 +271,8 @@ function automatic int compare_copy();
           end
         end
         if (tile_errors != 0) begin
-          if (mismatches < 40) $error("copy plane %0d tile (%0d,%0d): %0d samples differ", plane, tx, ty, tile_errors);
+          if (mismatches < 40)
+            $error("copy plane %0d tile (%0d,%0d): %0d samples differ", plane, tx, ty, tile_errors);
           mismatches += tile_errors;
         end
       end
@@ -274,7 +289,8 @@ function automatic int compare_copy();
     y = 8 * int'(offset / (8 * PITCH)) + int'(offset % 256) / 32;
     b = 32 * int'((offset % (8 * PITCH)) / 256) + int'(offset % 32);
     if (y >= (plane ? height / 2 : height) || b >= width * bytes_per_sample) begin
-      if (mismatches < 40) $error("copy plane %0d: byte %0d of row %0d lies outside the picture", plane, b, y);
+      if (mismatches < 40)
+        $error("copy plane %0d: byte %0d of row %0d lies outside the picture", plane, b, y);
       mismatches++;
     end
   end

@@ -64,16 +64,18 @@ task automatic load_model_picture(input string dir, input int picture);
   pic.num_tile_cols = 5'(tile_cols);
   pic.num_tile_rows = 5'(tile_rows);
   for (int column = 0; column < tile_cols && column < MAX_TILE_COLS; column++) begin
-    pic.tile_col_start[CTB_X_W * column +: CTB_X_W] = CTB_X_W'(field(pic_words, 48 + column));
+    pic.tile_col_start[CTB_X_W*column+:CTB_X_W] = CTB_X_W'(field(pic_words, 48 + column));
   end
   for (int row = 0; row < tile_rows && row < MAX_TILE_ROWS; row++) begin
-    pic.tile_row_start[CTB_Y_W * row +: CTB_Y_W] = CTB_Y_W'(field(pic_words, 48 + tile_cols + row));
+    pic.tile_row_start[CTB_Y_W*row+:CTB_Y_W] = CTB_Y_W'(field(pic_words, 48 + tile_cols + row));
   end
   push_pic_beats(pic);
 
   // the stage dumps hold 16 bits a sample in every plane when either depth exceeds 8
-  read_planes($sformatf("%s/deblocked_%04d.yuv", dir, picture), bd_luma > bd_chroma ? bd_luma : bd_chroma, pic_in);
-  read_planes($sformatf("%s/sao_%04d.yuv", dir, picture), bd_luma > bd_chroma ? bd_luma : bd_chroma, expected);
+  read_planes($sformatf("%s/deblocked_%04d.yuv", dir, picture),
+              bd_luma > bd_chroma ? bd_luma : bd_chroma, pic_in);
+  read_planes($sformatf("%s/sao_%04d.yuv", dir, picture), bd_luma > bd_chroma ? bd_luma : bd_chroma,
+              expected);
 
   // CTUs in stream order; a CTU's records go out at its end, once its mask is known
   read_records({dir, "/lf.txt"}, picture, records);
@@ -129,7 +131,7 @@ task automatic load_model_picture(input string dir, input int picture);
         if ((field(words, 6) != 0 && pcm_loop_filter_disabled != 0) || field(words, 7) != 0) begin
           for (int row = y / 8; row < (y + cu_size) / 8; row++) begin
             for (int col = x / 8; col < (x + cu_size) / 8; col++) begin
-              mask.keep[8 * row + col] = 1'b1;
+              mask.keep[8*row+col] = 1'b1;
             end
           end
         end

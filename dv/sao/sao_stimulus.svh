@@ -12,10 +12,10 @@ task automatic push_samples(int chroma, int x_start, int x_end, int y_start, int
       beat.count = 4'(chroma ? 2 * count : count);
       for (int k = 0; k < count; k++) begin
         if (chroma) begin
-          beat.sample[2 * k] = sample_t'(pic_in[1][y][x + k]);
-          beat.sample[2 * k + 1] = sample_t'(pic_in[2][y][x + k]);
+          beat.sample[2*k]   = sample_t'(pic_in[1][y][x+k]);
+          beat.sample[2*k+1] = sample_t'(pic_in[2][y][x+k]);
         end else begin
-          beat.sample[k] = sample_t'(pic_in[0][y][x + k]);
+          beat.sample[k] = sample_t'(pic_in[0][y][x+k]);
         end
       end
       rec = '0;
@@ -67,8 +67,8 @@ task automatic push_ctu(input ctu_info_t info, input nv_dbf_pkg::dbk_ctb_t ctb,
   rec.payload = DBK_PAYLOAD_W'(mask);
   dbk_queue.push_back(rec);
   // the deblocked area of this CTB, shifted by 4 luma and 2 chroma samples
-  push_samples(0, first_col ? 0 : x0 - 4, last_col ? width : x0 + size - 4,
-               first_row ? 0 : y0 - 4, last_row ? height : y0 + size - 4);
+  push_samples(0, first_col ? 0 : x0 - 4, last_col ? width : x0 + size - 4, first_row ? 0 : y0 - 4,
+               last_row ? height : y0 + size - 4);
   push_samples(1, first_col ? 0 : x0 / 2 - 2, last_col ? width / 2 : (x0 + size) / 2 - 2,
                first_row ? 0 : y0 / 2 - 2, last_row ? height / 2 : (y0 + size) / 2 - 2);
   rec = '0;

@@ -64,8 +64,8 @@ module tb_dbf_sao;
     height_ctbs = (height + size - 1) / size;
     build_mf();
     read_planes($sformatf("%s/sao_%04d.yuv", model_dir, model_picture), p010 ? 10 : 8, dump_planes);
-    $display("model dumps %s, picture %0d: %0dx%0d CTB %0d, %0d-bit", model_dir, model_picture, width, height,
-             size, bd_luma);
+    $display("model dumps %s, picture %0d: %0dx%0d CTB %0d, %0d-bit", model_dir, model_picture,
+             width, height, size, bd_luma);
     check_dumps();
 
     repeat (5) @(posedge clk);

@@ -134,11 +134,13 @@ module tb_nv_sao;
       for (int y = last_rows; y < int'(wm.sample_rows); y++) begin
         for (int x = 0; x < width; x += 7) begin
           if (read_sample(0, x, y) < 0) begin
-            $error("watermark %0d passed row %0d before sample %0d was written", wm.sample_rows, y, x);
+            $error("watermark %0d passed row %0d before sample %0d was written", wm.sample_rows, y,
+                   x);
             errors++;
           end
           if (read_copy_sample(0, x, y) < 0 || read_copy_sample(1, x / 2, y / 2) < 0) begin
-            $error("watermark %0d passed row %0d before sample %0d of the copy was written", wm.sample_rows, y, x);
+            $error("watermark %0d passed row %0d before sample %0d of the copy was written",
+                   wm.sample_rows, y, x);
             errors++;
           end
         end
@@ -218,8 +220,9 @@ module tb_nv_sao;
         end
       end
     end
-    $display("%0dx%0d CTB %0d, %0d-bit luma, %0d-bit chroma: the expected picture changes %0d samples", width,
-             height, size, bd_luma, bd_chroma, changed);
+    $display(
+        "%0dx%0d CTB %0d, %0d-bit luma, %0d-bit chroma: the expected picture changes %0d samples",
+        width, height, size, bd_luma, bd_chroma, changed);
     if (changed == 0 && model_dir.len() != 0) begin
       $error("the test picture has no SAO change");
       errors++;
@@ -239,8 +242,8 @@ module tb_nv_sao;
       errors++;
     end
     // a picture of several CTB rows publishes at least its first CTB row before the picture's end
-    $display("watermarks before the picture's end: %0d sample rows, %0d motion-field rows", early_sample_rows,
-             early_mf_rows);
+    $display("watermarks before the picture's end: %0d sample rows, %0d motion-field rows",
+             early_sample_rows, early_mf_rows);
     $display("pic_done %0d cycles after reset", done_cycle);
     if (height > size && early_sample_rows < size - 6) begin
       $error("the sample watermark reached %0d rows before pic_done, expected at least %0d",
@@ -257,8 +260,9 @@ module tb_nv_sao;
     begin
       longint per_ctu_tenths;
       per_ctu_tenths = longint'(pic_beat_count) * 40960 / (longint'(width) * longint'(height));
-      $display("FIGURE write beats per 64x64 CTU: %0d.%0d (%0d beats, %0d-bit, budget %0d for 10 bits)",
-               per_ctu_tenths / 10, per_ctu_tenths % 10, pic_beat_count, bd_luma, BEAT_BUDGET);
+      $display(
+          "FIGURE write beats per 64x64 CTU: %0d.%0d (%0d beats, %0d-bit, budget %0d for 10 bits)",
+          per_ctu_tenths / 10, per_ctu_tenths % 10, pic_beat_count, bd_luma, BEAT_BUDGET);
       if ($test$plusargs("budget") && per_ctu_tenths > 10 * BEAT_BUDGET) begin
         $error("write beats per CTU over the budget of %0d", BEAT_BUDGET);
         errors++;

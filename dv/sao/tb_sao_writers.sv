@@ -1,16 +1,14 @@
-// nv_sao_write and nv_sao_copy on their own: byte commands in, write port out, and the marks that move
-// o_rows and o_done checked against the acknowledges the write port has given
 module sao_writer_bench
   import nv_pkg::*;
   import nv_axi_pkg::*;
   import nv_sao_pkg::*;
 #(
-  parameter bit COPY = 1'b0
+    parameter bit COPY = 1'b0
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  output logic o_finished,
-  output int   o_errors
+    input  logic i_clk,
+    input  logic i_rst_n,
+    output logic o_finished,
+    output int   o_errors
 );
 
   localparam int WATCHDOG_CYCLES = 200_000;
@@ -19,44 +17,65 @@ module sao_writer_bench
 
   assign o_errors = errors;
 
-  logic          cmd_valid;
-  logic          cmd_ready;
-  wr_cmd_t       cmd;
-  logic          req_valid;
-  logic          req_ready;
-  mem_wr_req_t   req;
-  logic          data_valid;
-  logic          data_ready;
-  mem_wr_data_t  data;
-  logic          rsp_valid;
-  mem_wr_rsp_t   rsp;
-  logic [Y_W:0]  rows;
-  logic          done;
-  job_t          job;
+  logic                 cmd_valid;
+  logic                 cmd_ready;
+  wr_cmd_t              cmd;
+  logic                 req_valid;
+  logic                 req_ready;
+  mem_wr_req_t          req;
+  logic                 data_valid;
+  logic                 data_ready;
+  mem_wr_data_t         data;
+  logic                 rsp_valid;
+  mem_wr_rsp_t          rsp;
+  logic         [Y_W:0] rows;
+  logic                 done;
+  job_t                 job;
 
   assign job = '0;
   assign rsp = '0;
 
   if (COPY) begin : g_copy
     nv_sao_copy u_dut (
-      .i_clk(i_clk), .i_rst_n(i_rst_n), .i_job(job),
-      .i_cmd_valid(cmd_valid), .o_cmd_ready(cmd_ready), .i_cmd(cmd),
-      .o_wr_req_valid(req_valid), .i_wr_req_ready(req_ready), .o_wr_req(req),
-      .o_wr_data_valid(data_valid), .i_wr_data_ready(data_ready), .o_wr_data(data),
-      .i_wr_rsp_valid(rsp_valid), .o_rows(rows), .o_done(done)
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_job(job),
+        .i_cmd_valid(cmd_valid),
+        .o_cmd_ready(cmd_ready),
+        .i_cmd(cmd),
+        .o_wr_req_valid(req_valid),
+        .i_wr_req_ready(req_ready),
+        .o_wr_req(req),
+        .o_wr_data_valid(data_valid),
+        .i_wr_data_ready(data_ready),
+        .o_wr_data(data),
+        .i_wr_rsp_valid(rsp_valid),
+        .o_rows(rows),
+        .o_done(done)
     );
   end else begin : g_write
     nv_sao_write u_dut (
-      .i_clk(i_clk), .i_rst_n(i_rst_n), .i_job(job),
-      .i_cmd_valid(cmd_valid), .o_cmd_ready(cmd_ready), .i_cmd(cmd),
-      .o_wr_req_valid(req_valid), .i_wr_req_ready(req_ready), .o_wr_req(req),
-      .o_wr_data_valid(data_valid), .i_wr_data_ready(data_ready), .o_wr_data(data),
-      .i_wr_rsp_valid(rsp_valid), .i_wr_rsp(rsp), .o_rows(rows), .o_done(done)
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_job(job),
+        .i_cmd_valid(cmd_valid),
+        .o_cmd_ready(cmd_ready),
+        .i_cmd(cmd),
+        .o_wr_req_valid(req_valid),
+        .i_wr_req_ready(req_ready),
+        .o_wr_req(req),
+        .o_wr_data_valid(data_valid),
+        .i_wr_data_ready(data_ready),
+        .o_wr_data(data),
+        .i_wr_rsp_valid(rsp_valid),
+        .i_wr_rsp(rsp),
+        .o_rows(rows),
+        .o_done(done)
     );
   end
 
   // command list: every data byte carries its picture's number, so each write names its picture
-  wr_cmd_t commands[$];
+  wr_cmd_t commands  [$];
   int      pictures;
   int      hold;
   int      max_delay;
@@ -133,10 +152,10 @@ module sao_writer_bench
     int beats;
   } write_t;
 
-  write_t completed[$];
-  longint release_at[$];
+  write_t completed   [$];
+  longint release_at  [$];
   int     beats_taken;
-  int     pending[int];
+  int     pending     [int];
   int     done_count;
   longint cycle;
 
@@ -151,15 +170,15 @@ module sao_writer_bench
   end
 
   // write data may lead its request, so bursts and requests are paired in order
-  write_t bursts[$];
-  int     lengths[$];
+  write_t bursts        [$];
+  int     lengths       [$];
   int     burst_picture;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       beats_taken   = 0;
       burst_picture = -1;
-      cycle         <= 0;
+      cycle <= 0;
     end else begin
       cycle <= cycle + 1;
       if (req_valid && req_ready) begin
@@ -168,10 +187,11 @@ module sao_writer_bench
       if (data_valid && data_ready) begin
         int picture;
         picture = -1;
-        for (int k = 0; k < 32; k++) if (data.strb[k]) picture = int'(data.data[k*8 +: 8]);
+        for (int k = 0; k < 32; k++) if (data.strb[k]) picture = int'(data.data[k*8+:8]);
         if (burst_picture < 0) burst_picture = picture;
         if (picture >= 0 && picture != burst_picture) begin
-          $error("%s: one burst carries pictures %0d and %0d", COPY ? "copy" : "write", burst_picture, picture);
+          $error("%s: one burst carries pictures %0d and %0d", COPY ? "copy" : "write",
+                 burst_picture, picture);
           errors++;
         end
         if (picture >= 0 && picture <= done_count) begin
@@ -191,7 +211,8 @@ module sao_writer_bench
         w      = bursts.pop_front();
         length = lengths.pop_front();
         if (w.beats != length) begin
-          $error("%s: a burst of %0d beats for a request of %0d", COPY ? "copy" : "write", w.beats, length);
+          $error("%s: a burst of %0d beats for a request of %0d", COPY ? "copy" : "write", w.beats,
+                 length);
           errors++;
         end
         completed.push_back(w);
@@ -234,13 +255,14 @@ module sao_writer_bench
       int picture;
       picture = done_count + 1;
       if (pending.exists(picture) && pending[picture] != 0) begin
-        $error("%s: pic_done of picture %0d with %0d writes not acknowledged", COPY ? "copy" : "write",
-               picture, pending[picture]);
+        $error("%s: pic_done of picture %0d with %0d writes not acknowledged",
+               COPY ? "copy" : "write", picture, pending[picture]);
         errors++;
       end
       foreach (bursts[i]) begin
         if (bursts[i].picture == picture) begin
-          $error("%s: pic_done of picture %0d with a write still in flight", COPY ? "copy" : "write", picture);
+          $error("%s: pic_done of picture %0d with a write still in flight",
+                 COPY ? "copy" : "write", picture);
           errors++;
         end
       end
@@ -275,12 +297,22 @@ module tb_sao_writers;
   int   write_errors;
   int   copy_errors;
 
-  sao_writer_bench #(.COPY(1'b0)) u_write (
-    .i_clk(clk), .i_rst_n(rst_n), .o_finished(write_finished), .o_errors(write_errors)
+  sao_writer_bench #(
+      .COPY(1'b0)
+  ) u_write (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_finished(write_finished),
+      .o_errors(write_errors)
   );
 
-  sao_writer_bench #(.COPY(1'b1)) u_copy (
-    .i_clk(clk), .i_rst_n(rst_n), .o_finished(copy_finished), .o_errors(copy_errors)
+  sao_writer_bench #(
+      .COPY(1'b1)
+  ) u_copy (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_finished(copy_finished),
+      .o_errors(copy_errors)
   );
 
   initial begin
@@ -290,8 +322,8 @@ module tb_sao_writers;
     if (write_errors == 0 && copy_errors == 0) begin
       $display("TEST PASSED");
     end else begin
-      $display("TEST FAILED: %0d errors in the output writer, %0d in the reference copy's", write_errors,
-               copy_errors);
+      $display("TEST FAILED: %0d errors in the output writer, %0d in the reference copy's",
+               write_errors, copy_errors);
     end
     $finish;
   end

@@ -93,7 +93,9 @@ module nv_axi_wport #(
     end else if (i_beat_read && !push) begin
       count_nxt = count_r - 1'b1;
     end
-    case ({push && i_data.last, i_burst_grant})
+    case ({
+      push && i_data.last, i_burst_grant
+    })
       2'b10:   bursts_nxt = bursts_up;
       2'b01:   bursts_nxt = bursts_down;
       default: bursts_nxt = bursts_r;
@@ -112,7 +114,9 @@ module nv_axi_wport #(
   assign outstanding_down = outstanding_r - 1'b1;
 
   always_comb begin
-    case ({i_burst_grant, i_b_valid})
+    case ({
+      i_burst_grant, i_b_valid
+    })
       2'b10:   outstanding_nxt = outstanding_up;
       2'b01:   outstanding_nxt = outstanding_down;
       default: outstanding_nxt = outstanding_r;

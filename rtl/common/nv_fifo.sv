@@ -1,22 +1,22 @@
 module nv_fifo #(
-  parameter int unsigned WIDTH = 8,
-  parameter int unsigned DEPTH = 4
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned DEPTH = 4
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic             i_push_valid,
-  output logic             o_push_ready,
-  input  logic [WIDTH-1:0] i_push_data,
-  output logic             o_pop_valid,
-  input  logic             i_pop_ready,
-  output logic [WIDTH-1:0] o_pop_data,
-  output logic [$clog2(DEPTH+1)-1:0] o_count
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_push_valid,
+    output logic                       o_push_ready,
+    input  logic [          WIDTH-1:0] i_push_data,
+    output logic                       o_pop_valid,
+    input  logic                       i_pop_ready,
+    output logic [          WIDTH-1:0] o_pop_data,
+    output logic [$clog2(DEPTH+1)-1:0] o_count
 );
 
-  localparam int unsigned PTR_W   = DEPTH > 1 ? $clog2(DEPTH) : 1;
+  localparam int unsigned PTR_W = DEPTH > 1 ? $clog2(DEPTH) : 1;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
-  logic [WIDTH-1:0] store_r [DEPTH];
+  logic [WIDTH-1:0] store_r[DEPTH];
   logic [PTR_W-1:0] wr_ptr_r;
   logic [PTR_W-1:0] wr_ptr_nxt;
   logic [PTR_W-1:0] rd_ptr_r;
@@ -31,8 +31,8 @@ module nv_fifo #(
   assign o_pop_valid  = i_rst_n && count_r != '0;
   assign o_count      = count_r;
 
-  assign push = i_push_valid && o_push_ready;
-  assign pop  = i_pop_ready && o_pop_valid;
+  assign push         = i_push_valid && o_push_ready;
+  assign pop          = i_pop_ready && o_pop_valid;
 
   always_comb begin
     wr_ptr_nxt = wr_ptr_r;

@@ -1,14 +1,14 @@
 module nv_skid #(
-  parameter int unsigned WIDTH = 8
+    parameter int unsigned WIDTH = 8
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic             i_valid,
-  output logic             o_ready,
-  input  logic [WIDTH-1:0] i_data,
-  output logic             o_valid,
-  input  logic             i_ready,
-  output logic [WIDTH-1:0] o_data
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_valid,
+    output logic             o_ready,
+    input  logic [WIDTH-1:0] i_data,
+    output logic             o_valid,
+    input  logic             i_ready,
+    output logic [WIDTH-1:0] o_data
 );
 
   logic             main_valid_r;
@@ -46,7 +46,9 @@ module nv_skid #(
 
 `ifndef SYNTHESIS
   property p_hold;
-    @(posedge i_clk) disable iff (!i_rst_n) (o_valid && !i_ready) |=> (o_valid && $stable(o_data));
+    @(posedge i_clk) disable iff (!i_rst_n) (o_valid && !i_ready) |=> (o_valid && $stable(
+        o_data
+    ));
   endproperty
   assert property (p_hold);
 `endif

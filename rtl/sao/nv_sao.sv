@@ -4,143 +4,143 @@ module nv_sao
   import nv_dbf_pkg::*;
   import nv_sao_pkg::*;
 #(
-  parameter int unsigned NUM_STREAMS = 16,
-  parameter int unsigned MAX_PIC_WIDTH = 4096,
-  parameter int unsigned MAX_PIC_HEIGHT = 2176,
-  parameter int unsigned MAX_BIT_DEPTH = 10
+    parameter int unsigned NUM_STREAMS = 16,
+    parameter int unsigned MAX_PIC_WIDTH = 4096,
+    parameter int unsigned MAX_PIC_HEIGHT = 2176,
+    parameter int unsigned MAX_BIT_DEPTH = 10
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic i_dbk_valid,
-  output logic o_dbk_ready,
-  input  nv_pkg::dbk_rec_t i_dbk,
-  input  logic i_mf_valid,
-  output logic o_mf_ready,
-  input  nv_pkg::mf_rec_t i_mf,
-  output logic o_pic_wr_req_valid,
-  input  logic i_pic_wr_req_ready,
-  output nv_axi_pkg::mem_wr_req_t o_pic_wr_req,
-  output logic o_pic_wr_data_valid,
-  input  logic i_pic_wr_data_ready,
-  output nv_axi_pkg::mem_wr_data_t o_pic_wr_data,
-  input  logic i_pic_wr_rsp_valid,
-  input  nv_axi_pkg::mem_wr_rsp_t i_pic_wr_rsp,
-  output logic o_mfw_wr_req_valid,
-  input  logic i_mfw_wr_req_ready,
-  output nv_axi_pkg::mem_wr_req_t o_mfw_wr_req,
-  output logic o_mfw_wr_data_valid,
-  input  logic i_mfw_wr_data_ready,
-  output nv_axi_pkg::mem_wr_data_t o_mfw_wr_data,
-  input  logic i_mfw_wr_rsp_valid,
-  input  nv_axi_pkg::mem_wr_rsp_t i_mfw_wr_rsp,
-  output nv_pkg::watermark_t o_wm,
-  output logic o_pic_done_valid,
-  output nv_pkg::job_t o_pic_done,
-  output logic o_err_valid,
-  output nv_pkg::err_event_t o_err
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_dbk_valid,
+    output logic o_dbk_ready,
+    input nv_pkg::dbk_rec_t i_dbk,
+    input logic i_mf_valid,
+    output logic o_mf_ready,
+    input nv_pkg::mf_rec_t i_mf,
+    output logic o_pic_wr_req_valid,
+    input logic i_pic_wr_req_ready,
+    output nv_axi_pkg::mem_wr_req_t o_pic_wr_req,
+    output logic o_pic_wr_data_valid,
+    input logic i_pic_wr_data_ready,
+    output nv_axi_pkg::mem_wr_data_t o_pic_wr_data,
+    input logic i_pic_wr_rsp_valid,
+    input nv_axi_pkg::mem_wr_rsp_t i_pic_wr_rsp,
+    output logic o_mfw_wr_req_valid,
+    input logic i_mfw_wr_req_ready,
+    output nv_axi_pkg::mem_wr_req_t o_mfw_wr_req,
+    output logic o_mfw_wr_data_valid,
+    input logic i_mfw_wr_data_ready,
+    output nv_axi_pkg::mem_wr_data_t o_mfw_wr_data,
+    input logic i_mfw_wr_rsp_valid,
+    input nv_axi_pkg::mem_wr_rsp_t i_mfw_wr_rsp,
+    output nv_pkg::watermark_t o_wm,
+    output logic o_pic_done_valid,
+    output nv_pkg::job_t o_pic_done,
+    output logic o_err_valid,
+    output nv_pkg::err_event_t o_err
 );
 
-  localparam int unsigned DBK_DEPTH  = 8;
-  localparam int unsigned MF_DEPTH   = 8;
-  localparam int unsigned PIC_DEPTH  = 2;
+  localparam int unsigned DBK_DEPTH = 8;
+  localparam int unsigned MF_DEPTH = 8;
+  localparam int unsigned PIC_DEPTH = 2;
 
   // input FIFOs
 
-  logic      dbk_valid;
-  logic      dbk_pop;
-  dbk_rec_t  dbk;
-  logic      mf_valid;
-  logic      mf_pop;
-  mf_rec_t   mf;
+  logic     dbk_valid;
+  logic     dbk_pop;
+  dbk_rec_t dbk;
+  logic     mf_valid;
+  logic     mf_pop;
+  mf_rec_t  mf;
 
   nv_fifo #(
-    .WIDTH($bits(dbk_rec_t)),
-    .DEPTH(DBK_DEPTH)
+      .WIDTH($bits(dbk_rec_t)),
+      .DEPTH(DBK_DEPTH)
   ) u_dbk_fifo (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(i_dbk_valid),
-    .o_push_ready(o_dbk_ready),
-    .i_push_data(i_dbk),
-    .o_pop_valid(dbk_valid),
-    .i_pop_ready(dbk_pop),
-    .o_pop_data(dbk),
-    .o_count()
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(i_dbk_valid),
+      .o_push_ready(o_dbk_ready),
+      .i_push_data(i_dbk),
+      .o_pop_valid(dbk_valid),
+      .i_pop_ready(dbk_pop),
+      .o_pop_data(dbk),
+      .o_count()
   );
 
   nv_fifo #(
-    .WIDTH($bits(mf_rec_t)),
-    .DEPTH(MF_DEPTH)
+      .WIDTH($bits(mf_rec_t)),
+      .DEPTH(MF_DEPTH)
   ) u_mf_fifo (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(i_mf_valid),
-    .o_push_ready(o_mf_ready),
-    .i_push_data(i_mf),
-    .o_pop_valid(mf_valid),
-    .i_pop_ready(mf_pop),
-    .o_pop_data(mf),
-    .o_count()
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(i_mf_valid),
+      .o_push_ready(o_mf_ready),
+      .i_push_data(i_mf),
+      .o_pop_valid(mf_valid),
+      .i_pop_ready(mf_pop),
+      .o_pop_data(mf),
+      .o_count()
   );
 
   // SAO of the deblocked areas
 
-  logic        region_dbk_pop;
-  logic        pic_valid;
+  logic       region_dbk_pop;
+  logic       pic_valid;
   // the whole picture record comes from the region; the writers read some of its fields
   /* verilator lint_off UNUSEDSIGNAL */
-  pic_param_t  pic;
+  pic_param_t pic;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        region_valid;
-  logic        region_ready;
-  out_beat_t   region_beat;
-  logic        out_valid;
-  logic        out_ready;
+  logic       region_valid;
+  logic       region_ready;
+  out_beat_t  region_beat;
+  logic       out_valid;
+  logic       out_ready;
   // the hold flag has been used by the align stage
   /* verilator lint_off UNUSEDSIGNAL */
-  out_beat_t   out_beat;
+  out_beat_t  out_beat;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        pic_room;
+  logic       pic_room;
 
   // a new picture's parameters wait while two pictures are still being written
   assign dbk_pop = region_dbk_pop;
 
   nv_sao_region #(
-    .MAX_PIC_WIDTH(MAX_PIC_WIDTH),
-    .MAX_PIC_HEIGHT(MAX_PIC_HEIGHT)
+      .MAX_PIC_WIDTH (MAX_PIC_WIDTH),
+      .MAX_PIC_HEIGHT(MAX_PIC_HEIGHT)
   ) u_region (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_dbk_valid(dbk_valid && (dbk.kind != K_PIC || pic_room)),
-    .o_dbk_pop(region_dbk_pop),
-    .i_dbk(dbk),
-    .o_pic_valid(pic_valid),
-    .o_pic(pic),
-    .o_out_valid(region_valid),
-    .i_out_ready(region_ready),
-    .o_out(region_beat)
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_dbk_valid(dbk_valid && (dbk.kind != K_PIC || pic_room)),
+      .o_dbk_pop(region_dbk_pop),
+      .i_dbk(dbk),
+      .o_pic_valid(pic_valid),
+      .o_pic(pic),
+      .o_out_valid(region_valid),
+      .i_out_ready(region_ready),
+      .o_out(region_beat)
   );
 
   // pictures in flight: one descriptor for each side and the job for pic_done
 
-  logic      pic_valid_r;
-  logic      pic_push;
-  pic_out_t  pic_out;
+  logic     pic_valid_r;
+  logic     pic_push;
+  pic_out_t pic_out;
   // each side reads the fields of its own plane or motion field
   /* verilator lint_off UNUSEDSIGNAL */
-  pic_out_t  pix_desc;
-  pic_out_t  mf_desc;
+  pic_out_t pix_desc;
+  pic_out_t mf_desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      pix_desc_valid;
-  logic      pix_desc_pop;
-  logic      mf_desc_valid;
-  logic      mf_desc_pop;
-  logic      job_valid;
-  logic      job_pop;
-  job_t      job_head;
-  logic      pix_ready;
-  logic      mf_ready;
-  logic      job_ready;
+  logic     pix_desc_valid;
+  logic     pix_desc_pop;
+  logic     mf_desc_valid;
+  logic     mf_desc_pop;
+  logic     job_valid;
+  logic     job_pop;
+  job_t     job_head;
+  logic     pix_ready;
+  logic     mf_ready;
+  logic     job_ready;
 
   assign pic_push = pic_valid && !pic_valid_r;
   assign pic_room = pix_ready && mf_ready && job_ready;
@@ -172,81 +172,81 @@ module nv_sao
   end
 
   nv_fifo #(
-    .WIDTH($bits(pic_out_t)),
-    .DEPTH(PIC_DEPTH)
+      .WIDTH($bits(pic_out_t)),
+      .DEPTH(PIC_DEPTH)
   ) u_pix_desc (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(pic_push),
-    .o_push_ready(pix_ready),
-    .i_push_data(pic_out),
-    .o_pop_valid(pix_desc_valid),
-    .i_pop_ready(pix_desc_pop),
-    .o_pop_data(pix_desc),
-    .o_count()
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(pic_push),
+      .o_push_ready(pix_ready),
+      .i_push_data(pic_out),
+      .o_pop_valid(pix_desc_valid),
+      .i_pop_ready(pix_desc_pop),
+      .o_pop_data(pix_desc),
+      .o_count()
   );
 
   nv_fifo #(
-    .WIDTH($bits(pic_out_t)),
-    .DEPTH(PIC_DEPTH)
+      .WIDTH($bits(pic_out_t)),
+      .DEPTH(PIC_DEPTH)
   ) u_mf_desc (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(pic_push),
-    .o_push_ready(mf_ready),
-    .i_push_data(pic_out),
-    .o_pop_valid(mf_desc_valid),
-    .i_pop_ready(mf_desc_pop),
-    .o_pop_data(mf_desc),
-    .o_count()
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(pic_push),
+      .o_push_ready(mf_ready),
+      .i_push_data(pic_out),
+      .o_pop_valid(mf_desc_valid),
+      .i_pop_ready(mf_desc_pop),
+      .o_pop_data(mf_desc),
+      .o_count()
   );
 
   nv_fifo #(
-    .WIDTH($bits(job_t)),
-    .DEPTH(PIC_DEPTH)
+      .WIDTH($bits(job_t)),
+      .DEPTH(PIC_DEPTH)
   ) u_jobs (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(pic_push),
-    .o_push_ready(job_ready),
-    .i_push_data(pic.job),
-    .o_pop_valid(job_valid),
-    .i_pop_ready(job_pop),
-    .o_pop_data(job_head),
-    .o_count()
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(pic_push),
+      .o_push_ready(job_ready),
+      .i_push_data(pic.job),
+      .o_pop_valid(job_valid),
+      .i_pop_ready(job_pop),
+      .o_pop_data(job_head),
+      .o_count()
   );
 
   // bus beats of the picture's format: a row's partial last beat is merged into the next area's row
 
   nv_sao_align u_align (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_p010(pix_desc.p010),
-    .i_valid(region_valid),
-    .o_ready(region_ready),
-    .i_beat(region_beat),
-    .o_valid(out_valid),
-    .i_ready(out_ready),
-    .o_beat(out_beat)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_p010 (pix_desc.p010),
+      .i_valid(region_valid),
+      .o_ready(region_ready),
+      .i_beat (region_beat),
+      .o_valid(out_valid),
+      .i_ready(out_ready),
+      .o_beat (out_beat)
   );
 
   // picture samples to byte commands
 
-  logic      pix_cmd_valid;
-  logic      pix_cmd_ready;
-  wr_cmd_t   pix_cmd;
-  logic      pix_skid_ready;
+  logic    pix_cmd_valid;
+  logic    pix_cmd_ready;
+  wr_cmd_t pix_cmd;
+  logic    pix_skid_ready;
 
   // P010 holds each sample in the upper bits of 16
   always_comb begin
-    logic [3:0]  depth;
-    logic [4:0]  bytes_per_sample;
+    logic [3:0] depth;
+    logic [4:0] bytes_per_sample;
     depth            = out_beat.chroma ? pix_desc.bit_depth_chroma : pix_desc.bit_depth_luma;
     bytes_per_sample = pix_desc.p010 ? 5'd2 : 5'd1;
     pix_cmd          = '0;
     case (out_beat.kind)
       OUT_ROW: begin
-        pix_cmd.kind   = WR_SEGMENT;
+        pix_cmd.kind = WR_SEGMENT;
         pix_cmd.addr   = (out_beat.chroma ? pix_desc.chroma_base : pix_desc.luma_base)
                          + addr_t'(out_beat.y) * addr_t'(pix_desc.pitch)
                          + (addr_t'(out_beat.x) << (32'(out_beat.chroma) + 32'(pix_desc.p010)));
@@ -258,9 +258,9 @@ module nv_sao
         for (int k = 0; k < 8; k++) begin
           if (pix_desc.p010) begin
             logic [15:0] word;
-            word = 16'(out_beat.sample[k]) << (5'd16 - 5'(depth));
-            pix_cmd.data[2 * k]     = word[7:0];
-            pix_cmd.data[2 * k + 1] = word[15:8];
+            word                = 16'(out_beat.sample[k]) << (5'd16 - 5'(depth));
+            pix_cmd.data[2*k]   = word[7:0];
+            pix_cmd.data[2*k+1] = word[15:8];
           end else begin
             pix_cmd.data[k] = out_beat.sample[k][7:0];
           end
@@ -284,7 +284,7 @@ module nv_sao
   always_comb begin
     addr_t row_offset;
     addr_t band_base;
-    copy_cmd   = pix_cmd;
+    copy_cmd = pix_cmd;
     row_offset = addr_t'(out_beat.x) << (32'(out_beat.chroma) + 32'(pix_desc.p010));
     band_base  = (out_beat.chroma ? pix_desc.ref_chroma_base : pix_desc.ref_luma_base)
                  + ((addr_t'(out_beat.y[Y_W:3]) * addr_t'(pix_desc.pitch)) << 3);
@@ -294,115 +294,115 @@ module nv_sao
     end
   end
 
-  logic     pix_wr_valid;
-  wr_cmd_t  pix_wr_cmd;
-  logic     pix_wr_ready;
-  logic     copy_skid_ready;
-  logic     copy_cmd_valid;
-  logic     copy_cmd_ready;
-  wr_cmd_t  copy_wr_cmd;
+  logic    pix_wr_valid;
+  wr_cmd_t pix_wr_cmd;
+  logic    pix_wr_ready;
+  logic    copy_skid_ready;
+  logic    copy_cmd_valid;
+  logic    copy_cmd_ready;
+  wr_cmd_t copy_wr_cmd;
 
   // each beat enters both skids in the same cycle
   assign out_ready = pix_skid_ready && copy_skid_ready && pix_desc_valid;
 
   nv_skid #(
-    .WIDTH($bits(wr_cmd_t))
+      .WIDTH($bits(wr_cmd_t))
   ) u_pix_skid (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(out_valid && out_ready),
-    .o_ready(pix_skid_ready),
-    .i_data(pix_cmd),
-    .o_valid(pix_wr_valid),
-    .i_ready(pix_wr_ready),
-    .o_data(pix_wr_cmd)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(out_valid && out_ready),
+      .o_ready(pix_skid_ready),
+      .i_data (pix_cmd),
+      .o_valid(pix_wr_valid),
+      .i_ready(pix_wr_ready),
+      .o_data (pix_wr_cmd)
   );
 
   nv_skid #(
-    .WIDTH($bits(wr_cmd_t))
+      .WIDTH($bits(wr_cmd_t))
   ) u_copy_skid (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(out_valid && out_ready),
-    .o_ready(copy_skid_ready),
-    .i_data(copy_cmd),
-    .o_valid(copy_cmd_valid),
-    .i_ready(copy_cmd_ready),
-    .o_data(copy_wr_cmd)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(out_valid && out_ready),
+      .o_ready(copy_skid_ready),
+      .i_data (copy_cmd),
+      .o_valid(copy_cmd_valid),
+      .i_ready(copy_cmd_ready),
+      .o_data (copy_wr_cmd)
   );
 
   assign pix_cmd_valid = pix_wr_valid;
   assign pix_wr_ready  = pix_cmd_ready;
 
-  logic [Y_W:0]       pix_rows;
-  logic               pix_done;
-  logic [Y_W:0]       copy_rows;
-  logic               copy_done;
-  logic [1:0]         source_req_valid;
-  logic [1:0]         source_req_ready;
-  mem_wr_req_t [1:0]  source_req;
-  logic [1:0]         source_data_valid;
-  logic [1:0]         source_data_ready;
-  mem_wr_data_t [1:0] source_data;
-  logic [1:0]         source_rsp_valid;
+  logic         [Y_W:0] pix_rows;
+  logic                 pix_done;
+  logic         [Y_W:0] copy_rows;
+  logic                 copy_done;
+  logic         [  1:0] source_req_valid;
+  logic         [  1:0] source_req_ready;
+  mem_wr_req_t  [  1:0] source_req;
+  logic         [  1:0] source_data_valid;
+  logic         [  1:0] source_data_ready;
+  mem_wr_data_t [  1:0] source_data;
+  logic         [  1:0] source_rsp_valid;
 
   nv_sao_write u_pix_write (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_job(pix_desc.job),
-    .i_cmd_valid(pix_cmd_valid),
-    .o_cmd_ready(pix_cmd_ready),
-    .i_cmd(pix_wr_cmd),
-    .o_wr_req_valid(source_req_valid[0]),
-    .i_wr_req_ready(source_req_ready[0]),
-    .o_wr_req(source_req[0]),
-    .o_wr_data_valid(source_data_valid[0]),
-    .i_wr_data_ready(source_data_ready[0]),
-    .o_wr_data(source_data[0]),
-    .i_wr_rsp_valid(source_rsp_valid[0]),
-    .i_wr_rsp(i_pic_wr_rsp),
-    .o_rows(pix_rows),
-    .o_done(pix_done)
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_job(pix_desc.job),
+      .i_cmd_valid(pix_cmd_valid),
+      .o_cmd_ready(pix_cmd_ready),
+      .i_cmd(pix_wr_cmd),
+      .o_wr_req_valid(source_req_valid[0]),
+      .i_wr_req_ready(source_req_ready[0]),
+      .o_wr_req(source_req[0]),
+      .o_wr_data_valid(source_data_valid[0]),
+      .i_wr_data_ready(source_data_ready[0]),
+      .o_wr_data(source_data[0]),
+      .i_wr_rsp_valid(source_rsp_valid[0]),
+      .i_wr_rsp(i_pic_wr_rsp),
+      .o_rows(pix_rows),
+      .o_done(pix_done)
   );
 
   nv_sao_copy u_copy (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_job(pix_desc.job),
-    .i_cmd_valid(copy_cmd_valid),
-    .o_cmd_ready(copy_cmd_ready),
-    .i_cmd(copy_wr_cmd),
-    .o_wr_req_valid(source_req_valid[1]),
-    .i_wr_req_ready(source_req_ready[1]),
-    .o_wr_req(source_req[1]),
-    .o_wr_data_valid(source_data_valid[1]),
-    .i_wr_data_ready(source_data_ready[1]),
-    .o_wr_data(source_data[1]),
-    .i_wr_rsp_valid(source_rsp_valid[1]),
-    .o_rows(copy_rows),
-    .o_done(copy_done)
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_job(pix_desc.job),
+      .i_cmd_valid(copy_cmd_valid),
+      .o_cmd_ready(copy_cmd_ready),
+      .i_cmd(copy_wr_cmd),
+      .o_wr_req_valid(source_req_valid[1]),
+      .i_wr_req_ready(source_req_ready[1]),
+      .o_wr_req(source_req[1]),
+      .o_wr_data_valid(source_data_valid[1]),
+      .i_wr_data_ready(source_data_ready[1]),
+      .o_wr_data(source_data[1]),
+      .i_wr_rsp_valid(source_rsp_valid[1]),
+      .o_rows(copy_rows),
+      .o_done(copy_done)
   );
 
   // output picture and reference copy share write ID 0
   nv_sao_wr_arb #(
-    .SOURCES(2)
+      .SOURCES(2)
   ) u_wr_arb (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_req_valid(source_req_valid),
-    .o_req_ready(source_req_ready),
-    .i_req(source_req),
-    .i_data_valid(source_data_valid),
-    .o_data_ready(source_data_ready),
-    .i_data(source_data),
-    .o_rsp_valid(source_rsp_valid),
-    .o_wr_req_valid(o_pic_wr_req_valid),
-    .i_wr_req_ready(i_pic_wr_req_ready),
-    .o_wr_req(o_pic_wr_req),
-    .o_wr_data_valid(o_pic_wr_data_valid),
-    .i_wr_data_ready(i_pic_wr_data_ready),
-    .o_wr_data(o_pic_wr_data),
-    .i_wr_rsp_valid(i_pic_wr_rsp_valid)
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req_valid(source_req_valid),
+      .o_req_ready(source_req_ready),
+      .i_req(source_req),
+      .i_data_valid(source_data_valid),
+      .o_data_ready(source_data_ready),
+      .i_data(source_data),
+      .o_rsp_valid(source_rsp_valid),
+      .o_wr_req_valid(o_pic_wr_req_valid),
+      .i_wr_req_ready(i_pic_wr_req_ready),
+      .o_wr_req(o_pic_wr_req),
+      .o_wr_data_valid(o_pic_wr_data_valid),
+      .i_wr_data_ready(i_pic_wr_data_ready),
+      .o_wr_data(o_pic_wr_data),
+      .i_wr_rsp_valid(i_pic_wr_rsp_valid)
   );
 
   // the descriptor leaves once the picture's end has entered the writer
@@ -419,28 +419,28 @@ module nv_sao
     M_END
   } mf_state_e;
 
-  mf_state_e        mf_state_r;
+  mf_state_e               mf_state_r;
   // the CTB position is read of the CTU record
   /* verilator lint_off UNUSEDSIGNAL */
-  ctu_info_t        mf_info_r;
+  ctu_info_t               mf_info_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  mf_entry_t [15:0] mf_entries_r;
-  logic [4:0]       mf_count_r;
-  logic [1:0]       mf_row_r;
-  logic [2:0]       mf_col_r;
-  logic [3:0]       mf_index_r;
-  logic             mf_cmd_valid;
-  logic             mf_cmd_ready;
-  wr_cmd_t          mf_cmd;
+  mf_entry_t [       15:0] mf_entries_r;
+  logic      [        4:0] mf_count_r;
+  logic      [        1:0] mf_row_r;
+  logic      [        2:0] mf_col_r;
+  logic      [        3:0] mf_index_r;
+  logic                    mf_cmd_valid;
+  logic                    mf_cmd_ready;
+  wr_cmd_t                 mf_cmd;
 
-  logic [2:0]       mf_per_row;
-  logic [CTB_X_W+2:0] mf_x16;
-  logic [CTB_Y_W+2:0] mf_y16;
-  logic [CTB_X_W+2:0] mf_width16;
-  logic [CTB_Y_W+2:0] mf_height16;
-  logic [2:0]       mf_row_entries;
-  addr_t            mf_pitch;
-  logic             mf_last_col;
+  logic      [        2:0] mf_per_row;
+  logic      [CTB_X_W+2:0] mf_x16;
+  logic      [CTB_Y_W+2:0] mf_y16;
+  logic      [CTB_X_W+2:0] mf_width16;
+  logic      [CTB_Y_W+2:0] mf_height16;
+  logic      [        2:0] mf_row_entries;
+  addr_t                   mf_pitch;
+  logic                    mf_last_col;
 
   assign mf_per_row     = 3'(1 << (mf_desc.log2_ctb - 3'd4));
   assign mf_x16         = (CTB_X_W + 3)'(mf_info_r.ctb_x) << (mf_desc.log2_ctb - 3'd4);
@@ -461,20 +461,20 @@ module nv_sao
       end
       M_ENTRIES: mf_pop = mf_valid;
       M_SEGMENT: begin
-        mf_cmd_valid   = mf_y16 < mf_height16;
-        mf_cmd.kind    = WR_SEGMENT;
-        mf_cmd.addr    = mf_desc.mf_base + addr_t'(mf_y16) * mf_pitch + (addr_t'(mf_x16) << 4);
-        mf_cmd.length  = 8'(mf_row_entries) << 4;
+        mf_cmd_valid  = mf_y16 < mf_height16;
+        mf_cmd.kind   = WR_SEGMENT;
+        mf_cmd.addr   = mf_desc.mf_base + addr_t'(mf_y16) * mf_pitch + (addr_t'(mf_x16) << 4);
+        mf_cmd.length = 8'(mf_row_entries) << 4;
       end
       M_DATA: begin
-        mf_cmd_valid  = 1'b1;
-        mf_cmd.kind   = WR_DATA;
-        mf_cmd.bytes  = 5'd16;
-        mf_cmd.data   = 128'(mf_entries_r[mf_index_r]);
+        mf_cmd_valid = 1'b1;
+        mf_cmd.kind  = WR_DATA;
+        mf_cmd.bytes = 5'd16;
+        mf_cmd.data  = 128'(mf_entries_r[mf_index_r]);
       end
       M_MARK: begin
         mf_cmd_valid = 1'b1;
-        mf_cmd.kind  = WR_MARK;
+        mf_cmd.kind = WR_MARK;
         mf_cmd.rows  = ((Y_W + 1)'(mf_y16) << 4) > (Y_W + 1)'(mf_desc.height) ? (Y_W + 1)'(mf_desc.height)
                                                                               : ((Y_W + 1)'(mf_y16) << 4);
       end
@@ -547,8 +547,8 @@ module nv_sao
             end
           end
         end
-        M_MARK: if (mf_cmd_ready) mf_state_r <= M_IDLE;
-        M_END:  if (mf_cmd_ready) mf_state_r <= M_IDLE;
+        M_MARK:  if (mf_cmd_ready) mf_state_r <= M_IDLE;
+        M_END:   if (mf_cmd_ready) mf_state_r <= M_IDLE;
         default: mf_state_r <= M_IDLE;
       endcase
     end
@@ -567,31 +567,31 @@ module nv_sao
   logic         mf_done;
 
   nv_sao_write u_mf_write (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_job(mf_desc.job),
-    .i_cmd_valid(mf_cmd_valid),
-    .o_cmd_ready(mf_cmd_ready),
-    .i_cmd(mf_cmd),
-    .o_wr_req_valid(o_mfw_wr_req_valid),
-    .i_wr_req_ready(i_mfw_wr_req_ready),
-    .o_wr_req(o_mfw_wr_req),
-    .o_wr_data_valid(o_mfw_wr_data_valid),
-    .i_wr_data_ready(i_mfw_wr_data_ready),
-    .o_wr_data(o_mfw_wr_data),
-    .i_wr_rsp_valid(i_mfw_wr_rsp_valid),
-    .i_wr_rsp(i_mfw_wr_rsp),
-    .o_rows(mf_rows),
-    .o_done(mf_done)
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_job(mf_desc.job),
+      .i_cmd_valid(mf_cmd_valid),
+      .o_cmd_ready(mf_cmd_ready),
+      .i_cmd(mf_cmd),
+      .o_wr_req_valid(o_mfw_wr_req_valid),
+      .i_wr_req_ready(i_mfw_wr_req_ready),
+      .o_wr_req(o_mfw_wr_req),
+      .o_wr_data_valid(o_mfw_wr_data_valid),
+      .i_wr_data_ready(i_mfw_wr_data_ready),
+      .o_wr_data(o_mfw_wr_data),
+      .i_wr_rsp_valid(i_mfw_wr_rsp_valid),
+      .i_wr_rsp(i_mfw_wr_rsp),
+      .o_rows(mf_rows),
+      .o_done(mf_done)
   );
 
   assign mf_desc_pop = mf_state_r == M_END && mf_cmd_ready;
 
   // completion and watermarks of the oldest picture in flight
 
-  logic [1:0]   pix_finished_r;
-  logic [1:0]   copy_finished_r;
-  logic [1:0]   mf_finished_r;
+  logic [  1:0] pix_finished_r;
+  logic [  1:0] copy_finished_r;
+  logic [  1:0] mf_finished_r;
   logic [Y_W:0] pix_wm_rows;
   logic [Y_W:0] copy_wm_rows;
 
@@ -625,8 +625,8 @@ module nv_sao
   assign o_pic_done       = job_head;
 
   // write errors and dropped beats are recorded by nv_axi; a stall here is seen by the error manager
-  assign o_err_valid = 1'b0;
-  assign o_err       = '0;
+  assign o_err_valid      = 1'b0;
+  assign o_err            = '0;
 
 `ifndef SYNTHESIS
   property p_finished_bound;

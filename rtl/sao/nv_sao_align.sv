@@ -2,27 +2,27 @@ module nv_sao_align
   import nv_pkg::*;
   import nv_sao_pkg::*;
 (
-  input  logic        i_clk,
-  input  logic        i_rst_n,
-  // 16 samples a bus beat in P010, else 32
-  input  logic        i_p010,
-  input  logic        i_valid,
-  output logic        o_ready,
-  input  out_beat_t   i_beat,
-  output logic        o_valid,
-  input  logic        i_ready,
-  output out_beat_t   o_beat
+    input  logic      i_clk,
+    input  logic      i_rst_n,
+    // 16 samples a bus beat in P010, else 32
+    input  logic      i_p010,
+    input  logic      i_valid,
+    output logic      o_ready,
+    input  out_beat_t i_beat,
+    output logic      o_valid,
+    input  logic      i_ready,
+    output out_beat_t o_beat
 );
 
-  localparam int unsigned CARRY       = 31;
-  localparam int unsigned BUFFER      = 40;
-  localparam int unsigned ENTRIES     = 128;
+  localparam int unsigned CARRY = 31;
+  localparam int unsigned BUFFER = 40;
+  localparam int unsigned ENTRIES = 128;
   localparam int unsigned CHROMA_BASE = 72;
-  localparam int unsigned POS_W       = X_W + 1;
+  localparam int unsigned POS_W = X_W + 1;
 
   typedef struct packed {
-    logic [POS_W-1:0]      start;
-    sample_t [CARRY-1:0]   sample;
+    logic [POS_W-1:0]            start;
+    sample_t [CARRY-1:0] sample;
   } entry_t;
 
   typedef enum logic [1:0] {
@@ -32,71 +32,71 @@ module nv_sao_align
     A_FLUSH
   } state_e;
 
-  state_e                state_r;
+  state_e                     state_r;
 
   // carried tails, one per row of the current areas
-  logic [ENTRIES-1:0]    carry_valid_r;
-  logic [ENTRIES-1:0][4:0] carry_count_r;
-  logic                  ram_rd_en;
-  logic                  ram_wr_en;
-  logic [6:0]            ram_wr_addr;
-  entry_t                ram_wr_data;
-  entry_t                ram_rd_data;
+  logic    [ENTRIES-1:0]      carry_valid_r;
+  logic    [ENTRIES-1:0][4:0] carry_count_r;
+  logic                       ram_rd_en;
+  logic                       ram_wr_en;
+  logic    [        6:0]      ram_wr_addr;
+  entry_t                     ram_wr_data;
+  entry_t                     ram_rd_data;
 
   // area tracking
-  logic                  area_open_r;
-  logic                  area_chroma_r;
-  logic [Y_W:0]          area_y_r;
-  logic [Y_W:0]          last_y_r;
+  logic                       area_open_r;
+  logic                       area_chroma_r;
+  logic    [      Y_W:0]      area_y_r;
+  logic    [      Y_W:0]      last_y_r;
 
   // the row in progress
-  logic [6:0]            key_r;
-  logic [7:0]            length_r;
-  logic [7:0]            pass_r;
-  logic [7:0]            received_r;
-  logic [4:0]            carry_in_r;
-  logic [4:0]            carry_out_r;
-  logic [POS_W-1:0]      carry_start_r;
-  logic [POS_W-1:0]      row_start_r;
-  sample_t [CARRY-1:0]   tail_r;
-  sample_t [BUFFER-1:0]  buffer_r;
-  logic [5:0]            fill_r;
+  logic    [        6:0]      key_r;
+  logic    [        7:0]      length_r;
+  logic    [        7:0]      pass_r;
+  logic    [        7:0]      received_r;
+  logic    [        4:0]      carry_in_r;
+  logic    [        4:0]      carry_out_r;
+  logic    [  POS_W-1:0]      carry_start_r;
+  logic    [  POS_W-1:0]      row_start_r;
+  sample_t [  CARRY-1:0]      tail_r;
+  sample_t [ BUFFER-1:0]      buffer_r;
+  logic    [        5:0]      fill_r;
 
   // row header
-  logic [POS_W-1:0]      position;
-  logic [4:0]            spb_mask;
-  logic                  new_area;
-  logic [Y_W:0]          area_y;
-  logic [6:0]            key;
-  logic [4:0]            carry_in;
-  logic [POS_W-1:0]      row_start;
-  logic [POS_W:0]        row_end;
-  logic                  crosses;
-  logic [4:0]            carry_out;
-  logic [7:0]            emitted;
+  logic    [  POS_W-1:0]      position;
+  logic    [        4:0]      spb_mask;
+  logic                       new_area;
+  logic    [      Y_W:0]      area_y;
+  logic    [        6:0]      key;
+  logic    [        4:0]      carry_in;
+  logic    [  POS_W-1:0]      row_start;
+  logic    [    POS_W:0]      row_end;
+  logic                       crosses;
+  logic    [        4:0]      carry_out;
+  logic    [        7:0]      emitted;
 
-  assign spb_mask  = i_p010 ? 5'd15 : 5'd31;
-  assign position  = i_beat.chroma ? {i_beat.x, 1'b0} : POS_W'(i_beat.x);
-  assign new_area  = !area_open_r || i_beat.chroma != area_chroma_r || i_beat.y <= last_y_r;
-  assign area_y    = new_area ? i_beat.y : area_y_r;
-  assign key       = i_beat.chroma ? 7'(CHROMA_BASE) + 7'(i_beat.y - area_y) : 7'(i_beat.y - area_y);
-  assign carry_in  = carry_valid_r[key] ? carry_count_r[key] : 5'd0;
+  assign spb_mask = i_p010 ? 5'd15 : 5'd31;
+  assign position = i_beat.chroma ? {i_beat.x, 1'b0} : POS_W'(i_beat.x);
+  assign new_area = !area_open_r || i_beat.chroma != area_chroma_r || i_beat.y <= last_y_r;
+  assign area_y = new_area ? i_beat.y : area_y_r;
+  assign key = i_beat.chroma ? 7'(CHROMA_BASE) + 7'(i_beat.y - area_y) : 7'(i_beat.y - area_y);
+  assign carry_in = carry_valid_r[key] ? carry_count_r[key] : 5'd0;
   assign row_start = position - POS_W'(carry_in);
-  assign row_end   = (POS_W + 1)'(position) + (POS_W + 1)'(i_beat.count);
+  assign row_end = (POS_W + 1)'(position) + (POS_W + 1)'(i_beat.count);
   // the tail is held only when the row reaches into a later beat, so a held row always writes whole beats
-  assign crosses   = (row_end >> (i_p010 ? 4 : 5)) > (POS_W + 1)'(row_start >> (i_p010 ? 4 : 5));
+  assign crosses = (row_end >> (i_p010 ? 4 : 5)) > (POS_W + 1)'(row_start >> (i_p010 ? 4 : 5));
   assign carry_out = i_beat.hold && crosses ? 5'(row_end) & spb_mask : 5'd0;
-  assign emitted   = 8'(carry_in) + i_beat.count - 8'(carry_out);
+  assign emitted = 8'(carry_in) + i_beat.count - 8'(carry_out);
 
   // sample stream: the carried samples, then the row's own samples up to its held tail
-  logic                  take_samples;
-  logic [3:0]            pass_count;
-  logic                  row_last;
-  logic                  emit;
-  logic [3:0]            emit_count;
-  logic [5:0]            fill_after;
-  sample_t [BUFFER-1:0]  buffer_nxt;
-  sample_t [CARRY-1:0]   tail_nxt;
+  logic                 take_samples;
+  logic    [       3:0] pass_count;
+  logic                 row_last;
+  logic                 emit;
+  logic    [       3:0] emit_count;
+  logic    [       5:0] fill_after;
+  sample_t [BUFFER-1:0] buffer_nxt;
+  sample_t [ CARRY-1:0] tail_nxt;
 
   always_comb begin
     logic [7:0] left;
@@ -104,8 +104,8 @@ module nv_sao_align
     pass_count = left > 8'(i_beat.count) ? 4'(i_beat.count) : 4'(left);
   end
 
-  assign row_last   = 8'(received_r) + i_beat.count >= length_r;
-  assign emit       = (state_r == A_ROW && fill_r >= 6'd8) || (state_r == A_FLUSH && fill_r != '0);
+  assign row_last = 8'(received_r) + i_beat.count >= length_r;
+  assign emit = (state_r == A_ROW && fill_r >= 6'd8) || (state_r == A_FLUSH && fill_r != '0);
   assign emit_count = fill_r >= 6'd8 ? 4'd8 : 4'(fill_r);
   assign fill_after = fill_r - (emit && i_ready ? 6'(emit_count) : 6'd0);
   assign take_samples = state_r == A_ROW && i_valid && fill_after + 6'(pass_count) <= 6'(BUFFER);
@@ -114,7 +114,7 @@ module nv_sao_align
     buffer_nxt = buffer_r;
     if (emit && i_ready) begin
       for (int k = 0; k < BUFFER; k++) begin
-        buffer_nxt[k] = k + int'(emit_count) < BUFFER ? buffer_r[k + int'(emit_count)] : '0;
+        buffer_nxt[k] = k + int'(emit_count) < BUFFER ? buffer_r[k+int'(emit_count)] : '0;
       end
     end
     if (state_r == A_LOAD) begin
@@ -125,7 +125,7 @@ module nv_sao_align
     if (take_samples) begin
       for (int k = 0; k < 8; k++) begin
         if (4'(k) < pass_count) begin
-          buffer_nxt[fill_after + 6'(k)] = i_beat.sample[k];
+          buffer_nxt[fill_after+6'(k)] = i_beat.sample[k];
         end
       end
     end
@@ -146,7 +146,7 @@ module nv_sao_align
   always_comb begin
     o_valid = 1'b0;
     o_ready = 1'b0;
-    o_beat  = i_beat;
+    o_beat = i_beat;
     ram_rd_en = 1'b0;
     case (state_r)
       A_IDLE: begin
@@ -181,19 +181,19 @@ module nv_sao_align
 
   assign ram_wr_en   = take_samples && row_last && carry_out_r != '0;
   assign ram_wr_addr = key_r;
-  assign ram_wr_data = '{start: carry_start_r, sample: tail_nxt};
+  assign ram_wr_data = '{start: carry_start_r, sample : tail_nxt};
 
   nv_ram_1r1w #(
-    .WIDTH($bits(entry_t)),
-    .DEPTH(ENTRIES)
+      .WIDTH($bits(entry_t)),
+      .DEPTH(ENTRIES)
   ) u_carry (
-    .i_clk(i_clk),
-    .i_rd_en(ram_rd_en),
-    .i_rd_addr(key),
-    .o_rd_data(ram_rd_data),
-    .i_wr_en(ram_wr_en),
-    .i_wr_addr(ram_wr_addr),
-    .i_wr_data(ram_wr_data)
+      .i_clk(i_clk),
+      .i_rd_en(ram_rd_en),
+      .i_rd_addr(key),
+      .o_rd_data(ram_rd_data),
+      .i_wr_en(ram_wr_en),
+      .i_wr_addr(ram_wr_addr),
+      .i_wr_data(ram_wr_data)
   );
 
   always_ff @(posedge i_clk) begin
@@ -208,14 +208,14 @@ module nv_sao_align
       case (state_r)
         A_IDLE: begin
           if (i_valid && i_ready && i_beat.kind == OUT_ROW) begin
-            area_open_r          <= 1'b1;
-            carry_valid_r[key]   <= 1'b0;
-            state_r              <= carry_in != '0 ? A_LOAD : A_ROW;
+            area_open_r        <= 1'b1;
+            carry_valid_r[key] <= 1'b0;
+            state_r            <= carry_in != '0 ? A_LOAD : A_ROW;
           end else if (i_valid && i_ready && i_beat.kind == OUT_PIC_END) begin
             area_open_r <= 1'b0;
           end
         end
-        A_LOAD: state_r <= A_ROW;
+        A_LOAD:  state_r <= A_ROW;
         A_ROW: begin
           if (take_samples && row_last) begin
             state_r <= fill_after + 6'(pass_count) == '0 ? A_IDLE : A_FLUSH;
@@ -236,17 +236,17 @@ module nv_sao_align
 
   always_ff @(posedge i_clk) begin
     if (state_r == A_IDLE && i_valid && i_ready && i_beat.kind == OUT_ROW) begin
-      area_chroma_r <= i_beat.chroma;
-      area_y_r      <= area_y;
-      last_y_r      <= i_beat.y;
-      key_r         <= key;
-      length_r      <= i_beat.count;
-      pass_r        <= i_beat.count - 8'(carry_out);
-      received_r    <= '0;
-      carry_in_r    <= carry_in;
-      carry_out_r   <= carry_out;
-      carry_start_r <= POS_W'(row_end - (POS_W + 1)'(carry_out));
-      row_start_r   <= position;
+      area_chroma_r      <= i_beat.chroma;
+      area_y_r           <= area_y;
+      last_y_r           <= i_beat.y;
+      key_r              <= key;
+      length_r           <= i_beat.count;
+      pass_r             <= i_beat.count - 8'(carry_out);
+      received_r         <= '0;
+      carry_in_r         <= carry_in;
+      carry_out_r        <= carry_out;
+      carry_start_r      <= POS_W'(row_end - (POS_W + 1)'(carry_out));
+      row_start_r        <= position;
       carry_count_r[key] <= carry_out;
     end
     if (take_samples) begin

@@ -3,39 +3,39 @@ module nv_sao_burst
   import nv_axi_pkg::*;
   import nv_sao_pkg::*;
 #(
-  parameter int unsigned DATA_DEPTH = 8,
-  parameter int unsigned REQ_DEPTH  = 4,
-  parameter int unsigned MARK_DEPTH = 4
+    parameter int unsigned DATA_DEPTH = 8,
+    parameter int unsigned REQ_DEPTH  = 4,
+    parameter int unsigned MARK_DEPTH = 4
 ) (
-  input  logic                                i_clk,
-  input  logic                                i_rst_n,
-  // bursts from the writer
-  input  logic                                i_req_valid,
-  output logic                                o_req_ready,
-  input  mem_wr_req_t                         i_req,
-  input  logic                                i_data_valid,
-  output logic                                o_data_ready,
-  input  mem_wr_data_t                        i_data,
-  output logic [$clog2(DATA_DEPTH + 1)-1:0]   o_data_count,
-  // row marks and the picture's end
-  input  logic                                i_mark_valid,
-  output logic                                o_mark_ready,
-  input  logic [Y_W:0]                        i_mark_rows,
-  input  logic                                i_mark_finish,
-  // write port
-  output logic                                o_wr_req_valid,
-  input  logic                                i_wr_req_ready,
-  output mem_wr_req_t                         o_wr_req,
-  output logic                                o_wr_data_valid,
-  input  logic                                i_wr_data_ready,
-  output mem_wr_data_t                        o_wr_data,
-  input  logic                                i_wr_rsp_valid,
-  // acknowledged rows
-  output logic [Y_W:0]                        o_rows,
-  output logic                                o_done
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    // bursts from the writer
+    input  logic                                      i_req_valid,
+    output logic                                      o_req_ready,
+    input  mem_wr_req_t                               i_req,
+    input  logic                                      i_data_valid,
+    output logic                                      o_data_ready,
+    input  mem_wr_data_t                              i_data,
+    output logic         [$clog2(DATA_DEPTH + 1)-1:0] o_data_count,
+    // row marks and the picture's end
+    input  logic                                      i_mark_valid,
+    output logic                                      o_mark_ready,
+    input  logic         [                     Y_W:0] i_mark_rows,
+    input  logic                                      i_mark_finish,
+    // write port
+    output logic                                      o_wr_req_valid,
+    input  logic                                      i_wr_req_ready,
+    output mem_wr_req_t                               o_wr_req,
+    output logic                                      o_wr_data_valid,
+    input  logic                                      i_wr_data_ready,
+    output mem_wr_data_t                              o_wr_data,
+    input  logic                                      i_wr_rsp_valid,
+    // acknowledged rows
+    output logic         [                     Y_W:0] o_rows,
+    output logic                                      o_done
 );
 
-  localparam int unsigned COUNT_W    = 16;
+  localparam int unsigned COUNT_W = 16;
   localparam int unsigned COMPLETE_W = $clog2(DATA_DEPTH) + 1;
 
   typedef struct packed {
@@ -44,73 +44,73 @@ module nv_sao_burst
     logic               finish;
   } mark_t;
 
-  logic [COUNT_W-1:0]    issued_r;
-  logic [COUNT_W-1:0]    acked_r;
-  logic [Y_W:0]          rows_r;
-  logic [COMPLETE_W-1:0] complete_r;
+  logic  [   COUNT_W-1:0] issued_r;
+  logic  [   COUNT_W-1:0] acked_r;
+  logic  [         Y_W:0] rows_r;
+  logic  [COMPLETE_W-1:0] complete_r;
 
-  logic                  req_push;
-  logic                  req_valid;
-  logic                  req_pop;
-  logic                  data_push;
-  logic                  mark_push;
-  mark_t                 mark_in;
-  logic                  mark_valid;
-  logic                  mark_pop;
-  mark_t                 mark_head;
+  logic                   req_push;
+  logic                   req_valid;
+  logic                   req_pop;
+  logic                   data_push;
+  logic                   mark_push;
+  mark_t                  mark_in;
+  logic                   mark_valid;
+  logic                   mark_pop;
+  mark_t                  mark_head;
 
-  assign req_push  = i_req_valid && o_req_ready;
+  assign req_push = i_req_valid && o_req_ready;
   assign data_push = i_data_valid && o_data_ready;
   assign mark_push = i_mark_valid && o_mark_ready;
 
   assign mark_in.issued = issued_r;
-  assign mark_in.rows   = i_mark_rows;
+  assign mark_in.rows = i_mark_rows;
   assign mark_in.finish = i_mark_finish;
 
   // queues
   nv_fifo #(
-    .WIDTH($bits(mem_wr_req_t)),
-    .DEPTH(REQ_DEPTH)
+      .WIDTH($bits(mem_wr_req_t)),
+      .DEPTH(REQ_DEPTH)
   ) u_req_fifo (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(i_req_valid),
-    .o_push_ready(o_req_ready),
-    .i_push_data(i_req),
-    .o_pop_valid(req_valid),
-    .i_pop_ready(req_pop),
-    .o_pop_data(o_wr_req),
-    .o_count()
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(i_req_valid),
+      .o_push_ready(o_req_ready),
+      .i_push_data(i_req),
+      .o_pop_valid(req_valid),
+      .i_pop_ready(req_pop),
+      .o_pop_data(o_wr_req),
+      .o_count()
   );
 
   nv_fifo #(
-    .WIDTH($bits(mem_wr_data_t)),
-    .DEPTH(DATA_DEPTH)
+      .WIDTH($bits(mem_wr_data_t)),
+      .DEPTH(DATA_DEPTH)
   ) u_data_fifo (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(i_data_valid),
-    .o_push_ready(o_data_ready),
-    .i_push_data(i_data),
-    .o_pop_valid(o_wr_data_valid),
-    .i_pop_ready(i_wr_data_ready),
-    .o_pop_data(o_wr_data),
-    .o_count(o_data_count)
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(i_data_valid),
+      .o_push_ready(o_data_ready),
+      .i_push_data(i_data),
+      .o_pop_valid(o_wr_data_valid),
+      .i_pop_ready(i_wr_data_ready),
+      .o_pop_data(o_wr_data),
+      .o_count(o_data_count)
   );
 
   nv_fifo #(
-    .WIDTH($bits(mark_t)),
-    .DEPTH(MARK_DEPTH)
+      .WIDTH($bits(mark_t)),
+      .DEPTH(MARK_DEPTH)
   ) u_mark_fifo (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(i_mark_valid),
-    .o_push_ready(o_mark_ready),
-    .i_push_data(mark_in),
-    .o_pop_valid(mark_valid),
-    .i_pop_ready(mark_pop),
-    .o_pop_data(mark_head),
-    .o_count()
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(i_mark_valid),
+      .o_push_ready(o_mark_ready),
+      .i_push_data(mark_in),
+      .o_pop_valid(mark_valid),
+      .i_pop_ready(mark_pop),
+      .o_pop_data(mark_head),
+      .o_count()
   );
 
   // a request leaves only when its burst's last beat is in the data FIFO, so a port shared with another

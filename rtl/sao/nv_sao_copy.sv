@@ -3,33 +3,33 @@ module nv_sao_copy
   import nv_axi_pkg::*;
   import nv_sao_pkg::*;
 (
-  input  logic          i_clk,
-  input  logic          i_rst_n,
-  // job of the picture, taken with each band's first segment
-  input  job_t          i_job,
-  // byte commands: a segment's address is the tile of its first beat plus its phase in that beat
-  input  logic          i_cmd_valid,
-  output logic          o_cmd_ready,
-  input  wr_cmd_t       i_cmd,
-  // write port, requests held back until their data is complete
-  output logic          o_wr_req_valid,
-  input  logic          i_wr_req_ready,
-  output mem_wr_req_t   o_wr_req,
-  output logic          o_wr_data_valid,
-  input  logic          i_wr_data_ready,
-  output mem_wr_data_t  o_wr_data,
-  input  logic          i_wr_rsp_valid,
-  // rows whose writes are all acknowledged, and the picture's end once all are
-  output logic [Y_W:0]  o_rows,
-  output logic          o_done
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    // picture job
+    input  job_t                 i_job,
+    // byte commands: a segment's address is the tile of its first beat plus its phase in that beat
+    input  logic                 i_cmd_valid,
+    output logic                 o_cmd_ready,
+    input  wr_cmd_t              i_cmd,
+    // write port
+    output logic                 o_wr_req_valid,
+    input  logic                 i_wr_req_ready,
+    output mem_wr_req_t          o_wr_req,
+    output logic                 o_wr_data_valid,
+    input  logic                 i_wr_data_ready,
+    output mem_wr_data_t         o_wr_data,
+    input  logic                 i_wr_rsp_valid,
+    // acknowledged rows
+    output logic         [Y_W:0] o_rows,
+    output logic                 o_done
 );
 
-  localparam int unsigned ROWS       = 8;
+  localparam int unsigned ROWS = 8;
   // a segment of up to 160 bytes from any phase covers at most 6 beats
-  localparam int unsigned COLUMNS    = 6;
+  localparam int unsigned COLUMNS = 6;
   localparam int unsigned BANK_WORDS = ROWS * COLUMNS;
-  localparam int unsigned RAM_DEPTH  = 2 * BANK_WORDS;
-  localparam int unsigned RAM_AW     = $clog2(RAM_DEPTH);
+  localparam int unsigned RAM_DEPTH = 2 * BANK_WORDS;
+  localparam int unsigned RAM_AW = $clog2(RAM_DEPTH);
   localparam int unsigned DATA_DEPTH = 16;
 
   typedef struct packed {
@@ -46,59 +46,60 @@ module nv_sao_copy
     logic [2:0] columns;
   } band_t;
 
-  function automatic logic [RAM_AW-1:0] word_addr(input logic bank, input logic [2:0] row, input logic [2:0] column);
+  function automatic logic [RAM_AW-1:0] word_addr(input logic bank, input logic [2:0] row,
+                                                  input logic [2:0] column);
     return RAM_AW'(bank) * RAM_AW'(BANK_WORDS) + RAM_AW'(row) * RAM_AW'(COLUMNS) + RAM_AW'(column);
   endfunction
 
   // fill side
-  logic             fill_bank_r;
-  logic             band_open_r;
-  band_t            band_r;
-  logic [7:0]       band_length_r;
-  logic [4:0]       band_phase_r;
-  logic [Y_W:0]     last_y_r;
-  logic             segment_open_r;
-  logic             flush_r;
-  logic [63:0][7:0] window_r;
-  logic [63:0]      strobe_r;
-  logic [5:0]       offset_r;
-  logic [8:0]       remaining_r;
-  logic [2:0]       column_r;
-  logic [2:0]       row_r;
+  logic                           fill_bank_r;
+  logic                           band_open_r;
+  band_t                          band_r;
+  logic         [       7:0]      band_length_r;
+  logic         [       4:0]      band_phase_r;
+  logic         [     Y_W:0]      last_y_r;
+  logic                           segment_open_r;
+  logic                           flush_r;
+  logic         [      63:0][7:0] window_r;
+  logic         [      63:0]      strobe_r;
+  logic         [       5:0]      offset_r;
+  logic         [       8:0]      remaining_r;
+  logic         [       2:0]      column_r;
+  logic         [       2:0]      row_r;
 
   // emit side
-  logic             emit_busy_r;
-  logic             emit_bank_r;
-  band_t            emit_band_r;
-  logic [2:0]       req_column_r;
-  logic [2:0]       read_column_r;
-  logic [3:0]       read_row_r;
-  logic             read_valid_r;
-  logic             read_last_r;
+  logic                           emit_busy_r;
+  logic                           emit_bank_r;
+  band_t                          emit_band_r;
+  logic         [       2:0]      req_column_r;
+  logic         [       2:0]      read_column_r;
+  logic         [       3:0]      read_row_r;
+  logic                           read_valid_r;
+  logic                           read_last_r;
 
-  logic             take;
-  logic             close;
-  logic             segment_continues;
-  logic             beat_full;
-  logic             segment_last;
-  logic [63:0][7:0] placed;
-  logic [63:0]      placed_strobe;
-  logic [2:0]       columns_nxt;
+  logic                           take;
+  logic                           close;
+  logic                           segment_continues;
+  logic                           beat_full;
+  logic                           segment_last;
+  logic         [      63:0][7:0] placed;
+  logic         [      63:0]      placed_strobe;
+  logic         [       2:0]      columns_nxt;
 
-  logic             ram_wr_en;
-  logic [RAM_AW-1:0] ram_wr_addr;
-  beat_t            ram_wr_data;
-  logic             ram_rd_en;
-  beat_t            ram_rd_data;
+  logic                           ram_wr_en;
+  logic         [RAM_AW-1:0]      ram_wr_addr;
+  beat_t                          ram_wr_data;
+  logic                           ram_rd_en;
+  beat_t                          ram_rd_data;
 
-  logic             req_push;
-  mem_wr_req_t      req_in;
-  logic             req_ready;
-  logic             data_push;
-  mem_wr_data_t     data_in;
-  logic [4:0]       data_count;
-  logic             mark_push;
-  logic             mark_ready;
+  logic                           req_push;
+  mem_wr_req_t                    req_in;
+  logic                           req_ready;
+  logic                           data_push;
+  mem_wr_data_t                   data_in;
+  logic         [       4:0]      data_count;
+  logic                           mark_push;
+  logic                           mark_ready;
 
   // a data chunk placed into the window
   always_comb begin
@@ -106,15 +107,15 @@ module nv_sao_copy
     placed_strobe = strobe_r;
     for (int k = 0; k < 16; k++) begin
       if (5'(k) < i_cmd.bytes) begin
-        placed[offset_r + 6'(k)]        = i_cmd.data[k];
-        placed_strobe[offset_r + 6'(k)] = 1'b1;
+        placed[offset_r+6'(k)]        = i_cmd.data[k];
+        placed_strobe[offset_r+6'(k)] = 1'b1;
       end
     end
   end
 
-  assign beat_full    = 7'(offset_r) + 7'(i_cmd.bytes) >= 7'd32;
+  assign beat_full = 7'(offset_r) + 7'(i_cmd.bytes) >= 7'd32;
   assign segment_last = 9'(i_cmd.bytes) >= remaining_r;
-  assign columns_nxt  = 3'((9'(i_cmd.addr[4:0]) + 9'(i_cmd.length) + 9'd31) >> 5);
+  assign columns_nxt = 3'((9'(i_cmd.addr[4:0]) + 9'(i_cmd.length) + 9'd31) >> 5);
 
   // the next row of the same area and tile row joins the open band
   assign segment_continues = band_open_r
@@ -204,8 +205,8 @@ module nv_sao_copy
       column_r    <= '0;
       last_y_r    <= i_cmd.rows;
       if (segment_continues) begin
-        row_r         <= 3'(band_r.rows);
-        band_r.rows   <= band_r.rows + 4'd1;
+        row_r       <= 3'(band_r.rows);
+        band_r.rows <= band_r.rows + 4'd1;
       end else begin
         row_r            <= '0;
         band_r.job       <= i_job;
@@ -234,31 +235,31 @@ module nv_sao_copy
   end
 
   nv_ram_1r1w #(
-    .WIDTH($bits(beat_t)),
-    .DEPTH(RAM_DEPTH)
+      .WIDTH($bits(beat_t)),
+      .DEPTH(RAM_DEPTH)
   ) u_bands (
-    .i_clk(i_clk),
-    .i_rd_en(ram_rd_en),
-    .i_rd_addr(word_addr(emit_bank_r, 3'(read_row_r), read_column_r)),
-    .o_rd_data(ram_rd_data),
-    .i_wr_en(ram_wr_en),
-    .i_wr_addr(ram_wr_addr),
-    .i_wr_data(ram_wr_data)
+      .i_clk(i_clk),
+      .i_rd_en(ram_rd_en),
+      .i_rd_addr(word_addr(emit_bank_r, 3'(read_row_r), read_column_r)),
+      .o_rd_data(ram_rd_data),
+      .i_wr_en(ram_wr_en),
+      .i_wr_addr(ram_wr_addr),
+      .i_wr_data(ram_wr_data)
   );
 
   // one burst per tile column of a band: its rows are contiguous in the tile
   logic emit_start;
 
   assign emit_start = close;
-  assign req_push   = emit_busy_r && req_column_r < emit_band_r.columns && req_ready;
+  assign req_push = emit_busy_r && req_column_r < emit_band_r.columns && req_ready;
   assign ram_rd_en  = emit_busy_r && read_column_r < req_column_r
                       && 32'(data_count) + 32'(read_valid_r) < DATA_DEPTH;
 
   always_comb begin
-    req_in      = '0;
-    req_in.job  = emit_band_r.job;
+    req_in = '0;
+    req_in.job = emit_band_r.job;
     req_in.addr = emit_band_r.addr + (addr_t'(req_column_r) << 8) + (addr_t'(emit_band_r.first_row) << 5);
-    req_in.len  = 4'(emit_band_r.rows - 4'd1);
+    req_in.len = 4'(emit_band_r.rows - 4'd1);
   end
 
   always_ff @(posedge i_clk) begin
@@ -305,30 +306,30 @@ module nv_sao_copy
   assign data_in.last = read_last_r;
 
   nv_sao_burst #(
-    .DATA_DEPTH(DATA_DEPTH)
+      .DATA_DEPTH(DATA_DEPTH)
   ) u_burst (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_req_valid(req_push),
-    .o_req_ready(req_ready),
-    .i_req(req_in),
-    .i_data_valid(data_push),
-    .o_data_ready(),
-    .i_data(data_in),
-    .o_data_count(data_count),
-    .i_mark_valid(mark_push),
-    .o_mark_ready(mark_ready),
-    .i_mark_rows(i_cmd.rows),
-    .i_mark_finish(i_cmd.kind == WR_END),
-    .o_wr_req_valid(o_wr_req_valid),
-    .i_wr_req_ready(i_wr_req_ready),
-    .o_wr_req(o_wr_req),
-    .o_wr_data_valid(o_wr_data_valid),
-    .i_wr_data_ready(i_wr_data_ready),
-    .o_wr_data(o_wr_data),
-    .i_wr_rsp_valid(i_wr_rsp_valid),
-    .o_rows(o_rows),
-    .o_done(o_done)
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req_valid(req_push),
+      .o_req_ready(req_ready),
+      .i_req(req_in),
+      .i_data_valid(data_push),
+      .o_data_ready(),
+      .i_data(data_in),
+      .o_data_count(data_count),
+      .i_mark_valid(mark_push),
+      .o_mark_ready(mark_ready),
+      .i_mark_rows(i_cmd.rows),
+      .i_mark_finish(i_cmd.kind == WR_END),
+      .o_wr_req_valid(o_wr_req_valid),
+      .i_wr_req_ready(i_wr_req_ready),
+      .o_wr_req(o_wr_req),
+      .o_wr_data_valid(o_wr_data_valid),
+      .i_wr_data_ready(i_wr_data_ready),
+      .o_wr_data(o_wr_data),
+      .i_wr_rsp_valid(i_wr_rsp_valid),
+      .o_rows(o_rows),
+      .o_done(o_done)
   );
 
   assign o_cmd_ready = take;

@@ -7,18 +7,18 @@ package nv_sao_pkg;
 
   // what SAO needs of one CTB: parameters, the blocks it leaves alone, and its slice and tile
   typedef struct packed {
-    sao_param_t           sao;
-    logic [63:0]          keep;
-    ctb_addr_t            slice_addr_rs;
-    ctb_addr_t            addr_ts;
-    logic                 lf_across_slices;
-    logic [8:0]           tile_idx;
+    sao_param_t  sao;
+    logic [63:0] keep;
+    ctb_addr_t   slice_addr_rs;
+    ctb_addr_t   addr_ts;
+    logic        lf_across_slices;
+    logic [8:0]  tile_idx;
   } ctb_sao_t;
 
   // a column-memory entry: the CTB and the CTB above it, for the CTB to the right
   typedef struct packed {
-    ctb_sao_t             ctb;
-    ctb_sao_t             above;
+    ctb_sao_t ctb;
+    ctb_sao_t above;
   } left_entry_t;
 
   // from the SAO engine to the picture writer: a row header with the row's length, its samples in
@@ -31,14 +31,14 @@ package nv_sao_pkg;
   } out_kind_e;
 
   typedef struct packed {
-    out_kind_e            kind;
-    logic                 chroma;
+    out_kind_e             kind;
+    logic                  chroma;
     // the row's right end may wait for the next CTB of the row
-    logic                 hold;
-    logic [Y_W:0]         y;
-    logic [X_W-1:0]       x;
-    logic [7:0]           count;
-    sample_t [7:0]        sample;
+    logic                  hold;
+    logic [Y_W:0]          y;
+    logic [X_W-1:0]        x;
+    logic [7:0]            count;
+    sample_t [7:0] sample;
   } out_beat_t;
 
   // byte commands of a writer: a segment (start address and length), its data in chunks of up to 16
@@ -51,30 +51,30 @@ package nv_sao_pkg;
   } wr_kind_e;
 
   typedef struct packed {
-    wr_kind_e             kind;
-    addr_t                addr;
-    logic [7:0]           length;
-    logic [4:0]           bytes;
-    logic [15:0][7:0]     data;
-    logic [Y_W:0]         rows;
+    wr_kind_e         kind;
+    addr_t            addr;
+    logic [7:0]       length;
+    logic [4:0]       bytes;
+    logic [15:0][7:0] data;
+    logic [Y_W:0]     rows;
   } wr_cmd_t;
 
   // what the writers need of a picture
   typedef struct packed {
-    job_t                 job;
-    addr_t                luma_base;
-    addr_t                chroma_base;
-    addr_t                mf_base;
-    addr_t                ref_luma_base;
-    addr_t                ref_chroma_base;
-    pitch_t               pitch;
-    logic                 p010;
-    logic [3:0]           bit_depth_luma;
-    logic [3:0]           bit_depth_chroma;
-    logic [X_W-1:0]       width;
-    logic [Y_W-1:0]       height;
-    logic [CTB_X_W-1:0]   width_ctbs;
-    logic [2:0]           log2_ctb;
+    job_t               job;
+    addr_t              luma_base;
+    addr_t              chroma_base;
+    addr_t              mf_base;
+    addr_t              ref_luma_base;
+    addr_t              ref_chroma_base;
+    pitch_t             pitch;
+    logic               p010;
+    logic [3:0]         bit_depth_luma;
+    logic [3:0]         bit_depth_chroma;
+    logic [X_W-1:0]     width;
+    logic [Y_W-1:0]     height;
+    logic [CTB_X_W-1:0] width_ctbs;
+    logic [2:0]         log2_ctb;
   } pic_out_t;
 
 endpackage

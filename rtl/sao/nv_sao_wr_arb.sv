@@ -1,30 +1,30 @@
 module nv_sao_wr_arb
   import nv_axi_pkg::*;
 #(
-  parameter int unsigned SOURCES   = 2,
-  parameter int unsigned RSP_DEPTH = 64
+    parameter int unsigned SOURCES   = 2,
+    parameter int unsigned RSP_DEPTH = 64
 ) (
-  input  logic                        i_clk,
-  input  logic                        i_rst_n,
-  // sources, each offering a request only once its burst's data is complete
-  input  logic [SOURCES-1:0]          i_req_valid,
-  output logic [SOURCES-1:0]          o_req_ready,
-  input  mem_wr_req_t [SOURCES-1:0]   i_req,
-  input  logic [SOURCES-1:0]          i_data_valid,
-  output logic [SOURCES-1:0]          o_data_ready,
-  input  mem_wr_data_t [SOURCES-1:0]  i_data,
-  output logic [SOURCES-1:0]          o_rsp_valid,
-  // shared write port
-  output logic                        o_wr_req_valid,
-  input  logic                        i_wr_req_ready,
-  output mem_wr_req_t                 o_wr_req,
-  output logic                        o_wr_data_valid,
-  input  logic                        i_wr_data_ready,
-  output mem_wr_data_t                o_wr_data,
-  input  logic                        i_wr_rsp_valid
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    // sources
+    input  logic         [SOURCES-1:0] i_req_valid,
+    output logic         [SOURCES-1:0] o_req_ready,
+    input  mem_wr_req_t  [SOURCES-1:0] i_req,
+    input  logic         [SOURCES-1:0] i_data_valid,
+    output logic         [SOURCES-1:0] o_data_ready,
+    input  mem_wr_data_t [SOURCES-1:0] i_data,
+    output logic         [SOURCES-1:0] o_rsp_valid,
+    // shared write port
+    output logic                       o_wr_req_valid,
+    input  logic                       i_wr_req_ready,
+    output mem_wr_req_t                o_wr_req,
+    output logic                       o_wr_data_valid,
+    input  logic                       i_wr_data_ready,
+    output mem_wr_data_t               o_wr_data,
+    input  logic                       i_wr_rsp_valid
 );
 
-  localparam int unsigned SOURCE_W    = SOURCES > 1 ? $clog2(SOURCES) : 1;
+  localparam int unsigned SOURCE_W = SOURCES > 1 ? $clog2(SOURCES) : 1;
   localparam int unsigned ORDER_DEPTH = 4;
 
   // round-robin grant, one request a cycle; a stalled request keeps its grant
@@ -84,18 +84,18 @@ module nv_sao_wr_arb
   logic                data_last;
 
   nv_fifo #(
-    .WIDTH(SOURCE_W),
-    .DEPTH(ORDER_DEPTH)
+      .WIDTH(SOURCE_W),
+      .DEPTH(ORDER_DEPTH)
   ) u_order (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(issue),
-    .o_push_ready(order_ready),
-    .i_push_data(grant),
-    .o_pop_valid(order_valid),
-    .i_pop_ready(data_last),
-    .o_pop_data(order_head),
-    .o_count()
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(issue),
+      .o_push_ready(order_ready),
+      .i_push_data(grant),
+      .o_pop_valid(order_valid),
+      .i_pop_ready(data_last),
+      .o_pop_data(order_head),
+      .o_count()
   );
 
   assign o_wr_data_valid = order_valid && i_data_valid[order_head];
@@ -112,18 +112,18 @@ module nv_sao_wr_arb
   logic [SOURCE_W-1:0] route_head;
 
   nv_fifo #(
-    .WIDTH(SOURCE_W),
-    .DEPTH(RSP_DEPTH)
+      .WIDTH(SOURCE_W),
+      .DEPTH(RSP_DEPTH)
   ) u_route (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(issue),
-    .o_push_ready(route_ready),
-    .i_push_data(grant),
-    .o_pop_valid(route_valid),
-    .i_pop_ready(i_wr_rsp_valid),
-    .o_pop_data(route_head),
-    .o_count()
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(issue),
+      .o_push_ready(route_ready),
+      .i_push_data(grant),
+      .o_pop_valid(route_valid),
+      .i_pop_ready(i_wr_rsp_valid),
+      .o_pop_data(route_head),
+      .o_count()
   );
 
   always_comb begin
@@ -144,7 +144,9 @@ module nv_sao_wr_arb
 
   property p_request_held;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (o_wr_req_valid && !i_wr_req_ready) |=> (o_wr_req_valid && $stable(o_wr_req));
+      (o_wr_req_valid && !i_wr_req_ready) |=> (o_wr_req_valid && $stable(
+        o_wr_req
+    ));
   endproperty
   assert property (p_request_held);
 `endif

@@ -3,63 +3,63 @@ module nv_sao_write
   import nv_axi_pkg::*;
   import nv_sao_pkg::*;
 (
-  input  logic          i_clk,
-  input  logic          i_rst_n,
-  input  job_t          i_job,
-  // byte commands
-  input  logic          i_cmd_valid,
-  output logic          o_cmd_ready,
-  input  wr_cmd_t       i_cmd,
-  // write port, requests held back until their data is complete
-  output logic          o_wr_req_valid,
-  input  logic          i_wr_req_ready,
-  output mem_wr_req_t   o_wr_req,
-  output logic          o_wr_data_valid,
-  input  logic          i_wr_data_ready,
-  output mem_wr_data_t  o_wr_data,
-  input  logic          i_wr_rsp_valid,
-  // error responses and dropped beats are recorded by nv_axi; here a response only counts
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  mem_wr_rsp_t   i_wr_rsp,
-  /* verilator lint_on UNUSEDSIGNAL */
-  // rows whose writes are all acknowledged, and the picture's end once all are
-  output logic [Y_W:0]  o_rows,
-  output logic          o_done
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  job_t                 i_job,
+    // byte commands
+    input  logic                 i_cmd_valid,
+    output logic                 o_cmd_ready,
+    input  wr_cmd_t              i_cmd,
+    // write port
+    output logic                 o_wr_req_valid,
+    input  logic                 i_wr_req_ready,
+    output mem_wr_req_t          o_wr_req,
+    output logic                 o_wr_data_valid,
+    input  logic                 i_wr_data_ready,
+    output mem_wr_data_t         o_wr_data,
+    input  logic                 i_wr_rsp_valid,
+    // error responses and dropped beats are recorded by nv_axi; here a response only counts
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mem_wr_rsp_t          i_wr_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // acknowledged rows
+    output logic         [Y_W:0] o_rows,
+    output logic                 o_done
 );
 
   localparam int unsigned DATA_DEPTH = 8;
 
   // 64-byte window over the current and the next 32-byte beat
-  logic [63:0][7:0] window_r;
-  logic [63:0]      strobe_r;
-  addr_t            window_addr_r;
-  addr_t            next_addr_r;
-  addr_t            segment_end_r;
-  logic             segment_open_r;
-  logic             flush_r;
+  logic         [63:0][7:0] window_r;
+  logic         [63:0]      strobe_r;
+  addr_t                    window_addr_r;
+  addr_t                    next_addr_r;
+  addr_t                    segment_end_r;
+  logic                     segment_open_r;
+  logic                     flush_r;
 
   // segment requests, split at 4 KB
-  logic             req_push;
-  mem_wr_req_t      req_in;
-  logic             req_ready;
-  logic             req_push_second;
-  mem_wr_req_t      req_second_r;
-  logic             req_second_pending_r;
+  logic                     req_push;
+  mem_wr_req_t              req_in;
+  logic                     req_ready;
+  logic                     req_push_second;
+  mem_wr_req_t              req_second_r;
+  logic                     req_second_pending_r;
 
-  logic             data_push;
-  mem_wr_data_t     data_in;
-  logic             data_ready;
-  logic [3:0]       data_count;
-  logic             mark_push;
-  logic             mark_ready;
+  logic                     data_push;
+  mem_wr_data_t             data_in;
+  logic                     data_ready;
+  logic         [ 3:0]      data_count;
+  logic                     mark_push;
+  logic                     mark_ready;
 
-  logic             take;
-  logic             data_room;
-  logic [5:0]       offset;
-  logic             beat_full;
-  logic             segment_last;
-  logic [63:0][7:0] placed;
-  logic [63:0]      placed_strobe;
+  logic                     take;
+  logic                     data_room;
+  logic         [ 5:0]      offset;
+  logic                     beat_full;
+  logic                     segment_last;
+  logic         [63:0][7:0] placed;
+  logic         [63:0]      placed_strobe;
 
   assign data_room = 32'(data_count) + 2 <= DATA_DEPTH;
   assign offset    = 6'(next_addr_r - window_addr_r);
@@ -70,8 +70,8 @@ module nv_sao_write
     placed_strobe = strobe_r;
     for (int k = 0; k < 16; k++) begin
       if (5'(k) < i_cmd.bytes) begin
-        placed[offset + 6'(k)]        = i_cmd.data[k];
-        placed_strobe[offset + 6'(k)] = 1'b1;
+        placed[offset+6'(k)]        = i_cmd.data[k];
+        placed_strobe[offset+6'(k)] = 1'b1;
       end
     end
   end
@@ -87,23 +87,23 @@ module nv_sao_write
   assign segment_boundary  = segment_last_beat & ~addr_t'(4095);
   assign segment_split     = segment_first[ADDR_W-1:12] != segment_last_beat[ADDR_W-1:12];
 
-  assign beat_full    = 7'(offset) + 7'(i_cmd.bytes) >= 7'd32;
-  assign segment_last = next_addr_r + addr_t'(i_cmd.bytes) >= segment_end_r;
+  assign beat_full         = 7'(offset) + 7'(i_cmd.bytes) >= 7'd32;
+  assign segment_last      = next_addr_r + addr_t'(i_cmd.bytes) >= segment_end_r;
 
   always_comb begin
-    take        = 1'b0;
-    req_push    = 1'b0;
-    mark_push   = 1'b0;
-    data_push   = 1'b0;
-    req_in      = '0;
-    req_in.job  = i_job;
-    data_in     = '0;
+    take       = 1'b0;
+    req_push   = 1'b0;
+    mark_push  = 1'b0;
+    data_push  = 1'b0;
+    req_in     = '0;
+    req_in.job = i_job;
+    data_in    = '0;
     if (flush_r) begin
       // the segment's last partial beats
-      data_push      = strobe_r[31:0] != '0 && data_ready;
-      data_in.data   = window_r[31:0];
-      data_in.strb   = strobe_r[31:0];
-      data_in.last   = 1'b1;
+      data_push    = strobe_r[31:0] != '0 && data_ready;
+      data_in.data = window_r[31:0];
+      data_in.strb = strobe_r[31:0];
+      data_in.last = 1'b1;
     end else if (i_cmd_valid) begin
       case (i_cmd.kind)
         WR_SEGMENT: begin
@@ -121,7 +121,7 @@ module nv_sao_write
         WR_DATA: begin
           take = segment_open_r && data_room;
           if (take && beat_full) begin
-            data_push    = 1'b1;
+            data_push = 1'b1;
             data_in.data = placed[31:0];
             data_in.strb = placed_strobe[31:0];
             data_in.last = (window_addr_r[11:5] == 7'h7F) || (segment_last && placed_strobe[63:32] == '0);
@@ -195,30 +195,30 @@ module nv_sao_write
   end
 
   nv_sao_burst #(
-    .DATA_DEPTH(DATA_DEPTH)
+      .DATA_DEPTH(DATA_DEPTH)
   ) u_burst (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_req_valid(req_push || req_push_second),
-    .o_req_ready(req_ready),
-    .i_req(req_push ? req_in : req_second_r),
-    .i_data_valid(data_push),
-    .o_data_ready(data_ready),
-    .i_data(data_in),
-    .o_data_count(data_count),
-    .i_mark_valid(mark_push),
-    .o_mark_ready(mark_ready),
-    .i_mark_rows(i_cmd.rows),
-    .i_mark_finish(i_cmd.kind == WR_END),
-    .o_wr_req_valid(o_wr_req_valid),
-    .i_wr_req_ready(i_wr_req_ready),
-    .o_wr_req(o_wr_req),
-    .o_wr_data_valid(o_wr_data_valid),
-    .i_wr_data_ready(i_wr_data_ready),
-    .o_wr_data(o_wr_data),
-    .i_wr_rsp_valid(i_wr_rsp_valid),
-    .o_rows(o_rows),
-    .o_done(o_done)
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req_valid(req_push || req_push_second),
+      .o_req_ready(req_ready),
+      .i_req(req_push ? req_in : req_second_r),
+      .i_data_valid(data_push),
+      .o_data_ready(data_ready),
+      .i_data(data_in),
+      .o_data_count(data_count),
+      .i_mark_valid(mark_push),
+      .o_mark_ready(mark_ready),
+      .i_mark_rows(i_cmd.rows),
+      .i_mark_finish(i_cmd.kind == WR_END),
+      .o_wr_req_valid(o_wr_req_valid),
+      .i_wr_req_ready(i_wr_req_ready),
+      .o_wr_req(o_wr_req),
+      .o_wr_data_valid(o_wr_data_valid),
+      .i_wr_data_ready(i_wr_data_ready),
+      .o_wr_data(o_wr_data),
+      .i_wr_rsp_valid(i_wr_rsp_valid),
+      .o_rows(o_rows),
+      .o_done(o_done)
   );
 
   assign o_cmd_ready = take;
