@@ -103,7 +103,11 @@ set.
 A record from a slice segment header gives the segment's SliceAddrRs as its slice segment address and the
 segment's slice_segment_address as its CTU address. Both are 0 when the failing element comes before
 slice_segment_address, and for a record from a parameter set. A record from slice data gives the slice and CTU
-being decoded. A segment whose address is not after the previous segment's fails at its slice_segment_address. A
+being decoded. A segment whose address is not after the previous segment's fails at its slice_segment_address.
+When the previous segment of the picture ended with end_of_slice_segment_flag and passed its trailing checks, a
+segment that starts later than the CTU after it (in tile scan) also gives SLICE_ORDER at its
+slice_segment_address, because a segment between them was lost. That record does not refuse the segment: it is
+decoded, and the CTUs of the gap are concealed. A
 CTU_BITS record gives the bit position that the arithmetic decoder had reached when the CTU began, however far
 into the CTU the excess is found.
 
@@ -120,14 +124,15 @@ CTU_BITS         4     one CTU consumes more than 5 x RawCtuBits / 3 bits of sli
 TRUNCATED        5     a NAL unit ends before its syntax does
 REF_MISSING      6     an RPS entry names a picture that is not in the DPB, or one whose size differs from the
                        current picture's
-PARAM_SET        7     a slice names a PPS or SPS that was never received, an active parameter set changes where
-                       the standard forbids it, or a PPS limit that depends on the SPS (tile geometry among them)
-                       fails when the pair is activated for a picture
-SLICE_ORDER      8     a slice segment address is not after the previous segment's, a picture's first slice
-                       segment is missing, or a segment in the job starts a second picture or carries another POC
-                       or PPS id than the picture's
+PARAM_SET        7     a slice names a PPS or SPS that was never received, a picture activates an SPS whose VPS
+                       was never received, an active parameter set changes where the standard forbids it, or a PPS
+                       limit that depends on the SPS (tile geometry among them) fails when the pair is activated
+                       for a picture
+SLICE_ORDER      8     a slice segment address is not after the previous segment's, or leaves a gap after a
+                       segment that ended cleanly, a picture's first slice segment is missing, or a segment in the
+                       job starts a second picture or carries another POC or PPS id than the picture's
 UNSUPPORTED      9     profile, chroma format, bit depth or picture size outside the build, or a picture that
-                       exceeds the job's buffers
+                       exceeds the job's buffers or whose rows exceed the job's pitch
 WATCHDOG         10    a CTU exceeded CTU_LIMIT cycles in the front end (not counting cycles held by a full
                        output stream), or a job exceeded JOB_LIMIT
 BUS              11    an AXI read or write returned SLVERR or DECERR, or a write beat fell outside the job's
@@ -182,14 +187,19 @@ Besides the range of each element, the decoder checks the constraints below, whi
 Main 10 stream meets. A failure gives one record of the class shown, and the NAL unit is then handled as after
 any other error of its kind: a parameter set that fails is discarded, a slice segment whose header fails is
 not decoded, and a failure in slice data aborts the slice. Bit positions count from the first bit of the NAL
-unit header, so nal_unit_type begins at bit 1 and nuh_temporal_id_plus1 at bit 13. A position that names an
-element is the first bit of that element.
+unit header, so nal_unit_type begins at bit 1, nuh_layer_id at bit 7 and nuh_temporal_id_plus1 at bit 13. A
+position that names an element is the first bit of that element. A NAL unit whose header fails is dropped before
+it counts as slice data, so a job whose only slice segment fails there completes without a picture. NAL units
+with nuh_layer_id above 0 that pass the check below are ignored, as by any Main decoder.
 
 NAL unit header and parameter sets:
 
 ============= =========================================== ======================================================
 class         position                                    requirement
 ============= =========================================== ======================================================
+SYNTAX_RANGE  bit 7                                       nuh_layer_id is at most the largest vps_max_layer_id of
+                                                          the VPSs that the stream has received since its first
+                                                          job or NEW_SEQUENCE (not checked before its first VPS)
 SYNTAX_RANGE  bit 13                                      TemporalId is 0 in an IRAP picture (nal_unit_type 16
                                                           to 23), a VPS and an SPS, and not 0 in a TSA or STSA
                                                           picture (nal_unit_type 2 to 5)
@@ -250,7 +260,12 @@ the unit. The limits of a PPS that depend on its SPS are checked at
 activation as before, as PARAM_SET. A width or height beyond the build or the job's largest picture is
 UNSUPPORTED at pic_width_in_luma_samples or pic_height_in_luma_samples, ahead of the level checks of the same
 element, and is checked again when a picture activates the SPS, at slice_pic_parameter_set_id, because a later
-job may have smaller buffers.
+job may have smaller buffers. The same holds for a row that needs more bytes than the job's pitch
+(pic_width_in_luma_samples bytes in NV12, twice that in P010): it is UNSUPPORTED at bit_depth_chroma_minus8, where
+the output format is known, ahead of the other checks of that element, and again at slice_pic_parameter_set_id.
+The VPS that the SPS names must have been received when a picture's first slice segment names the PPS, or the
+segment fails with PARAM_SET at slice_pic_parameter_set_id (7.4.2.4.2 requires it to be available before its
+activation).
 
 Slice segment header. The values that 7.4.7.1 requires to be the same in every slice segment header of a
 picture are compared, in each later segment, with those of the picture's first segment. The NAL unit header
@@ -303,8 +318,10 @@ SLICE_ORDER   slice_pic_order_cnt_lsb                     the POC differs from t
 
 The associated IRAP picture is the previous IRAP picture of the stream in decoding order. The RASL pictures of an
 IRAP picture with NoRaslOutputFlag equal to 1 (an IDR or BLA picture, or a CRA picture that starts the stream or
-follows an end of sequence) are skipped at their nal_unit_type, before their headers are parsed, so they raise no
-record. A stream that starts at a picture that is not IRAP has no associated IRAP picture until its first one. The
+follows an end of sequence) are skipped once first_slice_segment_in_pic_flag is read, when no picture of the job
+is started, and raise no record. A RASL segment in a job whose picture is started is checked as any later
+segment, so it fails with SLICE_ORDER at bit 1 (or as a second picture of the job), and a RASL NAL unit that ends
+before bit 16 is TRUNCATED. A stream that starts at a picture that is not IRAP has no associated IRAP picture until its first one. The
 DPB of the POC check is the set of pictures held for reference before the current picture's RPS is applied. A
 picture concealed whole is left out of it, because its POC is assigned by the decoder. An RPS entry whose
 TemporalId is above the current picture's is handled as a missing entry: it is not chosen as the concealment
@@ -342,7 +359,8 @@ they need no check.
 
 Not checked: the smallest tile column (256 luma samples) and tile row (64) of the Main profile, the tile and
 slice-segment counts of Table A.8 and the sub-layer level_idc values, whose breach leaves the stream decodable;
-and the limits that join the VPS with the SPS, since an SPS is decoded without its VPS.
+and the limits that join the VPS with the SPS other than the VPS's presence, since an SPS is decoded without its
+VPS.
 
 Memory
 ------

@@ -57,6 +57,9 @@ Usage
    * - ``--largest W H``
      - the job's largest picture: an SPS wider or taller is UNSUPPORTED on arrival and again at activation, as
        for the job's buffers in the interface specification (the damage campaign passes its jobs' sizes)
+   * - ``--pitch BYTES``
+     - the job's pitch: an SPS whose rows need more bytes (twice the width in P010) is UNSUPPORTED on arrival and
+       again at activation (the damage campaign and the top-level references pass the testbench's pitch)
    * - ``--syntax FILE``
      - every named element of the VPS, SPS, PPS and slice segment headers as it is read: the stream byte offset
        and bit mask of its first bit, its bit position in the NAL unit, its name and value (the directed error

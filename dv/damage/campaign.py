@@ -77,10 +77,14 @@ def prepare(entry, out, model, top_ref):
     os.makedirs(folder, exist_ok=True)
     info = open(os.path.join(top_ref, entry["source"] + ".info")).read().split()
     width, height, depth = int(info[0]), int(info[1]), int(info[2])
-    # the job's buffers as the testbench sizes them, for a model that knows them
+    # the job's buffers as the testbench sizes them (from the coded size), for a model that knows them
     largest = []
-    if "--largest" in run([model]).stderr.decode(errors="replace"):
-        largest = ["--largest", str(-(-width // 64) * 64), str(-(-height // 64) * 64)]
+    usage = run([model]).stderr.decode(errors="replace")
+    buffer_width, buffer_height = -(-int(info[4]) // 64) * 64, -(-int(info[5]) // 64) * 64
+    if "--largest" in usage:
+        largest = ["--largest", str(buffer_width), str(buffer_height)]
+    if "--pitch" in usage:
+        largest += ["--pitch", str(-(-buffer_width * (2 if depth > 8 else 1) // 64) * 64)]
     result = run([model, "--jobs", os.path.join(out, "streams", name + ".jobs"), "--errors",
                   os.path.join(folder, "errors.txt"), "--pictures", os.path.join(folder, "pictures.txt"), "-o",
                   os.path.join(folder, "out.yuv")] + largest + [stream])
@@ -440,8 +444,11 @@ def ground_truth(entry, out, jobs, data, clips):
         if received != [body for sets in clip.sets[:a + 1] for body in sets]:
             why.append("parameter sets changed")
         # the testbench sizes the job's buffers for the stream's own clip, and a larger picture is refused
-        if clip.width > -(-entry["width"] // 64) * 64 or clip.height > -(-entry["height"] // 64) * 64:
+        buffer_width = -(-entry["width"] // 64) * 64
+        if clip.width > buffer_width or clip.height > -(-entry["height"] // 64) * 64:
             why.append("larger than the job's buffers")
+        elif clip.width * (2 if clip.depth > 8 else 1) > -(-buffer_width * (2 if entry["depth"] > 8 else 1) // 64) * 64:
+            why.append("rows beyond the job's pitch")
         lost = sorted(p for p in clip.refs[a] if not available.get((name, p)))
         if lost:
             why.append("references POC %s" % ",".join(str(p) for p in lost))

@@ -78,6 +78,10 @@ void Decoder::decode_nal(const NalUnit &nal) {
   cur_br_ = &hdr_br_;
   // a unit whose NAL header fails is dropped before it counts as slice data
   if (nal.rbsp[0] & 0x80) fail(ERR_SYNTAX_RANGE, "forbidden_zero_bit is 1");
+  if (vps_max_layer_id_ >= 0 && nal.layer_id > vps_max_layer_id_) {
+    br.mark(7);
+    fail(ERR_SYNTAX_RANGE, "nuh_layer_id %d above every vps_max_layer_id received", nal.layer_id);
+  }
   if (nal.temporal_id_plus1 == 0) {
     br.mark(13);
     fail(ERR_SYNTAX_RANGE, "nuh_temporal_id_plus1 is 0");
@@ -108,8 +112,10 @@ void Decoder::decode_nal(const NalUnit &nal) {
   bool first = br.u(1) != 0;
   br.seek(16);
   if (jobs) job_vcl_seen_ = true;
-  // the RASL pictures of an IRAP picture with NoRaslOutputFlag 1 are skipped before their headers are parsed
-  if ((nal.type == 8 || nal.type == NAL_RASL_R) && no_rasl_output_ && !first_picture_) {
+  // the RASL pictures of an IRAP picture with NoRaslOutputFlag 1 are skipped after first_slice_segment_in_pic_flag;
+  // in a picture already started the segment is checked as any later one
+  bool started = jobs ? job_pic_started_ : (!first && pic_active_);
+  if ((nal.type == 8 || nal.type == NAL_RASL_R) && no_rasl_output_ && !first_picture_ && !started) {
     if (first && !(jobs && job_pic_started_)) finish_picture();
     skip_picture_ = true;
     if (jobs) job_header_ok_ = true;
@@ -136,6 +142,14 @@ void Decoder::decode_nal(const NalUnit &nal) {
     slice_dec_->slice_aborted_ = true;
     br.mark(sh.addr_bit);
     fail(ERR_SLICE_ORDER, "slice segment at CTU %d starts before the next expected CTU", sh.segment_addr);
+  }
+  // after a segment that ended cleanly, a later start means a lost segment; the record is written and the segment
+  // is decoded, so that decoding resumes at it
+  if (!sh.first_slice_in_pic && !slice_dec_->slice_aborted_ &&
+      part_.rs_to_ts[sh.segment_addr] > slice_dec_->next_expected_ts_) {
+    record_bit_ = (long long)sh.addr_bit;
+    report_error(ERR_SLICE_ORDER, "slice segment at CTU " + std::to_string(sh.segment_addr) +
+                                      " leaves a gap after the previous segment");
   }
   count(sh.slice_type == SLICE_I ? "slice_I" : sh.slice_type == SLICE_P ? "slice_P" : "slice_B");
   if (sh.dependent) count("slice_dependent");

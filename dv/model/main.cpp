@@ -11,6 +11,7 @@ static void usage() {
           "usage: nv_model [-o out.yuv] [--pics dir] [--dump dir] [--memory file] [--motion file] [--bins file]\n"
           "                [--slices file] [--pictures file] [--predict in.txt out.txt]\n"
           "                [--jobs file] [--ctu-map file] [--syntax file] [--largest width height]\n"
+          "                [--pitch bytes]\n"
           "                [--ctu file] [--errors file] [--stats] [--no-loop-filter] stream.hevc\n");
 }
 
@@ -18,7 +19,7 @@ int main(int argc, char **argv) {
   nv::init_tables();
   nv::Dumps dumps;
   const char *input = nullptr, *out = nullptr, *pics = nullptr, *jobs = nullptr;
-  int largest_width = 0, largest_height = 0;
+  int largest_width = 0, largest_height = 0, pitch = 0;
   bool stats = false, no_loop_filter = false;
   auto open = [](const char *name) {
     FILE *f = fopen(name, "w");
@@ -73,7 +74,9 @@ int main(int argc, char **argv) {
       largest_width = atoi(argv[i + 1]);
       largest_height = atoi(argv[i + 2]);
       i += 2;
-    } else if (a == "--jobs" && has_value)
+    } else if (a == "--pitch" && has_value)
+      pitch = atoi(argv[++i]);
+    else if (a == "--jobs" && has_value)
       jobs = argv[++i];
     else if (a == "--predict" && i + 2 < argc) {
       int rc = nv::run_predict(argv[i + 1], argv[i + 2]);
@@ -105,6 +108,7 @@ int main(int argc, char **argv) {
   nv::Decoder dec(dumps);
   dec.largest_width = largest_width;
   dec.largest_height = largest_height;
+  dec.pitch = pitch;
   if (out) {
     dec.out_yuv = fopen(out, "wb");
     if (!dec.out_yuv) {

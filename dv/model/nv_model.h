@@ -382,6 +382,7 @@ class Decoder {
   std::string per_pic_dir;
   std::vector<size_t> job_starts;  // stream byte offsets where the host's jobs begin; empty without jobs
   int largest_width = 0, largest_height = 0;  // the job's largest picture, 0 when not given
+  int pitch = 0;                              // the job's pitch in bytes, 0 when not given
   int pictures_decoded = 0;
   int errors = 0;
 
@@ -421,6 +422,7 @@ class Decoder {
 
   Dumps dumps_;
   Vps vps_[16];
+  int vps_max_layer_id_ = -1;  // the largest vps_max_layer_id received, -1 before the first VPS
   Sps sps_[16];
   Pps pps_[64];
   std::vector<uint8_t> pending_pps_[64];  // a PPS that came before its SPS, parsed when a slice names it

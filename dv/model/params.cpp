@@ -377,6 +377,12 @@ void Decoder::parse_vps(BitReader &br) {
   bool extension = br.flag("vps_extension_flag");
   check_trailing_bits(br, extension);
   vps_[id].valid = true;
+  vps_max_layer_id_ = std::max(vps_max_layer_id_, max_layer_id);
+}
+
+// bytes of one output row: NV12 or, when either depth exceeds 8, P010
+static int row_bytes(const Sps &s) {
+  return s.width * (s.bit_depth_luma > 8 || s.bit_depth_chroma > 8 ? 2 : 1);
 }
 
 void Decoder::parse_sps(BitReader &br) {
@@ -413,6 +419,7 @@ void Decoder::parse_sps(BitReader &br) {
   s.bit_depth_luma = (int)br.ue("bit_depth_luma_minus8", 8) + 8;
   if (s.bit_depth_luma > 10) fail(ERR_UNSUPPORTED, "luma bit depth above 10");
   s.bit_depth_chroma = (int)br.ue("bit_depth_chroma_minus8", 8) + 8;
+  if (pitch && row_bytes(s) > pitch) fail(ERR_UNSUPPORTED, "rows of %d bytes beyond the job's pitch", row_bytes(s));
   if (s.bit_depth_chroma > 10) fail(ERR_UNSUPPORTED, "chroma bit depth above 10");
   s.log2_max_poc_lsb = (int)br.ue("log2_max_pic_order_cnt_lsb_minus4", 12) + 4;
   int ordering = br.flag("sps_sub_layer_ordering_info_present_flag");
@@ -716,6 +723,8 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
   const Pps &pps = pps_[sh.pps_id];
   if (!sps_[pps.sps_id].valid) fail(ERR_PARAM_SET, "PPS %d refers to missing SPS", sh.pps_id);
   const Sps &sps = sps_[pps.sps_id];
+  if (sh.first_slice_in_pic && !vps_[sps.vps_id].valid)
+    fail(ERR_PARAM_SET, "SPS %d names VPS %d, which was never received", pps.sps_id, sps.vps_id);
   bool irap = nal.type >= NAL_BLA_W_LP && nal.type <= 23;
   if (sh.first_slice_in_pic && !irap && !active_sps_rbsp_.empty() && sps_rbsp_[pps.sps_id] != active_sps_rbsp_)
     fail(ERR_PARAM_SET, "the active SPS changes at a picture that is not IRAP");
@@ -724,6 +733,10 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
     if ((largest_width && sps.width > largest_width) || (largest_height && sps.height > largest_height)) {
       br.mark(pps_id_bit);
       fail(ERR_UNSUPPORTED, "%d x %d beyond the job's buffers", sps.width, sps.height);
+    }
+    if (pitch && row_bytes(sps) > pitch) {
+      br.mark(pps_id_bit);
+      fail(ERR_UNSUPPORTED, "rows of %d bytes beyond the job's pitch", row_bytes(sps));
     }
     // the reference activates the pair, which stays active when a later element of the header fails
     pps_active_ = pps;

@@ -28,8 +28,10 @@ for dir in "${dirs[@]}"; do
     # whole 64x64 blocks
     info=$refs/$name.info
     [ -f "$info" ] || info=$refs/${name%_*}.info
-    if [ -f "$info" ] && read -r _ _ _ _ buffer_width buffer_height < "$info"; then
-      jobs+=(--largest $(( (buffer_width + 63) / 64 * 64 )) $(( (buffer_height + 63) / 64 * 64 )))
+    if [ -f "$info" ] && read -r _ _ buffer_depth _ buffer_width buffer_height < "$info"; then
+      largest_width=$(( (buffer_width + 63) / 64 * 64 ))
+      jobs+=(--largest $largest_width $(( (buffer_height + 63) / 64 * 64 )))
+      jobs+=(--pitch $(( (largest_width * (buffer_depth > 8 ? 2 : 1) + 63) / 64 * 64 )))
     fi
     "$model" "${jobs[@]}" --dump "$out/$name" -o "$out/$name/out.yuv" "$clip" > "$out/$name/model.log" 2>&1
     if [ $? -gt 1 ]; then
