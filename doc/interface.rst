@@ -349,6 +349,9 @@ RBSP_LEFTOVER after the next substream's alignment        each substream but the
 RBSP_LEFTOVER after end_of_slice_segment_flag             a CTU that ends with end_of_slice_segment_flag 0 has
                                                           read no bit of the next substream (the CTU that ended
                                                           is recorded)
+RBSP_LEFTOVER after end_of_slice_segment_flag             after end_of_slice_segment_flag 1 the RBSP holds zero
+                                                          bits to the byte boundary and then cabac_zero_words
+                                                          (16 zero bits each) to its end
 END_OF_SLICE  after the bin                               end_of_subset_one_bit is 1
 END_OF_SLICE  after the bin                               the last CTU of the picture has
                                                           end_of_slice_segment_flag 1

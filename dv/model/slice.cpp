@@ -183,19 +183,18 @@ void SliceDecoder::decode_segment_data(const NalUnit &nal, const SliceHeader &sh
         dep_store_ = cabac_.ctx;
         dep_stored_ = true;
       }
-      // rbsp_slice_segment_trailing_bits: the stop bit was the last bit the engine read
-      cabac_.align_zero("rbsp_alignment_zero_bit");
+      // rbsp_slice_segment_trailing_bits: the stop bit was the last bit the engine read, so the alignment and
+      // cabac_zero_words hold zeros only; a 1 among them is recorded at the engine's position after the flag
+      const auto &b = nal.rbsp;
       size_t p = br_.pos();
-      while (p < br_.size_bits()) {
-        size_t remain = br_.size_bits() - p;
-        const auto &b = nal.rbsp;
-        size_t byte = p >> 3;
-        if (remain >= 16 && b[byte] == 0 && b[byte + 1] == 0) {
-          p += 16;
-          continue;
-        }
-        fail(ERR_RBSP_LEFTOVER, "data after the end of slice segment");
+      for (; p & 7; p++)
+        if ((b[p >> 3] >> (7 - (p & 7))) & 1) fail(ERR_RBSP_LEFTOVER, "rbsp_alignment_zero_bit is 1");
+      for (size_t q = p; q < br_.size_bits(); q += 16) {
+        size_t byte = q >> 3;
+        if (br_.size_bits() - q < 16 || b[byte] != 0 || b[byte + 1] != 0)
+          fail(ERR_RBSP_LEFTOVER, "data after the end of slice segment");
       }
+      cabac_.align_zero("rbsp_alignment_zero_bit");
       if (substream != sh.num_entry_points)
         fail(ERR_RBSP_LEFTOVER, "slice ended after %d of %d entry points", substream, sh.num_entry_points);
       break;
