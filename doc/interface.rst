@@ -139,7 +139,10 @@ BUS              11    an AXI read or write returned SLVERR or DECERR, or a writ
                        buffers and was dropped
 ================ ===== ==========================================================================================
 
-A header error gives the first bit of the failing element. The elements of a slice segment header are checked in
+A header error gives the first bit of the failing element. The elements are those of the syntax tables of the
+standard, with the flags after sps_extension_present_flag and pps_extension_present_flag read as the range
+extension flag and then one 7-bit element (sps_extension_7bits, pps_extension_7bits), so a unit that ends inside
+them is TRUNCATED at the range extension flag or at the bit after it. The elements of a slice segment header are checked in
 syntax order, so a segment with first_slice_segment_in_pic_flag equal to 0 whose picture has no accepted first
 segment is recorded as SLICE_ORDER at that flag (bit 16) before its slice_pic_parameter_set_id is looked at. A
 REF_MISSING record gives the first bit of short_term_ref_pic_set_sps_flag, where the RPS syntax of the picture's

@@ -431,6 +431,19 @@ and every control output required to be known after reset (Layout, section Gate-
    * - sps_enlarged
      - the first SPS of ``intra8_64x64`` edited to 64x96 against 64x64 buffers: an UNSUPPORTED record for that
        job, no picture and no write outside the buffers, and the later units decode clean
+   * - sps_pitch, hdr_layer_id, hdr_vps_missing, slice_gap, hdr_later_rasl, written_pps_range
+     - the rules of the second detection round (``TOP_DETECT`` and the writer profile pps_range), each compared
+       with the model record by record: bit_depth_luma_minus8 and bit_depth_chroma_minus8 of ``intra8_ctu16``
+       made 1, so its P010 rows exceed the 8-bit job's pitch; nuh_layer_id 1 in the IDR slice of
+       ``intra8_64x64``; sps_video_parameter_set_id 8 in ``b10_hier_72x40``; the dependent segment at CTU 41 of
+       ``writer_slices_dependent`` removed, so the independent segment at 42 starts after a gap; a later
+       segment of the IDR picture of ``b8_slices`` turned into RASL_R; and a PPS whose range extension scales
+       the luma SAO offsets
+   * - hdr_truncated_ptl, hdr_truncated_pps_extension, dependent_slice_record
+     - record fields that the damage campaign found apart from the model's (``TOP_FIELDS``): an SPS that ends
+       inside general_reserved_zero_43bits and a PPS that ends after pps_range_extension_flag (TRUNCATED at
+       the element the unit ends in), and END_OF_SLICE in a dependent segment of
+       ``writer_slices_dependent_across``, whose record names the slice's independent segment
    * - same_tag
      - ``b8_wpp_ctu16`` with tag 0 on every job (``+same_tag``): a reference is taken as in flight by its queue
        slot, so the clip decodes equal to ffmpeg

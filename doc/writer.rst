@@ -351,6 +351,9 @@ after a legal 64x64 sequence, so the stream has pictures and the broken sequence
    * - lt_sum
      - the inter_ltr pictures with sps_max_dec_pic_buffering_minus1 2, so short-term and long-term entries
        together exceed it
+   * - pps_range
+     - two PPSs with a range extension: PPS 0 with log2_sao_offset_scale_luma 1, a tool outside Main, and PPS
+       1, which the pictures use, with the default values only
    * - cu_qp_delta_range, mvd, level_prefix, level_range, last_ctu, entry_point, end_of_subset
      - one slice-data limit, once in the stream at the first chance (``break_rule`` of the draw): CuQpDeltaVal
        one above its range, an MVD of 2^15, a first coded level of 32,773 (a coeff_abs_level_remaining prefix

@@ -51,6 +51,21 @@ TOP_WRITTEN  := ctu_bits:1 sps_change:1 sps_change_vui:1 pps_change:1
 TOP_WRITTEN  += level_size:1 pcm_min:1 rps_size:1 lt_sum:1 cu_qp_delta_range:1 mvd:1 level_prefix:1 level_range:1 \
                 last_ctu:1 entry_point:1 end_of_subset:1
 
+# the rules of the second detection round: a 9-bit SPS whose P010 rows exceed the 8-bit job's pitch, nuh_layer_id
+# 1 in an IDR slice, an SPS naming a VPS never received, a dependent segment dropped before an independent one,
+# and a later segment of an IDR picture turned into a RASL segment; and a PPS with a range extension tool
+TOP_DETECT   := intra8_ctu16:xor:51-04 intra8_64x64:xor:84-08 b10_hier_72x40:xor:34-80 \
+                writer_slices_dependent:drop:6 b8_slices:xor:1839-3a
+TOP_DAMAGED  += $(TOP_DETECT)
+TOP_WRITTEN  += pps_range:1
+
+# record fields that the damage campaign found apart from the model's: an SPS cut inside
+# general_reserved_zero_43bits and a PPS cut after pps_range_extension_flag (TRUNCATED at the element that the
+# unit ends in), and a slice-data error in a dependent segment (the slice is its independent segment's address)
+TOP_FIELDS   := writer_slices_dependent_across:xor:44-02 intra10_64x64:xor:80-04 \
+                writer_slices_dependent_across:xor:2446-10
+TOP_DAMAGED  += $(TOP_FIELDS)
+
 .PHONY: top-refs top-model-refs top-iso test-top-full perf-ctu perf-bins top-verilate wm-check-faults coverage
 
 # ffmpeg's pictures of every clip, made at test time

@@ -381,7 +381,18 @@ def pps_rbsp(pps):
     bw.flag(pps.lists_modification)
     bw.ue(pps.log2_parallel_merge_level - 2)
     bw.flag(pps.slice_header_extension)
-    bw.u(1, 0)
+    extension = pps.range_extension
+    bw.flag(extension is not None)
+    if extension is not None:
+        # pps_range_extension_flag alone, then pps_range_extension( ) without chroma QP offset lists
+        bw.flag(True)
+        bw.u(7, 0)
+        if pps.transform_skip:
+            bw.ue(extension.log2_max_transform_skip_block_size_minus2)
+        bw.flag(extension.cross_component_prediction)
+        bw.flag(False)
+        bw.ue(extension.log2_sao_offset_scale_luma)
+        bw.ue(extension.log2_sao_offset_scale_chroma)
     bw.trailing_bits()
     return bw.data()
 

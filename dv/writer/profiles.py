@@ -413,6 +413,20 @@ def lt_sum(rng):
     return [sequence(sps, [pps], pics, default_draw(), breaks_limits=True)]
 
 
+def pps_range(rng):
+    # two PPSs with a range extension: PPS 0 scales the SAO offsets of luma, a range extension tool outside Main,
+    # and PPS 1, which the pictures use, holds only the default values
+    sps = default_sps(width=64, height=64, log2_ctb=5)
+    refused = default_pps(init_qp=30, range_extension=NS(
+        log2_max_transform_skip_block_size_minus2=0, cross_component_prediction=False, log2_sao_offset_scale_luma=1,
+        log2_sao_offset_scale_chroma=0))
+    plain = default_pps(pps_id=1, init_qp=30, transform_skip=True, range_extension=NS(
+        log2_max_transform_skip_block_size_minus2=0, cross_component_prediction=False, log2_sao_offset_scale_luma=0,
+        log2_sao_offset_scale_chroma=0))
+    pics = plan_pictures(rng, sps, 2, inter=True, pps_ids=(1,))
+    return [sequence(sps, [refused, plain], pics, default_draw(), breaks_limits=True)]
+
+
 def _broken(base, rule):
     """The profile base with one slice-data rule broken once, at the first chance the stream gives."""
     def profile(rng):
@@ -487,7 +501,7 @@ PROFILES = {f.__name__: f for f in (
     inter_b, weighted, scaling_lists, sub_layers, pps_replace, ctb64_edges, bitdepth_mixed, bipred_same,
     wide_4096, tile_motion, tile_motion_apart, ctb16_across, output_flags_across, slices_dependent_across,
     pcm_bypass_luma_sao, wpp_luma_sao, pps_replace_luma_sao, ctu_bits, sps_resent, pps_resent, sps_change,
-    sps_change_vui, pps_change, level_size, pcm_min, rps_size, lt_sum, cu_qp_delta_range, mvd, level_prefix, level_range,
+    sps_change_vui, pps_change, level_size, pcm_min, rps_size, lt_sum, pps_range, cu_qp_delta_range, mvd, level_prefix, level_range,
     last_ctu, entry_point, end_of_subset)}
 
 # profiles whose streams ffmpeg refuses by design; they are checked against the reference model alone

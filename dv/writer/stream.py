@@ -36,7 +36,7 @@ def default_pps(**fields):
              deblocking_control=False, deblocking_override_enabled=False, deblocking_disabled=False,
              beta_offset_div2=0, tc_offset_div2=0, scaling_lists=None, lists_modification=False,
              log2_parallel_merge_level=2,
-             slice_header_extension=False)
+             slice_header_extension=False, range_extension=None)
     for name, value in fields.items():
         setattr(pps, name, value)
     return pps
