@@ -124,10 +124,10 @@ CTU_BITS         4     one CTU consumes more than 5 x RawCtuBits / 3 bits of sli
 TRUNCATED        5     a NAL unit ends before its syntax does
 REF_MISSING      6     an RPS entry names a picture that is not in the DPB, or one whose size differs from the
                        current picture's
-PARAM_SET        7     a slice names a PPS or SPS that was never received, a picture activates an SPS whose VPS
-                       was never received, an active parameter set changes where the standard forbids it, or a PPS
-                       limit that depends on the SPS (tile geometry among them) fails when the pair is activated
-                       for a picture
+PARAM_SET        7     a slice names a PPS or SPS that was never received, an IRAP picture activates an SPS
+                       whose VPS was never received, an active parameter set changes where the standard forbids
+                       it, or a PPS limit that depends on the SPS (tile geometry among them) fails when the pair
+                       is activated for a picture
 SLICE_ORDER      8     a slice segment address is not after the previous segment's, or leaves a gap after a
                        segment that ended cleanly, a picture's first slice segment is missing, or a segment in the
                        job starts a second picture or carries another POC or PPS id than the picture's
@@ -266,9 +266,9 @@ element, and is checked again when a picture activates the SPS, at slice_pic_par
 job may have smaller buffers. The same holds for a row that needs more bytes than the job's pitch
 (pic_width_in_luma_samples bytes in NV12, twice that in P010): it is UNSUPPORTED at bit_depth_chroma_minus8, where
 the output format is known, ahead of the other checks of that element, and again at slice_pic_parameter_set_id.
-The VPS that the SPS names must have been received when a picture's first slice segment names the PPS, or the
-segment fails with PARAM_SET at slice_pic_parameter_set_id (7.4.2.4.2 requires it to be available before its
-activation).
+The VPS that the SPS names must have been received when an IRAP picture's first slice segment names the PPS
+(7.4.2.4.2 requires it to be available before its activation). A missing VPS gives PARAM_SET at
+slice_pic_parameter_set_id, and the picture is still decoded, because decoding needs nothing of the VPS.
 
 Slice segment header. The values that 7.4.7.1 requires to be the same in every slice segment header of a
 picture are compared, in each later segment, with those of the picture's first segment. The NAL unit header

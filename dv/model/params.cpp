@@ -723,9 +723,13 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
   const Pps &pps = pps_[sh.pps_id];
   if (!sps_[pps.sps_id].valid) fail(ERR_PARAM_SET, "PPS %d refers to missing SPS", sh.pps_id);
   const Sps &sps = sps_[pps.sps_id];
-  if (sh.first_slice_in_pic && !vps_[sps.vps_id].valid)
-    fail(ERR_PARAM_SET, "SPS %d names VPS %d, which was never received", pps.sps_id, sps.vps_id);
   bool irap = nal.type >= NAL_BLA_W_LP && nal.type <= 23;
+  // decoding needs nothing of the VPS, so a missing one is recorded and the picture is still decoded
+  if (sh.first_slice_in_pic && irap && !vps_[sps.vps_id].valid) {
+    record_bit_ = (long long)pps_id_bit;
+    report_error(ERR_PARAM_SET, "SPS " + std::to_string(pps.sps_id) + " names VPS " + std::to_string(sps.vps_id) +
+                                    ", which was never received");
+  }
   if (sh.first_slice_in_pic && !irap && !active_sps_rbsp_.empty() && sps_rbsp_[pps.sps_id] != active_sps_rbsp_)
     fail(ERR_PARAM_SET, "the active SPS changes at a picture that is not IRAP");
   if (sh.first_slice_in_pic) {
