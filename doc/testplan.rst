@@ -641,6 +641,47 @@ nv_hdr's dependent segments after a repeated first segment (d0019). d0024, d0029
 more on commit a152134 with the model of the model's own branch: d0029, d0055 and d0061 then matched in pictures,
 marking and writes, and d0024 matched in marking but not in samples, which the nv_inter change of ea79468 fixed.
 
+Damage that no check finds
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slices that the reference model does not flag bound what any check of the specification can reach. Over the
+970 damaged slices of seed 1, the rules of the interface specification before the second detection round
+(nuh_layer_id against vps_max_layer_id, the VPS of an activated SPS, a gap after a cleanly ended segment, the
+job's pitch) let the model flag 857 (88.4 %), and with them 879 (90.6 %). The 91 slices it still leaves
+unflagged fall into three groups, counted per kind below. The campaign's figure counts every one of them as a
+miss.
+
+* The damaged stream is still legal, or the flip gives another legal value: a spliced IDR picture followed by
+  the clip's own next IDR picture, or by a picture whose references resolve to it at the same size; a re-sent
+  SPS or PPS dropped while the earlier copy stands, or the IDR picture of a job of parameter sets only; flips of
+  constrained_intra_pred_flag, amp_enabled_flag, VUI fields, a scaling list coefficient, flags that only P or B
+  slices read in a picture of I slices, profile compatibility and reserved bits that the standard tells decoders
+  to ignore, or a NAL unit type that stays legal (IDR_W_RADL and IDR_N_LP, or an unspecified type that is
+  ignored); PCM sample bits; and bits of slice data whose flip leaves another legal arithmetic-coded path.
+* The damage is flagged, but not in the scored slice: the first picture has I slices only and a later job's P or
+  B slices fail, or the record comes in another job than the damaged slice's.
+* The stream breaks a rule that no check implements: the last slice segment of a picture dropped, so the
+  picture ends short in a job that is not the scored one (d0845), and an active SPS re-sent with other contents
+  and then sent again unchanged before the next picture (d0014).
+
+=================== =========== ================= ==================== ===============
+kind                unflagged   legal stream or   flagged outside the  no check
+                    by model    legal value       scored slice
+=================== =========== ================= ==================== ===============
+drop_nal            13          11                1                    1
+flip_data           8           8                 0                    0
+flip_param_set      24          19                5                    0
+flip_slice_header   11          7                 4                    0
+splice_idr          24          23                1                    0
+splice_param_set    5           4                 0                    1
+swap_param_set      6           3                 3                    0
+all                 91          75                14                   2
+=================== =========== ================= ==================== ===============
+
+With the first two groups out of reach, the best figure a decoder can reach on this draw is 90.8 % (the 879 and
+the 2 of the third group, of 970), below the 95 % target. The target is kept and the miss is listed in the known
+issues.
+
 Figures
 -------
 
