@@ -108,8 +108,16 @@ static void parse_profile_tier_level(BitReader &br, int max_sub_layers_minus1, i
   *profile_idc = (int)br.u(5, "general_profile_idc");
   br.u(32, "general_profile_compatibility_flags");
   br.u(4, "general_source_flags");
+  // the 43 reserved bits are one element, so a unit that ends inside them is recorded at their first bit
+  size_t reserved = br.pos();
   br.u(32, "general_reserved");
-  br.u(12, "general_reserved");
+  try {
+    br.u(11, "general_reserved");
+  } catch (const DecodeError &) {
+    br.mark(reserved);
+    throw;
+  }
+  br.u(1, "general_inbld_flag");
   *level_idc = (int)br.u(8, "general_level_idc");
   if (!max_luma_ps(*level_idc)) fail(ERR_SYNTAX_RANGE, "general_level_idc %d is no level of Table A.8", *level_idc);
   int prof_present[8] = {}, level_present[8] = {};
