@@ -651,13 +651,14 @@ job's pitch) let the model flag 857 (88.4 %), and with them 879 (90.6 %). The 91
 unflagged fall into three groups, counted per kind below. The campaign's figure counts every one of them as a
 miss.
 
-* The damaged stream is still legal, or the flip gives another legal value: a spliced IDR picture followed by
-  the clip's own next IDR picture, or by a picture whose references resolve to it at the same size; a re-sent
-  SPS or PPS dropped while the earlier copy stands, or the IDR picture of a job of parameter sets only; flips of
-  constrained_intra_pred_flag, amp_enabled_flag, VUI fields, a scaling list coefficient, flags that only P or B
-  slices read in a picture of I slices, profile compatibility and reserved bits that the standard tells decoders
-  to ignore, or a NAL unit type that stays legal (IDR_W_RADL and IDR_N_LP, or an unspecified type that is
-  ignored); PCM sample bits; and bits of slice data whose flip leaves another legal arithmetic-coded path.
+* The damaged stream is still legal, or the flip gives another legal value. Here belong a spliced IDR picture
+  followed by the clip's own next IDR picture, or by a picture whose references resolve to it at the same size,
+  and a re-sent SPS or PPS dropped while the earlier copy stands, or the IDR picture of a job of parameter sets
+  only. So do flips of constrained_intra_pred_flag, amp_enabled_flag, VUI fields, a scaling list coefficient,
+  flags that only P or B slices read in a picture of I slices, and the profile compatibility and reserved bits
+  that the standard tells decoders to ignore. A NAL unit type can stay legal (IDR_W_RADL and IDR_N_LP, or an
+  unspecified type that is ignored), and so can PCM sample bits and slice data whose flip leaves another legal
+  arithmetic-coded path.
 * The damage is flagged, but not in the scored slice: the first picture has I slices only and a later job's P or
   B slices fail, or the record comes in another job than the damaged slice's.
 * The stream breaks a rule that no check implements: the last slice segment of a picture dropped, so the
