@@ -116,10 +116,10 @@ class            value raised when
 ================ ===== ==========================================================================================
 SYNTAX_RANGE     0     a syntax element or a value derived from it lies outside the range the standard allows
 CABAC_OFFSET     1     the 9 bits read at arithmetic decoder initialization are 510 or 511
-END_OF_SLICE     2     a slice segment reaches the next segment's first CTU, or the end of the picture, without
-                       end_of_slice_segment_flag; or a substream ends without end_of_subset_one_bit
+END_OF_SLICE     2     a slice segment reaches the next segment's first CTU or the end of the picture without
+                       end_of_slice_segment_flag, or a substream ends without end_of_subset_one_bit
 RBSP_LEFTOVER    3     bits other than rbsp_slice_segment_trailing_bits and cabac_zero_words follow the end of a
-                       slice segment; or a substream ends at another escaped byte position than its entry point
+                       slice segment, or a substream ends at another escaped byte position than its entry point
 CTU_BITS         4     one CTU consumes more than 5 x RawCtuBits / 3 bits of slice data
 TRUNCATED        5     a NAL unit ends before its syntax does
 REF_MISSING      6     an RPS entry names a picture that is not in the DPB, or one whose size differs from the
@@ -363,10 +363,10 @@ END_OF_SLICE  after the bin                               the last CTU of the pi
 merge_idx, ref_idx_l0, ref_idx_l1 and the other elements with a truncated binarization are bounded by it, so
 they need no check.
 
-Not checked: the smallest tile column (256 luma samples) and tile row (64) of the Main profile, the tile and
-slice-segment counts of Table A.8 and the sub-layer level_idc values, whose breach leaves the stream decodable;
-and the limits that join the VPS with the SPS other than the VPS's presence, since an SPS is decoded without its
-VPS.
+Some constraints are not checked. The smallest tile column (256 luma samples) and tile row (64) of the Main
+profile, the tile and slice-segment counts of Table A.8 and the sub-layer level_idc values leave the stream
+decodable when they are broken. The limits that join the VPS with the SPS, other than the VPS's presence, are
+not checked either, since an SPS is decoded without its VPS.
 
 Memory
 ------
