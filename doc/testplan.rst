@@ -435,6 +435,21 @@ and every control output required to be known after reset (Layout, section Gate-
    * - sps_enlarged
      - the first SPS of ``intra8_64x64`` edited to 64x96 against 64x64 buffers: an UNSUPPORTED record for that
        job, no picture and no write outside the buffers, and the later units decode clean
+   * - sps_pitch, hdr_layer_id, hdr_vps_missing, slice_gap, hdr_later_rasl, written_pps_range
+     - the rules of the second detection round (``TOP_DETECT`` and the writer profile pps_range), each compared
+       with the model record by record: bit_depth_luma_minus8 and bit_depth_chroma_minus8 of ``intra8_ctu16``
+       made 1, so its P010 rows exceed the 8-bit job's pitch; nuh_layer_id 1 in the IDR slice of
+       ``intra8_64x64``; sps_video_parameter_set_id 8 in ``b10_hier_72x40``; the dependent segment at CTU 41 of
+       ``writer_slices_dependent`` removed, so the independent segment at 42 starts after a gap; a later
+       segment of the IDR picture of ``b8_slices`` turned into RASL_R; and a PPS whose range extension scales
+       the luma SAO offsets
+   * - hdr_truncated_ptl, hdr_truncated_pps_extension, dependent_slice_record, hdr_sps_range_tool
+     - record fields that the damage campaign found apart from the model's (``TOP_FIELDS``): an SPS that ends
+       inside general_reserved_zero_43bits and a PPS that ends after pps_range_extension_flag (TRUNCATED at
+       the element the unit ends in), END_OF_SLICE in a dependent segment of
+       ``writer_slices_dependent_across``, whose record names the slice's independent segment, and an SPS of
+       ``intra8_nosao_nodbk`` with sps_extension_present_flag set, whose first range extension flag is 1
+       (UNSUPPORTED at that flag, before the unit ends)
    * - same_tag
      - ``b8_wpp_ctu16`` with tag 0 on every job (``+same_tag``): a reference is taken as in flight by its queue
        slot, so the clip decodes equal to ffmpeg
@@ -629,6 +644,48 @@ after activation (d0024, d0055) and a RASL picture after a spliced IDR picture (
 nv_hdr's dependent segments after a repeated first segment (d0019). d0024, d0029, d0055 and d0061 were run once
 more on commit a152134 with the model of the model's own branch: d0029, d0055 and d0061 then matched in pictures,
 marking and writes, and d0024 matched in marking but not in samples, which the nv_inter change of ea79468 fixed.
+
+Damage that no check finds
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slices that the reference model does not flag bound what any check of the specification can reach. Over the
+970 damaged slices of seed 1, the rules of the interface specification before the second detection round
+(nuh_layer_id against vps_max_layer_id, the VPS of an activated SPS, a gap after a cleanly ended segment, the
+job's pitch) let the model flag 857 (88.4 %), and with them 879 (90.6 %). The 91 slices it still leaves
+unflagged fall into three groups, counted per kind below. The campaign's figure counts every one of them as a
+miss.
+
+* The damaged stream is still legal, or the flip gives another legal value. Here belong a spliced IDR picture
+  followed by the clip's own next IDR picture, or by a picture whose references resolve to it at the same size,
+  and a re-sent SPS or PPS dropped while the earlier copy stands, or the IDR picture of a job of parameter sets
+  only. So do flips of constrained_intra_pred_flag, amp_enabled_flag, VUI fields, a scaling list coefficient,
+  flags that only P or B slices read in a picture of I slices, and the profile compatibility and reserved bits
+  that the standard tells decoders to ignore. A NAL unit type can stay legal (IDR_W_RADL and IDR_N_LP, or an
+  unspecified type that is ignored), and so can PCM sample bits and slice data whose flip leaves another legal
+  arithmetic-coded path.
+* The damage is flagged, but not in the scored slice: the first picture has I slices only and a later job's P or
+  B slices fail, or the record comes in another job than the damaged slice's.
+* The stream breaks a rule that no check implements: the last slice segment of a picture dropped, so the
+  picture ends short in a job that is not the scored one (d0845), and an active SPS re-sent with other contents
+  and then sent again unchanged before the next picture (d0014).
+
+=================== =========== ================= ==================== ===============
+kind                unflagged   legal stream or   flagged outside the  no check
+                    by model    legal value       scored slice
+=================== =========== ================= ==================== ===============
+drop_nal            13          11                1                    1
+flip_data           8           8                 0                    0
+flip_param_set      24          19                5                    0
+flip_slice_header   11          7                 4                    0
+splice_idr          24          23                1                    0
+splice_param_set    5           4                 0                    1
+swap_param_set      6           3                 3                    0
+all                 91          75                14                   2
+=================== =========== ================= ==================== ===============
+
+With the first two groups out of reach, the best figure a decoder can reach on this draw is 90.8 % (the 879 and
+the 2 of the third group, of 970), below the 95 % target. The target is kept and the miss is listed in the known
+issues.
 
 Figures
 -------
