@@ -301,11 +301,16 @@ module nv_sao_region
 
   // SAO lanes
 
-  // the lanes are cut in two stages: operands and offset, then the add and the clip
+  // the lanes are cut in three stages: operands, then the class and offset, then the add and the clip
   typedef logic signed [12:0] offset_t;
 
-  sample_t [7:0]   lane_center;
-  offset_t [7:0]   lane_offset;
+  sample_t [7:0]       lane_center;
+  sample_t [7:0][1:0]  lane_neighbour;
+  sao_comp_t [7:0]     lane_comp;
+  logic [7:0]          lane_usable;
+  logic [7:0]          lane_keep;
+  sample_t [7:0]       class_center;
+  offset_t [7:0]       class_offset;
   logic            out_push;
   out_beat_t       out_beat;
   logic            out_ready;
@@ -341,21 +346,16 @@ module nv_sao_region
   assign ctbs[2] = above_r;
   assign ctbs[3] = left_r.above;
 
-  // SaoOffsetVal takes no shift up to 10 bits
+  // lane stage 1: the component, the samples and whether each neighbour may be used
   always_comb begin
     logic [6:0]         index;
     logic [X_W:0]       x;
     logic [Y_W:0]       y;
     ctb_sao_t           own_ctb;
     sao_comp_t          comp;
-    sample_t            center;
     logic [2:0]         keep_row;
     logic [2:0]         keep_col;
-    logic signed [12:0] offset;
-    logic [3:0]         bit_depth;
-    logic [4:0]         band;
     logic               usable;
-    logic signed [2:0]  edge_sum;
     logic signed [1:0]  dx;
     logic signed [1:0]  dy;
     logic [X_W+1:0]     nx;
@@ -366,23 +366,20 @@ module nv_sao_region
     /* verilator lint_off UNUSEDSIGNAL */
     ctb_sao_t           other;
     /* verilator lint_on UNUSEDSIGNAL */
-    lane_center = '0;
-    lane_offset = '0;
-    bit_depth   = chroma_r ? pic_r.bit_depth_chroma : pic_r.bit_depth_luma;
+    lane_center    = '0;
+    lane_neighbour = '0;
+    lane_comp      = '0;
+    lane_usable    = '0;
+    lane_keep      = '0;
     for (int lane = 0; lane < 8; lane++) begin
       index     = compute_lane_r + 7'(lane);
       x         = (X_W + 1)'(window_x) + (X_W + 1)'(chroma_r ? {1'b0, index[6:1]} : index);
       y         = (Y_W + 1)'(compute_y_r);
       own_ctb   = ctbs[ctb_select(x, y, plane_x0, plane_y0)];
       comp      = !chroma_r ? own_ctb.sao.luma : (index[0] ? own_ctb.sao.cr : own_ctb.sao.cb);
-      center    = middle_row_r[index];
       keep_row  = 3'(((chroma_r ? y << 1 : y) & (Y_W + 1)'(size_r - 7'd1)) >> 3);
       keep_col  = 3'(((chroma_r ? x << 1 : x) & (X_W + 1)'(size_r - 7'd1)) >> 3);
-      offset    = '0;
-      band      = 5'(center >> (bit_depth - 4'd5));
-      band      = band - comp.band_position;
       usable    = 1'b1;
-      edge_sum  = '0;
       for (int side = 0; side < 2; side++) begin
         dx = class_dx(comp.eo_class, 1'(side));
         dy = class_dy(comp.eo_class, 1'(side));
@@ -402,7 +399,48 @@ module nv_sao_region
         end else if (other.tile_idx != own_ctb.tile_idx && !pic_r.loop_filter_across_tiles) begin
           usable = 1'b0;
         end
-        edge_sum = edge_sum + (center > neighbour ? 3'sd1 : (center < neighbour ? -3'sd1 : 3'sd0));
+        lane_neighbour[lane][side] = neighbour;
+      end
+      lane_center[lane] = middle_row_r[index];
+      lane_comp[lane]   = comp;
+      lane_usable[lane] = usable;
+      lane_keep[lane]   = own_ctb.keep[{keep_row, keep_col}];
+    end
+  end
+
+  // lane stage 1 registers
+  logic                s1_valid_r;
+  out_beat_t           s1_beat_r;
+  sample_t [7:0]       s1_center_r;
+  sample_t [7:0][1:0]  s1_neighbour_r;
+  sao_comp_t [7:0]     s1_comp_r;
+  logic [7:0]          s1_usable_r;
+  logic [7:0]          s1_keep_r;
+  logic [3:0]          s1_bit_depth_r;
+
+  // lane stage 2: the band or edge class and its offset; SaoOffsetVal takes no shift up to 10 bits
+  always_comb begin
+    // the edge class was used in stage 1
+    /* verilator lint_off UNUSEDSIGNAL */
+    sao_comp_t          comp;
+    /* verilator lint_on UNUSEDSIGNAL */
+    sample_t            center;
+    sample_t            neighbour;
+    logic signed [12:0] offset;
+    logic [4:0]         band;
+    logic signed [2:0]  edge_sum;
+    class_center = s1_center_r;
+    class_offset = '0;
+    for (int lane = 0; lane < 8; lane++) begin
+      comp     = s1_comp_r[lane];
+      center   = s1_center_r[lane];
+      offset   = '0;
+      band     = 5'(center >> (s1_bit_depth_r - 4'd5));
+      band     = band - comp.band_position;
+      edge_sum = '0;
+      for (int side = 0; side < 2; side++) begin
+        neighbour = s1_neighbour_r[lane][side];
+        edge_sum  = edge_sum + (center > neighbour ? 3'sd1 : (center < neighbour ? -3'sd1 : 3'sd0));
       end
       if (comp.type_idx == 2'd1) begin
         case (band)
@@ -412,7 +450,7 @@ module nv_sao_region
           5'd3: offset = 13'(comp.offset_3);
           default: offset = '0;
         endcase
-      end else if (comp.type_idx == 2'd2 && usable) begin
+      end else if (comp.type_idx == 2'd2 && s1_usable_r[lane]) begin
         case (edge_sum)
           -3'sd2: offset = 13'(comp.offset_0);
           -3'sd1: offset = 13'(comp.offset_1);
@@ -421,11 +459,10 @@ module nv_sao_region
           default: offset = '0;
         endcase
       end
-      if (own_ctb.keep[{keep_row, keep_col}]) begin
+      if (s1_keep_r[lane]) begin
         offset = '0;
       end
-      lane_center[lane] = center;
-      lane_offset[lane] = offset;
+      class_offset[lane] = offset;
     end
   end
 
@@ -461,7 +498,7 @@ module nv_sao_region
 
   assign engine_step = out_push && out_ready && compute_busy_r;
 
-  // lane stage 2: each beat waits one cycle for its samples; the engine keeps a FIFO entry free for it
+  // lane stage 3: each beat waits two cycles for its samples; the engine keeps a FIFO entry free for each
   localparam int unsigned OUT_DEPTH = 16;
 
   logic          s2_valid_r;
@@ -471,21 +508,30 @@ module nv_sao_region
   logic [3:0]    s2_bit_depth_r;
   out_beat_t     s2_beat;
 
-  assign out_ready = 32'(out_count) + 32'(s2_valid_r) < OUT_DEPTH;
+  assign out_ready = 32'(out_count) + 32'(s1_valid_r) + 32'(s2_valid_r) < OUT_DEPTH;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
       s2_valid_r <= 1'b0;
     end else begin
-      s2_valid_r <= out_push && out_ready;
+      s1_valid_r <= out_push && out_ready;
+      s2_valid_r <= s1_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s2_beat_r      <= out_beat;
-    s2_center_r    <= lane_center;
-    s2_offset_r    <= lane_offset;
-    s2_bit_depth_r <= chroma_r ? pic_r.bit_depth_chroma : pic_r.bit_depth_luma;
+    s1_beat_r      <= out_beat;
+    s1_center_r    <= lane_center;
+    s1_neighbour_r <= lane_neighbour;
+    s1_comp_r      <= lane_comp;
+    s1_usable_r    <= lane_usable;
+    s1_keep_r      <= lane_keep;
+    s1_bit_depth_r <= chroma_r ? pic_r.bit_depth_chroma : pic_r.bit_depth_luma;
+    s2_beat_r      <= s1_beat_r;
+    s2_center_r    <= class_center;
+    s2_offset_r    <= class_offset;
+    s2_bit_depth_r <= s1_bit_depth_r;
   end
 
   always_comb begin
