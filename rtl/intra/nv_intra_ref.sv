@@ -106,6 +106,7 @@ module nv_intra_ref
   logic [3:0][SW+2:0] dc_left_part_r;
   logic [5:0]  proj_k_r;
   logic [5:0]  proj_count_r;
+  logic [3:0][18:0] proj_product_r;
 
   // a 4x4 block keeps its segments as read, with their availability and whether they lie in the pending
   // block, and substitutes them in one step once the pending block is written
@@ -577,9 +578,14 @@ module nv_intra_ref
       end
     end
 
+    // the projection's products k * invAngle + 128 are stepped by additions, to keep the multiply off the
+    // path into neg_r
     if (state_r == ST_LAST) begin
       proj_k_r     <= 6'd1;
       proj_count_r <= project ? 6'(-((int'(size) * int'(angle)) >>> 5)) : '0;
+      for (int i = 0; i < 4; i++) begin
+        proj_product_r[i] <= 19'(i + 1) * 19'(inv) + 19'd128;
+      end
     end
 
     // the DC sum takes two cycles, groups of eight references and then the four group sums, to keep the
@@ -615,11 +621,9 @@ module nv_intra_ref
     if (state_r == ST_PROJ) begin
       for (int i = 0; i < 4; i++) begin
         logic [5:0]  k;
-        logic [18:0] product;
         logic [10:0] index;
-        k       = proj_k_r + 6'(i);
-        product = 19'(k) * 19'(inv) + 19'd128;
-        index   = 11'(product >> 8);
+        k     = proj_k_r + 6'(i);
+        index = 11'(proj_product_r[i] >> 8);
         if (k <= proj_count_r && index <= 11'd64) begin
           for (int source = 0; source < 65; source++) begin
             if (int'(index) == source) begin
@@ -629,6 +633,9 @@ module nv_intra_ref
         end
       end
       proj_k_r <= proj_k_r + 6'd4;
+      for (int i = 0; i < 4; i++) begin
+        proj_product_r[i] <= proj_product_r[i] + 19'({inv, 2'b00});
+      end
     end
   end
 
@@ -654,6 +661,16 @@ module nv_intra_ref
       i_start && i_pend_valid |-> i_log2 == 3'd2 && i_pend_px[1:0] == 2'd0 && i_pend_py[1:0] == 2'd0;
   endproperty
   assert property (p_pend_small);
+
+  // the stepped products equal k * invAngle + 128 for the four k of each projection step
+  property p_proj_products;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_PROJ |-> proj_product_r[0] == 19'(proj_k_r) * 19'(inv) + 19'd128
+                             && proj_product_r[1] == 19'(proj_k_r + 6'd1) * 19'(inv) + 19'd128
+                             && proj_product_r[2] == 19'(proj_k_r + 6'd2) * 19'(inv) + 19'd128
+                             && proj_product_r[3] == 19'(proj_k_r + 6'd3) * 19'(inv) + 19'd128;
+  endproperty
+  assert property (p_proj_products);
 `endif
 
 endmodule
