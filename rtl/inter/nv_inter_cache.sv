@@ -92,10 +92,17 @@ module nv_inter_cache
   logic                          cur_plane;
   logic                          cur_young;
 
+  // the list and footprint being walked are copied when the walk reaches them, to keep the slot select off
+  // the tag compare
+  block_list_t                   walk_list_r;
+  footprint_t                    walk_fp_r;
+  pitch_t [1:0]                  product_pitch_r;
+  logic [1:0][1:0][TY_W-1:0]     product_ty0_r;
+
   assign cur_block = blk_r[cur_r];
   assign cur_plane = walk_r[0];
-  assign cur_list  = walk_r[1] ? cur_block.l1 : cur_block.l0;
-  assign cur_fp    = fp_r[cur_r][walk_r[1]][walk_r[0]];
+  assign cur_list  = walk_list_r;
+  assign cur_fp    = walk_fp_r;
 
   // the list and plane walked first, and the one after the current, skipping unused and grey lists
   always_comb begin
@@ -359,25 +366,35 @@ module nv_inter_cache
     if (state_r == L_FOOTPRINT) begin
       fp_r[cur_r] <= fp_nxt;
       walk_r      <= '0;
+      for (int l = 0; l < 2; l++) begin
+        product_pitch_r[l] <= l == 0 ? cur_block.l0.pitch : cur_block.l1.pitch;
+        for (int p = 0; p < 2; p++) begin
+          product_ty0_r[l][p] <= fp_nxt[l][p].ty0;
+        end
+      end
     end
     if (state_r == L_PRODUCT) begin
       for (int l = 0; l < 2; l++) begin
         for (int p = 0; p < 2; p++) begin
-          product_r[l][p] <= 25'(l == 0 ? cur_block.l0.pitch : cur_block.l1.pitch) * 25'(fp_r[cur_r][l][p].ty0);
+          product_r[l][p] <= 25'(product_pitch_r[l]) * 25'(product_ty0_r[l][p]);
         end
       end
     end
     if (state_r == L_START) begin
-      walk_r     <= walk_first;
-      row_addr_r <= row_start[walk_first[1]][walk_first[0]];
+      walk_r      <= walk_first;
+      walk_list_r <= walk_first[1] ? cur_block.l1 : cur_block.l0;
+      walk_fp_r   <= fp_r[cur_r][walk_first[1]][walk_first[0]];
+      row_addr_r  <= row_start[walk_first[1]][walk_first[0]];
       tile_row_r <= '0;
       tile_col_r <= '0;
     end
     if (tile_done) begin
       map_r[cur_r][walk_r[1]][walk_r[0]][{tile_row_r, tile_col_r}] <= line[PLINE_W-1:0];
       if (tile_last) begin
-        walk_r     <= walk_next;
-        row_addr_r <= row_start[walk_next[1]][walk_next[0]];
+        walk_r      <= walk_next;
+        walk_list_r <= walk_next[1] ? cur_block.l1 : cur_block.l0;
+        walk_fp_r   <= fp_r[cur_r][walk_next[1]][walk_next[0]];
+        row_addr_r  <= row_start[walk_next[1]][walk_next[0]];
         tile_row_r <= '0;
         tile_col_r <= '0;
       end else if (tile_col_r == cur_fp.cols) begin
@@ -552,6 +569,14 @@ module nv_inter_cache
   assign o_idle = state_r == L_IDLE && fill_idle;
 
 `ifndef SYNTHESIS
+  // the walk's copies match the slot they were taken from
+  property p_walk_copies;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      state_r == L_TILE |-> walk_fp_r == fp_r[cur_r][walk_r[1]][walk_r[0]]
+                            && walk_list_r == (walk_r[1] ? cur_block.l1 : cur_block.l0);
+  endproperty
+  assert property (p_walk_copies);
+
   // the oldest block always finds a line
   property p_oldest_finds_line;
     @(posedge i_clk) disable iff (!i_rst_n) (state_r == L_TILE && !cur_young && !hit) |-> victim_found;
