@@ -215,6 +215,7 @@ package nv_ctu_pkg;
     logic                     intra_split;
     logic [3:0]               prev_flag;
     logic [3:0][5:0]          luma_mode;
+    logic [2:0][5:0]          rem_sorted;
     logic [5:0]               chroma_mode;
     // prediction unit
     logic [1:0]               pu_idx;

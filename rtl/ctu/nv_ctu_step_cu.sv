@@ -570,13 +570,13 @@ module nv_ctu_step_cu
           mode = i_rsp_count == 3'd1 ? cand[0] : (i_rsp_value[0] ? cand[2] : cand[1]);
         end else begin
           mode = {1'b0, s.acc[3:0], b};
-          if (mode >= sorted[0]) begin
+          if (mode >= s.rem_sorted[0]) begin
             mode = mode + 6'd1;
           end
-          if (mode >= sorted[1]) begin
+          if (mode >= s.rem_sorted[1]) begin
             mode = mode + 6'd1;
           end
-          if (mode >= sorted[2]) begin
+          if (mode >= s.rem_sorted[2]) begin
             mode = mode + 6'd1;
           end
         end
@@ -597,8 +597,10 @@ module nv_ctu_step_cu
           n.phase = s.prev_flag[s.cnt[1:0] + 2'd1] ? T_MPM_IDX : T_REM_HI;
         end
       end
+      // the candidates are sorted here, a cycle ahead of the mode they adjust
       T_REM_HI: begin
         n.acc = 18'(i_rsp_value[3:0]);
+        n.rem_sorted = sorted;
         n.phase = T_REM_LO;
       end
       T_CHROMA_0: begin
