@@ -220,7 +220,8 @@ registers are loaded from the neighbour line at each CTU start.
 Intra modes follow clause 8.4.2 with the candidates at (xPb - 1, yPb) and (xPb, yPb - 1). A candidate is DC when it
 is unavailable, not intra, PCM, or above the CTB. The candidate list and its ascending order are formed from
 registers while the mode's bins are read, and the mode is derived in the cycle of its last bin (mpm_idx or the
-last bit of rem_intra_luma_pred_mode). The chroma mode follows table 8-2 for 4:2:0.
+last bit of rem_intra_luma_pred_mode). The ascending order is kept in the parser state from the cycle of the
+first four bits of rem_intra_luma_pred_mode, so the last bit only adjusts the mode. The chroma mode follows table 8-2 for 4:2:0.
 
 QP derivation follows clause 8.6.1. A quantization group starts at every quad-tree node of size
 Log2MinCuQpDeltaSize or more, where CuQpDeltaVal and IsCuQpDeltaCoded are cleared. qPY_PREV is SliceQpY at the

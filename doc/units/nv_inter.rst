@@ -63,7 +63,8 @@ weights             ``weight_t`` of the slice, index 16 x list +    32 x 62 bit
 
 The lookup takes one block at a time into a free slot of the block table. It computes the four footprints in one
 cycle, the byte address of the first tile row of each in the next two, and then visits one tile a cycle, list 0
-luma, list 0 chroma, list 1 luma and list 1 chroma. A tile whose tag matches is a hit, also while its fill is
+luma, list 0 chroma, list 1 luma and list 1 chroma. The list and footprint being visited are copied from the
+block table when the visit reaches them, so the tag compares do not pass the table's slot select. A tile whose tag matches is a hit, also while its fill is
 still in flight, so requests for one tile are merged. A miss takes a way with a zero lock count, an invalid way
 first and otherwise the next from a rotating pointer of the set, writes the tag, clears the ready bit and queues
 one read. Either way the line's lock count goes up by one and the line is recorded in the block's map and in the

@@ -203,7 +203,8 @@ Then, for luma only, the filter of clause 8.4.4.2.3 is applied in one cycle when
 the bilinear strong smoothing of a 32x32 block when strong_intra_smoothing_enabled_flag is set and both sides
 pass the flatness test, else [1 2 1]. A DC block sums its 2N references in three cycles: groups of eight, the
 group sums, and the division. An angular block with a negative angle projects the side references onto the main
-one, four a cycle, with invAngle.
+one, four a cycle, with invAngle. The four products k * invAngle + 128 are registers, loaded in the cycle of the
+last reference segment and stepped by 4 * invAngle, so that no multiply lies before the projection select.
 
 A builder may start when every earlier block of its plane is written by the end of this cycle, or when exactly
 one is not and that block and the new one are both 4x4 intra blocks. That block is the pending block, and its

@@ -46,9 +46,10 @@ tiles.
 Offsets
 ~~~~~~~
 
-Eight lanes compute a row segment a cycle, in two pipeline stages: the first selects each lane's sample, its
-two neighbours and its CTB's parameters and picks the offset, the second adds the offset and clips. The engine
-keeps one entry of its output FIFO free for the beat in the second stage. Each lane takes the SAO parameters of the CTB its sample lies in (one
+Eight lanes compute a row segment a cycle, in three pipeline stages. The first selects each lane's sample, its
+two neighbours, its CTB's parameters and whether each neighbour may be used, the second picks the band or edge
+class and its offset, and the third adds the offset and clips. The engine keeps one entry of its output FIFO free
+for each beat in the second and third stages. Each lane takes the SAO parameters of the CTB its sample lies in (one
 of four: the current CTB, the one on its left, above and above-left), applies the band offset of the four bands
 from sao_band_position, or the edge offset of the CTB's class with the two neighbours of 8.7.3 of the standard,
 and clips to the bit depth. A neighbour outside the picture, across a slice boundary that the later slice's
