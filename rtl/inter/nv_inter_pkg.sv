@@ -24,7 +24,7 @@ package nv_inter_pkg;
   localparam int unsigned WAY_W        = $clog2(WAYS);
   localparam int unsigned SETS         = LINES / WAYS;
   localparam int unsigned SET_W        = $clog2(SETS);
-  localparam int unsigned BANK_LINES   = 32;
+  localparam int unsigned BANK_LINES   = 2 * WAYS;
   localparam int unsigned BANK_WORDS   = BANK_LINES * 8;
   localparam int unsigned BANK_ADDR_W  = $clog2(BANK_WORDS);
   localparam int unsigned TX_W         = 8;
@@ -212,7 +212,7 @@ package nv_inter_pkg;
   // data RAM word of a row of a line; a plane's line index is {ty[0], tx[0], way} and tx[0] is the bank
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [BANK_ADDR_W-1:0] bank_word(input logic [PLINE_W-1:0] line, input logic [2:0] row);
-    return {line[5], line[3:0], row};
+    return {line[PLINE_W-1], line[WAY_W-1:0], row};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
