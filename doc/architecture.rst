@@ -27,7 +27,8 @@ Shared types live in two packages. nv_pkg holds the build limits, error classes,
 parameter records, every stream record and the control records between nv_ctl and the units. nv_axi_pkg holds
 the AXI types, the IDs and credits, and the requester ports of nv_axi. Every RAM sits behind nv_ram_1p or
 nv_ram_1r1w, which the synthesis flow maps to PDK macros above 4,096 bits. The macros have no write mask, so
-wide RAMs are written in whole words.
+wide RAMs are written in whole words. A unit that keeps a picture or slice record writes its K_PIC or K_SLICE
+beats into nv_param_shadow, which holds whole beats because the last beat runs past the record's top.
 
 Streams
 -------

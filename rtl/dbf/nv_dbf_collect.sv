@@ -46,20 +46,11 @@ module nv_dbf_collect
   ctu_ctx_t [1:0] ctx_r;
 
   // the whole parameter records are kept; this unit reads some of their fields
-  // the last beat of a record runs past its top, so the beats land in padded shadows
-  localparam int unsigned PIC_BITS   = PIC_PARAM_BEATS * PARAM_W;
-  localparam int unsigned SLICE_BITS = SLICE_PARAM_BEATS * PARAM_W;
-
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [PIC_BITS-1:0]   pic_bits_r;
-  logic [SLICE_BITS-1:0] slice_bits_r;
-  pic_param_t            pic_r;
-  logic                  tile_right;
-  slice_param_t          slice_r;
+  pic_param_t   pic_r;
+  logic         tile_right;
+  slice_param_t slice_r;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign pic_r   = pic_param_t'(pic_bits_r[$bits(pic_param_t)-1:0]);
-  assign slice_r = slice_param_t'(slice_bits_r[$bits(slice_param_t)-1:0]);
 
   logic        pic_slot_r;
   logic        pic_out_slot_r;
@@ -222,15 +213,35 @@ module nv_dbf_collect
   assign o_pic_wr_addr = pic_store_addr(pic_slot_r, PIC_STORE_AW'(lf_beat.index));
   assign o_pic_wr_data = lf_beat.word;
 
-  // parameter shadows and maps
-  always_ff @(posedge i_clk) begin
-    if (lf_pop && state_r == C_IDLE && i_lf.kind == K_PIC && int'(lf_beat.index) < PIC_PARAM_BEATS) begin
-      pic_bits_r[PARAM_W * lf_beat.index +: PARAM_W] <= lf_beat.word;
-    end
-    if (lf_pop && state_r == C_IDLE && i_lf.kind == K_SLICE && int'(lf_beat.index) < SLICE_PARAM_BEATS) begin
-      slice_bits_r[PARAM_W * lf_beat.index +: PARAM_W] <= lf_beat.word;
-    end
+  // parameter shadows
+  logic pic_wr;
+  logic slice_wr;
 
+  assign pic_wr   = lf_pop && state_r == C_IDLE && i_lf.kind == K_PIC;
+  assign slice_wr = lf_pop && state_r == C_IDLE && i_lf.kind == K_SLICE;
+
+  nv_param_shadow #(
+    .RECORD_W($bits(pic_param_t))
+  ) u_pic (
+    .i_clk(i_clk),
+    .i_wr(pic_wr),
+    .i_index(lf_beat.index),
+    .i_word(lf_beat.word),
+    .o_record(pic_r)
+  );
+
+  nv_param_shadow #(
+    .RECORD_W($bits(slice_param_t))
+  ) u_slice (
+    .i_clk(i_clk),
+    .i_wr(slice_wr),
+    .i_index(lf_beat.index),
+    .i_word(lf_beat.word),
+    .o_record(slice_r)
+  );
+
+  // maps
+  always_ff @(posedge i_clk) begin
     if (start_ctu) begin
       map_r[set_r]                         <= '0;
       ctx_r[set_r].info                    <= lf_info;

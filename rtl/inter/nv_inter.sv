@@ -27,8 +27,6 @@ module nv_inter #(
   import nv_inter_pkg::*;
 
   localparam int unsigned IN_DEPTH   = 4;
-  localparam int unsigned PIC_BITS   = PIC_PARAM_BEATS * PARAM_W;
-  localparam int unsigned SLICE_BITS = SLICE_PARAM_BEATS * PARAM_W;
 
   typedef enum logic [2:0] {
     I_IDLE,
@@ -88,8 +86,6 @@ module nv_inter #(
 
   // the whole parameter records are kept; this unit reads some of their fields
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [PIC_BITS-1:0]   pic_bits_r;
-  logic [SLICE_BITS-1:0] slice_bits_r;
   pic_param_t            pic;
   slice_param_t          slice;
   ctu_info_t             ctu_r;
@@ -99,10 +95,35 @@ module nv_inter #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic                  explicit_r;
 
-  assign pic    = pic_param_t'(pic_bits_r[$bits(pic_param_t)-1:0]);
-  assign slice  = slice_param_t'(slice_bits_r[$bits(slice_param_t)-1:0]);
   assign ref_l0 = pic.refs[pu_r.ref_l0.slot];
   assign ref_l1 = pic.refs[pu_r.ref_l1.slot];
+
+  // parameter shadows
+  logic pic_wr;
+  logic slice_wr;
+
+  assign pic_wr   = state_r == I_IDLE && head_valid && head.kind == K_PIC;
+  assign slice_wr = state_r == I_IDLE && head_valid && head.kind == K_SLICE;
+
+  nv_param_shadow #(
+    .RECORD_W($bits(pic_param_t))
+  ) u_pic (
+    .i_clk(i_clk),
+    .i_wr(pic_wr),
+    .i_index(head_beat.index),
+    .i_word(head_beat.word),
+    .o_record(pic)
+  );
+
+  nv_param_shadow #(
+    .RECORD_W($bits(slice_param_t))
+  ) u_slice (
+    .i_clk(i_clk),
+    .i_wr(slice_wr),
+    .i_index(head_beat.index),
+    .i_word(head_beat.word),
+    .o_record(slice)
+  );
 
   // explicit weights, index 16 * list + ref_idx
   logic       weight_wr;
@@ -358,12 +379,6 @@ module nv_inter #(
 
   always_ff @(posedge i_clk) begin
     if (state_r == I_IDLE && head_valid) begin
-      if (head.kind == K_PIC && 32'(head_beat.index) < PIC_PARAM_BEATS) begin
-        pic_bits_r[PARAM_W * head_beat.index +: PARAM_W] <= head_beat.word;
-      end
-      if (head.kind == K_SLICE && 32'(head_beat.index) < SLICE_PARAM_BEATS) begin
-        slice_bits_r[PARAM_W * head_beat.index +: PARAM_W] <= head_beat.word;
-      end
       if (head.kind == K_CTU) begin
         ctu_r <= head_info;
       end

@@ -15,18 +15,30 @@ module nv_mvd_refs
   output logic                          o_no_backward
 );
 
-  localparam int unsigned PIC_BITS   = PIC_PARAM_BEATS * PARAM_W;
-  localparam int unsigned SLICE_BITS = SLICE_PARAM_BEATS * PARAM_W;
-
   // the whole parameter records are kept; this unit reads some of their fields
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [PIC_BITS-1:0]   pic_bits_r;
-  logic [SLICE_BITS-1:0] slice_bits_r;
-  ref_pic_t              setup_pic;
+  ref_pic_t setup_pic;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign o_pic   = pic_param_t'(pic_bits_r[$bits(pic_param_t)-1:0]);
-  assign o_slice = slice_param_t'(slice_bits_r[$bits(slice_param_t)-1:0]);
+  nv_param_shadow #(
+    .RECORD_W($bits(pic_param_t))
+  ) u_pic (
+    .i_clk(i_clk),
+    .i_wr(i_pic_beat),
+    .i_index(i_beat.index),
+    .i_word(i_beat.word),
+    .o_record(o_pic)
+  );
+
+  nv_param_shadow #(
+    .RECORD_W($bits(slice_param_t))
+  ) u_slice (
+    .i_clk(i_clk),
+    .i_wr(i_slice_beat),
+    .i_index(i_beat.index),
+    .i_word(i_beat.word),
+    .o_record(o_slice)
+  );
 
   // per reference index: picture, long-term state and clipped POC distance
   ref_info_t [1:0][MAX_REFS-1:0] refs_r;
@@ -55,14 +67,8 @@ module nv_mvd_refs
     end
   end
 
-  // parameter capture and the slice's reference table, one entry a cycle
+  // the slice's reference table, one entry a cycle
   always_ff @(posedge i_clk) begin
-    if (i_pic_beat && 32'(i_beat.index) < PIC_PARAM_BEATS) begin
-      pic_bits_r[PARAM_W * i_beat.index +: PARAM_W] <= i_beat.word;
-    end
-    if (i_slice_beat && 32'(i_beat.index) < SLICE_PARAM_BEATS) begin
-      slice_bits_r[PARAM_W * i_beat.index +: PARAM_W] <= i_beat.word;
-    end
     if (i_setup) begin
       refs_r[setup_r[4]][setup_r[3:0]].pic       <= setup_entry;
       refs_r[setup_r[4]][setup_r[3:0]].long_term <= setup_pic.long_term;

@@ -46,16 +46,10 @@ module nv_sao_region
   state_e state_r;
 
   // the whole picture record is kept; the region reads some of its fields
-  // the last beat of the record runs past its top, so the beats land in a padded shadow
-  localparam int unsigned PIC_BITS = PIC_PARAM_BEATS * PARAM_W;
-
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [PIC_BITS-1:0] pic_bits_r;
-  pic_param_t          pic_r;
-  ctu_info_t           info_r;
+  pic_param_t pic_r;
+  ctu_info_t  info_r;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign pic_r = pic_param_t'(pic_bits_r[$bits(pic_param_t)-1:0]);
   logic       pic_valid_r;
 
   // region geometry of the current plane, in plane samples
@@ -687,11 +681,23 @@ module nv_sao_region
     end
   end
 
+  // picture shadow
+  logic pic_wr;
+
+  assign pic_wr = o_dbk_pop && state_r == R_IDLE && i_dbk.kind == K_PIC;
+
+  nv_param_shadow #(
+    .RECORD_W($bits(pic_param_t))
+  ) u_pic (
+    .i_clk(i_clk),
+    .i_wr(pic_wr),
+    .i_index(param_beat.index),
+    .i_word(param_beat.word),
+    .o_record(pic_r)
+  );
+
   // datapath registers
   always_ff @(posedge i_clk) begin
-    if (o_dbk_pop && state_r == R_IDLE && i_dbk.kind == K_PIC) begin
-      pic_bits_r[PARAM_W * param_beat.index +: PARAM_W] <= param_beat.word;
-    end
     if (o_dbk_pop && state_r == R_IDLE && i_dbk.kind == K_CTU) begin
       info_r <= ctu_info_t'(i_dbk.payload[CTU_INFO_W-1:0]);
     end
