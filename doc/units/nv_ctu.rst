@@ -21,8 +21,6 @@ Structure
    * - ``nv_ctu_intake``
      - slice-stream FIFO, parameter forwarding, weights and entry points, concealment queries, concealed CTUs,
        picture end
-   * - ``nv_ctu_param``
-     - the picture and slice settings nv_ctu uses, captured from the K_PIC and K_SLICE beats
    * - ``nv_ctu_pos``
      - CTU position in tile scan, tile bounds and the distance to the right and bottom picture edges
    * - ``nv_ctu_decode``
@@ -101,13 +99,13 @@ Slice stream intake
 ``nv_ctu_intake`` pops the slice stream from a 4-entry FIFO. The depth covers the registered pop loop and lets
 nv_hdr run a few beats ahead, and nothing depends on a deeper buffer because every beat is consumed in order.
 
-K_PIC beats are forwarded to all four output streams in one cycle and captured by ``nv_ctu_param``. The capture
-takes only the fields nv_ctu uses, each at its constant bit offset in ``pic_param_t``. AUX_SCALING beats go to the
-tu stream. K_SLICE beats go to the cu and lf streams and are captured. After the last K_SLICE beat, the intake
-takes the AUX_WEIGHT beats (forwarded to the cu stream) and the AUX_ENTRY beats. Their number is
-``num_entry_points`` plus, when ``weights_present`` is set, ``num_ref_idx_l0`` and for B slices
-``num_ref_idx_l1``. Each entry point is stored as the running sum of the offsets in a 512 x 32 RAM, so the
-expected start of substream k is the segment's first byte plus word k - 1.
+K_PIC beats are forwarded to all four output streams in one cycle and kept whole as ``pic_param_t`` in an
+``nv_param_shadow``, and K_SLICE beats likewise as ``slice_param_t``. The fields nv_ctu never reads have no load,
+so the synthesis removes their registers. AUX_SCALING beats go to the tu stream. K_SLICE beats go to the cu and lf
+streams and are captured. After the last K_SLICE beat, the intake takes the AUX_WEIGHT beats (forwarded to the cu
+stream) and the AUX_ENTRY beats. Their number is ``num_entry_points`` plus, when ``weights_present`` is set,
+``num_ref_idx_l0`` and for B slices ``num_ref_idx_l1``. Each entry point is stored as the running sum of the
+offsets in a 512 x 32 RAM, so the expected start of substream k is the segment's first byte plus word k - 1.
 
 Then the intake sends a concealment query with the segment's address (``segment_addr_ts``), emits the number of
 concealed CTUs that nv_ctl answers, from the next expected CTU up to that address, and hands the segment to

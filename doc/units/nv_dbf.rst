@@ -75,13 +75,15 @@ one.
 Pictures
 ~~~~~~~~
 
-The collector writes the K_PIC beats of a picture into the picture store, which holds the beats of two
-pictures (2 x PIC_PARAM_BEATS words of 64 bits), and queues one command for the picture after its last beat. The
-output reads the beats back and sends them on the dbk stream when the command reaches it, after the last CTB of
-the previous picture, and then frees the slot. The collector therefore takes the next picture's records and
-starts its CTBs while the previous picture's last CTBs are still filtered and written out, and a third picture's
-beats wait until the output has sent the first picture's. The CTBs of both pictures use the same two sets in
-turn. The dbk stream carries each record in its picture's order.
+The collector writes the K_PIC beats of a picture into the picture store, which holds the beats of two pictures
+(2 x PIC_PARAM_BEATS words of 64 bits), and queues one command for the picture after its last beat. The output
+reads the beats back and sends them on the dbk stream when the command reaches it, after the last CTB of the
+previous picture, and then frees the slot. The collector therefore takes the next picture's records and starts its
+CTBs while the previous picture's last CTBs are still filtered and written out, and a third picture's beats wait
+until the output has sent the first picture's. The CTBs of both pictures use the same two sets in turn. Each set
+keeps the picture and slice records (``pic_param_t``, ``slice_param_t``) as they stood at its K_CTU, so the engine
+and the output read the geometry and deblocking settings of their own CTB; the synthesis keeps only the fields they
+read. The dbk stream carries each record in its picture's order.
 
 A concealed CTB is sent on the dbk stream with ``lf_across_slices`` 0, because it belongs to no slice and its
 boundaries are closed to SAO as to deblocking (see nv_sao).

@@ -4,7 +4,6 @@ nv_ctu_step_tu.sv
 nv_ctu_step_req.sv
 nv_ctu_tree_step.sv
 nv_ctu_tree.sv
-nv_ctu_param.sv
 nv_ctu_pos.sv
 nv_ctu_intake.sv
 nv_ctu_decode.sv

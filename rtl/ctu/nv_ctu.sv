@@ -53,8 +53,11 @@ module nv_ctu
   localparam int unsigned ENTRY_DEPTH  = 512;
   localparam int unsigned ENTRY_ADDR_W = $clog2(ENTRY_DEPTH);
 
-  pic_cfg_t      pic_r;
-  slice_cfg_t    slice_r;
+  // the whole parameter records are kept; this unit reads some of their fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  pic_param_t    pic_r;
+  slice_param_t  slice_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   ctb_pos_t      pos_r;
   tree_cfg_t     tree_cfg;
   logic          step_new_tile;
@@ -193,15 +196,25 @@ module nv_ctu
     .i_conceal_rsp(i_conceal_rsp)
   );
 
-  // parameter capture
-  nv_ctu_param u_param (
+  // parameter shadows
+  nv_param_shadow #(
+    .RECORD_W($bits(pic_param_t))
+  ) u_pic (
     .i_clk(i_clk),
+    .i_wr(pic_load),
     .i_index(beat_index),
     .i_word(beat_word),
-    .i_pic_load(pic_load),
-    .i_slice_load(slice_load),
-    .o_pic(pic_r),
-    .o_slice(slice_r)
+    .o_record(pic_r)
+  );
+
+  nv_param_shadow #(
+    .RECORD_W($bits(slice_param_t))
+  ) u_slice (
+    .i_clk(i_clk),
+    .i_wr(slice_load),
+    .i_index(beat_index),
+    .i_word(beat_word),
+    .o_record(slice_r)
   );
 
   // tile-scan position

@@ -259,63 +259,6 @@ package nv_ctu_pkg;
     tree_phase_e              wait_ret;
   } tree_state_t;
 
-  // picture settings taken from the K_PIC beats
-  typedef struct packed {
-    job_t                             job;
-    logic [X_W-1:0]                   width;
-    logic [Y_W-1:0]                   height;
-    logic [CTB_X_W-1:0]               width_ctbs;
-    logic [CTB_Y_W-1:0]               height_ctbs;
-    logic [CTB_ADDR_W-1:0]            size_ctbs;
-    logic [2:0]                       log2_ctb;
-    logic [2:0]                       log2_min_cb;
-    logic [2:0]                       log2_min_tb;
-    logic [2:0]                       log2_max_tb;
-    logic [2:0]                       max_th_depth_inter;
-    logic [2:0]                       max_th_depth_intra;
-    logic [3:0]                       bit_depth_luma;
-    logic [3:0]                       bit_depth_chroma;
-    logic                             pcm_enabled;
-    logic [2:0]                       log2_min_pcm;
-    logic [2:0]                       log2_max_pcm;
-    logic                             amp_enabled;
-    logic                             transquant_bypass_enabled;
-    logic                             transform_skip_enabled;
-    logic                             cu_qp_delta_enabled;
-    logic [2:0]                       diff_cu_qp_delta_depth;
-    logic signed [4:0]                cb_qp_offset;
-    logic signed [4:0]                cr_qp_offset;
-    logic                             entropy_coding_sync;
-    logic                             tiles_enabled;
-    logic                             loop_filter_across_tiles;
-    logic [4:0]                       num_tile_cols;
-    logic [4:0]                       num_tile_rows;
-    logic [MAX_TILE_COLS*CTB_X_W-1:0] tile_col_start;
-    logic [MAX_TILE_ROWS*CTB_Y_W-1:0] tile_row_start;
-  } pic_cfg_t;
-
-  // slice settings taken from the K_SLICE beats
-  typedef struct packed {
-    ctb_addr_t                slice_addr_rs;
-    ctb_addr_t                segment_addr_ts;
-    ctb_addr_t                end_addr_ts;
-    logic                     dependent;
-    slice_type_e              slice_type;
-    logic [QP_W-1:0]          slice_qp;
-    logic signed [4:0]        slice_cb_qp_offset;
-    logic signed [4:0]        slice_cr_qp_offset;
-    logic [1:0]               cabac_init_type;
-    logic                     sao_luma;
-    logic                     sao_chroma;
-    logic                     loop_filter_across_slices;
-    logic                     mvd_l1_zero;
-    logic [2:0]               max_num_merge_cand;
-    logic [4:0]               num_ref_idx_l0;
-    logic [4:0]               num_ref_idx_l1;
-    logic                     weights_present;
-    logic [8:0]               num_entry_points;
-  } slice_cfg_t;
-
   // tile-scan position of the CTU in work
   typedef struct packed {
     ctb_addr_t                ts;

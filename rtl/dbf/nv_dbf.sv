@@ -228,7 +228,7 @@ module nv_dbf
   logic         load_write;
   sample_t [7:0] load_samples;
 
-  assign load_size    = 7'd1 << ctx[load_set_r].log2_ctb;
+  assign load_size    = 7'd1 << ctx[load_set_r].pic.log2_ctb;
   assign load_beats   = 4'(load_size >> 3);
   assign load_samples = recon.payload[SAMPLES_W-1:0];
 

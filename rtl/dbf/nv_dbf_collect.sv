@@ -243,23 +243,12 @@ module nv_dbf_collect
   // maps
   always_ff @(posedge i_clk) begin
     if (start_ctu) begin
-      map_r[set_r]                         <= '0;
-      ctx_r[set_r].info                    <= lf_info;
-      ctx_r[set_r].sao                     <= '0;
-      ctx_r[set_r].deblocking_disabled     <= slice_r.deblocking_disabled;
-      ctx_r[set_r].beta_offset_div2        <= slice_r.beta_offset_div2;
-      ctx_r[set_r].tc_offset_div2          <= slice_r.tc_offset_div2;
-      ctx_r[set_r].loop_filter_across_slices <= slice_r.loop_filter_across_slices;
-      ctx_r[set_r].width                   <= pic_r.width;
-      ctx_r[set_r].height                  <= pic_r.height;
-      ctx_r[set_r].width_ctbs              <= pic_r.width_ctbs;
-      ctx_r[set_r].height_ctbs             <= pic_r.height_ctbs;
-      ctx_r[set_r].log2_ctb                <= pic_r.log2_ctb;
-      ctx_r[set_r].bit_depth_luma          <= pic_r.bit_depth_luma;
-      ctx_r[set_r].bit_depth_chroma        <= pic_r.bit_depth_chroma;
-      ctx_r[set_r].cb_qp_offset            <= pic_r.cb_qp_offset;
-      ctx_r[set_r].cr_qp_offset            <= pic_r.cr_qp_offset;
-      ctx_r[set_r].tile_right              <= tile_right;
+      map_r[set_r]            <= '0;
+      ctx_r[set_r].info       <= lf_info;
+      ctx_r[set_r].sao        <= '0;
+      ctx_r[set_r].pic        <= pic_r;
+      ctx_r[set_r].slice      <= slice_r;
+      ctx_r[set_r].tile_right <= tile_right;
     end
 
     if (lf_pop && state_r == C_LF && i_lf.kind == K_DATA) begin

@@ -54,15 +54,15 @@ module nv_dbf_engine
   logic            last_col;
   logic            last_row;
 
-  assign size          = 7'd1 << i_ctx.log2_ctb;
+  assign size          = 7'd1 << i_ctx.pic.log2_ctb;
   assign groups        = 5'(size >> 2);
   assign chroma_groups = 4'(size >> 3);
-  assign x0            = X_W'(i_ctx.info.ctb_x) << i_ctx.log2_ctb;
-  assign y0            = Y_W'(i_ctx.info.ctb_y) << i_ctx.log2_ctb;
+  assign x0            = X_W'(i_ctx.info.ctb_x) << i_ctx.pic.log2_ctb;
+  assign y0            = Y_W'(i_ctx.info.ctb_y) << i_ctx.pic.log2_ctb;
   assign first_col     = i_ctx.info.ctb_x == '0;
   assign first_row     = i_ctx.info.ctb_y == '0;
-  assign last_col      = i_ctx.info.ctb_x == i_ctx.width_ctbs - 1'b1;
-  assign last_row      = i_ctx.info.ctb_y == i_ctx.height_ctbs - 1'b1;
+  assign last_col      = i_ctx.info.ctb_x == i_ctx.pic.width_ctbs - 1'b1;
+  assign last_row      = i_ctx.info.ctb_y == i_ctx.pic.height_ctbs - 1'b1;
 
   // neighbour information read at prefill
   side_t [7:0]          above_r;
@@ -277,10 +277,10 @@ module nv_dbf_engine
   assign chroma_col_group   = 5'(prefill_step >> 1);
   assign prefill_row_luma   = state_r == E_PREFILL && !first_row && prefill_step <= 6'(groups)
                               && !(first_col && prefill_step == '0)
-                              && 14'(x0) + 14'({prefill_step, 2'b00}) < 14'(i_ctx.width) + 14'd4;
+                              && 14'(x0) + 14'({prefill_step, 2'b00}) < 14'(i_ctx.pic.width) + 14'd4;
   assign prefill_row_chroma = state_r == E_PREFILL && !first_row && prefill_step <= 6'(chroma_groups)
                               && !(first_col && prefill_step == '0)
-                              && 14'(x0) + 14'({prefill_step, 3'b000}) < 14'(i_ctx.width) + 14'd8;
+                              && 14'(x0) + 14'({prefill_step, 3'b000}) < 14'(i_ctx.pic.width) + 14'd8;
   assign prefill_col_luma   = state_r == E_PREFILL && !first_col && prefill_step < 6'(groups);
   assign prefill_col_chroma = state_r == E_PREFILL && !first_col && prefill_step[0]
                               && chroma_col_group < 5'(chroma_groups);
@@ -297,11 +297,11 @@ module nv_dbf_engine
   assign wb_row_words  = last_col ? groups + 5'd1 : groups;
   assign wb_row_luma   = state_r == E_WRITEBACK && !last_row && 5'(step_r) < wb_row_words
                          && !(first_col && step_r == '0)
-                         && 14'(x0) + 14'({step_r, 2'b00}) < 14'(i_ctx.width) + 14'd4;
+                         && 14'(x0) + 14'({step_r, 2'b00}) < 14'(i_ctx.pic.width) + 14'd4;
   assign wb_row_chroma = state_r == E_WRITEBACK && !last_row && step_r <= 6'(chroma_groups)
                          && (6'(step_r) < 6'(chroma_groups) || last_col || i_ctx.tile_right)
                          && !(first_col && step_r == '0)
-                         && 14'(x0) + 14'({step_r, 3'b000}) < 14'(i_ctx.width) + 14'd8;
+                         && 14'(x0) + 14'({step_r, 3'b000}) < 14'(i_ctx.pic.width) + 14'd8;
   assign wb_col_luma   = state_r == E_WRITEBACK && !last_col && step_r < 6'(groups);
   assign wb_col_chroma = state_r == E_WRITEBACK && !last_col && step_r[0]
                          && 5'(step_r >> 1) < 5'(chroma_groups);
@@ -495,7 +495,7 @@ module nv_dbf_engine
     .i_valid(luma_rd_valid_r),
     .i_line(luma_lines),
     .i_param(luma_rd_param_r),
-    .i_bit_depth(i_ctx.bit_depth_luma),
+    .i_bit_depth(i_ctx.pic.bit_depth_luma),
     .i_tag({luma_rd_vertical_r, luma_rd_row0_r, luma_rd_word0_r}),
     .o_valid(luma_out_valid),
     .o_line(luma_out_line),
@@ -515,9 +515,9 @@ module nv_dbf_engine
     .i_tc_offset_div2(chroma_rd_tc_off_r),
     .i_keep_p(chroma_rd_keep_p_r),
     .i_keep_q(chroma_rd_keep_q_r),
-    .i_cb_qp_offset(i_ctx.cb_qp_offset),
-    .i_cr_qp_offset(i_ctx.cr_qp_offset),
-    .i_bit_depth(i_ctx.bit_depth_chroma),
+    .i_cb_qp_offset(i_ctx.pic.cb_qp_offset),
+    .i_cr_qp_offset(i_ctx.pic.cr_qp_offset),
+    .i_bit_depth(i_ctx.pic.bit_depth_chroma),
     .i_tag({chroma_rd_vertical_r, chroma_rd_row0_r, chroma_rd_word0_r, chroma_kept}),
     .o_valid(chroma_out_valid),
     .o_line(chroma_out_line),
@@ -683,7 +683,7 @@ module nv_dbf_engine
   assert property (p_inflight_bound);
 
   property p_supported_ctb;
-    @(posedge i_clk) disable iff (!i_rst_n) state_r != E_IDLE |-> i_ctx.log2_ctb inside {3'd4, 3'd5, 3'd6};
+    @(posedge i_clk) disable iff (!i_rst_n) state_r != E_IDLE |-> i_ctx.pic.log2_ctb inside {3'd4, 3'd5, 3'd6};
   endproperty
   assert property (p_supported_ctb);
 `endif

@@ -75,21 +75,21 @@ module nv_dbf_out
   logic            last_row;
 
   assign ctx              = i_ctx[set_r];
-  assign size             = 7'd1 << ctx.log2_ctb;
-  assign x0               = X_W'(ctx.info.ctb_x) << ctx.log2_ctb;
-  assign y0               = Y_W'(ctx.info.ctb_y) << ctx.log2_ctb;
+  assign size             = 7'd1 << ctx.pic.log2_ctb;
+  assign x0               = X_W'(ctx.info.ctb_x) << ctx.pic.log2_ctb;
+  assign y0               = Y_W'(ctx.info.ctb_y) << ctx.pic.log2_ctb;
   assign first_col        = ctx.info.ctb_x == '0;
   assign first_row        = ctx.info.ctb_y == '0;
-  assign last_col         = ctx.info.ctb_x == ctx.width_ctbs - 1'b1;
-  assign last_row         = ctx.info.ctb_y == ctx.height_ctbs - 1'b1;
+  assign last_col         = ctx.info.ctb_x == ctx.pic.width_ctbs - 1'b1;
+  assign last_row         = ctx.info.ctb_y == ctx.pic.height_ctbs - 1'b1;
   assign luma_row_start   = first_row ? 7'd4 : 7'd0;
-  assign luma_row_end     = last_row ? 7'd4 + 7'(ctx.height - y0) : size;
+  assign luma_row_end     = last_row ? 7'd4 + 7'(ctx.pic.height - y0) : size;
   assign luma_col_start   = first_col ? 7'd4 : 7'd0;
-  assign luma_col_end     = last_col ? 7'd4 + 7'(ctx.width - x0) : size;
+  assign luma_col_end     = last_col ? 7'd4 + 7'(ctx.pic.width - x0) : size;
   assign chroma_row_start = first_row ? 7'd4 : 7'd2;
-  assign chroma_row_end   = last_row ? 7'd4 + 7'((ctx.height - y0) >> 1) : (size >> 1) + 7'd2;
+  assign chroma_row_end   = last_row ? 7'd4 + 7'((ctx.pic.height - y0) >> 1) : (size >> 1) + 7'd2;
   assign chroma_col_start = first_col ? 7'd4 : 7'd2;
-  assign chroma_col_end   = last_col ? 7'd4 + 7'((ctx.width - x0) >> 1) : (size >> 1) + 7'd2;
+  assign chroma_col_end   = last_col ? 7'd4 + 7'((ctx.pic.width - x0) >> 1) : (size >> 1) + 7'd2;
 
   // output FIFO with room reserved for reads in flight
   logic                         out_push;
@@ -311,7 +311,7 @@ module nv_dbf_out
 
   assign ctb.concealed        = ctx.info.concealed;
   // a concealed CTB belongs to no slice and closes its boundaries to SAO as a slice with the flag 0 would
-  assign ctb.lf_across_slices = ctx.loop_filter_across_slices && !ctx.info.concealed;
+  assign ctb.lf_across_slices = ctx.slice.loop_filter_across_slices && !ctx.info.concealed;
   assign ctb.tile_idx         = ctx.info.tile_idx;
   assign ctb.slice_addr_rs    = ctx.info.slice_addr_rs;
   assign ctb.sao              = ctx.info.concealed ? '0 : ctx.sao;

@@ -155,23 +155,12 @@ package nv_dbf_pkg;
     logic [127:0]          h_mv;
   } map_t;
 
-  // what the engine and the output need of the CTU's picture and slice
+  // the CTU's picture and slice records as they stood at its K_CTU; the engine and the output read some fields
   typedef struct packed {
     ctu_info_t             info;
     sao_param_t            sao;
-    logic                  deblocking_disabled;
-    logic signed [3:0]     beta_offset_div2;
-    logic signed [3:0]     tc_offset_div2;
-    logic                  loop_filter_across_slices;
-    logic [X_W-1:0]        width;
-    logic [Y_W-1:0]        height;
-    logic [CTB_X_W-1:0]    width_ctbs;
-    logic [CTB_Y_W-1:0]    height_ctbs;
-    logic [2:0]            log2_ctb;
-    logic [3:0]            bit_depth_luma;
-    logic [3:0]            bit_depth_chroma;
-    logic signed [4:0]     cb_qp_offset;
-    logic signed [4:0]     cr_qp_offset;
+    pic_param_t            pic;
+    slice_param_t          slice;
     logic                  tile_right;
   } ctu_ctx_t;
 
@@ -269,16 +258,16 @@ package nv_dbf_pkg;
     intra_q   = map.intra[block_q];
     cbf_q     = map.cbf[{segment, column, 1'b0}];
     edge_here = boundary || map.v_tu[{column, segment}] || map.v_pu[{column, segment}];
-    enabled   = !ctx.deblocking_disabled && !ctx.info.concealed
+    enabled   = !ctx.slice.deblocking_disabled && !ctx.info.concealed
                 && (!boundary || (ctx.info.filter_left && !concealed_p))
-                && 13'(top) + 13'({segment, 2'b00}) < 13'(ctx.height);
+                && 13'(top) + 13'({segment, 2'b00}) < 13'(ctx.pic.height);
     param.bs  = !enabled || !edge_here ? 2'd0
               : (intra_p || intra_q) ? 2'd2
               : ((boundary || map.v_tu[{column, segment}]) && (cbf_p || cbf_q)) ? 2'd1
               : map.v_mv[{column, segment}] ? 2'd1 : 2'd0;
     param.qp_avg           = 7'((8'(signed'(qp_p)) + 8'(signed'(map.qp[block_q])) + 8'sd1) >>> 1);
-    param.beta_offset_div2 = ctx.beta_offset_div2;
-    param.tc_offset_div2   = ctx.tc_offset_div2;
+    param.beta_offset_div2 = ctx.slice.beta_offset_div2;
+    param.tc_offset_div2   = ctx.slice.tc_offset_div2;
     param.keep_p           = keep_p;
     param.keep_q           = map.keep[block_q];
     return param;
@@ -320,16 +309,16 @@ package nv_dbf_pkg;
     intra_q   = map.intra[block_q];
     cbf_q     = map.cbf[{line, 1'b0, group}];
     edge_here = boundary || map.h_tu[{line, group}] || map.h_pu[{line, group}];
-    enabled   = !ctx.deblocking_disabled && !ctx.info.concealed
+    enabled   = !ctx.slice.deblocking_disabled && !ctx.info.concealed
                 && (!boundary || (ctx.info.filter_top && !concealed_p))
-                && 14'(left_x) + 14'({group, 2'b00}) < 14'(ctx.width);
+                && 14'(left_x) + 14'({group, 2'b00}) < 14'(ctx.pic.width);
     param.bs  = !enabled || !edge_here ? 2'd0
               : (intra_p || intra_q) ? 2'd2
               : ((boundary || map.h_tu[{line, group}]) && (cbf_p || cbf_q)) ? 2'd1
               : map.h_mv[{line, group}] ? 2'd1 : 2'd0;
     param.qp_avg           = 7'((8'(signed'(qp_p)) + 8'(signed'(map.qp[block_q])) + 8'sd1) >>> 1);
-    param.beta_offset_div2 = ctx.beta_offset_div2;
-    param.tc_offset_div2   = ctx.tc_offset_div2;
+    param.beta_offset_div2 = ctx.slice.beta_offset_div2;
+    param.tc_offset_div2   = ctx.slice.tc_offset_div2;
     param.keep_p           = keep_p;
     param.keep_q           = map.keep[block_q];
     return param;
