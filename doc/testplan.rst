@@ -428,6 +428,11 @@ and every control output required to be known after reset (Layout, section Gate-
        the cut are concealed as plain copies, compared with the model (the design weighted them with the aborted
        slice's weights, and a picture concealed whole at the start of a stream with whatever the slice record
        held, as in damage stream d0024 of seed 1)
+   * - ref_missing_grey
+     - the first two access units of ``writer_sub_layers`` without the IDR slice: the P picture's two list 0
+       entries both name the missing POC 0 with no concealment reference, so both are one mid-grey picture in the
+       motion vector prediction and the deblocking's motion test, compared with the model (damage stream d0010 of
+       seed 1: the grey entries took an unwritten slot, and nine luma samples at the CTB corner (48, 32) differed)
    * - sps_enlarged
      - the first SPS of ``intra8_64x64`` edited to 64x96 against 64x64 buffers: an UNSUPPORTED record for that
        job, no picture and no write outside the buffers, and the later units decode clean

@@ -7,8 +7,9 @@ truncate UNIT cuts access unit UNIT in the middle of the bytes from its first VC
 bit 4 of the byte three quarters of the way through them. Access units are split as H.265 section 7.4.2.4.4
 does, the same way the testbench splits them into jobs. xor OFFSET-MASK inverts the bits of a hexadecimal mask in
 the byte at a stream offset, set OFFSET-BYTES writes hexadecimal bytes there, and drop K and dup K remove or
-repeat the K-th NAL unit of the stream. OUT.jobs beside it gives the clean clip's access units as they lie in
-the copy, one byte range a line, so the testbench and the model keep the host's job boundaries.
+repeat the K-th NAL unit of the stream. keep N ends the stream after its first N access units. OUT.jobs beside it
+gives the clean clip's access units as they lie in the copy, one byte range a line, so the testbench and the model
+keep the host's job boundaries.
 """
 import sys
 
@@ -106,6 +107,10 @@ def edit(data, mode, argument):
             value = bytes.fromhex(value)
             data[offset:offset + len(value)] = value
         return data, units
+    if mode == "keep":
+        count = int(argument)
+        end = units[count][0] if count < len(units) else len(data)
+        return data[:end], units[:count]
     first, last = nal_ranges(data)[int(argument)]
     if mode == "drop":
         return data[:first] + data[last:], moved_units(units, last, first - last)
@@ -118,7 +123,7 @@ def write(target, data, units):
 
 
 def main():
-    if len(sys.argv) != 5 or sys.argv[3] not in ("truncate", "flip", "xor", "set", "drop", "dup"):
+    if len(sys.argv) != 5 or sys.argv[3] not in ("truncate", "flip", "xor", "set", "drop", "dup", "keep"):
         sys.exit(__doc__)
     source, target, mode = sys.argv[1], sys.argv[2], sys.argv[3]
     data = bytearray(open(source, "rb").read())

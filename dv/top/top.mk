@@ -183,3 +183,15 @@ TOP_DAMAGED  += $(TOP_RESUME)
 # concealment: the CTUs after a cut in a P slice with explicit weights are copied without the slice's weights
 TOP_UNWEIGHTED := writer_weighted:truncate:1
 TOP_DAMAGED    += $(TOP_UNWEIGHTED)
+
+# a missing reference with no concealment reference, as damage stream d0010 of the seed-1 draw has it: the first two
+# access units of writer_sub_layers without the IDR slice, so both list 0 entries of the P picture name one
+# mid-grey picture
+TOP_GREY_CLIP := writer_sub_layers_keep2drop4
+
+top-model-refs: $(TOP_DIR)/damaged/$(TOP_GREY_CLIP).hevc
+
+$(TOP_DIR)/damaged/$(TOP_GREY_CLIP).hevc: $(TOP_CASES)/writer_sub_layers.hevc dv/top/damage_clip.py
+	@mkdir -p $(TOP_DIR)/edits $(TOP_DIR)/damaged
+	dv/top/damage_clip.py $< $(TOP_DIR)/edits/writer_sub_layers_keep2.hevc keep 2
+	dv/top/damage_clip.py $(TOP_DIR)/edits/writer_sub_layers_keep2.hevc $@ drop 4

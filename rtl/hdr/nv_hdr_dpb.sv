@@ -214,6 +214,20 @@ module nv_hdr_dpb
     return result;
   endfunction
 
+  // A missing entry with no concealment reference stands for a picture of its own (8.3.3), so its slot names its
+  // place in the RPS. Entries of both lists that name the same missing picture then compare equal.
+  function automatic slot_t rps_place(input logic list1, input logic [3:0] k, input logic [4:0] n_before,
+                                      input logic [4:0] n_after);
+    logic [4:0] k5;
+    k5 = {1'b0, k};
+    if (!list1 || k5 >= n_before + n_after) begin
+      return slot_t'(k5);
+    end else if (k5 < n_after) begin
+      return slot_t'(k5 + n_before);
+    end
+    return slot_t'(k5 - n_after);
+  endfunction
+
   assign idx0  = i_mod_l0 ? i_entry_l0[scan_r] : wrap0_r;
   assign idx1  = i_mod_l1 ? i_entry_l1[scan_r] : wrap1_r;
   assign pick0 = curr_entry(1'b0, idx0, n_before_r, n_after_r, before_r, after_r, ltc_r);
@@ -358,16 +372,18 @@ module nv_hdr_dpb
       D_LIST: begin
         if (num_curr != '0) begin
           if ({1'b0, scan_r} < i_num_l0) begin
-            list0_nxt[scan_r] = pick0.missing ? '{grey: !best_valid_r, slot: best_slot_r}
+            list0_nxt[scan_r] = pick0.missing ? '{grey: !best_valid_r, slot: best_valid_r ? best_slot_r
+                                                                     : rps_place(1'b0, idx0, n_before_r, n_after_r)}
                                               : '{grey: 1'b0, slot: pick0.slot};
           end
           if ({1'b0, scan_r} < i_num_l1) begin
-            list1_nxt[scan_r] = pick1.missing ? '{grey: !best_valid_r, slot: best_slot_r}
+            list1_nxt[scan_r] = pick1.missing ? '{grey: !best_valid_r, slot: best_valid_r ? best_slot_r
+                                                                     : rps_place(1'b1, idx1, n_before_r, n_after_r)}
                                               : '{grey: 1'b0, slot: pick1.slot};
           end
         end else begin
-          list0_nxt[scan_r] = '{grey: !best_valid_r, slot: best_slot_r};
-          list1_nxt[scan_r] = '{grey: !best_valid_r, slot: best_slot_r};
+          list0_nxt[scan_r] = '{grey: !best_valid_r, slot: best_valid_r ? best_slot_r : '0};
+          list1_nxt[scan_r] = '{grey: !best_valid_r, slot: best_valid_r ? best_slot_r : '0};
         end
         wrap0_nxt = {1'b0, wrap0_r} + 5'd1 >= num_curr ? '0 : wrap0_r + 4'd1;
         wrap1_nxt = {1'b0, wrap1_r} + 5'd1 >= num_curr ? '0 : wrap1_r + 4'd1;
