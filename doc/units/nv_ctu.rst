@@ -345,12 +345,13 @@ check runs in D_TREE and D_CTU_CLOSE, and an excess aborts the CTU like any othe
 Errors
 ~~~~~~
 
-An error event carries the job, the slice segment address (raster scan), the CTU address (raster scan), the RBSP
-bit position after the last completed request and a detail code (``syntax_elem_e`` of nv_ctu_pkg). The NAL byte
-offset is not known to nv_ctu and is reported as 0. Errors found after a CTU's end_of_slice_segment_flag and before the
-next CTU's data (the segment bound, end_of_subset_one_bit, alignment, entry point, engine initialization and
-trailing bits) carry the address of the CTU that ended. A segment that runs to the picture end therefore names
-its last CTU, never an address outside the picture.
+An error event carries the job, the slice address (SliceAddrRs, the first CTU of the independent segment, also in a
+dependent segment), the CTU address (raster scan), the RBSP bit position after the last completed request and a
+detail code (``syntax_elem_e`` of nv_ctu_pkg). The NAL byte offset is not known to nv_ctu and is reported as 0.
+Errors found after a CTU's end_of_slice_segment_flag and before the next CTU's data (the segment bound,
+end_of_subset_one_bit, alignment, entry point, engine initialization and trailing bits) carry the address of the
+CTU that ended. A segment that runs to the picture end therefore names its last CTU, never an address outside the
+picture.
 
 .. list-table::
    :header-rows: 1
@@ -442,6 +443,9 @@ the testbench for split and skip contexts and the most probable modes):
      - cu_transquant_bypass_flag in every record of its coding unit
    * - dependent
      - dependent segment loads the stored contexts and keeps the slice identity
+   * - dependent_error
+     - END_OF_SLICE in a dependent segment at the picture end: the record names the slice (SliceAddrRs 0), not the
+       segment's first CTU
    * - abort_conceal, watchdog, kill
      - abort mid-CTU, concealment before the next segment and at the picture end, watchdog and kill with an
        outstanding request

@@ -803,6 +803,29 @@
     pic_close(2, 0);
   endtask
 
+  // a record raised in a dependent segment names its slice (SliceAddrRs 0), not the segment's first CTU
+  task automatic test_dependent_error();
+    int serial = 0;
+    mk_pic(128, 64);
+    mk_slice(SLICE_I, 0, 1, 26);
+    cur_qp = 26;
+    send_pic();
+    send_slice(no_entries);
+    seg_open(0, 0, BIN_INIT_CTX, 11);
+    intra_ctu(0, 0, 0, 0, 0, 0, 0, 1, 6, serial);
+    seg_close();
+    mk_slice(SLICE_I, 0, 2, 26);
+    slc.segment_addr_ts = 16'd1;
+    slc.dependent = 1'b1;
+    send_slice(no_entries);
+    seg_open(1, 0, BIN_LOAD_DEP, 31);
+    intra_ctu(1, 1, 0, 1, 0, 0, 0, 1, 6, serial);
+    b_term(0, "end_of_slice_segment_flag missing at the picture end");
+    expect_err(ERR_END_OF_SLICE, SE_SLICE_BOUND, 1, 0);
+    b_op(BIN_FINISH, "NAL unit given back");
+    pic_close(2, 0);
+  endtask
+
   // two tile columns of 2x2 CTBs: tile scan, a substream per tile, no prediction across the boundary
   task automatic test_tiles();
     int serial = 0;
@@ -1159,6 +1182,7 @@
       "syntax_range": test_syntax_range();
       "init_errors": test_init_errors();
       "dependent": test_dependent();
+      "dependent_error": test_dependent_error();
       "tiles": test_tiles();
       "sao": test_sao();
       "sao_luma8_chroma10": test_sao_depths(8, 10);

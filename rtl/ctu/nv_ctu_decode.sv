@@ -132,8 +132,8 @@ module nv_ctu_decode
   logic [OFFSET_W-1:0] escaped_r;
   logic                start_load_r;
   logic                start_load_nxt;
-  ctb_addr_t     segment_rs_r;
-  ctb_addr_t     segment_rs_nxt;
+  ctb_addr_t     slice_rs_r;
+  ctb_addr_t     slice_rs_nxt;
   logic          ended_r;
   logic          ended_nxt;
   ctb_addr_t     ended_rs_r;
@@ -290,7 +290,7 @@ module nv_ctu_decode
     substream_nxt = substream_r;
     data_start_nxt = start_load_r ? escaped_r - 1'b1 : data_start_r;
     start_load_nxt = 1'b0;
-    segment_rs_nxt = segment_rs_r;
+    slice_rs_nxt = slice_rs_r;
     ended_nxt = ended_r;
     ended_rs_nxt = ended_rs_r;
     above_nxt = above_r;
@@ -323,7 +323,7 @@ module nv_ctu_decode
     o_entry_rd_addr = 9'(substream_r);
 
     err_nxt.job = i_job;
-    err_nxt.slice_addr = segment_rs_r;
+    err_nxt.slice_addr = slice_rs_r;
     // from end_of_slice_segment_flag to the next CTU's data, a record names the CTU that ended
     err_nxt.ctb_addr = ended_r ? ended_rs_r : i_pos.rs;
     err_nxt.nal_offset = i_rsp_nal_offset;
@@ -354,7 +354,7 @@ module nv_ctu_decode
           state_nxt = D_DROP;
         end else begin
           seg_first_nxt = 1'b1;
-          segment_rs_nxt = i_pos.rs;
+          slice_rs_nxt = i_slice_addr_rs;
           ended_nxt = 1'b0;
           qp_reset_nxt = !i_dependent || i_pos.ts == i_pos.tile_first_ts ||
                          (i_entropy_sync && i_pos.x == i_pos.col_start);
@@ -751,7 +751,7 @@ module nv_ctu_decode
   always_ff @(posedge i_clk) begin
     data_start_r <= data_start_nxt;
     escaped_r <= i_rsp_escaped;
-    segment_rs_r <= segment_rs_nxt;
+    slice_rs_r <= slice_rs_nxt;
     ended_rs_r <= ended_rs_nxt;
     above_r <= above_nxt;
     left_r <= left_nxt;
