@@ -56,14 +56,11 @@ int         stall;
 // cycle of each CTU end on recon
 longint ctu_end_cycles[$];
 
-always @(posedge clk) begin
-  cycle <= cycle + 1;
-  if (cycle > WATCHDOG_CYCLES) begin
-    $error("watchdog: %0d recon records still expected", expect_q.size());
-    $display("TEST FAILED");
-    $finish;
-  end
-end
+function automatic string left_text();
+  return $sformatf("%0d recon records still expected", expect_q.size());
+endfunction
+
+`include "tb_clip_watchdog.svh"
 
 // drivers with random gaps
 always @(posedge clk) begin
