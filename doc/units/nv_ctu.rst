@@ -21,8 +21,6 @@ Structure
    * - ``nv_ctu_intake``
      - slice-stream FIFO, parameter forwarding, weights and entry points, concealment queries, concealed CTUs,
        picture end
-   * - ``nv_ctu_param``
-     - the picture and slice settings nv_ctu uses, captured from the K_PIC and K_SLICE beats
    * - ``nv_ctu_pos``
      - CTU position in tile scan, tile bounds and the distance to the right and bottom picture edges
    * - ``nv_ctu_decode``
@@ -101,13 +99,13 @@ Slice stream intake
 ``nv_ctu_intake`` pops the slice stream from a 4-entry FIFO. The depth covers the registered pop loop and lets
 nv_hdr run a few beats ahead, and nothing depends on a deeper buffer because every beat is consumed in order.
 
-K_PIC beats are forwarded to all four output streams in one cycle and captured by ``nv_ctu_param``. The capture
-takes only the fields nv_ctu uses, each at its constant bit offset in ``pic_param_t``. AUX_SCALING beats go to the
-tu stream. K_SLICE beats go to the cu and lf streams and are captured. After the last K_SLICE beat, the intake
-takes the AUX_WEIGHT beats (forwarded to the cu stream) and the AUX_ENTRY beats. Their number is
-``num_entry_points`` plus, when ``weights_present`` is set, ``num_ref_idx_l0`` and for B slices
-``num_ref_idx_l1``. Each entry point is stored as the running sum of the offsets in a 512 x 32 RAM, so the
-expected start of substream k is the segment's first byte plus word k - 1.
+K_PIC beats are forwarded to all four output streams in one cycle and kept whole as ``pic_param_t`` in an
+``nv_param_shadow``, and K_SLICE beats likewise as ``slice_param_t``. The fields nv_ctu never reads have no load,
+so the synthesis removes their registers. AUX_SCALING beats go to the tu stream. K_SLICE beats go to the cu and lf
+streams and are captured. After the last K_SLICE beat, the intake takes the AUX_WEIGHT beats (forwarded to the cu
+stream) and the AUX_ENTRY beats. Their number is ``num_entry_points`` plus, when ``weights_present`` is set,
+``num_ref_idx_l0`` and for B slices ``num_ref_idx_l1``. Each entry point is stored as the running sum of the
+offsets in a 512 x 32 RAM, so the expected start of substream k is the segment's first byte plus word k - 1.
 
 Then the intake sends a concealment query with the segment's address (``segment_addr_ts``), emits the number of
 concealed CTUs that nv_ctl answers, from the next expected CTU up to that address, and hands the segment to
@@ -348,12 +346,13 @@ check runs in D_TREE and D_CTU_CLOSE, and an excess aborts the CTU like any othe
 Errors
 ~~~~~~
 
-An error event carries the job, the slice segment address (raster scan), the CTU address (raster scan), the RBSP
-bit position after the last completed request and a detail code (``syntax_elem_e`` of nv_ctu_pkg). The NAL byte
-offset is not known to nv_ctu and is reported as 0. Errors found after a CTU's end_of_slice_segment_flag and before the
-next CTU's data (the segment bound, end_of_subset_one_bit, alignment, entry point, engine initialization and
-trailing bits) carry the address of the CTU that ended. A segment that runs to the picture end therefore names
-its last CTU, never an address outside the picture.
+An error event carries the job, the slice address (SliceAddrRs, the first CTU of the independent segment, also in a
+dependent segment), the CTU address (raster scan), the RBSP bit position after the last completed request and a
+detail code (``syntax_elem_e`` of nv_ctu_pkg). The NAL byte offset is not known to nv_ctu and is reported as 0.
+Errors found after a CTU's end_of_slice_segment_flag and before the next CTU's data (the segment bound,
+end_of_subset_one_bit, alignment, entry point, engine initialization and trailing bits) carry the address of the
+CTU that ended. A segment that runs to the picture end therefore names its last CTU, never an address outside the
+picture.
 
 .. list-table::
    :header-rows: 1
@@ -445,6 +444,9 @@ the testbench for split and skip contexts and the most probable modes):
      - cu_transquant_bypass_flag in every record of its coding unit
    * - dependent
      - dependent segment loads the stored contexts and keeps the slice identity
+   * - dependent_error
+     - END_OF_SLICE in a dependent segment at the picture end: the record names the slice (SliceAddrRs 0), not the
+       segment's first CTU
    * - abort_conceal, watchdog, kill
      - abort mid-CTU, concealment before the next segment and at the picture end, watchdog and kill with an
        outstanding request
