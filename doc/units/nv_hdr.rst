@@ -498,6 +498,13 @@ low byte of the missing POC         REF_MISSING
 A fault ends the NAL unit: a failed slice segment is not sent, and a failed parameter set writes
 nothing.
 
+A fault found by a parser, a unit that ends inside an element, an Exp-Golomb code over 32 bits and the skip,
+drop and activation requests of the slice parser are registered at the inputs of nv_hdr_ctl and acted on in
+the next cycle, so that its state does not wait for the field reader. The parser that found the fault has
+stopped by then, and nv_hdr_ps keeps its state until the abort that follows. The record takes the bit
+position and the addresses registered in the cycle of the fault. The NAL unit header is decoded from a
+register in the cycle after it is read. Each of these costs one cycle per NAL unit or per fault.
+
 ============= ==========================================================================================
 class         raised when
 ============= ==========================================================================================
@@ -666,15 +673,17 @@ Not built or not tested:
   in the data of an SPS extension other than the range extension is not seen.
 - Without blank lines and comments nv_hdr_slice holds about 740 lines, nv_hdr_ctl 660 and nv_hdr_sps 640,
   above the 600-line guide. nv_hdr_seq holds 440, nv_hdr_pics 470 and nv_hdr 510.
-- nv_hdr as laid out before these checks missed setup at the slow corner by 63 ps, from its ring port into
-  the entry-point state and the error flags (see the layout document). It has not been laid out since.
-  The checks added here read no element in the cycle that checks it against another register (level,
-  PicSizeInSamplesY, conformance window, entry-point count, RPS signature, DPB POC, the activation's
-  limits), the error position is chosen by state rather than by the failing check, the error fields are
-  loaded in every cycle and read only with a valid event, and the slice parser is no longer aborted by
-  its own fault through nv_hdr_ctl. Synthesis of nv_hdr alone with pnr/unit.sdc (the layout's
-  constraints, commands in tools/) meets 320 MHz by the tool's estimate of the layout, as it did before
-  these changes (+19 ps with every check of this document but the RPS size bound and the PPS extension
-  flags, which came last and were not synthesized), and its worst path is no longer from the ring port. The path report of the same runs still gives paths from the ring port of about -300 to -520 ps
-  with its wire model, which moved between runs without a trend. The layout is what decides, and it has
-  not been run.
+- nv_hdr misses 320 MHz in the whole design. make synth on 7d48c6c gave -175 ps in the large build, from
+  nv_bsdma's header ring into the state register of nv_hdr_ctl, and -173 ps in the small build, from the
+  field reader into the state register of nv_hdr_ps. Both endpoints are now off the reader's path: the
+  parsers' faults and requests are registered at nv_hdr_ctl's inputs, nv_hdr_ps keeps its state until the
+  abort, the NAL unit header is decoded from a register, the POC takes its LSBs beside PicOrderCntMsb
+  instead of through an adder, the SPS fields of an activation are registered after the choice of the held
+  ones, and the requests of the parsers are merged by OR. make synth-unit SYNTH_UNIT=hdr gave +23 ps
+  before these changes and between +6 and +98 ps in four runs during them, so its figure moves by about
+  90 ps between runs of nearly the same logic, and the whole design costs about 200 ps against it. The
+  paths that remain from the reader into the parsers' own state registers (nv_hdr_slice, nv_hdr_sps,
+  nv_hdr_sps_tail) and into the fault registers of nv_hdr_ctl, and the concealment-reference scan of
+  nv_hdr_dpb, are within that margin, so the whole design is expected to miss on them until the reader and
+  its consumers are shortened further. The whole design has not been timed on these changes, and nv_hdr has
+  not been laid out since the 63 ps setup miss recorded in the layout document.

@@ -132,6 +132,7 @@ module nv_hdr_act
   logic                           pps_beat_written;
   logic                           pps_changed_r;
   logic                           pps_changed_nxt;
+  sps_rec_t                       out_sps_r;
   logic signed [7:0]              qp_bd_offset;
 
   assign qp_bd_offset = 8'(6 * (32'(sps_r.bit_depth_luma) - 8));
@@ -413,7 +414,10 @@ module nv_hdr_act
   assign o_fail_detail = 8'd160 + 8'(state_r);
   assign o_pps_id      = pps_id_r;
   // a whole picture concealed after the active SPS changed within its sequence takes the active one
-  assign o_sps         = i_conceal && crc_r != i_active_crc ? i_held_sps : sps_r;
+  // the fields are registered after the choice of the held ones, as the CRC compare would otherwise sit in
+  // front of every field that the parsers take from the SPS; they settle in the cycle after the load, ahead of
+  // the checks
+  assign o_sps         = out_sps_r;
   assign o_sps_crc     = crc_r;
   assign o_pps_changed = pps_changed_r;
   assign o_pps         = pps_r;
@@ -453,6 +457,7 @@ module nv_hdr_act
     loaded_pps_r    <= loaded_pps_nxt;
     loaded_sps_r    <= loaded_sps_nxt;
     crc_r           <= crc_nxt;
+    out_sps_r       <= i_conceal && crc_r != i_active_crc ? i_held_sps : sps_r;
     pps_crc_r       <= pps_crc_nxt;
     write_crc_r     <= write_crc_nxt;
     crc_data_r      <= crc_data;

@@ -168,7 +168,8 @@ module nv_hdr_ctl
     H_LA_END,
     H_JOB_ACK,
     H_JOB_STORE,
-    H_JOB_STORE_WAIT
+    H_JOB_STORE_WAIT,
+    H_NAL_TYPE
   } hdr_state_e;
 
   logic                    abandon_nxt;
@@ -214,6 +215,30 @@ module nv_hdr_ctl
   logic [2:0]              tid_nxt;
   logic                    vcl_seen_nxt;
   logic                    vcl_seen_r;
+  logic [15:0]             nal_hdr_r;
+
+  // faults and requests of the field reader and the parsers, registered so that the state does not wait for
+  // the reader's decode; each one is acted on in the next cycle
+  logic                    element_state;
+  logic                    react;
+  logic                    ev_trunc_r;
+  logic                    ev_overflow_r;
+  logic                    ev_ps_fail_r;
+  err_class_e              ev_ps_class_r;
+  logic [7:0]              ev_ps_detail_r;
+  logic                    ev_ps_at_stop_r;
+  logic                    ev_ps_at_end_r;
+  logic                    ev_slice_fail_r;
+  err_class_e              ev_slice_class_r;
+  logic [7:0]              ev_slice_detail_r;
+  fail_at_e                ev_slice_at_r;
+  logic                    ev_slice_skip_r;
+  logic                    ev_slice_drop_r;
+  logic                    ev_slice_act_req_r;
+  logic [BITPOS_W-1:0]     ev_pos_r;
+  logic [BITPOS_W-1:0]     ev_after_pos_r;
+  logic [15:0]             ev_slice_addr_r;
+  logic [15:0]             ev_ctb_addr_r;
 
   // derived values
 
@@ -227,23 +252,25 @@ module nv_hdr_ctl
   assign slice_record = state_r == H_SLICE || state_r == H_ACT || state_r == H_SEGMENT;
 
   // TemporalId of IRAP, VPS, SPS, TSA and STSA units
-  assign hdr_type     = i_rd_value[14:9];
-  assign tid_rule_bad = i_rd_value[8:3] == 6'd0 &&
+  assign hdr_type     = nal_hdr_r[14:9];
+  assign tid_rule_bad = nal_hdr_r[8:3] == 6'd0 &&
                         ((((hdr_type >= NAL_BLA_W_LP && hdr_type <= 6'd23) || hdr_type == NAL_VPS ||
-                           hdr_type == NAL_SPS) && i_rd_value[2:0] != 3'd1) ||
-                         (hdr_type >= NAL_TSA_N && hdr_type <= NAL_STSA_R && i_rd_value[2:0] == 3'd1));
+                           hdr_type == NAL_SPS) && nal_hdr_r[2:0] != 3'd1) ||
+                         (hdr_type >= NAL_TSA_N && hdr_type <= NAL_STSA_R && nal_hdr_r[2:0] == 3'd1));
 
   // the NAL unit header is read as one element, so a TemporalId fault is placed at nuh_temporal_id_plus1
-  assign tid_bad = state_r == H_NAL_HDR && i_rd_done && !i_rd_value[15] &&
-                   (i_rd_value[2:0] == 3'd0 || tid_rule_bad);
+  assign tid_bad = state_r == H_NAL_TYPE && !nal_hdr_r[15] && (nal_hdr_r[2:0] == 3'd0 || tid_rule_bad);
+
+  assign element_state = state_r == H_NAL_HDR || state_r == H_PS || state_r == H_SLICE;
+  assign react         = element_state && (ev_trunc_r || ev_overflow_r || ev_ps_fail_r || ev_slice_fail_r);
 
   // the first bit after the last element, where a stop bit after an extension flag is missing
   assign after_pos = after_pending_r ? i_hring.bit_pos : after_pos_r;
 
   // faults of a later segment recorded at an earlier element than the one being read
-  assign slice_pos_fixed = state_r == H_SLICE && i_slice_fail_at != AT_ELEMENT;
+  assign slice_pos_fixed = state_r == H_SLICE && ev_slice_fail_r && ev_slice_at_r != AT_ELEMENT;
   always_comb begin
-    case (i_slice_fail_at)
+    case (ev_slice_at_r)
       AT_NAL_TYPE:    slice_pos = BITPOS_W'(1);
       AT_TEMPORAL_ID: slice_pos = BITPOS_W'(13);
       AT_NO_OUTPUT:   slice_pos = BITPOS_W'(17);
@@ -287,7 +314,7 @@ module nv_hdr_ctl
     o_slice_start          = 1'b0;
     o_slice_act_done       = 1'b0;
     o_act_start            = 1'b0;
-    o_act_pps_id           = i_rd_value[5:0];
+    o_act_pps_id           = i_sh.pps_id;
     o_ps_abort             = 1'b0;
     o_state_load_start     = 1'b0;
     o_state_store_start    = 1'b0;
@@ -389,42 +416,41 @@ module nv_hdr_ctl
         end
       end
 
-      // nal_unit_header( )
+      // nal_unit_header( ), decoded from a register in the next cycle
       H_NAL_HDR: begin
-        o_top_rd_valid = 1'b1;
+        o_top_rd_valid = !react;
         o_top_rd_width = 6'd16;
         if (i_rd_done) begin
           nal_type_nxt = i_rd_value[14:9];
           tid_nxt      = i_rd_value[2:0] - 3'd1;
-          if (i_rd_value[15] || i_rd_value[2:0] == 3'd0 || tid_rule_bad) begin
-            fail     = 1'b1;
-            drop_nxt = 1'b1;
-          end else if (i_rd_value[8:3] != 6'd0) begin
-            drop_nxt  = 1'b1;
-            state_nxt = i_rd_value[14:9] <= 6'd31 ? H_LA_POP : H_NAL_DONE;
-          end else begin
-            case (i_rd_value[14:9])
-              NAL_VPS, NAL_SPS, NAL_PPS: begin
-                o_ps_start  = 1'b1;
-                state_nxt = H_PS;
-              end
-              NAL_EOS: begin
-                misc_nxt.first_pic = 1'b1;
-                state_nxt          = H_NAL_DONE;
-              end
-              default: begin
-                state_nxt = i_rd_value[14:9] <= 6'd31 ? H_LA_POP : H_NAL_DONE;
-              end
-            endcase
-          end
+          state_nxt    = H_NAL_TYPE;
+        end
+      end
+      H_NAL_TYPE: begin
+        if (nal_hdr_r[15] || nal_hdr_r[2:0] == 3'd0 || tid_rule_bad) begin
+          fail     = 1'b1;
+          drop_nxt = 1'b1;
+        end else if (nal_hdr_r[8:3] != 6'd0) begin
+          drop_nxt  = 1'b1;
+          state_nxt = nal_hdr_r[14:9] <= 6'd31 ? H_LA_POP : H_NAL_DONE;
+        end else begin
+          case (nal_hdr_r[14:9])
+            NAL_VPS, NAL_SPS, NAL_PPS: begin
+              o_ps_start  = 1'b1;
+              state_nxt = H_PS;
+            end
+            NAL_EOS: begin
+              misc_nxt.first_pic = 1'b1;
+              state_nxt          = H_NAL_DONE;
+            end
+            default: begin
+              state_nxt = nal_hdr_r[14:9] <= 6'd31 ? H_LA_POP : H_NAL_DONE;
+            end
+          endcase
         end
       end
 
       H_PS: begin
-        if (i_ps_fail) begin
-          fail       = 1'b1;
-          fail_class = i_ps_fail_class;
-        end
         if (i_ps_done) begin
           case (o_nal_type)
             NAL_VPS: misc_nxt.vps_valid[i_ps_id[3:0]] = i_ps_ok;
@@ -485,15 +511,12 @@ module nv_hdr_ctl
 
       // slice_segment_header( ) in its own parser, activation between its parts
       H_SLICE: begin
-        if (i_slice_fail) begin
-          fail       = 1'b1;
-          fail_class = i_slice_fail_class;
-        end else if (i_slice_skip) begin
+        if (ev_slice_skip_r) begin
           skipped_nxt = 1'b1;
           state_nxt   = H_NAL_DONE;
-        end else if (i_slice_drop) begin
+        end else if (ev_slice_drop_r) begin
           state_nxt = H_NAL_DONE;
-        end else if (i_slice_act_req) begin
+        end else if (ev_slice_act_req_r) begin
           o_act_start = 1'b1;
           state_nxt = H_ACT;
         end else if (i_slice_done) begin
@@ -569,25 +592,29 @@ module nv_hdr_ctl
 
     // a reader fault or a failed element ends the NAL unit
     // the slice parser ends its own faults, so they are not fed back to it through the abort
-    o_slice_abort   = i_rd_trunc || i_rd_overflow || act_abort || (fail && state_r != H_SLICE);
-    o_slice_refused = (i_rd_trunc || i_rd_overflow || fail || act_abort) && slice_record;
-    if (i_rd_trunc || i_rd_overflow || fail || act_abort) begin
+    o_slice_abort   = (element_state && (ev_trunc_r || ev_overflow_r)) || act_abort || fail;
+    o_slice_refused = (react || fail || act_abort) && slice_record;
+    if (react || fail || act_abort) begin
       // a failed concealment of a lost header repeats a fault already recorded
       if (!act_abort && !o_conceal_mode) begin
         err_valid_nxt     = 1'b1;
         // a unit that ends where its stop bit should be lacks its trailing bits rather than an element
-        err_nxt.err_class = i_rd_trunc ? (state_r == H_PS && i_ps_at_stop ? ERR_RBSP_LEFTOVER : ERR_TRUNCATED) :
+        err_nxt.err_class = ev_trunc_r ? (state_r == H_PS && ev_ps_at_stop_r ? ERR_RBSP_LEFTOVER : ERR_TRUNCATED) :
+                            ev_ps_fail_r ? ev_ps_class_r :
+                            ev_slice_fail_r ? ev_slice_class_r :
                             (fail ? fail_class : ERR_SYNTAX_RANGE);
-        err_nxt.detail    = state_r == H_PS ? i_ps_fail_detail :
-                            state_r == H_SLICE ? i_slice_fail_detail :
+        err_nxt.detail    = state_r == H_PS ? ev_ps_detail_r :
+                            state_r == H_SLICE ? ev_slice_detail_r :
                             state_r == H_ACT ? i_act_fail_detail :
-                            state_r == H_SEGMENT ? (i_seq_col_fail ? COLLOCATED : SEGMENT_ORDER) : 8'(state_r);
+                            state_r == H_SEGMENT ? (i_seq_col_fail ? COLLOCATED : SEGMENT_ORDER) :
+                            8'(H_NAL_HDR);
       end
       o_ps_abort = 1'b1;
       if (o_conceal_mode) begin
         conceal_mode_nxt = 1'b0;
         state_nxt        = H_LA_END;
-      end else if (state_r == H_NAL_HDR && i_rd_value[14:9] <= 6'd31) begin
+      end else if (state_r == H_NAL_HDR || (state_r == H_NAL_TYPE && nal_hdr_r[14:9] <= 6'd31)) begin
+        // a unit that ends inside its header is taken as a VCL unit
         state_nxt = H_LA_POP;
       end else begin
         state_nxt = H_NAL_DONE;
@@ -600,16 +627,17 @@ module nv_hdr_ctl
 
     // the place of an event is loaded in every cycle and read only with a valid event, and its choice depends
     // on state, not on which check failed, to keep it short after the reader
+    // a registered fault takes the place and addresses of the cycle in which it was found
     err_nxt.job        = o_job.job;
-    err_nxt.slice_addr = slice_record ? i_sh.slice_addr : '0;
-    err_nxt.ctb_addr   = slice_record ? i_sh.addr : '0;
+    err_nxt.slice_addr = !slice_record ? '0 : react ? ev_slice_addr_r : i_sh.slice_addr;
+    err_nxt.ctb_addr   = !slice_record ? '0 : react ? ev_ctb_addr_r : i_sh.addr;
     err_nxt.nal_offset = i_hring.nal_offset;
     err_nxt.bit_offset = i_seq_ref_missing ? rps_pos_r :
                          state_r == H_SEGMENT ? (i_seq_col_fail ? col_pos_r : addr_pos_r) :
                          slice_pos_fixed ? slice_pos :
-                         state_r == H_PS && i_ps_fail_at_end ? after_pos :
+                         state_r == H_PS && ev_ps_fail_r && ev_ps_at_end_r ? ev_after_pos_r :
                          tid_bad ? BITPOS_W'(13) :
-                         i_rd_valid ? i_hring.bit_pos : elem_pos_r;
+                         react ? ev_pos_r : elem_pos_r;
   end
 
   assign o_err_valid = err_valid_r;
@@ -629,7 +657,22 @@ module nv_hdr_ctl
       abandon_r          <= 1'b0;
       drop_r             <= 1'b0;
       err_valid_r        <= 1'b0;
+      ev_trunc_r         <= 1'b0;
+      ev_overflow_r      <= 1'b0;
+      ev_ps_fail_r       <= 1'b0;
+      ev_slice_fail_r    <= 1'b0;
+      ev_slice_skip_r    <= 1'b0;
+      ev_slice_drop_r    <= 1'b0;
+      ev_slice_act_req_r <= 1'b0;
     end else begin
+      // nothing is taken while a fault is acted on, since the parsers are aborted in that cycle
+      ev_trunc_r         <= i_rd_trunc && !react;
+      ev_overflow_r      <= i_rd_overflow && !react;
+      ev_ps_fail_r       <= i_ps_fail && !react;
+      ev_slice_fail_r    <= i_slice_fail && !react;
+      ev_slice_skip_r    <= i_slice_skip && !react;
+      ev_slice_drop_r    <= i_slice_drop && !react;
+      ev_slice_act_req_r <= i_slice_act_req && !react;
       state_r            <= state_nxt;
       killed_r           <= killed_nxt;
       kill_pending_r     <= kill_pending_nxt;
@@ -650,6 +693,20 @@ module nv_hdr_ctl
     o_tid             <= tid_nxt;
     err_r             <= err_nxt;
     o_held            <= held_nxt;
+    if (state_r == H_NAL_HDR && i_rd_done) begin
+      nal_hdr_r <= i_rd_value[15:0];
+    end
+    ev_ps_class_r     <= i_ps_fail_class;
+    ev_ps_detail_r    <= i_ps_fail_detail;
+    ev_ps_at_stop_r   <= i_ps_at_stop;
+    ev_ps_at_end_r    <= i_ps_fail_at_end;
+    ev_slice_class_r  <= i_slice_fail_class;
+    ev_slice_detail_r <= i_slice_fail_detail;
+    ev_slice_at_r     <= i_slice_fail_at;
+    ev_pos_r          <= i_rd_valid ? i_hring.bit_pos : elem_pos_r;
+    ev_after_pos_r    <= after_pos;
+    ev_slice_addr_r   <= i_sh.slice_addr;
+    ev_ctb_addr_r     <= i_sh.addr;
     if (i_rd_done) begin
       elem_pos_r <= i_hring.bit_pos;
     end
@@ -727,6 +784,13 @@ module nv_hdr_ctl
                                              i_rd_value[14:9] == i_hring.nal_type);
   endproperty
   assert property (p_ring_header_agrees);
+
+  // a parser that fails stops by itself, so no other request of it is registered beside its fault
+  property p_fault_alone;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (ev_ps_fail_r || ev_slice_fail_r) |-> !(ev_slice_skip_r || ev_slice_drop_r || ev_slice_act_req_r);
+  endproperty
+  assert property (p_fault_alone);
 
 
   property p_seq_reports_in_wait;

@@ -177,24 +177,14 @@ module nv_hdr_parse
   logic                    top_mem_rd_start;
   logic [6:0]              top_mem_words;
 
-  // the header parser owns the reader unless a sub-parser is running
+  // one requester at a time, so the request is an OR of the masked ones rather than a priority chain in
+  // front of the reader
   always_comb begin
-    o_rd_valid = i_top_rd_valid;
-    rd_kind  = i_top_rd_kind;
-    rd_width = i_top_rd_width;
-    if (o_rps_rd_valid) begin
-      o_rd_valid = 1'b1;
-      rd_kind  = rps_rd_kind;
-      rd_width = rps_rd_width;
-    end else if (o_slice_rd_valid) begin
-      o_rd_valid = 1'b1;
-      rd_kind  = slice_rd_kind;
-      rd_width = slice_rd_width;
-    end else if (o_ps_rd_valid) begin
-      o_rd_valid = 1'b1;
-      rd_kind  = ps_rd_kind;
-      rd_width = ps_rd_width;
-    end
+    o_rd_valid = i_top_rd_valid | o_rps_rd_valid | o_slice_rd_valid | o_ps_rd_valid;
+    rd_kind    = rd_kind_e'(({2{i_top_rd_valid}} & i_top_rd_kind) | ({2{o_rps_rd_valid}} & rps_rd_kind) |
+                            ({2{o_slice_rd_valid}} & slice_rd_kind) | ({2{o_ps_rd_valid}} & ps_rd_kind));
+    rd_width   = ({6{i_top_rd_valid}} & i_top_rd_width) | ({6{o_rps_rd_valid}} & rps_rd_width) |
+                 ({6{o_slice_rd_valid}} & slice_rd_width) | ({6{o_ps_rd_valid}} & ps_rd_width);
   end
 
   always_comb begin
@@ -232,7 +222,7 @@ module nv_hdr_parse
   nv_hdr_bits u_bits (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_valid(i_hring.valid && !i_hring.job_end),
+    .i_valid(i_hring.valid),
     .i_window(i_hring.window),
     .i_avail(i_hring.avail),
     .i_nal_end(i_hring.nal_end),
@@ -319,7 +309,7 @@ module nv_hdr_parse
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_start(i_ps_start),
-    .i_nal_type(o_rd_value[14:9]),
+    .i_nal_type(i_nal_type),
     .i_abort(i_ps_abort),
     .i_context_base(i_cur_job.context_base),
     .i_max_width(i_cur_job.rec.max_width),
@@ -503,6 +493,12 @@ module nv_hdr_parse
     @(posedge i_clk) disable iff (!i_rst_n) !(ps_wr_start && top_mem_rd_start);
   endproperty
   assert property (p_one_memory_start);
+
+  // the job-end marker is never read as data, so the reader takes the ring's valid alone
+  property p_no_read_at_job_end;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_rd_valid && i_hring.valid) |-> !i_hring.job_end;
+  endproperty
+  assert property (p_no_read_at_job_end);
 `endif
 
 endmodule

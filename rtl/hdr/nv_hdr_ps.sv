@@ -217,14 +217,17 @@ module nv_hdr_ps
       // video parameter set in its own parser, with profile_tier_level( ) and hrd_parameters( ) here
       V_WAIT: begin
         o_rd_valid = hrd_rd_valid | ptl_rd_valid | vps_rd_valid;
-        o_rd_kind  = hrd_rd_valid ? hrd_rd_kind : ptl_rd_valid ? ptl_rd_kind : vps_rd_kind;
-        o_rd_width = hrd_rd_valid ? hrd_rd_width : ptl_rd_valid ? ptl_rd_width : vps_rd_width;
+        o_rd_kind  = rd_kind_e'(({2{hrd_rd_valid}} & hrd_rd_kind) | ({2{ptl_rd_valid}} & ptl_rd_kind) |
+                                ({2{vps_rd_valid}} & vps_rd_kind));
+        o_rd_width = ({6{hrd_rd_valid}} & hrd_rd_width) | ({6{ptl_rd_valid}} & ptl_rd_width) |
+                     ({6{vps_rd_valid}} & vps_rd_width);
         if (vps_fail) begin
           fail       = 1'b1;
           fail_class = vps_fail_class;
         end else if (ptl_fail || hrd_fail) begin
           fail = 1'b1;
-        end else if (vps_done) begin
+        end
+        if (vps_done) begin
           id_nxt    = 6'(vps_id);
           ok_nxt    = 1'b1;
           state_nxt = PS_FINISH;
@@ -246,16 +249,17 @@ module nv_hdr_ps
         if (sps_fail) begin
           fail       = 1'b1;
           fail_class = sps_fail_class;
-        end else if (sps_done) begin
+        end
+        if (sps_done) begin
           state_nxt = W_RUN;
         end
       end
 
       // picture parameter set in its own parser, scaling_list_data( ) here
       P_WAIT: begin
-        o_rd_valid    = scaling_rd_valid ? 1'b1 : pps_rd_valid;
-        o_rd_kind     = scaling_rd_valid ? scaling_rd_kind : pps_rd_kind;
-        o_rd_width    = scaling_rd_valid ? scaling_rd_width : pps_rd_width;
+        o_rd_valid    = scaling_rd_valid | pps_rd_valid;
+        o_rd_kind     = rd_kind_e'(({2{scaling_rd_valid}} & scaling_rd_kind) | ({2{pps_rd_valid}} & pps_rd_kind));
+        o_rd_width    = ({6{scaling_rd_valid}} & scaling_rd_width) | ({6{pps_rd_valid}} & pps_rd_width);
         o_ram_en      = scaling_ram_en;
         o_ram_we      = scaling_ram_we;
         o_ram_addr    = scaling_ram_addr;
@@ -266,7 +270,8 @@ module nv_hdr_ps
           fail_class = pps_fail_class;
         end else if (scaling_fail) begin
           fail = 1'b1;
-        end else if (pps_done) begin
+        end
+        if (pps_done) begin
           id_nxt         = pps.pps_id;
           write_step_nxt = '0;
           state_nxt      = P_STAGE;
@@ -307,7 +312,9 @@ module nv_hdr_ps
       end
     endcase
 
-    if (fail || i_abort) begin
+    // a parser that fails stops by itself, and this one waits for the abort that follows, so that its state
+    // does not wait for the checks behind the field reader
+    if (i_abort) begin
       state_nxt = PS_IDLE;
     end
   end
@@ -557,6 +564,13 @@ module nv_hdr_ps
   end
 
 `ifndef SYNTHESIS
+  // the requests are merged by OR, so at most one parser asks at a time
+  property p_one_request;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0({hrd_rd_valid, ptl_rd_valid, vps_rd_valid}) && $onehot0({scaling_rd_valid, pps_rd_valid});
+  endproperty
+  assert property (p_one_request);
+
   property p_start_idle;
     @(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == PS_IDLE;
   endproperty

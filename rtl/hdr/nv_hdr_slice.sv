@@ -240,25 +240,29 @@ module nv_hdr_slice
   assign no_rasl     = nal_is_idr || (i_nal_type >= 6'd16 && i_nal_type <= 6'd18) || (i_nal_type == 6'd21 && i_first_pic);
 
   // picture order count, 8.3.1
+  // PicOrderCntMsb is a multiple of MaxPicOrderCntLsb, so the LSBs are placed beside it rather than added
   assign max_lsb  = 32'd1 << i_ctx.log2_max_poc_lsb;
   assign lsb_mask = max_lsb - 32'd1;
   assign prev_lsb = i_prev_tid0_poc & lsb_mask;
-  assign prev_msb = i_prev_tid0_poc - prev_lsb;
+  assign prev_msb = i_prev_tid0_poc & ~lsb_mask;
   always_comb begin
     if (nal_is_irap && no_rasl) begin
       poc_calc = 32'(sh_poc_lsb_r);
     end else if (32'(sh_poc_lsb_r) < prev_lsb && prev_lsb - 32'(sh_poc_lsb_r) >= (max_lsb >> 1)) begin
-      poc_calc = prev_msb + max_lsb + 32'(sh_poc_lsb_r);
+      poc_calc = (prev_msb + max_lsb) | 32'(sh_poc_lsb_r);
     end else if (32'(sh_poc_lsb_r) > prev_lsb && 32'(sh_poc_lsb_r) - prev_lsb > (max_lsb >> 1)) begin
-      poc_calc = prev_msb - max_lsb + 32'(sh_poc_lsb_r);
+      poc_calc = (prev_msb - max_lsb) | 32'(sh_poc_lsb_r);
     end else begin
-      poc_calc = prev_msb + 32'(sh_poc_lsb_r);
+      poc_calc = prev_msb | 32'(sh_poc_lsb_r);
     end
   end
 
   assign curr_count   = popcount16(i_rps_used0, i_rps_num_neg) + popcount16(i_rps_used1, i_rps_num_pos) +
                         popcount16(lt_used, lt_total);
-  assign st_idx_bits  = ceil_log2(8'(i_ctx.num_st_rps));
+  // registered from the context, which holds still while a header is parsed
+  always_ff @(posedge i_clk) begin
+    st_idx_bits <= ceil_log2(8'(i_ctx.num_st_rps));
+  end
 
   // where the RPS syntax starts, which a REF_MISSING record names
   assign o_rps_flag = state_r == SH_ST_SPS;
