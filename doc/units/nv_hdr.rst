@@ -679,11 +679,12 @@ Not built or not tested:
   parsers' faults and requests are registered at nv_hdr_ctl's inputs, nv_hdr_ps keeps its state until the
   abort, the NAL unit header is decoded from a register, the POC takes its LSBs beside PicOrderCntMsb
   instead of through an adder, the SPS fields of an activation are registered after the choice of the held
-  ones, and the requests of the parsers are merged by OR. make synth-unit SYNTH_UNIT=hdr gave +23 ps
-  before these changes and between +6 and +98 ps in four runs during them, so its figure moves by about
-  90 ps between runs of nearly the same logic, and the whole design costs about 200 ps against it. The
-  paths that remain from the reader into the parsers' own state registers (nv_hdr_slice, nv_hdr_sps,
-  nv_hdr_sps_tail) and into the fault registers of nv_hdr_ctl, and the concealment-reference scan of
-  nv_hdr_dpb, are within that margin, so the whole design is expected to miss on them until the reader and
-  its consumers are shortened further. The whole design has not been timed on these changes, and nv_hdr has
+  ones, and the requests of the parsers are merged by OR. make synth-unit SYNTH_nv_hdr_ctl=hdr gave +23 ps
+  before these changes and +6 ps on 88c67df, whose latest path was the concealment-reference scan of
+  nv_hdr_dpb. The scan now registers each entry's distance before the compare, and the unit then gave
+  +19 ps, from the state of nv_hdr_slice_tail through the reader into the state of nv_hdr_slice. The figure
+  moved between +6 and +98 ps with small changes of the logic, and the whole design costs about 200 ps
+  against it. The paths that remain from the reader into the parsers' own state registers (nv_hdr_slice,
+  nv_hdr_sps, nv_hdr_sps_tail) and into the fault registers of nv_hdr_ctl are within that margin, so the whole
+  design is expected to miss on them until the reader and its consumers are shortened further. The whole design has not been timed on these changes, and nv_hdr has
   not been laid out since the 63 ps setup miss recorded in the layout document.

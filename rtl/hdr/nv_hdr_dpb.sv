@@ -70,7 +70,8 @@ module nv_hdr_dpb
   typedef enum logic [1:0] {
     D_IDLE,
     D_CONCEAL,
-    D_LIST
+    D_LIST,
+    D_CONCEAL_LAST
   } dpb_state_e;
 
   dpb_state_e                  state_r;
@@ -109,6 +110,11 @@ module nv_hdr_dpb
   poc_t                        best_dist_nxt;
   poc_t                        best_poc_r;
   poc_t                        best_poc_nxt;
+  logic                        cand_valid_r;
+  logic                        cand_valid_nxt;
+  slot_t                       cand_slot_r;
+  poc_t                        cand_dist_r;
+  poc_t                        cand_poc_r;
   logic                        finish_done_r;
   logic                        finish_done_nxt;
   logic                        list_done_r;
@@ -239,6 +245,7 @@ module nv_hdr_dpb
     best_dist_nxt   = best_dist_r;
     best_poc_nxt    = best_poc_r;
     finish_done_nxt = 1'b0;
+    cand_valid_nxt  = 1'b0;
     list_done_nxt   = 1'b0;
     wrap0_nxt       = wrap0_r;
     wrap1_nxt       = wrap1_r;
@@ -330,21 +337,18 @@ module nv_hdr_dpb
         end
       end
 
-      // nearest POC in the RPS, the earlier one on a tie
+      // nearest POC in the RPS, the earlier one on a tie: each entry's distance is registered and compared
+      // with the best in the next cycle, so the scan takes one cycle more than the entries
       D_CONCEAL: begin
-        if (scan_candidate &&
-            (!best_valid_r || scan_dist < best_dist_r ||
-             (scan_dist == best_dist_r && $signed(dpb_r[scan_r].poc) < $signed(best_poc_r)))) begin
-          best_valid_nxt = 1'b1;
-          best_slot_nxt  = scan_r;
-          best_dist_nxt  = scan_dist;
-          best_poc_nxt   = dpb_r[scan_r].poc;
-        end
-        scan_nxt = scan_r + 4'd1;
+        cand_valid_nxt = scan_candidate;
+        scan_nxt       = scan_r + 4'd1;
         if (scan_r == 4'd15) begin
-          finish_done_nxt = 1'b1;
-          state_nxt       = D_IDLE;
+          state_nxt = D_CONCEAL_LAST;
         end
+      end
+      D_CONCEAL_LAST: begin
+        finish_done_nxt = 1'b1;
+        state_nxt       = D_IDLE;
       end
 
       // pictures that the active entries use, for the damage of the picture
@@ -384,6 +388,15 @@ module nv_hdr_dpb
         state_nxt = D_IDLE;
       end
     endcase
+
+    if (cand_valid_r &&
+        (!best_valid_r || cand_dist_r < best_dist_r ||
+         (cand_dist_r == best_dist_r && $signed(cand_poc_r) < $signed(best_poc_r)))) begin
+      best_valid_nxt = 1'b1;
+      best_slot_nxt  = cand_slot_r;
+      best_dist_nxt  = cand_dist_r;
+      best_poc_nxt   = cand_poc_r;
+    end
 
     if (i_insert) begin
       dpb_nxt[i_insert_slot] = i_insert_entry;
@@ -440,6 +453,7 @@ module nv_hdr_dpb
       scan_r        <= '0;
       best_valid_r  <= 1'b0;
       finish_done_r <= 1'b0;
+      cand_valid_r  <= 1'b0;
       list_done_r   <= 1'b0;
       wrap0_r       <= '0;
       wrap1_r       <= '0;
@@ -457,6 +471,7 @@ module nv_hdr_dpb
       scan_r        <= scan_nxt;
       best_valid_r  <= best_valid_nxt;
       finish_done_r <= finish_done_nxt;
+      cand_valid_r  <= cand_valid_nxt;
       list_done_r   <= list_done_nxt;
       wrap0_r       <= wrap0_nxt;
       wrap1_r       <= wrap1_nxt;
@@ -478,6 +493,9 @@ module nv_hdr_dpb
     ltc_r         <= ltc_nxt;
     missing_poc_r <= missing_poc_nxt;
     best_slot_r   <= best_slot_nxt;
+    cand_slot_r   <= scan_r;
+    cand_dist_r   <= scan_dist;
+    cand_poc_r    <= dpb_r[scan_r].poc;
     best_dist_r   <= best_dist_nxt;
     best_poc_r    <= best_poc_nxt;
     list0_r       <= list0_nxt;
