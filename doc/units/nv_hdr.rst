@@ -17,7 +17,9 @@ Structure
 module                  function
 ======================= ==========================================================================
 nv_hdr                  connections of the three parts below
-nv_hdr_ctl              job control, NAL unit dispatch, per-stream state, error events
+nv_hdr_ctl              job control, NAL unit dispatch, per-stream state
+nv_hdr_err              error events of nv_hdr_ctl: the registered faults of the field reader and the
+                        parsers, the positions of elements and the event record
 nv_hdr_parse            the field reader, the parameter-set and slice-header parsers, record
                         memory traffic, the parameter-set SRAM and activation
 nv_hdr_pics             the picture sequencer, the DPB, picture numbers, segment addresses, the
@@ -26,7 +28,9 @@ nv_hdr_seq              picture sequencer: picture setup, reference lists, segme
                         slice-stream records of a segment, pic_info, the DPB insertion at the
                         job's end and the table of busy job slots
 nv_hdr_bits             field reader: u(n), ue(v), se(v) and skips of up to 32 bits per cycle, and
-                        the check of what is left of a NAL unit after its trailing bits
+                        the check of what is left of a NAL unit after its trailing bits. The
+                        parameter-set parsers carry its request and answer as the packed types
+                        rd_req_t and rd_rsp_t
 nv_hdr_act              activation: PPS and SPS record loads and the limits of the pair in use
 nv_hdr_seg              own and next segment addresses in tile scan, from the look-ahead
 nv_hdr_params           picture, slice and slice-header context fields from the active records
@@ -671,20 +675,24 @@ Not built or not tested:
 - When the DPB is full the new picture is not stored.
 - The CRCs of the SPS and PPS records can miss a change with a probability of about 2^-32, and a change
   in the data of an SPS extension other than the range extension is not seen.
-- Without blank lines and comments nv_hdr_slice holds about 740 lines, nv_hdr_ctl 660 and nv_hdr_sps 640,
-  above the 600-line guide. nv_hdr_seq holds 440, nv_hdr_pics 470 and nv_hdr 510.
+- Without blank lines and comments nv_hdr_slice holds about 760 lines, nv_hdr_ctl 650 and nv_hdr_sps 620,
+  above the 600-line guide, after the error events of nv_hdr_ctl moved to nv_hdr_err (180). The parts of
+  the slice segment header and the SPS that stand apart are already modules of their own (nv_hdr_slice_tail,
+  nv_hdr_lists, nv_hdr_lt, nv_hdr_pwt, nv_hdr_entry, nv_hdr_strps, nv_hdr_sps_tail). What is left of each
+  is one state machine whose state numbers are the error details of the interface specification, and it
+  has not been cut further. nv_hdr_seq holds 480, nv_hdr_pics 480 and nv_hdr 510.
 - nv_hdr misses 320 MHz in the whole design. make synth on 7d48c6c gave -175 ps in the large build, from
   nv_bsdma's header ring into the state register of nv_hdr_ctl, and -173 ps in the small build, from the
   field reader into the state register of nv_hdr_ps. Both endpoints are now off the reader's path: the
   parsers' faults and requests are registered at nv_hdr_ctl's inputs, nv_hdr_ps keeps its state until the
   abort, the NAL unit header is decoded from a register, the POC takes its LSBs beside PicOrderCntMsb
   instead of through an adder, the SPS fields of an activation are registered after the choice of the held
-  ones, and the requests of the parsers are merged by OR. make synth-unit SYNTH_nv_hdr_ctl=hdr gave +23 ps
+  ones, and the requests of the parsers are merged by OR. make synth-unit SYNTH_nv_hdr_err=hdr gave +23 ps
   before these changes and +6 ps on 88c67df, whose latest path was the concealment-reference scan of
   nv_hdr_dpb. The scan now registers each entry's distance before the compare, and the unit then gave
   +19 ps, from the state of nv_hdr_slice_tail through the reader into the state of nv_hdr_slice. The figure
   moved between +6 and +98 ps with small changes of the logic, and the whole design costs about 200 ps
   against it. The paths that remain from the reader into the parsers' own state registers (nv_hdr_slice,
-  nv_hdr_sps, nv_hdr_sps_tail) and into the fault registers of nv_hdr_ctl are within that margin, so the whole
+  nv_hdr_sps, nv_hdr_sps_tail) and into the fault registers of nv_hdr_err are within that margin, so the whole
   design is expected to miss on them until the reader and its consumers are shortened further. The whole design has not been timed on these changes, and nv_hdr has
   not been laid out since the 63 ps setup miss recorded in the layout document.

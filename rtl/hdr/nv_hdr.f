@@ -31,5 +31,6 @@ nv_hdr_out.sv
 nv_hdr_seq.sv
 nv_hdr_pics.sv
 nv_hdr_parse.sv
+nv_hdr_err.sv
 nv_hdr_ctl.sv
 nv_hdr.sv

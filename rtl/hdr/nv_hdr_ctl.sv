@@ -144,11 +144,6 @@ module nv_hdr_ctl
   localparam logic [5:0] NAL_PPS      = 6'd34;
   localparam logic [5:0] NAL_EOS      = 6'd36;
 
-  // detail of a segment that is not after the previous one in tile scan
-  localparam logic [7:0] SEGMENT_ORDER = 8'd22;
-  // detail of a collocated picture that differs, as the slice state of collocated_ref_idx
-  localparam logic [7:0] COLLOCATED    = 8'd97;
-
   typedef enum logic [6:0] {
     H_IDLE,
     H_JOB_LOAD,
@@ -178,16 +173,6 @@ module nv_hdr_ctl
   logic                    conceal_mode_nxt;
   logic                    drop_nxt;
   logic                    drop_r;
-  logic [BITPOS_W-1:0]     elem_pos_r;
-  logic [BITPOS_W-1:0]     after_pos_r;
-  logic [BITPOS_W-1:0]     after_pos;
-  logic                    slice_pos_fixed;
-  logic [BITPOS_W-1:0]     slice_pos;
-  logic                    after_pending_r;
-  err_event_t              err_nxt;
-  err_event_t              err_r;
-  logic                    err_valid_nxt;
-  logic                    err_valid_r;
   logic                    fail;
   sps_rec_t                held_nxt;
   err_class_e              fail_class;
@@ -200,10 +185,6 @@ module nv_hdr_ctl
   logic                    nal_is_slice;
   logic [5:0]              nal_type_nxt;
   logic                    pic_started_nxt;
-  logic [BITPOS_W-1:0]     rps_pos_r;
-  logic [BITPOS_W-1:0]     poc_pos_r;
-  logic [BITPOS_W-1:0]     col_pos_r;
-  logic [BITPOS_W-1:0]     addr_pos_r;
   logic                    slice_record;
   logic                    tid_bad;
   logic                    tid_rule_bad;
@@ -221,24 +202,10 @@ module nv_hdr_ctl
   // the reader's decode; each one is acted on in the next cycle
   logic                    element_state;
   logic                    react;
-  logic                    ev_trunc_r;
-  logic                    ev_overflow_r;
-  logic                    ev_ps_fail_r;
-  err_class_e              ev_ps_class_r;
-  logic [7:0]              ev_ps_detail_r;
-  logic                    ev_ps_at_stop_r;
-  logic                    ev_ps_at_end_r;
-  logic                    ev_slice_fail_r;
-  err_class_e              ev_slice_class_r;
-  logic [7:0]              ev_slice_detail_r;
-  fail_at_e                ev_slice_at_r;
+  logic                    reader_fault;
   logic                    ev_slice_skip_r;
   logic                    ev_slice_drop_r;
   logic                    ev_slice_act_req_r;
-  logic [BITPOS_W-1:0]     ev_pos_r;
-  logic [BITPOS_W-1:0]     ev_after_pos_r;
-  logic [15:0]             ev_slice_addr_r;
-  logic [15:0]             ev_ctb_addr_r;
 
   // derived values
 
@@ -262,22 +229,6 @@ module nv_hdr_ctl
   assign tid_bad = state_r == H_NAL_TYPE && !nal_hdr_r[15] && (nal_hdr_r[2:0] == 3'd0 || tid_rule_bad);
 
   assign element_state = state_r == H_NAL_HDR || state_r == H_PS || state_r == H_SLICE;
-  assign react         = element_state && (ev_trunc_r || ev_overflow_r || ev_ps_fail_r || ev_slice_fail_r);
-
-  // the first bit after the last element, where a stop bit after an extension flag is missing
-  assign after_pos = after_pending_r ? i_hring.bit_pos : after_pos_r;
-
-  // faults of a later segment recorded at an earlier element than the one being read
-  assign slice_pos_fixed = state_r == H_SLICE && ev_slice_fail_r && ev_slice_at_r != AT_ELEMENT;
-  always_comb begin
-    case (ev_slice_at_r)
-      AT_NAL_TYPE:    slice_pos = BITPOS_W'(1);
-      AT_TEMPORAL_ID: slice_pos = BITPOS_W'(13);
-      AT_NO_OUTPUT:   slice_pos = BITPOS_W'(17);
-      AT_POC_LSB:     slice_pos = poc_pos_r;
-      default:        slice_pos = rps_pos_r;
-    endcase
-  end
 
   assign o_rps_in_slice = state_r != H_PS;
   assign o_rps_idx      = state_r == H_PS ? i_ps_rps_idx : i_slice_rps_idx;
@@ -299,8 +250,6 @@ module nv_hdr_ctl
     act_abort            = 1'b0;
     nal_type_nxt         = o_nal_type;
     tid_nxt              = o_tid;
-    err_valid_nxt        = 1'b0;
-    err_nxt              = err_r;
 
     o_job_ready          = 1'b0;
     o_la_ready           = 1'b0;
@@ -344,11 +293,6 @@ module nv_hdr_ctl
     end
 
     // picture and segment sequence
-    if (i_seq_ref_missing) begin
-      err_valid_nxt     = 1'b1;
-      err_nxt.err_class = ERR_REF_MISSING;
-      err_nxt.detail    = i_dpb_missing_poc;
-    end
     if (i_seq_started) begin
       misc_nxt        = i_seq_misc;
       pic_started_nxt = 1'b1;
@@ -592,23 +536,9 @@ module nv_hdr_ctl
 
     // a reader fault or a failed element ends the NAL unit
     // the slice parser ends its own faults, so they are not fed back to it through the abort
-    o_slice_abort   = (element_state && (ev_trunc_r || ev_overflow_r)) || act_abort || fail;
+    o_slice_abort   = reader_fault || act_abort || fail;
     o_slice_refused = (react || fail || act_abort) && slice_record;
     if (react || fail || act_abort) begin
-      // a failed concealment of a lost header repeats a fault already recorded
-      if (!act_abort && !o_conceal_mode) begin
-        err_valid_nxt     = 1'b1;
-        // a unit that ends where its stop bit should be lacks its trailing bits rather than an element
-        err_nxt.err_class = ev_trunc_r ? (state_r == H_PS && ev_ps_at_stop_r ? ERR_RBSP_LEFTOVER : ERR_TRUNCATED) :
-                            ev_ps_fail_r ? ev_ps_class_r :
-                            ev_slice_fail_r ? ev_slice_class_r :
-                            (fail ? fail_class : ERR_SYNTAX_RANGE);
-        err_nxt.detail    = state_r == H_PS ? ev_ps_detail_r :
-                            state_r == H_SLICE ? ev_slice_detail_r :
-                            state_r == H_ACT ? i_act_fail_detail :
-                            state_r == H_SEGMENT ? (i_seq_col_fail ? COLLOCATED : SEGMENT_ORDER) :
-                            8'(H_NAL_HDR);
-      end
       o_ps_abort = 1'b1;
       if (o_conceal_mode) begin
         conceal_mode_nxt = 1'b0;
@@ -624,24 +554,8 @@ module nv_hdr_ctl
     if (o_conceal_mode && state_r == H_ACT && (i_act_fail || i_act_mem_abort)) begin
       o_no_picture = 1'b1;
     end
-
-    // the place of an event is loaded in every cycle and read only with a valid event, and its choice depends
-    // on state, not on which check failed, to keep it short after the reader
-    // a registered fault takes the place and addresses of the cycle in which it was found
-    err_nxt.job        = o_job.job;
-    err_nxt.slice_addr = !slice_record ? '0 : react ? ev_slice_addr_r : i_sh.slice_addr;
-    err_nxt.ctb_addr   = !slice_record ? '0 : react ? ev_ctb_addr_r : i_sh.addr;
-    err_nxt.nal_offset = i_hring.nal_offset;
-    err_nxt.bit_offset = i_seq_ref_missing ? rps_pos_r :
-                         state_r == H_SEGMENT ? (i_seq_col_fail ? col_pos_r : addr_pos_r) :
-                         slice_pos_fixed ? slice_pos :
-                         state_r == H_PS && ev_ps_fail_r && ev_ps_at_end_r ? ev_after_pos_r :
-                         tid_bad ? BITPOS_W'(13) :
-                         react ? ev_pos_r : elem_pos_r;
   end
 
-  assign o_err_valid = err_valid_r;
-  assign o_err       = err_r;
   assign o_skipped   = skipped_r;
 
   always_ff @(posedge i_clk) begin
@@ -656,20 +570,11 @@ module nv_hdr_ctl
       o_conceal_mode     <= 1'b0;
       abandon_r          <= 1'b0;
       drop_r             <= 1'b0;
-      err_valid_r        <= 1'b0;
-      ev_trunc_r         <= 1'b0;
-      ev_overflow_r      <= 1'b0;
-      ev_ps_fail_r       <= 1'b0;
-      ev_slice_fail_r    <= 1'b0;
       ev_slice_skip_r    <= 1'b0;
       ev_slice_drop_r    <= 1'b0;
       ev_slice_act_req_r <= 1'b0;
     end else begin
       // nothing is taken while a fault is acted on, since the parsers are aborted in that cycle
-      ev_trunc_r         <= i_rd_trunc && !react;
-      ev_overflow_r      <= i_rd_overflow && !react;
-      ev_ps_fail_r       <= i_ps_fail && !react;
-      ev_slice_fail_r    <= i_slice_fail && !react;
       ev_slice_skip_r    <= i_slice_skip && !react;
       ev_slice_drop_r    <= i_slice_drop && !react;
       ev_slice_act_req_r <= i_slice_act_req && !react;
@@ -683,7 +588,6 @@ module nv_hdr_ctl
       o_conceal_mode     <= conceal_mode_nxt;
       abandon_r          <= abandon_nxt;
       drop_r             <= drop_nxt;
-      err_valid_r        <= err_valid_nxt;
     end
   end
 
@@ -691,42 +595,56 @@ module nv_hdr_ctl
     o_job             <= job_nxt;
     o_nal_type        <= nal_type_nxt;
     o_tid             <= tid_nxt;
-    err_r             <= err_nxt;
     o_held            <= held_nxt;
     if (state_r == H_NAL_HDR && i_rd_done) begin
       nal_hdr_r <= i_rd_value[15:0];
     end
-    ev_ps_class_r     <= i_ps_fail_class;
-    ev_ps_detail_r    <= i_ps_fail_detail;
-    ev_ps_at_stop_r   <= i_ps_at_stop;
-    ev_ps_at_end_r    <= i_ps_fail_at_end;
-    ev_slice_class_r  <= i_slice_fail_class;
-    ev_slice_detail_r <= i_slice_fail_detail;
-    ev_slice_at_r     <= i_slice_fail_at;
-    ev_pos_r          <= i_rd_valid ? i_hring.bit_pos : elem_pos_r;
-    ev_after_pos_r    <= after_pos;
-    ev_slice_addr_r   <= i_sh.slice_addr;
-    ev_ctb_addr_r     <= i_sh.addr;
-    if (i_rd_done) begin
-      elem_pos_r <= i_hring.bit_pos;
-    end
-    after_pending_r <= i_rd_done;
-    if (after_pending_r) begin
-      after_pos_r <= i_hring.bit_pos;
-    end
-    if (i_slice_col_flag) begin
-      col_pos_r <= i_hring.bit_pos;
-    end
-    if (i_slice_poc_flag) begin
-      poc_pos_r <= i_hring.bit_pos;
-    end
-    if (i_slice_rps_flag) begin
-      rps_pos_r <= i_hring.bit_pos;
-    end
-    if (i_slice_addr_flag) begin
-      addr_pos_r <= i_hring.bit_pos;
-    end
   end
+
+  // error events
+  nv_hdr_err u_err (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_job(o_job.job),
+    .i_element_state(element_state),
+    .i_in_ps(state_r == H_PS),
+    .i_in_slice(state_r == H_SLICE),
+    .i_in_act(state_r == H_ACT),
+    .i_in_segment(state_r == H_SEGMENT),
+    .i_slice_record(slice_record),
+    .i_conceal_mode(o_conceal_mode),
+    .i_fail(fail),
+    .i_fail_class(fail_class),
+    .i_act_abort(act_abort),
+    .i_tid_bad(tid_bad),
+    .i_act_fail_detail(i_act_fail_detail),
+    .i_seq_col_fail(i_seq_col_fail),
+    .i_seq_ref_missing(i_seq_ref_missing),
+    .i_dpb_missing_poc(i_dpb_missing_poc),
+    .i_rd_trunc(i_rd_trunc),
+    .i_rd_overflow(i_rd_overflow),
+    .i_ps_fail(i_ps_fail),
+    .i_ps_fail_class(i_ps_fail_class),
+    .i_ps_fail_detail(i_ps_fail_detail),
+    .i_ps_at_stop(i_ps_at_stop),
+    .i_ps_fail_at_end(i_ps_fail_at_end),
+    .i_slice_fail(i_slice_fail),
+    .i_slice_fail_class(i_slice_fail_class),
+    .i_slice_fail_detail(i_slice_fail_detail),
+    .i_slice_fail_at(i_slice_fail_at),
+    .i_hring(i_hring),
+    .i_sh(i_sh),
+    .i_rd_valid(i_rd_valid),
+    .i_rd_done(i_rd_done),
+    .i_slice_rps_flag(i_slice_rps_flag),
+    .i_slice_poc_flag(i_slice_poc_flag),
+    .i_slice_col_flag(i_slice_col_flag),
+    .i_slice_addr_flag(i_slice_addr_flag),
+    .o_react(react),
+    .o_trunc_or_overflow(reader_fault),
+    .o_err(o_err),
+    .o_err_valid(o_err_valid)
+  );
 
 `ifndef SYNTHESIS
   property p_one_reader;
@@ -788,7 +706,7 @@ module nv_hdr_ctl
   // a parser that fails stops by itself, so no other request of it is registered beside its fault
   property p_fault_alone;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (ev_ps_fail_r || ev_slice_fail_r) |-> !(ev_slice_skip_r || ev_slice_drop_r || ev_slice_act_req_r);
+      react |-> !(ev_slice_skip_r || ev_slice_drop_r || ev_slice_act_req_r);
   endproperty
   assert property (p_fault_alone);
 

@@ -12,11 +12,10 @@ module nv_hdr_hrd
   output logic        o_fail,
   output logic [7:0]  o_fail_detail,
   // field reader
-  output logic        o_rd_valid,
-  output rd_kind_e    o_rd_kind,
-  output logic [5:0]  o_rd_width,
-  input  logic        i_rd_done,
-  input  logic [31:0] i_rd_value
+  output rd_req_t     o_rd,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  rd_rsp_t     i_rd
+  /* verilator lint_on UNUSEDSIGNAL */
 );
 
   typedef enum logic [4:0] {
@@ -79,9 +78,7 @@ module nv_hdr_hrd
     pass_nxt      = pass_r;
     done_nxt      = 1'b0;
     fail          = 1'b0;
-    o_rd_valid    = 1'b0;
-    o_rd_kind     = RD_U;
-    o_rd_width    = 6'd1;
+    o_rd    = '{valid: 1'b0, kind: RD_U, width: 6'd1};
 
     case (state_r)
       // without the common part the flags of the previous hrd_parameters( ) of the VPS stay in force
@@ -94,52 +91,52 @@ module nv_hdr_hrd
       end
 
       R_PRESENT: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd2;
-        if (i_rd_done) begin
-          nal_nxt     = i_rd_value[1];
-          vcl_nxt     = i_rd_value[0];
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd2;
+        if (i_rd.done) begin
+          nal_nxt     = i_rd.value[1];
+          vcl_nxt     = i_rd.value[0];
           sub_pic_nxt = 1'b0;
-          state_nxt   = i_rd_value[1:0] != '0 ? R_SUB_PIC : R_LAYER;
+          state_nxt   = i_rd.value[1:0] != '0 ? R_SUB_PIC : R_LAYER;
         end
       end
       R_SUB_PIC: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          sub_pic_nxt = i_rd_value[0];
-          state_nxt   = i_rd_value[0] ? R_SUB_PIC_FIELDS : R_SCALES;
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          sub_pic_nxt = i_rd.value[0];
+          state_nxt   = i_rd.value[0] ? R_SUB_PIC_FIELDS : R_SCALES;
         end
       end
       // tick divisor, DU removal delay length, timing SEI flag, DU output delay length: any value
       R_SUB_PIC_FIELDS: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SKIP;
-        o_rd_width = 6'd19;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SKIP;
+        o_rd.width = 6'd19;
+        if (i_rd.done) begin
           state_nxt = R_SCALES;
         end
       end
       R_SCALES: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SKIP;
-        o_rd_width = 6'd8;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SKIP;
+        o_rd.width = 6'd8;
+        if (i_rd.done) begin
           state_nxt = sub_pic_r ? R_DU_SCALE : R_LENGTHS;
         end
       end
       R_DU_SCALE: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SKIP;
-        o_rd_width = 6'd4;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SKIP;
+        o_rd.width = 6'd4;
+        if (i_rd.done) begin
           state_nxt = R_LENGTHS;
         end
       end
       R_LENGTHS: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SKIP;
-        o_rd_width = 6'd15;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SKIP;
+        o_rd.width = 6'd15;
+        if (i_rd.done) begin
           state_nxt = R_LAYER;
         end
       end
@@ -154,31 +151,31 @@ module nv_hdr_hrd
         end
       end
       R_FIXED_GENERAL: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
           low_delay_nxt = 1'b0;
           cpb_cnt_nxt   = '0;
-          state_nxt     = i_rd_value[0] ? R_ELEMENTAL : R_FIXED_CVS;
+          state_nxt     = i_rd.value[0] ? R_ELEMENTAL : R_FIXED_CVS;
         end
       end
       R_FIXED_CVS: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          state_nxt = i_rd_value[0] ? R_ELEMENTAL : R_LOW_DELAY;
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          state_nxt = i_rd.value[0] ? R_ELEMENTAL : R_LOW_DELAY;
         end
       end
       R_ELEMENTAL: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail      = i_rd_value > 32'd2047;
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail      = i_rd.value > 32'd2047;
           state_nxt = R_CPB_CNT;
         end
       end
       R_LOW_DELAY: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          low_delay_nxt = i_rd_value[0];
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          low_delay_nxt = i_rd.value[0];
           state_nxt     = R_CPB_CNT;
         end
       end
@@ -189,11 +186,11 @@ module nv_hdr_hrd
           cpb_nxt   = '0;
           state_nxt = R_CPB;
         end else begin
-          o_rd_valid = 1'b1;
-          o_rd_kind  = RD_UE;
-          if (i_rd_done) begin
-            fail        = i_rd_value > 32'd31;
-            cpb_cnt_nxt = i_rd_value[4:0];
+          o_rd.valid = 1'b1;
+          o_rd.kind  = RD_UE;
+          if (i_rd.done) begin
+            fail        = i_rd.value > 32'd31;
+            cpb_cnt_nxt = i_rd.value[4:0];
             pass_nxt    = 1'b0;
             cpb_nxt     = '0;
             state_nxt   = R_CPB;
@@ -214,10 +211,10 @@ module nv_hdr_hrd
         end
       end
       R_BIT_RATE, R_CPB_SIZE, R_CPB_SIZE_DU, R_BIT_RATE_DU: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value == 32'hffff_ffff;
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail = i_rd.value == 32'hffff_ffff;
           case (state_r)
             R_BIT_RATE:    state_nxt = R_CPB_SIZE;
             R_CPB_SIZE:    state_nxt = sub_pic_r ? R_CPB_SIZE_DU : R_CBR;
@@ -227,8 +224,8 @@ module nv_hdr_hrd
         end
       end
       R_CBR: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
           cpb_nxt   = cpb_r + 6'd1;
           state_nxt = R_CPB;
         end

@@ -124,8 +124,8 @@ module nv_hdr_params
     o_slice_param.slice_cb_qp_offset        = i_hdr.cb;
     o_slice_param.slice_cr_qp_offset        = i_hdr.cr;
     o_slice_param.cabac_init_type           = i_hdr.slice_type == SLICE_I ? 2'd0 :
-                                            i_hdr.slice_type == SLICE_P ? (i_hdr.cabac_init ? 2'd2 : 2'd1) :
-                                                                   (i_hdr.cabac_init ? 2'd1 : 2'd2);
+                                            i_hdr.slice_type == SLICE_P ? (i_hdr.lists.cabac_init ? 2'd2 : 2'd1) :
+                                                                   (i_hdr.lists.cabac_init ? 2'd1 : 2'd2);
     o_slice_param.sao_luma                  = i_hdr.sao_luma;
     o_slice_param.sao_chroma                = i_hdr.sao_chroma;
     o_slice_param.deblocking_disabled       = i_hdr.dbk_disabled;
@@ -133,12 +133,12 @@ module nv_hdr_params
     o_slice_param.tc_offset_div2            = i_hdr.tc;
     o_slice_param.loop_filter_across_slices = i_hdr.lf_across;
     o_slice_param.temporal_mvp_enabled      = i_hdr.tmvp;
-    o_slice_param.collocated_from_l0        = i_hdr.col_l0;
-    o_slice_param.collocated_ref_idx        = i_hdr.col_idx;
-    o_slice_param.mvd_l1_zero               = i_hdr.mvd_l1_zero;
+    o_slice_param.collocated_from_l0        = i_hdr.lists.col_l0;
+    o_slice_param.collocated_ref_idx        = i_hdr.lists.col_idx;
+    o_slice_param.mvd_l1_zero               = i_hdr.lists.mvd_l1_zero;
     o_slice_param.max_num_merge_cand        = i_hdr.merge;
-    o_slice_param.num_ref_idx_l0            = i_hdr.slice_type == SLICE_I ? 5'd0 : i_hdr.num_l0;
-    o_slice_param.num_ref_idx_l1            = i_hdr.slice_type == SLICE_B ? i_hdr.num_l1 : 5'd0;
+    o_slice_param.num_ref_idx_l0            = i_hdr.slice_type == SLICE_I ? 5'd0 : i_hdr.lists.num_l0;
+    o_slice_param.num_ref_idx_l1            = i_hdr.slice_type == SLICE_B ? i_hdr.lists.num_l1 : 5'd0;
     o_slice_param.list0                     = i_list0;
     o_slice_param.list1                     = i_list1;
     o_slice_param.luma_log2_weight_denom    = i_hdr.luma_denom;

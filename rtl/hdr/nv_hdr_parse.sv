@@ -143,8 +143,8 @@ module nv_hdr_parse
   word_t                   ps_ram_wdata;
   logic                    pps_changed;
   logic                    ps_ram_we;
-  rd_kind_e                ps_rd_kind;
-  logic [5:0]              ps_rd_width;
+  rd_req_t                 ps_rd;
+  rd_rsp_t                 rd_rsp;
   logic                    ps_rps_commit;
   logic                    ps_rps_start;
   addr_t                   ps_wr_addr;
@@ -182,10 +182,13 @@ module nv_hdr_parse
   always_comb begin
     o_rd_valid = i_top_rd_valid | o_rps_rd_valid | o_slice_rd_valid | o_ps_rd_valid;
     rd_kind    = rd_kind_e'(({2{i_top_rd_valid}} & i_top_rd_kind) | ({2{o_rps_rd_valid}} & rps_rd_kind) |
-                            ({2{o_slice_rd_valid}} & slice_rd_kind) | ({2{o_ps_rd_valid}} & ps_rd_kind));
+                            ({2{o_slice_rd_valid}} & slice_rd_kind) | ({2{o_ps_rd_valid}} & ps_rd.kind));
     rd_width   = ({6{i_top_rd_valid}} & i_top_rd_width) | ({6{o_rps_rd_valid}} & rps_rd_width) |
-                 ({6{o_slice_rd_valid}} & slice_rd_width) | ({6{o_ps_rd_valid}} & ps_rd_width);
+                 ({6{o_slice_rd_valid}} & slice_rd_width) | ({6{o_ps_rd_valid}} & ps_rd.width);
   end
+
+  assign o_ps_rd_valid = ps_rd.valid;
+  assign rd_rsp        = '{done: o_rd_done, value: o_rd_value, tail_ok: rd_tail_ok, tail_bad: rd_tail_bad};
 
   always_comb begin
     ram_en    = 1'b0;
@@ -324,13 +327,8 @@ module nv_hdr_parse
     .o_fail_detail(o_ps_fail_detail),
     .o_fail_at_end(o_ps_fail_at_end),
     .o_at_stop(o_ps_at_stop),
-    .o_rd_valid(o_ps_rd_valid),
-    .o_rd_kind(ps_rd_kind),
-    .o_rd_width(ps_rd_width),
-    .i_rd_done(o_rd_done),
-    .i_rd_value(o_rd_value),
-    .i_tail_ok(rd_tail_ok),
-    .i_tail_bad(rd_tail_bad),
+    .o_rd(ps_rd),
+    .i_rd(rd_rsp),
     .o_rps_start(ps_rps_start),
     .o_rps_idx(o_ps_rps_idx),
     .o_rps_max_dec_minus1(o_ps_rps_max_dec),

@@ -175,6 +175,20 @@ package nv_hdr_pkg;
     RD_SKIP = 2'd3
   } rd_kind_e;
 
+  // field reader request and answer of the parameter-set parsers
+  typedef struct packed {
+    logic                     valid;
+    rd_kind_e                 kind;
+    logic [5:0]               width;
+  } rd_req_t;
+
+  typedef struct packed {
+    logic                     done;
+    logic [31:0]              value;
+    logic                     tail_ok;
+    logic                     tail_bad;
+  } rd_rsp_t;
+
   // derived RPS of one set: entries 0..num_neg-1 are S0, then S1
   typedef struct packed {
     logic [4:0]               num_neg;
@@ -252,16 +266,7 @@ package nv_hdr_pkg;
     logic                     tmvp;
     logic                     sao_luma;
     logic                     sao_chroma;
-    logic [4:0]               num_l0;
-    logic [4:0]               num_l1;
-    logic                     mod_l0;
-    logic                     mod_l1;
-    logic [MAX_REFS-1:0][3:0] entry_l0;
-    logic [MAX_REFS-1:0][3:0] entry_l1;
-    logic                     mvd_l1_zero;
-    logic                     cabac_init;
-    logic                     col_l0;
-    logic [3:0]               col_idx;
+    slice_lists_t             lists;
     logic [2:0]               luma_denom;
     logic [2:0]               chroma_denom;
     logic                     weights;

@@ -13,13 +13,8 @@ module nv_hdr_pps
   output logic                           o_fail_at_end,
   output logic                           o_at_stop,
   // field reader
-  output logic                           o_rd_valid,
-  output rd_kind_e                       o_rd_kind,
-  output logic [5:0]                     o_rd_width,
-  input  logic                           i_rd_done,
-  input  logic [31:0]                    i_rd_value,
-  input  logic                           i_tail_ok,
-  input  logic                           i_tail_bad,
+  output rd_req_t                        o_rd,
+  input  rd_rsp_t                        i_rd,
   // scaling_list_data( ) in the parameter-set parser's own parser
   output logic                           o_scaling_start,
   input  logic                           i_scaling_done,
@@ -97,9 +92,7 @@ module nv_hdr_pps
     fail_class      = ERR_SYNTAX_RANGE;
     o_done          = 1'b0;
     o_scaling_start = 1'b0;
-    o_rd_valid      = 1'b0;
-    o_rd_kind       = RD_U;
-    o_rd_width      = 6'd1;
+    o_rd      = '{valid: 1'b0, kind: RD_U, width: 6'd1};
 
     case (state_r)
       P_IDLE: begin
@@ -112,128 +105,128 @@ module nv_hdr_pps
       end
 
       P_ID: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail           = i_rd_value > 32'd63;
-          pps_nxt.pps_id = i_rd_value[5:0];
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail           = i_rd.value > 32'd63;
+          pps_nxt.pps_id = i_rd.value[5:0];
           state_nxt      = P_SPS;
         end
       end
       P_SPS: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail           = i_rd_value > 32'd15;
-          pps_nxt.sps_id = i_rd_value[3:0];
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail           = i_rd.value > 32'd15;
+          pps_nxt.sps_id = i_rd.value[3:0];
           state_nxt      = P_FLAGS1;
         end
       end
       P_FLAGS1: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd7;
-        if (i_rd_done) begin
-          pps_nxt.dependent_slices    = i_rd_value[6];
-          pps_nxt.output_flag_present = i_rd_value[5];
-          pps_nxt.num_extra_bits      = i_rd_value[4:2];
-          pps_nxt.sign_data_hiding    = i_rd_value[1];
-          pps_nxt.cabac_init_present  = i_rd_value[0];
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd7;
+        if (i_rd.done) begin
+          pps_nxt.dependent_slices    = i_rd.value[6];
+          pps_nxt.output_flag_present = i_rd.value[5];
+          pps_nxt.num_extra_bits      = i_rd.value[4:2];
+          pps_nxt.sign_data_hiding    = i_rd.value[1];
+          pps_nxt.cabac_init_present  = i_rd.value[0];
           state_nxt = P_REF_L0;
         end
       end
       P_REF_L0, P_REF_L1: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value > 32'd14;
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail = i_rd.value > 32'd14;
           if (state_r == P_REF_L0) begin
-            pps_nxt.num_ref_l0_default_minus1 = i_rd_value[3:0];
+            pps_nxt.num_ref_l0_default_minus1 = i_rd.value[3:0];
             state_nxt = P_REF_L1;
           end else begin
-            pps_nxt.num_ref_l1_default_minus1 = i_rd_value[3:0];
+            pps_nxt.num_ref_l1_default_minus1 = i_rd.value[3:0];
             state_nxt = P_INIT_QP;
           end
         end
       end
       // the bit-depth dependent limit is checked with the SPS at activation
       P_INIT_QP: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SE;
-        if (i_rd_done) begin
-          fail = $signed(i_rd_value) < -32'sd62 || $signed(i_rd_value) > 32'sd25;
-          pps_nxt.init_qp_minus26 = 7'(i_rd_value);
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SE;
+        if (i_rd.done) begin
+          fail = $signed(i_rd.value) < -32'sd62 || $signed(i_rd.value) > 32'sd25;
+          pps_nxt.init_qp_minus26 = 7'(i_rd.value);
           state_nxt = P_FLAGS2;
         end
       end
       P_FLAGS2: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd3;
-        if (i_rd_done) begin
-          pps_nxt.constrained_intra_pred = i_rd_value[2];
-          pps_nxt.transform_skip_enabled = i_rd_value[1];
-          pps_nxt.cu_qp_delta_enabled    = i_rd_value[0];
-          state_nxt = i_rd_value[0] ? P_DIFF_QP : P_CB;
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd3;
+        if (i_rd.done) begin
+          pps_nxt.constrained_intra_pred = i_rd.value[2];
+          pps_nxt.transform_skip_enabled = i_rd.value[1];
+          pps_nxt.cu_qp_delta_enabled    = i_rd.value[0];
+          state_nxt = i_rd.value[0] ? P_DIFF_QP : P_CB;
         end
       end
       P_DIFF_QP: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value > 32'd3;
-          pps_nxt.diff_cu_qp_delta_depth = i_rd_value[2:0];
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail = i_rd.value > 32'd3;
+          pps_nxt.diff_cu_qp_delta_depth = i_rd.value[2:0];
           state_nxt = P_CB;
         end
       end
       P_CB, P_CR: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SE;
-        if (i_rd_done) begin
-          fail = $signed(i_rd_value) < -32'sd12 || $signed(i_rd_value) > 32'sd12;
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SE;
+        if (i_rd.done) begin
+          fail = $signed(i_rd.value) < -32'sd12 || $signed(i_rd.value) > 32'sd12;
           if (state_r == P_CB) begin
-            pps_nxt.cb_qp_offset = 5'(i_rd_value);
+            pps_nxt.cb_qp_offset = 5'(i_rd.value);
             state_nxt = P_CR;
           end else begin
-            pps_nxt.cr_qp_offset = 5'(i_rd_value);
+            pps_nxt.cr_qp_offset = 5'(i_rd.value);
             state_nxt = P_FLAGS3;
           end
         end
       end
       P_FLAGS3: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd6;
-        if (i_rd_done) begin
-          pps_nxt.slice_chroma_qp_offsets_present = i_rd_value[5];
-          pps_nxt.weighted_pred                   = i_rd_value[4];
-          pps_nxt.weighted_bipred                 = i_rd_value[3];
-          pps_nxt.transquant_bypass_enabled       = i_rd_value[2];
-          pps_nxt.tiles_enabled                   = i_rd_value[1];
-          pps_nxt.entropy_coding_sync             = i_rd_value[0];
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd6;
+        if (i_rd.done) begin
+          pps_nxt.slice_chroma_qp_offsets_present = i_rd.value[5];
+          pps_nxt.weighted_pred                   = i_rd.value[4];
+          pps_nxt.weighted_bipred                 = i_rd.value[3];
+          pps_nxt.transquant_bypass_enabled       = i_rd.value[2];
+          pps_nxt.tiles_enabled                   = i_rd.value[1];
+          pps_nxt.entropy_coding_sync             = i_rd.value[0];
           pps_nxt.uniform_spacing                 = 1'b1;
           pps_nxt.loop_filter_across_tiles        = 1'b1;
-          state_nxt = i_rd_value[1] ? P_TILE_COLS : P_LF_SLICES;
+          state_nxt = i_rd.value[1] ? P_TILE_COLS : P_LF_SLICES;
         end
       end
       P_TILE_COLS, P_TILE_ROWS: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
           if (state_r == P_TILE_COLS) begin
-            fail = i_rd_value > 32'(MAX_TILE_COLS - 1);
-            pps_nxt.num_tile_cols_minus1 = i_rd_value[4:0];
+            fail = i_rd.value > 32'(MAX_TILE_COLS - 1);
+            pps_nxt.num_tile_cols_minus1 = i_rd.value[4:0];
             state_nxt = P_TILE_ROWS;
           end else begin
-            fail = i_rd_value > 32'(MAX_TILE_ROWS - 1) || (i_rd_value == '0 && pps_r.num_tile_cols_minus1 == '0);
-            pps_nxt.num_tile_rows_minus1 = i_rd_value[4:0];
+            fail = i_rd.value > 32'(MAX_TILE_ROWS - 1) || (i_rd.value == '0 && pps_r.num_tile_cols_minus1 == '0);
+            pps_nxt.num_tile_rows_minus1 = i_rd.value[4:0];
             state_nxt = P_UNIFORM;
           end
         end
       end
       P_UNIFORM: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          pps_nxt.uniform_spacing = i_rd_value[0];
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          pps_nxt.uniform_spacing = i_rd.value[0];
           count_nxt = '0;
-          if (i_rd_value[0]) begin
+          if (i_rd.value[0]) begin
             state_nxt = P_LF_TILES;
           end else begin
             state_nxt = pps_r.num_tile_cols_minus1 != '0 ? P_COL_W :
@@ -242,19 +235,19 @@ module nv_hdr_pps
         end
       end
       P_COL_W, P_ROW_H: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail      = i_rd_value > 32'd255;
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail      = i_rd.value > 32'd255;
           count_nxt = count_r + 7'd1;
           if (state_r == P_COL_W) begin
-            col_w_nxt[count_r[4:0]] = i_rd_value[7:0];
+            col_w_nxt[count_r[4:0]] = i_rd.value[7:0];
             if (count_r + 7'd1 == 7'(pps_r.num_tile_cols_minus1)) begin
               count_nxt = '0;
               state_nxt = pps_r.num_tile_rows_minus1 != '0 ? P_ROW_H : P_LF_TILES;
             end
           end else begin
-            row_h_nxt[count_r[4:0]] = i_rd_value[7:0];
+            row_h_nxt[count_r[4:0]] = i_rd.value[7:0];
             if (count_r + 7'd1 == 7'(pps_r.num_tile_rows_minus1)) begin
               state_nxt = P_LF_TILES;
             end
@@ -262,96 +255,96 @@ module nv_hdr_pps
         end
       end
       P_LF_TILES, P_LF_SLICES, P_DBK_CTRL, P_DBK_OVERRIDE, P_DBK_DISABLE, P_LISTS_MOD, P_EXT_HDR: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
           case (state_r)
             P_LF_TILES: begin
-              pps_nxt.loop_filter_across_tiles = i_rd_value[0];
+              pps_nxt.loop_filter_across_tiles = i_rd.value[0];
               state_nxt = P_LF_SLICES;
             end
             P_LF_SLICES: begin
-              pps_nxt.loop_filter_across_slices = i_rd_value[0];
+              pps_nxt.loop_filter_across_slices = i_rd.value[0];
               state_nxt = P_DBK_CTRL;
             end
             P_DBK_CTRL: begin
-              state_nxt = i_rd_value[0] ? P_DBK_OVERRIDE : P_SCALING;
+              state_nxt = i_rd.value[0] ? P_DBK_OVERRIDE : P_SCALING;
             end
             P_DBK_OVERRIDE: begin
-              pps_nxt.deblocking_override_enabled = i_rd_value[0];
+              pps_nxt.deblocking_override_enabled = i_rd.value[0];
               state_nxt = P_DBK_DISABLE;
             end
             P_DBK_DISABLE: begin
-              pps_nxt.deblocking_disabled = i_rd_value[0];
-              state_nxt = i_rd_value[0] ? P_SCALING : P_BETA;
+              pps_nxt.deblocking_disabled = i_rd.value[0];
+              state_nxt = i_rd.value[0] ? P_SCALING : P_BETA;
             end
             P_LISTS_MOD: begin
-              pps_nxt.lists_modification_present = i_rd_value[0];
+              pps_nxt.lists_modification_present = i_rd.value[0];
               state_nxt = P_MERGE;
             end
             default: begin
-              pps_nxt.slice_header_extension_present = i_rd_value[0];
+              pps_nxt.slice_header_extension_present = i_rd.value[0];
               state_nxt = P_EXT;
             end
           endcase
         end
       end
       P_BETA, P_TC: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SE;
-        if (i_rd_done) begin
-          fail = $signed(i_rd_value) < -32'sd6 || $signed(i_rd_value) > 32'sd6;
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SE;
+        if (i_rd.done) begin
+          fail = $signed(i_rd.value) < -32'sd6 || $signed(i_rd.value) > 32'sd6;
           if (state_r == P_BETA) begin
-            pps_nxt.beta_offset_div2 = 4'(i_rd_value);
+            pps_nxt.beta_offset_div2 = 4'(i_rd.value);
             state_nxt = P_TC;
           end else begin
-            pps_nxt.tc_offset_div2 = 4'(i_rd_value);
+            pps_nxt.tc_offset_div2 = 4'(i_rd.value);
             state_nxt = P_SCALING;
           end
         end
       end
       P_SCALING: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          pps_nxt.scaling_list_present = i_rd_value[0];
-          o_scaling_start = i_rd_value[0];
-          state_nxt       = i_rd_value[0] ? P_SCALING_WAIT : P_LISTS_MOD;
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          pps_nxt.scaling_list_present = i_rd.value[0];
+          o_scaling_start = i_rd.value[0];
+          state_nxt       = i_rd.value[0] ? P_SCALING_WAIT : P_LISTS_MOD;
         end
       end
       P_MERGE: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value > 32'd4;
-          pps_nxt.log2_parallel_merge_level = 3'(i_rd_value[2:0] + 3'd2);
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail = i_rd.value > 32'd4;
+          pps_nxt.log2_parallel_merge_level = 3'(i_rd.value[2:0] + 3'd2);
           state_nxt = P_EXT_HDR;
         end
       end
       P_EXT: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          state_nxt = i_rd_value[0] ? P_EXT_FLAGS : P_STOP;
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          state_nxt = i_rd.value[0] ? P_EXT_FLAGS : P_STOP;
         end
       end
       // pps_range_extension_flag, the three other extension flags and pps_extension_4bits
       P_EXT_FLAGS: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd8;
-        if (i_rd_done) begin
-          ext_data_nxt = i_rd_value[6:0] != '0;
-          if (i_rd_value[7]) begin
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd8;
+        if (i_rd.done) begin
+          ext_data_nxt = i_rd.value[6:0] != '0;
+          if (i_rd.value[7]) begin
             state_nxt = pps_r.transform_skip_enabled ? P_RX_TSKIP : P_RX_CCP;
           end else begin
-            state_nxt = i_rd_value[6:0] != '0 ? P_EXT_END : P_STOP;
+            state_nxt = i_rd.value[6:0] != '0 ? P_EXT_END : P_STOP;
           end
         end
       end
 
       // pps_range_extension( ): every tool must be off
       P_RX_TSKIP, P_RX_SAO_LUMA, P_RX_SAO_CHROMA: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail       = i_rd_value != '0;
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail       = i_rd.value != '0;
           fail_class = ERR_UNSUPPORTED;
           state_nxt  = state_r == P_RX_TSKIP    ? P_RX_CCP :
                        state_r == P_RX_SAO_LUMA ? P_RX_SAO_CHROMA :
@@ -359,17 +352,17 @@ module nv_hdr_pps
         end
       end
       P_RX_CCP, P_RX_CQO: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          fail       = i_rd_value[0];
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          fail       = i_rd.value[0];
           fail_class = ERR_UNSUPPORTED;
           state_nxt  = state_r == P_RX_CCP ? P_RX_CQO : P_RX_SAO_LUMA;
         end
       end
       P_STOP: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          fail       = !i_rd_value[0];
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          fail       = !i_rd.value[0];
           fail_class = ERR_RBSP_LEFTOVER;
           state_nxt = P_TAIL;
         end
@@ -377,10 +370,10 @@ module nv_hdr_pps
 
       // rbsp_alignment_zero_bits and the end of the NAL unit
       P_TAIL: begin
-        if (i_tail_ok) begin
+        if (i_rd.tail_ok) begin
           o_done    = 1'b1;
           state_nxt = P_IDLE;
-        end else if (i_tail_bad) begin
+        end else if (i_rd.tail_bad) begin
           fail       = 1'b1;
           fail_class = ERR_RBSP_LEFTOVER;
         end
@@ -389,10 +382,10 @@ module nv_hdr_pps
       // extension data other than the range extension is ignored, and only a 1 bit after the flags or the range
       // extension is required
       P_EXT_END: begin
-        if (i_tail_ok) begin
+        if (i_rd.tail_ok) begin
           fail       = 1'b1;
           fail_class = ERR_RBSP_LEFTOVER;
-        end else if (i_tail_bad) begin
+        end else if (i_rd.tail_bad) begin
           o_done    = 1'b1;
           state_nxt = P_IDLE;
         end

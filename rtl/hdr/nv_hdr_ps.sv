@@ -25,13 +25,8 @@ module nv_hdr_ps
   output logic                     o_fail_at_end,
   output logic                     o_at_stop,
   // field reader
-  output logic                     o_rd_valid,
-  output rd_kind_e                 o_rd_kind,
-  output logic [5:0]               o_rd_width,
-  input  logic                     i_rd_done,
-  input  logic [31:0]              i_rd_value,
-  input  logic                     i_tail_ok,
-  input  logic                     i_tail_bad,
+  output rd_req_t                  o_rd,
+  input  rd_rsp_t                  i_rd,
   // short-term RPS sets of an SPS
   output logic                     o_rps_start,
   output logic [6:0]               o_rps_idx,
@@ -85,9 +80,7 @@ module nv_hdr_ps
   logic [7:0]              pps_fail_detail;
   logic                    pps_fail_at_end;
   logic                    pps_at_stop;
-  logic                    pps_rd_valid;
-  rd_kind_e                pps_rd_kind;
-  logic [5:0]              pps_rd_width;
+  rd_req_t                 pps_rd;
   logic                    pps_scaling_start;
   logic [5:0]              id_r;
   logic [5:0]              id_nxt;
@@ -106,9 +99,7 @@ module nv_hdr_ps
   logic [7:0]              vps_fail_detail;
   logic                    vps_fail_at_end;
   logic                    vps_at_stop;
-  logic                    vps_rd_valid;
-  rd_kind_e                vps_rd_kind;
-  logic [5:0]              vps_rd_width;
+  rd_req_t                 vps_rd;
   logic [2:0]              vps_sub_layers;
   logic                    vps_ptl_start;
   logic                    vps_hrd_start;
@@ -120,15 +111,11 @@ module nv_hdr_ps
   logic [14:0]             ptl_max_side;
   logic                    ptl_fail;
   logic [7:0]              ptl_fail_detail;
-  logic                    ptl_rd_valid;
-  rd_kind_e                ptl_rd_kind;
-  logic [5:0]              ptl_rd_width;
+  rd_req_t                 ptl_rd;
   logic                    hrd_done;
   logic                    hrd_fail;
   logic [7:0]              hrd_fail_detail;
-  logic                    hrd_rd_valid;
-  rd_kind_e                hrd_rd_kind;
-  logic [5:0]              hrd_rd_width;
+  rd_req_t                 hrd_rd;
 
   logic                    fail;
   logic                    scaling_start;
@@ -136,9 +123,7 @@ module nv_hdr_ps
   logic                    scaling_done;
   logic                    scaling_fail;
   logic [7:0]              scaling_fail_detail;
-  logic                    scaling_rd_valid;
-  rd_kind_e                scaling_rd_kind;
-  logic [5:0]              scaling_rd_width;
+  rd_req_t                 scaling_rd;
   logic                    scaling_ram_en;
   logic                    scaling_ram_we;
   logic [PS_RAM_AW-1:0]    scaling_ram_addr;
@@ -162,9 +147,7 @@ module nv_hdr_ps
   logic                    sps_at_stop;
   logic                    sps_id_set;
   logic [5:0]              sps_id;
-  logic                    sps_rd_valid;
-  rd_kind_e                sps_rd_kind;
-  logic [5:0]              sps_rd_width;
+  rd_req_t                 sps_rd;
   logic                    sps_ram_en;
   logic                    sps_ram_we;
   logic [PS_RAM_AW-1:0]    sps_ram_addr;
@@ -193,9 +176,7 @@ module nv_hdr_ps
     fail                = 1'b0;
     scaling_start       = sps_scaling_start;
     fail_class          = ERR_SYNTAX_RANGE;
-    o_rd_valid          = 1'b0;
-    o_rd_kind           = RD_U;
-    o_rd_width          = 6'd1;
+    o_rd     = '{valid: 1'b0, kind: RD_U, width: 6'd1};
     o_ram_en            = 1'b0;
     o_ram_we            = 1'b0;
     o_ram_addr          = '0;
@@ -216,11 +197,11 @@ module nv_hdr_ps
 
       // video parameter set in its own parser, with profile_tier_level( ) and hrd_parameters( ) here
       V_WAIT: begin
-        o_rd_valid = hrd_rd_valid | ptl_rd_valid | vps_rd_valid;
-        o_rd_kind  = rd_kind_e'(({2{hrd_rd_valid}} & hrd_rd_kind) | ({2{ptl_rd_valid}} & ptl_rd_kind) |
-                                ({2{vps_rd_valid}} & vps_rd_kind));
-        o_rd_width = ({6{hrd_rd_valid}} & hrd_rd_width) | ({6{ptl_rd_valid}} & ptl_rd_width) |
-                     ({6{vps_rd_valid}} & vps_rd_width);
+        o_rd.valid = hrd_rd.valid | ptl_rd.valid | vps_rd.valid;
+        o_rd.kind  = rd_kind_e'(({2{hrd_rd.valid}} & hrd_rd.kind) | ({2{ptl_rd.valid}} & ptl_rd.kind) |
+                                ({2{vps_rd.valid}} & vps_rd.kind));
+        o_rd.width = ({6{hrd_rd.valid}} & hrd_rd.width) | ({6{ptl_rd.valid}} & ptl_rd.width) |
+                     ({6{vps_rd.valid}} & vps_rd.width);
         if (vps_fail) begin
           fail       = 1'b1;
           fail_class = vps_fail_class;
@@ -236,9 +217,7 @@ module nv_hdr_ps
 
       // sequence parameter set in its own parser
       PS_SPS: begin
-        o_rd_valid  = sps_rd_valid;
-        o_rd_kind   = sps_rd_kind;
-        o_rd_width  = sps_rd_width;
+        o_rd = sps_rd;
         o_ram_en    = sps_ram_en;
         o_ram_we    = sps_ram_we;
         o_ram_addr  = sps_ram_addr;
@@ -257,9 +236,9 @@ module nv_hdr_ps
 
       // picture parameter set in its own parser, scaling_list_data( ) here
       P_WAIT: begin
-        o_rd_valid    = scaling_rd_valid | pps_rd_valid;
-        o_rd_kind     = rd_kind_e'(({2{scaling_rd_valid}} & scaling_rd_kind) | ({2{pps_rd_valid}} & pps_rd_kind));
-        o_rd_width    = ({6{scaling_rd_valid}} & scaling_rd_width) | ({6{pps_rd_valid}} & pps_rd_width);
+        o_rd.valid    = scaling_rd.valid | pps_rd.valid;
+        o_rd.kind     = rd_kind_e'(({2{scaling_rd.valid}} & scaling_rd.kind) | ({2{pps_rd.valid}} & pps_rd.kind));
+        o_rd.width    = ({6{scaling_rd.valid}} & scaling_rd.width) | ({6{pps_rd.valid}} & pps_rd.width);
         o_ram_en      = scaling_ram_en;
         o_ram_we      = scaling_ram_we;
         o_ram_addr    = scaling_ram_addr;
@@ -378,13 +357,8 @@ module nv_hdr_ps
     .o_id(sps_id),
     .o_sps(sps),
     .o_sub_layers(sub_layers),
-    .o_rd_valid(sps_rd_valid),
-    .o_rd_kind(sps_rd_kind),
-    .o_rd_width(sps_rd_width),
-    .i_rd_done(i_rd_done),
-    .i_rd_value(i_rd_value),
-    .i_tail_ok(i_tail_ok),
-    .i_tail_bad(i_tail_bad),
+    .o_rd(sps_rd),
+    .i_rd(i_rd),
     .o_rps_start(o_rps_start),
     .o_rps_idx(o_rps_idx),
     .o_rps_commit(o_rps_commit),
@@ -405,17 +379,13 @@ module nv_hdr_ps
     .i_max_side(ptl_max_side),
     .i_ptl_fail(ptl_fail),
     .i_ptl_fail_detail(ptl_fail_detail),
-    .i_ptl_rd_valid(ptl_rd_valid),
-    .i_ptl_rd_kind(ptl_rd_kind),
-    .i_ptl_rd_width(ptl_rd_width),
+    .i_ptl_rd(ptl_rd),
     .o_scaling_start(sps_scaling_start),
     .o_scaling_default(scaling_default),
     .i_scaling_done(scaling_done),
     .i_scaling_fail(scaling_fail),
     .i_scaling_fail_detail(scaling_fail_detail),
-    .i_scaling_rd_valid(scaling_rd_valid),
-    .i_scaling_rd_kind(scaling_rd_kind),
-    .i_scaling_rd_width(scaling_rd_width),
+    .i_scaling_rd(scaling_rd),
     .i_scaling_ram_en(scaling_ram_en),
     .i_scaling_ram_we(scaling_ram_we),
     .i_scaling_ram_addr(scaling_ram_addr),
@@ -424,9 +394,7 @@ module nv_hdr_ps
     .i_hrd_done(hrd_done),
     .i_hrd_fail(hrd_fail),
     .i_hrd_fail_detail(hrd_fail_detail),
-    .i_hrd_rd_valid(hrd_rd_valid),
-    .i_hrd_rd_kind(hrd_rd_kind),
-    .i_hrd_rd_width(hrd_rd_width)
+    .i_hrd_rd(hrd_rd)
   );
 
   nv_hdr_vps u_vps (
@@ -441,13 +409,8 @@ module nv_hdr_ps
     .o_fail_detail(vps_fail_detail),
     .o_fail_at_end(vps_fail_at_end),
     .o_at_stop(vps_at_stop),
-    .o_rd_valid(vps_rd_valid),
-    .o_rd_kind(vps_rd_kind),
-    .o_rd_width(vps_rd_width),
-    .i_rd_done(i_rd_done),
-    .i_rd_value(i_rd_value),
-    .i_tail_ok(i_tail_ok),
-    .i_tail_bad(i_tail_bad),
+    .o_rd(vps_rd),
+    .i_rd(i_rd),
     .o_sub_layers(vps_sub_layers),
     .o_ptl_start(vps_ptl_start),
     .i_ptl_done(ptl_done),
@@ -468,11 +431,8 @@ module nv_hdr_ps
     .o_max_side(ptl_max_side),
     .o_fail(ptl_fail),
     .o_fail_detail(ptl_fail_detail),
-    .o_rd_valid(ptl_rd_valid),
-    .o_rd_kind(ptl_rd_kind),
-    .o_rd_width(ptl_rd_width),
-    .i_rd_done(i_rd_done),
-    .i_rd_value(i_rd_value)
+    .o_rd(ptl_rd),
+    .i_rd(i_rd)
   );
 
   nv_hdr_hrd u_hrd (
@@ -486,11 +446,8 @@ module nv_hdr_ps
     .o_done(hrd_done),
     .o_fail(hrd_fail),
     .o_fail_detail(hrd_fail_detail),
-    .o_rd_valid(hrd_rd_valid),
-    .o_rd_kind(hrd_rd_kind),
-    .o_rd_width(hrd_rd_width),
-    .i_rd_done(i_rd_done),
-    .i_rd_value(i_rd_value)
+    .o_rd(hrd_rd),
+    .i_rd(i_rd)
   );
 
   nv_hdr_pps u_pps (
@@ -504,13 +461,8 @@ module nv_hdr_ps
     .o_fail_detail(pps_fail_detail),
     .o_fail_at_end(pps_fail_at_end),
     .o_at_stop(pps_at_stop),
-    .o_rd_valid(pps_rd_valid),
-    .o_rd_kind(pps_rd_kind),
-    .o_rd_width(pps_rd_width),
-    .i_rd_done(i_rd_done),
-    .i_rd_value(i_rd_value),
-    .i_tail_ok(i_tail_ok),
-    .i_tail_bad(i_tail_bad),
+    .o_rd(pps_rd),
+    .i_rd(i_rd),
     .o_scaling_start(pps_scaling_start),
     .i_scaling_done(scaling_done),
     .o_pps(pps),
@@ -529,11 +481,8 @@ module nv_hdr_ps
     .o_done(scaling_done),
     .o_fail(scaling_fail),
     .o_fail_detail(scaling_fail_detail),
-    .o_rd_valid(scaling_rd_valid),
-    .o_rd_kind(scaling_rd_kind),
-    .o_rd_width(scaling_rd_width),
-    .i_rd_done(i_rd_done),
-    .i_rd_value(i_rd_value),
+    .o_rd(scaling_rd),
+    .i_rd(i_rd),
     .o_ram_en(scaling_ram_en),
     .o_ram_we(scaling_ram_we),
     .o_ram_addr(scaling_ram_addr),
@@ -567,7 +516,7 @@ module nv_hdr_ps
   // the requests are merged by OR, so at most one parser asks at a time
   property p_one_request;
     @(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0({hrd_rd_valid, ptl_rd_valid, vps_rd_valid}) && $onehot0({scaling_rd_valid, pps_rd_valid});
+      $onehot0({hrd_rd.valid, ptl_rd.valid, vps_rd.valid}) && $onehot0({scaling_rd.valid, pps_rd.valid});
   endproperty
   assert property (p_one_request);
 

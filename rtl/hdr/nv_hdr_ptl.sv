@@ -14,11 +14,10 @@ module nv_hdr_ptl
   output logic [25:0] o_max_luma_ps,
   output logic [14:0] o_max_side,
   // field reader
-  output logic        o_rd_valid,
-  output rd_kind_e    o_rd_kind,
-  output logic [5:0]  o_rd_width,
-  input  logic        i_rd_done,
-  input  logic [31:0] i_rd_value
+  output rd_req_t     o_rd,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  rd_rsp_t     i_rd
+  /* verilator lint_on UNUSEDSIGNAL */
 );
 
   typedef enum logic [3:0] {
@@ -64,9 +63,7 @@ module nv_hdr_ptl
     level_nxt      = level_r;
     fail           = 1'b0;
     o_done         = 1'b0;
-    o_rd_valid     = 1'b0;
-    o_rd_kind      = RD_U;
-    o_rd_width     = 6'd1;
+    o_rd     = '{valid: 1'b0, kind: RD_U, width: 6'd1};
 
     case (state_r)
       T_IDLE: begin
@@ -79,60 +76,60 @@ module nv_hdr_ptl
       end
 
       T_SPACE: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd2;
-        if (i_rd_done) begin
-          fail      = i_rd_value[1:0] != 2'd0;
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd2;
+        if (i_rd.done) begin
+          fail      = i_rd.value[1:0] != 2'd0;
           state_nxt = T_TIER;
         end
       end
       T_TIER: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
           state_nxt = T_PROFILE;
         end
       end
       T_PROFILE: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd5;
-        if (i_rd_done) begin
-          profile_ok_nxt = i_rd_value[4:0] == 5'd1 || i_rd_value[4:0] == 5'd2 || i_rd_value[4:0] == 5'd4;
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd5;
+        if (i_rd.done) begin
+          profile_ok_nxt = i_rd.value[4:0] == 5'd1 || i_rd.value[4:0] == 5'd2 || i_rd.value[4:0] == 5'd4;
           state_nxt      = T_COMPAT;
         end
       end
       T_COMPAT: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd32;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd32;
+        if (i_rd.done) begin
           // compatibility flags 1, 2 and 4 are bits 30, 29 and 27 of the field
-          if (i_rd_value[30] || i_rd_value[29] || i_rd_value[27]) begin
+          if (i_rd.value[30] || i_rd.value[29] || i_rd.value[27]) begin
             profile_ok_nxt = 1'b1;
           end
           state_nxt = T_FLAGS;
         end
       end
       T_FLAGS: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SKIP;
-        o_rd_width = 6'd32;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SKIP;
+        o_rd.width = 6'd32;
+        if (i_rd.done) begin
           state_nxt = T_FLAGS2;
         end
       end
       T_FLAGS2: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SKIP;
-        o_rd_width = 6'd16;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SKIP;
+        o_rd.width = 6'd16;
+        if (i_rd.done) begin
           state_nxt = T_LEVEL;
         end
       end
       T_LEVEL: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd8;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd8;
+        if (i_rd.done) begin
           count_nxt = '0;
-          level_nxt = i_rd_value[7:0];
+          level_nxt = i_rd.value[7:0];
           state_nxt = T_LEVEL_CHECK;
         end
       end
@@ -148,19 +145,19 @@ module nv_hdr_ptl
         end
       end
       T_SUBFLAGS: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'({sub_layers_r, 1'b0});
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'({sub_layers_r, 1'b0});
+        if (i_rd.done) begin
           // profile present flag of sub-layer i at bit 13-2i, level present at 12-2i
-          sub_flags_nxt = 14'(i_rd_value << (6'd14 - 6'({sub_layers_r, 1'b0})));
+          sub_flags_nxt = 14'(i_rd.value << (6'd14 - 6'({sub_layers_r, 1'b0})));
           state_nxt     = T_SUBRES;
         end
       end
       T_SUBRES: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SKIP;
-        o_rd_width = 6'd16 - 6'({sub_layers_r, 1'b0});
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SKIP;
+        o_rd.width = 6'd16 - 6'({sub_layers_r, 1'b0});
+        if (i_rd.done) begin
           state_nxt = T_SUBLAYER;
         end
       end
@@ -181,11 +178,11 @@ module nv_hdr_ptl
         if (skip_r == '0) begin
           state_nxt = T_SUBLAYER;
         end else begin
-          o_rd_valid = 1'b1;
-          o_rd_kind  = RD_SKIP;
-          o_rd_width = skip_r > 8'd32 ? 6'd32 : 6'(skip_r);
-          if (i_rd_done) begin
-            skip_nxt = skip_r - 8'(o_rd_width);
+          o_rd.valid = 1'b1;
+          o_rd.kind  = RD_SKIP;
+          o_rd.width = skip_r > 8'd32 ? 6'd32 : 6'(skip_r);
+          if (i_rd.done) begin
+            skip_nxt = skip_r - 8'(o_rd.width);
           end
         end
       end

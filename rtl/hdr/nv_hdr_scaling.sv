@@ -12,11 +12,10 @@ module nv_hdr_scaling
   output logic                     o_fail,
   output logic [7:0]               o_fail_detail,
   // field reader
-  output logic                     o_rd_valid,
-  output rd_kind_e                 o_rd_kind,
-  output logic [5:0]               o_rd_width,
-  input  logic                     i_rd_done,
-  input  logic [31:0]              i_rd_value,
+  output rd_req_t                  o_rd,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  rd_rsp_t                  i_rd,
+  /* verilator lint_on UNUSEDSIGNAL */
   // record being built in the parameter-set RAM
   output logic                     o_ram_en,
   output logic                     o_ram_we,
@@ -129,9 +128,7 @@ module nv_hdr_scaling
     next_coef_nxt       = next_coef_r;
     done_nxt            = 1'b0;
     fail                = 1'b0;
-    o_rd_valid          = 1'b0;
-    o_rd_kind           = RD_U;
-    o_rd_width          = 6'd1;
+    o_rd     = '{valid: 1'b0, kind: RD_U, width: 6'd1};
     o_ram_en            = 1'b0;
     o_ram_we            = 1'b0;
     o_ram_addr          = '0;
@@ -157,7 +154,7 @@ module nv_hdr_scaling
           dc_nxt[dc_index] = 8'd16;
           state_nxt = C_STORE_A;
         end else begin
-          o_rd_valid = !rd_taken_r;
+          o_rd.valid = !rd_taken_r;
           if (rd_taken_r) begin
             next_coef_nxt = 8'd8;
             count_nxt     = '0;
@@ -166,8 +163,8 @@ module nv_hdr_scaling
         end
       end
       C_DELTA: begin
-        o_rd_valid = !rd_taken_r;
-        o_rd_kind  = RD_UE;
+        o_rd.valid = !rd_taken_r;
+        o_rd.kind  = RD_UE;
         if (rd_taken_r) begin
           fail = rd_value_r > (size_id_r == 2'd3 ? (matrix_id_r == 3'd3 ? 32'd1 : 32'd0) : 32'(matrix_id_r));
           if (rd_value_r == '0) begin
@@ -183,8 +180,8 @@ module nv_hdr_scaling
         end
       end
       C_DC: begin
-        o_rd_valid = !rd_taken_r;
-        o_rd_kind  = RD_SE;
+        o_rd.valid = !rd_taken_r;
+        o_rd.kind  = RD_SE;
         if (rd_taken_r) begin
           fail = $signed(rd_value_r) < -32'sd7 || $signed(rd_value_r) > 32'sd247;
           dc_nxt[dc_index] = rd_value_r[7:0] + 8'd8;
@@ -193,8 +190,8 @@ module nv_hdr_scaling
         end
       end
       C_COEF: begin
-        o_rd_valid = !rd_taken_r;
-        o_rd_kind  = RD_SE;
+        o_rd.valid = !rd_taken_r;
+        o_rd.kind  = RD_SE;
         if (rd_taken_r) begin
           fail = $signed(rd_value_r) < -32'sd128 || $signed(rd_value_r) > 32'sd127 || coef_sum == '0;
           mat_nxt[count_r[5:0]] = coef_sum;
@@ -320,7 +317,7 @@ module nv_hdr_scaling
       size_id_r         <= size_id_nxt;
       matrix_id_r       <= matrix_id_nxt;
       count_r           <= count_nxt;
-      rd_taken_r        <= o_rd_valid && i_rd_done;
+      rd_taken_r        <= o_rd.valid && i_rd.done;
     end
   end
 
@@ -330,7 +327,7 @@ module nv_hdr_scaling
     pair_r       <= pair_nxt;
     dc_r         <= dc_nxt;
     next_coef_r  <= next_coef_nxt;
-    rd_value_r   <= i_rd_value;
+    rd_value_r   <= i_rd.value;
   end
 
 `ifndef SYNTHESIS

@@ -372,7 +372,7 @@ module nv_hdr_seq
       // own and next segment addresses in tile scan
       // the collocated picture is taken from the lists here and compared once the addresses are known
       S_SEG: begin
-        col_nxt       = i_sh.col_l0 ? i_list0[i_sh.col_idx] : i_list1[i_sh.col_idx];
+        col_nxt       = i_sh.lists.col_l0 ? i_list0[i_sh.lists.col_idx] : i_list1[i_sh.lists.col_idx];
         col_check_nxt = i_sh.tmvp && i_sh.slice_type != SLICE_I;
         o_seg_start = 1'b1;
         state_nxt   = S_SEG_WAIT;

@@ -475,16 +475,7 @@ module nv_hdr_slice_tail
     o_hdr              = i_hdr;
     o_hdr.sao_luma     = sh_sao_luma_r;
     o_hdr.sao_chroma   = sh_sao_chroma_r;
-    o_hdr.num_l0       = lists.num_l0;
-    o_hdr.num_l1       = lists.num_l1;
-    o_hdr.mod_l0       = lists.mod_l0;
-    o_hdr.mod_l1       = lists.mod_l1;
-    o_hdr.entry_l0     = lists.entry_l0;
-    o_hdr.entry_l1     = lists.entry_l1;
-    o_hdr.mvd_l1_zero  = lists.mvd_l1_zero;
-    o_hdr.cabac_init   = lists.cabac_init;
-    o_hdr.col_l0       = lists.col_l0;
-    o_hdr.col_idx      = lists.col_idx;
+    o_hdr.lists        = lists;
     o_hdr.luma_denom   = sh_luma_denom_r;
     o_hdr.chroma_denom = sh_chroma_denom_r;
     o_hdr.weights      = sh_weights_r;

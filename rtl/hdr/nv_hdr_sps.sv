@@ -26,13 +26,8 @@ module nv_hdr_sps
   output sps_rec_t                 o_sps,
   output logic [2:0]               o_sub_layers,
   // field reader
-  output logic                     o_rd_valid,
-  output rd_kind_e                 o_rd_kind,
-  output logic [5:0]               o_rd_width,
-  input  logic                     i_rd_done,
-  input  logic [31:0]              i_rd_value,
-  input  logic                     i_tail_ok,
-  input  logic                     i_tail_bad,
+  output rd_req_t                  o_rd,
+  input  rd_rsp_t                  i_rd,
   // short-term RPS sets
   output logic                     o_rps_start,
   output logic [6:0]               o_rps_idx,
@@ -56,17 +51,13 @@ module nv_hdr_sps
   input  logic [14:0]              i_max_side,
   input  logic                     i_ptl_fail,
   input  logic [7:0]               i_ptl_fail_detail,
-  input  logic                     i_ptl_rd_valid,
-  input  rd_kind_e                 i_ptl_rd_kind,
-  input  logic [5:0]               i_ptl_rd_width,
+  input  rd_req_t                  i_ptl_rd,
   output logic                     o_scaling_start,
   output logic                     o_scaling_default,
   input  logic                     i_scaling_done,
   input  logic                     i_scaling_fail,
   input  logic [7:0]               i_scaling_fail_detail,
-  input  logic                     i_scaling_rd_valid,
-  input  rd_kind_e                 i_scaling_rd_kind,
-  input  logic [5:0]               i_scaling_rd_width,
+  input  rd_req_t                  i_scaling_rd,
   input  logic                     i_scaling_ram_en,
   input  logic                     i_scaling_ram_we,
   input  logic [PS_RAM_AW-1:0]     i_scaling_ram_addr,
@@ -75,9 +66,7 @@ module nv_hdr_sps
   input  logic                     i_hrd_done,
   input  logic                     i_hrd_fail,
   input  logic [7:0]               i_hrd_fail_detail,
-  input  logic                     i_hrd_rd_valid,
-  input  rd_kind_e                 i_hrd_rd_kind,
-  input  logic [5:0]               i_hrd_rd_width
+  input  rd_req_t                  i_hrd_rd
 );
 
   // codes as in nv_hdr_ps, whose error details they make; the others belong to nv_hdr_sps_tail
@@ -146,9 +135,7 @@ module nv_hdr_sps
   logic                    rest_fail;
   err_class_e              rest_fail_class;
   logic [7:0]              rest_fail_detail;
-  logic                    rest_rd_valid;
-  rd_kind_e                rest_rd_kind;
-  logic [5:0]              rest_rd_width;
+  rd_req_t                 rest_rd;
   logic                    rest_ram_en;
   logic                    rest_ram_we;
   logic [PS_RAM_AW-1:0]    rest_ram_addr;
@@ -176,9 +163,7 @@ module nv_hdr_sps
     o_ptl_start       = 1'b0;
     o_scaling_start   = 1'b0;
     o_scaling_default = 1'b0;
-    o_rd_valid        = 1'b0;
-    o_rd_kind         = RD_U;
-    o_rd_width        = 6'd1;
+    o_rd   = '{valid: 1'b0, kind: RD_U, width: 6'd1};
     o_rps_start       = 1'b0;
     o_rps_commit      = 1'b0;
     o_ram_en          = 1'b0;
@@ -203,35 +188,33 @@ module nv_hdr_sps
 
       // sequence parameter set
       S_VPS: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd4;
-        if (i_rd_done) begin
-          sps_nxt.vps_id = i_rd_value[3:0];
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd4;
+        if (i_rd.done) begin
+          sps_nxt.vps_id = i_rd.value[3:0];
           state_nxt      = S_SUB;
         end
       end
       S_SUB: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd3;
-        if (i_rd_done) begin
-          fail                          = i_rd_value > 32'd6;
-          sps_nxt.max_sub_layers_minus1 = i_rd_value[2:0];
-          sub_layers_nxt                = i_rd_value[2:0];
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd3;
+        if (i_rd.done) begin
+          fail                          = i_rd.value > 32'd6;
+          sps_nxt.max_sub_layers_minus1 = i_rd.value[2:0];
+          sub_layers_nxt                = i_rd.value[2:0];
           state_nxt                     = S_NEST;
         end
       end
       S_NEST: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          fail        = sub_layers_r == '0 && !i_rd_value[0];
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          fail        = sub_layers_r == '0 && !i_rd.value[0];
           o_ptl_start = !fail;
           state_nxt   = S_PTL;
         end
       end
       S_PTL: begin
-        o_rd_valid = i_ptl_rd_valid;
-        o_rd_kind  = i_ptl_rd_kind;
-        o_rd_width = i_ptl_rd_width;
+        o_rd = i_ptl_rd;
         if (i_ptl_fail) begin
           fail = 1'b1;
         end else if (i_ptl_done) begin
@@ -239,56 +222,56 @@ module nv_hdr_sps
         end
       end
       S_ID: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
         if (!i_ptl_profile_ok) begin
-          o_rd_valid = 1'b0;
+          o_rd.valid = 1'b0;
           fail       = 1'b1;
           fail_class = ERR_UNSUPPORTED;
-        end else if (i_rd_done) begin
-          fail           = i_rd_value > 32'd15;
-          sps_nxt.sps_id = i_rd_value[3:0];
+        end else if (i_rd.done) begin
+          fail           = i_rd.value > 32'd15;
+          sps_nxt.sps_id = i_rd.value[3:0];
           o_id_set       = 1'b1;
           state_nxt      = S_CHROMA;
         end
       end
       S_CHROMA: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          if (i_rd_value > 32'd3) begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          if (i_rd.value > 32'd3) begin
             fail = 1'b1;
-          end else if (i_rd_value != 32'd1) begin
+          end else if (i_rd.value != 32'd1) begin
             fail       = 1'b1;
             fail_class = ERR_UNSUPPORTED;
           end
-          sps_nxt.chroma_format_idc = i_rd_value[1:0];
+          sps_nxt.chroma_format_idc = i_rd.value[1:0];
           state_nxt                 = S_WIDTH;
         end
       end
       S_WIDTH, S_HEIGHT: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
           // a size beyond the build or the job's buffers is refused ahead of the level's limit
-          if (i_rd_value == '0) begin
+          if (i_rd.value == '0) begin
             fail = 1'b1;
           end else if (state_r == S_WIDTH &&
-                       (i_rd_value > MAX_PIC_WIDTH || i_rd_value > 32'(i_max_width))) begin
+                       (i_rd.value > MAX_PIC_WIDTH || i_rd.value > 32'(i_max_width))) begin
             fail       = 1'b1;
             fail_class = ERR_UNSUPPORTED;
           end else if (state_r == S_HEIGHT &&
-                       (i_rd_value > MAX_PIC_HEIGHT || i_rd_value > 32'(i_max_height))) begin
+                       (i_rd.value > MAX_PIC_HEIGHT || i_rd.value > 32'(i_max_height))) begin
             fail       = 1'b1;
             fail_class = ERR_UNSUPPORTED;
-          end else if (i_rd_value > 32'(i_max_side)) begin
+          end else if (i_rd.value > 32'(i_max_side)) begin
             fail = 1'b1;
           end
           if (state_r == S_WIDTH) begin
-            sps_nxt.width = i_rd_value[12:0];
+            sps_nxt.width = i_rd.value[12:0];
             state_nxt     = S_HEIGHT;
           end else begin
-            sps_nxt.height = i_rd_value[11:0];
+            sps_nxt.height = i_rd.value[11:0];
             count_nxt      = '0;
             state_nxt      = S_PIC_SIZE;
           end
@@ -317,10 +300,10 @@ module nv_hdr_sps
         end
       end
       S_CONF_FLAG: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
           count_nxt = '0;
-          state_nxt = i_rd_value[0] ? S_CONF : S_BD_LUMA;
+          state_nxt = i_rd.value[0] ? S_CONF : S_BD_LUMA;
         end
       end
       // offsets in chroma samples, kept in luma samples
@@ -333,15 +316,15 @@ module nv_hdr_sps
           fail      = 17'(sps_r.conf_top) + 17'(sps_r.conf_bottom) >= 17'(sps_r.height);
           state_nxt = S_BD_LUMA;
         end else begin
-          o_rd_valid = 1'b1;
-          o_rd_kind  = RD_UE;
-          if (i_rd_done) begin
-            fail = i_rd_value > 32'd4096;
+          o_rd.valid = 1'b1;
+          o_rd.kind  = RD_UE;
+          if (i_rd.done) begin
+            fail = i_rd.value > 32'd4096;
             case (count_r[2:0])
-              3'd0:    sps_nxt.conf_left   = 16'({i_rd_value[12:0], 1'b0});
-              3'd1:    sps_nxt.conf_right  = 16'({i_rd_value[12:0], 1'b0});
-              3'd3:    sps_nxt.conf_top    = 16'({i_rd_value[12:0], 1'b0});
-              default: sps_nxt.conf_bottom = 16'({i_rd_value[12:0], 1'b0});
+              3'd0:    sps_nxt.conf_left   = 16'({i_rd.value[12:0], 1'b0});
+              3'd1:    sps_nxt.conf_right  = 16'({i_rd.value[12:0], 1'b0});
+              3'd3:    sps_nxt.conf_top    = 16'({i_rd.value[12:0], 1'b0});
+              default: sps_nxt.conf_bottom = 16'({i_rd.value[12:0], 1'b0});
             endcase
             count_nxt = count_r + 7'd1;
           end
@@ -350,202 +333,200 @@ module nv_hdr_sps
       // a row that does not fit the job's pitch is refused at bit_depth_chroma_minus8, where both depths are
       // known, ahead of the element's own checks
       S_BD_LUMA, S_BD_CHROMA: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
           if (state_r == S_BD_CHROMA &&
-              (row_over_8_r || (row_over_16_r && (sps_r.bit_depth_luma > 4'd8 || i_rd_value != '0)))) begin
+              (row_over_8_r || (row_over_16_r && (sps_r.bit_depth_luma > 4'd8 || i_rd.value != '0)))) begin
             fail       = 1'b1;
             fail_class = ERR_UNSUPPORTED;
-          end else if (i_rd_value > 32'd8) begin
+          end else if (i_rd.value > 32'd8) begin
             fail = 1'b1;
-          end else if (i_rd_value + 32'd8 > MAX_BIT_DEPTH) begin
+          end else if (i_rd.value + 32'd8 > MAX_BIT_DEPTH) begin
             fail       = 1'b1;
             fail_class = ERR_UNSUPPORTED;
           end
           if (state_r == S_BD_LUMA) begin
-            sps_nxt.bit_depth_luma = 4'(i_rd_value[3:0] + 4'd8);
+            sps_nxt.bit_depth_luma = 4'(i_rd.value[3:0] + 4'd8);
             state_nxt              = S_BD_CHROMA;
           end else begin
-            sps_nxt.bit_depth_chroma = 4'(i_rd_value[3:0] + 4'd8);
+            sps_nxt.bit_depth_chroma = 4'(i_rd.value[3:0] + 4'd8);
             state_nxt                = S_POC_LSB;
           end
         end
       end
       S_POC_LSB: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail                     = i_rd_value > 32'd12;
-          sps_nxt.log2_max_poc_lsb = 5'(i_rd_value[3:0] + 4'd4);
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail                     = i_rd.value > 32'd12;
+          sps_nxt.log2_max_poc_lsb = 5'(i_rd.value[3:0] + 4'd4);
           state_nxt                = S_ORDER_FLAG;
         end
       end
       S_ORDER_FLAG: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          count_nxt = i_rd_value[0] ? 7'd0 : 7'(sub_layers_r);
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          count_nxt = i_rd.value[0] ? 7'd0 : 7'(sub_layers_r);
           state_nxt = S_DEC_BUF;
         end
       end
       S_DEC_BUF: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value > 32'd15 || i_rd_value >= 32'(max_dpb_r) ||
-                 (count_r != '0 && i_rd_value[3:0] < sps_r.max_dec_pic_buffering_minus1);
-          sps_nxt.max_dec_pic_buffering_minus1 = i_rd_value[3:0];
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail = i_rd.value > 32'd15 || i_rd.value >= 32'(max_dpb_r) ||
+                 (count_r != '0 && i_rd.value[3:0] < sps_r.max_dec_pic_buffering_minus1);
+          sps_nxt.max_dec_pic_buffering_minus1 = i_rd.value[3:0];
           state_nxt = S_REORDER;
         end
       end
       S_REORDER: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value > 32'(sps_r.max_dec_pic_buffering_minus1) ||
-                 (count_r != '0 && i_rd_value[3:0] < sps_r.max_num_reorder);
-          sps_nxt.max_num_reorder = i_rd_value[3:0];
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail = i_rd.value > 32'(sps_r.max_dec_pic_buffering_minus1) ||
+                 (count_r != '0 && i_rd.value[3:0] < sps_r.max_num_reorder);
+          sps_nxt.max_num_reorder = i_rd.value[3:0];
           state_nxt = S_LATENCY;
         end
       end
       S_LATENCY: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value == 32'hffff_ffff;
-          sps_nxt.max_latency_increase_plus1 = i_rd_value;
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail = i_rd.value == 32'hffff_ffff;
+          sps_nxt.max_latency_increase_plus1 = i_rd.value;
           count_nxt = count_r + 7'd1;
           state_nxt = count_r == 7'(sub_layers_r) ? S_MIN_CB : S_DEC_BUF;
         end
       end
       S_MIN_CB: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value > 32'd3;
-          sps_nxt.log2_min_cb = 3'(i_rd_value[1:0] + 2'd3);
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail = i_rd.value > 32'd3;
+          sps_nxt.log2_min_cb = 3'(i_rd.value[1:0] + 2'd3);
           state_nxt = S_DIFF_CB;
         end
       end
       S_DIFF_CB: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value > 32'd3 || 32'(sps_r.log2_min_cb) + i_rd_value > 32'd6 ||
-                 32'(sps_r.log2_min_cb) + i_rd_value < 32'd4;
-          sps_nxt.log2_ctb = sps_r.log2_min_cb + i_rd_value[2:0];
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail = i_rd.value > 32'd3 || 32'(sps_r.log2_min_cb) + i_rd.value > 32'd6 ||
+                 32'(sps_r.log2_min_cb) + i_rd.value < 32'd4;
+          sps_nxt.log2_ctb = sps_r.log2_min_cb + i_rd.value[2:0];
           state_nxt = S_MIN_TB;
         end
       end
       S_MIN_TB: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value > 32'd3 || i_rd_value + 32'd2 >= 32'(sps_r.log2_min_cb);
-          sps_nxt.log2_min_tb = 3'(i_rd_value[1:0] + 2'd2);
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail = i_rd.value > 32'd3 || i_rd.value + 32'd2 >= 32'(sps_r.log2_min_cb);
+          sps_nxt.log2_min_tb = 3'(i_rd.value[1:0] + 2'd2);
           state_nxt = S_DIFF_TB;
         end
       end
       S_DIFF_TB: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value > 32'd3 || 32'(sps_r.log2_min_tb) + i_rd_value > 32'(max_tb_limit);
-          sps_nxt.log2_max_tb = sps_r.log2_min_tb + i_rd_value[2:0];
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail = i_rd.value > 32'd3 || 32'(sps_r.log2_min_tb) + i_rd.value > 32'(max_tb_limit);
+          sps_nxt.log2_max_tb = sps_r.log2_min_tb + i_rd.value[2:0];
           state_nxt = S_TH_INTER;
         end
       end
       S_TH_INTER, S_TH_INTRA: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value > 32'(log2_ctb - sps_r.log2_min_tb);
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail = i_rd.value > 32'(log2_ctb - sps_r.log2_min_tb);
           if (state_r == S_TH_INTER) begin
-            sps_nxt.max_th_depth_inter = i_rd_value[2:0];
+            sps_nxt.max_th_depth_inter = i_rd.value[2:0];
             state_nxt = S_TH_INTRA;
           end else begin
-            sps_nxt.max_th_depth_intra = i_rd_value[2:0];
+            sps_nxt.max_th_depth_intra = i_rd.value[2:0];
             state_nxt = S_SCALING_EN;
           end
         end
       end
       S_SCALING_EN: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          sps_nxt.scaling_list_enabled = i_rd_value[0];
-          state_nxt = i_rd_value[0] ? S_SCALING_PRESENT : S_AMP;
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          sps_nxt.scaling_list_enabled = i_rd.value[0];
+          state_nxt = i_rd.value[0] ? S_SCALING_PRESENT : S_AMP;
         end
       end
       S_SCALING_PRESENT: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
           o_scaling_start   = 1'b1;
-          o_scaling_default = !i_rd_value[0];
+          o_scaling_default = !i_rd.value[0];
           state_nxt       = S_SCALING_WAIT;
         end
       end
       S_AMP, S_SAO, S_PCM: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
           case (state_r)
             S_AMP: begin
-              sps_nxt.amp_enabled = i_rd_value[0];
+              sps_nxt.amp_enabled = i_rd.value[0];
               state_nxt = S_SAO;
             end
             S_SAO: begin
-              sps_nxt.sao_enabled = i_rd_value[0];
+              sps_nxt.sao_enabled = i_rd.value[0];
               state_nxt = S_PCM;
             end
             default: begin
-              sps_nxt.pcm_enabled = i_rd_value[0];
-              rest_start = !i_rd_value[0];
-              state_nxt  = i_rd_value[0] ? S_PCM_BD : S_REST;
+              sps_nxt.pcm_enabled = i_rd.value[0];
+              rest_start = !i_rd.value[0];
+              state_nxt  = i_rd.value[0] ? S_PCM_BD : S_REST;
             end
           endcase
         end
       end
       S_PCM_BD: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd8;
-        if (i_rd_done) begin
-          fail = i_rd_value[7:4] >= sps_r.bit_depth_luma || i_rd_value[3:0] >= sps_r.bit_depth_chroma;
-          sps_nxt.pcm_bit_depth_luma   = i_rd_value[7:4] + 4'd1;
-          sps_nxt.pcm_bit_depth_chroma = i_rd_value[3:0] + 4'd1;
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd8;
+        if (i_rd.done) begin
+          fail = i_rd.value[7:4] >= sps_r.bit_depth_luma || i_rd.value[3:0] >= sps_r.bit_depth_chroma;
+          sps_nxt.pcm_bit_depth_luma   = i_rd.value[7:4] + 4'd1;
+          sps_nxt.pcm_bit_depth_chroma = i_rd.value[3:0] + 4'd1;
           state_nxt = S_PCM_MIN;
         end
       end
       S_PCM_MIN: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value > 32'd2 || i_rd_value + 32'd3 > 32'(max_tb_limit) ||
-                 i_rd_value + 32'd3 < 32'(sps_r.log2_min_cb < 3'd5 ? sps_r.log2_min_cb : 3'd5);
-          sps_nxt.log2_min_pcm = 3'(i_rd_value[1:0] + 2'd3);
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail = i_rd.value > 32'd2 || i_rd.value + 32'd3 > 32'(max_tb_limit) ||
+                 i_rd.value + 32'd3 < 32'(sps_r.log2_min_cb < 3'd5 ? sps_r.log2_min_cb : 3'd5);
+          sps_nxt.log2_min_pcm = 3'(i_rd.value[1:0] + 2'd3);
           state_nxt = S_PCM_DIFF;
         end
       end
       S_PCM_DIFF: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value > 32'd2 || 32'(sps_r.log2_min_pcm) + i_rd_value > 32'(max_tb_limit);
-          sps_nxt.log2_max_pcm = sps_r.log2_min_pcm + i_rd_value[2:0];
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail = i_rd.value > 32'd2 || 32'(sps_r.log2_min_pcm) + i_rd.value > 32'(max_tb_limit);
+          sps_nxt.log2_max_pcm = sps_r.log2_min_pcm + i_rd.value[2:0];
           state_nxt = S_PCM_LF;
         end
       end
       S_PCM_LF: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          sps_nxt.pcm_loop_filter_disabled = i_rd_value[0];
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          sps_nxt.pcm_loop_filter_disabled = i_rd.value[0];
           rest_start = 1'b1;
           state_nxt  = S_REST;
         end
       end
       // the RPS tables, VUI, extensions and staging in their own parser
       S_REST: begin
-        o_rd_valid   = rest_rd_valid;
-        o_rd_kind    = rest_rd_kind;
-        o_rd_width   = rest_rd_width;
+        o_rd = rest_rd;
         o_ram_en     = rest_ram_en;
         o_ram_we     = rest_ram_we;
         o_ram_addr   = rest_ram_addr;
@@ -566,9 +547,7 @@ module nv_hdr_sps
 
       // scaling_list_data( ) in its own parser
       S_SCALING_WAIT: begin
-        o_rd_valid = i_scaling_rd_valid;
-        o_rd_kind  = i_scaling_rd_kind;
-        o_rd_width = i_scaling_rd_width;
+        o_rd = i_scaling_rd;
         o_ram_en    = i_scaling_ram_en;
         o_ram_we    = i_scaling_ram_we;
         o_ram_addr  = i_scaling_ram_addr;
@@ -603,7 +582,7 @@ module nv_hdr_sps
   assign o_sps         = rest_sps;
   assign o_sub_layers  = sub_layers_r;
   assign o_rps_idx     = rest_rps_idx;
-  assign o_id          = 6'(i_rd_value[3:0]);
+  assign o_id          = 6'(i_rd.value[3:0]);
 
   nv_hdr_sps_tail u_tail (
     .i_clk(i_clk),
@@ -620,13 +599,8 @@ module nv_hdr_sps
     .o_fail_detail(rest_fail_detail),
     .o_fail_at_end(rest_fail_at_end),
     .o_at_stop(rest_at_stop),
-    .o_rd_valid(rest_rd_valid),
-    .o_rd_kind(rest_rd_kind),
-    .o_rd_width(rest_rd_width),
-    .i_rd_done(i_rd_done),
-    .i_rd_value(i_rd_value),
-    .i_tail_ok(i_tail_ok),
-    .i_tail_bad(i_tail_bad),
+    .o_rd(rest_rd),
+    .i_rd(i_rd),
     .o_rps_start(rest_rps_start),
     .o_rps_idx(rest_rps_idx),
     .o_rps_commit(rest_rps_commit),
@@ -644,9 +618,7 @@ module nv_hdr_sps
     .i_hrd_done(i_hrd_done),
     .i_hrd_fail(i_hrd_fail),
     .i_hrd_fail_detail(i_hrd_fail_detail),
-    .i_hrd_rd_valid(i_hrd_rd_valid),
-    .i_hrd_rd_kind(i_hrd_rd_kind),
-    .i_hrd_rd_width(i_hrd_rd_width)
+    .i_hrd_rd(i_hrd_rd)
   );
 
   always_ff @(posedge i_clk) begin
@@ -677,7 +649,7 @@ module nv_hdr_sps
 
   // the second part runs only while this parser waits for it
   property p_rest_owned;
-    @(posedge i_clk) disable iff (!i_rst_n) rest_rd_valid |-> state_r == S_REST;
+    @(posedge i_clk) disable iff (!i_rst_n) rest_rd.valid |-> state_r == S_REST;
   endproperty
   assert property (p_rest_owned);
 `endif

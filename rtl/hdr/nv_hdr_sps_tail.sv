@@ -20,13 +20,8 @@ module nv_hdr_sps_tail
   output logic                     o_fail_at_end,
   output logic                     o_at_stop,
   // field reader
-  output logic                     o_rd_valid,
-  output rd_kind_e                 o_rd_kind,
-  output logic [5:0]               o_rd_width,
-  input  logic                     i_rd_done,
-  input  logic [31:0]              i_rd_value,
-  input  logic                     i_tail_ok,
-  input  logic                     i_tail_bad,
+  output rd_req_t                  o_rd,
+  input  rd_rsp_t                  i_rd,
   // short-term RPS sets
   output logic                     o_rps_start,
   output logic [6:0]               o_rps_idx,
@@ -47,9 +42,7 @@ module nv_hdr_sps_tail
   input  logic                     i_hrd_done,
   input  logic                     i_hrd_fail,
   input  logic [7:0]               i_hrd_fail_detail,
-  input  logic                     i_hrd_rd_valid,
-  input  rd_kind_e                 i_hrd_rd_kind,
-  input  logic [5:0]               i_hrd_rd_width
+  input  rd_req_t                  i_hrd_rd
 );
 
   // codes as in nv_hdr_ps, whose error details they make
@@ -113,9 +106,7 @@ module nv_hdr_sps_tail
   logic                    vui_done;
   logic                    vui_fail;
   logic [7:0]              vui_fail_detail;
-  logic                    vui_rd_valid;
-  rd_kind_e                vui_rd_kind;
-  logic [5:0]              vui_rd_width;
+  rd_req_t                 vui_rd;
   logic                    vui_hrd_start;
   logic [2:0]              log2_ctb;
   logic [15:0]             width_ctbs_calc;
@@ -181,12 +172,12 @@ module nv_hdr_sps_tail
     if (!i_rst_n) begin
       fold_valid_r <= 1'b0;
     end else begin
-      fold_valid_r <= i_rd_done && fold_state;
+      fold_valid_r <= i_rd.done && fold_state;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    fold_value_r <= i_rd_value;
+    fold_value_r <= i_rd.value;
     if (i_start) begin
       digest_r <= '1;
     end else if (fold_valid_r) begin
@@ -207,9 +198,7 @@ module nv_hdr_sps_tail
     fail_class     = ERR_SYNTAX_RANGE;
     o_hrd_start    = 1'b0;
     vui_start      = 1'b0;
-    o_rd_valid     = 1'b0;
-    o_rd_kind      = RD_U;
-    o_rd_width     = 6'd1;
+    o_rd     = '{valid: 1'b0, kind: RD_U, width: 6'd1};
     o_rps_start    = 1'b0;
     o_rps_commit   = 1'b0;
     o_ram_en       = 1'b0;
@@ -235,20 +224,20 @@ module nv_hdr_sps_tail
 
       // rbsp_alignment_zero_bits and the end of the NAL unit
       S_TAIL: begin
-        if (i_tail_ok) begin
+        if (i_rd.tail_ok) begin
           state_nxt = S_DERIVE;
-        end else if (i_tail_bad) begin
+        end else if (i_rd.tail_bad) begin
           fail       = 1'b1;
           fail_class = ERR_RBSP_LEFTOVER;
         end
       end
 
       S_NUM_RPS: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value > 32'd64;
-          sps_nxt.num_st_rps = i_rd_value[6:0];
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail = i_rd.value > 32'd64;
+          sps_nxt.num_st_rps = i_rd.value[6:0];
           count_nxt    = '0;
           acc_word_nxt = '0;
           acc_clear    = 1'b1;
@@ -294,35 +283,35 @@ module nv_hdr_sps_tail
         end
       end
       S_LT_PRESENT: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          sps_nxt.long_term_present = i_rd_value[0];
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          sps_nxt.long_term_present = i_rd.value[0];
           count_nxt = '0;
-          state_nxt = i_rd_value[0] ? S_NUM_LT : S_FLUSH_LT;
+          state_nxt = i_rd.value[0] ? S_NUM_LT : S_FLUSH_LT;
         end
       end
       S_NUM_LT: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value > 32'd32;
-          sps_nxt.num_lt_sps = i_rd_value[5:0];
-          state_nxt = i_rd_value == '0 ? S_FLUSH_LT : S_LT_LSB;
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail = i_rd.value > 32'd32;
+          sps_nxt.num_lt_sps = i_rd.value[5:0];
+          state_nxt = i_rd.value == '0 ? S_FLUSH_LT : S_LT_LSB;
         end
       end
       S_LT_LSB: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'(sps_r.log2_max_poc_lsb);
-        if (i_rd_done) begin
-          conf_nxt  = i_rd_value[15:0];
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'(sps_r.log2_max_poc_lsb);
+        if (i_rd.done) begin
+          conf_nxt  = i_rd.value[15:0];
           state_nxt = S_LT_USED;
         end
       end
       S_LT_USED: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
           acc_put   = 1'b1;
-          acc_value = {15'd0, i_rd_value[0], conf_r};
+          acc_value = {15'd0, i_rd.value[0], conf_r};
           count_nxt = count_r + 7'd1;
           if (count_r[2:0] == 3'd7 || count_r + 7'd1 == 7'(sps_r.num_lt_sps)) begin
             state_nxt = S_FLUSH_LT;
@@ -345,20 +334,20 @@ module nv_hdr_sps_tail
         end
       end
       S_TMVP, S_STRONG, S_VUI_PRESENT: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
           case (state_r)
             S_TMVP: begin
-              sps_nxt.temporal_mvp_enabled = i_rd_value[0];
+              sps_nxt.temporal_mvp_enabled = i_rd.value[0];
               state_nxt = S_STRONG;
             end
             S_STRONG: begin
-              sps_nxt.strong_intra_smoothing = i_rd_value[0];
+              sps_nxt.strong_intra_smoothing = i_rd.value[0];
               state_nxt = S_VUI_PRESENT;
             end
             default: begin
-              vui_start = i_rd_value[0];
-              state_nxt = i_rd_value[0] ? S_VUI_WAIT : S_EXT;
+              vui_start = i_rd.value[0];
+              state_nxt = i_rd.value[0] ? S_VUI_WAIT : S_EXT;
             end
           endcase
         end
@@ -366,9 +355,9 @@ module nv_hdr_sps_tail
 
       // vui_parameters( ) and its hrd_parameters( ) in their own parsers, checked and dropped
       S_VUI_WAIT: begin
-        o_rd_valid = i_hrd_rd_valid ? 1'b1 : vui_rd_valid;
-        o_rd_kind  = i_hrd_rd_valid ? i_hrd_rd_kind : vui_rd_kind;
-        o_rd_width = i_hrd_rd_valid ? i_hrd_rd_width : vui_rd_width;
+        o_rd.valid = i_hrd_rd.valid ? 1'b1 : vui_rd.valid;
+        o_rd.kind  = i_hrd_rd.valid ? i_hrd_rd.kind : vui_rd.kind;
+        o_rd.width = i_hrd_rd.valid ? i_hrd_rd.width : vui_rd.width;
         o_hrd_start  = vui_hrd_start;
         if (vui_fail || i_hrd_fail) begin
           fail = 1'b1;
@@ -379,25 +368,25 @@ module nv_hdr_sps_tail
 
       // range extension tools are refused, and of other extensions only a 1 bit after the flags is required
       S_EXT: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
           ext_other_nxt = 1'b0;
-          state_nxt     = i_rd_value[0] ? S_EXT_FLAGS : S_STOP;
+          state_nxt     = i_rd.value[0] ? S_EXT_FLAGS : S_STOP;
         end
       end
       S_EXT_FLAGS: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd8;
-        if (i_rd_done) begin
-          ext_other_nxt = i_rd_value[6:0] != '0;
-          state_nxt     = i_rd_value[7] ? S_RANGE_EXT : (i_rd_value[6:0] != '0 ? S_EXT_END : S_STOP);
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd8;
+        if (i_rd.done) begin
+          ext_other_nxt = i_rd.value[6:0] != '0;
+          state_nxt     = i_rd.value[7] ? S_RANGE_EXT : (i_rd.value[6:0] != '0 ? S_EXT_END : S_STOP);
         end
       end
       S_RANGE_EXT: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd9;
-        if (i_rd_done) begin
-          if (i_rd_value[8:0] != '0) begin
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd9;
+        if (i_rd.done) begin
+          if (i_rd.value[8:0] != '0) begin
             fail       = 1'b1;
             fail_class = ERR_UNSUPPORTED;
           end
@@ -405,17 +394,17 @@ module nv_hdr_sps_tail
         end
       end
       S_EXT_END: begin
-        if (i_tail_ok) begin
+        if (i_rd.tail_ok) begin
           fail       = 1'b1;
           fail_class = ERR_RBSP_LEFTOVER;
-        end else if (i_tail_bad) begin
+        end else if (i_rd.tail_bad) begin
           state_nxt = S_DERIVE;
         end
       end
       S_STOP: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          fail       = !i_rd_value[0];
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          fail       = !i_rd.value[0];
           fail_class = ERR_RBSP_LEFTOVER;
           state_nxt = S_TAIL;
         end
@@ -488,11 +477,8 @@ module nv_hdr_sps_tail
     .i_hrd_done(i_hrd_done),
     .o_fail(vui_fail),
     .o_fail_detail(vui_fail_detail),
-    .o_rd_valid(vui_rd_valid),
-    .o_rd_kind(vui_rd_kind),
-    .o_rd_width(vui_rd_width),
-    .i_rd_done(i_rd_done),
-    .i_rd_value(i_rd_value)
+    .o_rd(vui_rd),
+    .i_rd(i_rd)
   );
 
   always_ff @(posedge i_clk) begin
@@ -540,7 +526,7 @@ module nv_hdr_sps_tail
   assert property (p_digest_settled);
 
   property p_vui_owned;
-    @(posedge i_clk) disable iff (!i_rst_n) vui_rd_valid |-> state_r == S_VUI_WAIT;
+    @(posedge i_clk) disable iff (!i_rst_n) vui_rd.valid |-> state_r == S_VUI_WAIT;
   endproperty
   assert property (p_vui_owned);
 `endif

@@ -14,13 +14,8 @@ module nv_hdr_vps
   output logic        o_fail_at_end,
   output logic        o_at_stop,
   // field reader and the rest of the NAL unit
-  output logic        o_rd_valid,
-  output rd_kind_e    o_rd_kind,
-  output logic [5:0]  o_rd_width,
-  input  logic        i_rd_done,
-  input  logic [31:0] i_rd_value,
-  input  logic        i_tail_ok,
-  input  logic        i_tail_bad,
+  output rd_req_t     o_rd,
+  input  rd_rsp_t     i_rd,
   // profile_tier_level( ) and hrd_parameters( ) in the parameter-set parser's own parsers
   output logic [2:0]  o_sub_layers,
   output logic        o_ptl_start,
@@ -107,9 +102,7 @@ module nv_hdr_vps
     o_ptl_start       = 1'b0;
     o_hrd_start       = 1'b0;
     o_hrd_common      = 1'b1;
-    o_rd_valid        = 1'b0;
-    o_rd_kind         = RD_U;
-    o_rd_width        = 6'd1;
+    o_rd   = '{valid: 1'b0, kind: RD_U, width: 6'd1};
 
     case (state_r)
       V_IDLE: begin
@@ -119,49 +112,49 @@ module nv_hdr_vps
       end
 
       V_ID: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd4;
-        if (i_rd_done) begin
-          id_nxt    = i_rd_value[3:0];
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd4;
+        if (i_rd.done) begin
+          id_nxt    = i_rd.value[3:0];
           state_nxt = V_FLAGS;
         end
       end
       V_FLAGS: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd2;
-        if (i_rd_done) begin
-          base_internal_nxt = i_rd_value[1];
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd2;
+        if (i_rd.done) begin
+          base_internal_nxt = i_rd.value[1];
           state_nxt         = V_MAX_LAYERS;
         end
       end
       V_MAX_LAYERS: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd6;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd6;
+        if (i_rd.done) begin
           state_nxt = V_SUB;
         end
       end
       V_SUB: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd3;
-        if (i_rd_done) begin
-          fail           = i_rd_value > 32'd6;
-          sub_layers_nxt = i_rd_value[2:0];
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd3;
+        if (i_rd.done) begin
+          fail           = i_rd.value > 32'd6;
+          sub_layers_nxt = i_rd.value[2:0];
           state_nxt      = V_NEST;
         end
       end
       V_NEST: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          fail      = sub_layers_r == '0 && !i_rd_value[0];
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          fail      = sub_layers_r == '0 && !i_rd.value[0];
           state_nxt = V_RES;
         end
       end
       V_RES: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd16;
-        if (i_rd_done) begin
-          fail      = i_rd_value[15:0] != 16'hffff;
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd16;
+        if (i_rd.done) begin
+          fail      = i_rd.value[15:0] != 16'hffff;
           o_ptl_start = !fail;
           state_nxt   = V_PTL;
         end
@@ -172,53 +165,53 @@ module nv_hdr_vps
         end
       end
       V_ORDER_FLAG: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          count_nxt = i_rd_value[0] ? '0 : 7'(sub_layers_r);
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          count_nxt = i_rd.value[0] ? '0 : 7'(sub_layers_r);
           state_nxt = V_DEC_BUF;
         end
       end
       V_DEC_BUF: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail        = i_rd_value > 32'd15;
-          dec_buf_nxt = i_rd_value[3:0];
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail        = i_rd.value > 32'd15;
+          dec_buf_nxt = i_rd.value[3:0];
           state_nxt   = V_REORDER;
         end
       end
       V_REORDER: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail      = i_rd_value > 32'(dec_buf_r);
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail      = i_rd.value > 32'(dec_buf_r);
           state_nxt = V_LATENCY;
         end
       end
       V_LATENCY: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail      = i_rd_value == 32'hffff_ffff;
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail      = i_rd.value == 32'hffff_ffff;
           count_nxt = count_r + 7'd1;
           state_nxt = count_r == 7'(sub_layers_r) ? V_MAX_LAYER_ID : V_DEC_BUF;
         end
       end
       V_MAX_LAYER_ID: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd6;
-        if (i_rd_done) begin
-          fail             = i_rd_value[5:0] == 6'd63;
-          max_layer_id_nxt = i_rd_value[5:0];
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd6;
+        if (i_rd.done) begin
+          fail             = i_rd.value[5:0] == 6'd63;
+          max_layer_id_nxt = i_rd.value[5:0];
           state_nxt        = V_NUM_SETS;
         end
       end
       V_NUM_SETS: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail           = i_rd_value > 32'd1023;
-          layer_sets_nxt = i_rd_value[9:0];
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail           = i_rd.value > 32'd1023;
+          layer_sets_nxt = i_rd.value[9:0];
           loop_nxt       = 11'd1;
           state_nxt      = V_SETS;
         end
@@ -237,48 +230,48 @@ module nv_hdr_vps
         if (skip_r == '0) begin
           state_nxt = V_SETS;
         end else begin
-          o_rd_valid = 1'b1;
-          o_rd_kind  = RD_SKIP;
-          o_rd_width = skip_r > 8'd32 ? 6'd32 : 6'(skip_r);
-          if (i_rd_done) begin
-            skip_nxt = skip_r - 8'(o_rd_width);
+          o_rd.valid = 1'b1;
+          o_rd.kind  = RD_SKIP;
+          o_rd.width = skip_r > 8'd32 ? 6'd32 : 6'(skip_r);
+          if (i_rd.done) begin
+            skip_nxt = skip_r - 8'(o_rd.width);
           end
         end
       end
       V_TIMING: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          state_nxt = i_rd_value[0] ? V_TICK : V_EXT;
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          state_nxt = i_rd.value[0] ? V_TICK : V_EXT;
         end
       end
       V_TICK, V_SCALE: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd32;
-        if (i_rd_done) begin
-          fail      = i_rd_value == '0;
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd32;
+        if (i_rd.done) begin
+          fail      = i_rd.value == '0;
           state_nxt = state_r == V_TICK ? V_SCALE : V_POC_PROP;
         end
       end
       V_POC_PROP: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          state_nxt = i_rd_value[0] ? V_TICKS_POC : V_NUM_HRD;
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          state_nxt = i_rd.value[0] ? V_TICKS_POC : V_NUM_HRD;
         end
       end
       V_TICKS_POC: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail      = i_rd_value == 32'hffff_ffff;
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail      = i_rd.value == 32'hffff_ffff;
           state_nxt = V_NUM_HRD;
         end
       end
       V_NUM_HRD: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail        = i_rd_value > 32'(layer_sets_r) + 32'd1;
-          num_hrd_nxt = i_rd_value[10:0];
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail        = i_rd.value > 32'(layer_sets_r) + 32'd1;
+          num_hrd_nxt = i_rd.value[10:0];
           loop_nxt    = '0;
           state_nxt   = V_HRD;
         end
@@ -287,10 +280,10 @@ module nv_hdr_vps
         state_nxt = loop_r == num_hrd_r ? V_EXT : V_HRD_SET;
       end
       V_HRD_SET: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail = i_rd_value > 32'(layer_sets_r) || (!base_internal_r && i_rd_value == '0);
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail = i_rd.value > 32'(layer_sets_r) || (!base_internal_r && i_rd.value == '0);
           if (loop_r == '0) begin
             o_hrd_start = !fail;
             state_nxt   = V_HRD_WAIT;
@@ -300,10 +293,10 @@ module nv_hdr_vps
         end
       end
       V_CPRMS: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
           o_hrd_start  = 1'b1;
-          o_hrd_common = i_rd_value[0];
+          o_hrd_common = i_rd.value[0];
           state_nxt    = V_HRD_WAIT;
         end
       end
@@ -315,23 +308,23 @@ module nv_hdr_vps
       end
       // vps_extension_data_flag is ignored, and only a 1 bit after the flag is required
       V_EXT: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          state_nxt = i_rd_value[0] ? V_EXT_END : V_STOP;
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          state_nxt = i_rd.value[0] ? V_EXT_END : V_STOP;
         end
       end
       V_EXT_END: begin
-        if (i_tail_ok) begin
+        if (i_rd.tail_ok) begin
           fail       = 1'b1;
           fail_class = ERR_RBSP_LEFTOVER;
-        end else if (i_tail_bad) begin
+        end else if (i_rd.tail_bad) begin
           state_nxt = V_DONE;
         end
       end
       V_STOP: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          fail       = !i_rd_value[0];
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          fail       = !i_rd.value[0];
           fail_class = ERR_RBSP_LEFTOVER;
           state_nxt = V_TAIL;
         end
@@ -343,9 +336,9 @@ module nv_hdr_vps
 
       // rbsp_alignment_zero_bits and the end of the NAL unit
       V_TAIL: begin
-        if (i_tail_ok) begin
+        if (i_rd.tail_ok) begin
           state_nxt = V_DONE;
-        end else if (i_tail_bad) begin
+        end else if (i_rd.tail_bad) begin
           fail       = 1'b1;
           fail_class = ERR_RBSP_LEFTOVER;
         end

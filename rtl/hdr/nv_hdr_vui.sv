@@ -13,11 +13,10 @@ module nv_hdr_vui
   output logic        o_fail,
   output logic [7:0]  o_fail_detail,
   // field reader
-  output logic        o_rd_valid,
-  output rd_kind_e    o_rd_kind,
-  output logic [5:0]  o_rd_width,
-  input  logic        i_rd_done,
-  input  logic [31:0] i_rd_value
+  output rd_req_t     o_rd,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  rd_rsp_t     i_rd
+  /* verilator lint_on UNUSEDSIGNAL */
 );
 
   typedef enum logic [4:0] {
@@ -64,9 +63,7 @@ module nv_hdr_vui
     done_nxt   = 1'b0;
     o_hrd_start = 1'b0;
     fail       = 1'b0;
-    o_rd_valid = 1'b0;
-    o_rd_kind  = RD_U;
-    o_rd_width = 6'd1;
+    o_rd = '{valid: 1'b0, kind: RD_U, width: 6'd1};
 
     case (state_r)
       U_IDLE: begin
@@ -76,131 +73,131 @@ module nv_hdr_vui
       end
 
       U_AR_FLAG: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          state_nxt = i_rd_value[0] ? U_AR_IDC : U_OVERSCAN;
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          state_nxt = i_rd.value[0] ? U_AR_IDC : U_OVERSCAN;
         end
       end
       U_AR_IDC: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd8;
-        if (i_rd_done) begin
-          state_nxt = i_rd_value[7:0] == 8'd255 ? U_SAR : U_OVERSCAN;
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd8;
+        if (i_rd.done) begin
+          state_nxt = i_rd.value[7:0] == 8'd255 ? U_SAR : U_OVERSCAN;
         end
       end
       U_SAR: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SKIP;
-        o_rd_width = 6'd32;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SKIP;
+        o_rd.width = 6'd32;
+        if (i_rd.done) begin
           state_nxt = U_OVERSCAN;
         end
       end
       U_OVERSCAN: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          state_nxt = i_rd_value[0] ? U_OVERSCAN_APP : U_SIGNAL;
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          state_nxt = i_rd.value[0] ? U_OVERSCAN_APP : U_SIGNAL;
         end
       end
       U_OVERSCAN_APP: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
           state_nxt = U_SIGNAL;
         end
       end
       U_SIGNAL: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          state_nxt = i_rd_value[0] ? U_SIGNAL_FIELDS : U_CHROMA_LOC;
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          state_nxt = i_rd.value[0] ? U_SIGNAL_FIELDS : U_CHROMA_LOC;
         end
       end
       U_SIGNAL_FIELDS: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd5;
-        if (i_rd_done) begin
-          state_nxt = i_rd_value[0] ? U_COLOUR : U_CHROMA_LOC;
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd5;
+        if (i_rd.done) begin
+          state_nxt = i_rd.value[0] ? U_COLOUR : U_CHROMA_LOC;
         end
       end
       U_COLOUR: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_SKIP;
-        o_rd_width = 6'd24;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SKIP;
+        o_rd.width = 6'd24;
+        if (i_rd.done) begin
           state_nxt = U_CHROMA_LOC;
         end
       end
       U_CHROMA_LOC: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
           count_nxt = '0;
-          state_nxt = i_rd_value[0] ? U_CHROMA_SITE : U_FIELD_FLAGS;
+          state_nxt = i_rd.value[0] ? U_CHROMA_SITE : U_FIELD_FLAGS;
         end
       end
       U_CHROMA_SITE: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail      = i_rd_value > 32'd5;
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail      = i_rd.value > 32'd5;
           count_nxt = count_r + 7'd1;
           state_nxt = count_r == 7'd1 ? U_FIELD_FLAGS : U_CHROMA_SITE;
         end
       end
       U_FIELD_FLAGS: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd3;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd3;
+        if (i_rd.done) begin
           state_nxt = U_DISPLAY;
         end
       end
       U_DISPLAY: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
           count_nxt = '0;
-          state_nxt = i_rd_value[0] ? U_DISPLAY_OFFSET : U_TIMING;
+          state_nxt = i_rd.value[0] ? U_DISPLAY_OFFSET : U_TIMING;
         end
       end
       U_DISPLAY_OFFSET: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail      = i_rd_value > 32'd8192;
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail      = i_rd.value > 32'd8192;
           count_nxt = count_r + 7'd1;
           state_nxt = count_r == 7'd3 ? U_TIMING : U_DISPLAY_OFFSET;
         end
       end
       U_TIMING: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          state_nxt = i_rd_value[0] ? U_TICK : U_RESTRICT;
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          state_nxt = i_rd.value[0] ? U_TICK : U_RESTRICT;
         end
       end
       U_TICK, U_SCALE: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd32;
-        if (i_rd_done) begin
-          fail      = i_rd_value == '0;
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd32;
+        if (i_rd.done) begin
+          fail      = i_rd.value == '0;
           state_nxt = state_r == U_TICK ? U_SCALE : U_POC_PROP;
         end
       end
       U_POC_PROP: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          state_nxt = i_rd_value[0] ? U_TICKS_POC : U_HRD;
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          state_nxt = i_rd.value[0] ? U_TICKS_POC : U_HRD;
         end
       end
       U_TICKS_POC: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail      = i_rd_value == 32'hffff_ffff;
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail      = i_rd.value == 32'hffff_ffff;
           state_nxt = U_HRD;
         end
       end
       U_HRD: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          o_hrd_start = i_rd_value[0];
-          state_nxt   = i_rd_value[0] ? U_HRD_WAIT : U_RESTRICT;
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          o_hrd_start = i_rd.value[0];
+          state_nxt   = i_rd.value[0] ? U_HRD_WAIT : U_RESTRICT;
         end
       end
       U_HRD_WAIT: begin
@@ -209,9 +206,9 @@ module nv_hdr_vui
         end
       end
       U_RESTRICT: begin
-        o_rd_valid = 1'b1;
-        if (i_rd_done) begin
-          if (i_rd_value[0]) begin
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          if (i_rd.value[0]) begin
             state_nxt = U_RESTRICT_FLAGS;
           end else begin
             done_nxt  = 1'b1;
@@ -220,34 +217,34 @@ module nv_hdr_vui
         end
       end
       U_RESTRICT_FLAGS: begin
-        o_rd_valid = 1'b1;
-        o_rd_width = 6'd3;
-        if (i_rd_done) begin
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd3;
+        if (i_rd.done) begin
           state_nxt = U_SEGMENT;
         end
       end
       U_SEGMENT: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail      = i_rd_value > 32'd4095;
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail      = i_rd.value > 32'd4095;
           state_nxt = U_BYTES;
         end
       end
       U_BYTES, U_BITS: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail      = i_rd_value > 32'd16;
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail      = i_rd.value > 32'd16;
           count_nxt = '0;
           state_nxt = state_r == U_BYTES ? U_BITS : U_MV;
         end
       end
       U_MV: begin
-        o_rd_valid = 1'b1;
-        o_rd_kind  = RD_UE;
-        if (i_rd_done) begin
-          fail      = i_rd_value > 32'd15;
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_UE;
+        if (i_rd.done) begin
+          fail      = i_rd.value > 32'd15;
           count_nxt = count_r + 7'd1;
           if (count_r == 7'd1) begin
             done_nxt  = 1'b1;
