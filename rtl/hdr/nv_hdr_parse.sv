@@ -143,8 +143,8 @@ module nv_hdr_parse
   word_t                   ps_ram_wdata;
   logic                    pps_changed;
   logic                    ps_ram_we;
-  rd_kind_e                ps_rd_kind;
-  logic [5:0]              ps_rd_width;
+  rd_req_t                 ps_rd;
+  rd_rsp_t                 rd_rsp;
   logic                    ps_rps_commit;
   logic                    ps_rps_start;
   addr_t                   ps_wr_addr;
@@ -177,25 +177,18 @@ module nv_hdr_parse
   logic                    top_mem_rd_start;
   logic [6:0]              top_mem_words;
 
-  // the header parser owns the reader unless a sub-parser is running
+  // one requester at a time, so the request is an OR of the masked ones rather than a priority chain in
+  // front of the reader
   always_comb begin
-    o_rd_valid = i_top_rd_valid;
-    rd_kind  = i_top_rd_kind;
-    rd_width = i_top_rd_width;
-    if (o_rps_rd_valid) begin
-      o_rd_valid = 1'b1;
-      rd_kind  = rps_rd_kind;
-      rd_width = rps_rd_width;
-    end else if (o_slice_rd_valid) begin
-      o_rd_valid = 1'b1;
-      rd_kind  = slice_rd_kind;
-      rd_width = slice_rd_width;
-    end else if (o_ps_rd_valid) begin
-      o_rd_valid = 1'b1;
-      rd_kind  = ps_rd_kind;
-      rd_width = ps_rd_width;
-    end
+    o_rd_valid = i_top_rd_valid | o_rps_rd_valid | o_slice_rd_valid | o_ps_rd_valid;
+    rd_kind    = rd_kind_e'(({2{i_top_rd_valid}} & i_top_rd_kind) | ({2{o_rps_rd_valid}} & rps_rd_kind) |
+                            ({2{o_slice_rd_valid}} & slice_rd_kind) | ({2{o_ps_rd_valid}} & ps_rd.kind));
+    rd_width   = ({6{i_top_rd_valid}} & i_top_rd_width) | ({6{o_rps_rd_valid}} & rps_rd_width) |
+                 ({6{o_slice_rd_valid}} & slice_rd_width) | ({6{o_ps_rd_valid}} & ps_rd.width);
   end
+
+  assign o_ps_rd_valid = ps_rd.valid;
+  assign rd_rsp        = '{done: o_rd_done, value: o_rd_value, tail_ok: rd_tail_ok, tail_bad: rd_tail_bad};
 
   always_comb begin
     ram_en    = 1'b0;
@@ -232,7 +225,7 @@ module nv_hdr_parse
   nv_hdr_bits u_bits (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_valid(i_hring.valid && !i_hring.job_end),
+    .i_valid(i_hring.valid),
     .i_window(i_hring.window),
     .i_avail(i_hring.avail),
     .i_nal_end(i_hring.nal_end),
@@ -319,7 +312,7 @@ module nv_hdr_parse
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_start(i_ps_start),
-    .i_nal_type(o_rd_value[14:9]),
+    .i_nal_type(i_nal_type),
     .i_abort(i_ps_abort),
     .i_context_base(i_cur_job.context_base),
     .i_max_width(i_cur_job.rec.max_width),
@@ -334,13 +327,8 @@ module nv_hdr_parse
     .o_fail_detail(o_ps_fail_detail),
     .o_fail_at_end(o_ps_fail_at_end),
     .o_at_stop(o_ps_at_stop),
-    .o_rd_valid(o_ps_rd_valid),
-    .o_rd_kind(ps_rd_kind),
-    .o_rd_width(ps_rd_width),
-    .i_rd_done(o_rd_done),
-    .i_rd_value(o_rd_value),
-    .i_tail_ok(rd_tail_ok),
-    .i_tail_bad(rd_tail_bad),
+    .o_rd(ps_rd),
+    .i_rd(rd_rsp),
     .o_rps_start(ps_rps_start),
     .o_rps_idx(o_ps_rps_idx),
     .o_rps_max_dec_minus1(o_ps_rps_max_dec),
@@ -503,6 +491,12 @@ module nv_hdr_parse
     @(posedge i_clk) disable iff (!i_rst_n) !(ps_wr_start && top_mem_rd_start);
   endproperty
   assert property (p_one_memory_start);
+
+  // the job-end marker is never read as data, so the reader takes the ring's valid alone
+  property p_no_read_at_job_end;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_rd_valid && i_hring.valid) |-> !i_hring.job_end;
+  endproperty
+  assert property (p_no_read_at_job_end);
 `endif
 
 endmodule
