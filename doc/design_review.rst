@@ -282,3 +282,65 @@ now high in a superset of the cycles in which it was high before, so the two req
      - The resid/handoff line of the known-issues list gives the new count (2 idle cycles over 30 blocks at
        the hand-over, one at each of the 31 returns).
      - nv_resid suite handoff; nv_ctu suite.
+
+Tape-out read of the data units
+-------------------------------
+
+The designer of nv_ctu, nv_resid, nv_mvd, nv_intra, nv_itq, nv_dbf and nv_inter read their RTL against the
+rules of the requirements' RTL paragraph (no loop that searches a RAM, no divide operator on signals, no
+one-request-at-a-time machine where throughput is specified, control state reset, pipelined for 320 MHz) and
+looked for blocks repeated across units. This read is not independent of the design. Each unit was also
+synthesized alone at the slow corner (``make synth-unit``), and the stream outputs of all seven were watched for
+unknown bits in one top-level run of six clean inter clips and one of seven damaged clips.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 28 28
+
+   * - #
+     - finding
+     - action
+     - test or run
+   * - 20
+     - The padded shadow of the K_PIC and K_SLICE beats, with its indexed part-select write, stood in nv_inter,
+       nv_mvd_refs, nv_dbf_collect and nv_sao_region, and nv_ctu_param captured the same records field by field.
+     - One module, nv_param_shadow, in all five places. The old code was not wrong, so no test fails on it.
+     - The suites of nv_ctu, nv_mvd, nv_inter, nv_dbf and nv_sao.
+   * - 21
+     - A list entry of a missing picture with no concealment reference took nv_hdr_dpb's ``best_slot_r``, which
+       nothing writes on that path, so the same-picture compares of nv_mvd saw an unknown slot (damage stream
+       d0010).
+     - The entry's slot names its place in the RPS.
+     - Top-level ref_missing_grey, which fails on the old code.
+   * - 22
+     - Such an entry's POC distance and long-term flag are read from ``pic.refs[slot]``, which holds no picture
+       for it, so scaling between two different missing pictures has no defined distances.
+     - Left: the picture record does not carry the missing picture's POC and marking.
+     - None.
+   * - 23
+     - Error records raised in a dependent segment named the segment's first CTU as the slice.
+     - nv_ctu_decode takes the slice record's ``slice_addr_rs``.
+     - nv_ctu suite dependent_error, which fails on the old code.
+   * - 24
+     - nv_resid_pcm reads one PCM sample per raw request and spends 10 cycles on 8 samples.
+     - Left: no clip of the CTU-cycle figure has PCM, and two 8-bit samples per request would halve the time.
+     - None.
+   * - 25
+     - Divides and remainders: every one has a constant or a loop index as its operands. Loops over stored
+       state (the 128 cache tags and young-line counts of nv_inter, the credits of nv_inter_fill, the slots of
+       nv_intra_dispatch) run over registers, not RAMs. Counters left out of reset (nv_resid_out, nv_resid_pcm,
+       nv_mvd_col) are loaded by a reset state machine before they are read.
+     - None.
+     - None.
+   * - 26
+     - Wide muxes: each unit alone meets 3,125 ps by the synthesis estimate of the layout, with 25 ps (nv_ctu),
+       1 ps (nv_resid), 33 ps (nv_mvd), 1 ps (nv_inter), 17 ps (nv_intra), 6 ps (nv_itq) and 20 ps (nv_dbf)
+       to spare. The whole build's timing is not part of this read.
+     - None.
+     - ``make synth-unit SYNTH_UNIT=...`` on the RTL of commit cc648e6.
+   * - 27
+     - nv_dbf's last segment of a row, when it carries 4 samples, sends the 4 unused sample lanes unknown.
+       The synthesis lint warns that ``run_bits[run_at]`` in nv_ctu_step_cu can pass the end of the vector,
+       where ``run_at`` is at most 8 by construction.
+     - Left: ``count`` marks the lanes, and the index cannot pass 8.
+     - The probe run above.
