@@ -274,6 +274,9 @@ col_own       as col_third, with the watermark handed to the CTB's own picture a
               reads go ahead
 conceal_whole two CTBs with temporal prediction, then a picture of two concealed CTBs with no slice: no
               collocated read in the second picture
+param_shadow  tb_nv_param_shadow: the shared parameter shadow of nv_mvd_refs and four other units, against
+              reference records, under 4,000 random picture and slice beats in any order, indices past the
+              record among them (dropped), with idle cycles between
 ============= ===================================================================================================
 
 The assertion p_pu_cycles checks the 16-cycle derivation of every PU in these runs. Not tested yet: concealed
