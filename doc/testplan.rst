@@ -752,7 +752,8 @@ non-blocking assignments to one variable in source order, so every record after 
 valid is now driven from one process. ``tb_nv_ram`` filled data words narrower than a multiple of 32 bits past
 their top. ``tb_nv_dbf`` failed through the RTL: the last beat of a parameter record in nv_dbf_collect wrote past
 the top of its register, which synthesis drops and Verilator stored over the next variable. The beats now land in
-a register padded to whole beats, in nv_dbf_collect and in nv_sao_region. Also not run are pic_number_reuse (another testbench top),
+a register padded to whole beats, nv_param_shadow, which every unit that keeps a parameter record shares. Also not
+run are pic_number_reuse (another testbench top),
 random_init (Verilator's random start state draws every variable, the testbench's included, where the simulator
 draws only ``nv_vdec``'s registers) and, for run time, the other tests of the top-level suites, among them
 streams_16, small_streams_4_isolation, err_fifo_damage, damage_truncate_p8 and split_b8_slices, whose cover points

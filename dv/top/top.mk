@@ -159,7 +159,8 @@ COVERAGE_BUILDS ?= top=top:tb_nv_vdec small=top:tb_nv_vdec:$(SMALL_PARAMS) cabac
                    bsdma=bsdma:tb_nv_bsdma ctl=ctl:tb_nv_ctl axi=axi:tb_nv_axi \
                    ram=axi:tb_nv_ram axi_macros=axi:tb_nv_axi:-DNV_ASAP7_MACROS \
                    ram_macros=axi:tb_nv_ram:-DNV_ASAP7_MACROS inter=inter:tb_nv_inter \
-                   inter_model=inter:tb_nv_inter_model mvd=mvd:tb_nv_mvd mvd_model=mvd:tb_nv_mvd_model
+                   inter_model=inter:tb_nv_inter_model mvd=mvd:tb_nv_mvd mvd_model=mvd:tb_nv_mvd_model \
+                   param_shadow=mvd:tb_nv_param_shadow
 COVERAGE_RUN    := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE --output-split 5000 \
                    -MAKEFLAGS OPT_FAST=$(VERILATOR_OPT) --coverage-line --coverage-user
 coverage: top-iso
