@@ -61,7 +61,8 @@ Stream formats
 ~~~~~~~~~~~~~~
 
 nv_intra reads ``width``, ``height``, ``log2_ctb``, ``bit_depth_luma``, ``bit_depth_chroma``,
-``strong_intra_smoothing`` and ``constrained_intra_pred`` from the K_PIC beats of the pred stream. Where the
+``strong_intra_smoothing`` and ``constrained_intra_pred`` out of the K_PIC beats of the pred stream, which
+``nv_intra_seq`` keeps whole as ``pic_param_t`` in ``nv_param_shadow``. Where the
 record layouts leave a choice, the unit takes them as follows.
 
 .. list-table::

@@ -52,9 +52,8 @@ Input records
    * - Record
      - Action
    * - K_PIC beats
-     - ``bit_depth_luma``, ``bit_depth_chroma``, ``pcm_bit_depth_luma``, ``pcm_bit_depth_chroma`` and
-       ``scaling_list_enabled`` are taken from the beats that hold them. The bit positions come from
-       ``pic_param_t`` at elaboration.
+     - kept whole as ``pic_param_t`` in ``nv_param_shadow``, of which the unit reads ``bit_depth_luma``,
+       ``bit_depth_chroma``, ``pcm_bit_depth_luma``, ``pcm_bit_depth_chroma`` and ``scaling_list_enabled``
    * - K_AUX, AUX_SCALING
      - beat ``index`` 0 to 124 of the coded scaling lists, expanded into the scaling store
    * - K_SLICE, other K_AUX

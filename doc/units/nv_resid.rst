@@ -113,7 +113,7 @@ it.
 
 nv_resid reads four fields of ``pic_param_t`` out of the K_PIC beats as they pass: ``transform_skip_enabled``,
 ``sign_data_hiding``, ``pcm_bit_depth_luma`` and ``pcm_bit_depth_chroma`` (PcmBitDepthY and PcmBitDepthC, not
-minus 1). The bit positions of the fields come from the struct at elaboration. It keeps the job, ``addr_rs`` and
+minus 1). The beats are kept whole in ``nv_param_shadow``. It keeps the job, ``addr_rs`` and
 ``slice_addr_rs`` of the last K_CTU record for its error events.
 
 Parse

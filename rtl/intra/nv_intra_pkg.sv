@@ -100,63 +100,6 @@ package nv_intra_pkg;
     return inv;
   endfunction
 
-  // picture parameters are captured field by field from their K_PIC beats
-  function automatic int pic_field_lsb(input nv_pkg::pic_param_t mask);
-    for (int i = 0; i < $bits(nv_pkg::pic_param_t); i++) begin
-      if (mask[i]) begin
-        return i;
-      end
-    end
-    return 0;
-  endfunction
-
-  typedef enum int {
-    FIELD_WIDTH,
-    FIELD_HEIGHT,
-    FIELD_LOG2_CTB,
-    FIELD_DEPTH_LUMA,
-    FIELD_DEPTH_CHROMA,
-    FIELD_STRONG,
-    FIELD_CONSTRAINED
-  } pic_field_e;
-
-  function automatic nv_pkg::pic_param_t field_mask(input pic_field_e field);
-    nv_pkg::pic_param_t mask;
-    mask = '0;
-    case (field)
-      FIELD_WIDTH:        mask.width = '1;
-      FIELD_HEIGHT:       mask.height = '1;
-      FIELD_LOG2_CTB:     mask.log2_ctb = '1;
-      FIELD_DEPTH_LUMA:   mask.bit_depth_luma = '1;
-      FIELD_DEPTH_CHROMA: mask.bit_depth_chroma = '1;
-      FIELD_STRONG:       mask.strong_intra_smoothing = '1;
-      default:            mask.constrained_intra_pred = '1;
-    endcase
-    return mask;
-  endfunction
-
-  localparam int unsigned LSB_WIDTH        = pic_field_lsb(field_mask(FIELD_WIDTH));
-  localparam int unsigned LSB_HEIGHT       = pic_field_lsb(field_mask(FIELD_HEIGHT));
-  localparam int unsigned LSB_LOG2_CTB     = pic_field_lsb(field_mask(FIELD_LOG2_CTB));
-  localparam int unsigned LSB_DEPTH_LUMA   = pic_field_lsb(field_mask(FIELD_DEPTH_LUMA));
-  localparam int unsigned LSB_DEPTH_CHROMA = pic_field_lsb(field_mask(FIELD_DEPTH_CHROMA));
-  localparam int unsigned LSB_STRONG       = pic_field_lsb(field_mask(FIELD_STRONG));
-  localparam int unsigned LSB_CONSTRAINED  = pic_field_lsb(field_mask(FIELD_CONSTRAINED));
-
-  // merge the bits of a field that fall in beat `index`
-  function automatic logic [12:0] capture_field(input logic [12:0] current, input int unsigned lsb,
-                                                input int unsigned width, input logic [7:0] index,
-                                                input logic [63:0] word);
-    logic [12:0] field;
-    field = current;
-    for (int unsigned b = 0; b < width; b++) begin
-      if (int'(index) == int'((lsb + b) / 64)) begin
-        field[b] = word[(lsb + b) % 64];
-      end
-    end
-    return field;
-  endfunction
-
   // fields of a PRED_CU beat that the unit reads
   function automatic int cu_field_lsb(input nv_pkg::pred_cu_t mask);
     for (int i = 0; i < $bits(nv_pkg::pred_cu_t); i++) begin

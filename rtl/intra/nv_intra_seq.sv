@@ -93,8 +93,12 @@ module nv_intra_seq
   logic        abort_resid_r;
   logic        abort_ipred_r;
 
-  // picture parameters
+  // picture parameters: the whole record is kept, this unit reads some of its fields
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  pic_param_t  pic;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        pic_wr;
   logic [12:0] width_r;
   logic [11:0] height_r;
   logic [2:0]  log2_ctb_r;
@@ -103,25 +107,25 @@ module nv_intra_seq
   logic        strong_r;
   logic        constrained_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      width_r        <= '0;
-      height_r       <= '0;
-      log2_ctb_r     <= 3'd6;
-      depth_luma_r   <= 4'd8;
-      depth_chroma_r <= 4'd8;
-      strong_r       <= 1'b0;
-      constrained_r  <= 1'b0;
-    end else if (i_pred_valid && i_pred_kind == K_PIC && state_r == M_IDLE) begin
-      width_r        <= capture_field(width_r, LSB_WIDTH, 13, i_pic_index, i_pic_word);
-      height_r       <= 12'(capture_field({1'b0, height_r}, LSB_HEIGHT, 12, i_pic_index, i_pic_word));
-      log2_ctb_r     <= 3'(capture_field({10'd0, log2_ctb_r}, LSB_LOG2_CTB, 3, i_pic_index, i_pic_word));
-      depth_luma_r   <= 4'(capture_field({9'd0, depth_luma_r}, LSB_DEPTH_LUMA, 4, i_pic_index, i_pic_word));
-      depth_chroma_r <= 4'(capture_field({9'd0, depth_chroma_r}, LSB_DEPTH_CHROMA, 4, i_pic_index, i_pic_word));
-      strong_r       <= capture_field({12'd0, strong_r}, LSB_STRONG, 1, i_pic_index, i_pic_word) != '0;
-      constrained_r  <= capture_field({12'd0, constrained_r}, LSB_CONSTRAINED, 1, i_pic_index, i_pic_word) != '0;
-    end
-  end
+  assign pic_wr = i_pred_valid && i_pred_kind == K_PIC && state_r == M_IDLE;
+
+  nv_param_shadow #(
+    .RECORD_W($bits(pic_param_t))
+  ) u_pic (
+    .i_clk(i_clk),
+    .i_wr(pic_wr),
+    .i_index(i_pic_index),
+    .i_word(i_pic_word),
+    .o_record(pic)
+  );
+
+  assign width_r        = pic.width;
+  assign height_r       = pic.height;
+  assign log2_ctb_r     = pic.log2_ctb;
+  assign depth_luma_r   = pic.bit_depth_luma;
+  assign depth_chroma_r = pic.bit_depth_chroma;
+  assign strong_r       = pic.strong_intra_smoothing;
+  assign constrained_r  = pic.constrained_intra_pred;
 
   // CTU context
 

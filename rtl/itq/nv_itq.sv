@@ -57,28 +57,23 @@ module nv_itq
   assign in_group  = tu_coeff_t'(in_rec.payload);
   assign in_pcm    = tu_pcm_t'(in_rec.payload[$bits(tu_pcm_t)-1:0]);
 
-  // picture parameters
-  logic [3:0] bit_depth_luma_r;
-  logic [3:0] bit_depth_chroma_r;
-  logic [3:0] pcm_depth_luma_r;
-  logic [3:0] pcm_depth_chroma_r;
-  logic       scaling_list_r;
+  // picture parameters: the whole record is kept, this unit reads some of its fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  pic_param_t pic;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       pic_wr;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bit_depth_luma_r   <= 4'd8;
-      bit_depth_chroma_r <= 4'd8;
-      pcm_depth_luma_r   <= 4'd8;
-      pcm_depth_chroma_r <= 4'd8;
-      scaling_list_r     <= 1'b0;
-    end else if (in_valid && in_rec.kind == K_PIC) begin
-      bit_depth_luma_r   <= capture_field(bit_depth_luma_r, LSB_BIT_DEPTH_LUMA, 4, in_beat.index, in_beat.word);
-      bit_depth_chroma_r <= capture_field(bit_depth_chroma_r, LSB_BIT_DEPTH_CHROMA, 4, in_beat.index, in_beat.word);
-      pcm_depth_luma_r   <= capture_field(pcm_depth_luma_r, LSB_PCM_DEPTH_LUMA, 4, in_beat.index, in_beat.word);
-      pcm_depth_chroma_r <= capture_field(pcm_depth_chroma_r, LSB_PCM_DEPTH_CHROMA, 4, in_beat.index, in_beat.word);
-      scaling_list_r     <= capture_field({3'd0, scaling_list_r}, LSB_SCALING_LIST, 1, in_beat.index, in_beat.word) != '0;
-    end
-  end
+  assign pic_wr = in_valid && in_rec.kind == K_PIC;
+
+  nv_param_shadow #(
+    .RECORD_W($bits(pic_param_t))
+  ) u_pic (
+    .i_clk(i_clk),
+    .i_wr(pic_wr),
+    .i_index(in_beat.index),
+    .i_word(in_beat.word),
+    .o_record(pic)
+  );
 
   // order queue: every output record except transform rows, in stream order
   logic        order_push;
@@ -136,8 +131,8 @@ module nv_itq
   logic [3:0]  header_pcm_depth;
 
   always_comb begin
-    header_depth     = in_header.cmd.comp == COMP_Y ? bit_depth_luma_r : bit_depth_chroma_r;
-    header_pcm_depth = in_header.cmd.comp == COMP_Y ? pcm_depth_luma_r : pcm_depth_chroma_r;
+    header_depth     = in_header.cmd.comp == COMP_Y ? pic.bit_depth_luma : pic.bit_depth_chroma;
+    header_pcm_depth = in_header.cmd.comp == COMP_Y ? pic.pcm_bit_depth_luma : pic.pcm_bit_depth_chroma;
     header_transform = !in_header.cmd.pcm && in_header.cmd.cbf;
 
     header_desc.log2 = in_header.cmd.log2_size;
@@ -307,10 +302,10 @@ module nv_itq
     .o_list_ready(list_ready),
     .i_list_index(in_beat.index[6:0]),
     .i_list_word(in_beat.word),
-    .i_list_enabled(scaling_list_r),
+    .i_list_enabled(pic.scaling_list_enabled),
     .i_log2(tu_log2_r),
     .i_qp(tu_qp_r),
-    .i_bit_depth(tu_comp_r == COMP_Y ? bit_depth_luma_r : bit_depth_chroma_r),
+    .i_bit_depth(tu_comp_r == COMP_Y ? pic.bit_depth_luma : pic.bit_depth_chroma),
     .i_comp(tu_comp_r),
     .i_intra(tu_intra_r),
     .i_transform_skip(tu_skip_r),
@@ -461,7 +456,7 @@ module nv_itq
 
   property p_bit_depth_in_build;
     @(posedge i_clk) disable iff (!i_rst_n)
-      header_accept |-> (int'(bit_depth_luma_r) <= MAX_BIT_DEPTH && int'(bit_depth_chroma_r) <= MAX_BIT_DEPTH);
+      header_accept |-> (int'(pic.bit_depth_luma) <= MAX_BIT_DEPTH && int'(pic.bit_depth_chroma) <= MAX_BIT_DEPTH);
   endproperty
   assert property (p_bit_depth_in_build);
 

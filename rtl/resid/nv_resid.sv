@@ -31,35 +31,6 @@ module nv_resid #(
   localparam int unsigned PENDING_W  = $clog2(IN_DEPTH + 2);
   localparam int unsigned ENTRY_W    = $bits(tu_rec_t) + 2 + GROUP_IDX_W + 1;
 
-  // picture parameters this unit reads out of the K_PIC beats
-  function automatic int field_lsb(input int which);
-    pic_param_t p;
-    p = '0;
-    unique case (which)
-      0: p.transform_skip_enabled = 1'b1;
-      1: p.sign_data_hiding = 1'b1;
-      2: p.pcm_bit_depth_luma = 4'd1;
-      default: p.pcm_bit_depth_chroma = 4'd1;
-    endcase
-    for (int i = 0; i < $bits(pic_param_t); i++) begin
-      if (p[i]) begin
-        return i;
-      end
-    end
-    return 0;
-  endfunction
-
-  localparam int unsigned TS_LSB        = field_lsb(0);
-  localparam int unsigned SDH_LSB       = field_lsb(1);
-  localparam int unsigned PCM_LUMA_LSB  = field_lsb(2);
-  localparam int unsigned PCM_CHROMA_LSB = field_lsb(3);
-  localparam int unsigned NUM_PARAM_BITS = 10;
-  localparam int unsigned PARAM_BIT_POS [NUM_PARAM_BITS] = '{
-    TS_LSB, SDH_LSB,
-    PCM_LUMA_LSB, PCM_LUMA_LSB + 1, PCM_LUMA_LSB + 2, PCM_LUMA_LSB + 3,
-    PCM_CHROMA_LSB, PCM_CHROMA_LSB + 1, PCM_CHROMA_LSB + 2, PCM_CHROMA_LSB + 3
-  };
-
   // input queue
   logic    in_valid;
   logic    in_pop;
@@ -175,32 +146,35 @@ module nv_resid #(
   logic                 bank_free;
   logic                 bank_free_id;
 
-  // parameters and position
+  // parameters and position; the whole picture record is kept, this unit reads some of its fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  pic_param_t           pic;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                 pic_wr;
   logic                 ts_enabled_r;
   logic                 sdh_enabled_r;
   logic [3:0]           pcm_luma_r;
   logic [3:0]           pcm_chroma_r;
-  logic [NUM_PARAM_BITS-1:0] param_bits_r;
-  logic [NUM_PARAM_BITS-1:0] param_bits_nxt;
   job_t                 job_r;
   ctb_addr_t            ctb_addr_r;
   ctb_addr_t            slice_addr_r;
 
-  assign ts_enabled_r  = param_bits_r[0];
-  assign sdh_enabled_r = param_bits_r[1];
-  assign pcm_luma_r    = param_bits_r[5:2];
-  assign pcm_chroma_r  = param_bits_r[9:6];
+  assign pic_wr = in_pop && in_rec.kind == K_PIC;
 
-  always_comb begin
-    param_bits_nxt = param_bits_r;
-    if (in_pop && in_rec.kind == K_PIC) begin
-      for (int b = 0; b < NUM_PARAM_BITS; b++) begin
-        if (int'(in_beat_index) == PARAM_BIT_POS[b] / PARAM_W) begin
-          param_bits_nxt[b] = in_beat_word[PARAM_BIT_POS[b] % PARAM_W];
-        end
-      end
-    end
-  end
+  nv_param_shadow #(
+    .RECORD_W($bits(pic_param_t))
+  ) u_pic (
+    .i_clk(i_clk),
+    .i_wr(pic_wr),
+    .i_index(in_beat_index),
+    .i_word(in_beat_word),
+    .o_record(pic)
+  );
+
+  assign ts_enabled_r  = pic.transform_skip_enabled;
+  assign sdh_enabled_r = pic.sign_data_hiding;
+  assign pcm_luma_r    = pic.pcm_bit_depth_luma;
+  assign pcm_chroma_r  = pic.pcm_bit_depth_chroma;
 
   logic arm;
   logic armed_r;
@@ -423,7 +397,6 @@ module nv_resid #(
       bank_sel_r   <= 1'b0;
       err_valid_r  <= 1'b0;
       err_mute_r   <= 1'b0;
-      param_bits_r <= '0;
     end else begin
       pending_r    <= pending_nxt;
       armed_r      <= arm;
@@ -435,7 +408,6 @@ module nv_resid #(
       end else if (in_pop && in_rec.kind inside {K_ABORT, K_CTU}) begin
         err_mute_r <= 1'b0;
       end
-      param_bits_r <= param_bits_nxt;
     end
   end
 
