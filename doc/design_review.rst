@@ -303,9 +303,11 @@ unknown bits in one top-level run of six clean inter clips and one of seven dama
      - test or run
    * - 20
      - The padded shadow of the K_PIC and K_SLICE beats, with its indexed part-select write, stood in nv_inter,
-       nv_mvd_refs, nv_dbf_collect and nv_sao_region, and nv_ctu_param captured the same records field by field.
-     - One module, nv_param_shadow, in all five places. The old code was not wrong, so no test fails on it.
-     - The suites of nv_ctu, nv_mvd, nv_inter, nv_dbf and nv_sao.
+       nv_mvd_refs, nv_dbf_collect and nv_sao_region, and nv_ctu_param, nv_itq, nv_intra_seq and nv_resid
+       captured fields of the same records bit by bit with offset probes of their own.
+     - One module, nv_param_shadow, in all eight places. The old code was not wrong, so no test fails on it.
+     - mvd/param_shadow against reference records; the suites of nv_ctu, nv_resid, nv_mvd, nv_inter, nv_intra,
+       nv_itq, nv_dbf and nv_sao.
    * - 21
      - A list entry of a missing picture with no concealment reference took nv_hdr_dpb's ``best_slot_r``, which
        nothing writes on that path, so the same-picture compares of nv_mvd saw an unknown slot (damage stream
