@@ -259,8 +259,9 @@ otherwise report the same truncation again.
      - the last significant position lies outside the block (the parse then starts from the final group)
    * - ``ERR_SYNTAX_RANGE``
      - 2
-     - the prefix of coeff_abs_level_remaining reaches 18 ones, which no level of the 16-bit range has; the level
-       saturates and the parse goes on
+     - the prefix of coeff_abs_level_remaining reaches 18 ones, which no level of the 16-bit range has, also
+       when the request that brings the 18th one ends with the prefix's 0; the record gives the bit position
+       after the 18th one, the level saturates and the parse goes on
    * - ``ERR_SYNTAX_RANGE``
      - 3
      - a TransCoeffLevel outside -32768..32767; the coefficient is clamped, and the record gives the bit
@@ -322,8 +323,10 @@ drawn blocks. Every output record is compared in full, with random backpressure 
    * - ``range_error_tail``
      - a level of 32768 followed by two more levels with coeff_abs_level_remaining in its group: the error
        event names the first level's position, not the group end
-   * - ``prefix_error``
-     - a prefix of more than 18 ones: the error event, after which the stream is no longer followed
+   * - ``prefix_error``, ``prefix_error_18``
+     - a prefix of many ones (a level of 4,000,000), and one of exactly 18 ones whose last two and the closing 0
+       come in one request (a level of 40,000): the error event at the bit position after the 18th one, which
+       the testbench takes from the encoder's bin count, after which the stream is no longer followed
    * - ``reset``
      - reset in mid-traffic, then a new slice presented from the first cycle after it
    * - ``random_state``

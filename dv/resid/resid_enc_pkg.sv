@@ -61,11 +61,20 @@ package resid_enc_pkg;
     int           bin_count;
     // bins up to the last one of the first level outside -32768..32767, -1 while there is none
     int           range_bin;
+    // bins up to the 18th one of the first coeff_abs_level_remaining prefix that has 18, -1 while there is none
+    int           prefix_bin;
 
     function new(cabac_encoder e);
       enc = e;
       bin_count = 0;
       range_bin = -1;
+      prefix_bin = -1;
+    endfunction
+
+    function void prefix_one(inout int ones);
+      byp(1);
+      ones++;
+      if (ones == 18 && prefix_bin < 0) prefix_bin = bin_count;
     endfunction
 
     function void dec(int ctx, bit b);
@@ -146,10 +155,11 @@ package resid_enc_pkg;
 
     // 9.3.3.11: TR prefix with cMax 4 << rice, then EGk with k = rice + 1
     function void encode_remaining(int v, int rice);
-      int cmax, prefix_val, k, rest;
+      int cmax, prefix_val, k, rest, ones;
       cmax = 4 << rice;
       prefix_val = v < cmax ? v : cmax;
-      for (int i = 0; i < (prefix_val >> rice); i++) byp(1);
+      ones = 0;
+      for (int i = 0; i < (prefix_val >> rice); i++) prefix_one(ones);
       if (prefix_val < cmax) begin
         byp(0);
         if (rice > 0) byp_bits(prefix_val & ((1 << rice) - 1), rice);
@@ -158,7 +168,7 @@ package resid_enc_pkg;
         k = rice + 1;
         forever begin
           if (rest >= (1 << k)) begin
-            byp(1);
+            prefix_one(ones);
             rest -= 1 << k;
             k++;
           end else begin

@@ -65,6 +65,7 @@ module tb_nv_resid;
   int             expected_errors;
   int             served_bins;
   int             range_pos = -1;
+  int             prefix_pos = -1;
   int             seen_errors;
   int             backpressure;
   int             cycle;
@@ -562,6 +563,10 @@ module tb_nv_resid;
       if (resid_rsp.ack && resid_req.op != BIN_RAW) begin
         served_bins += int'(resid_rsp.count);
         if (served_bins == renc.range_bin) range_pos = int'(resid_rsp.bit_pos);
+        // a bypass bin is one bit, so the 18th one of a prefix lies as many bits before the response's end as
+        // bins of the response follow it
+        if (renc.prefix_bin > 0 && served_bins >= renc.prefix_bin && served_bins - int'(resid_rsp.count) < renc.prefix_bin)
+          prefix_pos = int'(resid_rsp.bit_pos) - (served_bins - renc.prefix_bin);
       end
       if (tu_valid && tu_ready && prefix_error_seen) begin
         // the parse no longer follows the stream after a prefix overrun
@@ -604,6 +609,10 @@ module tb_nv_resid;
         $display("error event: class %0d detail %0d job %0d ctb %0d slice %0d bit %0d", err.err_class, err.detail,
                  err.job, err.ctb_addr, err.slice_addr, err.bit_offset);
         if (err.detail == 8'd2) prefix_error_seen = 1;
+        if (err.detail == 8'd2 && renc.prefix_bin > 0 && int'(err.bit_offset) != prefix_pos) begin
+          $error("prefix error at bit %0d, the 18th one of the prefix ends at bit %0d", err.bit_offset, prefix_pos);
+          errors++;
+        end
         if (err.detail == 8'd3 && int'(err.bit_offset) != range_pos) begin
           $error("range error at bit %0d, the level ends at bit %0d", err.bit_offset, range_pos);
           errors++;
@@ -830,6 +839,15 @@ module tb_nv_resid;
         gen_slice_setup();
         gen_slice(10, 0, 0);
         forced_level = 4000000;
+        gen_tu(2, 0);
+      end
+      // a level of 40,000 alone has a remaining-level prefix of exactly 18 ones, the last two of them in a
+      // request that ends with the prefix's 0
+      "prefix_error_18": begin
+        stop_at_error = 1;
+        gen_slice_setup();
+        gen_slice(10, 0, 0);
+        forced_level = 40000;
         gen_tu(2, 0);
       end
       "reset": begin

@@ -62,16 +62,16 @@ module nv_resid_step_level
               n.req   = bypass(BIN_BYPASS, at_most_four(short_suffix_len));
               n.state = P_REM_SUFFIX;
             end
-          end else if (!bin) begin
-            n.state = P_REM_SETUP;
           end else if (total >= 5'(PREFIX_MAX)) begin
-            // no legal level has this many prefix ones; the level saturates and the parse goes on
+            // No legal level has this many prefix ones, whether or not the request also read the prefix's 0.
+            // The record names the 18th one, a bit per bypass bin before the request's end, and the level
+            // saturates while the parse goes on.
             if (!i_err_seen) begin
               n.err_seen    = 1'b1;
               n.err_valid   = 1'b1;
               n.err_class   = ERR_SYNTAX_RANGE;
               n.err_detail  = DETAIL_LEVEL_PREFIX;
-              n.err_bit_pos = i_bin_bit_pos;
+              n.err_bit_pos = i_bin_bit_pos - BITPOS_W'(i_bin_count) + BITPOS_W'(5'(PREFIX_MAX) - i_base.prefix);
             end
             n.commit        = 1'b1;
             n.commit_pos    = i_base.pos;
@@ -82,6 +82,8 @@ module nv_resid_step_level
             n.prefix        = '0;
             n.req           = after_level_req;
             n.state         = after_level_state;
+          end else if (!bin) begin
+            n.state = P_REM_SETUP;
           end else begin
             n.req = bypass(BIN_BYPASS_UNARY, 5'd4);
           end
