@@ -347,11 +347,12 @@ Errors
 
 An error event carries the job, the slice address (SliceAddrRs, the first CTU of the independent segment, also in a
 dependent segment), the CTU address (raster scan), the RBSP bit position after the last completed request and a
-detail code (``syntax_elem_e`` of nv_ctu_pkg). The NAL byte offset is not known to nv_ctu and is reported as 0.
-Errors found after a CTU's end_of_slice_segment_flag and before the next CTU's data (the segment bound,
-end_of_subset_one_bit, alignment, entry point, engine initialization and trailing bits) carry the address of the
-CTU that ended. A segment that runs to the picture end therefore names its last CTU, never an address outside the
-picture.
+detail code (``syntax_elem_e`` of nv_ctu_pkg). An Exp-Golomb prefix that takes k past 16 inside a bypass answer is
+recorded at the bit after the bin that did it, since each bypass bin is one bit. The NAL byte offset is not known
+to nv_ctu and is reported as 0. Errors found after a CTU's end_of_slice_segment_flag and before the next CTU's data
+(the segment bound, end_of_subset_one_bit, alignment, entry point, engine initialization and trailing bits) carry
+the address of the CTU that ended. A segment that runs to the picture end therefore names its last CTU, never an
+address outside the picture.
 
 .. list-table::
    :header-rows: 1
@@ -460,6 +461,9 @@ the testbench for split and skip contexts and the most probable modes):
      - end_of_subset_one_bit of 0 after the first CTU row of a WPP picture: END_OF_SLICE for the CTU that ended
    * - trailing
      - ``BIN_FINISH`` fails after the segment's last CTU: RBSP_LEFTOVER for that CTU, which stays decoded
+   * - qp_delta_prefix
+     - the EG0 prefix of cu_qp_delta_abs takes k past 16 at the first bin of an answer of four ones: SYNTAX_RANGE
+       at the bit after that bin, three bits before the answer's end
    * - end_of_slice, end_of_picture, entry_mismatch, syntax_range, init_errors
      - END_OF_SLICE at the next segment and at the picture end, RBSP_LEFTOVER, SYNTAX_RANGE, CABAC_OFFSET and a
        skipped segment, each record naming the CTU the standard's syntax belongs to

@@ -686,6 +686,53 @@
     pic_close_conceal(0, 1, 30);
   endtask
 
+  // the EG0 prefix of cu_qp_delta_abs passes k = 16 with the first bin of an answer of four ones: the record
+  // names the bit after that bin, three bits before the answer's end
+  task automatic test_qp_delta_prefix();
+    int modes[4] = '{1, 1, 1, 1};
+    cu_pu_t c;
+    err_event_t e;
+    mk_pic(64, 64);
+    pic.cu_qp_delta_enabled = 1'b1;
+    mk_slice(SLICE_P, 0, 1, 30);
+    send_pic();
+    send_slice(no_entries);
+    seg_open(0, 0, BIN_INIT_CTX, 11);
+    ctu_open(mk_info(0, 0, 0, 0, 0, 0, 0, 0, 1, 0));
+    sao_off();
+    b_reg(CTX_SPLIT_CU, 0, "split_cu_flag root");
+    b_reg(CTX_SKIP, 0, "cu_skip_flag");
+    b_reg(CTX_PRED_MODE, 0, "pred_mode_flag");
+    b_reg(CTX_PART_MODE, 1, "part_mode");
+    pred_cu_expect(0, 0, 6, PRED_INTER, PART_2NX2N, modes, 1);
+    b_reg(CTX_MERGE_FLAG, 1, "merge_flag");
+    b_reg(CTX_MERGE_IDX, 0, "merge_idx");
+    c = inter_pu(0, 0, 6, PART_2NX2N, 0, 0, 0, 64, 64, 1);
+    c.merge_flag = 1'b1;
+    e_push(exp_cu, K_DATA, 0, PAY_W'(c), "merge PU");
+    b_reg(CTX_CBF_CHROMA, 0, "cbf_cb");
+    b_reg(CTX_CBF_CHROMA, 0, "cbf_cr");
+    b_reg(CTX_CBF_LUMA, 1, "cbf_luma of the first 32x32 block");
+    b_reg(CTX_CU_QP_DELTA, 1, "cu_qp_delta_abs bin 0");
+    for (int i = 1; i < 5; i++) begin
+      b_reg(CTX_CU_QP_DELTA + 1, 1, "cu_qp_delta_abs prefix");
+    end
+    for (int i = 0; i < 4; i++) begin
+      b_unary(4, 4, 15, "EG0 prefix 1111");
+    end
+    b_unary(4, 4, 15, "EG0 prefix 1111, k passes 16 at its first bin");
+    bin_script[$].at_bit = 300;
+    e = '0;
+    e.err_class = ERR_SYNTAX_RANGE;
+    e.detail = SE_QP_DELTA;
+    e.job = pic.job;
+    e.bit_offset = 32'd297;
+    exp_err.push_back(e);
+    e_all(K_ABORT, '0, "K_ABORT");
+    b_op(BIN_FINISH, "NAL unit given back");
+    pic_close_conceal(0, 1, 30);
+  endtask
+
   // mvd of -32768 (the lowest legal value) for x, then +32768 for y: abs_mvd_minus2 32766 in EG1 is 14 prefix
   // ones, a zero and 15 suffix zeros
   task automatic test_mvd_range();
@@ -1180,6 +1227,7 @@
       "trailing": test_trailing();
       "end_of_subset": test_end_of_subset();
       "syntax_range": test_syntax_range();
+      "qp_delta_prefix": test_qp_delta_prefix();
       "init_errors": test_init_errors();
       "dependent": test_dependent();
       "dependent_error": test_dependent_error();

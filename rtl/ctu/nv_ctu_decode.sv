@@ -201,6 +201,7 @@ module nv_ctu_decode
   logic          tree_error;
   err_class_e    tree_err_class;
   syntax_elem_e  tree_err_elem;
+  logic [2:0]    tree_err_back;
   sao_param_t    tree_sao;
   logic [LINE_DEPTH_W-1:0] tree_depth_skip;
 
@@ -254,6 +255,7 @@ module nv_ctu_decode
     .o_error(tree_error),
     .o_err_class(tree_err_class),
     .o_err_elem(tree_err_elem),
+    .o_err_back(tree_err_back),
     .o_sao(tree_sao),
     .o_depth_skip(tree_depth_skip)
   );
@@ -544,6 +546,7 @@ module nv_ctu_decode
           err_valid_nxt = 1'b1;
           err_nxt.err_class = tree_err_class;
           err_nxt.detail = tree_err_elem;
+          err_nxt.bit_offset = last_pos_r - BITPOS_W'(tree_err_back);
           state_nxt = D_ABORT;
         end else if (ctu_over_r && !(tree_req.valid && !i_rsp_ack)) begin
           err_valid_nxt = 1'b1;

@@ -175,6 +175,8 @@ package nv_ctu_pkg;
     bin_req_t                 req;
     err_class_e               err_class;
     syntax_elem_e             err_elem;
+    // bins of the failing answer after the bin that broke the limit
+    logic [2:0]               err_back;
     // sao
     sao_param_t               sao;
     logic [1:0]               sao_comp;

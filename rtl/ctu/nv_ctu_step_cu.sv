@@ -150,6 +150,7 @@ module nv_ctu_step_cu
           n.phase = T_SAO_START;
           n.sao = '0;
           n.err_elem = SE_NONE;
+          n.err_back = '0;
           if (i_nb.qp_reset) begin
             n.last_qp = i_cfg.slice_qp;
           end

@@ -321,9 +321,11 @@ module nv_ctu_step_tu
         n.run_left = s.run_left + 5'(unary_ones);
         n.acc = '0;
         if (s.eg_k + 5'(unary_ones) > 5'd16) begin
+          // the record names the bit after the one that took k past 16, not the end of the answer
           n.phase = T_ERROR;
           n.err_class = ERR_SYNTAX_RANGE;
           n.err_elem = s.eg_ret == T_MVD_SIGN ? SE_MVD : SE_QP_DELTA;
+          n.err_back = i_rsp_count - 3'(5'd17 - s.eg_k);
         end else if (unary_stop) begin
           if (s.run_left + 5'(unary_ones) == 5'd0) begin
             n.phase = T_EG_SUM;

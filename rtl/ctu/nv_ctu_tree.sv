@@ -36,6 +36,7 @@ module nv_ctu_tree
   output logic         o_error,
   output err_class_e   o_err_class,
   output syntax_elem_e o_err_elem,
+  output logic [2:0]   o_err_back,
   output sao_param_t   o_sao,
   output logic [LINE_DEPTH_W-1:0] o_depth_skip
 );
@@ -389,6 +390,7 @@ module nv_ctu_tree
   assign o_error = state_r.phase == T_ERROR;
   assign o_err_class = state_r.err_class;
   assign o_err_elem = state_r.err_elem;
+  assign o_err_back = state_r.err_back;
   assign o_sao = state_r.sao;
 
   always_comb begin
