@@ -346,3 +346,13 @@ unknown bits in one top-level run of six clean inter clips and one of seven dama
        where ``run_at`` is at most 8 by construction.
      - Left: ``count`` marks the lanes, and the index cannot pass 8.
      - The probe run above.
+   * - 28
+     - nv_resid tested the 18-ones limit of a coeff_abs_level_remaining prefix only on an answer of four ones,
+       so a prefix whose 0 came with its 18th one went on to a later TransCoeffLevel record, and the record
+       named the end of the answer rather than the 18th one (top/written_level_prefix).
+     - The limit is tested on every prefix answer, and the record names the bit after the 18th one.
+     - nv_resid suite prefix_error and prefix_error_18, which fail on the old code.
+   * - 29
+     - The same answer-end position in nv_ctu for an Exp-Golomb prefix that takes k past 16.
+     - The record names the bit after the bin that did it.
+     - nv_ctu suite qp_delta_prefix, which fails on the old code.
