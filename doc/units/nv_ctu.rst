@@ -347,12 +347,13 @@ Errors
 
 An error event carries the job, the slice address (SliceAddrRs, the first CTU of the independent segment, also in a
 dependent segment), the CTU address (raster scan), the RBSP bit position after the last completed request and a
-detail code (``syntax_elem_e`` of nv_ctu_pkg). An Exp-Golomb prefix that takes k past 16 inside a bypass answer is
-recorded at the bit after the bin that did it, since each bypass bin is one bit. The NAL byte offset is not known
-to nv_ctu and is reported as 0. Errors found after a CTU's end_of_slice_segment_flag and before the next CTU's data
-(the segment bound, end_of_subset_one_bit, alignment, entry point, engine initialization and trailing bits) carry
-the address of the CTU that ended. A segment that runs to the picture end therefore names its last CTU, never an
-address outside the picture.
+detail code (``syntax_elem_e`` of nv_ctu_pkg). Since each bypass bin is one bit, a fault whose bin lies inside a
+bypass answer is recorded at the bit after that bin: an Exp-Golomb prefix that takes k past 16, and an mvd x out of
+range whose sign is followed by the sign of y in the same run. The NAL byte offset is not known to nv_ctu and is
+reported as 0. Errors found after a CTU's end_of_slice_segment_flag and before the next CTU's data (the segment
+bound, end_of_subset_one_bit, alignment, entry point, engine initialization and trailing bits) carry the address of
+the CTU that ended. A segment that runs to the picture end therefore names its last CTU, never an address outside
+the picture.
 
 .. list-table::
    :header-rows: 1
@@ -464,6 +465,9 @@ the testbench for split and skip contexts and the most probable modes):
    * - qp_delta_prefix
      - the EG0 prefix of cu_qp_delta_abs takes k past 16 at the first bin of an answer of four ones: SYNTAX_RANGE
        at the bit after that bin, three bits before the answer's end
+   * - mvd_range_x
+     - an mvd x of +32768 whose sign run also holds the sign of y: SYNTAX_RANGE at the bit after the sign of x,
+       one before the run's end
    * - end_of_slice, end_of_picture, entry_mismatch, syntax_range, init_errors
      - END_OF_SLICE at the next segment and at the picture end, RBSP_LEFTOVER, SYNTAX_RANGE, CABAC_OFFSET and a
        skipped segment, each record naming the CTU the standard's syntax belongs to

@@ -772,6 +772,49 @@
     pic_close_conceal(0, 1, 30);
   endtask
 
+  // mvd x of +32768 while y has no abs_mvd_minus2, so the sign of y closes the run after the sign of x: the
+  // record names the bit after the sign of x, one before the run's end
+  task automatic test_mvd_range_x();
+    int modes[4] = '{1, 1, 1, 1};
+    err_event_t e;
+    mk_pic(64, 64);
+    mk_slice(SLICE_P, 0, 1, 30);
+    send_pic();
+    send_slice(no_entries);
+    seg_open(0, 0, BIN_INIT_CTX, 11);
+    ctu_open(mk_info(0, 0, 0, 0, 0, 0, 0, 0, 1, 0));
+    sao_off();
+    b_reg(CTX_SPLIT_CU, 0, "split_cu_flag root");
+    b_reg(CTX_SKIP, 0, "cu_skip_flag");
+    b_reg(CTX_PRED_MODE, 0, "pred_mode_flag");
+    b_reg(CTX_PART_MODE, 1, "part_mode");
+    pred_cu_expect(0, 0, 6, PRED_INTER, PART_2NX2N, modes, 1);
+    b_reg(CTX_MERGE_FLAG, 0, "merge_flag");
+    b_reg(CTX_MVD_GT0, 1, "abs_mvd_greater0_flag x");
+    b_reg(CTX_MVD_GT0, 1, "abs_mvd_greater0_flag y");
+    b_reg(CTX_MVD_GT1, 1, "abs_mvd_greater1_flag x");
+    b_reg(CTX_MVD_GT1, 0, "abs_mvd_greater1_flag y");
+    for (int i = 0; i < 3; i++) begin
+      b_unary(4, 4, 15, "abs_mvd_minus2 prefix ones x");
+    end
+    b_unary(4, 3, 6, "abs_mvd_minus2 prefix 110 x");
+    for (int i = 0; i < 3; i++) begin
+      b_byp(4, 0, "abs_mvd_minus2 suffix x");
+    end
+    b_byp(4, 0, "abs_mvd_minus2 suffix and mvd_sign_flag x");
+    b_byp(1, 0, "mvd_sign_flag y");
+    bin_script[$].at_bit = 500;
+    e = '0;
+    e.err_class = ERR_SYNTAX_RANGE;
+    e.detail = SE_MVD;
+    e.job = pic.job;
+    e.bit_offset = 32'd499;
+    exp_err.push_back(e);
+    e_all(K_ABORT, '0, "K_ABORT");
+    b_op(BIN_FINISH, "NAL unit given back");
+    pic_close_conceal(0, 1, 30);
+  endtask
+
   // end_of_subset_one_bit 0 after the first CTU row of a WPP picture: the record names the CTU that ended
   task automatic test_end_of_subset();
     int serial = 0;
@@ -1224,6 +1267,7 @@
       "entry_mismatch": test_entry_mismatch();
       "entry_overrun": test_entry_overrun();
       "mvd_range": test_mvd_range();
+      "mvd_range_x": test_mvd_range_x();
       "trailing": test_trailing();
       "end_of_subset": test_end_of_subset();
       "syntax_range": test_syntax_range();

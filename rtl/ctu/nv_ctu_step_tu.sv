@@ -351,9 +351,11 @@ module nv_ctu_step_tu
         if (s.eg_ret == T_MVD_SIGN) begin
           sign_first = s.eg_signs == 2'd2 ? s.acc[1] : s.acc[0];
           if (abs_value > 18'd32768 || (abs_value == 18'd32768 && !sign_first)) begin
+            // with the sign of y behind it, the sign of x is one bin before the run's end
             n.phase = T_ERROR;
             n.err_class = ERR_SYNTAX_RANGE;
             n.err_elem = SE_MVD;
+            n.err_back = s.eg_signs == 2'd2 ? 3'd1 : 3'd0;
           end else begin
             n = put_mvd(n, s.mvd_comp[0], MV_W'(sign_first ? -abs_value : abs_value));
             if (s.eg_signs == 2'd2) begin
