@@ -353,6 +353,7 @@ unknown bits in one top-level run of six clean inter clips and one of seven dama
      - The limit is tested on every prefix answer, and the record names the bit after the 18th one.
      - nv_resid suite prefix_error and prefix_error_18, which fail on the old code.
    * - 29
-     - The same answer-end position in nv_ctu for an Exp-Golomb prefix that takes k past 16.
+     - The same answer-end position in nv_ctu for an Exp-Golomb prefix that takes k past 16, and for an mvd x out
+       of range whose sign run also holds the sign of y.
      - The record names the bit after the bin that did it.
-     - nv_ctu suite qp_delta_prefix, which fails on the old code.
+     - nv_ctu suite qp_delta_prefix and mvd_range_x, which fail on the old code.
