@@ -321,9 +321,11 @@ module nv_ctu_step_tu
         n.run_left = s.run_left + 5'(unary_ones);
         n.acc = '0;
         if (s.eg_k + 5'(unary_ones) > 5'd16) begin
+          // the record names the bit after the one that took k past 16, not the end of the answer
           n.phase = T_ERROR;
           n.err_class = ERR_SYNTAX_RANGE;
           n.err_elem = s.eg_ret == T_MVD_SIGN ? SE_MVD : SE_QP_DELTA;
+          n.err_back = i_rsp_count - 3'(5'd17 - s.eg_k);
         end else if (unary_stop) begin
           if (s.run_left + 5'(unary_ones) == 5'd0) begin
             n.phase = T_EG_SUM;
@@ -349,9 +351,11 @@ module nv_ctu_step_tu
         if (s.eg_ret == T_MVD_SIGN) begin
           sign_first = s.eg_signs == 2'd2 ? s.acc[1] : s.acc[0];
           if (abs_value > 18'd32768 || (abs_value == 18'd32768 && !sign_first)) begin
+            // with the sign of y behind it, the sign of x is one bin before the run's end
             n.phase = T_ERROR;
             n.err_class = ERR_SYNTAX_RANGE;
             n.err_elem = SE_MVD;
+            n.err_back = s.eg_signs == 2'd2 ? 3'd1 : 3'd0;
           end else begin
             n = put_mvd(n, s.mvd_comp[0], MV_W'(sign_first ? -abs_value : abs_value));
             if (s.eg_signs == 2'd2) begin
