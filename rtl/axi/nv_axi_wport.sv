@@ -147,7 +147,7 @@ module nv_axi_wport #(
 
   assign o_burst_valid = req_valid && bursts_r != '0 && outstanding_r != OUT_W'(MAX_OUTSTANDING);
 
-  // per-burst job and drop flag, in issue order, for the write response
+  // job and drop flag per burst
   logic job_valid;
   logic job_ready;
   job_t job_head;

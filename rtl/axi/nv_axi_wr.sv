@@ -174,7 +174,7 @@ module nv_axi_wr #(
       .o_data (o_m_axi_aw)
   );
 
-  // bursts whose beats are still to be sent, in AW order
+  // bursts to send, in AW order
   logic head_valid;
   logic head_pop;
   burst_t head;
@@ -372,7 +372,7 @@ module nv_axi_wr #(
       .o_data (o_m_axi_w)
   );
 
-  // drop flag of the burst in progress
+  // drop flag
   logic dropped_r;
   logic burst_dropped;
   assign burst_dropped = dropped_r || !in_window;
@@ -386,7 +386,7 @@ module nv_axi_wr #(
     end
   end
 
-  // address of the first dropped beat, for the error record
+  // first dropped beat
   axi_addr_t drop_addr_r;
   axi_addr_t drop_addr;
   assign drop_addr = dropped_r ? drop_addr_r : s2_addr_r;
@@ -460,7 +460,7 @@ module nv_axi_wr #(
     end
   end
 
-  // write error responses, one port answers in a cycle
+  // write error responses
   logic b_err_valid;
   err_event_t b_err;
 

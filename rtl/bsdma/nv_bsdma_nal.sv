@@ -96,7 +96,7 @@ module nv_bsdma_nal (
               zeros_nxt = '0;
             end
           end else if (zeros_nxt == 2'd2 && value == 8'h00) begin
-            // a third zero ends the NAL unit; the zeros are trailing bytes of the byte stream
+            // a third zero ends the NAL unit, and the zeros are trailing bytes of the byte stream
             rec_nxt.close         = 1'b1;
             rec_nxt.pending_zeros = 2'd2;
             mode_nxt              = M_SEARCH;

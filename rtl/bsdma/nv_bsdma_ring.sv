@@ -302,7 +302,7 @@ module nv_bsdma_ring #(
     end
   end
 
-  // datapath next state; the shift register is cleared at allocation because words are ORed in
+  // datapath next state. The shift register is cleared at allocation, because words are ORed in.
   always_comb begin
     bits_nxt     = bits_ins << i_advance;
     flags_nxt    = flags_ins << i_advance;
@@ -409,8 +409,8 @@ module nv_bsdma_ring #(
 
 `ifndef SYNTHESIS
 `ifndef FORMAL
-  // reference copy of every byte the ring accepted, indexed by its position in the NAL unit; the proof states
-  // the same property for one arbitrary position, which is cheaper for the solver than this copy
+  // reference copy of every byte the ring accepted, indexed by its position in the NAL unit. The proof states
+  // the same property for one arbitrary position, which is cheaper for the solver than this copy.
   localparam int unsigned SHADOW   = 1 << $clog2(WORDS * WORD_BYTES + 64);
   localparam int unsigned SH_IDX_W = $clog2(SHADOW);
 

@@ -410,8 +410,8 @@ module nv_cabac #(
   endproperty
   assert property (p_resid_request_held);
 
-  // idle cycles where the bin interface changes hands, printed at the end of the simulation; a switch that
-  // idles longer than +handoff_idle_max cycles fails
+  // idle cycles where the bin interface changes hands, printed at the end of the simulation. A switch that
+  // idles longer than +handoff_idle_max cycles fails.
   int unsigned       handoff_count[2];
   int unsigned       handoff_idle [2];
   int unsigned       idle_run;

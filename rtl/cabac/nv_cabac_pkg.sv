@@ -79,7 +79,7 @@ package nv_cabac_pkg;
   endfunction
 
   // initValue per context for initType 0, 1 and 2 (ITU-T H.265 tables 9-5 to 9-37),
-  // in the context order of the CTX_* offsets of nv_pkg; 154 stands where an initType has none
+  // in the context order of the CTX_* offsets of nv_pkg, with 154 where an initType has none
   // verilog_format: off
   localparam logic [7:0] INIT_VALUE [NUM_INIT_TYPES][nv_pkg::NUM_CTX] = '{
     '{

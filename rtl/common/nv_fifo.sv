@@ -26,7 +26,7 @@ module nv_fifo #(
   logic push;
   logic pop;
 
-  // a full FIFO takes no push, even with a pop in the same cycle; nothing moves in reset
+  // a full FIFO takes no push, even with a pop in the same cycle, and nothing moves in reset
   assign o_push_ready = i_rst_n && count_r != COUNT_W'(DEPTH);
   assign o_pop_valid  = i_rst_n && count_r != '0;
   assign o_count      = count_r;

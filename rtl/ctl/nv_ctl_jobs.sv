@@ -133,7 +133,7 @@ module nv_ctl_jobs (
       .i_wr_data(commit_entry)
   );
 
-  // loading of the front-end and header records, bounds with the front-end load
+  // record loading and bounds
   load_state_e load_state_r;
   load_state_e load_state_nxt;
   logic fe_valid_r;
@@ -379,7 +379,7 @@ module nv_ctl_jobs (
   done_status_e status;
   logic damaged;
   pic_info_t info;
-  // damaged flag of the last job completed in each slot; a reference in flight completes before its users
+  // damaged flag of the last job completed in each slot. A reference in flight completes before its users.
   logic [MAX_JOBS-1:0] slot_damaged_r;
 
   assign info = info_seen_r[head_r] ? info_data : '0;
@@ -521,7 +521,7 @@ module nv_ctl_jobs (
         end
       endcase
 
-      // flag updates, a commit reinitializes its slot
+      // flag updates
       if (fe_pop) begin
         started_r[fe_job_r.job] <= 1'b1;
       end
@@ -538,7 +538,7 @@ module nv_ctl_jobs (
       if (i_pic_done_valid) begin
         finished_r[i_pic_done] <= 1'b1;
       end
-      // only a job still in the front end is ended; one in the back end completes as decoded
+      // only a job still in the front end is ended, and one in the back end completes as decoded
       if (expire) begin
         expired_r[check2_slot_r] <= 1'b1;
         killed_r[check2_slot_r]  <= !fe_done_r[check2_slot_r];

@@ -169,7 +169,7 @@ module nv_ctl_sup (
       end else if (counting && count_r != '1) begin
         count_r <= count_r + 1'b1;
       end
-      // a residual syntax error aborts the slice as well; nv_ctu takes aborts only from here
+      // a residual syntax error aborts the slice as well, because nv_ctu takes aborts only from here
       abort_valid_r    <= expire || i_resid_err_valid;
       watchdog_valid_r <= expire;
     end

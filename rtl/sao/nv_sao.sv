@@ -87,7 +87,7 @@ module nv_sao
 
   logic       region_dbk_pop;
   logic       pic_valid;
-  // the whole picture record comes from the region; the writers read some of its fields
+  // picture record of the region
   /* verilator lint_off UNUSEDSIGNAL */
   pic_param_t pic;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -96,13 +96,13 @@ module nv_sao
   out_beat_t  region_beat;
   logic       out_valid;
   logic       out_ready;
-  // the hold flag has been used by the align stage
+  // hold flag, used by the align stage
   /* verilator lint_off UNUSEDSIGNAL */
   out_beat_t  out_beat;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       pic_room;
 
-  // a new picture's parameters wait while two pictures are still being written
+  // room for a new picture
   assign dbk_pop = region_dbk_pop;
 
   nv_sao_region #(
@@ -121,12 +121,12 @@ module nv_sao
       .o_out(region_beat)
   );
 
-  // pictures in flight: one descriptor for each side and the job for pic_done
+  // pictures in flight
 
   logic     pic_valid_r;
   logic     pic_push;
   pic_out_t pic_out;
-  // each side reads the fields of its own plane or motion field
+  // each side reads its own fields
   /* verilator lint_off UNUSEDSIGNAL */
   pic_out_t pix_desc;
   pic_out_t mf_desc;
@@ -216,7 +216,7 @@ module nv_sao
       .o_count()
   );
 
-  // bus beats of the picture's format: a row's partial last beat is merged into the next area's row
+  // bus beats of the picture's format
 
   nv_sao_align u_align (
       .i_clk  (i_clk),
@@ -277,8 +277,8 @@ module nv_sao
     endcase
   end
 
-  // the reference copy takes the same bytes; a segment goes to the tile of its first beat, with its
-  // phase in that beat in the low address bits and its row in rows
+  // the reference copy takes the same bytes. A segment goes to the tile of its first beat, with its phase in
+  // that beat in the low address bits and its row in rows.
   wr_cmd_t copy_cmd;
 
   always_comb begin
@@ -302,7 +302,7 @@ module nv_sao
   logic    copy_cmd_ready;
   wr_cmd_t copy_wr_cmd;
 
-  // each beat enters both skids in the same cycle
+  // both skids take each beat
   assign out_ready = pix_skid_ready && copy_skid_ready && pix_desc_valid;
 
   nv_skid #(
@@ -383,7 +383,7 @@ module nv_sao
       .o_done(copy_done)
   );
 
-  // output picture and reference copy share write ID 0
+  // output and copy on write ID 0
   nv_sao_wr_arb #(
       .SOURCES(2)
   ) u_wr_arb (
@@ -405,10 +405,10 @@ module nv_sao
       .i_wr_rsp_valid(i_pic_wr_rsp_valid)
   );
 
-  // the descriptor leaves once the picture's end has entered the writer
+  // descriptor release
   assign pix_desc_pop = out_valid && out_ready && out_beat.kind == OUT_PIC_END;
 
-  // motion field: a CTU's entries are held until its end, then written row by row
+  // motion field, held per CTU
 
   typedef enum logic [2:0] {
     M_IDLE,
@@ -420,7 +420,7 @@ module nv_sao
   } mf_state_e;
 
   mf_state_e               mf_state_r;
-  // the CTB position is read of the CTU record
+  // CTB position
   /* verilator lint_off UNUSEDSIGNAL */
   ctu_info_t               mf_info_r;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -587,7 +587,7 @@ module nv_sao
 
   assign mf_desc_pop = mf_state_r == M_END && mf_cmd_ready;
 
-  // completion and watermarks of the oldest picture in flight
+  // completion and watermarks
 
   logic [  1:0] pix_finished_r;
   logic [  1:0] copy_finished_r;
@@ -609,7 +609,7 @@ module nv_sao
     end
   end
 
-  // a row counts once both the output and the copy have it
+  // rows written by both writers
   assign pix_wm_rows  = pix_finished_r != '0 ? '1 : pix_rows;
   assign copy_wm_rows = copy_finished_r != '0 ? '1 : copy_rows;
 
@@ -624,7 +624,7 @@ module nv_sao
   assign o_pic_done_valid = job_pop;
   assign o_pic_done       = job_head;
 
-  // write errors and dropped beats are recorded by nv_axi; a stall here is seen by the error manager
+  // nv_axi records write errors and dropped beats, and the error manager sees a stall here
   assign o_err_valid      = 1'b0;
   assign o_err            = '0;
 

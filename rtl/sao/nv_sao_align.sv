@@ -34,7 +34,7 @@ module nv_sao_align
 
   state_e                     state_r;
 
-  // carried tails, one per row of the current areas
+  // carried tails
   logic    [ENTRIES-1:0]      carry_valid_r;
   logic    [ENTRIES-1:0][4:0] carry_count_r;
   logic                       ram_rd_en;
@@ -49,7 +49,7 @@ module nv_sao_align
   logic    [      Y_W:0]      area_y_r;
   logic    [      Y_W:0]      last_y_r;
 
-  // the row in progress
+  // current row
   logic    [        6:0]      key_r;
   logic    [        7:0]      length_r;
   logic    [        7:0]      pass_r;
@@ -88,7 +88,7 @@ module nv_sao_align
   assign carry_out = i_beat.hold && crosses ? 5'(row_end) & spb_mask : 5'd0;
   assign emitted = 8'(carry_in) + i_beat.count - 8'(carry_out);
 
-  // sample stream: the carried samples, then the row's own samples up to its held tail
+  // sample stream
   logic                 take_samples;
   logic    [       3:0] pass_count;
   logic                 row_last;
@@ -142,7 +142,7 @@ module nv_sao_align
     end
   end
 
-  // output: headers, marks and the picture's end pass through; samples leave the buffer 8 at a time
+  // output
   always_comb begin
     o_valid = 1'b0;
     o_ready = 1'b0;

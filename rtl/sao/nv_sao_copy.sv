@@ -101,7 +101,7 @@ module nv_sao_copy
   logic                           mark_push;
   logic                           mark_ready;
 
-  // a data chunk placed into the window
+  // chunk placement
   always_comb begin
     placed        = window_r;
     placed_strobe = strobe_r;
@@ -117,7 +117,7 @@ module nv_sao_copy
   assign segment_last = 9'(i_cmd.bytes) >= remaining_r;
   assign columns_nxt = 3'((9'(i_cmd.addr[4:0]) + 9'(i_cmd.length) + 9'd31) >> 5);
 
-  // the next row of the same area and tile row joins the open band
+  // band continuation
   assign segment_continues = band_open_r
                              && (i_cmd.addr & ~addr_t'(31)) == band_r.addr
                              && i_cmd.addr[4:0] == band_phase_r
@@ -152,7 +152,7 @@ module nv_sao_copy
     end
   end
 
-  // finished beats of the filling bank
+  // bank fill
   always_comb begin
     ram_wr_en        = 1'b0;
     ram_wr_addr      = word_addr(fill_bank_r, row_r, column_r);
@@ -247,7 +247,7 @@ module nv_sao_copy
       .i_wr_data(ram_wr_data)
   );
 
-  // one burst per tile column of a band: its rows are contiguous in the tile
+  // one burst per tile column
   logic emit_start;
 
   assign emit_start = close;

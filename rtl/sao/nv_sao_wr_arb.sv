@@ -27,7 +27,7 @@ module nv_sao_wr_arb
   localparam int unsigned SOURCE_W = SOURCES > 1 ? $clog2(SOURCES) : 1;
   localparam int unsigned ORDER_DEPTH = 4;
 
-  // round-robin grant, one request a cycle; a stalled request keeps its grant
+  // round-robin grant, one a cycle. A stalled request keeps its grant, so its offer stays stable.
   logic [SOURCE_W-1:0] last_r;
   logic                hold_r;
   logic [SOURCE_W-1:0] hold_source_r;
@@ -78,7 +78,7 @@ module nv_sao_wr_arb
     end
   end
 
-  // data follows the order of the requests
+  // data in request order
   logic                order_valid;
   logic [SOURCE_W-1:0] order_head;
   logic                data_last;
@@ -107,7 +107,7 @@ module nv_sao_wr_arb
     o_data_ready[order_head] = order_valid && i_wr_data_ready;
   end
 
-  // responses come back in request order on the one write ID
+  // responses in request order
   logic                route_valid;
   logic [SOURCE_W-1:0] route_head;
 

@@ -18,7 +18,7 @@ module nv_sao_write
     input  logic                 i_wr_data_ready,
     output mem_wr_data_t         o_wr_data,
     input  logic                 i_wr_rsp_valid,
-    // error responses and dropped beats are recorded by nv_axi; here a response only counts
+    // nv_axi records error responses and dropped beats, and here a response only counts
     /* verilator lint_off UNUSEDSIGNAL */
     input  mem_wr_rsp_t          i_wr_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -64,7 +64,7 @@ module nv_sao_write
   assign data_room = 32'(data_count) + 2 <= DATA_DEPTH;
   assign offset    = 6'(next_addr_r - window_addr_r);
 
-  // a data chunk is placed into the window; a full first beat leaves it
+  // chunk placement
   always_comb begin
     placed        = window_r;
     placed_strobe = strobe_r;
@@ -76,7 +76,7 @@ module nv_sao_write
     end
   end
 
-  // beats of a new segment, and its 4 KB boundary if it crosses one
+  // segment beats and 4 KB split
   addr_t segment_first;
   addr_t segment_last_beat;
   addr_t segment_boundary;
@@ -99,7 +99,7 @@ module nv_sao_write
     req_in.job = i_job;
     data_in    = '0;
     if (flush_r) begin
-      // the segment's last partial beats
+      // last partial beats
       data_push    = strobe_r[31:0] != '0 && data_ready;
       data_in.data = window_r[31:0];
       data_in.strb = strobe_r[31:0];
