@@ -31,99 +31,112 @@ module nv_sao_copy
   localparam int unsigned RAM_DEPTH = 2 * BANK_WORDS;
   localparam int unsigned RAM_AW = $clog2(RAM_DEPTH);
   localparam int unsigned DATA_DEPTH = 16;
+  localparam int unsigned COUNT_W = $clog2(DATA_DEPTH + 1);
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned ROWS_W = $clog2(ROWS + 1);
+  localparam int unsigned COLUMN_W = $clog2(COLUMNS + 1);
+  localparam int unsigned WINDOW_BYTES = 2 * BEAT_BYTES;
+  localparam int unsigned WINDOW_W = $clog2(WINDOW_BYTES);
+  localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
+  localparam int unsigned TILE_SHIFT = $clog2(ROWS * BEAT_BYTES);
+  localparam int unsigned LENGTH_W = $bits(i_cmd.length);
+  localparam int unsigned SPAN_W = LENGTH_W + 1;
+  localparam int unsigned LEN_W = $clog2(MAX_BURST);
+  localparam addr_t BEAT_MASK = addr_t'(BEAT_BYTES) - addr_t'(1);
 
   typedef struct packed {
-    logic [31:0][7:0] data;
-    logic [31:0]      strb;
+    logic [BEAT_BYTES-1:0][7:0] data;
+    logic [BEAT_BYTES-1:0]      strb;
   } beat_t;
 
   // rows of one tile row of a CTB area, held until the area moves on to the next tile row
   typedef struct packed {
-    job_t       job;
-    addr_t      addr;
-    logic [2:0] first_row;
-    logic [3:0] rows;
-    logic [2:0] columns;
+    job_t                job;
+    addr_t               addr;
+    logic [ROW_W-1:0]    first_row;
+    logic [ROWS_W-1:0]   rows;
+    logic [COLUMN_W-1:0] columns;
   } band_t;
 
-  function automatic logic [RAM_AW-1:0] word_addr(input logic bank, input logic [2:0] row,
-                                                  input logic [2:0] column);
+  function automatic logic [RAM_AW-1:0] word_addr(input logic bank, input logic [ROW_W-1:0] row,
+                                                  input logic [COLUMN_W-1:0] column);
     return RAM_AW'(bank) * RAM_AW'(BANK_WORDS) + RAM_AW'(row) * RAM_AW'(COLUMNS) + RAM_AW'(column);
   endfunction
 
   // fill side
-  logic                           fill_bank_r;
-  logic                           band_open_r;
-  band_t                          band_r;
-  logic         [       7:0]      band_length_r;
-  logic         [       4:0]      band_phase_r;
-  logic         [     Y_W:0]      last_y_r;
-  logic                           segment_open_r;
-  logic                           flush_r;
-  logic         [      63:0][7:0] window_r;
-  logic         [      63:0]      strobe_r;
-  logic         [       5:0]      offset_r;
-  logic         [       8:0]      remaining_r;
-  logic         [       2:0]      column_r;
-  logic         [       2:0]      row_r;
+  logic                                 fill_bank_r;
+  logic                                 band_open_r;
+  band_t                                band_r;
+  logic         [    LENGTH_W-1:0]      band_length_r;
+  logic         [  BEAT_SHIFT-1:0]      band_phase_r;
+  logic         [           Y_W:0]      last_y_r;
+  logic                                 segment_open_r;
+  logic                                 flush_r;
+  logic         [WINDOW_BYTES-1:0][7:0] window_r;
+  logic         [WINDOW_BYTES-1:0]      strobe_r;
+  logic         [    WINDOW_W-1:0]      offset_r;
+  logic         [      SPAN_W-1:0]      remaining_r;
+  logic         [    COLUMN_W-1:0]      column_r;
+  logic         [       ROW_W-1:0]      row_r;
 
   // emit side
-  logic                           emit_busy_r;
-  logic                           emit_bank_r;
-  band_t                          emit_band_r;
-  logic         [       2:0]      req_column_r;
-  logic         [       2:0]      read_column_r;
-  logic         [       3:0]      read_row_r;
-  logic                           read_valid_r;
-  logic                           read_last_r;
+  logic                                 emit_busy_r;
+  logic                                 emit_bank_r;
+  band_t                                emit_band_r;
+  logic         [    COLUMN_W-1:0]      req_column_r;
+  logic         [    COLUMN_W-1:0]      read_column_r;
+  logic         [      ROWS_W-1:0]      read_row_r;
+  logic                                 read_valid_r;
+  logic                                 read_last_r;
 
-  logic                           take;
-  logic                           close;
-  logic                           segment_continues;
-  logic                           beat_full;
-  logic                           segment_last;
-  logic         [      63:0][7:0] placed;
-  logic         [      63:0]      placed_strobe;
-  logic         [       2:0]      columns_nxt;
+  logic                                 take;
+  logic                                 close;
+  logic                                 segment_continues;
+  logic                                 beat_full;
+  logic                                 segment_last;
+  logic         [WINDOW_BYTES-1:0][7:0] placed;
+  logic         [WINDOW_BYTES-1:0]      placed_strobe;
+  logic         [    COLUMN_W-1:0]      columns_nxt;
 
-  logic                           ram_wr_en;
-  logic         [RAM_AW-1:0]      ram_wr_addr;
-  beat_t                          ram_wr_data;
-  logic                           ram_rd_en;
-  beat_t                          ram_rd_data;
+  logic                                 ram_wr_en;
+  logic         [      RAM_AW-1:0]      ram_wr_addr;
+  beat_t                                ram_wr_data;
+  logic                                 ram_rd_en;
+  beat_t                                ram_rd_data;
 
-  logic                           req_push;
-  mem_wr_req_t                    req_in;
-  logic                           req_ready;
-  logic                           data_push;
-  mem_wr_data_t                   data_in;
-  logic         [       4:0]      data_count;
-  logic                           mark_push;
-  logic                           mark_ready;
+  logic                                 req_push;
+  mem_wr_req_t                          req_in;
+  logic                                 req_ready;
+  logic                                 data_push;
+  mem_wr_data_t                         data_in;
+  logic         [     COUNT_W-1:0]      data_count;
+  logic                                 mark_push;
+  logic                                 mark_ready;
 
   // chunk placement
   always_comb begin
     placed        = window_r;
     placed_strobe = strobe_r;
-    for (int k = 0; k < 16; k++) begin
-      if (5'(k) < i_cmd.bytes) begin
-        placed[offset_r+6'(k)]        = i_cmd.data[k];
-        placed_strobe[offset_r+6'(k)] = 1'b1;
+    for (int k = 0; k < CHUNK_BYTES; k++) begin
+      if (k < int'(i_cmd.bytes)) begin
+        placed[offset_r+WINDOW_W'(k)]        = i_cmd.data[k];
+        placed_strobe[offset_r+WINDOW_W'(k)] = 1'b1;
       end
     end
   end
 
-  assign beat_full = 7'(offset_r) + 7'(i_cmd.bytes) >= 7'd32;
-  assign segment_last = 9'(i_cmd.bytes) >= remaining_r;
-  assign columns_nxt = 3'((9'(i_cmd.addr[4:0]) + 9'(i_cmd.length) + 9'd31) >> 5);
+  assign beat_full = int'(offset_r) + int'(i_cmd.bytes) >= BEAT_BYTES;
+  assign segment_last = SPAN_W'(i_cmd.bytes) >= remaining_r;
+  assign columns_nxt = COLUMN_W'((SPAN_W'(i_cmd.addr[BEAT_SHIFT-1:0]) + SPAN_W'(i_cmd.length)
+                                  + SPAN_W'(BEAT_BYTES - 1)) >> BEAT_SHIFT);
 
   // band continuation
   assign segment_continues = band_open_r
-                             && (i_cmd.addr & ~addr_t'(31)) == band_r.addr
-                             && i_cmd.addr[4:0] == band_phase_r
+                             && (i_cmd.addr & ~BEAT_MASK) == band_r.addr
+                             && i_cmd.addr[BEAT_SHIFT-1:0] == band_phase_r
                              && i_cmd.length == band_length_r
                              && i_cmd.rows == last_y_r + 1'b1
-                             && i_cmd.rows[2:0] != 3'd0;
+                             && i_cmd.rows[ROW_W-1:0] != '0;
 
   always_comb begin
     take      = 1'b0;
@@ -156,14 +169,14 @@ module nv_sao_copy
   always_comb begin
     ram_wr_en        = 1'b0;
     ram_wr_addr      = word_addr(fill_bank_r, row_r, column_r);
-    ram_wr_data.data = window_r[31:0];
-    ram_wr_data.strb = strobe_r[31:0];
+    ram_wr_data.data = window_r[BEAT_BYTES-1:0];
+    ram_wr_data.strb = strobe_r[BEAT_BYTES-1:0];
     if (flush_r) begin
       ram_wr_en = 1'b1;
     end else if (take && i_cmd.kind == WR_DATA && beat_full) begin
       ram_wr_en        = 1'b1;
-      ram_wr_data.data = placed[31:0];
-      ram_wr_data.strb = placed_strobe[31:0];
+      ram_wr_data.data = placed[BEAT_BYTES-1:0];
+      ram_wr_data.strb = placed_strobe[BEAT_BYTES-1:0];
     end
   end
 
@@ -185,10 +198,10 @@ module nv_sao_copy
         strobe_r       <= '0;
       end
       if (take && i_cmd.kind == WR_DATA) begin
-        strobe_r <= beat_full ? {32'd0, placed_strobe[63:32]} : placed_strobe;
+        strobe_r <= beat_full ? {BEAT_BYTES'(0), placed_strobe[WINDOW_BYTES-1:BEAT_BYTES]} : placed_strobe;
         if (segment_last) begin
           segment_open_r <= 1'b0;
-          flush_r        <= beat_full ? placed_strobe[63:32] != '0 : 1'b1;
+          flush_r        <= beat_full ? placed_strobe[WINDOW_BYTES-1:BEAT_BYTES] != '0 : 1'b1;
         end
       end
       if (flush_r) begin
@@ -200,37 +213,37 @@ module nv_sao_copy
 
   always_ff @(posedge i_clk) begin
     if (take && i_cmd.kind == WR_SEGMENT) begin
-      offset_r    <= 6'(i_cmd.addr[4:0]);
-      remaining_r <= 9'(i_cmd.length);
+      offset_r    <= WINDOW_W'(i_cmd.addr[BEAT_SHIFT-1:0]);
+      remaining_r <= SPAN_W'(i_cmd.length);
       column_r    <= '0;
       last_y_r    <= i_cmd.rows;
       if (segment_continues) begin
-        row_r       <= 3'(band_r.rows);
-        band_r.rows <= band_r.rows + 4'd1;
+        row_r       <= ROW_W'(band_r.rows);
+        band_r.rows <= band_r.rows + 1'b1;
       end else begin
         row_r            <= '0;
         band_r.job       <= i_job;
-        band_r.addr      <= i_cmd.addr & ~addr_t'(31);
-        band_r.first_row <= i_cmd.rows[2:0];
-        band_r.rows      <= 4'd1;
+        band_r.addr      <= i_cmd.addr & ~BEAT_MASK;
+        band_r.first_row <= i_cmd.rows[ROW_W-1:0];
+        band_r.rows      <= ROWS_W'(1);
         band_r.columns   <= columns_nxt;
         band_length_r    <= i_cmd.length;
-        band_phase_r     <= i_cmd.addr[4:0];
+        band_phase_r     <= i_cmd.addr[BEAT_SHIFT-1:0];
       end
     end
     if (take && i_cmd.kind == WR_DATA) begin
-      remaining_r <= remaining_r - 9'(i_cmd.bytes);
+      remaining_r <= remaining_r - SPAN_W'(i_cmd.bytes);
       if (beat_full) begin
-        window_r <= {256'd0, placed[63:32]};
-        offset_r <= 6'(7'(offset_r) + 7'(i_cmd.bytes) - 7'd32);
-        column_r <= column_r + 3'd1;
+        window_r <= {(8 * BEAT_BYTES)'(0), placed[WINDOW_BYTES-1:BEAT_BYTES]};
+        offset_r <= WINDOW_W'(int'(offset_r) + int'(i_cmd.bytes) - BEAT_BYTES);
+        column_r <= column_r + 1'b1;
       end else begin
         window_r <= placed;
         offset_r <= offset_r + 6'(i_cmd.bytes);
       end
     end
     if (flush_r) begin
-      column_r <= column_r + 3'd1;
+      column_r <= column_r + 1'b1;
     end
   end
 
@@ -240,7 +253,7 @@ module nv_sao_copy
   ) u_bands (
       .i_clk(i_clk),
       .i_rd_en(ram_rd_en),
-      .i_rd_addr(word_addr(emit_bank_r, 3'(read_row_r), read_column_r)),
+      .i_rd_addr(word_addr(emit_bank_r, ROW_W'(read_row_r), read_column_r)),
       .o_rd_data(ram_rd_data),
       .i_wr_en(ram_wr_en),
       .i_wr_addr(ram_wr_addr),
@@ -258,8 +271,9 @@ module nv_sao_copy
   always_comb begin
     req_in = '0;
     req_in.job = emit_band_r.job;
-    req_in.addr = emit_band_r.addr + (addr_t'(req_column_r) << 8) + (addr_t'(emit_band_r.first_row) << 5);
-    req_in.len = 4'(emit_band_r.rows - 4'd1);
+    req_in.addr = emit_band_r.addr + (addr_t'(req_column_r) << TILE_SHIFT)
+                  + (addr_t'(emit_band_r.first_row) << BEAT_SHIFT);
+    req_in.len = LEN_W'(emit_band_r.rows - 1'b1);
   end
 
   always_ff @(posedge i_clk) begin
@@ -270,8 +284,8 @@ module nv_sao_copy
       read_valid_r <= ram_rd_en;
       if (emit_start) begin
         emit_busy_r <= 1'b1;
-      end else if (ram_rd_en && read_column_r + 3'd1 == emit_band_r.columns
-                   && read_row_r + 4'd1 == emit_band_r.rows) begin
+      end else if (ram_rd_en && read_column_r + 1'b1 == emit_band_r.columns
+                   && read_row_r + 1'b1 == emit_band_r.rows) begin
         emit_busy_r <= 1'b0;
       end
     end
@@ -286,18 +300,18 @@ module nv_sao_copy
       read_row_r    <= '0;
     end else begin
       if (req_push) begin
-        req_column_r <= req_column_r + 3'd1;
+        req_column_r <= req_column_r + 1'b1;
       end
       if (ram_rd_en) begin
-        if (read_row_r + 4'd1 == emit_band_r.rows) begin
+        if (read_row_r + 1'b1 == emit_band_r.rows) begin
           read_row_r    <= '0;
-          read_column_r <= read_column_r + 3'd1;
+          read_column_r <= read_column_r + 1'b1;
         end else begin
-          read_row_r <= read_row_r + 4'd1;
+          read_row_r <= read_row_r + 1'b1;
         end
       end
     end
-    read_last_r <= read_row_r + 4'd1 == emit_band_r.rows;
+    read_last_r <= read_row_r + 1'b1 == emit_band_r.rows;
   end
 
   assign data_push    = read_valid_r;

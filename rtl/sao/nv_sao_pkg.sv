@@ -41,8 +41,10 @@ package nv_sao_pkg;
     sample_t [7:0] sample;
   } out_beat_t;
 
-  // byte commands of a writer: a segment (start address and length), its data in chunks of up to 16
-  // bytes, watermark marks and the picture's end
+  // byte commands of a writer: a segment (start address and length), its data in chunks, watermark marks
+  // and the picture's end
+  localparam int unsigned CHUNK_BYTES = 16;
+
   typedef enum logic [1:0] {
     WR_SEGMENT = 2'd0,
     WR_DATA    = 2'd1,
@@ -51,12 +53,12 @@ package nv_sao_pkg;
   } wr_kind_e;
 
   typedef struct packed {
-    wr_kind_e         kind;
-    addr_t            addr;
-    logic [7:0]       length;
-    logic [4:0]       bytes;
-    logic [15:0][7:0] data;
-    logic [Y_W:0]     rows;
+    wr_kind_e                    kind;
+    addr_t                       addr;
+    logic [7:0]                  length;
+    logic [4:0]                  bytes;
+    logic [CHUNK_BYTES-1:0][7:0] data;
+    logic [Y_W:0]                rows;
   } wr_cmd_t;
 
   // what the writers need of a picture

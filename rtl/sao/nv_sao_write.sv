@@ -28,50 +28,58 @@ module nv_sao_write
 );
 
   localparam int unsigned DATA_DEPTH = 8;
+  localparam int unsigned COUNT_W = $clog2(DATA_DEPTH + 1);
+  localparam int unsigned WINDOW_BYTES = 2 * BEAT_BYTES;
+  localparam int unsigned WINDOW_W = $clog2(WINDOW_BYTES);
+  localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
+  localparam int unsigned PAGE_SHIFT = 12;
+  localparam int unsigned LEN_W = $clog2(MAX_BURST);
+  localparam addr_t BEAT_MASK = addr_t'(BEAT_BYTES) - addr_t'(1);
+  localparam addr_t PAGE_MASK = (addr_t'(1) << PAGE_SHIFT) - addr_t'(1);
 
-  // 64-byte window over the current and the next 32-byte beat
-  logic         [63:0][7:0] window_r;
-  logic         [63:0]      strobe_r;
-  addr_t                    window_addr_r;
-  addr_t                    next_addr_r;
-  addr_t                    segment_end_r;
-  logic                     segment_open_r;
-  logic                     flush_r;
+  // window over the current and the next beat
+  logic         [WINDOW_BYTES-1:0][7:0] window_r;
+  logic         [WINDOW_BYTES-1:0]      strobe_r;
+  addr_t                                window_addr_r;
+  addr_t                                next_addr_r;
+  addr_t                                segment_end_r;
+  logic                                 segment_open_r;
+  logic                                 flush_r;
 
   // segment requests, split at 4 KB
-  logic                     req_push;
-  mem_wr_req_t              req_in;
-  logic                     req_ready;
-  logic                     req_push_second;
-  mem_wr_req_t              req_second_r;
-  logic                     req_second_pending_r;
+  logic                                 req_push;
+  mem_wr_req_t                          req_in;
+  logic                                 req_ready;
+  logic                                 req_push_second;
+  mem_wr_req_t                          req_second_r;
+  logic                                 req_second_pending_r;
 
-  logic                     data_push;
-  mem_wr_data_t             data_in;
-  logic                     data_ready;
-  logic         [ 3:0]      data_count;
-  logic                     mark_push;
-  logic                     mark_ready;
+  logic                                 data_push;
+  mem_wr_data_t                         data_in;
+  logic                                 data_ready;
+  logic         [     COUNT_W-1:0]      data_count;
+  logic                                 mark_push;
+  logic                                 mark_ready;
 
-  logic                     take;
-  logic                     data_room;
-  logic         [ 5:0]      offset;
-  logic                     beat_full;
-  logic                     segment_last;
-  logic         [63:0][7:0] placed;
-  logic         [63:0]      placed_strobe;
+  logic                                 take;
+  logic                                 data_room;
+  logic         [    WINDOW_W-1:0]      offset;
+  logic                                 beat_full;
+  logic                                 segment_last;
+  logic         [WINDOW_BYTES-1:0][7:0] placed;
+  logic         [WINDOW_BYTES-1:0]      placed_strobe;
 
   assign data_room = 32'(data_count) + 2 <= DATA_DEPTH;
-  assign offset    = 6'(next_addr_r - window_addr_r);
+  assign offset    = WINDOW_W'(next_addr_r - window_addr_r);
 
   // chunk placement
   always_comb begin
     placed        = window_r;
     placed_strobe = strobe_r;
-    for (int k = 0; k < 16; k++) begin
-      if (5'(k) < i_cmd.bytes) begin
-        placed[offset+6'(k)]        = i_cmd.data[k];
-        placed_strobe[offset+6'(k)] = 1'b1;
+    for (int k = 0; k < CHUNK_BYTES; k++) begin
+      if (k < int'(i_cmd.bytes)) begin
+        placed[offset+WINDOW_W'(k)]        = i_cmd.data[k];
+        placed_strobe[offset+WINDOW_W'(k)] = 1'b1;
       end
     end
   end
@@ -82,13 +90,13 @@ module nv_sao_write
   addr_t segment_boundary;
   logic  segment_split;
 
-  assign segment_first     = i_cmd.addr & ~addr_t'(31);
-  assign segment_last_beat = (i_cmd.addr + addr_t'(i_cmd.length) - 1'b1) & ~addr_t'(31);
-  assign segment_boundary  = segment_last_beat & ~addr_t'(4095);
-  assign segment_split     = segment_first[ADDR_W-1:12] != segment_last_beat[ADDR_W-1:12];
+  assign segment_first = i_cmd.addr & ~BEAT_MASK;
+  assign segment_last_beat = (i_cmd.addr + addr_t'(i_cmd.length) - 1'b1) & ~BEAT_MASK;
+  assign segment_boundary = segment_last_beat & ~PAGE_MASK;
+  assign segment_split     = segment_first[ADDR_W-1:PAGE_SHIFT] != segment_last_beat[ADDR_W-1:PAGE_SHIFT];
 
-  assign beat_full         = 7'(offset) + 7'(i_cmd.bytes) >= 7'd32;
-  assign segment_last      = next_addr_r + addr_t'(i_cmd.bytes) >= segment_end_r;
+  assign beat_full = int'(offset) + int'(i_cmd.bytes) >= BEAT_BYTES;
+  assign segment_last = next_addr_r + addr_t'(i_cmd.bytes) >= segment_end_r;
 
   always_comb begin
     take       = 1'b0;
@@ -100,9 +108,9 @@ module nv_sao_write
     data_in    = '0;
     if (flush_r) begin
       // last partial beats
-      data_push    = strobe_r[31:0] != '0 && data_ready;
-      data_in.data = window_r[31:0];
-      data_in.strb = strobe_r[31:0];
+      data_push    = strobe_r[BEAT_BYTES-1:0] != '0 && data_ready;
+      data_in.data = window_r[BEAT_BYTES-1:0];
+      data_in.strb = strobe_r[BEAT_BYTES-1:0];
       data_in.last = 1'b1;
     end else if (i_cmd_valid) begin
       case (i_cmd.kind)
@@ -112,9 +120,9 @@ module nv_sao_write
             req_push    = 1'b1;
             req_in.addr = segment_first;
             if (segment_split) begin
-              req_in.len = 4'(((segment_boundary - segment_first) >> 5) - 1'b1);
+              req_in.len = LEN_W'(((segment_boundary - segment_first) >> BEAT_SHIFT) - 1'b1);
             end else begin
-              req_in.len = 4'((segment_last_beat - segment_first) >> 5);
+              req_in.len = LEN_W'((segment_last_beat - segment_first) >> BEAT_SHIFT);
             end
           end
         end
@@ -122,9 +130,10 @@ module nv_sao_write
           take = segment_open_r && data_room;
           if (take && beat_full) begin
             data_push = 1'b1;
-            data_in.data = placed[31:0];
-            data_in.strb = placed_strobe[31:0];
-            data_in.last = (window_addr_r[11:5] == 7'h7F) || (segment_last && placed_strobe[63:32] == '0);
+            data_in.data = placed[BEAT_BYTES-1:0];
+            data_in.strb = placed_strobe[BEAT_BYTES-1:0];
+            data_in.last = window_addr_r[PAGE_SHIFT-1:BEAT_SHIFT] == '1
+                           || (segment_last && placed_strobe[WINDOW_BYTES-1:BEAT_BYTES] == '0);
           end
         end
         WR_MARK, WR_END: begin
@@ -158,16 +167,16 @@ module nv_sao_write
       end
       if (take && i_cmd.kind == WR_DATA) begin
         if (beat_full) begin
-          strobe_r <= {32'd0, placed_strobe[63:32]};
+          strobe_r <= {BEAT_BYTES'(0), placed_strobe[WINDOW_BYTES-1:BEAT_BYTES]};
         end else begin
           strobe_r <= placed_strobe;
         end
         if (segment_last) begin
           segment_open_r <= 1'b0;
-          flush_r        <= beat_full ? placed_strobe[63:32] != '0 : 1'b1;
+          flush_r        <= beat_full ? placed_strobe[WINDOW_BYTES-1:BEAT_BYTES] != '0 : 1'b1;
         end
       end
-      if (flush_r && (data_ready || strobe_r[31:0] == '0)) begin
+      if (flush_r && (data_ready || strobe_r[BEAT_BYTES-1:0] == '0)) begin
         flush_r  <= 1'b0;
         strobe_r <= '0;
       end
@@ -181,13 +190,13 @@ module nv_sao_write
       segment_end_r     <= i_cmd.addr + addr_t'(i_cmd.length);
       req_second_r.job  <= i_job;
       req_second_r.addr <= segment_boundary;
-      req_second_r.len  <= 4'((segment_last_beat - segment_boundary) >> 5);
+      req_second_r.len  <= LEN_W'((segment_last_beat - segment_boundary) >> BEAT_SHIFT);
     end
     if (take && i_cmd.kind == WR_DATA) begin
       next_addr_r <= next_addr_r + addr_t'(i_cmd.bytes);
       if (beat_full) begin
-        window_r      <= {256'd0, placed[63:32]};
-        window_addr_r <= window_addr_r + addr_t'(32);
+        window_r      <= {(8 * BEAT_BYTES)'(0), placed[WINDOW_BYTES-1:BEAT_BYTES]};
+        window_addr_r <= window_addr_r + addr_t'(BEAT_BYTES);
       end else begin
         window_r <= placed;
       end
