@@ -27,15 +27,34 @@ module tb_nv_ram;
   // part-select that runs past the top of a vector, and they then fail the compare against the trimmed RAM output
   `define RAM_1P_CHECK(NAME, W, D) \
     if (1) begin : NAME \
-      logic en, we; \
+      logic en; \
+      logic we; \
       logic [$clog2(D)-1:0] addr; \
-      logic [W-1:0] wdata, rdata, model [D], expect_data; \
+      logic [W-1:0] wdata; \
+      logic [W-1:0] rdata; \
+      logic [W-1:0] model [D]; \
+      logic [W-1:0] expect_data; \
       logic [(W+31)/32*32-1:0] random_bits; \
       logic [D-1:0] written; \
       logic pending; \
-      nv_ram_1p #(.WIDTH(W), .DEPTH(D)) u_ram (.i_clk(clk), .i_en(en), .i_we(we), .i_addr(addr), .i_wdata(wdata), .o_rdata(rdata)); \
+      nv_ram_1p #( \
+          .WIDTH(W), \
+          .DEPTH(D) \
+      ) u_ram ( \
+          .i_clk(clk), \
+          .i_en(en), \
+          .i_we(we), \
+          .i_addr(addr), \
+          .i_wdata(wdata), \
+          .o_rdata(rdata) \
+      ); \
       initial begin \
-        en = 0; we = 0; addr = '0; wdata = '0; written = '0; pending = 0; \
+        en = 0; \
+        we = 0; \
+        addr = '0; \
+        wdata = '0; \
+        written = '0; \
+        pending = 0; \
         repeat (2) @(negedge clk); \
         for (int n = 0; n < 6000; n++) begin \
           if (pending && rdata !== expect_data) note_failure($sformatf("%s: read %0d mismatch", `"NAME`", n)); \
@@ -45,8 +64,14 @@ module tb_nv_ram;
           we = !written[addr] || $urandom_range(0, 1); \
           for (int b = 0; b < W; b += 32) random_bits[b +: 32] = $urandom(); \
           wdata = W'(random_bits); \
-          if (en && we) begin model[addr] = wdata; written[addr] = 1'b1; end \
-          if (en && !we) begin expect_data = model[addr]; pending = 1'b1; end \
+          if (en && we) begin \
+            model[addr] = wdata; \
+            written[addr] = 1'b1; \
+          end \
+          if (en && !we) begin \
+            expect_data = model[addr]; \
+            pending = 1'b1; \
+          end \
           @(negedge clk); \
         end \
         en = 0; \
@@ -55,16 +80,37 @@ module tb_nv_ram;
 
   `define RAM_1R1W_CHECK(NAME, W, D) \
     if (1) begin : NAME \
-      logic rd_en, wr_en; \
-      logic [$clog2(D)-1:0] rd_addr, wr_addr; \
-      logic [W-1:0] wr_data, rd_data, model [D], expect_data; \
+      logic rd_en; \
+      logic wr_en; \
+      logic [$clog2(D)-1:0] rd_addr; \
+      logic [$clog2(D)-1:0] wr_addr; \
+      logic [W-1:0] wr_data; \
+      logic [W-1:0] rd_data; \
+      logic [W-1:0] model [D]; \
+      logic [W-1:0] expect_data; \
       logic [(W+31)/32*32-1:0] random_bits; \
       logic [D-1:0] written; \
       logic pending; \
-      nv_ram_1r1w #(.WIDTH(W), .DEPTH(D)) u_ram (.i_clk(clk), .i_rd_en(rd_en), .i_rd_addr(rd_addr), .o_rd_data(rd_data), \
-                                                 .i_wr_en(wr_en), .i_wr_addr(wr_addr), .i_wr_data(wr_data)); \
+      nv_ram_1r1w #( \
+          .WIDTH(W), \
+          .DEPTH(D) \
+      ) u_ram ( \
+          .i_clk(clk), \
+          .i_rd_en(rd_en), \
+          .i_rd_addr(rd_addr), \
+          .o_rd_data(rd_data), \
+          .i_wr_en(wr_en), \
+          .i_wr_addr(wr_addr), \
+          .i_wr_data(wr_data) \
+      ); \
       initial begin \
-        rd_en = 0; wr_en = 0; rd_addr = '0; wr_addr = '0; wr_data = '0; written = '0; pending = 0; \
+        rd_en = 0; \
+        wr_en = 0; \
+        rd_addr = '0; \
+        wr_addr = '0; \
+        wr_data = '0; \
+        written = '0; \
+        pending = 0; \
         repeat (2) @(negedge clk); \
         for (int n = 0; n < 6000; n++) begin \
           if (pending && rd_data !== expect_data) note_failure($sformatf("%s: read %0d mismatch", `"NAME`", n)); \
@@ -75,11 +121,18 @@ module tb_nv_ram;
           wr_data = W'(random_bits); \
           rd_addr = $clog2(D)'($urandom_range(0, D - 1)); \
           rd_en = written[rd_addr] && !(wr_en && wr_addr == rd_addr) && $urandom_range(0, 3) != 0; \
-          if (rd_en) begin expect_data = model[rd_addr]; pending = 1'b1; end \
-          if (wr_en) begin model[wr_addr] = wr_data; written[wr_addr] = 1'b1; end \
+          if (rd_en) begin \
+            expect_data = model[rd_addr]; \
+            pending = 1'b1; \
+          end \
+          if (wr_en) begin \
+            model[wr_addr] = wr_data; \
+            written[wr_addr] = 1'b1; \
+          end \
           @(negedge clk); \
         end \
-        rd_en = 0; wr_en = 0; \
+        rd_en = 0; \
+        wr_en = 0; \
       end \
     end
 
