@@ -198,6 +198,7 @@ signal         between          meaning
 fe_job         nv_ctl, nv_bsdma the next job (``job_start_t``) in commit order, popped when the unit starts it
 hdr_job        nv_ctl, nv_hdr   the same records for nv_hdr
 bounds         nv_ctl, nv_axi   the buffer windows of a job slot, loaded at dispatch
+err_lost       nv_axi, nv_ctl   error events that found nv_axi's event queue full, counted as dropped records
 pic_info       nv_hdr, nv_ctl   one per job: POC, DPB slot, output flags and status for the completion record
 progress       nv_ctu, nv_ctl   one per CTU issued, decoded or concealed, and one at the picture's end
 held           nv_ctu, nv_ctl   the front end waits on a full output stream, and the CTU watchdog stops

@@ -81,7 +81,8 @@ Registers
      - ERR_DROPPED
      - RW
      - 0
-     - error records dropped because the FIFO was full (saturating, a write sets it)
+     - error records dropped because the FIFO or an event queue on the way to it was full (saturating, a write
+       sets it)
    * - 0x0100-0x013C
      - JOB_W0..JOB_W15
      - RW

@@ -50,9 +50,12 @@ Ports
    * - ``i_bounds*``
      - in
      - buffer windows of one job slot, from nv_ctl
-   * - ``o_err*``
+   * - ``o_err_valid``, ``o_err``
      - out
      - BUS error events, source ``ERR_SRC_AXI``
+   * - ``o_err_lost``
+     - out
+     - events that found their queue full in the cycle before (0 to 3), to nv_ctl's drop count
 
 Every burst is INCR with AxSIZE 5 (32 bytes), AxCACHE ``4'b0011`` and AxPROT ``3'b000``. AxLEN is the
 requester's ``len``. Requesters guarantee 32-byte alignment and that no burst crosses a 4 KB boundary, and nv_axi
@@ -162,8 +165,9 @@ Error events
 
 Read responses, dropped bursts and write responses each feed a four-entry event queue, and a round-robin picks
 one event a cycle for ``o_err``. Each source can raise at most one event a cycle and at most one a burst, so a
-queue fills only under an unbroken run of failing single-beat bursts. An event that finds its queue full is lost,
-and an assertion reports it in simulation.
+queue fills only under an unbroken run of failing single-beat bursts. An event that finds its queue full is
+dropped and counted on ``o_err_lost``, and nv_ctl adds the count to ERR_DROPPED as it does for a record that finds
+the error FIFO full. Such an event is not in its job's error count of the completion record.
 
 Every event has class BUS, the job of the burst, zero slice and CTU addresses, and the detail byte below.
 
@@ -266,6 +270,11 @@ into nv_axi_rd and nv_axi_wr.
      - after random traffic, directed picture-port writes at the edges of the reference-copy window of four job
        slots: the last beats inside it are written with no BUS event, and one beat past its end or before its start
        is dropped with exactly one BUS event
+   * - event_storm
+     - single-beat reads of the ps and mf ports and single-beat writes of every port on failing pages, the writes
+       also outside every window, with no backpressure, so that events arrive faster than one a cycle. Every
+       expected BUS event must be raised or counted on ``o_err_lost``, and the test fails unless some were
+       counted
    * - bounds_forward
      - after random traffic, the bounds of three job slots are loaded again, with the luma window moved by 4 KB,
        while one burst inside only the new window and one inside only the old window pass the first write
@@ -281,7 +290,6 @@ into nv_axi_rd and nv_axi_wr.
    * - macros_errors
      - the errors test with RAMs mapped to the macro models
 
-Not tested: the loss of an error event, which the assertion would report.
 
 The unit's own suite, built by dv/bin/coverage_run.py with the Verilator options of ``make coverage`` (tb_nv_axi
 with and without the macros), reaches 148 of 149 branches (99.3 %) and 171 of 172 lines. The one miss is the

@@ -77,6 +77,9 @@ Ports
    * - ``i_err_valid``, ``i_err``
      - in
      - one error port per source unit
+   * - ``i_axi_err_lost``
+     - in
+     - events that nv_axi could not queue in a cycle (0 to 3), counted as dropped records
 
 Register access
 ~~~~~~~~~~~~~~~
@@ -240,7 +243,8 @@ order. One event is taken a cycle: the oldest, and among the events of one cycle
 records follow the order of the events and those of one cycle are in unit order. The FIFO holds 28 masks, one for
 each event the source queues can hold, so it never fills. The record is built in the next cycle with the stream,
 tag and POC of the event's job slot, and pushed into the error FIFO, or dropped and counted when the FIFO holds 64
-records. An event that finds its source queue full is dropped and counted as well. ERR_DROPPED adds every drop,
+records. An event that finds its source queue full is dropped and counted as well, and so is every event that
+nv_axi could not queue (``i_axi_err_lost``). ERR_DROPPED adds every drop,
 IRQ bit 2 is set for it, and IRQ bit 1 is set for every record pushed. Decoding never waits for the error
 manager. The POC is 0 until ``pic_info`` has come for the job. The stream and tag are those of the slot when the
 record is built, so an event that arrives after its job completed carries the identity of the next job in that
@@ -350,7 +354,8 @@ records with random readiness.
    * - errors
      - 70 events into 64 places (order, contents, ERR_DROPPED 6, IRQ bits 1 and 2), all eleven sources in one
        cycle recorded in unit order, then one event behind that burst and two more in the next cycle (records in
-       the order of the events), saturation and write of ERR_DROPPED, error counts in the completion records
+       the order of the events), saturation and write of ERR_DROPPED, four events lost in nv_axi counted in
+       ERR_DROPPED with IRQ bit 2, error counts in the completion records
    * - irq
      - ``o_irq`` against IRQ_ENABLE, W1C of single bits, FATAL from a back-end WATCHDOG event and not from
        nv_hdr, COMPLETION

@@ -60,6 +60,8 @@ module tb_nv_axi;
   job_t bounds_job;
   logic err_valid;
   err_event_t err;
+  logic [1:0] err_lost;
+  int unsigned lost_events;
 
   nv_axi u_dut (
       .i_clk(clk),
@@ -150,7 +152,8 @@ module tb_nv_axi;
       .i_bounds(bounds),
       .i_bounds_job(bounds_job),
       .o_err_valid(err_valid),
-      .o_err(err)
+      .o_err(err),
+      .o_err_lost(err_lost)
   );
 
   // helpers
@@ -226,6 +229,14 @@ module tb_nv_axi;
     if (p == 0) addr[39:36] = 4'h1;
     len = $urandom_range(0, 15);
     if (int'(addr[11:5]) + len > 127) len = 127 - int'(addr[11:5]);
+    // every eighth read of a port lands on a failing page in the error tests, so every port meets errors
+    // whatever the seed gives
+    if (error_rate != 0 && reads_issued[p] % 8 == 0) addr[15:12] = 4'hF;
+    // single failing beats on the ports whose errors nv_axi records
+    if (test == "event_storm" && (p == 2 || p == 3)) begin
+      addr[15:12] = 4'hF;
+      len         = 0;
+    end
     r.job    = job_t'($urandom_range(0, 15));
     r.sub_id = p == 4 ? 3'($urandom_range(0, 7)) : 3'd0;
     r.addr   = addr;
@@ -473,6 +484,11 @@ module tb_nv_axi;
     end
     len = $urandom_range(0, 15);
     if (int'(addr[11:5]) + len > 127) len = 127 - int'(addr[11:5]);
+    // single beats outside every window and on a failing page: a drop and an error response each
+    if (test == "event_storm") begin
+      addr = job_base(p, int'(job)) + 40'hF000 + 40'(32 * $urandom_range(0, 127));
+      len  = 0;
+    end
     w.req.job  = job;
     w.req.addr = addr;
     w.req.len  = 4'(len);
@@ -689,6 +705,10 @@ module tb_nv_axi;
   // error events
   // a dropped burst's event may come before its response, so events are matched at the end
   always @(posedge clk) begin
+    if (rst_n) lost_events += int'(err_lost);
+  end
+
+  always @(posedge clk) begin
     if (rst_n && err_valid) begin
       event_t e;
       if (err.err_class != ERR_BUS) fail("event class is not BUS");
@@ -752,6 +772,7 @@ module tb_nv_axi;
     end
     event_q.delete();
     raised_q.delete();
+    lost_events = 0;
     expected_mem.delete();
     slave_mem.delete();
   endtask
@@ -879,7 +900,12 @@ module tb_nv_axi;
         fail($sformatf("write port %0d: %0d of %0d responses", p, rsp_seen[p], planned[p].size()));
     end
     match_events();
-    if (event_q.size() != 0) fail($sformatf("%0d BUS events never raised", event_q.size()));
+    // an event nv_axi could not queue must be counted as lost, and the storm must lose some
+    if (event_q.size() != lost_events) begin
+      fail($sformatf("%0d BUS events never raised, %0d counted as lost", event_q.size(), lost_events
+           ));
+    end
+    if (test == "event_storm" && lost_events == 0) fail("the storm lost no event");
     // the ports whose events are left to their requesters, and those that keep theirs, must each have met errors
     if (error_rate != 0) begin
       foreach (port_error_bursts[p]) begin
@@ -920,6 +946,10 @@ module tb_nv_axi;
       end
       "bounds": drop_rate = 40;
       "heavy_backpressure": backpressure = 60;
+      "event_storm": begin
+        backpressure = 0;
+        error_rate   = 1;
+      end
       "reset": begin
         error_rate = 1;
         drop_rate  = 20;
@@ -929,6 +959,7 @@ module tb_nv_axi;
     cycle           = 0;
     failures        = 0;
     forwarded_beats = 0;
+    lost_events     = 0;
     traffic_on      = 1'b0;
     bounds_valid    = 1'b0;
     clear_models();
@@ -967,6 +998,7 @@ module tb_nv_axi;
         "reads %0d/%0d/%0d/%0d/%0d beats %0d read-error bursts %0d dropped %0d write-errors %0d",
         reads_issued[0], reads_issued[1], reads_issued[2], reads_issued[3], reads_issued[4],
         beats_checked, read_error_bursts, dropped_bursts, write_error_bursts);
+    $display("BUS events counted as lost in nv_axi: %0d", lost_events);
     $display("max outstanding ID0 %0d ID1 %0d ID2 %0d ID8 %0d", max_outstanding[0],
              max_outstanding[1], max_outstanding[2], max_outstanding[8]);
     if (beats_checked == 0 || rsp_seen[0] == 0) fail("no traffic was checked");

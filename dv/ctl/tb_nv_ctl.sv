@@ -84,6 +84,7 @@ module tb_nv_ctl;
   logic cabac_busy = 0;
   logic [2:0] cabac_bins = 0;
   logic [NUM_ERR_SRC-1:0] err_valid = '0;
+  logic [1:0] axi_err_lost = '0;
   err_event_t [NUM_ERR_SRC-1:0] err = '0;
 
   nv_ctl #(
@@ -144,7 +145,8 @@ module tb_nv_ctl;
       .i_cabac_busy(cabac_busy),
       .i_cabac_bins(cabac_bins),
       .i_err_valid(err_valid),
-      .i_err(err)
+      .i_err(err),
+      .i_axi_err_lost(axi_err_lost)
   );
 
   task automatic fail(input string msg);

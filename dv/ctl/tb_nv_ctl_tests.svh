@@ -364,6 +364,20 @@ task automatic t_errors();
   expect_reg(R_ERR_DROPPED, '1, 32'hFFFF_FFFF, "ERR_DROPPED saturates");
   for (int n = 0; n < 64; n++) pop_error(got, valid);
 
+  // events nv_axi could not queue count as dropped records and raise ERROR_DROPPED
+  wr(R_ERR_DROPPED, 32'd0);
+  wr(R_IRQ_STATUS, 32'h4);
+  expect_reg(R_IRQ_STATUS, 32'h4, 32'h0, "ERROR_DROPPED cleared");
+  @(negedge clk);
+  axi_err_lost = 2'd3;
+  @(negedge clk);
+  axi_err_lost = 2'd1;
+  @(negedge clk);
+  axi_err_lost = 2'd0;
+  wait_cycles(5);
+  expect_reg(R_ERR_DROPPED, '1, 32'd4, "ERR_DROPPED after four events lost in nv_axi");
+  expect_reg(R_IRQ_STATUS, 32'h4, 32'h4, "ERROR_DROPPED after events lost in nv_axi");
+
   // error counts reach the completion records
   finish_job(0, DONE_DECODED);
   finish_job(1, DONE_DECODED);

@@ -92,7 +92,8 @@ module nv_axi #(
     input nv_axi_pkg::job_bounds_t i_bounds,
     input nv_pkg::job_t i_bounds_job,
     output logic o_err_valid,
-    output nv_pkg::err_event_t o_err
+    output nv_pkg::err_event_t o_err,
+    output logic [1:0] o_err_lost
 );
   import nv_pkg::*;
   import nv_axi_pkg::*;
@@ -243,10 +244,14 @@ module nv_axi #(
   assign src_valid = {b_err_valid, drop_err_valid, rd_err_valid};
   assign src_event = {b_err, drop_err, rd_err};
 
-  // an event meeting a full queue is lost, which takes an unbroken run of failing bursts
+  // an event that meets a full queue is counted as dropped, as a record that meets a full error FIFO is
+  logic [ERR_SOURCES-1:0] lost;
+
   for (genvar s = 0; s < ERR_SOURCES; s++) begin : g_err
     logic push_ready;
     logic [$clog2(ERR_DEPTH+1)-1:0] count;
+
+    assign lost[s] = src_valid[s] && !push_ready;
 
     nv_fifo #(
         .WIDTH($bits(err_event_t)),
@@ -279,14 +284,17 @@ module nv_axi #(
 
   logic err_valid_r;
   err_event_t err_r;
+  logic [1:0] err_lost_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_src_r  <= '0;
       err_valid_r <= 1'b0;
+      err_lost_r  <= '0;
     end else begin
       last_src_r  <= last_src_nxt;
       err_valid_r <= queued_pop != '0;
+      err_lost_r  <= 2'($countones(lost));
     end
   end
 
@@ -308,6 +316,7 @@ module nv_axi #(
 
   assign o_err_valid = err_valid_r;
   assign o_err       = err_r;
+  assign o_err_lost  = err_lost_r;
 
 `ifndef SYNTHESIS
   // the build parameters stay within the limits the packages are sized for
@@ -349,10 +358,10 @@ module nv_axi #(
   assert property (p_rready);
 
   for (genvar s = 0; s < ERR_SOURCES; s++) begin : g_err_check
-    property p_no_lost_event;
-      @(posedge i_clk) disable iff (!i_rst_n) src_valid[s] |-> g_err[s].push_ready;
+    property p_lost_when_full;
+      @(posedge i_clk) disable iff (!i_rst_n) lost[s] |-> int'(g_err[s].count) == ERR_DEPTH;
     endproperty
-    assert property (p_no_lost_event);
+    assert property (p_lost_when_full);
 
     property p_count_bound;
       @(posedge i_clk) disable iff (!i_rst_n) int'(g_err[s].count) <= ERR_DEPTH;

@@ -57,7 +57,8 @@ module nv_ctl #(
     input logic i_cabac_busy,
     input logic [2:0] i_cabac_bins,
     input logic [nv_pkg::NUM_ERR_SRC-1:0] i_err_valid,
-    input nv_pkg::err_event_t [nv_pkg::NUM_ERR_SRC-1:0] i_err
+    input nv_pkg::err_event_t [nv_pkg::NUM_ERR_SRC-1:0] i_err,
+    input logic [1:0] i_axi_err_lost
 );
   import nv_pkg::*;
   import nv_axi_pkg::*;
@@ -99,6 +100,7 @@ module nv_ctl #(
   logic [$clog2(ERR_DEPTH+1)-1:0] err_count;
   logic err_recorded;
   logic [3:0] err_dropped;
+  logic [4:0] dropped;
   logic job_error_valid;
   job_t job_error;
   logic fatal;
@@ -159,7 +161,7 @@ module nv_ctl #(
       .i_err_count(err_count),
       .o_err_pop(err_pop),
       .i_irq_set(irq_set),
-      .i_err_dropped(err_dropped),
+      .i_err_dropped(dropped),
       .i_perf_cycle(queue_count != '0),
       .i_perf_ctu(i_progress_valid && !i_progress.pic_end),
       .i_perf_bins(i_cabac_bins),
@@ -295,12 +297,15 @@ module nv_ctl #(
       .o_fatal(fatal)
   );
 
+  // events nv_axi could not queue count as dropped records
+  assign dropped = 5'(err_dropped) + 5'(i_axi_err_lost);
+
   // interrupt sources
   always_comb begin
     irq_set                    = '0;
     irq_set[IRQ_COMPLETION]    = comp_push && !comp_full;
     irq_set[IRQ_ERROR]         = err_recorded;
-    irq_set[IRQ_ERROR_DROPPED] = err_dropped != '0;
+    irq_set[IRQ_ERROR_DROPPED] = dropped != '0;
     irq_set[IRQ_WATCHDOG]      = watchdog_valid || expire_valid;
     irq_set[IRQ_FATAL]         = fatal;
   end

@@ -41,7 +41,7 @@ module nv_ctl_regs #(
     input logic [6:0] i_err_count,
     output logic o_err_pop,
     input logic [5:0] i_irq_set,
-    input logic [3:0] i_err_dropped,
+    input logic [4:0] i_err_dropped,
     input logic i_perf_cycle,
     input logic i_perf_ctu,
     input logic [2:0] i_perf_bins,

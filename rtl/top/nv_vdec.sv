@@ -200,6 +200,7 @@ module nv_vdec #(
   nv_pkg::dbk_rec_t dbk;
   logic [NUM_ERR_SRC-1:0] err_valid;
   err_event_t [NUM_ERR_SRC-1:0] err;
+  logic [1:0] axi_err_lost;
 
   // ctl
   nv_ctl #(
@@ -261,7 +262,8 @@ module nv_vdec #(
     .i_cabac_busy(cabac_busy),
     .i_cabac_bins(cabac_bins),
     .i_err_valid(err_valid),
-    .i_err(err)
+    .i_err(err),
+    .i_axi_err_lost(axi_err_lost)
   );
 
   // axi
@@ -359,7 +361,8 @@ module nv_vdec #(
     .i_bounds(bounds),
     .i_bounds_job(bounds_job),
     .o_err_valid(err_valid[nv_pkg::ERR_SRC_AXI]),
-    .o_err(err[nv_pkg::ERR_SRC_AXI])
+    .o_err(err[nv_pkg::ERR_SRC_AXI]),
+    .o_err_lost(axi_err_lost)
   );
 
   // bsdma
