@@ -439,13 +439,15 @@ and every control output required to be known after reset (Layout, section Gate-
        ``writer_slices_dependent`` removed, so the independent segment at 42 starts after a gap; a later
        segment of the IDR picture of ``b8_slices`` turned into RASL_R; and a PPS whose range extension scales
        the luma SAO offsets
-   * - hdr_truncated_ptl, hdr_truncated_pps_extension, dependent_slice_record, hdr_sps_range_tool
+   * - hdr_truncated_ptl, hdr_truncated_pps_extension, dependent_slice_record, hdr_sps_range_tool,
+       hdr_truncated_pps_flags
      - record fields that the damage campaign found apart from the model's (``TOP_FIELDS``): an SPS that ends
        inside general_reserved_zero_43bits and a PPS that ends after pps_range_extension_flag (TRUNCATED at
        the element the unit ends in), END_OF_SLICE in a dependent segment of
        ``writer_slices_dependent_across``, whose record names the slice's independent segment, and an SPS of
        ``intra8_nosao_nodbk`` with sps_extension_present_flag set, whose first range extension flag is 1
-       (UNSUPPORTED at that flag, before the unit ends)
+       (UNSUPPORTED at that flag, before the unit ends), and a PPS of ``writer_inter_ltr`` cut where
+       entropy_coding_sync_enabled_flag begins (TRUNCATED at that flag)
    * - same_tag
      - ``b8_wpp_ctu16`` with tag 0 on every job (``+same_tag``): a reference is taken as in flight by its queue
        slot, so the clip decodes equal to ffmpeg

@@ -205,14 +205,6 @@ void Decoder::check_picture_order(const NalUnit &nal, const SliceHeader &sh, con
 }
 
 void Decoder::start_picture(const NalUnit &nal, SliceHeader &sh) {
-  {
-    const Sps &sps = sps_[pps_[sh.pps_id].sps_id];
-    bool irap = nal.type >= NAL_BLA_W_LP && nal.type <= 23;
-    bool idr = nal.type == NAL_IDR_W_RADL || nal.type == NAL_IDR_N_LP;
-    bool no_rasl = irap ? (idr || nal.type <= NAL_BLA_N_LP || first_picture_ || after_eos_) : no_rasl_output_;
-    bool skip = (!irap && first_picture_ && job_starts.empty()) || ((nal.type == 8 || nal.type == NAL_RASL_R) && no_rasl);
-    if (!skip) check_picture_order(nal, sh, sps, irap && no_rasl);
-  }
   cur_poc_lsb_ = sh.poc_lsb;
   pps_active_ = pps_[sh.pps_id];
   sps_active_ = sps_[pps_active_.sps_id];

@@ -806,6 +806,13 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
       sh.poc_lsb = (int)br.u(sps.log2_max_poc_lsb, "slice_pic_order_cnt_lsb");
       sh.poc_bit = br.element_start();
       if (later && sh.poc_lsb != pic_first_sh_.poc_lsb) fail(ERR_SLICE_ORDER, "slice segment with another POC");
+      // the picture's order is checked at its POC, ahead of the header's later elements
+      if (sh.first_slice_in_pic) {
+        bool irap = nal.type >= NAL_BLA_W_LP && nal.type <= 23;
+        bool no_rasl = irap ? (nal.type <= NAL_BLA_N_LP || first_picture_ || after_eos_) : no_rasl_output_;
+        bool skip = (!irap && first_picture_ && job_starts.empty()) || ((nal.type == 8 || nal.type == NAL_RASL_R) && no_rasl);
+        if (!skip) check_picture_order(nal, sh, sps, irap && no_rasl);
+      }
       sh.st_rps_sps_flag = br.flag("short_term_ref_pic_set_sps_flag");
       sh.rps_bit = br.element_start();
       if (!sh.st_rps_sps_flag) {

@@ -62,9 +62,10 @@ TOP_WRITTEN  += pps_range:1
 # record fields that the damage campaign found apart from the model's: an SPS cut inside
 # general_reserved_zero_43bits and a PPS cut after pps_range_extension_flag (TRUNCATED at the element that the
 # unit ends in), a slice-data error in a dependent segment (the slice is its independent segment's address), and
-# an SPS whose first range extension tool flag is 1 before the unit ends (UNSUPPORTED at that flag)
+# an SPS whose first range extension tool flag is 1 before the unit ends (UNSUPPORTED at that flag), and a PPS that
+# ends before entropy_coding_sync_enabled_flag
 TOP_FIELDS   := writer_slices_dependent_across:xor:44-02 intra10_64x64:xor:80-04 \
-                writer_slices_dependent_across:xor:2446-10 intra8_nosao_nodbk:xor:965-04
+                writer_slices_dependent_across:xor:2446-10 intra8_nosao_nodbk:xor:965-04 writer_inter_ltr:xor:70-02
 TOP_DAMAGED  += $(TOP_FIELDS)
 
 .PHONY: top-refs top-model-refs top-iso test-top-full perf-ctu perf-bins top-verilate wm-check-faults coverage
