@@ -93,9 +93,8 @@ module nv_ctu_step_cu
 
     // intra prediction block and its candidates
     pb_size = s.intra_split ? half : size;
-    // a coding unit is aligned to its size, so the half step is an OR and not a sum
-    xpb = s.x | ((s.intra_split && s.cnt[0]) ? 6'(half) : 6'd0);
-    ypb = s.y | ((s.intra_split && s.cnt[1]) ? 6'(half) : 6'd0);
+    xpb = s.x + ((s.intra_split && s.cnt[0]) ? 6'(half) : 6'd0);
+    ypb = s.y + ((s.intra_split && s.cnt[1]) ? 6'(half) : 6'd0);
     cand_a = (xpb == 6'd0 && !i_nb.avail_left) ? MODE_DC : s.row_mode[ypb[5:2]];
     cand_b = ypb == 6'd0 ? MODE_DC : s.col_mode[xpb[5:2]];
 

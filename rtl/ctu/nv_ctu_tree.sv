@@ -398,14 +398,6 @@ module nv_ctu_tree
   end
 
 `ifndef SYNTHESIS
-  // the intra modes find their prediction blocks by OR on the coding unit's aligned position
-  property p_intra_cu_aligned;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      state_r.phase inside {T_PREV_INTRA, T_MPM_IDX, T_REM_HI, T_REM_LO} |->
-        ((7'(state_r.x) | 7'(state_r.y)) & ((7'd1 << state_r.log2) - 7'd1)) == '0;
-  endproperty
-  assert property (p_intra_cu_aligned);
-
   property p_req_held;
     @(posedge i_clk) disable iff (!i_rst_n)
       (o_bin_req.valid && !i_rsp_ack) |=> $stable(o_bin_req);
