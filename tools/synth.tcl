@@ -1,6 +1,6 @@
 # gatesyn tools/synth.tcl top T files F.f sdc S.sdc out DIR libs {..} macros {..} dont_use {..}
-#   units {..} threads N [define NAME]
-array set opt {define {} threads 1}
+#   units {..} threads N [define NAME] [blackbox {..}]
+array set opt {define {} threads 1 blackbox {}}
 array set opt $argv
 foreach key {top files sdc out libs macros dont_use units} {
   if {![info exists opt($key)]} {
@@ -42,6 +42,10 @@ foreach name $opt(define) {
   read_rtl -define $name
 }
 read_rtl -top $opt(top)
+# modules left out of a diagnostic run, so that the whole timing names the latest path of the rest
+foreach name $opt(blackbox) {
+  read_rtl -blackbox $name
+}
 read_list $opt(files)
 
 # each unit is built apart, so that the estimate of the layout gives its own paths
