@@ -216,6 +216,13 @@ package nv_ctu_pkg;
     logic [3:0]               prev_flag;
     logic [3:0][5:0]          luma_mode;
     logic [2:0][5:0]          rem_sorted;
+    // prediction blocks of an intra CU: index 1 is the right or lower half of an NxN CU
+    logic [1:0][15:0]         pb_row_cover;
+    logic [1:0][15:0]         pb_col_cover;
+    logic [1:0][3:0]          pb_row_index;
+    logic [1:0][3:0]          pb_col_index;
+    logic [1:0]               pb_top_edge;
+    logic [1:0]               pb_left_edge;
     logic [5:0]               chroma_mode;
     // prediction unit
     logic [1:0]               pu_idx;

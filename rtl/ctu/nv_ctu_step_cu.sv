@@ -43,8 +43,10 @@ module nv_ctu_step_cu
   sao_comp_t   sao_c;
   logic [8:0]  run_bits;
   logic [3:0]  run_at;
-  logic [5:0]  xpb;
-  logic [5:0]  ypb;
+  logic [1:0][5:0] half_x;
+  logic [1:0][5:0] half_y;
+  logic        pb_row;
+  logic        pb_col;
   logic [6:0]  pb_size;
   logic [5:0]  cand_a;
   logic [5:0]  cand_b;
@@ -92,11 +94,14 @@ module nv_ctu_step_cu
     cmax6 = sao_cmax(s.sao_comp == 2'd0 ? i_cfg.bit_depth_luma : i_cfg.bit_depth_chroma);
 
     // intra prediction block and its candidates
+    // place and cover of the block come from the state, set in T_PREV_INTRA, to keep them off the mode path
     pb_size = s.intra_split ? half : size;
-    xpb = s.x + ((s.intra_split && s.cnt[0]) ? 6'(half) : 6'd0);
-    ypb = s.y + ((s.intra_split && s.cnt[1]) ? 6'(half) : 6'd0);
-    cand_a = (xpb == 6'd0 && !i_nb.avail_left) ? MODE_DC : s.row_mode[ypb[5:2]];
-    cand_b = ypb == 6'd0 ? MODE_DC : s.col_mode[xpb[5:2]];
+    half_x = {s.x + 6'(half), s.x};
+    half_y = {s.y + 6'(half), s.y};
+    pb_row = s.intra_split && s.cnt[1];
+    pb_col = s.intra_split && s.cnt[0];
+    cand_a = (s.pb_left_edge[pb_col] && !i_nb.avail_left) ? MODE_DC : s.row_mode[s.pb_row_index[pb_row]];
+    cand_b = s.pb_top_edge[pb_row] ? MODE_DC : s.col_mode[s.pb_col_index[pb_col]];
 
     // candModeList of 8.4.2 and its ascending order
     if (cand_a == cand_b) begin
@@ -557,6 +562,14 @@ module nv_ctu_step_cu
       // intra luma and chroma modes
       T_PREV_INTRA: begin
         n.prev_flag[s.cnt[1:0]] = b;
+        for (int k = 0; k < 2; k++) begin
+          n.pb_row_cover[k] = cover4(half_y[k], pb_size);
+          n.pb_col_cover[k] = cover4(half_x[k], pb_size);
+          n.pb_row_index[k] = half_y[k][5:2];
+          n.pb_col_index[k] = half_x[k][5:2];
+          n.pb_top_edge[k] = half_y[k] == 6'd0;
+          n.pb_left_edge[k] = half_x[k] == 6'd0;
+        end
         if (s.cnt + 3'd1 == (s.intra_split ? 3'd4 : 3'd1)) begin
           n.cnt = '0;
           n.phase = (s.intra_split ? s.prev_flag[0] : b) ? T_MPM_IDX : T_REM_HI;
@@ -582,10 +595,10 @@ module nv_ctu_step_cu
         end
         n.luma_mode[s.cnt[1:0]] = mode;
         for (int i = 0; i < 16; i++) begin
-          if (cover4(ypb, pb_size)[i]) begin
+          if (s.pb_row_cover[pb_row][i]) begin
             n.row_mode[i] = mode;
           end
-          if (cover4(xpb, pb_size)[i]) begin
+          if (s.pb_col_cover[pb_col][i]) begin
             n.col_mode[i] = mode;
           end
         end

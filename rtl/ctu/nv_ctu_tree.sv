@@ -398,6 +398,15 @@ module nv_ctu_tree
   end
 
 `ifndef SYNTHESIS
+  // the intra modes read the prediction blocks' place from the state, set for this CU in T_PREV_INTRA
+  property p_intra_blocks_set;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      state_r.phase inside {T_MPM_IDX, T_REM_HI, T_REM_LO} |->
+        state_r.pb_row_index[0] == state_r.y[5:2] && state_r.pb_col_index[0] == state_r.x[5:2]
+        && state_r.pb_top_edge[0] == (state_r.y == '0) && state_r.pb_left_edge[0] == (state_r.x == '0);
+  endproperty
+  assert property (p_intra_blocks_set);
+
   property p_req_held;
     @(posedge i_clk) disable iff (!i_rst_n)
       (o_bin_req.valid && !i_rsp_ack) |=> $stable(o_bin_req);
