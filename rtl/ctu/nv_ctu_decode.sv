@@ -781,7 +781,9 @@ module nv_ctu_decode
     ctu_limit_r <= (raw_bits << 2) + raw_bits;
   end
 
-  assign o_bin_req = req_r.valid ? req_r : tree_req;
+  // both requests are all zero while not valid, so an OR picks the valid one without a wide select at the
+  // start of the bin loop
+  assign o_bin_req = req_r | tree_req;
   assign o_active = state_r != D_IDLE;
   assign o_err_valid = err_valid_r;
   assign o_err = err_r;
@@ -798,6 +800,11 @@ module nv_ctu_decode
     @(posedge i_clk) disable iff (!i_rst_n) !(req_r.valid && tree_req.valid);
   endproperty
   assert property (p_one_requester);
+
+  property p_idle_requests_zero;
+    @(posedge i_clk) disable iff (!i_rst_n) (req_r.valid || req_r == '0) && (tree_req.valid || tree_req == '0);
+  endproperty
+  assert property (p_idle_requests_zero);
 
   property p_ctl_req_held;
     @(posedge i_clk) disable iff (!i_rst_n)
