@@ -1024,7 +1024,8 @@ top-level testbench load, so every simulation checks them on real traffic.
      -
      -
 
-The err_fifo proof is shallow: 13 cycles let the settling property follow events of the first four cycles only,
+The jobs environment lets the header parser send a decoded picture's information a second time, up to the
+picture's completion and also in the cycle of a progress pulse of the same job. The err_fifo proof is shallow: 13 cycles let the settling property follow events of the first four cycles only,
 and a step more took four times as long. The axi_write proof reaches only the first beat on W, at its last
 cycle, as one cycle more took three minutes. The write environment loads each slot's windows once, before its
 writes, so a reload racing a write is left to the simulation. The read proof uses five of the eleven IDs, so

@@ -60,126 +60,100 @@ module formal_jobs (
   stream_t [SLOTS-1:0] slot_stream;
   tag_t [SLOTS-1:0]    slot_tag;
 
-  // the queue as the specification describes it: a ring of slots in commit order
-  job_t       tail_r;
-  job_t       head_r;
-  job_t       fe_next_r;
-  logic [4:0] live_count_r;
-  logic [SLOTS-1:0] live_r;
-  logic [SLOTS-1:0] started_r;
-  logic [SLOTS-1:0] left_r;
-  logic [SLOTS-1:0] finished_r;
-  logic [SLOTS-1:0] info_r;
-  logic [7:0] tag_r[SLOTS];
-  stream_t    stream_r[SLOTS];
-  logic       commit;
-  logic       fe_pop;
-  logic       info_ends;
+  job_t             tail;
+  job_t             head;
+  job_t             fe_next;
+  logic [4:0]       live_count;
+  logic [SLOTS-1:0] live;
+  logic [SLOTS-1:0] started;
+  logic [SLOTS-1:0] left;
+  logic [SLOTS-1:0] finished;
+  logic [SLOTS-1:0] info;
+  tag_t             tag [SLOTS];
+  stream_t          stream [SLOTS];
+  logic [3:0]       done_wait;
+  logic [3:0]       load_wait;
+  logic             commit;
+  logic             fe_pop;
 
-  assign commit    = i_commit && !full;
-  assign fe_pop    = fe_job_valid && i_fe_job_ready;
-  assign info_ends = i_pic_info.status == DONE_NO_PICTURE || i_pic_info.status == DONE_SKIPPED;
+  assign commit = i_commit && !full;
+  assign fe_pop = fe_job_valid && i_fe_job_ready;
 
-  // the units report only on jobs they hold
+  // the units report only on jobs they hold; the header parser repeats a decoded picture's information at its
+  // end, which can meet a progress pulse of the same job and come after the front end's last one
   always_comb begin
     assume (i_job_limit < 32'd48);
-    assume (!i_progress_valid || (live_r[i_progress_job] && started_r[i_progress_job] && !left_r[i_progress_job]));
-    assume (!i_pic_info_valid || (live_r[i_pic_info.job] && started_r[i_pic_info.job] && !info_r[i_pic_info.job]
-                                  && !left_r[i_pic_info.job]));
-    assume (!i_pic_done_valid || (live_r[i_pic_done] && left_r[i_pic_done] && !finished_r[i_pic_done]));
-    assume (!(i_pic_info_valid && i_progress_valid && i_pic_info.job == i_progress_job));
+    assume (!i_progress_valid || (live[i_progress_job] && started[i_progress_job] && !left[i_progress_job]));
+    assume (!i_pic_info_valid || (live[i_pic_info.job] && started[i_pic_info.job]
+                                  && (info[i_pic_info.job]
+                                      ? i_pic_info.status == DONE_DECODED && !finished[i_pic_info.job]
+                                      : !left[i_pic_info.job])));
+    assume (!i_pic_done_valid || (live[i_pic_done] && left[i_pic_done] && !finished[i_pic_done]));
+    assume (!(i_pic_info_valid && i_progress_valid && i_pic_info.job == i_progress_job
+              && i_pic_info.status != DONE_DECODED));
     assume (i_pic_info.status != DONE_ABORTED);
   end
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       commit_number_r <= '0;
-      tail_r          <= '0;
-      head_r          <= '0;
-      fe_next_r       <= '0;
-      live_count_r    <= '0;
-      live_r          <= '0;
-      started_r       <= '0;
-      left_r          <= '0;
-      finished_r      <= '0;
-      info_r          <= '0;
-    end else begin
-      live_count_r <= live_count_r + 5'(commit) - 5'(job_done_valid);
-      if (job_done_valid) begin
-        head_r           <= head_r + 1'b1;
-        live_r[job_done] <= 1'b0;
-      end
-      if (commit) begin
-        commit_number_r  <= commit_number_r + 1'b1;
-        tail_r           <= tail_r + 1'b1;
-        live_r[tail_r]   <= 1'b1;
-        started_r[tail_r]  <= 1'b0;
-        left_r[tail_r]     <= 1'b0;
-        finished_r[tail_r] <= 1'b0;
-        info_r[tail_r]     <= 1'b0;
-        tag_r[tail_r]      <= commit_number_r;
-        stream_r[tail_r]   <= i_commit_stream;
-      end
-      if (fe_pop) begin
-        fe_next_r                <= fe_next_r + 1'b1;
-        started_r[fe_job.job]    <= 1'b1;
-      end
-      if (i_progress_valid && i_progress_pic_end) begin
-        left_r[i_progress_job] <= 1'b1;
-      end
-      if (i_pic_info_valid) begin
-        info_r[i_pic_info.job] <= 1'b1;
-        if (info_ends) begin
-          left_r[i_pic_info.job]     <= 1'b1;
-          finished_r[i_pic_info.job] <= 1'b1;
-        end
-      end
-      if (i_pic_done_valid) begin
-        finished_r[i_pic_done] <= 1'b1;
-      end
+    end else if (commit) begin
+      commit_number_r <= commit_number_r + 1'b1;
     end
   end
 
-  // waits that must end: the oldest job finished with room for its record, a queued job behind a free record
-  logic [3:0] done_wait_r;
-  logic [3:0] load_wait_r;
-  logic       done_due;
-  logic       load_due;
-
-  assign done_due = live_r[head_r] && finished_r[head_r] && !i_comp_full;
-  assign load_due = i_enable && !fe_job_valid && fe_next_r != tail_r && live_r[fe_next_r] && !started_r[fe_next_r];
-
-  always_ff @(posedge i_clk) begin
-    if (!rst_n || job_done_valid) begin
-      done_wait_r <= '0;
-    end else if (done_due && done_wait_r != '1) begin
-      done_wait_r <= done_wait_r + 1'b1;
-    end
-    if (!rst_n || !load_due) begin
-      load_wait_r <= '0;
-    end else if (load_wait_r != '1) begin
-      load_wait_r <= load_wait_r + 1'b1;
-    end
-  end
+  nv_ctl_jobs_model u_model (
+    .i_clk(i_clk),
+    .i_rst_n(rst_n),
+    .i_enable(i_enable),
+    .i_commit(commit),
+    .i_commit_rec(commit_rec),
+    .i_fe_pop(fe_pop),
+    .i_fe_job(fe_job.job),
+    .i_fe_job_valid(fe_job_valid),
+    .i_progress_valid(i_progress_valid),
+    .i_progress_job(i_progress_job),
+    .i_progress_pic_end(i_progress_pic_end),
+    .i_pic_info_valid(i_pic_info_valid),
+    .i_pic_info(i_pic_info),
+    .i_pic_done_valid(i_pic_done_valid),
+    .i_pic_done(i_pic_done),
+    .i_job_done_valid(job_done_valid),
+    .i_job_done(job_done),
+    .i_comp_full(i_comp_full),
+    .o_tail(tail),
+    .o_head(head),
+    .o_fe_next(fe_next),
+    .o_live_count(live_count),
+    .o_live(live),
+    .o_started(started),
+    .o_left(left),
+    .o_finished(finished),
+    .o_info(info),
+    .o_tag(tag),
+    .o_stream(stream),
+    .o_done_wait(done_wait),
+    .o_load_wait(load_wait)
+  );
 
   always_comb begin
     if (rst_n) begin
       // refused only when 16 jobs are held, and never more held
-      a_room: assert (!full || live_count_r == 5'(SLOTS));
-      a_no_overwrite: assert (!commit || !live_r[tail_r] || (job_done_valid && job_done == tail_r));
-      a_done_wait: assert (done_wait_r <= 4'(DONE_WAIT));
-      a_load_wait: assert (load_wait_r <= 4'(LOAD_WAIT));
+      a_room: assert (!full || live_count == 5'(SLOTS));
+      a_no_overwrite: assert (!commit || !live[tail] || (job_done_valid && job_done == tail));
+      a_done_wait: assert (done_wait <= 4'(DONE_WAIT));
+      a_load_wait: assert (load_wait <= 4'(LOAD_WAIT));
       a_push_with_done: assert (comp_push == job_done_valid);
     end
     if (rst_n && fe_pop) begin
       // every accepted job goes to the front end once, in commit order, with its own record
-      a_fe_order: assert (fe_job.job == fe_next_r && live_r[fe_next_r] && !started_r[fe_next_r]);
-      a_fe_record: assert (fe_job.rec.tag == 16'(tag_r[fe_next_r]) && fe_job.rec.stream == stream_r[fe_next_r]);
+      a_fe_order: assert (fe_job.job == fe_next && live[fe_next] && !started[fe_next]);
+      a_fe_record: assert (fe_job.rec.tag == tag[fe_next] && fe_job.rec.stream == stream[fe_next]);
     end
     if (rst_n && job_done_valid) begin
       // completes once, oldest first, after it finished, and under its own tag
-      a_done_order: assert (job_done == head_r && live_r[head_r] && finished_r[head_r]);
-      a_done_record: assert (comp_record[31:16] == 16'(tag_r[head_r]) && comp_record[7:4] == stream_r[head_r]);
+      a_done_order: assert (job_done == head && live[head] && finished[head]);
+      a_done_record: assert (comp_record[31:16] == tag[head] && comp_record[7:4] == stream[head]);
     end
   end
 
@@ -187,8 +161,8 @@ module formal_jobs (
   always_comb begin
     if (rst_n) begin
       c_full: cover (full && commit_number_r == 8'(SLOTS));
-      c_switch: cover (job_done_valid && kill_valid && fe_pop && fe_job.rec.stream != stream_r[head_r]);
-      c_reuse: cover (job_done_valid && commit && tail_r == job_done);
+      c_switch: cover (job_done_valid && kill_valid && fe_pop && fe_job.rec.stream != stream[head]);
+      c_reuse: cover (job_done_valid && commit && tail == job_done);
     end
   end
 

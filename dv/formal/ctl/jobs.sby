@@ -13,7 +13,7 @@ prove: abc bmc3
 reach: smtbmc yices
 
 [script]
-read_slang --top formal_jobs nv_pkg.sv nv_axi_pkg.sv nv_ram_1r1w.sv nv_ctl_jobs.sv formal_jobs.sv
+read_slang --top formal_jobs nv_pkg.sv nv_axi_pkg.sv nv_ram_1r1w.sv nv_ctl_jobs.sv nv_ctl_jobs_model.sv formal_jobs.sv
 prep -top formal_jobs
 
 [files]
@@ -21,4 +21,5 @@ prep -top formal_jobs
 ../../../rtl/pkg/nv_axi_pkg.sv
 ../../../rtl/common/nv_ram_1r1w.sv
 ../../../rtl/ctl/nv_ctl_jobs.sv
+nv_ctl_jobs_model.sv
 formal_jobs.sv
