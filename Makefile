@@ -47,7 +47,7 @@ test-ctu-clips test-resid-clips: test-%-clips:
 	dv/bin/run_suite $*/clips $(BUILD)
 
 # proofs: the ring's ordering, the single-step renormalization, nv_ctl's jobs and error records, nv_axi's reads
-# and write bounds, FORMAL_JOBS at a time; the depth of each bounded proof is in the test plan
+# and write bounds, nv_inter's cache, FORMAL_JOBS at a time; the depth of each bounded proof is in the test plan
 formal:
 	dv/formal/run_all
 
@@ -57,6 +57,7 @@ formal-cover:
 	dv/formal/prove ctl err_fifo reach
 	dv/formal/prove axi axi_read reach
 	dv/formal/prove axi axi_write reach
+	dv/formal/inter/run reach
 
 # deliberate test bugs of the units listed in dv/mutants/ci_units, on copies under build/mutants, then the
 # equivalence proof of the one survivor

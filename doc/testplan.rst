@@ -972,7 +972,7 @@ for the activation check against the job's buffers, 13 and 14 for the bit depths
 Proofs and deliberate test bugs
 -------------------------------
 
-``make formal`` runs six proofs with SymbiYosys. Each checker is a small module that drives one unit or
+``make formal`` runs seven proofs with SymbiYosys. Each checker is a small module that drives one unit or
 sub-module at small sizes, keeps its own picture of what the specification allows, and states the properties as
 immediate assertions, because the formal front end reads no other kind. A cover task beside each bounded proof
 shows that its depth reaches the case named. The same properties run as concurrent assertions in checkers bound
@@ -1019,10 +1019,13 @@ top-level testbench load, so every simulation checks them on real traffic.
        strobes cleared
      - 3 ports, 4-beat buffers, 2 job slots, addresses and windows below 8 KB
      - 8 cycles, passes
-   * - nv_inter's cache
-     - (not built, see below)
-     -
-     -
+   * - inter_cache (nv_inter_cache)
+     - a miss never takes a locked line, a line is valid and ready only after a fill without error, no lookup
+       hits a line of a released picture number, the oldest block never waits for the caps and finds a free way
+       for every miss, and every read answers a queued miss within its ID's credits
+     - 2 block slots, 8 sets of 2 ways, 2 credits per ID, blocks of at most 8x8 in pictures of at most 64x16
+       with four picture numbers
+     - 15 cycles, passes
 
 The jobs environment lets the header parser send a decoded picture's information a second time, up to the
 picture's completion and also in the cycle of a progress pulse of the same job. The err_fifo proof is shallow: 13 cycles let the settling property follow events of the first four cycles only,
@@ -1030,15 +1033,27 @@ and a step more took four times as long. The axi_write proof reaches only the fi
 cycle, as one cycle more took three minutes. The write environment loads each slot's windows once, before its
 writes, so a reload racing a write is left to the simulation. The read proof uses five of the eleven IDs, so
 the 64-burst bound follows from the per-class credits, not from a proof over all IDs. The concurrent checkers
-have no such limits. No proof was built for nv_inter's cache: its 128 lines, 16-block table and the filters'
-unlock protocol would need a harness of their own, and the four properties (no locked victim, a line valid and
-ready only after a fill without error, no hit on a released picture number, the oldest block admitted) run only
-as concurrent assertions (nv_inter_cache_sva) in the unit's suite and the top-level suite.
+have no such limits.
+
+The inter_cache proof runs nv_inter_cache with its caps and fill parts on a copy of nv_inter_pkg whose sizes
+``dv/formal/inter/run`` reduces (2 block slots, 2 ways, 2 credits per ID, and footprint bounds of 2 lines a set
+and 12 in all, which the harness's blocks keep to). The data RAMs hold no data, because no property reads a
+sample. The filters are replaced by a model that takes the blocks in order, list 0 before list 1, unlocks any
+ready line of its job at any time and ends the job once every line of its footprint is ready. The memory answers
+each ID's reads in order and may end a read after any number of beats. Both allow more than the design's filters
+and eight-beat reads do, which keeps fills short enough for the depth. 15 cycles reach a lookup after a release,
+a young block held by the caps and a block that becomes the oldest during its walk (covers below), and a step
+more took over five minutes. The
+bookkeeping of fills and released lines (nv_inter_cache_track) is shared with nv_inter_cache_sva, as that of the
+job queue (nv_ctl_jobs_model) is shared with nv_ctl_jobs_sva.
 
 Each concurrent checker was seen to fire: a bound tightened or a condition inverted in the jobs, error, cache,
 read and write checkers failed the completion, errors, basic8 and (for both nv_axi checkers) basic tests. Two faults planted in copies of the RTL made the proofs fail: a
 completion started for a job that had not finished (jobs, a_done_order at cycle 8) and an arrival mask popped
-before all of its events were taken (err_fifo, a_settled at cycle 10).
+before all of its events were taken (err_fifo, a_settled at cycle 10). Four more made the inter_cache proof
+fail: every way taken as free of locks (a_victim_free at cycle 10), an errored fill left valid (a_valid_clean at
+cycle 10), a release that drops no line (a_no_stale_hit at cycle 14) and the caps applied to the oldest block
+(a_oldest_admitted at cycle 13).
 
 ``make formal-cover`` runs the cover tasks beside the bounded proofs. Each cover was reached within the proof's
 depth, at the cycle given.
@@ -1063,6 +1078,11 @@ depth, at the cycle given.
    * - axi_write
      - a beat outside its windows; a beat written
      - 7, 7
+   * - inter_cache
+     - a miss beside a locked way of its set; a fill ending clean; a fill ending with an error; a lookup of a
+       released picture number that misses while lines of that number keep their tags; a young block held by the caps; a block that became the oldest
+       during its walk and misses
+     - 7, 9, 9, 14, 13, 9
 
 Figures, measured on a machine shared with other jobs (load average about 45 on 8 cores), so the times are
 upper bounds. ``make formal`` as a whole, with the ring and renormalization proofs and FORMAL_JOBS at 4, was

@@ -290,8 +290,9 @@ for the clips. The figures are the cycles from the first record to the last samp
 The checker nv_inter_cache_sva, bound into nv_inter_cache by ``make test-inter`` and ``make test-top``, asserts
 that a miss never takes a locked line, that every read answers a queued miss, that a line is valid and ready only
 after a fill without error, that no lookup hits a line of a released picture number, and that the oldest block
-never waits for the caps and finds a free way for every miss. These properties have no formal proof (test plan,
-Proofs and deliberate test bugs).
+never waits for the caps and finds a free way for every miss. ``make formal`` proves the same properties for 15
+cycles on a copy of the unit's package with 2 block slots and 2 ways, with models of the filters and the memory
+in place of the rest (test plan, Proofs and deliberate test bugs).
 
 ================ ============================================================ ========= =====================
 test             case                                                         cycles    tile reads a CTB

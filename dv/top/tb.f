@@ -4,6 +4,7 @@
 ../formal/ctl/nv_ctl_err_sva.sv
 ../formal/axi/nv_axi_rd_sva.sv
 ../formal/axi/nv_axi_wr_sva.sv
+../formal/inter/nv_inter_cache_track.sv
 ../formal/inter/nv_inter_cache_sva.sv
 ../tb/tb_nv_pkg.sv
 ../tb/tb_axi_mem.sv

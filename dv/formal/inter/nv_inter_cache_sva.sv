@@ -30,72 +30,44 @@ module nv_inter_cache_sva
 );
 
   localparam logic [2:0] LOOKUP_TILE = 3'd4;
-  localparam int unsigned REF_IDS = 8;
 
-  // fills as the memory sees them: misses in queue order, then the lines of each ID in read order
-  logic [LINE_W-1:0] queued[$];
-  logic [LINE_W-1:0] reading[REF_IDS][$];
-  logic [LINES-1:0]  clean;
-  logic [LINES-1:0]  stale;
-  logic [LINES-1:0]  errored;
-  logic              fill_ok;
+  logic             request;
+  logic             data_expected;
+  logic             read_expected;
+  logic             queue_room;
+  logic             request_room;
+  logic [LINES-1:0] clean;
+  logic [LINES-1:0] stale;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      queued.delete();
-      for (int k = 0; k < REF_IDS; k++) begin
-        reading[k].delete();
-      end
-      clean   <= '0;
-      stale   <= '0;
-      errored <= '0;
-      fill_ok <= 1'b1;
-    end else begin
-      fill_ok <= 1'b1;
-      if (i_data_valid) begin
-        if (reading[i_data.sub_id].size() == 0) begin
-          fill_ok <= 1'b0;
-        end else begin
-          automatic logic [LINE_W-1:0] filled = reading[i_data.sub_id][0];
-          automatic logic failed = errored[filled] || i_data.error;
-          errored[filled] <= failed;
-          if (i_data.last) begin
-            void'(reading[i_data.sub_id].pop_front());
-            clean[filled] <= !failed;
-          end
-        end
-      end
-      if (o_req_valid && i_req_ready) begin
-        if (queued.size() == 0) begin
-          fill_ok <= 1'b0;
-        end else begin
-          reading[o_req.sub_id].push_back(queued.pop_front());
-        end
-      end
-      if (miss_push) begin
-        queued.push_back(miss.line);
-        clean[miss.line]   <= 1'b0;
-        errored[miss.line] <= 1'b0;
-        stale[miss.line]   <= 1'b0;
-      end
+  assign request = o_req_valid && i_req_ready;
 
-      // lines of a released picture number, until they take a new tag
-      if (i_block_valid && o_block_ready && i_block.release_rec) begin
-        for (int i = 0; i < LINES; i++) begin
-          for (int k = 0; k < DPB_SIZE; k++) begin
-            if (i_release_valid[k] && tag_valid_r[i] && tag_pic_r[i] == i_release_id[k]) begin
-              stale[i] <= 1'b1;
-            end
-          end
-        end
-      end
-    end
-  end
+  nv_inter_cache_track u_track (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_release(i_block_valid && o_block_ready && i_block.release_rec),
+    .i_release_valid(i_release_valid),
+    .i_release_id(i_release_id),
+    .i_request(request),
+    .i_request_id(o_req.sub_id),
+    .i_data_valid(i_data_valid),
+    .i_data(i_data),
+    .i_miss_push(miss_push),
+    .i_miss_line(miss.line),
+    .i_tag_valid(tag_valid_r),
+    .i_tag_pic(tag_pic_r),
+    .o_data_expected(data_expected),
+    .o_read_expected(read_expected),
+    .o_queue_room(queue_room),
+    .o_request_room(request_room),
+    .o_clean(clean),
+    .o_stale(stale)
+  );
 
   // a miss never takes a line that a block holds
   a_victim_free: assert property (@(posedge i_clk) disable iff (!i_rst_n) miss_push |-> lock_r[miss.line] == '0);
   // every read answers a queued miss, and a line is valid and ready only after a fill without error
-  a_fill_order: assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_ok);
+  a_fill_order: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_data_valid || data_expected) && (!request || (read_expected && request_room)) && (!miss_push || queue_room));
   a_valid_clean: assert property (@(posedge i_clk) disable iff (!i_rst_n) (tag_valid_r & ready_r & ~clean) == '0);
   // no hit on a line of a released picture number
   a_no_stale_hit: assert property (@(posedge i_clk) disable iff (!i_rst_n) (tile_done && hit) |-> !stale[line]);
@@ -105,4 +77,4 @@ module nv_inter_cache_sva
 
 endmodule
 
-bind nv_inter_cache nv_inter_cache_sva u_cache_sva (.*);
+bind nv_inter_cache nv_inter_cache_sva u_cache_sva (.*, .state_r(state_r));
