@@ -690,9 +690,13 @@ Not built or not tested:
   ones, and the requests of the parsers are merged by OR. make synth-unit SYNTH_nv_hdr_err=hdr gave +23 ps
   before these changes and +6 ps on 88c67df, whose latest path was the concealment-reference scan of
   nv_hdr_dpb. The scan now registers each entry's distance before the compare, and the unit then gave
-  +19 ps, from the state of nv_hdr_slice_tail through the reader into the state of nv_hdr_slice. The figure
-  moved between +6 and +98 ps with small changes of the logic, and the whole design costs about 200 ps
-  against it. The paths that remain from the reader into the parsers' own state registers (nv_hdr_slice,
+  +19 ps, from the state of nv_hdr_slice_tail through the reader into the state of nv_hdr_slice. The
+  packed ports of the parameter-set parsers and nv_hdr_err then gave +47 ps on 28b5a35, from the state of
+  nv_hdr_pps through the reader into that of nv_hdr_slice. Two further trials gave +18 ps (short Exp-Golomb
+  codes decoded for every prefix length at once in nv_hdr_bits) and +10 ps (the POC of a missing RPS entry
+  kept without a load enable in nv_hdr_dpb), and neither was kept. The figure moved between +6 and +98 ps
+  with small changes of the logic, also of logic off the latest path, and the whole design costs about
+  200 ps against it. The paths that remain from the reader into the parsers' own state registers (nv_hdr_slice,
   nv_hdr_sps, nv_hdr_sps_tail) and into the fault registers of nv_hdr_err are within that margin, so the whole
   design is expected to miss on them until the reader and its consumers are shortened further. The whole design has not been timed on these changes, and nv_hdr has
   not been laid out since the 63 ps setup miss recorded in the layout document.
