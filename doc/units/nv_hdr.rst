@@ -139,7 +139,10 @@ PPS is parsed when its flag is set. When vps_extension_flag is 1, or an SPS or P
 the range extension flag is 1, the rest of the unit after the flags and the range extension is extension
 data, which is ignored. Only a 1 bit after them is then required, and its absence is RBSP_LEFTOVER at the
 bit after them. A PPS that ends inside its eight extension flags is TRUNCATED there, and one whose other
-extension flags are 0 has its trailing bits checked as usual. nv_bsdma never delivers a trailing zero byte,
+extension flags are 0 has its trailing bits checked as usual. The flags of a PPS are read one element a
+cycle (the seven extension flags after pps_range_extension_flag as one element, as the reference model
+reads them), so a PPS that ends inside a run of flags is TRUNCATED at the first element missing rather than
+at the start of the run. nv_bsdma never delivers a trailing zero byte,
 so a unit that does not end in the byte of the flags has such a bit.
 
 pps_range_extension( ) must leave every tool off. log2_max_transform_skip_block_size_minus2 (present with
@@ -571,7 +574,7 @@ Status
 Built: every module above, with the behaviour this document describes. The unit is clean under the
 lint and slang front ends and passes the synthesis front-end check.
 
-Tested (make test-hdr, 94 tests, all passing): the testbench plays Annex B files through its own
+Tested (make test-hdr, 95 tests, all passing): the testbench plays Annex B files through its own
 emulation-prevention removal and ring model (data arriving a few bytes per cycle), feeds look-ahead
 records with random gaps, models the parameter-set memory with 4 to 40 cycles of latency and random
 backpressure, and checks every picture parameter, tile boundary, scaling-list byte, slice parameter,
@@ -644,6 +647,8 @@ far. The suite runs:
   a cleared stop bit after the range extension (RBSP_LEFTOVER) (pps_range_extension);
 - a 10-bit SPS whose rows do not fit the job's pitch, refused at bit_depth_chroma_minus8 and not written,
   and a written one whose picture is refused at activation in a later job with a shorter pitch (sps_pitch);
+- PPSs that end inside the run of flags after seq_parameter_set_id and inside the one after
+  pps_cr_qp_offset, each TRUNCATED at the first flag missing (pps_truncated_flags);
 - damage marking: a picture reported damaged at completion whose successors start after that
   completion (DPB flag), or before it (ref_jobs), and a hierarchical-B clip with two damaged pictures;
 - a slow consumer, two runs from a random start state, a reset in mid-traffic and one while the first

@@ -377,6 +377,7 @@ def pps(pps_id=0, sps_id=0, tiles=None, scaling=None, lists_mod=0, dependent=0, 
     w = Bits()
     w.ue(pps_id)
     w.ue(sps_id)
+    element_bit['pps_flags1'] = 16 + len(w.bits)
     w.u(1, dependent)
     w.u(1, output_flag)
     w.u(3, 0)
@@ -390,6 +391,7 @@ def pps(pps_id=0, sps_id=0, tiles=None, scaling=None, lists_mod=0, dependent=0, 
     w.u(1, 0)
     w.se(0)
     w.se(0)
+    element_bit['pps_flags3'] = 16 + len(w.bits)
     w.u(1, 0)
     w.u(1, 0)
     w.u(1, 0)
@@ -983,6 +985,9 @@ def trailing_bits(outdir):
     for make in (vps, lambda ext: sps(sets=sets, ext=ext), lambda ext: pps(0, ext=ext)):
         bad.append(make(ext='last'))
         bits.append(after_bit)
+    # pps_range_extension_flag is read alone and the other seven flags as one element, which the unit ends in
+    if bits[-1] % 8:
+        bits[-1] += 1
     good = [vps(ext='data'), sps(sets=sets, ext='data'), pps(0, ext='data')]
     # the PPS ends inside its extension flags, which are read before its extension data
     classes = [ERR_RBSP_LEFTOVER] * (len(bits) - 1) + [ERR_TRUNCATED]
@@ -1014,6 +1019,40 @@ def pps_range_extension(outdir):
     bad.append(bytes(leftover))
     adj.append('err %d %d 0 0 %d' % (ERR_RBSP_LEFTOVER, after_bit, len(head) + 3 + len(bad) - 1))
     write(outdir, 'pps_range_extension', head + [p1], damaged=head[:3] + good + head[3:] + bad + [p1], adj=adj)
+
+
+def pps_truncated_flags(outdir):
+    """PPSs that end inside a run of flags read one element a cycle: TRUNCATED at the first flag missing, the
+    byte boundary after the last byte kept, inside the run that begins with dependent_slice_segments_enabled_flag
+    and inside the one that begins with pps_slice_chroma_qp_offsets_present_flag. The PPS id and init_qp_minus26
+    are chosen so that a byte boundary falls on a 1-bit flag of each run."""
+    sets = [('explicit', [(-1, 1)], [])]
+    head = [vps(), sps(sets=sets), pps(0), slice_nal(19, 0, 0, 2, num_sets=1)]
+    p1 = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)
+    bad = []
+    adj = []
+    # dependent_slice_segments_enabled_flag, output_flag_present_flag, three bits, and two flags
+    flag_offsets = {'pps_flags1': (0, 1, 5, 6), 'pps_flags3': (0, 1, 2, 3, 4, 5)}
+    for run in ('pps_flags1', 'pps_flags3'):
+        found = None
+        for pps_id in range(1, 64):
+            for init_qp in range(-10, 11):
+                unit = pps(pps_id, init_qp=init_qp)
+                start = element_bit[run]
+                for offset in flag_offsets[run][1:]:
+                    bit = start + offset
+                    # the unit keeps the bytes before the boundary, after its 4-byte start code, and must not
+                    # end in a zero byte, which the stream would drop
+                    if bit % 8 == 0 and unit[4 + bit // 8 - 1] != 0 and 3 not in unit[4:4 + bit // 8]:
+                        found = (unit[:4 + bit // 8], bit)
+                        break
+                if found:
+                    break
+            if found:
+                break
+        bad.append(found[0])
+        adj.append('err %d %d 0 0 %d' % (ERR_TRUNCATED, found[1], len(head) + len(bad) - 1))
+    write(outdir, 'pps_truncated_flags', head + [p1], damaged=head + bad + [p1], adj=adj)
 
 
 def sps_pitch(outdir):
@@ -1321,6 +1360,7 @@ def main():
     picture_constants(outdir)
     pps_range_extension(outdir)
     sps_pitch(outdir)
+    pps_truncated_flags(outdir)
     dependent_after_refused(outdir)
     level_limits(outdir)
     first_header_fails(outdir)

@@ -78,8 +78,17 @@ module nv_hdr_pps
   logic [6:0]                     count_nxt;
   logic                           ext_data_r;
   logic                           ext_data_nxt;
+  logic [7:0]                     run_r;
+  logic [7:0]                     run_nxt;
+  logic [2:0]                     run_width;
+  logic [7:0]                     run_value;
   logic                           fail;
   err_class_e                     fail_class;
+
+  // the elements of a run read so far, followed by the one being read
+  assign run_width = state_r == P_FLAGS1 && count_r == 7'd2 ? 3'd3 :
+                     state_r == P_EXT_FLAGS && count_r == 7'd1 ? 3'd7 : 3'd1;
+  assign run_value = 8'(({8'd0, run_r} << run_width) | 16'(i_rd.value[6:0]));
 
   always_comb begin
     state_nxt       = state_r;
@@ -88,6 +97,7 @@ module nv_hdr_pps
     row_h_nxt       = row_h_r;
     count_nxt       = count_r;
     ext_data_nxt    = ext_data_r;
+    run_nxt         = run_r;
     fail            = 1'b0;
     fail_class      = ERR_SYNTAX_RANGE;
     o_done          = 1'b0;
@@ -119,19 +129,26 @@ module nv_hdr_pps
         if (i_rd.done) begin
           fail           = i_rd.value > 32'd15;
           pps_nxt.sps_id = i_rd.value[3:0];
+          count_nxt      = '0;
           state_nxt      = P_FLAGS1;
         end
       end
+      // runs of short elements are read one element a cycle, so that a unit that ends inside one is recorded at
+      // the element it ends in
       P_FLAGS1: begin
         o_rd.valid = 1'b1;
-        o_rd.width = 6'd7;
+        o_rd.width = 6'(run_width);
         if (i_rd.done) begin
-          pps_nxt.dependent_slices    = i_rd.value[6];
-          pps_nxt.output_flag_present = i_rd.value[5];
-          pps_nxt.num_extra_bits      = i_rd.value[4:2];
-          pps_nxt.sign_data_hiding    = i_rd.value[1];
-          pps_nxt.cabac_init_present  = i_rd.value[0];
-          state_nxt = P_REF_L0;
+          run_nxt   = run_value;
+          count_nxt = count_r + 7'd1;
+          if (count_r == 7'd4) begin
+            pps_nxt.dependent_slices    = run_value[6];
+            pps_nxt.output_flag_present = run_value[5];
+            pps_nxt.num_extra_bits      = run_value[4:2];
+            pps_nxt.sign_data_hiding    = run_value[1];
+            pps_nxt.cabac_init_present  = run_value[0];
+            state_nxt = P_REF_L0;
+          end
         end
       end
       P_REF_L0, P_REF_L1: begin
@@ -155,17 +172,21 @@ module nv_hdr_pps
         if (i_rd.done) begin
           fail = $signed(i_rd.value) < -32'sd62 || $signed(i_rd.value) > 32'sd25;
           pps_nxt.init_qp_minus26 = 7'(i_rd.value);
+          count_nxt = '0;
           state_nxt = P_FLAGS2;
         end
       end
       P_FLAGS2: begin
         o_rd.valid = 1'b1;
-        o_rd.width = 6'd3;
         if (i_rd.done) begin
-          pps_nxt.constrained_intra_pred = i_rd.value[2];
-          pps_nxt.transform_skip_enabled = i_rd.value[1];
-          pps_nxt.cu_qp_delta_enabled    = i_rd.value[0];
-          state_nxt = i_rd.value[0] ? P_DIFF_QP : P_CB;
+          run_nxt   = run_value;
+          count_nxt = count_r + 7'd1;
+          if (count_r == 7'd2) begin
+            pps_nxt.constrained_intra_pred = run_value[2];
+            pps_nxt.transform_skip_enabled = run_value[1];
+            pps_nxt.cu_qp_delta_enabled    = run_value[0];
+            state_nxt = run_value[0] ? P_DIFF_QP : P_CB;
+          end
         end
       end
       P_DIFF_QP: begin
@@ -187,23 +208,28 @@ module nv_hdr_pps
             state_nxt = P_CR;
           end else begin
             pps_nxt.cr_qp_offset = 5'(i_rd.value);
+            count_nxt = '0;
             state_nxt = P_FLAGS3;
           end
         end
       end
       P_FLAGS3: begin
         o_rd.valid = 1'b1;
-        o_rd.width = 6'd6;
         if (i_rd.done) begin
-          pps_nxt.slice_chroma_qp_offsets_present = i_rd.value[5];
-          pps_nxt.weighted_pred                   = i_rd.value[4];
-          pps_nxt.weighted_bipred                 = i_rd.value[3];
-          pps_nxt.transquant_bypass_enabled       = i_rd.value[2];
-          pps_nxt.tiles_enabled                   = i_rd.value[1];
-          pps_nxt.entropy_coding_sync             = i_rd.value[0];
-          pps_nxt.uniform_spacing                 = 1'b1;
-          pps_nxt.loop_filter_across_tiles        = 1'b1;
-          state_nxt = i_rd.value[1] ? P_TILE_COLS : P_LF_SLICES;
+          run_nxt   = run_value;
+          count_nxt = count_r + 7'd1;
+          if (count_r == 7'd5) begin
+            pps_nxt.slice_chroma_qp_offsets_present = run_value[5];
+            pps_nxt.weighted_pred                   = run_value[4];
+            pps_nxt.weighted_bipred                 = run_value[3];
+            pps_nxt.transquant_bypass_enabled       = run_value[2];
+            pps_nxt.tiles_enabled                   = run_value[1];
+            pps_nxt.entropy_coding_sync             = run_value[0];
+            pps_nxt.uniform_spacing                 = 1'b1;
+            pps_nxt.loop_filter_across_tiles        = 1'b1;
+            count_nxt = '0;
+            state_nxt = run_value[1] ? P_TILE_COLS : P_LF_SLICES;
+          end
         end
       end
       P_TILE_COLS, P_TILE_ROWS: begin
@@ -322,19 +348,25 @@ module nv_hdr_pps
       P_EXT: begin
         o_rd.valid = 1'b1;
         if (i_rd.done) begin
+          count_nxt = '0;
           state_nxt = i_rd.value[0] ? P_EXT_FLAGS : P_STOP;
         end
       end
-      // pps_range_extension_flag, the three other extension flags and pps_extension_4bits
+      // pps_range_extension_flag, then the other seven extension flags as one element, as the reference model
+      // reads them
       P_EXT_FLAGS: begin
         o_rd.valid = 1'b1;
-        o_rd.width = 6'd8;
+        o_rd.width = 6'(run_width);
         if (i_rd.done) begin
-          ext_data_nxt = i_rd.value[6:0] != '0;
-          if (i_rd.value[7]) begin
-            state_nxt = pps_r.transform_skip_enabled ? P_RX_TSKIP : P_RX_CCP;
-          end else begin
-            state_nxt = i_rd.value[6:0] != '0 ? P_EXT_END : P_STOP;
+          run_nxt   = run_value;
+          count_nxt = count_r + 7'd1;
+          if (count_r == 7'd1) begin
+            ext_data_nxt = run_value[6:0] != '0;
+            if (run_value[7]) begin
+              state_nxt = pps_r.transform_skip_enabled ? P_RX_TSKIP : P_RX_CCP;
+            end else begin
+              state_nxt = run_value[6:0] != '0 ? P_EXT_END : P_STOP;
+            end
           end
         end
       end
@@ -430,6 +462,7 @@ module nv_hdr_pps
   always_ff @(posedge i_clk) begin
     pps_r   <= pps_nxt;
     col_w_r <= col_w_nxt;
+    run_r   <= run_nxt;
     row_h_r <= row_h_nxt;
   end
 
