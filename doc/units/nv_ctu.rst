@@ -150,12 +150,13 @@ Neighbour line
 
 One entry per CTB column (``MAX_PIC_WIDTH`` / 16 entries, a 1R1W RAM) holds the last CTB written in that column:
 its concealed flag, SliceAddrRs, SAO parameters and the CtDepth and cu_skip_flag of its bottom row per 8 columns.
-In tile scan the entry of column x holds CTB (x, y - 1) and the entry of column x - 1 holds CTB (x - 1, y) when
-CTB (x, y) starts, so one read each gives the above, left and above-right CTBs. The above-left CTB is the above
-entry of the previous CTU. A neighbour is available when it lies in the same tile, is not concealed and has the same
-SliceAddrRs. A concealed CTB writes its entry with SliceAddrRs all ones, which matches no slice. Entries of
-earlier pictures are never read, because each read is guarded by the tile bounds and every earlier CTU of the
-picture has been written.
+In tile scan the entry of column x holds CTB (x, y - 1) and the entry of column x - 1 holds CTB (x - 1, y) when CTB
+(x, y) starts, so one read each gives the above, left and above-right CTBs. The above-left CTB is the above entry
+of the previous CTU. When the previous CTU is concealed, the intake reads that entry while it emits the concealed
+CTU and before it overwrites it, so a segment that resumes after concealment still sees its above-left CTB. A
+neighbour is available when it lies in the same tile, is not concealed and has the same SliceAddrRs. A concealed
+CTB writes its entry with SliceAddrRs all ones, which matches no slice. Entries of earlier pictures are never read,
+because each read is guarded by the tile bounds and every earlier CTU of the picture has been written.
 
 Coding-tree parser
 ~~~~~~~~~~~~~~~~~~
@@ -445,6 +446,9 @@ the testbench for split and skip contexts and the most probable modes):
      - cu_transquant_bypass_flag in every record of its coding unit
    * - dependent
      - dependent segment loads the stored contexts and keeps the slice identity
+   * - conceal_up_left
+     - a dependent segment that resumes after a concealed CTU: its first CTU keeps the above-left CTB of its own
+       slice (damage stream d0505 of seed 1 lost it, and 71 Cb samples were predicted from substituted references)
    * - dependent_error
      - END_OF_SLICE in a dependent segment at the picture end: the record names the slice (SliceAddrRs 0), not the
        segment's first CTU

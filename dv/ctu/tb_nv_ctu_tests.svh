@@ -893,6 +893,31 @@
     pic_close(2, 0);
   endtask
 
+  // a dependent segment that resumes after a concealed CTU: the CTU above left of its first CTU is still of its
+  // slice and decoded, so it is available
+  task automatic test_conceal_up_left();
+    int serial = 0;
+    mk_pic(128, 128);
+    mk_slice(SLICE_I, 0, 2, 26);
+    cur_qp = 26;
+    send_pic();
+    send_slice(no_entries);
+    seg_open(0, 0, BIN_INIT_CTX, 11);
+    intra_ctu(0, 0, 0, 0, 0, 0, 0, 1, 6, serial);
+    b_term(0, "end_of_slice_segment_flag");
+    intra_ctu(1, 1, 0, 1, 0, 0, 0, 0, 6, serial);
+    seg_close();
+    mk_slice(SLICE_I, 0, 4, 26);
+    slc.segment_addr_ts = 16'd3;
+    slc.dependent = 1'b1;
+    send_slice(no_entries);
+    seg_open(3, 1, BIN_LOAD_DEP, 31);
+    conceal_expect(2, 0, 1, 2, 26);
+    intra_ctu(3, 1, 1, 0, 1, 1, 0, 1, 6, serial);
+    seg_close();
+    pic_close(4, 0);
+  endtask
+
   // a record raised in a dependent segment names its slice (SliceAddrRs 0), not the segment's first CTU
   task automatic test_dependent_error();
     int serial = 0;
@@ -1275,6 +1300,7 @@
       "init_errors": test_init_errors();
       "dependent": test_dependent();
       "dependent_error": test_dependent_error();
+      "conceal_up_left": test_conceal_up_left();
       "tiles": test_tiles();
       "sao": test_sao();
       "sao_luma8_chroma10": test_sao_depths(8, 10);

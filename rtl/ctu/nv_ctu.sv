@@ -78,7 +78,6 @@ module nv_ctu
   logic          pic_start;
   logic          seg_start;
   logic          skip_slice;
-  logic          conceal_done;
   logic          in_cu_push;
   cu_rec_t       in_cu;
   logic          in_pred_push;
@@ -91,6 +90,8 @@ module nv_ctu
   logic          entry_wr_en;
   logic [ENTRY_ADDR_W-1:0] entry_wr_addr;
   logic [31:0]   entry_wr_data;
+  logic          in_line_rd_en;
+  logic          in_line_rd_r;
   logic          in_line_wr_en;
   logic          in_progress_valid;
   ctu_progress_t in_progress;
@@ -111,6 +112,8 @@ module nv_ctu
   logic          de_stall;
   logic          line_rd_en;
   logic [LINE_ADDR_W-1:0] line_rd_addr;
+  logic          de_line_rd_en;
+  logic [LINE_ADDR_W-1:0] de_line_rd_addr;
   logic [LINE_W-1:0] line_rd_data;
   logic          de_line_wr_en;
   line_entry_t   de_line_wr_data;
@@ -169,7 +172,6 @@ module nv_ctu
     .o_seg_start(seg_start),
     .o_skip_slice(skip_slice),
     .i_seg_done(seg_done),
-    .o_conceal_done(conceal_done),
     .i_cu_ready(cu_in_ready),
     .i_pred_ready(pred_in_ready),
     .i_lf_ready(lf_in_ready),
@@ -186,6 +188,7 @@ module nv_ctu
     .o_entry_wr_en(entry_wr_en),
     .o_entry_wr_addr(entry_wr_addr),
     .o_entry_wr_data(entry_wr_data),
+    .o_line_rd_en(in_line_rd_en),
     .o_line_wr_en(in_line_wr_en),
     .o_progress_valid(in_progress_valid),
     .o_progress(in_progress),
@@ -283,7 +286,7 @@ module nv_ctu
     .i_skip_slice(skip_slice),
     .i_killed(killed),
     .i_pic_start(pic_start),
-    .i_conceal_done(conceal_done),
+    .i_conceal_above_valid(in_line_rd_r),
     .o_seg_done(seg_done),
     .o_active(decode_active),
     .i_job(pic_r.job),
@@ -339,8 +342,8 @@ module nv_ctu
     .o_first_valid(de_first_valid),
     .o_first_req(o_resid_first_req),
     .o_stall(de_stall),
-    .o_line_rd_en(line_rd_en),
-    .o_line_rd_addr(line_rd_addr),
+    .o_line_rd_en(de_line_rd_en),
+    .o_line_rd_addr(de_line_rd_addr),
     .i_line_rd_data(line_entry_t'(line_rd_data)),
     .o_line_wr_en(de_line_wr_en),
     .o_line_wr_data(de_line_wr_data),
@@ -354,6 +357,17 @@ module nv_ctu
   );
 
   // neighbour line, one entry per CTB column; a concealed CTB matches no slice
+  assign line_rd_en   = de_line_rd_en || in_line_rd_en;
+  assign line_rd_addr = in_line_rd_en ? LINE_ADDR_W'(pos_r.x) : de_line_rd_addr;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_line_rd_r <= 1'b0;
+    end else begin
+      in_line_rd_r <= in_line_rd_en;
+    end
+  end
+
   always_comb begin
     line_wr_data = de_line_wr_data;
     if (in_line_wr_en) begin
@@ -476,6 +490,11 @@ module nv_ctu
     @(posedge i_clk) disable iff (!i_rst_n) !(in_line_wr_en && de_line_wr_en);
   endproperty
   assert property (p_one_line_writer);
+
+  property p_one_line_reader;
+    @(posedge i_clk) disable iff (!i_rst_n) !(in_line_rd_en && de_line_rd_en);
+  endproperty
+  assert property (p_one_line_reader);
 
   property p_one_progress;
     @(posedge i_clk) disable iff (!i_rst_n) !(in_progress_valid && de_progress_valid);

@@ -10,7 +10,7 @@ module nv_ctu_decode
   input  logic                  i_skip_slice,
   input  logic                  i_killed,
   input  logic                  i_pic_start,
-  input  logic                  i_conceal_done,
+  input  logic                  i_conceal_above_valid,
   output logic                  o_seg_done,
   output logic                  o_active,
   input  job_t                  i_job,
@@ -337,9 +337,8 @@ module nv_ctu_decode
     if (i_pic_start) begin
       dep_valid_nxt = 1'b0;
     end
-    if (i_conceal_done) begin
-      prev_above_nxt = '0;
-      prev_above_nxt.concealed = 1'b1;
+    if (i_conceal_above_valid) begin
+      prev_above_nxt = i_line_rd_data;
     end
 
     case (state_r)

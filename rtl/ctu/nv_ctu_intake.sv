@@ -30,7 +30,6 @@ module nv_ctu_intake
   output logic                  o_seg_start,
   output logic                  o_skip_slice,
   input  logic                  i_seg_done,
-  output logic                  o_conceal_done,
   input  logic                  i_cu_ready,
   input  logic                  i_pred_ready,
   input  logic                  i_lf_ready,
@@ -47,6 +46,7 @@ module nv_ctu_intake
   output logic                  o_entry_wr_en,
   output logic [8:0]            o_entry_wr_addr,
   output logic [31:0]           o_entry_wr_data,
+  output logic                  o_line_rd_en,
   output logic                  o_line_wr_en,
   output logic                  o_progress_valid,
   output ctu_progress_t         o_progress,
@@ -190,7 +190,6 @@ module nv_ctu_intake
     o_pos_step = 1'b0;
     o_pic_start = 1'b0;
     o_seg_start = 1'b0;
-    o_conceal_done = 1'b0;
     o_cu_push = 1'b0;
     o_pred_push = 1'b0;
     o_lf_push = 1'b0;
@@ -201,6 +200,7 @@ module nv_ctu_intake
     o_tu = '0;
     o_stall = 1'b0;
     o_entry_wr_en = 1'b0;
+    o_line_rd_en = 1'b0;
     o_line_wr_en = 1'b0;
 
     case (state_r)
@@ -347,7 +347,10 @@ module nv_ctu_intake
           o_stall = 1'b1;
         end
       end
+      // the entry above the concealed CTB is read before I_CONCEAL_END overwrites it, because it is the up-left
+      // neighbour of the CTB that follows
       I_CONCEAL_DATA: begin
+        o_line_rd_en = 1'b1;
         if (i_cu_ready && i_pred_ready && i_lf_ready) begin
           o_cu_push = 1'b1;
           o_pred_push = 1'b1;
@@ -380,7 +383,6 @@ module nv_ctu_intake
           o_lf = '{kind: K_CTU_END, beat_kind: LF_SAO, payload: '0};
           o_tu = '{kind: K_CTU_END, beat_kind: TU_HEADER, payload: '0};
           o_line_wr_en = 1'b1;
-          o_conceal_done = 1'b1;
           progress_valid_nxt = 1'b1;
           progress_nxt = '{job: i_job, addr_ts: i_pos.ts, concealed: 1'b1, pic_end: 1'b0};
           o_pos_step = 1'b1;
