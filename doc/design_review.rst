@@ -357,3 +357,8 @@ unknown bits in one top-level run of six clean inter clips and one of seven dama
        of range whose sign run also holds the sign of y.
      - The record names the bit after the bin that did it.
      - nv_ctu suite qp_delta_prefix and mvd_range_x, which fail on the old code.
+   * - 30
+     - A CTU that followed a concealed CTU lost its above-left CTB, because only a decoded CTU read the line
+       entry that becomes its successor's above-left neighbour (damage stream d0505, 71 Cb samples).
+     - The intake reads that entry while it emits the concealed CTU.
+     - nv_ctu suite conceal_up_left, which fails on the old code.
