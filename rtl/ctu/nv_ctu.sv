@@ -356,7 +356,7 @@ module nv_ctu
     .o_err(o_err)
   );
 
-  // neighbour line, one entry per CTB column; a concealed CTB matches no slice
+  // neighbour line reads: the decode's, or the intake's above a concealed CTB
   assign line_rd_en   = de_line_rd_en || in_line_rd_en;
   assign line_rd_addr = in_line_rd_en ? LINE_ADDR_W'(pos_r.x) : de_line_rd_addr;
 
@@ -368,6 +368,7 @@ module nv_ctu
     end
   end
 
+  // neighbour line, one entry per CTB column; a concealed CTB matches no slice
   always_comb begin
     line_wr_data = de_line_wr_data;
     if (in_line_wr_en) begin
