@@ -57,6 +57,7 @@ formal-cover:
 	dv/formal/prove ctl err_fifo reach
 	dv/formal/prove axi axi_read reach
 	dv/formal/prove axi axi_write reach
+	dv/formal/prove axi axi_write_beats reach
 	dv/formal/inter/run reach
 
 # deliberate test bugs of the units listed in dv/mutants/ci_units, on copies under build/mutants, then the

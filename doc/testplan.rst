@@ -972,7 +972,7 @@ for the activation check against the job's buffers, 13 and 14 for the bit depths
 Proofs and deliberate test bugs
 -------------------------------
 
-``make formal`` runs seven proofs with SymbiYosys. Each checker is a small module that drives one unit or
+``make formal`` runs eight proofs with SymbiYosys. Each checker is a small module that drives one unit or
 sub-module at small sizes, keeps its own picture of what the specification allows, and states the properties as
 immediate assertions, because the formal front end reads no other kind. A cover task beside each bounded proof
 shows that its depth reaches the case named. The same properties run as concurrent assertions in checkers bound
@@ -1019,6 +1019,11 @@ top-level testbench load, so every simulation checks them on real traffic.
        strobes cleared
      - 3 ports, 4-beat buffers, 2 job slots, addresses and windows below 8 KB
      - 8 cycles, passes
+   * - axi_write_beats (nv_axi_wr)
+     - the same bounds and WLAST on later beats and bursts, and a beat inside its windows keeps its strobes,
+       with the request ports replaced by ones whose bursts are buffered from the start (formal_axi_wport)
+     - 3 ports, 2 job slots, bursts of 1 to 4 beats, addresses and windows below 16 KB
+     - 9 cycles, passes
    * - inter_cache (nv_inter_cache)
      - a miss never takes a locked line, a line is valid and ready only after a fill without error, no lookup
        hits a line of a released picture number, the oldest block never waits for the caps and finds a free way
@@ -1030,8 +1035,11 @@ top-level testbench load, so every simulation checks them on real traffic.
 The jobs environment lets the header parser send a decoded picture's information a second time, up to the
 picture's completion and also in the cycle of a progress pulse of the same job. The err_fifo proof is shallow: 13 cycles let the settling property follow events of the first four cycles only,
 and a step more took four times as long. The axi_write proof reaches only the first beat on W, at its last
-cycle, as one cycle more took three minutes. The write environment loads each slot's windows once, before its
-writes, so a reload racing a write is left to the simulation. The read proof uses five of the eleven IDs, so
+cycle, as one cycle more took three minutes. axi_write_beats takes the request ports out, so that a granted
+burst's beats are read at once, and reaches a later beat of a burst and a second burst's beat at cycle 7. A cover of
+a burst's fourth beat, run once beside them, was not reached in 9 cycles. Its ports offer any legal burst at any time and any strobes, which covers what the
+real ports offer, and the order of requests is left to axi_write. Both environments load each slot's windows
+once, before its writes, so a reload racing a write is left to the simulation. The read proof uses five of the eleven IDs, so
 the 64-burst bound follows from the per-class credits, not from a proof over all IDs. The concurrent checkers
 have no such limits.
 
@@ -1053,7 +1061,9 @@ completion started for a job that had not finished (jobs, a_done_order at cycle 
 before all of its events were taken (err_fifo, a_settled at cycle 10). Four more made the inter_cache proof
 fail: every way taken as free of locks (a_victim_free at cycle 10), an errored fill left valid (a_valid_clean at
 cycle 10), a release that drops no line (a_no_stale_hit at cycle 14) and the caps applied to the oldest block
-(a_oldest_admitted at cycle 13).
+(a_oldest_admitted at cycle 13). A beat address that does not step through its burst passes axi_write_beats'
+bounds property, because it only drops more beats, and fails a_kept at cycle 7, which nv_axi_wr_sva now checks
+as well.
 
 ``make formal-cover`` runs the cover tasks beside the bounded proofs. Each cover was reached within the proof's
 depth, at the cycle given.
@@ -1077,6 +1087,9 @@ depth, at the cycle given.
      - 7, 6
    * - axi_write
      - a beat outside its windows; a beat written
+     - 7, 7
+   * - axi_write_beats
+     - a beat after a burst's first outside its windows; a beat of a second burst
      - 7, 7
    * - inter_cache
      - a miss beside a locked way of its set; a fill ending clean; a fill ending with an error; a lookup of a

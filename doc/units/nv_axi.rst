@@ -238,8 +238,8 @@ err_fifo_full of ``make test-top`` were run after the change and pass. Tested in
 each ID in order with random 10 to 120 cycle latency, interleaves beats of different IDs and applies random
 backpressure on AR, AW, W and R and B timing:
 
-The read path and the write bounds each have a bounded proof in ``make formal`` (``axi_read`` and
-``axi_write``, properties, sizes and depths in the test plan), and the same properties run as concurrent
+The read path and the write bounds have bounded proofs in ``make formal`` (``axi_read``, ``axi_write`` and
+``axi_write_beats``, properties, sizes and depths in the test plan), and the same properties run as concurrent
 assertions in the checkers nv_axi_rd_sva and nv_axi_wr_sva, which ``make test-axi`` and ``make test-top`` bind
 into nv_axi_rd and nv_axi_wr.
 

@@ -8,6 +8,9 @@ module nv_axi_wr_sva
   input logic [PORTS-1:0]         i_req_valid,
   input logic [PORTS-1:0]         o_req_ready,
   input mem_wr_req_t [PORTS-1:0]  i_req,
+  input logic [PORTS-1:0]         i_data_valid,
+  input logic [PORTS-1:0]         o_data_ready,
+  input mem_wr_data_t [PORTS-1:0] i_data,
   input logic                     i_bounds_valid,
   input job_bounds_t              i_bounds,
   input nv_pkg::job_t             i_bounds_job,
@@ -35,17 +38,20 @@ module nv_axi_wr_sva
   // windows of each job slot as last loaded, requests per port, bursts granted and not yet on AW or W
   job_bounds_t window[nv_pkg::MAX_JOBS];
   mem_wr_req_t asked[PORTS][$];
+  axi_strb_t   given[PORTS][$];
   burst_t      for_aw[$];
   burst_t      for_w[$];
   int unsigned beat;
   logic        order_ok;
   logic        aw_ok;
   logic        bounds_ok;
+  logic        kept_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int p = 0; p < PORTS; p++) begin
         asked[p].delete();
+        given[p].delete();
       end
       for_aw.delete();
       for_w.delete();
@@ -53,10 +59,12 @@ module nv_axi_wr_sva
       order_ok  <= 1'b1;
       aw_ok     <= 1'b1;
       bounds_ok <= 1'b1;
+      kept_ok   <= 1'b1;
     end else begin
       order_ok  <= 1'b1;
       aw_ok     <= 1'b1;
       bounds_ok <= 1'b1;
+      kept_ok   <= 1'b1;
 
       // a beat on W belongs to the oldest granted burst with beats left, at its address plus 32 per beat
       if (o_m_axi_wvalid && i_m_axi_wready) begin
@@ -75,6 +83,13 @@ module nv_axi_wr_sva
           endcase
           if (!(in_window || o_m_axi_w.strb == '0) || o_m_axi_w.last != (beat == int'(head.len))) begin
             bounds_ok <= 1'b0;
+          end
+          // a beat inside keeps the strobes its port was given
+          if (given[head.port].size() == 0 || (in_window && o_m_axi_w.strb != given[head.port][0])) begin
+            kept_ok <= 1'b0;
+          end
+          if (given[head.port].size() != 0) begin
+            void'(given[head.port].pop_front());
           end
           if (o_m_axi_w.last) begin
             void'(for_w.pop_front());
@@ -110,6 +125,9 @@ module nv_axi_wr_sva
         if (i_req_valid[p] && o_req_ready[p]) begin
           asked[p].push_back(i_req[p]);
         end
+        if (i_data_valid[p] && o_data_ready[p]) begin
+          given[p].push_back(i_data[p].strb);
+        end
       end
     end
     if (i_bounds_valid) begin
@@ -122,6 +140,8 @@ module nv_axi_wr_sva
   a_aw_order: assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_ok);
   // a beat outside the windows of its port and job changes no byte
   a_bounds: assert property (@(posedge i_clk) disable iff (!i_rst_n) bounds_ok);
+  // and one inside keeps its strobes
+  a_kept: assert property (@(posedge i_clk) disable iff (!i_rst_n) kept_ok);
 
 endmodule
 
