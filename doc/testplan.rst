@@ -1126,7 +1126,12 @@ the table when the header checks moved its line more than 50 lines from where it
 added m40 (an aborted CTB's K_CTU on nv_mvd's edge stream), which survived the nv_mvd suite until its testbench
 checked the framing of the three output streams; ctb32 now kills it. m16 left in the same way when nv_sao_region's
 CTB geometry became a register and its line changed, and the next draw added m41 (nv_cabac's regular engine),
-which basic kills.
+which basic kills. m20 and m28 left when nv_hdr's field reader became packed types and the text of both lines
+changed, and the next draw added m42 and m43, both in nv_cabac. basic kills m43. m42 (``need >= avail`` for
+the class of an initialization error) survived the nv_cabac suite, because it differs only when the 9 bits of
+an initialization end exactly at the end of the NAL unit, and nv_ctu always aligns before an initialization, so
+that never happens in a stream. The unit test offset_at_end now reads such an initialization after a 7-bit raw
+read and kills it.
 ``make mutants`` applies each to a copy of the RTL and runs the unit's suite on it, and a failing test counts as
 a kill only once it passes on the same copy with the line restored. ``make mutants`` then proves m35 equivalent
 with eqy (dv/mutants/m35/run), the only survivor, which stays listed in dv/mutants/waivers with that proof as its

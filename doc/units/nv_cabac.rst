@@ -246,6 +246,10 @@ invariant is checked after every cycle.
    * - ``errors``
      - ivlOffset of 511, data after the trailing bits, a 1 in the PCM alignment, a NAL unit that ends inside a
        raw read
+   * - ``offset_at_end``
+     - ivlOffset of 510 read by a ``BIN_INIT_ENGINE`` whose 9 bits end exactly at the end of the NAL unit, after
+       a 7-bit raw read: ``ERR_CABAC_OFFSET``, not ``ERR_TRUNCATED``. nv_ctu always aligns before the
+       initialization, so only this unit test reaches a read that ends on the last bit
    * - ``long``
      - six segments of random kinds, substream counts and one-CTU-wide rows
    * - ``reset``

@@ -436,6 +436,28 @@ module tb_nv_cabac;
     end_nal(0, 0);
   endfunction
 
+  // ivlOffset of 510 read by an initialization that ends exactly at the end of its NAL unit: the read is whole,
+  // so the class is CABAC_OFFSET and not TRUNCATED; a raw read of 7 bits puts the initialization off the byte
+  function automatic void gen_offset_at_end();
+    op_rec r;
+    begin_nal();
+    gen_init_ctx();
+    r = new_op(BIN_RAW);
+    r.count = 7;
+    r.rcount = 7;
+    r.value = 7'h35;
+    enc.put_raw(7'h35, 7);
+    r.pos = out_pos();
+    enc.put_raw(9'h1fe, 9);
+    r = new_op(BIN_INIT_ENGINE);
+    r.check_value = 0;
+    r.error = 1;
+    r.error_class = ERR_CABAC_OFFSET;
+    r.pos = out_pos();
+    gen_finish(0);
+    end_nal(0, 0);
+  endfunction
+
   // ring model of the data port
   int  ring_nal;
   int  ring_ptr;
@@ -979,6 +1001,10 @@ module tb_nv_cabac;
         use_gaps = 1;
         gen_error_cases();
         gen_segment(0, 1, 0, 100, 1, 0);
+      end
+      "offset_at_end": begin
+        gen_offset_at_end();
+        gen_segment(0, 1, 0, 50, 0, 0);
       end
       "long": begin
         throttle = 1;
