@@ -1114,12 +1114,29 @@ not timed, and the four new proofs alone took about 7 minutes one after another:
    * - formal
      - axi_write (commit ca89052)
      - 22 s
+   * - formal
+     - jobs with the shared queue model (commit 69a3607)
+     - 102 s
+   * - formal
+     - inter_cache (commit f948a8a)
+     - 219 s
+   * - formal
+     - axi_write_beats (commit 9c37e8d)
+     - 135 s
+   * - formal-cover
+     - inter_cache's six covers, one after another (the harness of commit f948a8a before its bookkeeping moved
+       into nv_inter_cache_track)
+     - 701 s
    * - mutants
      - mutants killed, of 30, with m35 survived and waived (commit b35b7b3, one suite at a time, 5 minutes)
      - 29 killed
    * - mutants
      - the two eqy runs of m35, both passing (the script of commit 16cb632, 3 minutes)
      - m35 equivalent
+   * - mutants
+     - the 17 rows whose files changed, on main at 7ffa96f with this table and offset_at_end
+       (ONLY_MUTANTS, one suite at a time, 6 minutes with the m35 proofs)
+     - 16 killed, m35 equivalent
 
 The deliberate test bugs are listed in dv/mutants/mutants.tsv (30 rows, drawn by ``make mutants-draw``). m26 left
 the table when the header checks moved its line more than 50 lines from where it was drawn, and the next draw
