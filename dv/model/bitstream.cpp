@@ -95,14 +95,21 @@ uint32_t BitReader::ue(const char *name, uint32_t max) {
     ~Leave() { d--; }
   } leave{depth_};
   int zeros = 0;
-  while (u(1, name) == 0) {
-    zeros++;
-    if (zeros > 31) {
-      elem_ = start;
-      fail(ERR_SYNTAX_RANGE, "%s: Exp-Golomb prefix too long", name);
+  uint64_t v = 0;
+  // a unit that ends inside the code is recorded at the element's first bit, not at the bit it lacks
+  try {
+    while (u(1, name) == 0) {
+      zeros++;
+      if (zeros > 31) {
+        elem_ = start;
+        fail(ERR_SYNTAX_RANGE, "%s: Exp-Golomb prefix too long", name);
+      }
     }
+    v = ((1ull << zeros) - 1) + (zeros ? u(zeros, name) : 0);
+  } catch (const DecodeError &) {
+    elem_ = start;
+    throw;
   }
-  uint64_t v = ((1ull << zeros) - 1) + (zeros ? u(zeros, name) : 0);
   elem_ = start;
   depth_--;
   trace(start, name, (long long)v);
