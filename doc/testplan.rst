@@ -564,60 +564,60 @@ either way, because its figures could not be scored (a simulation stopped by the
 was seen once with four at a time beside other work). The run on commit ea79468 took 421 s with two simulations
 at a time, on a machine shared with other work.
 
-The last complete run of ``make damage-campaign`` was made five simulations at a time, in 44 minutes, on the
-design before nv_sao's mark compare, nv_hdr's checks of changed parameter sets and nv_bsdma's registered ports
-were changed, and it was scored with the former recovery figure (pictures that neither decoder marked damaged).
-Six of its 100 simulations were stopped by the machine running out of memory and were run again with
-``campaign.py --resume``, which the rules of the campaign no longer allow. Its figures are in the first table
-below. Most slices that are not flagged carry damage that the model does not find either (86.1 % are flagged by
-the model).
-
-The campaign has not been completed on the current design. On a machine shared with other work it ran at about
-five streams a minute with three simulations at a time, so a full run takes more than three hours. Two runs were
-started: the first was stopped after 253 streams to run the design with the concealment query fixed, and in the
-second one simulation was stopped by the machine running out of memory after about 150 streams, so it is a
-failed run. Their logs served only to trace misses. A third run, on commit 3368568, was stopped by hand at the
-end of the working session with 573 of the 1,000 streams finished. Over those streams it gave: pictures written
-exactly once 860 of 870, concealed and marked as the model does 796 of 855, clean pictures equal to ffmpeg's 251
-of 251 and not marked damaged 244 of 251, jobs within their bound 1,036 of 1,036, watchdog expiries handled 12 of
-12, no write outside the buffers in 573 of 573 streams, damaged slices flagged 87.1 % (the model 86.0 %) and first
-records within 2 CTUs 90.9 %. These are not campaign figures, since 427 streams did not run. Of the ten pictures
-not written once, four are spliced pictures larger than the job's buffers that the design refuses and this
-branch's model decodes (d0029, d0204; d0029 matched with the model of the model's own branch), two are a 10-bit
-SPS swapped into an 8-bit job (d0328), whose P010 rows exceed the job's pitch, which neither the design nor the
-model refuses today, and four (d0431, a swapped SPS, and d0547, a splice) were not traced.
-``make damage-ci`` was run on the final design (second table).
+``make damage-campaign`` ran on commit 10f1cd9 four simulations at a time, in 4,943 s, beside other work. One
+simulation (streams d0560 to d0569) was stopped by the machine running out of memory after nine of its ten
+streams, so the run counts as failed and d0569 was not scored. The figures over the 999 streams that ran are in
+the first table. The damaged marking, the pitch and the detection figures are explained below the tables.
 
 =================================================== ======================= ===============
-figure (make damage-campaign, 1,000 streams)        measured                target
+figure (make damage-campaign, 10f1cd9)              measured                target
 =================================================== ======================= ===============
-damaged slices flagged                              87.9 % (853 of 970)     at least 95 %
-flagged slices with the first record within 2 CTUs  89.6 % (764 of 853)     at least 90 %
-watchdog expiries handled within 20,000 cycles      23 of 23                every one
-pictures with every CTU written exactly once        1,490 of 1,524          every one
-jobs completed within their bound                   1,796 of 1,796          every one
-pictures concealed and marked as the model does     1,361 of 1,499          every one
-undamaged pictures equal to ffmpeg's                450 of 483              every one
-streams with no write outside the job's buffers     1,000 of 1,000          every one
-streams run to their end                            1,000 of 1,000          every one
+damaged slices flagged                              88.6 % (859 of 969)     at least 95 %
+flagged slices with the first record within 2 CTUs  90.1 % (774 of 859)     at least 90 %
+watchdog expiries handled within 20,000 cycles      22 of 22                every one
+pictures with every CTU written exactly once        1,491 of 1,511          every one
+jobs completed within their bound                   1,794 of 1,794          every one
+pictures concealed and marked as the model does     1,457 of 1,469          every one
+clean pictures equal to ffmpeg's                    435 of 435              every one
+clean pictures not marked damaged                   425 of 435              every one
+streams with no write outside the job's buffers     999 of 999              every one
+streams run to their end                            999 of 1,000            every one
 =================================================== ======================= ===============
 
-Per damage kind, damaged slices flagged by the design and by the model, and first records within 2 CTUs:
+Per damage kind, damaged slices flagged by the design, by the model of that commit and by the model with the
+rules of the second detection round (scored again from the same logs with ``campaign.py --score-only``), and
+first records within 2 CTUs:
 
-=================== ============ ============ ============
-kind                flagged      model        within 2
-=================== ============ ============ ============
-drop_nal            85 of 100    85 of 100    80 of 83
-duplicate_nal       80 of 80     80 of 80     80 of 80
-flip_data           311 of 320   311 of 320   254 of 311
-flip_param_set      53 of 80     39 of 80     51 of 53
-flip_slice_header   69 of 100    61 of 100    62 of 69
-splice_idr          37 of 60     39 of 60     31 of 37
-splice_param_set    45 of 50     47 of 50     45 of 45
-swap_param_set      53 of 60     53 of 60     41 of 53
-truncate_stream     40 of 40     40 of 40     40 of 40
-truncate_unit       80 of 80     80 of 80     80 of 80
-=================== ============ ============ ============
+=================== ============ ============ ============ ============
+kind                flagged      model        model, new   within 2
+                                              rules
+=================== ============ ============ ============ ============
+drop_nal            85 of 100    85 of 100    87 of 100    80 of 83
+duplicate_nal       80 of 80     80 of 80     80 of 80     80 of 80
+flip_data           312 of 320   312 of 320   312 of 320   260 of 312
+flip_param_set      56 of 80     53 of 80     56 of 80     54 of 56
+flip_slice_header   73 of 99     73 of 99     88 of 99     61 of 73
+splice_idr          36 of 60     36 of 60     36 of 60     31 of 36
+splice_param_set    44 of 50     44 of 50     45 of 50     44 of 44
+swap_param_set      53 of 60     53 of 60     54 of 60     44 of 53
+truncate_stream     40 of 40     40 of 40     40 of 40     40 of 40
+truncate_unit       80 of 80     80 of 80     80 of 80     80 of 80
+all                 859 of 969   856 of 969   878 of 969   774 of 859
+=================== ============ ============ ============ ============
+
+All 20 pictures not written exactly once come from SPSs whose P010 rows exceed an 8-bit job's pitch (d0328,
+d0600, d0632 and d0690 with 10-bit SPSs swapped in, d0979 and d0988 at an IDR picture), which the interface
+specification now refuses and nv_hdr does not yet (``sps_pitch``). The 12 marking differences, 10 of them clean
+pictures marked damaged, are pictures of I slices after a damaged picture that nv_hdr marks through an RPS entry
+that no reference list uses (``written_level_range``). The earlier run's untraced write-once misses, d0431 and
+d0547, were written exactly once in this run. Of the 19 first records unequal to the model's, the model was
+wrong in six and was changed: the position and class of a 1 bit after end_of_slice_segment_flag (d0075, d0191,
+d0943), the POC-order checks made only after the whole header (d0535, d0709), and the position of a unit that
+ends inside an Exp-Golomb code (d0966). The other 13 are the design's and have directed tests: TRUNCATED
+positions inside parameter sets (``hdr_truncated_ptl``, ``hdr_truncated_pps_extension`` and
+``hdr_truncated_pps_flags``, for d0021, d0118, d0167, d0415, d0444, d0448, d0476 and d0946), an SPS range
+extension tool flag (``hdr_sps_range_tool``, d0314) and the slice named in a record from a dependent segment
+(``dependent_slice_record``, d0036, d0505, d0737, d0743).
 
 ``make damage-ci`` on commit ea79468 (55 streams, two simulations at a time, 421 s):
 
