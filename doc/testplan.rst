@@ -619,6 +619,13 @@ positions inside parameter sets (``hdr_truncated_ptl``, ``hdr_truncated_pps_exte
 extension tool flag (``hdr_sps_range_tool``, d0314) and the slice named in a record from a dependent segment
 (``dependent_slice_record``, d0036, d0505, d0737, d0743).
 
+The 20 streams behind those misses (the six with pictures not written once, the twelve with marking
+differences, d0569, which did not run, and d0010) were run again in two simulations on the merged design of
+commit 52a901d, with this branch's model, and scored with ``campaign.py --score-only``. Every picture was written
+exactly once and concealed and marked as the model does, and no clean picture was marked damaged. The one miss
+left is d0010's slice, whose nuh_layer_id flip nv_hdr drops without the record that ``hdr_layer_id`` asks for.
+This is no campaign figure, since the other 980 streams were not run on that design.
+
 ``make damage-ci`` on commit ea79468 (55 streams, two simulations at a time, 421 s):
 
 =================================================== ======================= ===============
