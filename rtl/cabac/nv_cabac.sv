@@ -40,8 +40,15 @@ module nv_cabac #(
 
   assign ring_ok    = i_dring.valid && !i_dring.job_end;
   assign avail      = i_dring.avail > 6'd32 ? 6'd32 : i_dring.avail;
-  assign avail_mask = avail >= 6'd32 ? '1 : ~(32'hffff_ffff >> avail);
   assign bits       = i_dring.window & avail_mask;
+
+  // each mask bit is one compare of the port's count, which the clamp above cannot change, so the mask starts
+  // the bin loop without a shifter
+  always_comb begin
+    for (int k = 0; k < 32; k++) begin
+      avail_mask[31-k] = i_dring.avail > 6'(k);
+    end
+  end
 
   // arithmetic engine state
   logic [RANGE_W-1:0] range_r;
@@ -149,7 +156,8 @@ module nv_cabac #(
     endcase
   end
 
-  assign have = ring_ok && (avail >= want || i_dring.nal_end);
+  // want is at most 16, so the unclamped count decides as the clamped one would
+  assign have = ring_ok && (i_dring.avail >= want || i_dring.nal_end);
 
   always_comb begin
     ack       = 1'b0;
@@ -456,6 +464,13 @@ module nv_cabac #(
                handoff_count[0], handoff_idle[0], handoff_count[1], handoff_idle[1], idle_total);
     end
   end
+
+  // the compare-built mask and the count used for completion agree with the clamped count
+  property p_avail_mask;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      avail_mask == (avail >= 6'd32 ? '1 : ~(32'hffff_ffff >> avail)) && want <= 6'd16;
+  endproperty
+  assert property (p_avail_mask);
 
   property p_ctx_index_range;
     @(posedge i_clk) disable iff (!i_rst_n)
