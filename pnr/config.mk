@@ -26,9 +26,6 @@ export GDS_ALLOW_EMPTY  = fake.*
 # nv_intra's hundreds of fakeregfile_32x46 bring about 150 pins each out on one 16.8 um edge, and a 2 um halo left
 # global routing short of tracks around them
 MACRO_PLACE_HALO_intra  = 6 6
-# with 2 um the router left over a thousand M4 spacing faults between the pins on the free edge of nv_itq's
-# coefficient RAMs and the macros' own supply straps
-MACRO_PLACE_HALO_itq    = 6 6
 export MACRO_PLACE_HALO = $(or $(MACRO_PLACE_HALO_$(PNR_UNIT)),2 2)
 
 # floorplan and placement
