@@ -12,7 +12,7 @@ TOP_SUITE_JOBS  ?= 2
 export SIM SIM_VERILATE SIM_ELAB SIM_ARGS
 
 
-.PHONY: all ci lint elab test test-cabac-model test-ctu-clips test-resid-clips formal formal-cover mutants mutants-draw $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix test-,$(UNITS) top)
+.PHONY: all ci lint elab test test-cabac-model test-ctu-clips test-resid-clips formal formal-cover mutants mutants-draw faults $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix test-,$(UNITS) top)
 
 all: lint test elab
 
@@ -63,6 +63,11 @@ formal-cover:
 mutants:
 	dv/mutants/run.py $(BUILD)
 	dv/mutants/m35/run $(BUILD)
+
+# the planted faults of dv/mutants/faults.tsv, each on a copy, to show that every test of a unit's suite can
+# fail; not part of the per-landing checks
+faults:
+	dv/mutants/faults.py $(BUILD) $(FAULT_UNITS)
 
 # draws further mutant lines into the table; run once, commit the table before any run
 mutants-draw:
