@@ -174,6 +174,8 @@ function automatic int read_sample(int c, int x, int y);
   if (p010) begin
     if (!memory.exists(address) || !memory.exists(address + 1)) return -1;
     value = (int'(memory[address + 1]) & 255) * 256 + (int'(memory[address]) & 255);
+    // the bits below a P010 sample must be zero, and -2 matches no expected sample
+    if ((value & ((1 << (16 - (c == 0 ? bd_luma : bd_chroma))) - 1)) != 0) return -2;
     return value >> (16 - (c == 0 ? bd_luma : bd_chroma));
   end
   if (!memory.exists(address)) return -1;
@@ -196,6 +198,7 @@ function automatic int read_copy_sample(int c, int x, int y);
   if (p010) begin
     if (!memory.exists(address) || !memory.exists(copy_address(base, b + 1, y))) return -1;
     value = (int'(memory[copy_address(base, b + 1, y)]) & 255) * 256 + (int'(memory[address]) & 255);
+    if ((value & ((1 << (16 - (c == 0 ? bd_luma : bd_chroma))) - 1)) != 0) return -2;
     return value >> (16 - (c == 0 ? bd_luma : bd_chroma));
   end
   if (!memory.exists(address)) return -1;

@@ -133,11 +133,11 @@ module tb_nv_sao;
     if (rst_n && wm.active && int'(wm.sample_rows) != last_rows && int'(wm.sample_rows) <= height) begin
       for (int y = last_rows; y < int'(wm.sample_rows); y++) begin
         for (int x = 0; x < width; x += 7) begin
-          if (read_sample(0, x, y) < 0) begin
+          if (read_sample(0, x, y) == -1) begin
             $error("watermark %0d passed row %0d before sample %0d was written", wm.sample_rows, y, x);
             errors++;
           end
-          if (read_copy_sample(0, x, y) < 0 || read_copy_sample(1, x / 2, y / 2) < 0) begin
+          if (read_copy_sample(0, x, y) == -1 || read_copy_sample(1, x / 2, y / 2) == -1) begin
             $error("watermark %0d passed row %0d before sample %0d of the copy was written", wm.sample_rows, y, x);
             errors++;
           end
