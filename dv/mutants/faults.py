@@ -163,7 +163,10 @@ def rst(build, unit):
     for words in suite_names(unit):
         name = words[0]
         killers = [ident for ident in results if results[ident].get(name) == 'fail']
-        key = killers[0] if killers else f'({base.get(name, "not run")})'
+        if base.get(name) != 'pass':
+            key = f'({base.get(name, "not run")} unchanged)'
+        else:
+            key = killers[0] if killers else '(none)'
         groups.setdefault(key, []).append(name)
     print('.. list-table::\n   :header-rows: 1\n   :widths: 60 10 30\n')
     print('   * - Tests\n     - Fault\n     - Change')
