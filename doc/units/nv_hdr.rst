@@ -109,7 +109,9 @@ A job is popped when nv_hdr is idle. Its stream's state (parameter-set valid bit
 parameter sets with the main fields of the active SPS, the last decoded picture and the 16 DPB entries)
 is loaded from the state table into registers in 19 cycles, or cleared when the job has NEW_SEQUENCE set or the stream has not been seen since
 reset. NAL units are then taken from the header ring until the job-end marker. The two header bytes are
-read and checked first. Units with nuh_layer_id above 0 and reserved or unspecified types are given back
+read and checked first. Once the stream has received a VPS, a unit whose nuh_layer_id is above the largest
+vps_max_layer_id received is SYNTAX_RANGE at bit 7 and dropped. The largest value is kept in the stream's state
+and cleared with it. Other units with nuh_layer_id above 0 and reserved or unspecified types are given back
 with done, an end of sequence NAL unit makes the next picture start a new coded video sequence, and every
 VCL NAL unit pops its look-ahead record. At the job-end marker nv_hdr sends K_PIC_END when a picture was
 started, pops the job-end look-ahead record, acknowledges the marker with done and stores the stream's
@@ -119,7 +121,9 @@ Parameter sets
 ^^^^^^^^^^^^^^
 
 A VPS is checked to its trailing bits, including the layer sets and every hrd_parameters( ) of its timing
-information, and sets its valid bit. An SPS or PPS is parsed field by field into registers and into the
+information, and sets its valid bit, which a later copy that fails does not clear. When the first segment of
+an IRAP picture activates an SPS whose VPS was never received, PARAM_SET is recorded at
+slice_pic_parameter_set_id with detail 168, and the picture is decoded as usual. An SPS or PPS is parsed field by field into registers and into the
 staging words of the SRAM (RPS sets as they are derived, count and long-term words eight entries at a
 time, scaling matrices two words at a time), then written to its slot as runs of words in bursts of up to
 16 beats. An element of scaling_list_data( ) is used from a register in the cycle after it is read, so the
@@ -649,6 +653,10 @@ far. The suite runs:
   and a written one whose picture is refused at activation in a later job with a shorter pitch (sps_pitch);
 - PPSs that end inside the run of flags after seq_parameter_set_id and inside the one after
   pps_cr_qp_offset, each TRUNCATED at the first flag missing (pps_truncated_flags);
+- a unit with nuh_layer_id 1 before the first VPS, after a VPS with vps_max_layer_id 0 (SYNTAX_RANGE at bit 7)
+  and after one with vps_max_layer_id 1 (layer_id);
+- an IDR picture whose SPS names a VPS never received (PARAM_SET at slice_pic_parameter_set_id, the picture
+  decoded), and one after the VPS has come (vps_missing);
 - damage marking: a picture reported damaged at completion whose successors start after that
   completion (DPB flag), or before it (ref_jobs), and a hierarchical-B clip with two damaged pictures;
 - a slow consumer, two runs from a random start state, a reset in mid-traffic and one while the first

@@ -930,6 +930,42 @@ def with_header(unit, nal_type=None, tid=None):
     return bytes(out)
 
 
+def with_layer(unit, layer):
+    out = bytearray(unit)
+    out[4] = (out[4] & 0xfe) | (layer >> 5)
+    out[5] = (out[5] & 0x07) | ((layer & 0x1f) << 3)
+    return bytes(out)
+
+
+def layer_id(outdir):
+    """nuh_layer_id against the largest vps_max_layer_id received: a PPS with nuh_layer_id 1 before the first
+    VPS is ignored, a copy of a P slice with nuh_layer_id 1 after a VPS whose vps_max_layer_id is 0 is
+    SYNTAX_RANGE at bit 7 and dropped, and after a VPS whose vps_max_layer_id is 1 another such copy is ignored.
+    Each copy comes in front of its own picture, which is decoded, and is a job of its own that completes without
+    a picture."""
+    s = sps(sets=[('explicit', [(-1, 1)], [])])
+    head = [vps(), s, pps(0), slice_nal(19, 0, 0, 2, num_sets=1)]
+    p1 = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)
+    p2 = slice_nal(1, 0, 2, 1, rps_idx=0, num_sets=1)
+    wide = vps(timing=True)
+    damaged = [with_layer(pps(0), 1)] + head + [with_layer(p1, 1), p1, wide, with_layer(p2, 1), p2]
+    write(outdir, 'layer_id', head + [p1, wide, p2], damaged=damaged,
+          adj=['err %d 7 0 0 5' % ERR_SYNTAX_RANGE, 'status 1 1', 'status 3 1'])
+
+
+def vps_missing(outdir):
+    """An SPS whose VPS was never received: the IDR picture that activates it gives PARAM_SET at
+    slice_pic_parameter_set_id and is decoded, the P picture after it records nothing, and once the VPS has come
+    the next IDR picture records nothing either."""
+    s = sps(sets=[('explicit', [(-1, 1)], [])])
+    idr = slice_nal(19, 0, 0, 2, num_sets=1)
+    p1 = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)
+    p2 = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)
+    # first_slice_segment_in_pic_flag and no_output_of_prior_pics_flag come before the PPS id
+    write(outdir, 'vps_missing', [vps(), s, pps(0), idr, p1, vps(), idr, p2],
+          damaged=[s, pps(0), idr, p1, vps(), idr, p2], adj=['err %d 18 0 0 2' % ERR_PARAM_SET])
+
+
 def temporal_id_rules(outdir):
     """A VPS and an SPS with TemporalId 1, a TSA_N picture with TemporalId 0 and an IDR picture with TemporalId
     1: each is SYNTAX_RANGE at nuh_temporal_id_plus1 and dropped. The reference stream has neither parameter set,
@@ -1361,6 +1397,8 @@ def main():
     pps_range_extension(outdir)
     sps_pitch(outdir)
     pps_truncated_flags(outdir)
+    layer_id(outdir)
+    vps_missing(outdir)
     dependent_after_refused(outdir)
     level_limits(outdir)
     first_header_fails(outdir)

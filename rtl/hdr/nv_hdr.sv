@@ -147,6 +147,7 @@ module nv_hdr #(
   logic                    ps_busy;
   logic                    ps_done;
   logic                    ps_ok;
+  logic [5:0]              ps_max_layer_id;
   logic [5:0]              ps_id;
   logic                    ps_fail;
   err_class_e              ps_fail_class;
@@ -239,6 +240,7 @@ module nv_hdr #(
     .i_ps_at_stop(ps_at_stop),
     .i_ps_id(ps_id),
     .i_ps_ok(ps_ok),
+    .i_ps_max_layer_id(ps_max_layer_id),
     .i_ps_ram_en(ps_ram_en),
     .i_ps_rd_valid(ps_rd_valid),
     .i_ps_rps_idx(ps_rps_idx),
@@ -490,6 +492,7 @@ module nv_hdr #(
     .o_ps_at_stop(ps_at_stop),
     .o_ps_id(ps_id),
     .o_ps_ok(ps_ok),
+    .o_ps_max_layer_id(ps_max_layer_id),
     .o_ps_ram_en(ps_ram_en),
     .o_ps_rd_valid(ps_rd_valid),
     .o_ps_rps_idx(ps_rps_idx),

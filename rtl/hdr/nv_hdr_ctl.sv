@@ -41,6 +41,7 @@ module nv_hdr_ctl
   input  logic                        i_ps_at_stop,
   input  logic [5:0]                  i_ps_id,
   input  logic                        i_ps_ok,
+  input  logic [5:0]                  i_ps_max_layer_id,
   input  logic                        i_ps_ram_en,
   input  logic                        i_ps_rd_valid,
   input  logic [6:0]                  i_ps_rps_idx,
@@ -187,6 +188,8 @@ module nv_hdr_ctl
   logic                    pic_started_nxt;
   logic                    slice_record;
   logic                    tid_bad;
+  logic                    layer_bad;
+  logic                    vps_missing;
   logic                    tid_rule_bad;
   logic [5:0]              hdr_type;
   logic                    skipped_nxt;
@@ -225,8 +228,17 @@ module nv_hdr_ctl
                            hdr_type == NAL_SPS) && nal_hdr_r[2:0] != 3'd1) ||
                          (hdr_type >= NAL_TSA_N && hdr_type <= NAL_STSA_R && nal_hdr_r[2:0] == 3'd1));
 
-  // the NAL unit header is read as one element, so a TemporalId fault is placed at nuh_temporal_id_plus1
-  assign tid_bad = state_r == H_NAL_TYPE && !nal_hdr_r[15] && (nal_hdr_r[2:0] == 3'd0 || tid_rule_bad);
+  // nuh_layer_id against every VPS received, once there is one
+  assign layer_bad = state_r == H_NAL_TYPE && !nal_hdr_r[15] && o_misc.vps_seen &&
+                     nal_hdr_r[8:3] > o_misc.max_layer_id;
+
+  // the NAL unit header is read as one element, so each fault is placed at its field by nv_hdr_err
+  assign tid_bad = state_r == H_NAL_TYPE && !nal_hdr_r[15] && !layer_bad &&
+                   (nal_hdr_r[2:0] == 3'd0 || tid_rule_bad);
+
+  // an IRAP picture's SPS names a VPS never received: recorded, and the picture goes on
+  assign vps_missing = state_r == H_ACT && i_act_done && !i_act_fail && !i_act_mem_abort && !o_conceal_mode &&
+                       o_nal_is_irap && !o_misc.vps_valid[i_sps.vps_id];
 
   assign element_state = state_r == H_NAL_HDR || state_r == H_PS || state_r == H_SLICE;
 
@@ -371,7 +383,7 @@ module nv_hdr_ctl
         end
       end
       H_NAL_TYPE: begin
-        if (nal_hdr_r[15] || nal_hdr_r[2:0] == 3'd0 || tid_rule_bad) begin
+        if (nal_hdr_r[15] || layer_bad || nal_hdr_r[2:0] == 3'd0 || tid_rule_bad) begin
           fail     = 1'b1;
           drop_nxt = 1'b1;
         end else if (nal_hdr_r[8:3] != 6'd0) begin
@@ -397,7 +409,16 @@ module nv_hdr_ctl
       H_PS: begin
         if (i_ps_done) begin
           case (o_nal_type)
-            NAL_VPS: misc_nxt.vps_valid[i_ps_id[3:0]] = i_ps_ok;
+            NAL_VPS: begin
+              // a VPS once received stays so, even when a later copy of it fails
+              if (i_ps_ok) begin
+                misc_nxt.vps_valid[i_ps_id[3:0]] = 1'b1;
+              end
+              if (i_ps_ok && (!o_misc.vps_seen || i_ps_max_layer_id > o_misc.max_layer_id)) begin
+                misc_nxt.vps_seen     = 1'b1;
+                misc_nxt.max_layer_id = i_ps_max_layer_id;
+              end
+            end
             NAL_SPS: misc_nxt.sps_valid[i_ps_id[3:0]] = i_ps_ok;
             default: misc_nxt.pps_valid[i_ps_id]      = i_ps_ok;
           endcase
@@ -617,6 +638,8 @@ module nv_hdr_ctl
     .i_fail_class(fail_class),
     .i_act_abort(act_abort),
     .i_tid_bad(tid_bad),
+    .i_layer_bad(layer_bad),
+    .i_vps_missing(vps_missing),
     .i_act_fail_detail(i_act_fail_detail),
     .i_seq_col_fail(i_seq_col_fail),
     .i_seq_ref_missing(i_seq_ref_missing),

@@ -18,6 +18,8 @@ module nv_hdr_err
   input  err_class_e           i_fail_class,
   input  logic                 i_act_abort,
   input  logic                 i_tid_bad,
+  input  logic                 i_layer_bad,
+  input  logic                 i_vps_missing,
   input  logic [7:0]           i_act_fail_detail,
   input  logic                 i_seq_col_fail,
   input  logic                 i_seq_ref_missing,
@@ -58,6 +60,8 @@ module nv_hdr_err
   localparam logic [7:0] COLLOCATED    = 8'd97;
   // detail of the NAL unit header, the state of nv_hdr_ctl that reads it
   localparam logic [7:0] NAL_HEADER    = 8'd4;
+  // detail of a missing VPS, after those of nv_hdr_act's states
+  localparam logic [7:0] VPS_MISSING   = 8'd168;
 
   logic                    ev_trunc_r;
   logic                    ev_overflow_r;
@@ -119,6 +123,13 @@ module nv_hdr_err
       err_nxt.detail    = i_dpb_missing_poc;
     end
 
+    // recorded at slice_pic_parameter_set_id, the last element read
+    if (i_vps_missing) begin
+      err_valid_nxt     = 1'b1;
+      err_nxt.err_class = ERR_PARAM_SET;
+      err_nxt.detail    = VPS_MISSING;
+    end
+
     // a failed concealment of a lost header repeats a fault already recorded
     if ((o_react || i_fail) && !i_act_abort && !i_conceal_mode) begin
       err_valid_nxt     = 1'b1;
@@ -144,6 +155,7 @@ module nv_hdr_err
                          i_in_segment ? (i_seq_col_fail ? col_pos_r : addr_pos_r) :
                          slice_pos_fixed ? slice_pos :
                          i_in_ps && ev_ps_fail_r && ev_ps_at_end_r ? ev_after_pos_r :
+                         i_layer_bad ? BITPOS_W'(7) :
                          i_tid_bad ? BITPOS_W'(13) :
                          o_react ? ev_pos_r : elem_pos_r;
   end

@@ -150,6 +150,8 @@ package nv_hdr_pkg;
   // stream state besides its DPB
   typedef struct packed {
     logic [VPS_SLOTS-1:0]     vps_valid;
+    logic                     vps_seen;
+    logic [5:0]               max_layer_id;
     logic [SPS_SLOTS-1:0]     sps_valid;
     logic [PPS_SLOTS-1:0]     pps_valid;
     poc_t                     prev_tid0_poc;

@@ -18,6 +18,7 @@ module nv_hdr_vps
   input  rd_rsp_t     i_rd,
   // profile_tier_level( ) and hrd_parameters( ) in the parameter-set parser's own parsers
   output logic [2:0]  o_sub_layers,
+  output logic [5:0]  o_max_layer_id,
   output logic        o_ptl_start,
   input  logic        i_ptl_done,
   output logic        o_hrd_start,
@@ -355,12 +356,13 @@ module nv_hdr_vps
     end
   end
 
-  assign o_id          = id_r;
-  assign o_sub_layers  = sub_layers_r;
-  assign o_fail        = fail && state_r != V_IDLE;
-  assign o_fail_class  = fail_class;
-  assign o_fail_detail = 8'd64 + 8'(state_r);
-  assign o_fail_at_end = state_r == V_EXT_END;
+  assign o_id           = id_r;
+  assign o_sub_layers   = sub_layers_r;
+  assign o_max_layer_id = max_layer_id_r;
+  assign o_fail         = fail && state_r != V_IDLE;
+  assign o_fail_class   = fail_class;
+  assign o_fail_detail  = 8'd64 + 8'(state_r);
+  assign o_fail_at_end  = state_r == V_EXT_END;
   assign o_at_stop     = state_r == V_STOP;
 
   always_ff @(posedge i_clk) begin
