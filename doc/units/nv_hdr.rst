@@ -146,7 +146,10 @@ bit after them. A PPS that ends inside its eight extension flags is TRUNCATED th
 extension flags are 0 has its trailing bits checked as usual. The flags of a PPS are read one element a
 cycle (the seven extension flags after pps_range_extension_flag as one element, as the reference model
 reads them), so a PPS that ends inside a run of flags is TRUNCATED at the first element missing rather than
-at the start of the run. nv_bsdma never delivers a trailing zero byte,
+at the start of the run. In profile_tier_level( ) the four source flags, general_reserved_zero_43bits and
+general_inbld_flag are read as three elements. The 43 bits take two reads, and the second is marked as part of
+the same element (the cont bit of the read request), so a unit that ends in either is TRUNCATED at the first
+reserved bit. nv_bsdma never delivers a trailing zero byte,
 so a unit that does not end in the byte of the flags has such a bit.
 
 pps_range_extension( ) must leave every tool off. log2_max_transform_skip_block_size_minus2 (present with
@@ -519,8 +522,8 @@ register in the cycle after it is read. Each of these costs one cycle per NAL un
 ============= ==========================================================================================
 class         raised when
 ============= ==========================================================================================
-SYNTAX_RANGE  a field is outside its range in the NAL unit header (forbidden_zero_bit, TemporalId and the
-              TemporalId of the unit's type), VPS, SPS, VUI, hrd_parameters( ), PPS, scaling_list_data( ),
+SYNTAX_RANGE  a field is outside its range in the NAL unit header (forbidden_zero_bit, nuh_layer_id above
+              every vps_max_layer_id received, TemporalId and the TemporalId of the unit's type), VPS, SPS, VUI, hrd_parameters( ), PPS, scaling_list_data( ),
               st_ref_pic_set( ) or slice segment header, a limit of the declared level or a cross-field limit
               of the SPS fails, byte_alignment( ) of a slice segment header is broken, a derived value
               (SliceQpY, a POC delta, a weight) is outside its
@@ -529,7 +532,7 @@ TRUNCATED     the NAL unit ends inside an element
 RBSP_LEFTOVER rbsp_trailing_bits( ) of a VPS, SPS or PPS is missing or not a 1 bit and zero bits, or a unit
               has no 1 bit after the flag that begins its extension data
 PARAM_SET     a first slice segment names a PPS that was not received, its PPS names an SPS that was not
-              received, the SPS id or content changes at a picture that is not IRAP, an SPS-dependent PPS
+              received, an IRAP picture's SPS names a VPS never received (recorded only), the SPS id or content changes at a picture that is not IRAP, an SPS-dependent PPS
               limit fails, or a segment follows a PPS that changed the content of its picture's PPS
 SLICE_ORDER   a segment with first_slice_segment_in_pic_flag = 1 follows a started picture, a later
               segment comes first, a segment's address in tile scan is not after the previous segment's
@@ -657,6 +660,8 @@ far. The suite runs:
   and after one with vps_max_layer_id 1 (layer_id);
 - an IDR picture whose SPS names a VPS never received (PARAM_SET at slice_pic_parameter_set_id, the picture
   decoded), and one after the VPS has come (vps_missing);
+- SPSs that end where the source flags of profile_tier_level( ) begin, in either read of
+  general_reserved_zero_43bits and where general_level_idc begins (ptl_truncated);
 - damage marking: a picture reported damaged at completion whose successors start after that
   completion (DPB flag), or before it (ref_jobs), and a hierarchical-B clip with two damaged pictures;
 - a slow consumer, two runs from a random start state, a reset in mid-traffic and one while the first

@@ -1091,6 +1091,51 @@ def pps_truncated_flags(outdir):
     write(outdir, 'pps_truncated_flags', head + [p1], damaged=head + bad + [p1], adj=adj)
 
 
+def cut_at_bit(unit, bit):
+    """The unit cut after RBSP bit BIT (a multiple of 8, counted from the NAL unit header), with its emulation
+    prevention bytes."""
+    kept = 0
+    zeros = 0
+    for pos in range(4, len(unit)):
+        if kept == bit // 8:
+            return unit[:pos]
+        if zeros >= 2 and unit[pos] == 3:
+            zeros = 0
+            continue
+        kept += 1
+        zeros = zeros + 1 if unit[pos] == 0 else 0
+    return unit
+
+
+def ptl_truncated(outdir):
+    """SPSs that end inside profile_tier_level( ): where the four source flags begin (TRUNCATED at bit 64),
+    in the first and in the last 32 bits of general_reserved_zero_43bits (both at its first bit, 68, although
+    the 43 bits take two reads) and where general_level_idc begins (112). The reserved bits are ones and the
+    last compatibility flag is set, so that no cut falls after a zero byte."""
+    sets = [('explicit', [(-1, 1)], [])]
+    head = [vps(), sps(sets=sets), pps(0), slice_nal(19, 0, 0, 2, num_sets=1)]
+    p1 = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)
+    w = Bits()
+    w.u(4, 0)
+    w.u(3, 0)
+    w.u(1, 1)
+    w.u(2, 0)
+    w.u(1, 0)
+    w.u(5, 1)
+    w.u(32, 0x60000001)
+    w.u(4, 0b1001)
+    w.u(32, 0xffffffff)
+    w.u(11, 0x7ff)
+    w.u(1, 0)
+    w.u(8, 123)
+    w.u(8, 0xa5)
+    whole = nal(33, w.data())
+    cuts = [(64, 64), (72, 68), (104, 68), (112, 112)]
+    bad = [cut_at_bit(whole, bit) for bit, _ in cuts]
+    adj = ['err %d %d 0 0 %d' % (ERR_TRUNCATED, at, len(head) + k) for k, (_, at) in enumerate(cuts)]
+    write(outdir, 'ptl_truncated', head + [p1], damaged=head + bad + [p1], adj=adj)
+
+
 def sps_pitch(outdir):
     """A 10-bit SPS 128 samples wide in a job whose pitch holds 128 bytes a row is UNSUPPORTED at
     bit_depth_chroma_minus8 and never written, so its picture names an SPS never received (PARAM_SET). Another SPS
@@ -1399,6 +1444,7 @@ def main():
     pps_truncated_flags(outdir)
     layer_id(outdir)
     vps_missing(outdir)
+    ptl_truncated(outdir)
     dependent_after_refused(outdir)
     level_limits(outdir)
     first_header_fails(outdir)

@@ -128,7 +128,7 @@ module nv_hdr #(
   poc_t                    pic_poc_r;
 
   // field reader
-  logic                    rd_valid;
+  logic                    rd_start;
   logic                    top_rd_valid;
   rd_kind_e                top_rd_kind;
   logic [5:0]              top_rd_width;
@@ -249,7 +249,7 @@ module nv_hdr #(
     .i_rd_done(rd_done),
     .i_rd_overflow(rd_overflow),
     .i_rd_trunc(rd_trunc),
-    .i_rd_valid(rd_valid),
+    .i_rd_start(rd_start),
     .i_rd_value(rd_value),
     .i_rps_busy(rps_busy),
     .i_rps_ram_en(rps_ram_en),
@@ -502,7 +502,7 @@ module nv_hdr #(
     .o_rd_done(rd_done),
     .o_rd_overflow(rd_overflow),
     .o_rd_trunc(rd_trunc),
-    .o_rd_valid(rd_valid),
+    .o_rd_start(rd_start),
     .o_rd_value(rd_value),
     .o_row_h(row_h),
     .o_rps_busy(rps_busy),

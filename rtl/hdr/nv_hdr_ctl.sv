@@ -50,7 +50,7 @@ module nv_hdr_ctl
   input  logic                        i_rd_done,
   input  logic                        i_rd_overflow,
   input  logic                        i_rd_trunc,
-  input  logic                        i_rd_valid,
+  input  logic                        i_rd_start,
   /* verilator lint_off UNUSEDSIGNAL */
   input  logic [31:0]                 i_rd_value,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -657,7 +657,7 @@ module nv_hdr_ctl
     .i_slice_fail_at(i_slice_fail_at),
     .i_hring(i_hring),
     .i_sh(i_sh),
-    .i_rd_valid(i_rd_valid),
+    .i_rd_start(i_rd_start),
     .i_rd_done(i_rd_done),
     .i_slice_rps_flag(i_slice_rps_flag),
     .i_slice_poc_flag(i_slice_poc_flag),

@@ -41,7 +41,7 @@ module nv_hdr_err
   input  nv_pkg::ring_port_t   i_hring,
   input  slice_hdr_t           i_sh,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                 i_rd_valid,
+  input  logic                 i_rd_start,
   input  logic                 i_rd_done,
   input  logic                 i_slice_rps_flag,
   input  logic                 i_slice_poc_flag,
@@ -189,7 +189,7 @@ module nv_hdr_err
     ev_slice_class_r  <= i_slice_fail_class;
     ev_slice_detail_r <= i_slice_fail_detail;
     ev_slice_at_r     <= i_slice_fail_at;
-    ev_pos_r          <= i_rd_valid ? i_hring.bit_pos : elem_pos_r;
+    ev_pos_r          <= i_rd_start ? i_hring.bit_pos : elem_pos_r;
     ev_after_pos_r    <= after_pos;
     ev_slice_addr_r   <= i_sh.slice_addr;
     ev_ctb_addr_r     <= i_sh.addr;

@@ -78,7 +78,7 @@ module nv_hdr_hrd
     pass_nxt      = pass_r;
     done_nxt      = 1'b0;
     fail          = 1'b0;
-    o_rd    = '{valid: 1'b0, kind: RD_U, width: 6'd1};
+    o_rd    = '{valid: 1'b0, kind: RD_U, width: 6'd1, cont: 1'b0};
 
     case (state_r)
       // without the common part the flags of the previous hrd_parameters( ) of the VPS stay in force

@@ -96,7 +96,7 @@ module nv_hdr_parse
   output logic                        o_rd_done,
   output logic                        o_rd_overflow,
   output logic                        o_rd_trunc,
-  output logic                        o_rd_valid,
+  output logic                        o_rd_start,
   output logic [31:0]                 o_rd_value,
   output logic [MAX_TILE_ROWS-1:0][7:0] o_row_h,
   output logic                        o_rps_busy,
@@ -157,6 +157,7 @@ module nv_hdr_parse
   word_t                   ram_wdata;
   logic                    ram_we;
   rd_kind_e                rd_kind;
+  logic                    rd_valid;
   logic                    rd_tail_bad;
   logic                    rd_tail_ok;
   logic [5:0]              rd_width;
@@ -181,7 +182,7 @@ module nv_hdr_parse
   // one requester at a time, so the request is an OR of the masked ones rather than a priority chain in
   // front of the reader
   always_comb begin
-    o_rd_valid = i_top_rd_valid | o_rps_rd_valid | o_slice_rd_valid | o_ps_rd_valid;
+    rd_valid   = i_top_rd_valid | o_rps_rd_valid | o_slice_rd_valid | o_ps_rd_valid;
     rd_kind    = rd_kind_e'(({2{i_top_rd_valid}} & i_top_rd_kind) | ({2{o_rps_rd_valid}} & rps_rd_kind) |
                             ({2{o_slice_rd_valid}} & slice_rd_kind) | ({2{o_ps_rd_valid}} & ps_rd.kind));
     rd_width   = ({6{i_top_rd_valid}} & i_top_rd_width) | ({6{o_rps_rd_valid}} & rps_rd_width) |
@@ -190,6 +191,9 @@ module nv_hdr_parse
 
   assign o_ps_rd_valid = ps_rd.valid;
   assign rd_rsp        = '{done: o_rd_done, value: o_rd_value, tail_ok: rd_tail_ok, tail_bad: rd_tail_bad};
+
+  // a read that begins an element, whose position a fault of the read names
+  assign o_rd_start = rd_valid && !(o_ps_rd_valid && ps_rd.cont);
 
   always_comb begin
     ram_en    = 1'b0;
@@ -231,7 +235,7 @@ module nv_hdr_parse
     .i_avail(i_hring.avail),
     .i_nal_end(i_hring.nal_end),
     .i_flush(i_rd_flush),
-    .i_req_valid(o_rd_valid),
+    .i_req_valid(rd_valid),
     .i_kind(rd_kind),
     .i_width(rd_width),
     .o_done(o_rd_done),
@@ -496,7 +500,7 @@ module nv_hdr_parse
 
   // the job-end marker is never read as data, so the reader takes the ring's valid alone
   property p_no_read_at_job_end;
-    @(posedge i_clk) disable iff (!i_rst_n) (o_rd_valid && i_hring.valid) |-> !i_hring.job_end;
+    @(posedge i_clk) disable iff (!i_rst_n) (rd_valid && i_hring.valid) |-> !i_hring.job_end;
   endproperty
   assert property (p_no_read_at_job_end);
 `endif

@@ -178,10 +178,12 @@ package nv_hdr_pkg;
   } rd_kind_e;
 
   // field reader request and answer of the parameter-set parsers
+  // cont: the read carries on the element of the previous read, whose first bit a truncation names
   typedef struct packed {
     logic                     valid;
     rd_kind_e                 kind;
     logic [5:0]               width;
+    logic                     cont;
   } rd_req_t;
 
   typedef struct packed {

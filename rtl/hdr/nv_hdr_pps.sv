@@ -102,7 +102,7 @@ module nv_hdr_pps
     fail_class      = ERR_SYNTAX_RANGE;
     o_done          = 1'b0;
     o_scaling_start = 1'b0;
-    o_rd      = '{valid: 1'b0, kind: RD_U, width: 6'd1};
+    o_rd      = '{valid: 1'b0, kind: RD_U, width: 6'd1, cont: 1'b0};
 
     case (state_r)
       P_IDLE: begin

@@ -177,7 +177,7 @@ module nv_hdr_ps
     fail                = 1'b0;
     scaling_start       = sps_scaling_start;
     fail_class          = ERR_SYNTAX_RANGE;
-    o_rd     = '{valid: 1'b0, kind: RD_U, width: 6'd1};
+    o_rd     = '{valid: 1'b0, kind: RD_U, width: 6'd1, cont: 1'b0};
     o_ram_en            = 1'b0;
     o_ram_we            = 1'b0;
     o_ram_addr          = '0;
@@ -203,6 +203,7 @@ module nv_hdr_ps
                                 ({2{vps_rd.valid}} & vps_rd.kind));
         o_rd.width = ({6{hrd_rd.valid}} & hrd_rd.width) | ({6{ptl_rd.valid}} & ptl_rd.width) |
                      ({6{vps_rd.valid}} & vps_rd.width);
+        o_rd.cont  = (hrd_rd.valid & hrd_rd.cont) | (ptl_rd.valid & ptl_rd.cont) | (vps_rd.valid & vps_rd.cont);
         if (vps_fail) begin
           fail       = 1'b1;
           fail_class = vps_fail_class;
@@ -240,6 +241,7 @@ module nv_hdr_ps
         o_rd.valid    = scaling_rd.valid | pps_rd.valid;
         o_rd.kind     = rd_kind_e'(({2{scaling_rd.valid}} & scaling_rd.kind) | ({2{pps_rd.valid}} & pps_rd.kind));
         o_rd.width    = ({6{scaling_rd.valid}} & scaling_rd.width) | ({6{pps_rd.valid}} & pps_rd.width);
+        o_rd.cont     = (scaling_rd.valid & scaling_rd.cont) | (pps_rd.valid & pps_rd.cont);
         o_ram_en      = scaling_ram_en;
         o_ram_we      = scaling_ram_we;
         o_ram_addr    = scaling_ram_addr;

@@ -27,7 +27,9 @@ module nv_hdr_ptl
     T_PROFILE,
     T_COMPAT,
     T_FLAGS,
-    T_FLAGS2,
+    T_RESERVED,
+    T_RESERVED_END,
+    T_INBLD,
     T_LEVEL,
     T_SUBFLAGS,
     T_SUBRES,
@@ -63,7 +65,7 @@ module nv_hdr_ptl
     level_nxt      = level_r;
     fail           = 1'b0;
     o_done         = 1'b0;
-    o_rd     = '{valid: 1'b0, kind: RD_U, width: 6'd1};
+    o_rd     = '{valid: 1'b0, kind: RD_U, width: 6'd1, cont: 1'b0};
 
     case (state_r)
       T_IDLE: begin
@@ -108,18 +110,36 @@ module nv_hdr_ptl
           state_nxt = T_FLAGS;
         end
       end
+      // the four source flags, general_reserved_zero_43bits and general_inbld_flag, each one element for the
+      // position of a truncation, the 43 bits in two reads
       T_FLAGS: begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SKIP;
+        o_rd.width = 6'd4;
+        if (i_rd.done) begin
+          state_nxt = T_RESERVED;
+        end
+      end
+      T_RESERVED: begin
         o_rd.valid = 1'b1;
         o_rd.kind  = RD_SKIP;
         o_rd.width = 6'd32;
         if (i_rd.done) begin
-          state_nxt = T_FLAGS2;
+          state_nxt = T_RESERVED_END;
         end
       end
-      T_FLAGS2: begin
+      T_RESERVED_END: begin
         o_rd.valid = 1'b1;
         o_rd.kind  = RD_SKIP;
-        o_rd.width = 6'd16;
+        o_rd.width = 6'd11;
+        o_rd.cont  = 1'b1;
+        if (i_rd.done) begin
+          state_nxt = T_INBLD;
+        end
+      end
+      T_INBLD: begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SKIP;
         if (i_rd.done) begin
           state_nxt = T_LEVEL;
         end

@@ -128,7 +128,7 @@ module nv_hdr_scaling
     next_coef_nxt       = next_coef_r;
     done_nxt            = 1'b0;
     fail                = 1'b0;
-    o_rd     = '{valid: 1'b0, kind: RD_U, width: 6'd1};
+    o_rd     = '{valid: 1'b0, kind: RD_U, width: 6'd1, cont: 1'b0};
     o_ram_en            = 1'b0;
     o_ram_we            = 1'b0;
     o_ram_addr          = '0;

@@ -163,7 +163,7 @@ module nv_hdr_sps
     o_ptl_start       = 1'b0;
     o_scaling_start   = 1'b0;
     o_scaling_default = 1'b0;
-    o_rd   = '{valid: 1'b0, kind: RD_U, width: 6'd1};
+    o_rd   = '{valid: 1'b0, kind: RD_U, width: 6'd1, cont: 1'b0};
     o_rps_start       = 1'b0;
     o_rps_commit      = 1'b0;
     o_ram_en          = 1'b0;

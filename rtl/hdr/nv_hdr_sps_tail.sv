@@ -198,7 +198,7 @@ module nv_hdr_sps_tail
     fail_class     = ERR_SYNTAX_RANGE;
     o_hrd_start    = 1'b0;
     vui_start      = 1'b0;
-    o_rd     = '{valid: 1'b0, kind: RD_U, width: 6'd1};
+    o_rd     = '{valid: 1'b0, kind: RD_U, width: 6'd1, cont: 1'b0};
     o_rps_start    = 1'b0;
     o_rps_commit   = 1'b0;
     o_ram_en       = 1'b0;
@@ -358,6 +358,7 @@ module nv_hdr_sps_tail
         o_rd.valid = i_hrd_rd.valid ? 1'b1 : vui_rd.valid;
         o_rd.kind  = i_hrd_rd.valid ? i_hrd_rd.kind : vui_rd.kind;
         o_rd.width = i_hrd_rd.valid ? i_hrd_rd.width : vui_rd.width;
+        o_rd.cont  = i_hrd_rd.valid ? i_hrd_rd.cont : vui_rd.cont;
         o_hrd_start  = vui_hrd_start;
         if (vui_fail || i_hrd_fail) begin
           fail = 1'b1;

@@ -103,7 +103,7 @@ module nv_hdr_vps
     o_ptl_start       = 1'b0;
     o_hrd_start       = 1'b0;
     o_hrd_common      = 1'b1;
-    o_rd   = '{valid: 1'b0, kind: RD_U, width: 6'd1};
+    o_rd   = '{valid: 1'b0, kind: RD_U, width: 6'd1, cont: 1'b0};
 
     case (state_r)
       V_IDLE: begin

@@ -63,7 +63,7 @@ module nv_hdr_vui
     done_nxt   = 1'b0;
     o_hrd_start = 1'b0;
     fail       = 1'b0;
-    o_rd = '{valid: 1'b0, kind: RD_U, width: 6'd1};
+    o_rd = '{valid: 1'b0, kind: RD_U, width: 6'd1, cont: 1'b0};
 
     case (state_r)
       U_IDLE: begin
