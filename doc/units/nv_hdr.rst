@@ -149,7 +149,9 @@ reads them), so a PPS that ends inside a run of flags is TRUNCATED at the first 
 at the start of the run. In profile_tier_level( ) the four source flags, general_reserved_zero_43bits and
 general_inbld_flag are read as three elements. The 43 bits take two reads, and the second is marked as part of
 the same element (the cont bit of the read request), so a unit that ends in either is TRUNCATED at the first
-reserved bit. nv_bsdma never delivers a trailing zero byte,
+reserved bit. The SPS reads sps_range_extension_flag, the seven flags after it as one element and the nine
+range extension flags one a cycle, so the first tool flag set is UNSUPPORTED at its own bit even when the unit
+ends soon after it. nv_bsdma never delivers a trailing zero byte,
 so a unit that does not end in the byte of the flags has such a bit.
 
 pps_range_extension( ) must leave every tool off. log2_max_transform_skip_block_size_minus2 (present with
@@ -223,9 +225,9 @@ are written as zero, so that a record depends on nothing but the parameter set.
 
 The standard requires the same content of the whole SPS RBSP, VUI and extensions included, although the
 record keeps neither. Word 1 of the record therefore holds a CRC-32 of the same form over the values read
-from vui_parameters_present_flag to the end of sps_range_extension( ), as 32-bit values in syntax order (the
-eight extension flags and the nine range extension flags each as one value), and the record CRC covers it. An SPS that differs only in its VUI or in its
-extension flags is then a change like any other. The data of extensions other than the range extension is
+from vui_parameters_present_flag to the end of sps_range_extension( ), as 32-bit values in syntax order, one
+value for each read (sps_range_extension_flag, the seven flags after it, and each of the nine range extension
+flags), and the record CRC covers it. An SPS that differs only in its VUI or in its extension flags is then a change like any other. The data of extensions other than the range extension is
 not parsed, so a change there is not seen.
 
 A PPS may also be sent again between the segments of a picture, and it is written to its slot like any
@@ -662,6 +664,9 @@ far. The suite runs:
   decoded), and one after the VPS has come (vps_missing);
 - SPSs that end where the source flags of profile_tier_level( ) begin, in either read of
   general_reserved_zero_43bits and where general_level_idc begins (ptl_truncated);
+- SPSs with a range extension: one that ends after its first tool flag, which is set (UNSUPPORTED), one that
+  ends inside the seven flags after sps_range_extension_flag (TRUNCATED at that element) and a whole one whose
+  third tool flag is set (UNSUPPORTED at that flag) (sps_range_flags);
 - damage marking: a picture reported damaged at completion whose successors start after that
   completion (DPB flag), or before it (ref_jobs), and a hierarchical-B clip with two damaged pictures;
 - a slow consumer, two runs from a random start state, a reset in mid-traffic and one while the first

@@ -266,7 +266,8 @@ def scaling_data(w, rng):
 
 def sps(sps_id=0, width=64, height=64, log2_ctb=4, sets=(), lt=(), scaling=None, max_dec_minus1=15,
         log2_poc=8, scaling_enabled=False, log2_min_cb=3, log2_min_tb=2, log2_max_tb=None, th_inter=1, th_intra=1,
-        max_sub=0, vui=None, tail=b'', ext=None, tmvp=0, level=123, conf=None, nesting=1, bit_depth=8):
+        max_sub=0, vui=None, tail=b'', ext=None, tmvp=0, level=123, conf=None, nesting=1, bit_depth=8,
+        ext_flags='00000001'):
     """The bit of each element that a limit of the level or a cross-field limit checks is left in
     element_bit."""
     global after_bit
@@ -330,7 +331,7 @@ def sps(sps_id=0, width=64, height=64, log2_ctb=4, sets=(), lt=(), scaling=None,
     if vui:
         vui(w)
     if ext:
-        after_bit = w.extension(ext, flags='00000001')
+        after_bit = w.extension(ext, flags=ext_flags)
     else:
         w.u(1, 0)
         w.trailing()
@@ -1136,6 +1137,37 @@ def ptl_truncated(outdir):
     write(outdir, 'ptl_truncated', head + [p1], damaged=head + bad + [p1], adj=adj)
 
 
+def sps_range_flags(outdir):
+    """SPSs with sps_range_extension_flag set, read one element a cycle: one that ends after the first tool flag,
+    which is 1 (UNSUPPORTED at that flag), one that ends after the first of the seven flags after
+    sps_range_extension_flag (TRUNCATED at that element), and a whole one whose third tool flag is the only one
+    set (UNSUPPORTED at the third flag). The SPS id and the number of long-term pictures of the SPS are chosen so
+    that the first two units end at a byte boundary."""
+    sets = [('explicit', [(-1, 1)], [])]
+    head = [vps(), sps(sets=sets), pps(0), slice_nal(19, 0, 0, 2, num_sets=1)]
+    p1 = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)
+    bad = []
+    adj = []
+
+    def aligned(flags):
+        for sps_id in (1, 3, 7, 15):
+            for lt in ((), ((0, 1),), ((0, 1), (2, 1))):
+                unit = sps(sps_id, sets=sets, lt=lt, ext='last', ext_flags=flags)
+                if after_bit % 8 == 0:
+                    return unit, after_bit
+        raise RuntimeError('no SPS ends at a byte boundary')
+
+    unit, after = aligned('1' + '0000000' + '1')
+    bad.append(unit)
+    adj.append('err %d %d 0 0 %d' % (ERR_UNSUPPORTED, after - 1, len(head) + len(bad) - 1))
+    unit, after = aligned('1' + '1')
+    bad.append(unit)
+    adj.append('err %d %d 0 0 %d' % (ERR_TRUNCATED, after - 1, len(head) + len(bad) - 1))
+    bad.append(sps(1, sets=sets, ext='data', ext_flags='1' + '0000000' + '001000000'))
+    adj.append('err %d %d 0 0 %d' % (ERR_UNSUPPORTED, after_bit - 7, len(head) + len(bad) - 1))
+    write(outdir, 'sps_range_flags', head + [p1], damaged=head + bad + [p1], adj=adj)
+
+
 def sps_pitch(outdir):
     """A 10-bit SPS 128 samples wide in a job whose pitch holds 128 bytes a row is UNSUPPORTED at
     bit_depth_chroma_minus8 and never written, so its picture names an SPS never received (PARAM_SET). Another SPS
@@ -1445,6 +1477,7 @@ def main():
     layer_id(outdir)
     vps_missing(outdir)
     ptl_truncated(outdir)
+    sps_range_flags(outdir)
     dependent_after_refused(outdir)
     level_limits(outdir)
     first_header_fails(outdir)

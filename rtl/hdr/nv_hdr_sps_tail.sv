@@ -69,6 +69,7 @@ module nv_hdr_sps_tail
     S_STAGE_MAIN  = 7'd52,
     S_FLUSH_COUNT = 7'd53,
     S_FLUSH_LT    = 7'd54,
+    S_EXT_7BITS   = 7'd55,
     S_EXT_END     = 7'd62
   } tail_state_e;
 
@@ -95,6 +96,8 @@ module nv_hdr_sps_tail
   logic [2:0]              write_step_nxt;
   logic                    ext_other_r;
   logic                    ext_other_nxt;
+  logic                    range_r;
+  logic                    range_nxt;
   logic [31:0]             digest_r;
   logic [31:0]             fold_value_r;
   logic                    fold_valid_r;
@@ -165,7 +168,7 @@ module nv_hdr_sps_tail
   endfunction
 
   assign fold_state = state_r == S_VUI_PRESENT || state_r == S_VUI_WAIT || state_r == S_EXT ||
-                      state_r == S_EXT_FLAGS || state_r == S_RANGE_EXT;
+                      state_r == S_EXT_FLAGS || state_r == S_EXT_7BITS || state_r == S_RANGE_EXT;
 
   // the value is folded from a register, to keep the XOR network off the field reader's path
   always_ff @(posedge i_clk) begin
@@ -193,6 +196,7 @@ module nv_hdr_sps_tail
     acc_word_nxt   = acc_word_r;
     write_step_nxt = write_step_r;
     ext_other_nxt  = ext_other_r;
+    range_nxt      = range_r;
     done           = 1'b0;
     fail           = 1'b0;
     fail_class     = ERR_SYNTAX_RANGE;
@@ -375,23 +379,35 @@ module nv_hdr_sps_tail
           state_nxt     = i_rd.value[0] ? S_EXT_FLAGS : S_STOP;
         end
       end
+      // sps_range_extension_flag, the seven flags after it as one element, and the nine tool flags one a cycle,
+      // so that a unit ending among them is TRUNCATED at the element it ends in and the first tool set is refused
       S_EXT_FLAGS: begin
         o_rd.valid = 1'b1;
-        o_rd.width = 6'd8;
+        if (i_rd.done) begin
+          range_nxt = i_rd.value[0];
+          state_nxt = S_EXT_7BITS;
+        end
+      end
+      S_EXT_7BITS: begin
+        o_rd.valid = 1'b1;
+        o_rd.width = 6'd7;
         if (i_rd.done) begin
           ext_other_nxt = i_rd.value[6:0] != '0;
-          state_nxt     = i_rd.value[7] ? S_RANGE_EXT : (i_rd.value[6:0] != '0 ? S_EXT_END : S_STOP);
+          count_nxt     = '0;
+          state_nxt     = range_r ? S_RANGE_EXT : (i_rd.value[6:0] != '0 ? S_EXT_END : S_STOP);
         end
       end
       S_RANGE_EXT: begin
         o_rd.valid = 1'b1;
-        o_rd.width = 6'd9;
         if (i_rd.done) begin
-          if (i_rd.value[8:0] != '0) begin
+          if (i_rd.value[0]) begin
             fail       = 1'b1;
             fail_class = ERR_UNSUPPORTED;
           end
-          state_nxt = ext_other_r ? S_EXT_END : S_STOP;
+          count_nxt = count_r + 7'd1;
+          if (count_r == 7'd8) begin
+            state_nxt = ext_other_r ? S_EXT_END : S_STOP;
+          end
         end
       end
       S_EXT_END: begin
@@ -499,6 +515,7 @@ module nv_hdr_sps_tail
   always_ff @(posedge i_clk) begin
     own_r       <= sps_nxt;
     ext_other_r <= ext_other_nxt;
+    range_r     <= range_nxt;
     conf_r      <= conf_nxt;
   end
 
