@@ -347,7 +347,12 @@ enters the DPB at the end of the job.
 
 For every P or B segment RefPicList0 and RefPicList1 are built as 8.3.4 specifies, one index per cycle.
 An entry that names a missing picture is replaced by the concealment reference, or by grey when there is
-none. The own segment address and the next segment's address are converted to tile scan, then the slice
+none. A grey entry names its place in RefPicListTemp0 as its slot, and stands for the picture that 8.3.3.2
+would generate: the POC of its RPS entry (as the slice header gives it, so only the LSBs for a long-term entry
+without delta_poc_msb_present_flag), long-term when the entry is of RefPicSetLtCurr. The scan that chooses the
+concealment reference takes these values for each place, and pic_param_t.refs carries them in every slot that
+holds no reference, so that nv_mvd finds defined distances for grey entries. The interface specification does
+not yet state this rule, and the generated picture is not kept in the DPB for later pictures. The own segment address and the next segment's address are converted to tile scan, then the slice
 parameters, weights and entry points are sent and the NAL unit is handed over.
 
 These steps are run by nv_hdr_seq, a second state machine beside the one of nv_hdr_ctl. nv_hdr_ctl
@@ -667,6 +672,8 @@ far. The suite runs:
 - SPSs with a range extension: one that ends after its first tool flag, which is set (UNSUPPORTED), one that
   ends inside the seven flags after sps_range_extension_flag (TRUNCATED at that element) and a whole one whose
   third tool flag is set (UNSUPPORTED at that flag) (sps_range_flags);
+- a P picture that starts the stream with both pictures of its RPS lost: two REF_MISSING records and two grey
+  list entries whose slots carry POC 2 and POC 1, short-term (grey_entries);
 - damage marking: a picture reported damaged at completion whose successors start after that
   completion (DPB flag), or before it (ref_jobs), and a hierarchical-B clip with two damaged pictures;
 - a slow consumer, two runs from a random start state, a reset in mid-traffic and one while the first

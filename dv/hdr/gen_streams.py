@@ -19,6 +19,8 @@ expected values) and NAME.adj (what the damage changes in those expectations). U
   max_width JOB W    the job's buffers hold pictures up to W samples wide
   nowrite_sps ID     no write reaches the slot of SPS ID
   listpoc POC LIST IDX VALUE   in the picture of POC, the list entry refers to the picture of POC VALUE
+  greypoc POC LIST IDX VALUE LT   in the picture of POC, the list entry is grey and stands for a picture of POC
+                     VALUE, long-term when LT is 1
 """
 import os
 import random
@@ -650,6 +652,22 @@ def missing_ref(outdir):
     damaged = units[:4] + units[5:]
     write(outdir, 'missing_ref', units, damaged=damaged,
           adj=['drop 1', 'err %d %d' % (ERR_REF_MISSING, rps_flag_bit(1, 0, 1)), 'listpoc 2 0 0 0'])
+
+
+def grey_entries(outdir):
+    """The first three pictures are lost, so the third P picture starts the stream with both pictures of its RPS
+    missing and nothing in the DPB (one REF_MISSING record for each): its two list 0 entries are grey, and each
+    stands for its own RPS entry (POC 2 and POC 1, short-term) in the distances that the slice's pictures
+    carry."""
+    s = sps(sets=[('explicit', [(-1, 1)], []), ('explicit', [(-1, 1), (-2, 1)], [])])
+    units = [vps(), s, pps(0), slice_nal(19, 0, 0, 2, num_sets=2),
+             slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=2),
+             slice_nal(1, 0, 2, 1, rps_idx=0, num_sets=2),
+             slice_nal(1, 0, 3, 1, rps_idx=1, num_sets=2, num_refs=2)]
+    damaged = units[:3] + units[6:]
+    missing = 'err %d %d' % (ERR_REF_MISSING, rps_flag_bit(1, 0, 1))
+    write(outdir, 'grey_entries', units, damaged=damaged,
+          adj=['drop 0', 'drop 1', 'drop 2', missing, missing, 'greypoc 3 0 0 2 0', 'greypoc 3 0 1 1 0'])
 
 
 def ue_bits(v):
@@ -1478,6 +1496,7 @@ def main():
     vps_missing(outdir)
     ptl_truncated(outdir)
     sps_range_flags(outdir)
+    grey_entries(outdir)
     dependent_after_refused(outdir)
     level_limits(outdir)
     first_header_fails(outdir)

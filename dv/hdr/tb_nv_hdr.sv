@@ -798,6 +798,8 @@ module tb_nv_hdr #(
   localparam longint CONCEAL_GREY = 64'h7fff_ffff_ffff;
   int    nowrite_sps[$];
   longint listpoc[$];
+  // grey list entries: picture POC, list, index, the POC and long-term flag that the entry stands for
+  longint greypoc[$];
   bit    conceal_open;
 
   task automatic load_adjustments(input string path);
@@ -860,6 +862,12 @@ module tb_nv_hdr #(
         job_max_width[a] = b;
       end else if ($sscanf(line, "pitch %d %d", a, b) == 2) begin
         job_pitch[a] = b;
+      end else if ($sscanf(line, "greypoc %d %d %d %d %d", a, b, c, d, e) == 5) begin
+        greypoc.push_back(a);
+        greypoc.push_back(b);
+        greypoc.push_back(c);
+        greypoc.push_back(d);
+        greypoc.push_back(e);
       end else if ($sscanf(line, "listpoc %d %d %d %d", a, b, c, d) == 4) begin
         listpoc.push_back(a);
         listpoc.push_back(b);
@@ -1134,6 +1142,7 @@ module tb_nv_hdr #(
     longint l[$];
     string  line;
     ref_entry_t entry;
+    int         grey_at;
     cur_slice = slice_param_t'(slice_words[$bits(slice_param_t)-1:0]);
     if (conceal_open) begin
       $error("slice segment inside a concealed picture");
@@ -1192,7 +1201,19 @@ module tb_nv_hdr #(
           end
         end
         entry = lst == 0 ? cur_slice.list0[i] : cur_slice.list1[i];
-        if (entry.grey) begin
+        grey_at = -1;
+        for (int k = 0; k + 4 < greypoc.size(); k += 5) begin
+          if (greypoc[k] == $signed(cur_pic.poc) && greypoc[k+1] == lst && greypoc[k+2] == i) begin
+            grey_at = k;
+          end
+        end
+        if (grey_at >= 0) begin
+          check($sformatf("list %0d entry %0d grey", lst, i), entry.grey, 1);
+          check($sformatf("list %0d entry %0d grey POC", lst, i), $signed(cur_pic.refs[entry.slot].poc),
+                greypoc[grey_at+3]);
+          check($sformatf("list %0d entry %0d grey long-term", lst, i), cur_pic.refs[entry.slot].long_term,
+                greypoc[grey_at+4]);
+        end else if (entry.grey) begin
           $error("list %0d entry %0d is grey, expected POC %0d", lst, i, l[2 + i]);
           errors++;
         end else begin

@@ -55,16 +55,21 @@ module nv_hdr_dpb
   output logic                          o_list_done,
   output ref_entry_t [MAX_REFS-1:0]     o_list0,
   output ref_entry_t [MAX_REFS-1:0]     o_list1,
-  output logic [4:0]                    o_num_curr
+  output logic [4:0]                    o_num_curr,
+  // a grey entry's picture at each place of the current RPS lists
+  output poc_t [DPB_SIZE-1:0]           o_grey_poc,
+  output logic [DPB_SIZE-1:0]           o_grey_long_term
 );
 
   localparam logic [2:0] RPS_ST_BEFORE = 3'd0;
   localparam logic [2:0] RPS_ST_AFTER  = 3'd1;
   localparam logic [2:0] RPS_LT_CURR   = 3'd3;
 
+  // order: where the entry's POC sits among the current entries, in the order in which they came
   typedef struct packed {
-    logic  missing;
-    slot_t slot;
+    logic       missing;
+    slot_t      slot;
+    logic [3:0] order;
   } curr_t;
 
   typedef enum logic [1:0] {
@@ -94,6 +99,15 @@ module nv_hdr_dpb
   logic [4:0]                  n_after_nxt;
   logic [4:0]                  n_ltc_r;
   logic [4:0]                  n_ltc_nxt;
+  poc_t [15:0]                 curr_poc_r;
+  poc_t [15:0]                 curr_poc_nxt;
+  poc_t [DPB_SIZE-1:0]         grey_poc_r;
+  poc_t [DPB_SIZE-1:0]         grey_poc_nxt;
+  logic [DPB_SIZE-1:0]         grey_lt_r;
+  logic [DPB_SIZE-1:0]         grey_lt_nxt;
+  /* verilator lint_off UNUSEDSIGNAL */
+  curr_t                       place;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                        missing_r;
   logic                        missing_nxt;
   poc_t                        missing_poc_r;
@@ -143,8 +157,10 @@ module nv_hdr_dpb
   slot_t                       free_slot;
   poc_t                        scan_dist;
   logic                        scan_candidate;
+  /* verilator lint_off UNUSEDSIGNAL */
   curr_t                       pick0;
   curr_t                       pick1;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [3:0]                  idx0;
   logic [3:0]                  idx1;
   logic                        poc_match;
@@ -234,6 +250,9 @@ module nv_hdr_dpb
     return slot_t'(k5 - n_after);
   endfunction
 
+  // the RPS entry at a place of RefPicListTemp0 before any wrap, as rps_place numbers grey entries
+  assign place = curr_entry(1'b0, scan_r, n_before_r, n_after_r, before_r, after_r, ltc_r);
+
   assign idx0  = i_mod_l0 ? i_entry_l0[scan_r] : wrap0_r;
   assign idx1  = i_mod_l1 ? i_entry_l1[scan_r] : wrap1_r;
   assign pick0 = curr_entry(1'b0, idx0, n_before_r, n_after_r, before_r, after_r, ltc_r);
@@ -247,6 +266,9 @@ module nv_hdr_dpb
     before_nxt      = before_r;
     after_nxt       = after_r;
     ltc_nxt         = ltc_r;
+    curr_poc_nxt    = curr_poc_r;
+    grey_poc_nxt    = grey_poc_r;
+    grey_lt_nxt     = grey_lt_r;
     n_before_nxt    = n_before_r;
     n_after_nxt     = n_after_r;
     n_ltc_nxt       = n_ltc_r;
@@ -306,20 +328,23 @@ module nv_hdr_dpb
       end
       case (i_rps_kind)
         RPS_ST_BEFORE: begin
-          before_nxt[n_before_r[3:0]] = '{missing: hit_missing, slot: hit_slot};
+          before_nxt[n_before_r[3:0]] = '{missing: hit_missing, slot: hit_slot, order: num_curr[3:0]};
           n_before_nxt = n_before_r + 5'd1;
         end
         RPS_ST_AFTER: begin
-          after_nxt[n_after_r[3:0]] = '{missing: hit_missing, slot: hit_slot};
+          after_nxt[n_after_r[3:0]] = '{missing: hit_missing, slot: hit_slot, order: num_curr[3:0]};
           n_after_nxt = n_after_r + 5'd1;
         end
         RPS_LT_CURR: begin
-          ltc_nxt[n_ltc_r[3:0]] = '{missing: hit_missing, slot: hit_slot};
+          ltc_nxt[n_ltc_r[3:0]] = '{missing: hit_missing, slot: hit_slot, order: num_curr[3:0]};
           n_ltc_nxt = n_ltc_r + 5'd1;
         end
         default: begin
         end
       endcase
+      if (i_rps_kind == RPS_ST_BEFORE || i_rps_kind == RPS_ST_AFTER || i_rps_kind == RPS_LT_CURR) begin
+        curr_poc_nxt[num_curr[3:0]] = i_rps_poc;
+      end
       if ((i_rps_kind == RPS_ST_BEFORE || i_rps_kind == RPS_ST_AFTER || i_rps_kind == RPS_LT_CURR) &&
           hit_missing) begin
         missing_nxt     = 1'b1;
@@ -353,7 +378,11 @@ module nv_hdr_dpb
 
       // nearest POC in the RPS, the earlier one on a tie: each entry's distance is registered and compared
       // with the best in the next cycle, so the scan takes one cycle more than the entries
+      // the same scan takes the POC and marking of the generated picture that a grey entry of each place
+      // stands for (8.3.3.2), so that its distance never comes from a slot that holds another picture
       D_CONCEAL: begin
+        grey_poc_nxt[scan_r] = {1'b0, scan_r} < num_curr ? curr_poc_r[place.order] : '0;
+        grey_lt_nxt[scan_r]  = {1'b0, scan_r} < num_curr && {1'b0, scan_r} >= n_before_r + n_after_r;
         cand_valid_nxt = scan_candidate;
         scan_nxt       = scan_r + 4'd1;
         if (scan_r == 4'd15) begin
@@ -453,6 +482,8 @@ module nv_hdr_dpb
     end
   end
   assign o_list_done     = list_done_r;
+  assign o_grey_poc       = grey_poc_r;
+  assign o_grey_long_term = grey_lt_r;
   assign o_list0         = list0_r;
   assign o_list1         = list1_r;
 
@@ -507,6 +538,9 @@ module nv_hdr_dpb
     before_r      <= before_nxt;
     after_r       <= after_nxt;
     ltc_r         <= ltc_nxt;
+    curr_poc_r    <= curr_poc_nxt;
+    grey_poc_r    <= grey_poc_nxt;
+    grey_lt_r     <= grey_lt_nxt;
     missing_poc_r <= missing_poc_nxt;
     best_slot_r   <= best_slot_nxt;
     cand_slot_r   <= scan_r;

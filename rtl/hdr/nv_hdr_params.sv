@@ -19,6 +19,8 @@ module nv_hdr_params
   input  logic [MAX_TILE_ROWS-1:0][CTB_Y_W-1:0] i_row_start,
   input  dpb_entry_t [DPB_SIZE-1:0]          i_entries,
   input  logic [DPB_SIZE-1:0]                i_in_flight,
+  input  poc_t [DPB_SIZE-1:0]                i_grey_poc,
+  input  logic [DPB_SIZE-1:0]                i_grey_long_term,
   input  logic                               i_conceal_valid,
   input  slot_t                              i_conceal_slot,
   // slice segment
@@ -99,11 +101,12 @@ module nv_hdr_params
     for (int s = 0; s < DPB_SIZE; s++) begin
       o_pic_param.refs[s].valid       = i_entries[s].valid;
       o_pic_param.refs[s].in_flight   = i_in_flight[s];
-      o_pic_param.refs[s].long_term   = i_entries[s].long_term;
+      // a slot with no reference carries what a grey entry that names it stands for
+      o_pic_param.refs[s].long_term   = i_entries[s].valid ? i_entries[s].long_term : i_grey_long_term[s];
       o_pic_param.refs[s].damaged     = i_entries[s].damaged;
       o_pic_param.refs[s].job         = i_entries[s].job;
       o_pic_param.refs[s].pic_id      = i_entries[s].pic_id;
-      o_pic_param.refs[s].poc         = i_entries[s].poc;
+      o_pic_param.refs[s].poc         = i_entries[s].valid ? i_entries[s].poc : i_grey_poc[s];
       o_pic_param.refs[s].pitch       = i_entries[s].pitch;
       o_pic_param.refs[s].mf_base     = i_entries[s].mf_base;
       o_pic_param.refs[s].ref_chroma_base = i_entries[s].ref_chroma_base;

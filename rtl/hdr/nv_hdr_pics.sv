@@ -112,6 +112,8 @@ module nv_hdr_pics
   logic                    dpb_list_start;
   logic                    dpb_missing;
   logic [4:0]              dpb_num_curr;
+  poc_t [DPB_SIZE-1:0]     dpb_grey_poc;
+  logic [DPB_SIZE-1:0]     dpb_grey_long_term;
   logic [MAX_JOBS-1:0]     dpb_ref_jobs;
   logic [DPB_SIZE-1:0]     dpb_release;
   logic                    dpb_rps_begin;
@@ -285,6 +287,8 @@ module nv_hdr_pics
     .i_row_start(conv_row_start),
     .i_entries(dpb_entries),
     .i_in_flight(dpb_in_flight),
+    .i_grey_poc(dpb_grey_poc),
+    .i_grey_long_term(dpb_grey_long_term),
     .i_conceal_valid(conceal_valid),
     .i_conceal_slot(conceal_slot),
     .i_hdr(i_sh),
@@ -395,7 +399,9 @@ module nv_hdr_pics
     .o_list_done(dpb_list_done),
     .o_list0(dpb_list0),
     .o_list1(dpb_list1),
-    .o_num_curr(dpb_num_curr)
+    .o_num_curr(dpb_num_curr),
+    .o_grey_poc(dpb_grey_poc),
+    .o_grey_long_term(dpb_grey_long_term)
   );
 
   nv_hdr_ids #(
