@@ -351,8 +351,10 @@ none. A grey entry names its place in RefPicListTemp0 as its slot, and stands fo
 would generate: the POC of its RPS entry (as the slice header gives it, so only the LSBs for a long-term entry
 without delta_poc_msb_present_flag), long-term when the entry is of RefPicSetLtCurr. The scan that chooses the
 concealment reference takes these values for each place, and pic_param_t.refs carries them in every slot that
-holds no reference, so that nv_mvd finds defined distances for grey entries. The interface specification does
-not yet state this rule, and the generated picture is not kept in the DPB for later pictures. The own segment address and the next segment's address are converted to tile scan, then the slice
+holds no reference, so that nv_mvd finds defined distances for grey entries. Unlike the interface specification,
+nv_hdr does not keep the generated picture in the DPB, so a later picture that names the same missing POC
+records REF_MISSING again and takes its own concealment reference or grey (top/ref_missing_persist, a known
+issue). The own segment address and the next segment's address are converted to tile scan, then the slice
 parameters, weights and entry points are sent and the NAL unit is handed over.
 
 These steps are run by nv_hdr_seq, a second state machine beside the one of nv_hdr_ctl. nv_hdr_ctl

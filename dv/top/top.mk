@@ -202,6 +202,11 @@ TOP_DAMAGED  += $(TOP_RESUME)
 TOP_UNWEIGHTED := writer_weighted:truncate:1
 TOP_DAMAGED    += $(TOP_UNWEIGHTED)
 
+# a missing picture named again by later pictures: writer_sub_layers without its IDR slice, all six access units;
+# the interface specification keeps the generated picture in the DPB, so only the first picture records REF_MISSING
+TOP_PERSIST    := writer_sub_layers:drop:4
+TOP_DAMAGED    += $(TOP_PERSIST)
+
 # a missing reference with no concealment reference, as damage stream d0010 of the seed-1 draw has it: the first two
 # access units of writer_sub_layers without the IDR slice, so both list 0 entries of the P picture name one
 # mid-grey picture
