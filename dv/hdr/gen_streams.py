@@ -629,7 +629,7 @@ def tiles_sps_change(outdir):
     units.append(pps(0, tiles=([4, 4], [2])))
     units.append(slice_nal(19, 0, 0, 2, num_entry=0))
     write(outdir, 'tiles_sps_change', units,
-          adj=['err %d' % ERR_PARAM_SET, 'drop 1', 'conceal 1 1 0'])
+          adj=['err %d 18 0 0 5' % ERR_PARAM_SET, 'drop 1', 'conceal 1 1 0'])
 
 
 def lost_header(outdir):
@@ -640,7 +640,7 @@ def lost_header(outdir):
     damaged = list(units)
     damaged[-1] = slice_nal(1, 5, 2, 1, rps_idx=0, num_sets=1)
     write(outdir, 'lost_header', units, damaged=damaged,
-          adj=['err %d' % ERR_PARAM_SET, 'drop 2', 'conceal 2 2 1'])
+          adj=['err %d 17 0 0 5' % ERR_PARAM_SET, 'drop 2', 'conceal 2 2 1'])
 
 
 def missing_ref(outdir):
@@ -651,7 +651,7 @@ def missing_ref(outdir):
              slice_nal(1, 0, 2, 1, rps_idx=1, num_sets=2, num_refs=2)]
     damaged = units[:4] + units[5:]
     write(outdir, 'missing_ref', units, damaged=damaged,
-          adj=['drop 1', 'err %d %d' % (ERR_REF_MISSING, rps_flag_bit(1, 0, 1)), 'listpoc 2 0 0 0'])
+          adj=['drop 1', 'err %d %d 0 0 4' % (ERR_REF_MISSING, rps_flag_bit(1, 0, 1)), 'listpoc 2 0 0 0'])
 
 
 def grey_entries(outdir):
@@ -665,7 +665,7 @@ def grey_entries(outdir):
              slice_nal(1, 0, 2, 1, rps_idx=0, num_sets=2),
              slice_nal(1, 0, 3, 1, rps_idx=1, num_sets=2, num_refs=2)]
     damaged = units[:3] + units[6:]
-    missing = 'err %d %d' % (ERR_REF_MISSING, rps_flag_bit(1, 0, 1))
+    missing = 'err %d %d 0 0 3' % (ERR_REF_MISSING, rps_flag_bit(1, 0, 1))
     write(outdir, 'grey_entries', units, damaged=damaged,
           adj=['drop 0', 'drop 1', 'drop 2', missing, missing, 'greypoc 3 0 0 2 0', 'greypoc 3 0 1 1 0'])
 
@@ -881,7 +881,7 @@ def sps_change_mid_cvs(outdir):
     p2 = slice_nal(1, 0, 2, 1, rps_idx=0, num_sets=1)
     idr = slice_nal(19, 0, 0, 2, num_sets=1)
     write(outdir, 'sps_change_mid_cvs', head + [p2, new, idr], damaged=head + [new, p2, idr],
-          adj=['err %d' % ERR_PARAM_SET, 'drop 2', 'conceal 2 2 1'])
+          adj=['err %d 17 0 0 6' % ERR_PARAM_SET, 'drop 2', 'conceal 2 2 1'])
 
 
 def sps_resent(outdir):
@@ -910,7 +910,7 @@ def segment_after_failed_first(outdir):
     units = head + [slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1), second]
     damaged = head + [slice_nal(1, 5, 1, 1, rps_idx=0, num_sets=1), second]
     write(outdir, 'segment_after_failed_first', units, damaged=damaged,
-          adj=['err %d 17' % ERR_PARAM_SET, 'err %d 16' % ERR_SLICE_ORDER, 'drop 1', 'conceal 1 1 0'])
+          adj=['err %d 17 0 0 4' % ERR_PARAM_SET, 'err %d 16 0 0 5' % ERR_SLICE_ORDER, 'drop 1', 'conceal 1 1 0'])
 
 
 def first_flag_cleared(outdir):
@@ -1450,7 +1450,7 @@ def sps_vui_change_mid_cvs(outdir):
     p2 = slice_nal(1, 0, 2, 1, rps_idx=0, num_sets=1)
     idr = slice_nal(19, 0, 0, 2, num_sets=1)
     write(outdir, 'sps_vui_change_mid_cvs', head + [p2, new, idr], damaged=head + [new, p2, idr],
-          adj=['err %d' % ERR_PARAM_SET, 'drop 2', 'conceal 2 2 1'])
+          adj=['err %d 17 0 0 6' % ERR_PARAM_SET, 'drop 2', 'conceal 2 2 1'])
 
 
 def sps_vui_resent(outdir):
