@@ -719,14 +719,17 @@ Not built or not tested:
   parsers' faults and requests are registered at nv_hdr_ctl's inputs, nv_hdr_ps keeps its state until the
   abort, the NAL unit header is decoded from a register, the POC takes its LSBs beside PicOrderCntMsb
   instead of through an adder, the SPS fields of an activation are registered after the choice of the held
-  ones, and the requests of the parsers are merged by OR. make synth-unit SYNTH_nv_hdr_err=hdr gave +23 ps
+  ones, and the requests of the parsers are merged by OR. make synth-unit SYNTH_UNIT=hdr gave +23 ps
   before these changes and +6 ps on 88c67df, whose latest path was the concealment-reference scan of
   nv_hdr_dpb. The scan now registers each entry's distance before the compare, and the unit then gave
   +19 ps, from the state of nv_hdr_slice_tail through the reader into the state of nv_hdr_slice. The
   packed ports of the parameter-set parsers and nv_hdr_err then gave +47 ps on 28b5a35, from the state of
   nv_hdr_pps through the reader into that of nv_hdr_slice. Two further trials gave +18 ps (short Exp-Golomb
   codes decoded for every prefix length at once in nv_hdr_bits) and +10 ps (the POC of a missing RPS entry
-  kept without a load enable in nv_hdr_dpb), and neither was kept. The figure moved between +6 and +98 ps
+  kept without a load enable in nv_hdr_dpb), and neither was kept. After the nuh_layer_id and VPS checks and
+  the element-wise reads of profile_tier_level( ) and the SPS extension flags it gave +5 ps on 7051921, from
+  the state of nv_hdr_lt into that of nv_hdr_slice, and after the grey entries' POCs +14 ps on 1c4aab8
+  (16,541 registers against 15,319), from the state of nv_hdr_slice into itself. The figure moved between +6 and +98 ps
   with small changes of the logic, also of logic off the latest path, and the whole design costs about
   200 ps against it. The paths that remain from the reader into the parsers' own state registers (nv_hdr_slice,
   nv_hdr_sps, nv_hdr_sps_tail) and into the fault registers of nv_hdr_err are within that margin, so the whole
