@@ -437,6 +437,10 @@ and every control output required to be known after reset (Layout, section Gate-
        entries both name the missing POC 0 with no concealment reference, so both are one mid-grey picture in the
        motion vector prediction and the deblocking's motion test, compared with the model (damage stream d0010 of
        seed 1: the grey entries took an unwritten slot, and nine luma samples at the CTB corner (48, 32) differed)
+   * - ref_missing_persist
+     - all six access units of ``writer_sub_layers`` without the IDR slice (``TOP_PERSIST``): the picture generated
+       for the missing POC 0 stays in the DPB, so only the first P picture records REF_MISSING and the later
+       pictures that name POC 0 refer to the generated picture, compared with the model (a known issue)
    * - sps_enlarged
      - the first SPS of ``intra8_64x64`` edited to 64x96 against 64x64 buffers: an UNSUPPORTED record for that
        job, no picture and no write outside the buffers, and the later units decode clean
