@@ -615,7 +615,7 @@ def sps_too_big(outdir):
     """An SPS larger than the job's buffers is refused and never written."""
     units = [vps(), sps(width=128, height=64), pps(0), slice_nal(19, 0, 0, 2)]
     write(outdir, 'sps_too_big', units,
-          adj=['max_width 0 96', 'err %d' % ERR_UNSUPPORTED, 'err %d' % ERR_PARAM_SET, 'drop 0',
+          adj=['max_width 0 96', 'err %d -1 0 0 1' % ERR_UNSUPPORTED, 'err %d -1 0 0 3' % ERR_PARAM_SET, 'drop 0',
                'status 0 1', 'nowrite_sps 0'])
 
 
@@ -694,7 +694,7 @@ def duplicate_slice(outdir):
              aud(), slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1),
              aud(), slice_nal(1, 0, 2, 1, rps_idx=0, num_sets=1)]
     damaged = units[:7] + [units[6]] + units[7:]
-    write(outdir, 'duplicate_slice', units, damaged=damaged, adj=['err %d' % ERR_SLICE_ORDER])
+    write(outdir, 'duplicate_slice', units, damaged=damaged, adj=['err %d -1 -1 -1 7' % ERR_SLICE_ORDER])
 
 
 def split_units(data):
@@ -722,7 +722,7 @@ def truncated_header(outdir):
     unit, header = units[slices[1]]
     damaged[slices[1]] = unit[:header + 4]
     write(outdir, 'truncated_header', [u for u, _ in units], damaged=damaged,
-          adj=['err %d' % ERR_TRUNCATED, 'drop 1', 'conceal 1 1 0'])
+          adj=['err %d -1 -1 -1 %d' % (ERR_TRUNCATED, slices[1]), 'drop 1', 'conceal 1 1 0'])
 
 
 class Reader:
@@ -806,7 +806,7 @@ def repeated_segment(outdir):
     assert not dependent
     damaged = units[:7] + [units[6]] + units[7:]
     write(outdir, 'repeated_segment', units, damaged=damaged,
-          adj=['err %d %d %d %d' % (ERR_SLICE_ORDER, bit, address, address)])
+          adj=['err %d %d %d %d 7' % (ERR_SLICE_ORDER, bit, address, address)])
 
 
 def segments(outdir):
@@ -840,7 +840,7 @@ def hrd_vps(outdir):
              vps(max_sub=1, timing=True), slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)]
     damaged = list(units)
     damaged[4] = vps(max_sub=1, timing=True, tail=b'\x80')
-    write(outdir, 'hrd_vps', units, damaged=damaged, adj=['err %d' % ERR_RBSP_LEFTOVER])
+    write(outdir, 'hrd_vps', units, damaged=damaged, adj=['err %d -1 0 0 4' % ERR_RBSP_LEFTOVER])
 
 
 def hrd_vui(outdir):
@@ -856,7 +856,8 @@ def hrd_vui(outdir):
     damaged[3] = sps(sps_id=2, max_sub=1, vui=vui_hrd(1, bad_cpb=True))
     damaged[4] = sps(sps_id=3, vui=vui_hrd(0), tail=b'\x00\x01')
     write(outdir, 'hrd_vui', units, damaged=damaged,
-          adj=['err %d' % ERR_SYNTAX_RANGE, 'err %d' % ERR_SYNTAX_RANGE, 'err %d' % ERR_RBSP_LEFTOVER])
+          adj=['err %d -1 0 0 2' % ERR_SYNTAX_RANGE, 'err %d -1 0 0 3' % ERR_SYNTAX_RANGE,
+               'err %d -1 0 0 4' % ERR_RBSP_LEFTOVER])
 
 
 def wide_sps(outdir):
@@ -925,8 +926,8 @@ def first_flag_cleared(outdir):
     damaged = head + [sps(sps_id=1, vui=vui_hrd(0, bad_cpb=True)),
                       slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1, address=4, addr_bits=4), second]
     write(outdir, 'first_flag_cleared', units, damaged=damaged,
-          adj=['err %d -1 0 0' % ERR_SYNTAX_RANGE, 'err %d 16 0 0' % ERR_SLICE_ORDER,
-               'err %d 16 0 0' % ERR_SLICE_ORDER, 'drop 1', 'conceal 1 1 0'])
+          adj=['err %d -1 0 0 5' % ERR_SYNTAX_RANGE, 'err %d 16 0 0 6' % ERR_SLICE_ORDER,
+               'err %d 16 0 0 7' % ERR_SLICE_ORDER, 'drop 1', 'conceal 1 1 0'])
 
 
 def temporal_id_zero(outdir):
