@@ -590,7 +590,7 @@ Status
 Built: every module above, with the behaviour this document describes. The unit is clean under the
 lint and slang front ends and passes the synthesis front-end check.
 
-Tested (make test-hdr, 95 tests, all passing): the testbench plays Annex B files through its own
+Tested (make test-hdr, 100 tests, all passing): the testbench plays Annex B files through its own
 emulation-prevention removal and ring model (data arriving a few bytes per cycle), feeds look-ahead
 records with random gaps, models the parameter-set memory with 4 to 40 cycles of latency and random
 backpressure, and checks every picture parameter, tile boundary, scaling-list byte, slice parameter,
@@ -705,6 +705,15 @@ Not built or not tested:
   long-term entries of the RPS signature (only the short-term coding is varied in picture_constants), and
   nal_unit_type or TemporalId differing in a dependent segment.
 - When the DPB is full the new picture is not stored.
+- Several runs of elements are still read as one field, so a unit that ends inside one is TRUNCATED at the
+  run's first bit, where the interface specification names the element the unit ends in: the two base-layer
+  flags of the VPS; sar_width with sar_height, video_format with the two flags after it, the three colour
+  elements, the three field flags and the three restriction flags of the VUI; and the two present flags, the
+  sub-picture fields, the two scales and the three lengths of hrd_parameters( ). The reference model reads
+  each element alone. No test covers these positions.
+- A missing VPS is recorded only when the activation of the picture succeeds. When a later activation check
+  fails (a PPS limit, the job's buffers or pitch), the reference model records the missing VPS and that
+  failure, and nv_hdr only the failure.
 - The CRCs of the SPS and PPS records can miss a change with a probability of about 2^-32, and a change
   in the data of an SPS extension other than the range extension is not seen.
 - Without blank lines and comments nv_hdr_slice holds about 760 lines, nv_hdr_ctl 650 and nv_hdr_sps 620,
