@@ -109,7 +109,9 @@ A job is popped when nv_hdr is idle. Its stream's state (parameter-set valid bit
 parameter sets with the main fields of the active SPS, the last decoded picture and the 16 DPB entries)
 is loaded from the state table into registers in 19 cycles, or cleared when the job has NEW_SEQUENCE set or the stream has not been seen since
 reset. NAL units are then taken from the header ring until the job-end marker. The two header bytes are
-read and checked first. Units with nuh_layer_id above 0 and reserved or unspecified types are given back
+read and checked first. Once the stream has received a VPS, a unit whose nuh_layer_id is above the largest
+vps_max_layer_id received is SYNTAX_RANGE at bit 7 and dropped. The largest value is kept in the stream's state
+and cleared with it. Other units with nuh_layer_id above 0 and reserved or unspecified types are given back
 with done, an end of sequence NAL unit makes the next picture start a new coded video sequence, and every
 VCL NAL unit pops its look-ahead record. At the job-end marker nv_hdr sends K_PIC_END when a picture was
 started, pops the job-end look-ahead record, acknowledges the marker with done and stores the stream's
@@ -119,7 +121,9 @@ Parameter sets
 ^^^^^^^^^^^^^^
 
 A VPS is checked to its trailing bits, including the layer sets and every hrd_parameters( ) of its timing
-information, and sets its valid bit. An SPS or PPS is parsed field by field into registers and into the
+information, and sets its valid bit, which a later copy that fails does not clear. When the first segment of
+an IRAP picture activates an SPS whose VPS was never received, PARAM_SET is recorded at
+slice_pic_parameter_set_id with detail 168, and the picture is decoded as usual. An SPS or PPS is parsed field by field into registers and into the
 staging words of the SRAM (RPS sets as they are derived, count and long-term words eight entries at a
 time, scaling matrices two words at a time), then written to its slot as runs of words in bursts of up to
 16 beats. An element of scaling_list_data( ) is used from a register in the cycle after it is read, so the
@@ -142,7 +146,12 @@ bit after them. A PPS that ends inside its eight extension flags is TRUNCATED th
 extension flags are 0 has its trailing bits checked as usual. The flags of a PPS are read one element a
 cycle (the seven extension flags after pps_range_extension_flag as one element, as the reference model
 reads them), so a PPS that ends inside a run of flags is TRUNCATED at the first element missing rather than
-at the start of the run. nv_bsdma never delivers a trailing zero byte,
+at the start of the run. In profile_tier_level( ) the four source flags, general_reserved_zero_43bits and
+general_inbld_flag are read as three elements. The 43 bits take two reads, and the second is marked as part of
+the same element (the cont bit of the read request), so a unit that ends in either is TRUNCATED at the first
+reserved bit. The SPS reads sps_range_extension_flag, the seven flags after it as one element and the nine
+range extension flags one a cycle, so the first tool flag set is UNSUPPORTED at its own bit even when the unit
+ends soon after it. nv_bsdma never delivers a trailing zero byte,
 so a unit that does not end in the byte of the flags has such a bit.
 
 pps_range_extension( ) must leave every tool off. log2_max_transform_skip_block_size_minus2 (present with
@@ -216,9 +225,9 @@ are written as zero, so that a record depends on nothing but the parameter set.
 
 The standard requires the same content of the whole SPS RBSP, VUI and extensions included, although the
 record keeps neither. Word 1 of the record therefore holds a CRC-32 of the same form over the values read
-from vui_parameters_present_flag to the end of sps_range_extension( ), as 32-bit values in syntax order (the
-eight extension flags and the nine range extension flags each as one value), and the record CRC covers it. An SPS that differs only in its VUI or in its
-extension flags is then a change like any other. The data of extensions other than the range extension is
+from vui_parameters_present_flag to the end of sps_range_extension( ), as 32-bit values in syntax order, one
+value for each read (sps_range_extension_flag, the seven flags after it, and each of the nine range extension
+flags), and the record CRC covers it. An SPS that differs only in its VUI or in its extension flags is then a change like any other. The data of extensions other than the range extension is
 not parsed, so a change there is not seen.
 
 A PPS may also be sent again between the segments of a picture, and it is written to its slot like any
@@ -338,7 +347,14 @@ enters the DPB at the end of the job.
 
 For every P or B segment RefPicList0 and RefPicList1 are built as 8.3.4 specifies, one index per cycle.
 An entry that names a missing picture is replaced by the concealment reference, or by grey when there is
-none. The own segment address and the next segment's address are converted to tile scan, then the slice
+none. A grey entry names its place in RefPicListTemp0 as its slot, and stands for the picture that 8.3.3.2
+would generate: the POC of its RPS entry (as the slice header gives it, so only the LSBs for a long-term entry
+without delta_poc_msb_present_flag), long-term when the entry is of RefPicSetLtCurr. The scan that chooses the
+concealment reference takes these values for each place, and pic_param_t.refs carries them in every slot that
+holds no reference, so that nv_mvd finds defined distances for grey entries. Unlike the interface specification,
+nv_hdr does not keep the generated picture in the DPB, so a later picture that names the same missing POC
+records REF_MISSING again and takes its own concealment reference or grey (top/ref_missing_persist, a known
+issue). The own segment address and the next segment's address are converted to tile scan, then the slice
 parameters, weights and entry points are sent and the NAL unit is handed over.
 
 These steps are run by nv_hdr_seq, a second state machine beside the one of nv_hdr_ctl. nv_hdr_ctl
@@ -515,8 +531,8 @@ register in the cycle after it is read. Each of these costs one cycle per NAL un
 ============= ==========================================================================================
 class         raised when
 ============= ==========================================================================================
-SYNTAX_RANGE  a field is outside its range in the NAL unit header (forbidden_zero_bit, TemporalId and the
-              TemporalId of the unit's type), VPS, SPS, VUI, hrd_parameters( ), PPS, scaling_list_data( ),
+SYNTAX_RANGE  a field is outside its range in the NAL unit header (forbidden_zero_bit, nuh_layer_id above
+              every vps_max_layer_id received, TemporalId and the TemporalId of the unit's type), VPS, SPS, VUI, hrd_parameters( ), PPS, scaling_list_data( ),
               st_ref_pic_set( ) or slice segment header, a limit of the declared level or a cross-field limit
               of the SPS fails, byte_alignment( ) of a slice segment header is broken, a derived value
               (SliceQpY, a POC delta, a weight) is outside its
@@ -525,7 +541,7 @@ TRUNCATED     the NAL unit ends inside an element
 RBSP_LEFTOVER rbsp_trailing_bits( ) of a VPS, SPS or PPS is missing or not a 1 bit and zero bits, or a unit
               has no 1 bit after the flag that begins its extension data
 PARAM_SET     a first slice segment names a PPS that was not received, its PPS names an SPS that was not
-              received, the SPS id or content changes at a picture that is not IRAP, an SPS-dependent PPS
+              received, an IRAP picture's SPS names a VPS never received (recorded only), the SPS id or content changes at a picture that is not IRAP, an SPS-dependent PPS
               limit fails, or a segment follows a PPS that changed the content of its picture's PPS
 SLICE_ORDER   a segment with first_slice_segment_in_pic_flag = 1 follows a started picture, a later
               segment comes first, a segment's address in tile scan is not after the previous segment's
@@ -574,7 +590,7 @@ Status
 Built: every module above, with the behaviour this document describes. The unit is clean under the
 lint and slang front ends and passes the synthesis front-end check.
 
-Tested (make test-hdr, 95 tests, all passing): the testbench plays Annex B files through its own
+Tested (make test-hdr, 100 tests, all passing): the testbench plays Annex B files through its own
 emulation-prevention removal and ring model (data arriving a few bytes per cycle), feeds look-ahead
 records with random gaps, models the parameter-set memory with 4 to 40 cycles of latency and random
 backpressure, and checks every picture parameter, tile boundary, scaling-list byte, slice parameter,
@@ -649,6 +665,17 @@ far. The suite runs:
   and a written one whose picture is refused at activation in a later job with a shorter pitch (sps_pitch);
 - PPSs that end inside the run of flags after seq_parameter_set_id and inside the one after
   pps_cr_qp_offset, each TRUNCATED at the first flag missing (pps_truncated_flags);
+- a unit with nuh_layer_id 1 before the first VPS, after a VPS with vps_max_layer_id 0 (SYNTAX_RANGE at bit 7)
+  and after one with vps_max_layer_id 1 (layer_id);
+- an IDR picture whose SPS names a VPS never received (PARAM_SET at slice_pic_parameter_set_id, the picture
+  decoded), and one after the VPS has come (vps_missing);
+- SPSs that end where the source flags of profile_tier_level( ) begin, in either read of
+  general_reserved_zero_43bits and where general_level_idc begins (ptl_truncated);
+- SPSs with a range extension: one that ends after its first tool flag, which is set (UNSUPPORTED), one that
+  ends inside the seven flags after sps_range_extension_flag (TRUNCATED at that element) and a whole one whose
+  third tool flag is set (UNSUPPORTED at that flag) (sps_range_flags);
+- a P picture that starts the stream with both pictures of its RPS lost: two REF_MISSING records and two grey
+  list entries whose slots carry POC 2 and POC 1, short-term (grey_entries);
 - damage marking: a picture reported damaged at completion whose successors start after that
   completion (DPB flag), or before it (ref_jobs), and a hierarchical-B clip with two damaged pictures;
 - a slow consumer, two runs from a random start state, a reset in mid-traffic and one while the first
@@ -678,6 +705,15 @@ Not built or not tested:
   long-term entries of the RPS signature (only the short-term coding is varied in picture_constants), and
   nal_unit_type or TemporalId differing in a dependent segment.
 - When the DPB is full the new picture is not stored.
+- Several runs of elements are still read as one field, so a unit that ends inside one is TRUNCATED at the
+  run's first bit, where the interface specification names the element the unit ends in: the two base-layer
+  flags of the VPS; sar_width with sar_height, video_format with the two flags after it, the three colour
+  elements, the three field flags and the three restriction flags of the VUI; and the two present flags, the
+  sub-picture fields, the two scales and the three lengths of hrd_parameters( ). The reference model reads
+  each element alone. No test covers these positions.
+- A missing VPS is recorded only when the activation of the picture succeeds. When a later activation check
+  fails (a PPS limit, the job's buffers or pitch), the reference model records the missing VPS and that
+  failure, and nv_hdr only the failure.
 - The CRCs of the SPS and PPS records can miss a change with a probability of about 2^-32, and a change
   in the data of an SPS extension other than the range extension is not seen.
 - Without blank lines and comments nv_hdr_slice holds about 760 lines, nv_hdr_ctl 650 and nv_hdr_sps 620,
@@ -692,14 +728,17 @@ Not built or not tested:
   parsers' faults and requests are registered at nv_hdr_ctl's inputs, nv_hdr_ps keeps its state until the
   abort, the NAL unit header is decoded from a register, the POC takes its LSBs beside PicOrderCntMsb
   instead of through an adder, the SPS fields of an activation are registered after the choice of the held
-  ones, and the requests of the parsers are merged by OR. make synth-unit SYNTH_nv_hdr_err=hdr gave +23 ps
+  ones, and the requests of the parsers are merged by OR. make synth-unit SYNTH_UNIT=hdr gave +23 ps
   before these changes and +6 ps on 88c67df, whose latest path was the concealment-reference scan of
   nv_hdr_dpb. The scan now registers each entry's distance before the compare, and the unit then gave
   +19 ps, from the state of nv_hdr_slice_tail through the reader into the state of nv_hdr_slice. The
   packed ports of the parameter-set parsers and nv_hdr_err then gave +47 ps on 28b5a35, from the state of
   nv_hdr_pps through the reader into that of nv_hdr_slice. Two further trials gave +18 ps (short Exp-Golomb
   codes decoded for every prefix length at once in nv_hdr_bits) and +10 ps (the POC of a missing RPS entry
-  kept without a load enable in nv_hdr_dpb), and neither was kept. The figure moved between +6 and +98 ps
+  kept without a load enable in nv_hdr_dpb), and neither was kept. After the nuh_layer_id and VPS checks and
+  the element-wise reads of profile_tier_level( ) and the SPS extension flags it gave +5 ps on 7051921, from
+  the state of nv_hdr_lt into that of nv_hdr_slice, and after the grey entries' POCs +14 ps on 1c4aab8
+  (16,541 registers against 15,319), from the state of nv_hdr_slice into itself. The figure moved between +6 and +98 ps
   with small changes of the logic, also of logic off the latest path, and the whole design costs about
   200 ps against it. The paths that remain from the reader into the parsers' own state registers (nv_hdr_slice,
   nv_hdr_sps, nv_hdr_sps_tail) and into the fault registers of nv_hdr_err are within that margin, so the whole

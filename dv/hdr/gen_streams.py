@@ -19,6 +19,8 @@ expected values) and NAME.adj (what the damage changes in those expectations). U
   max_width JOB W    the job's buffers hold pictures up to W samples wide
   nowrite_sps ID     no write reaches the slot of SPS ID
   listpoc POC LIST IDX VALUE   in the picture of POC, the list entry refers to the picture of POC VALUE
+  greypoc POC LIST IDX VALUE LT   in the picture of POC, the list entry is grey and stands for a picture of POC
+                     VALUE, long-term when LT is 1
 """
 import os
 import random
@@ -266,7 +268,8 @@ def scaling_data(w, rng):
 
 def sps(sps_id=0, width=64, height=64, log2_ctb=4, sets=(), lt=(), scaling=None, max_dec_minus1=15,
         log2_poc=8, scaling_enabled=False, log2_min_cb=3, log2_min_tb=2, log2_max_tb=None, th_inter=1, th_intra=1,
-        max_sub=0, vui=None, tail=b'', ext=None, tmvp=0, level=123, conf=None, nesting=1, bit_depth=8):
+        max_sub=0, vui=None, tail=b'', ext=None, tmvp=0, level=123, conf=None, nesting=1, bit_depth=8,
+        ext_flags='00000001'):
     """The bit of each element that a limit of the level or a cross-field limit checks is left in
     element_bit."""
     global after_bit
@@ -330,7 +333,7 @@ def sps(sps_id=0, width=64, height=64, log2_ctb=4, sets=(), lt=(), scaling=None,
     if vui:
         vui(w)
     if ext:
-        after_bit = w.extension(ext, flags='00000001')
+        after_bit = w.extension(ext, flags=ext_flags)
     else:
         w.u(1, 0)
         w.trailing()
@@ -612,7 +615,7 @@ def sps_too_big(outdir):
     """An SPS larger than the job's buffers is refused and never written."""
     units = [vps(), sps(width=128, height=64), pps(0), slice_nal(19, 0, 0, 2)]
     write(outdir, 'sps_too_big', units,
-          adj=['max_width 0 96', 'err %d' % ERR_UNSUPPORTED, 'err %d' % ERR_PARAM_SET, 'drop 0',
+          adj=['max_width 0 96', 'err %d -1 0 0 1' % ERR_UNSUPPORTED, 'err %d -1 0 0 3' % ERR_PARAM_SET, 'drop 0',
                'status 0 1', 'nowrite_sps 0'])
 
 
@@ -626,7 +629,7 @@ def tiles_sps_change(outdir):
     units.append(pps(0, tiles=([4, 4], [2])))
     units.append(slice_nal(19, 0, 0, 2, num_entry=0))
     write(outdir, 'tiles_sps_change', units,
-          adj=['err %d' % ERR_PARAM_SET, 'drop 1', 'conceal 1 1 0'])
+          adj=['err %d 18 0 0 5' % ERR_PARAM_SET, 'drop 1', 'conceal 1 1 0'])
 
 
 def lost_header(outdir):
@@ -637,7 +640,7 @@ def lost_header(outdir):
     damaged = list(units)
     damaged[-1] = slice_nal(1, 5, 2, 1, rps_idx=0, num_sets=1)
     write(outdir, 'lost_header', units, damaged=damaged,
-          adj=['err %d' % ERR_PARAM_SET, 'drop 2', 'conceal 2 2 1'])
+          adj=['err %d 17 0 0 5' % ERR_PARAM_SET, 'drop 2', 'conceal 2 2 1'])
 
 
 def missing_ref(outdir):
@@ -648,7 +651,23 @@ def missing_ref(outdir):
              slice_nal(1, 0, 2, 1, rps_idx=1, num_sets=2, num_refs=2)]
     damaged = units[:4] + units[5:]
     write(outdir, 'missing_ref', units, damaged=damaged,
-          adj=['drop 1', 'err %d %d' % (ERR_REF_MISSING, rps_flag_bit(1, 0, 1)), 'listpoc 2 0 0 0'])
+          adj=['drop 1', 'err %d %d 0 0 4' % (ERR_REF_MISSING, rps_flag_bit(1, 0, 1)), 'listpoc 2 0 0 0'])
+
+
+def grey_entries(outdir):
+    """The first three pictures are lost, so the third P picture starts the stream with both pictures of its RPS
+    missing and nothing in the DPB (one REF_MISSING record for each): its two list 0 entries are grey, and each
+    stands for its own RPS entry (POC 2 and POC 1, short-term) in the distances that the slice's pictures
+    carry."""
+    s = sps(sets=[('explicit', [(-1, 1)], []), ('explicit', [(-1, 1), (-2, 1)], [])])
+    units = [vps(), s, pps(0), slice_nal(19, 0, 0, 2, num_sets=2),
+             slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=2),
+             slice_nal(1, 0, 2, 1, rps_idx=0, num_sets=2),
+             slice_nal(1, 0, 3, 1, rps_idx=1, num_sets=2, num_refs=2)]
+    damaged = units[:3] + units[6:]
+    missing = 'err %d %d 0 0 3' % (ERR_REF_MISSING, rps_flag_bit(1, 0, 1))
+    write(outdir, 'grey_entries', units, damaged=damaged,
+          adj=['drop 0', 'drop 1', 'drop 2', missing, missing, 'greypoc 3 0 0 2 0', 'greypoc 3 0 1 1 0'])
 
 
 def ue_bits(v):
@@ -675,7 +694,7 @@ def duplicate_slice(outdir):
              aud(), slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1),
              aud(), slice_nal(1, 0, 2, 1, rps_idx=0, num_sets=1)]
     damaged = units[:7] + [units[6]] + units[7:]
-    write(outdir, 'duplicate_slice', units, damaged=damaged, adj=['err %d' % ERR_SLICE_ORDER])
+    write(outdir, 'duplicate_slice', units, damaged=damaged, adj=['err %d -1 -1 -1 7' % ERR_SLICE_ORDER])
 
 
 def split_units(data):
@@ -703,7 +722,7 @@ def truncated_header(outdir):
     unit, header = units[slices[1]]
     damaged[slices[1]] = unit[:header + 4]
     write(outdir, 'truncated_header', [u for u, _ in units], damaged=damaged,
-          adj=['err %d' % ERR_TRUNCATED, 'drop 1', 'conceal 1 1 0'])
+          adj=['err %d -1 -1 -1 %d' % (ERR_TRUNCATED, slices[1]), 'drop 1', 'conceal 1 1 0'])
 
 
 class Reader:
@@ -787,7 +806,7 @@ def repeated_segment(outdir):
     assert not dependent
     damaged = units[:7] + [units[6]] + units[7:]
     write(outdir, 'repeated_segment', units, damaged=damaged,
-          adj=['err %d %d %d %d' % (ERR_SLICE_ORDER, bit, address, address)])
+          adj=['err %d %d %d %d 7' % (ERR_SLICE_ORDER, bit, address, address)])
 
 
 def segments(outdir):
@@ -821,7 +840,7 @@ def hrd_vps(outdir):
              vps(max_sub=1, timing=True), slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)]
     damaged = list(units)
     damaged[4] = vps(max_sub=1, timing=True, tail=b'\x80')
-    write(outdir, 'hrd_vps', units, damaged=damaged, adj=['err %d' % ERR_RBSP_LEFTOVER])
+    write(outdir, 'hrd_vps', units, damaged=damaged, adj=['err %d -1 0 0 4' % ERR_RBSP_LEFTOVER])
 
 
 def hrd_vui(outdir):
@@ -837,7 +856,8 @@ def hrd_vui(outdir):
     damaged[3] = sps(sps_id=2, max_sub=1, vui=vui_hrd(1, bad_cpb=True))
     damaged[4] = sps(sps_id=3, vui=vui_hrd(0), tail=b'\x00\x01')
     write(outdir, 'hrd_vui', units, damaged=damaged,
-          adj=['err %d' % ERR_SYNTAX_RANGE, 'err %d' % ERR_SYNTAX_RANGE, 'err %d' % ERR_RBSP_LEFTOVER])
+          adj=['err %d -1 0 0 2' % ERR_SYNTAX_RANGE, 'err %d -1 0 0 3' % ERR_SYNTAX_RANGE,
+               'err %d -1 0 0 4' % ERR_RBSP_LEFTOVER])
 
 
 def wide_sps(outdir):
@@ -862,7 +882,7 @@ def sps_change_mid_cvs(outdir):
     p2 = slice_nal(1, 0, 2, 1, rps_idx=0, num_sets=1)
     idr = slice_nal(19, 0, 0, 2, num_sets=1)
     write(outdir, 'sps_change_mid_cvs', head + [p2, new, idr], damaged=head + [new, p2, idr],
-          adj=['err %d' % ERR_PARAM_SET, 'drop 2', 'conceal 2 2 1'])
+          adj=['err %d 17 0 0 6' % ERR_PARAM_SET, 'drop 2', 'conceal 2 2 1'])
 
 
 def sps_resent(outdir):
@@ -891,7 +911,7 @@ def segment_after_failed_first(outdir):
     units = head + [slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1), second]
     damaged = head + [slice_nal(1, 5, 1, 1, rps_idx=0, num_sets=1), second]
     write(outdir, 'segment_after_failed_first', units, damaged=damaged,
-          adj=['err %d 17' % ERR_PARAM_SET, 'err %d 16' % ERR_SLICE_ORDER, 'drop 1', 'conceal 1 1 0'])
+          adj=['err %d 17 0 0 4' % ERR_PARAM_SET, 'err %d 16 0 0 5' % ERR_SLICE_ORDER, 'drop 1', 'conceal 1 1 0'])
 
 
 def first_flag_cleared(outdir):
@@ -906,8 +926,8 @@ def first_flag_cleared(outdir):
     damaged = head + [sps(sps_id=1, vui=vui_hrd(0, bad_cpb=True)),
                       slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1, address=4, addr_bits=4), second]
     write(outdir, 'first_flag_cleared', units, damaged=damaged,
-          adj=['err %d -1 0 0' % ERR_SYNTAX_RANGE, 'err %d 16 0 0' % ERR_SLICE_ORDER,
-               'err %d 16 0 0' % ERR_SLICE_ORDER, 'drop 1', 'conceal 1 1 0'])
+          adj=['err %d -1 0 0 5' % ERR_SYNTAX_RANGE, 'err %d 16 0 0 6' % ERR_SLICE_ORDER,
+               'err %d 16 0 0 7' % ERR_SLICE_ORDER, 'drop 1', 'conceal 1 1 0'])
 
 
 def temporal_id_zero(outdir):
@@ -928,6 +948,42 @@ def with_header(unit, nal_type=None, tid=None):
     if tid is not None:
         out[5] = (out[5] & 0xf8) | (tid + 1)
     return bytes(out)
+
+
+def with_layer(unit, layer):
+    out = bytearray(unit)
+    out[4] = (out[4] & 0xfe) | (layer >> 5)
+    out[5] = (out[5] & 0x07) | ((layer & 0x1f) << 3)
+    return bytes(out)
+
+
+def layer_id(outdir):
+    """nuh_layer_id against the largest vps_max_layer_id received: a PPS with nuh_layer_id 1 before the first
+    VPS is ignored, a copy of a P slice with nuh_layer_id 1 after a VPS whose vps_max_layer_id is 0 is
+    SYNTAX_RANGE at bit 7 and dropped, and after a VPS whose vps_max_layer_id is 1 another such copy is ignored.
+    Each copy comes in front of its own picture, which is decoded, and is a job of its own that completes without
+    a picture."""
+    s = sps(sets=[('explicit', [(-1, 1)], [])])
+    head = [vps(), s, pps(0), slice_nal(19, 0, 0, 2, num_sets=1)]
+    p1 = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)
+    p2 = slice_nal(1, 0, 2, 1, rps_idx=0, num_sets=1)
+    wide = vps(timing=True)
+    damaged = [with_layer(pps(0), 1)] + head + [with_layer(p1, 1), p1, wide, with_layer(p2, 1), p2]
+    write(outdir, 'layer_id', head + [p1, wide, p2], damaged=damaged,
+          adj=['err %d 7 0 0 5' % ERR_SYNTAX_RANGE, 'status 1 1', 'status 3 1'])
+
+
+def vps_missing(outdir):
+    """An SPS whose VPS was never received: the IDR picture that activates it gives PARAM_SET at
+    slice_pic_parameter_set_id and is decoded, the P picture after it records nothing, and once the VPS has come
+    the next IDR picture records nothing either."""
+    s = sps(sets=[('explicit', [(-1, 1)], [])])
+    idr = slice_nal(19, 0, 0, 2, num_sets=1)
+    p1 = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)
+    p2 = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)
+    # first_slice_segment_in_pic_flag and no_output_of_prior_pics_flag come before the PPS id
+    write(outdir, 'vps_missing', [vps(), s, pps(0), idr, p1, vps(), idr, p2],
+          damaged=[s, pps(0), idr, p1, vps(), idr, p2], adj=['err %d 18 0 0 2' % ERR_PARAM_SET])
 
 
 def temporal_id_rules(outdir):
@@ -1053,6 +1109,82 @@ def pps_truncated_flags(outdir):
         bad.append(found[0])
         adj.append('err %d %d 0 0 %d' % (ERR_TRUNCATED, found[1], len(head) + len(bad) - 1))
     write(outdir, 'pps_truncated_flags', head + [p1], damaged=head + bad + [p1], adj=adj)
+
+
+def cut_at_bit(unit, bit):
+    """The unit cut after RBSP bit BIT (a multiple of 8, counted from the NAL unit header), with its emulation
+    prevention bytes."""
+    kept = 0
+    zeros = 0
+    for pos in range(4, len(unit)):
+        if kept == bit // 8:
+            return unit[:pos]
+        if zeros >= 2 and unit[pos] == 3:
+            zeros = 0
+            continue
+        kept += 1
+        zeros = zeros + 1 if unit[pos] == 0 else 0
+    return unit
+
+
+def ptl_truncated(outdir):
+    """SPSs that end inside profile_tier_level( ): where the four source flags begin (TRUNCATED at bit 64),
+    in the first and in the last 32 bits of general_reserved_zero_43bits (both at its first bit, 68, although
+    the 43 bits take two reads) and where general_level_idc begins (112). The reserved bits are ones and the
+    last compatibility flag is set, so that no cut falls after a zero byte."""
+    sets = [('explicit', [(-1, 1)], [])]
+    head = [vps(), sps(sets=sets), pps(0), slice_nal(19, 0, 0, 2, num_sets=1)]
+    p1 = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)
+    w = Bits()
+    w.u(4, 0)
+    w.u(3, 0)
+    w.u(1, 1)
+    w.u(2, 0)
+    w.u(1, 0)
+    w.u(5, 1)
+    w.u(32, 0x60000001)
+    w.u(4, 0b1001)
+    w.u(32, 0xffffffff)
+    w.u(11, 0x7ff)
+    w.u(1, 0)
+    w.u(8, 123)
+    w.u(8, 0xa5)
+    whole = nal(33, w.data())
+    cuts = [(64, 64), (72, 68), (104, 68), (112, 112)]
+    bad = [cut_at_bit(whole, bit) for bit, _ in cuts]
+    adj = ['err %d %d 0 0 %d' % (ERR_TRUNCATED, at, len(head) + k) for k, (_, at) in enumerate(cuts)]
+    write(outdir, 'ptl_truncated', head + [p1], damaged=head + bad + [p1], adj=adj)
+
+
+def sps_range_flags(outdir):
+    """SPSs with sps_range_extension_flag set, read one element a cycle: one that ends after the first tool flag,
+    which is 1 (UNSUPPORTED at that flag), one that ends after the first of the seven flags after
+    sps_range_extension_flag (TRUNCATED at that element), and a whole one whose third tool flag is the only one
+    set (UNSUPPORTED at the third flag). The SPS id and the number of long-term pictures of the SPS are chosen so
+    that the first two units end at a byte boundary."""
+    sets = [('explicit', [(-1, 1)], [])]
+    head = [vps(), sps(sets=sets), pps(0), slice_nal(19, 0, 0, 2, num_sets=1)]
+    p1 = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)
+    bad = []
+    adj = []
+
+    def aligned(flags):
+        for sps_id in (1, 3, 7, 15):
+            for lt in ((), ((0, 1),), ((0, 1), (2, 1))):
+                unit = sps(sps_id, sets=sets, lt=lt, ext='last', ext_flags=flags)
+                if after_bit % 8 == 0:
+                    return unit, after_bit
+        raise RuntimeError('no SPS ends at a byte boundary')
+
+    unit, after = aligned('1' + '0000000' + '1')
+    bad.append(unit)
+    adj.append('err %d %d 0 0 %d' % (ERR_UNSUPPORTED, after - 1, len(head) + len(bad) - 1))
+    unit, after = aligned('1' + '1')
+    bad.append(unit)
+    adj.append('err %d %d 0 0 %d' % (ERR_TRUNCATED, after - 1, len(head) + len(bad) - 1))
+    bad.append(sps(1, sets=sets, ext='data', ext_flags='1' + '0000000' + '001000000'))
+    adj.append('err %d %d 0 0 %d' % (ERR_UNSUPPORTED, after_bit - 7, len(head) + len(bad) - 1))
+    write(outdir, 'sps_range_flags', head + [p1], damaged=head + bad + [p1], adj=adj)
 
 
 def sps_pitch(outdir):
@@ -1319,7 +1451,7 @@ def sps_vui_change_mid_cvs(outdir):
     p2 = slice_nal(1, 0, 2, 1, rps_idx=0, num_sets=1)
     idr = slice_nal(19, 0, 0, 2, num_sets=1)
     write(outdir, 'sps_vui_change_mid_cvs', head + [p2, new, idr], damaged=head + [new, p2, idr],
-          adj=['err %d' % ERR_PARAM_SET, 'drop 2', 'conceal 2 2 1'])
+          adj=['err %d 17 0 0 6' % ERR_PARAM_SET, 'drop 2', 'conceal 2 2 1'])
 
 
 def sps_vui_resent(outdir):
@@ -1361,6 +1493,11 @@ def main():
     pps_range_extension(outdir)
     sps_pitch(outdir)
     pps_truncated_flags(outdir)
+    layer_id(outdir)
+    vps_missing(outdir)
+    ptl_truncated(outdir)
+    sps_range_flags(outdir)
+    grey_entries(outdir)
     dependent_after_refused(outdir)
     level_limits(outdir)
     first_header_fails(outdir)

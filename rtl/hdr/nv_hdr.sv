@@ -128,7 +128,7 @@ module nv_hdr #(
   poc_t                    pic_poc_r;
 
   // field reader
-  logic                    rd_valid;
+  logic                    rd_start;
   logic                    top_rd_valid;
   rd_kind_e                top_rd_kind;
   logic [5:0]              top_rd_width;
@@ -147,6 +147,7 @@ module nv_hdr #(
   logic                    ps_busy;
   logic                    ps_done;
   logic                    ps_ok;
+  logic [5:0]              ps_max_layer_id;
   logic [5:0]              ps_id;
   logic                    ps_fail;
   err_class_e              ps_fail_class;
@@ -239,6 +240,7 @@ module nv_hdr #(
     .i_ps_at_stop(ps_at_stop),
     .i_ps_id(ps_id),
     .i_ps_ok(ps_ok),
+    .i_ps_max_layer_id(ps_max_layer_id),
     .i_ps_ram_en(ps_ram_en),
     .i_ps_rd_valid(ps_rd_valid),
     .i_ps_rps_idx(ps_rps_idx),
@@ -247,7 +249,7 @@ module nv_hdr #(
     .i_rd_done(rd_done),
     .i_rd_overflow(rd_overflow),
     .i_rd_trunc(rd_trunc),
-    .i_rd_valid(rd_valid),
+    .i_rd_start(rd_start),
     .i_rd_value(rd_value),
     .i_rps_busy(rps_busy),
     .i_rps_ram_en(rps_ram_en),
@@ -490,6 +492,7 @@ module nv_hdr #(
     .o_ps_at_stop(ps_at_stop),
     .o_ps_id(ps_id),
     .o_ps_ok(ps_ok),
+    .o_ps_max_layer_id(ps_max_layer_id),
     .o_ps_ram_en(ps_ram_en),
     .o_ps_rd_valid(ps_rd_valid),
     .o_ps_rps_idx(ps_rps_idx),
@@ -499,7 +502,7 @@ module nv_hdr #(
     .o_rd_done(rd_done),
     .o_rd_overflow(rd_overflow),
     .o_rd_trunc(rd_trunc),
-    .o_rd_valid(rd_valid),
+    .o_rd_start(rd_start),
     .o_rd_value(rd_value),
     .o_row_h(row_h),
     .o_rps_busy(rps_busy),
