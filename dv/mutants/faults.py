@@ -17,6 +17,7 @@ import sys
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), '..', '..'))
 HERE = os.path.join(ROOT, 'dv', 'mutants')
 TEST_TIMEOUT = 600
+LOG_KEEP = 1 << 20
 
 
 def faults():
@@ -114,7 +115,16 @@ def run_fault(build, ident, row):
     if only == []:
         return f'{ident}: no test left to run'
     run_suite(copy, unit, out, only)
+    # the logs stay, the copy's sources and the model's dumps go
     shutil.rmtree(os.path.join(copy, 'rtl'))
+    results = os.path.join(copy, 'build', unit)
+    for entry in os.listdir(results):
+        path = os.path.join(results, entry)
+        if os.path.isdir(path):
+            shutil.rmtree(path)
+        elif os.path.getsize(path) > LOG_KEEP:
+            # an assertion that fires every cycle writes hundreds of MB
+            os.truncate(path, LOG_KEEP)
     failed = [line.split()[0] for line in open(out) if line.split()[1] == 'fail']
     ran = len(only) if only is not None else len(suite_names(unit))
     return f'{ident}: {len(failed)} of {ran} tests fail'
@@ -199,6 +209,9 @@ def main():
     subprocess.run(['make', '-s', '-C', ROOT, 'model', f'BUILD={build}'], check=True)
     os.environ['REMAINING'] = '1'
     for unit in names or units:
+        for ident, row in rows.items():
+            if row[0] == unit and os.path.exists(os.path.join(build, 'faults', ident + '.txt')):
+                os.remove(os.path.join(build, 'faults', ident + '.txt'))
         make_base(build, unit)
         for ident, row in rows.items():
             if row[0] == unit:
