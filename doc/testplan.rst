@@ -1098,6 +1098,661 @@ a kill only once it passes on the same copy with the line restored. ``make mutan
 with eqy (dv/mutants/m35/run), the only survivor, which stays listed in dv/mutants/waivers with that proof as its
 reason.
 
+Unit suites against planted faults
+----------------------------------
+
+Every test of a unit suite must fail on at least one fault of the unit it names. The faults of
+dv/mutants/faults.tsv are deliberate test bugs. Each is applied to a copy of the design under build/faults and
+never to the product. Most were planted by hand (an output bit inverted, an input held back, a check or a
+handshake dropped), and the rows named mNN repeat lines of the mutant table as it stood on this branch.
+``make faults`` runs, for each unit, the suite on an unchanged copy and then each fault of the unit in table
+order on the tests that pass unchanged and that no earlier fault has failed. A test is therefore listed with the
+first fault that failed it, and a fault late in the table may have run on a few tests only. A failed check, an
+assertion or the testbench's cycle watchdog counts as a fail. A copy that does not build and a test stopped
+after 600 s of wall-clock time do not, and neither happened in these runs. Some faults were also run over the
+whole suite, to see whether the tests react to the rule each one is written for, and the second table of each
+unit gives how many tests each fault ran and failed.
+
+The figures were measured with ``dv/mutants/faults.py``, one fault at a time in the order that ``make faults``
+uses, on the design and testbenches of commit 10f1cd9, and for nv_sao on the testbench of commit 3e83e43, whose
+P010 check is described below. ``make faults`` was run as a whole for nv_ctl and nv_cabac only, with the same
+result. Tests listed in dv/known_issues fail without a fault and are counted apart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 24 24 22
+
+   * - Unit
+     - Tests
+     - Failed by a fault
+     - Failing unchanged
+     - Failed by none
+   * - nv_hdr
+     - 92
+     - 92
+     - 0
+     - 0
+   * - nv_intra
+     - 72
+     - 71
+     - 1
+     - 0
+   * - nv_itq
+     - 71
+     - 70
+     - 1
+     - 0
+   * - nv_inter
+     - 55
+     - 55
+     - 0
+     - 0
+   * - nv_ctu
+     - 49
+     - 49
+     - 0
+     - 0
+   * - nv_mvd
+     - 46
+     - 46
+     - 0
+     - 0
+   * - nv_sao
+     - 27
+     - 27
+     - 0
+     - 0
+   * - nv_resid
+     - 23
+     - 22
+     - 1
+     - 0
+   * - nv_ctl
+     - 17
+     - 17
+     - 0
+     - 0
+   * - nv_dbf
+     - 14
+     - 14
+     - 0
+     - 0
+   * - nv_bsdma
+     - 11
+     - 11
+     - 0
+     - 0
+   * - nv_axi
+     - 10
+     - 10
+     - 0
+     - 0
+   * - nv_cabac
+     - 9
+     - 9
+     - 0
+     - 0
+   * - all
+     - 496
+     - 493
+     - 3
+     - 0
+
+No test was found that asserts nothing or cannot fail, so none was removed. One check was made stricter
+(nv_sao, below), and the weaknesses that the runs showed are given with each unit.
+
+nv_hdr
+~~~~~~
+
+Every test but the two refused streams decodes at least one slice header and compares its fields with
+ffmpeg's header trace, so h01 alone fails 90 of the 92 tests. To see whether the tests also react to the rule each one is
+written for, h03, h04, m20 and m34 were run over the whole suite. h04 (damage of a reference in the DPB not
+taken over) fails damage_from_dpb and damage_hier only, m34 fails 30 tests and m20 fails 90. h03 (the error
+event's NAL offset one too large) fails 15 tests. Thirteen tests that expect error events pass with it
+(duplicate_slice, first_flag_cleared, hrd_vps, hrd_vui, lost_header, missing_ref, repeated_segment,
+segment_after_failed_first, sps_change_mid_cvs, sps_too_big, sps_vui_change_mid_cvs, tiles_sps_change and
+truncated_header), because their expected events give the class and order but no NAL offset, so the offset of
+those events is checked nowhere in the suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 8 30
+
+   * - Tests
+     - Fault
+     - Change
+   * - clip_b10_aq_qp_delta, clip_b10_hier_72x40, clip_b10_sao_tmvp, clip_b8_amp, clip_b8_aq_qp_delta, clip_b8_cip, clip_b8_cra_start, clip_b8_cu_lossless, clip_b8_custom_lists, clip_b8_hier_200x120, clip_b8_nowpp_ctu32, clip_b8_offsets_deblock, clip_b8_open_gop, clip_b8_refs4_ctu16, clip_b8_scaling_tskip, clip_b8_slices, clip_b8_tu_depth, clip_b8_weighted, clip_b8_wpp_ctu16, clip_intra10_64x64, clip_intra10_72x40, clip_intra10_qp22, clip_intra8_200x120, clip_intra8_64x64, clip_intra8_cip, clip_intra8_ctu16, clip_intra8_ctu32_tskip, clip_intra8_custom_lists, clip_intra8_lossless, clip_intra8_nosao_nodbk, clip_intra8_nosignhide, clip_intra8_qp22, clip_intra8_scaling, clip_p10_72x40, clip_p10_weighted, clip_p8_200x120, clip_p8_crop_100x60, clip_p8_weighted, sps_largest, pps_neighbour, tiles_sps_change, lost_header, slow_consumer, random_state, random_state_largest, reset_mid_traffic, reset_during_write, kill_before_start, two_streams, two_streams_cra, two_streams_largest, missing_ref, duplicate_slice, truncated_header, repeated_segment, small_build_two_streams, segments, tb_sizes, numbers_reused, numbers_new_sequence, damage_from_dpb, damage_in_flight, damage_hier, hrd_vps, hrd_vui, wide_sps, sps_change_mid_cvs, sps_resent, sps_change_at_idr, segment_after_failed_first, first_flag_cleared, temporal_id_zero, pps_change_in_picture, pps_change_in_idr, pps_resent_in_picture, pps_change_between_pictures, sps_vui_change_mid_cvs, sps_vui_resent, temporal_id_rules, slice_alignment, trailing_bits, picture_constants, dependent_after_refused, level_limits, first_header_fails, poc_in_dpb, reference_temporal_id, collocated_picture, leading_trailing_poc, rps_size
+     - h01
+     - slice QP on the slice stream with its low bit inverted
+   * - sps_too_big, small_build_refuses_10bit
+     - h06
+     - every failed check reported as a syntax range error
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 30 20
+
+   * - Fault
+     - Change
+     - File
+     - Tests run, failed
+   * - h01
+     - slice QP on the slice stream with its low bit inverted
+     - nv_hdr_params.sv
+     - 92, 90
+   * - h02
+     - picture information POC one too large
+     - nv_hdr_seq.sv
+     - 2, 0
+   * - h03
+     - error event NAL offset one too large
+     - nv_hdr_ctl.sv
+     - 92, 15
+   * - h04
+     - damage of a completed reference in the DPB not taken over
+     - nv_hdr_dpb.sv
+     - 92, 2
+   * - h05
+     - PPS Cb QP offset dropped from the picture parameters
+     - nv_hdr_params.sv
+     - 2, 0
+   * - h06
+     - every failed check reported as a syntax range error
+     - nv_hdr_ctl.sv
+     - 2, 2
+   * - m20
+     - mutant m20 of the mutant table (plus-to-minus)
+     - nv_hdr_sps.sv
+     - 92, 90
+   * - m34
+     - mutant m34 of the mutant table (zero-to-one)
+     - nv_hdr_dpb.sv
+     - 92, 30
+
+nv_intra
+~~~~~~~~
+
+The throughput tests compare record kinds and the CTU records only, not samples, and hold the CTU to the
+stage limit of 2,300 cycles (869 and 2,128 cycles unchanged). A residual FIFO held back every other cycle (i02)
+took them to 1,351 and 2,225 cycles and passed both, so a loss of up to half the residual rate goes unseen by
+them. i03, which holds the three input FIFOs back three cycles in four, fails both (2,368 and 3,840 cycles).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 8 30
+
+   * - Tests
+     - Fault
+     - Change
+   * - throughput, throughput_small
+     - i03
+     - input FIFOs held back three cycles in four
+   * - throughput_budget
+     - (fails unchanged)
+     - listed in dv/known_issues, so no fault can be shown
+   * - clip_b10_aq_qp_delta, clip_b10_hier_72x40, clip_b10_sao_tmvp, clip_b8_amp, clip_b8_aq_qp_delta, clip_b8_cip, clip_b8_cra_start, clip_b8_cu_lossless, clip_b8_custom_lists, clip_b8_hier_200x120, clip_b8_nowpp_ctu32, clip_b8_offsets_deblock, clip_b8_open_gop, clip_b8_refs4_ctu16, clip_b8_scaling_tskip, clip_b8_slices, clip_b8_tu_depth, clip_b8_weighted, clip_b8_wpp_ctu16, clip_intra10_64x64, clip_intra10_72x40, clip_intra10_qp22, clip_intra8_200x120, clip_intra8_64x64, clip_intra8_cip, clip_intra8_ctu16, clip_intra8_ctu32_tskip, clip_intra8_custom_lists, clip_intra8_lossless, clip_intra8_nosao_nodbk, clip_intra8_nosignhide, clip_intra8_qp22, clip_intra8_scaling, clip_p10_72x40, clip_p10_weighted, clip_p8_200x120, clip_p8_crop_100x60, clip_p8_weighted, clip_writer_bitdepth_mixed, clip_writer_conf_window, clip_writer_ctb16, clip_writer_ctb32, clip_writer_ctb64_edges, clip_writer_deblock_sao, clip_writer_inter_b, clip_writer_inter_basic, clip_writer_inter_ltr, clip_writer_intra_basic, clip_writer_intra_main10, clip_writer_minmax_tu, clip_writer_output_flags, clip_writer_pcm_bypass, clip_writer_pps_replace, clip_writer_qp_delta, clip_writer_scaling_lists, clip_writer_slices_dependent, clip_writer_sub_layers, clip_writer_tiles_explicit, clip_writer_tiles_uniform, clip_writer_weighted, clip_writer_wpp, clip_writer_wpp_narrow, backpressure, backpressure_inter, reset_mid, random_state, abort_intra, abort_inter, restart_corner
+     - i01
+     - reconstructed sample inside the range with its low bit inverted
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 30 20
+
+   * - Fault
+     - Change
+     - File
+     - Tests run, failed
+   * - i01
+     - reconstructed sample inside the range with its low bit inverted
+     - nv_intra_tu.sv
+     - 72, 70
+   * - i02
+     - resid FIFO output held back every other cycle
+     - nv_intra.sv
+     - 2, 0
+   * - i03
+     - input FIFOs held back three cycles in four
+     - nv_intra.sv
+     - 2, 2
+
+nv_itq
+~~~~~~
+
+q01 fails every test. Run over the whole suite, q04 (scaled coefficients no longer saturated) fails 28 tests,
+saturation among them, and q03 (the second transform pass no longer saturated) fails 17 tests, all of them
+writer clips, throughput_budget and random_state, but not saturation. Its DC blocks at the coefficient limits
+stay inside 16 bits after the second pass, so saturation checks the dequantizer's clip and not the transform's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 8 30
+
+   * - Tests
+     - Fault
+     - Change
+   * - throughput, throughput_small, saturation, clip_b10_aq_qp_delta, clip_b10_hier_72x40, clip_b10_sao_tmvp, clip_b8_amp, clip_b8_aq_qp_delta, clip_b8_cip, clip_b8_cra_start, clip_b8_cu_lossless, clip_b8_custom_lists, clip_b8_hier_200x120, clip_b8_nowpp_ctu32, clip_b8_offsets_deblock, clip_b8_open_gop, clip_b8_refs4_ctu16, clip_b8_scaling_tskip, clip_b8_slices, clip_b8_tu_depth, clip_b8_weighted, clip_b8_wpp_ctu16, clip_intra10_64x64, clip_intra10_72x40, clip_intra10_qp22, clip_intra8_200x120, clip_intra8_64x64, clip_intra8_cip, clip_intra8_ctu16, clip_intra8_ctu32_tskip, clip_intra8_custom_lists, clip_intra8_lossless, clip_intra8_nosao_nodbk, clip_intra8_nosignhide, clip_intra8_qp22, clip_intra8_scaling, clip_p10_72x40, clip_p10_weighted, clip_p8_200x120, clip_p8_crop_100x60, clip_p8_weighted, clip_writer_bitdepth_mixed, clip_writer_conf_window, clip_writer_ctb16, clip_writer_ctb32, clip_writer_ctb64_edges, clip_writer_deblock_sao, clip_writer_inter_b, clip_writer_inter_basic, clip_writer_inter_ltr, clip_writer_intra_basic, clip_writer_intra_main10, clip_writer_minmax_tu, clip_writer_output_flags, clip_writer_pcm_bypass, clip_writer_pps_replace, clip_writer_qp_delta, clip_writer_scaling_lists, clip_writer_slices_dependent, clip_writer_sub_layers, clip_writer_tiles_explicit, clip_writer_tiles_uniform, clip_writer_weighted, clip_writer_wpp, clip_writer_wpp_narrow, backpressure, abort_intra, abort_inter, reset_mid, random_state
+     - q01
+     - low bit of every output record inverted
+   * - throughput_budget
+     - (fails unchanged)
+     - listed in dv/known_issues, so no fault can be shown
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 30 20
+
+   * - Fault
+     - Change
+     - File
+     - Tests run, failed
+   * - q01
+     - low bit of every output record inverted
+     - nv_itq.sv
+     - 71, 71
+   * - q03
+     - second transform pass no longer saturates at 16 bits
+     - nv_itq_pass.sv
+     - 71, 17
+   * - q04
+     - scaled coefficients no longer saturate at 16 bits
+     - nv_itq_dequant.sv
+     - 71, 28
+
+nv_inter
+~~~~~~~~
+
+clip_writer_tiles_explicit is an intra-only clip, so it checks no prediction sample (0 PUs) and can fail only
+on the framing of the record stream or an error event. n02, which turns the K_PIC_END records into another kind,
+stops it at the watchdog.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 8 30
+
+   * - Tests
+     - Fault
+     - Change
+   * - basic8, basic10, far, bi_same, weighted8, weighted10, grey, watermark, release_reuse, bus_error, reset_mid, abort, wm_third, wm_own, random_state, perf_bi16, perf_bi8, perf_pu64, perf_random, clip_b10_aq_qp_delta, clip_b10_hier_72x40, clip_b10_sao_tmvp, clip_b8_amp, clip_b8_aq_qp_delta, clip_b8_cip, clip_b8_cra_start, clip_b8_cu_lossless, clip_b8_custom_lists, clip_b8_hier_200x120, clip_b8_nowpp_ctu32, clip_b8_offsets_deblock, clip_b8_open_gop, clip_b8_refs4_ctu16, clip_b8_scaling_tskip, clip_b8_slices, clip_b8_tu_depth, clip_b8_weighted, clip_b8_wpp_ctu16, clip_p10_72x40, clip_p10_weighted, clip_p8_200x120, clip_p8_crop_100x60, clip_p8_weighted, clip_writer_bitdepth_mixed, clip_writer_ctb16, clip_writer_ctb32, clip_writer_inter_b, clip_writer_inter_basic, clip_writer_inter_ltr, clip_writer_slices_dependent, clip_writer_tiles_uniform, clip_writer_weighted, clip_writer_wpp, clip_writer_wpp_narrow
+     - n01
+     - low bit of every prediction record inverted
+   * - clip_writer_tiles_explicit
+     - n02
+     - top bit of every output record's kind inverted, so framing records arrive as other kinds
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 30 20
+
+   * - Fault
+     - Change
+     - File
+     - Tests run, failed
+   * - n01
+     - low bit of every prediction record inverted
+     - nv_inter.sv
+     - 55, 54
+   * - n02
+     - top bit of every output record's kind inverted, so framing records arrive as other kinds
+     - nv_inter.sv
+     - 1, 1
+
+nv_ctu
+~~~~~~
+
+c01 fails every test. Run over the whole suite, c05 (the bit offset of a parse error one too large) fails
+entry_overrun only. The testbench compares an event's bit offset only where the test expects a nonzero one or
+the class is CTU_BITS, so each other error test either expects no offset or takes its event through another
+assignment of the offset in nv_ctu_decode. Which of the two holds for each test was not looked into.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 8 30
+
+   * - Tests
+     - Fault
+     - Change
+   * - intra_split, edge_split, inter, qp_delta, qp_delta_10bit, pcm, wpp_narrow, wpp_wide, tiles, sao, transquant_bypass, dependent, abort_conceal, watchdog, kill, end_of_slice, end_of_picture, wide, entry_mismatch, entry_overrun, mvd_range, trailing, end_of_subset, syntax_range, init_errors, intra_split_bp, edge_split_bp, inter_bp, qp_delta_bp, pcm_bp, tiles_bp, abort_conceal_bp, sao_bp, wpp_wide_bp, kill_bp, sao_luma8_chroma10, sao_luma10_chroma9, ctu_bits_under, ctu_bits_over, clip_intra8_64x64, clip_intra10_72x40, clip_p8_200x120, clip_b8_hier_200x120, clip_b10_sao_tmvp, clip_b8_wpp_ctu16, clip_writer_tiles_uniform, clip_writer_pcm_bypass, clip_writer_slices_dependent, clip_b8_amp_bp
+     - c01
+     - low bit of every CU record inverted
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 30 20
+
+   * - Fault
+     - Change
+     - File
+     - Tests run, failed
+   * - c01
+     - low bit of every CU record inverted
+     - nv_ctu.sv
+     - 49, 49
+   * - c05
+     - bit offset of a parse error event one too large
+     - nv_ctu_decode.sv
+     - 49, 1
+
+nv_mvd
+~~~~~~
+
+v01 fails every test but clip_writer_tiles_explicit, an intra-only clip that v02 (edge records) fails. Run
+over the whole suite, v04 (the collocated fetch no longer waits for the motion-field watermark) fails the four
+watermark tests col_wm_error, col_drop, col_third and col_own and nothing else.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 8 30
+
+   * - Tests
+     - Fault
+     - Change
+   * - p_slice, b_slice, ctb32, col_wm_error, random_state, throughput, col_prefetch, col_drop, col_third, col_own, conceal_whole, clip_b10_aq_qp_delta, clip_b10_hier_72x40, clip_b10_sao_tmvp, clip_b8_amp, clip_b8_aq_qp_delta, clip_b8_cip, clip_b8_cra_start, clip_b8_cu_lossless, clip_b8_custom_lists, clip_b8_hier_200x120, clip_b8_nowpp_ctu32, clip_b8_offsets_deblock, clip_b8_open_gop, clip_b8_refs4_ctu16, clip_b8_scaling_tskip, clip_b8_slices, clip_b8_tu_depth, clip_b8_weighted, clip_b8_wpp_ctu16, clip_p10_72x40, clip_p10_weighted, clip_p8_200x120, clip_p8_crop_100x60, clip_p8_weighted, clip_writer_ctb16, clip_writer_ctb32, clip_writer_inter_b, clip_writer_inter_basic, clip_writer_inter_ltr, clip_writer_slices_dependent, clip_writer_tiles_uniform, clip_writer_weighted, clip_writer_wpp, clip_writer_wpp_narrow
+     - v01
+     - low bit of every motion record inverted
+   * - clip_writer_tiles_explicit
+     - v02
+     - low bit of every edge record inverted
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 30 20
+
+   * - Fault
+     - Change
+     - File
+     - Tests run, failed
+   * - v01
+     - low bit of every motion record inverted
+     - nv_mvd.sv
+     - 46, 45
+   * - v02
+     - low bit of every edge record inverted
+     - nv_mvd.sv
+     - 1, 1
+   * - v04
+     - collocated fetch no longer waits for the motion-field watermark
+     - nv_mvd_col.sv
+     - 46, 4
+
+nv_sao
+~~~~~~
+
+The suite compared a P010 sample only through its top bits, so a fault that wrote the bits below the sample
+(s01, the lowest data bit of each beat) passed every 10-bit test. The testbench now requires those bits to be
+zero in the written picture and in the reference copy, and the table was measured with that check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 8 30
+
+   * - Tests
+     - Fault
+     - Change
+   * - deblock_sao, intra8_partial_ctb64, b8_hier_stall, intra_main10, ctb16, slices_dependent, pcm_bypass, wpp, tiles_across_off, tiles_across_on, tiles_explicit, dbf_sao_intra8, dbf_sao_tiles
+     - m36
+     - mutant m36 of the mutant table (plus-to-minus)
+   * - sao_tmvp_10bit, concealed_ctus, bitdepth_mixed, dbf_sao_10bit, write_ctb64_8bit, write_ctb32_10bit, write_ctb16_8bit, write_ctb64_stall, wide_mf, budget_10bit
+     - s01
+     - low data bit of every write beat inverted
+   * - wide_mf_68col
+     - m32
+     - mutant m32 of the mutant table (plus-to-minus)
+   * - writers_end_mark_after_ack, writers_random, writers_random_hold
+     - s02
+     - picture end mark released without waiting for the write responses
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 30 20
+
+   * - Fault
+     - Change
+     - File
+     - Tests run, failed
+   * - m32
+     - mutant m32 of the mutant table (plus-to-minus)
+     - nv_sao.sv
+     - 27, 1
+   * - m36
+     - mutant m36 of the mutant table (plus-to-minus)
+     - nv_sao_region.sv
+     - 26, 13
+   * - s01
+     - low data bit of every write beat inverted
+     - nv_sao_wr_arb.sv
+     - 13, 10
+   * - s02
+     - picture end mark released without waiting for the write responses
+     - nv_sao_write.sv
+     - 3, 3
+
+nv_resid
+~~~~~~~~
+
+m31 (bin requests valid whenever reset is released) fails every test through the arithmetic decoder's own
+assertion and the replay of the model's bins. r01, run over the whole suite, fails all 23 tests through the
+testbench's record comparison.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 8 30
+
+   * - Tests
+     - Fault
+     - Change
+   * - basic, sdh, mixed, big_levels, high_levels, pcm, range_error, range_error_negative, range_error_tail, prefix_error, reset, random_state, clip_intra8_64x64, clip_intra10_72x40, clip_p8_200x120, clip_b8_hier_200x120, clip_b10_sao_tmvp, clip_b8_wpp_ctu16, clip_writer_tiles_uniform, clip_writer_pcm_bypass, clip_writer_slices_dependent, clip_b8_amp_bp
+     - m31
+     - mutant m31 of the mutant table (and-to-or)
+   * - handoff
+     - (fails unchanged)
+     - listed in dv/known_issues, so no fault can be shown
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 30 20
+
+   * - Fault
+     - Change
+     - File
+     - Tests run, failed
+   * - m31
+     - mutant m31 of the mutant table (and-to-or)
+     - nv_resid.sv
+     - 23, 23
+   * - r01
+     - low bit of every TU record inverted
+     - nv_resid.sv
+     - 23, 23
+
+nv_ctl
+~~~~~~
+
+t02 (interrupt output tied low), run over the whole suite, fails irq and limit_full only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 8 30
+
+   * - Tests
+     - Fault
+     - Change
+   * - regs, first_access, queue, completion, errors, irq, watchdog_held, job_limit, conceal, perf, reset, random_state, traffic, meet, limit_queued, limit_back, limit_full
+     - t01
+     - low bit of every register read inverted
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 30 20
+
+   * - Fault
+     - Change
+     - File
+     - Tests run, failed
+   * - t01
+     - low bit of every register read inverted
+     - nv_ctl_regs.sv
+     - 17, 17
+   * - t02
+     - interrupt output tied low
+     - nv_ctl_regs.sv
+     - 17, 2
+
+nv_dbf
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 8 30
+
+   * - Tests
+     - Fault
+     - Change
+   * - qp_delta_10bit, b8_hier, b8_slices, pcm_bypass, ctb16, tiles_across_off, tiles_across_on
+     - m04
+     - mutant m04 of the mutant table (and-to-or)
+   * - intra10_ctb64, intra8_ctb64_stall, b8_offsets, p10_ctb32, concealed_ctus, tiles_explicit, three_pictures
+     - m24
+     - mutant m24 of the mutant table (zero-to-one)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 30 20
+
+   * - Fault
+     - Change
+     - File
+     - Tests run, failed
+   * - m04
+     - mutant m04 of the mutant table (and-to-or)
+     - nv_dbf_collect.sv
+     - 14, 7
+   * - m24
+     - mutant m24 of the mutant table (zero-to-one)
+     - nv_dbf_out.sv
+     - 7, 7
+   * - d01
+     - low bit of every output record inverted
+     - nv_dbf_out.sv
+     - 14, 14
+
+nv_bsdma
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 8 30
+
+   * - Tests
+     - Fault
+     - Change
+   * - basic, random, large_nal, epb_split, desc_error, desc_limit, data_error, kill, reset, random_state
+     - m10
+     - mutant m10 of the mutant table (eq-to-ne)
+   * - rate
+     - m38
+     - mutant m38 of the mutant table (and-to-or)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 30 20
+
+   * - Fault
+     - Change
+     - File
+     - Tests run, failed
+   * - m10
+     - mutant m10 of the mutant table (eq-to-ne)
+     - nv_bsdma.sv
+     - 11, 10
+   * - m38
+     - mutant m38 of the mutant table (and-to-or)
+     - nv_bsdma.sv
+     - 1, 1
+   * - b01
+     - low bit of every lookahead record inverted
+     - nv_bsdma_la.sv
+     - 11, 11
+
+nv_axi
+~~~~~~
+
+ram_model and ram_macros test the RAM wrappers that the unit's testbench builds beside nv_axi, and a04 is a
+fault of the single-port RAM model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 8 30
+
+   * - Tests
+     - Fault
+     - Change
+   * - basic, heavy_backpressure, errors, bounds, reset, random_state, macros_errors, ref_edges
+     - a01
+     - read data inverted on its way to the ports
+   * - ram_model, ram_macros
+     - a04
+     - single-port RAM model reads with the low bit inverted
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 30 20
+
+   * - Fault
+     - Change
+     - File
+     - Tests run, failed
+   * - a01
+     - read data inverted on its way to the ports
+     - nv_axi_rd.sv
+     - 10, 8
+   * - a02
+     - write strobes kept outside the job's windows
+     - nv_axi_wr.sv
+     - 10, 8
+   * - a03
+     - read error flag never passed to the port
+     - nv_axi_rd.sv
+     - 10, 3
+   * - a04
+     - single-port RAM model reads with the low bit inverted
+     - nv_ram_1p.sv
+     - 2, 2
+
+nv_cabac
+~~~~~~~~
+
+m41 fails every test through the assertion in nv_cabac that compares the single-step renormalization with the
+iterative one, which lies outside synthesis. k01, run over the whole suite, fails all 9 tests through the
+testbench's own comparison of the bin values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 8 30
+
+   * - Tests
+     - Fault
+     - Change
+   * - basic, mixed, wpp, wpp_one_ctu, init_table, errors, long, reset, random_state
+     - m41
+     - mutant m41 of the mutant table (not-dropped)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 30 20
+
+   * - Fault
+     - Change
+     - File
+     - Tests run, failed
+   * - m41
+     - mutant m41 of the mutant table (not-dropped)
+     - nv_cabac_engine.sv
+     - 9, 9
+   * - k01
+     - low bit of every bin value to nv_ctu inverted
+     - nv_cabac.sv
+     - 9, 9
+
 Status
 ------
 
