@@ -1363,7 +1363,9 @@ nv_inter
 
 clip_writer_tiles_explicit is an intra-only clip, so it checks no prediction sample (0 PUs) and can fail only
 on the framing of the record stream or an error event. n02, which turns the K_PIC_END records into another kind,
-stops it at the watchdog.
+stops it at the watchdog. Run over the whole suite, n03 (a reference fill no longer waits for the
+sample watermark) fails watermark, wm_third and wm_own and nothing else, and n04 (BUS events never raised)
+fails bus_error alone.
 
 .. list-table::
    :header-rows: 1
@@ -1395,6 +1397,14 @@ stops it at the watchdog.
      - top bit of every output record's kind inverted, so framing records arrive as other kinds
      - nv_inter.sv
      - 1, 1
+   * - n03
+     - reference fill no longer waits for the sample watermark of a picture in flight
+     - nv_inter_fill.sv
+     - 55, 3
+   * - n04
+     - BUS error events of failed reference reads never raised
+     - nv_inter_fill.sv
+     - 55, 1
 
 nv_ctu
 ~~~~~~
@@ -1567,7 +1577,8 @@ testbench's record comparison.
 nv_ctl
 ~~~~~~
 
-t02 (interrupt output tied low), run over the whole suite, fails irq and limit_full only.
+Run over the whole suite, t02 (interrupt output tied low) fails irq and limit_full, and t03 (the CTU watchdog
+counting while the front end is held) fails watchdog_held alone.
 
 .. list-table::
    :header-rows: 1
@@ -1596,6 +1607,10 @@ t02 (interrupt output tied low), run over the whole suite, fails irq and limit_f
      - interrupt output tied low
      - nv_ctl_regs.sv
      - 17, 2
+   * - t03
+     - CTU watchdog counts while the front end is held
+     - nv_ctl_sup.sv
+     - 17, 1
 
 nv_dbf
 ~~~~~~
@@ -1638,6 +1653,10 @@ nv_dbf
 nv_bsdma
 ~~~~~~~~
 
+m10 fails every test but rate, which m38 fails. Run over the whole suite, b03 (a kill of a job being fetched
+ignored) fails kill alone. b02 (a kill in the cycle that the job leaves the queue ignored) passes every test, so
+the suite does not check a kill that arrives in that cycle.
+
 .. list-table::
    :header-rows: 1
    :widths: 62 8 30
@@ -1672,6 +1691,14 @@ nv_bsdma
      - low bit of every lookahead record inverted
      - nv_bsdma_la.sv
      - 11, 11
+   * - b02
+     - a kill of the job at the head of the queue ignored
+     - nv_bsdma.sv
+     - 11, 0
+   * - b03
+     - a kill of a job being fetched ignored
+     - nv_bsdma_fetch.sv
+     - 11, 1
 
 nv_axi
 ~~~~~~
