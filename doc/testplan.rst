@@ -1541,7 +1541,8 @@ nv_resid
 
 m31 (bin requests valid whenever reset is released) fails every test through the arithmetic decoder's own
 assertion and the replay of the model's bins. r01, run over the whole suite, fails all 23 tests through the
-testbench's record comparison.
+testbench's record comparison. r02 (a level prefix past its limit raising no event), run over the whole
+suite, fails prefix_error, and handoff, which fails unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -1573,6 +1574,10 @@ testbench's record comparison.
      - low bit of every TU record inverted
      - nv_resid.sv
      - 23, 23
+   * - r02
+     - a level prefix past its limit raises no error event
+     - nv_resid_step_level.sv
+     - 23, 2
 
 nv_ctl
 ~~~~~~
@@ -1750,7 +1755,8 @@ nv_cabac
 
 m41 fails every test through the assertion in nv_cabac that compares the single-step renormalization with the
 iterative one, which lies outside synthesis. k01, run over the whole suite, fails all 9 tests through the
-testbench's own comparison of the bin values.
+testbench's own comparison of the bin values. k02 (an initial offset of 510 or 511 no longer an error) fails errors
+alone.
 
 .. list-table::
    :header-rows: 1
@@ -1779,6 +1785,10 @@ testbench's own comparison of the bin values.
      - low bit of every bin value to nv_ctu inverted
      - nv_cabac.sv
      - 9, 9
+   * - k02
+     - an initial offset of 510 or 511 no longer an error
+     - nv_cabac.sv
+     - 9, 1
 
 Status
 ------
