@@ -1275,7 +1275,9 @@ nv_intra
 The throughput tests compare record kinds and the CTU records only, not samples, and hold the CTU to the
 stage limit of 2,300 cycles (869 and 2,128 cycles unchanged). A residual FIFO held back every other cycle (i02)
 took them to 1,351 and 2,225 cycles and passed both, so a loss of up to half the residual rate goes unseen by
-them. i03, which holds the three input FIFOs back three cycles in four, fails both (2,368 and 3,840 cycles).
+them. i03, which holds the three input FIFOs back three cycles in four, fails both (2,368 and 3,840 cycles). i04 (the inter sample writer ignoring K_ABORT on the
+prediction stream), run over the whole suite, passes every test, abort_inter and restart_corner among them.
+Whether that input changes the output of any legal stream, or the fault is equivalent, was not looked into.
 
 .. list-table::
    :header-rows: 1
@@ -1314,6 +1316,10 @@ them. i03, which holds the three input FIFOs back three cycles in four, fails bo
      - input FIFOs held back three cycles in four
      - nv_intra.sv
      - 2, 2
+   * - i04
+     - the inter sample writer ignores K_ABORT on the prediction stream
+     - nv_intra.sv
+     - 72, 1
 
 nv_itq
 ~~~~~~
@@ -1489,7 +1495,9 @@ nv_sao
 
 The suite compared a P010 sample only through its top bits, so a fault that wrote the bits below the sample
 (s01, the lowest data bit of each beat) passed every 10-bit test. The testbench now requires those bits to be
-zero in the written picture and in the reference copy, and the table was measured with that check.
+zero in the written picture and in the reference copy, and the table was measured with that check. Run over the
+whole suite, s04 (SAO taking neighbours across a tile edge whatever loop_filter_across_tiles says) fails
+tiles_across_off and dbf_sao_tiles.
 
 .. list-table::
    :header-rows: 1
@@ -1535,6 +1543,10 @@ zero in the written picture and in the reference copy, and the table was measure
      - picture end mark released without waiting for the write responses
      - nv_sao_write.sv
      - 3, 3
+   * - s04
+     - SAO takes neighbours across a tile edge whatever loop_filter_across_tiles says
+     - nv_sao_region.sv
+     - 27, 2
 
 nv_resid
 ~~~~~~~~
@@ -1620,6 +1632,10 @@ counting while the front end is held) fails watchdog_held alone.
 nv_dbf
 ~~~~~~
 
+m04 and m24 fail every test between them, and d01 (the low bit of each output record inverted), run over the
+whole suite, fails all 14. d02 (no tile edge seen to the right of a CTB), run over the whole suite, fails the
+three tile tests tiles_across_off, tiles_across_on and tiles_explicit.
+
 .. list-table::
    :header-rows: 1
    :widths: 62 8 30
@@ -1654,6 +1670,10 @@ nv_dbf
      - low bit of every output record inverted
      - nv_dbf_out.sv
      - 14, 14
+   * - d02
+     - the deblocking filter never sees a tile edge to its right
+     - nv_dbf_collect.sv
+     - 14, 3
 
 nv_bsdma
 ~~~~~~~~
@@ -1755,8 +1775,8 @@ nv_cabac
 
 m41 fails every test through the assertion in nv_cabac that compares the single-step renormalization with the
 iterative one, which lies outside synthesis. k01, run over the whole suite, fails all 9 tests through the
-testbench's own comparison of the bin values. k02 (an initial offset of 510 or 511 no longer an error) fails errors
-alone.
+testbench's own comparison of the bin values. k02 (an initial offset of 510 or 511 no longer an error) fails
+errors alone.
 
 .. list-table::
    :header-rows: 1
