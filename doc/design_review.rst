@@ -357,3 +357,104 @@ unknown bits in one top-level run of six clean inter clips and one of seven dama
        of range whose sign run also holds the sign of y.
      - The record names the bit after the bin that did it.
      - nv_ctu suite qp_delta_prefix and mvd_range_x, which fail on the old code.
+
+Independent read of the RTL changes since 10f1cd9
+-------------------------------------------------
+
+A reviewer who wrote none of it read the RTL changes between 10f1cd9 and 52a901d (``git diff 10f1cd9 52a901d --
+rtl/``, 79 files) for functional slips, timing hazards and the house style. The read was not complete, and the
+table names only what was read.
+
+Read in full: nv_sao_burst and nv_sao_wr_arb as they now stand, nv_sao_write's command and split logic,
+nv_sao_copy's band fill and burst emission, the third lane stage of nv_sao_region (39bd402), nv_sao's watermark,
+completion and motion-field command logic, nv_param_shadow and its use in nv_mvd_refs, nv_sao_region, nv_itq and
+nv_intra_seq (356e027, 38d728b), nv_axi's lost-event count and its path into ERR_DROPPED (f3baa28), the function
+rewrites of nv_axi (2c8d69d), the projection by additions in nv_intra_ref (4588799), the walk copies of
+nv_inter_cache (5639c11), the bank word of nv_inter_pkg (0fcd056), the stream order assertions of nv_vdec
+(7430340), the changes of nv_hdr_dpb (154274c, 40af9d3, 0df28ee), the new nv_hdr_err, the pitch check in
+nv_hdr_act and nv_hdr_sps (6667073), the reader request merge in nv_hdr_parse and nv_hdr_ps (88c67df), and the
+error positions of nv_ctu and nv_resid (f3c44b1, c12048d, 22a04f4).
+
+Skimmed, by a diff that ignores white space: the formatting and comment commits of nv_bsdma, nv_cabac, nv_ctl,
+nv_fifo and nv_skid (12d2791, a884a24, ca7e77b, 9da7fbc, 220ceb2), and the prediction-block changes of
+nv_ctu_step_cu (343094e, e92f878, 323ddf0, e814e31). Not read: the packed field-reader types in the nv_hdr
+parameter-set, VUI, HRD, PTL and scaling parsers (28b5a35), nv_hdr_ctl's diff, the PPS range extension parse,
+the restructured body of nv_sao.sv apart from the parts named above, nv_sao_align, nv_dbf_collect, nv_inter.sv,
+and the move of the picture and slice records into nv_pkg for nv_ctu and nv_dbf (fba770e).
+
+No functional defect was shown. Two guards were added to the nv_hdr unit testbench as bound assertions
+(dv/hdr/hdr_fault_check.sv), and the nv_hdr suite, run as ``make test-hdr`` runs it, passed all 94 tests with
+them on the RTL of 52a901d.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 16 46 34
+
+   * - #
+     - file
+     - finding
+     - test, run or reason
+   * - 30
+     - rtl/hdr/nv_hdr_err.sv
+     - A fault of the field reader or a parser is registered for one cycle and acted on only if nv_hdr_ctl stands
+       in H_NAL_HDR, H_PS or H_SLICE in that cycle. Otherwise the register is overwritten and the fault is lost
+       without a record or an abort. Nothing in the RTL asserts that it cannot happen.
+     - Bound assertion p_fault_acted_on in the nv_hdr testbench. It holds over the 94 tests of the nv_hdr suite
+       (an inverted copy fires in truncated_header, so the faults are reached). Not shown.
+   * - 31
+     - rtl/hdr/nv_hdr_ps.sv
+     - In V_WAIT and P_WAIT a parser's done now moves the state on (PS_FINISH, P_STAGE) even when a fault comes
+       in the same cycle, where the fault took priority before. The child parsers raise done and fail in
+       different states today, so the order matters only if a later change lets them meet.
+     - Bound assertion p_done_alone in the nv_hdr testbench, which holds over the nv_hdr suite. Not shown.
+   * - 32
+     - rtl/intra/nv_intra_seq.sv, rtl/resid/nv_resid.sv
+     - The fields read from the shadow keep their register names (``width_r``, ``log2_ctb_r``,
+       ``ts_enabled_r``, ``pcm_luma_r`` and others) although they are now continuous assignments, against the
+       house rule that ``_r`` names a register.
+     - Style, shown by reading; no test applies.
+   * - 33
+     - rtl/common/nv_param_shadow.sv
+     - The shadow's beats have no reset, so nv_intra_seq's width, height and CTB size and nv_itq's bit depths
+       are unknown until the first K_PIC beats, where they were reset before. The commit argues that no unit
+       reads them before a picture's beats, which agrees with the read but is not checked by an assertion.
+     - Not shown; no random-start run of nv_intra or nv_itq was made.
+   * - 34
+     - rtl/top/nv_vdec.sv
+     - The stream order assertions name signals inside nv_sao, nv_inter_cache's fill and nv_mvd's collocated
+       reader by hierarchical path, so a rename inside one of those units breaks the top-level simulation
+       build, though not synthesis.
+     - Style and upkeep; no test applies.
+   * - 35
+     - rtl/inter/nv_inter_cache.sv
+     - The first tile row's product (pitch by ``ty0``, 25 bits) is still a multiply in one cycle, now from
+       registers. A 16x16 multiply takes about 1.5 ns at the slow corner, so it should fit the 3,125 ps
+       period from registers.
+     - Not measured: nv_inter was not synthesized on this change.
+   * - 36
+     - rtl/sao/nv_sao.sv
+     - The output and motion-field writers form their addresses with a multiply of a row by the pitch in the
+       command's cycle (``out_beat.y * pitch``, ``mf_y16 * mf_pitch``). Both were there at 10f1cd9, so they are
+       outside this diff, but nv_sao has held the large build's latest path (Synthesis).
+     - Not measured on this change.
+   * - 37
+     - rtl/resid/nv_resid_step_level.sv
+     - The remaining-level prefix record now subtracts the answer's bin count and adds the prefix remainder
+       behind the bin position from nv_cabac, in the cycle of the answer.
+     - ``make synth-unit SYNTH_UNIT=resid`` on 52a901d: slack +16 ps, latest path from ``u_parse.parse_r`` to
+       ``pending_r``, not through the new adders. No hazard.
+   * - 38
+     - rtl/cabac/nv_cabac_engine.sv and assertions in several units
+     - The formatter put the arguments of ``regular_loop`` two to a line and split ``$stable( )`` calls of
+       many assertions over three lines. The first is against one port per line, the second is only hard to
+       read.
+     - Style; no test applies.
+   * - 39
+     - rtl/sao/nv_sao_burst.sv, nv_sao_wr_arb.sv, rtl/axi/nv_axi.sv, rtl/intra/nv_intra_ref.sv,
+       rtl/inter/nv_inter_cache.sv, rtl/hdr/nv_hdr_dpb.sv
+     - No slip found. Checked cases: a request held back until its burst's data is complete, marks with equal
+       counts and counter wrap, a held grant of the arbiter, lost events of all three sources in one cycle
+       (2 bits), the stepped products against k x invAngle + 128, the walk copies reloaded at each list and
+       plane, and the damage of the lists read from the live DPB (the mark and the end of a reference's flight
+       land at the same edge).
+     - Reading only.

@@ -587,7 +587,9 @@ completions of the slots in ref_jobs, taken from the last pic_info of the slot. 
 picture sends its second pic_info before K_PIC_END, with the POC of the first. Where the test asks for it,
 the completion flag is compared with the damage that the RPS entries used by the reference lists of each
 picture imply (from trace_expect.py), and the damaged flag of every DPB entry with the completions seen so
-far. The suite runs:
+far. Two assertions bound into the unit from dv/hdr/hdr_fault_check.sv check that a registered fault of the
+field reader or a parser always finds nv_hdr_ctl in a state that acts on it, and that no parameter-set
+parser raises done and a fault in the same cycle. The suite runs:
 
 - every clip of dv/tests/cases;
 - directed streams from dv/hdr/gen_streams.py: an SPS at the largest short-term RPS, long-term and
