@@ -418,7 +418,9 @@ them on the RTL of 52a901d.
      - The shadow's beats have no reset, so nv_intra_seq's width, height and CTB size and nv_itq's bit depths
        are unknown until the first K_PIC beats, where they were reset before. The commit argues that no unit
        reads them before a picture's beats, which agrees with the read but is not checked by an assertion.
-     - Not shown; no random-start run of nv_intra or nv_itq was made.
+     - The suites' random_state tests of nv_intra and nv_itq, which start the unit's registers at random values,
+       pass on 52a901d (the command of ``make test-intra`` and ``make test-itq``, with ONLY=random_state). Not
+       shown.
    * - 34
      - rtl/top/nv_vdec.sv
      - The stream order assertions name signals inside nv_sao, nv_inter_cache's fill and nv_mvd's collocated
@@ -430,7 +432,8 @@ them on the RTL of 52a901d.
      - The first tile row's product (pitch by ``ty0``, 25 bits) is still a multiply in one cycle, now from
        registers. A 16x16 multiply takes about 1.5 ns at the slow corner, so it should fit the 3,125 ps
        period from registers.
-     - Not measured: nv_inter was not synthesized on this change.
+     - ``make synth-unit SYNTH_UNIT=inter`` on 52a901d: slack +47 ps, latest path from ``u_cache.walk_r`` to
+       ``u_cache.row_addr_r``. The product is not among the 200 latest paths of the report. No hazard.
    * - 36
      - rtl/sao/nv_sao.sv
      - The output and motion-field writers form their addresses with a multiply of a row by the pitch in the
