@@ -368,7 +368,7 @@ table names only what was read.
 Read in full: nv_sao_burst and nv_sao_wr_arb as they now stand, nv_sao_write's command and split logic,
 nv_sao_copy's band fill and burst emission, the third lane stage of nv_sao_region (39bd402), nv_sao's watermark,
 completion and motion-field command logic, nv_param_shadow and its use in nv_mvd_refs, nv_sao_region, nv_itq and
-nv_intra_seq (356e027, 38d728b), nv_axi's lost-event count and its path into ERR_DROPPED (f3baa28), the function
+nv_intra_seq, nv_inter and nv_dbf_collect (356e027, 38d728b), nv_axi's lost-event count and its path into ERR_DROPPED (f3baa28), the function
 rewrites of nv_axi (2c8d69d), the projection by additions in nv_intra_ref (4588799), the walk copies of
 nv_inter_cache (5639c11), the bank word of nv_inter_pkg (0fcd056), the stream order assertions of nv_vdec
 (7430340), the changes of nv_hdr_dpb (154274c, 40af9d3, 0df28ee), the new nv_hdr_err, the pitch check in
@@ -379,8 +379,7 @@ Skimmed, by a diff that ignores white space: the formatting and comment commits 
 nv_fifo and nv_skid (12d2791, a884a24, ca7e77b, 9da7fbc, 220ceb2), and the prediction-block changes of
 nv_ctu_step_cu (343094e, e92f878, 323ddf0, e814e31). Not read: the packed field-reader types in the nv_hdr
 parameter-set, VUI, HRD, PTL and scaling parsers (28b5a35), nv_hdr_ctl's diff, the PPS range extension parse,
-the restructured body of nv_sao.sv apart from the parts named above, nv_sao_align, nv_dbf_collect, nv_inter.sv,
-and the move of the picture and slice records into nv_pkg for nv_ctu and nv_dbf (fba770e).
+the restructured body of nv_sao.sv apart from the parts named above, nv_sao_align, and the move of the picture and slice records into nv_pkg for nv_ctu and nv_dbf (fba770e).
 
 No functional defect was shown. Two guards were added to the nv_hdr unit testbench as bound assertions
 (dv/hdr/hdr_fault_check.sv), and the nv_hdr suite, run as ``make test-hdr`` runs it, passed all 94 tests with
@@ -439,7 +438,9 @@ them on the RTL of 52a901d.
      - The output and motion-field writers form their addresses with a multiply of a row by the pitch in the
        command's cycle (``out_beat.y * pitch``, ``mf_y16 * mf_pitch``). Both were there at 10f1cd9, so they are
        outside this diff, but nv_sao has held the large build's latest path (Synthesis).
-     - Not measured on this change.
+     - ``make synth-unit SYNTH_UNIT=sao`` on 52a901d: slack +76 ps, and the unit's latest path is this one, from
+       the motion-field descriptor FIFO's read pointer through the address multiply and the 4 KB split into
+       ``u_mf_write.req_second_r``. It meets alone, with the least margin of the unit.
    * - 37
      - rtl/resid/nv_resid_step_level.sv
      - The remaining-level prefix record now subtracts the answer's bin count and adds the prefix remainder
