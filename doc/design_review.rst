@@ -386,7 +386,8 @@ of the picture and slice records into nv_pkg for nv_ctu (fba770e, whose nv_dbf p
 
 No functional defect was shown. Two guards were added to the nv_hdr unit testbench as bound assertions
 (dv/hdr/hdr_fault_check.sv), and the nv_hdr suite, run as ``make test-hdr`` runs it, passed all 94 tests with
-them on the RTL of 52a901d.
+them on the RTL of 52a901d. A third, bound into nv_sao from dv/sao/sao_wm_check.sv, checks that neither
+watermark falls while the picture stays in nv_sao, and the nv_sao suite passed all 27 tests with it.
 
 .. list-table::
    :header-rows: 1
@@ -464,4 +465,5 @@ them on the RTL of 52a901d.
        (2 bits), the stepped products against k x invAngle + 128, the walk copies reloaded at each list and
        plane, and the damage of the lists read from the live DPB (the mark and the end of a reference's flight
        land at the same edge).
-     - Reading only.
+     - Reading only, and for the writers' marks the bound assertion p_wm_rises over the nv_sao suite (an
+       inverted copy fires in write_ctb16_8bit).

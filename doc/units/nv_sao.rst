@@ -158,7 +158,8 @@ response, and no byte of the copy buffer outside the picture may be written. On 
 row, the sample watermark must reach S - 6 rows and the motion-field watermark S rows before pic_done (a copy of
 the design that marks only the last CTB row fails this). The chained tests send a random motion-field entry for
 every 16x16 block and check the written motion field. Every test fails on an error event of nv_dbf or nv_sao,
-and when its dumps are missing.
+and when its dumps are missing. An assertion bound into nv_sao from dv/sao/sao_wm_check.sv fails a test in which
+either watermark falls while its picture stays in the unit.
 
 The tests writers_end_mark_after_ack, writers_random and writers_random_hold drive the output writer and the copy's writer alone with many pictures of bands and marks, and
 hold or delay the write responses (writers_end_mark_after_ack holds the first picture's response until the second

@@ -8,3 +8,4 @@
 tb_nv_sao.sv
 tb_dbf_sao.sv
 tb_sao_writers.sv
+sao_wm_check.sv
