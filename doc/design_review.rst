@@ -443,8 +443,8 @@ watermark falls while the picture stays in nv_sao, and the nv_sao suite passed a
        command's cycle (``out_beat.y * pitch``, ``mf_y16 * mf_pitch``). Both were there at 10f1cd9, so they are
        outside this diff, but nv_sao has held the large build's latest path (Synthesis).
      - ``make synth-unit SYNTH_UNIT=sao`` on 52a901d: slack +76 ps, and the unit's latest path is this one, from
-       the motion-field descriptor FIFO's read pointer through the address multiply and the 4 KB split into
-       ``u_mf_write.req_second_r``. It meets alone, with the least margin of the unit.
+       the motion-field descriptor FIFO's read pointer through the address arithmetic (28 full adders) and the
+       4 KB split into ``u_mf_write.req_second_r``. It meets alone, with the least margin of the unit.
    * - 37
      - rtl/resid/nv_resid_step_level.sv
      - The remaining-level prefix record now subtracts the answer's bin count and adds the prefix remainder
