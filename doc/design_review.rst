@@ -457,13 +457,13 @@ watermark falls while the picture stays in nv_sao, and the nv_sao suite passed a
        many assertions over three lines. The first is against one port per line, the second is only hard to
        read.
      - Style; no test applies.
-   * - 40
+   * - 39
      - rtl/hdr/nv_hdr_ctl.sv, nv_hdr_ps.sv, nv_hdr_parse.sv
      - The faults and slice requests registered ahead of nv_hdr_ctl's state take one cycle more per NAL unit
        and per fault. The change was timed on nv_hdr alone, and its commit says that the whole design was not.
      - ``make synth-unit SYNTH_UNIT=hdr`` on 52a901d: slack +72 ps, latest path from the port ``i_hring`` to
        ``u_parse.u_slice.state_r``. The whole design was not synthesized in this review.
-   * - 39
+   * - 40
      - rtl/sao/nv_sao_burst.sv, nv_sao_wr_arb.sv, rtl/axi/nv_axi.sv, rtl/intra/nv_intra_ref.sv,
        rtl/inter/nv_inter_cache.sv, rtl/hdr/nv_hdr_dpb.sv
      - No slip found. Checked cases: a request held back until its burst's data is complete, marks with equal
