@@ -372,17 +372,18 @@ nv_intra_seq, nv_inter and nv_dbf_collect (356e027, 38d728b), nv_axi's lost-even
 ERR_DROPPED (f3baa28), the function rewrites of nv_axi (2c8d69d), the projection by additions in nv_intra_ref
 (4588799), the walk copies of nv_inter_cache (5639c11), the bank word of nv_inter_pkg (0fcd056), the stream order
 assertions of nv_vdec (7430340), the changes of nv_hdr_dpb (154274c, 40af9d3, 0df28ee), the new nv_hdr_err, the
-pitch check in nv_hdr_act and nv_hdr_sps (6667073), the reader request merge in nv_hdr_parse and nv_hdr_ps
-(88c67df), and the error positions of nv_ctu and nv_resid (f3c44b1, c12048d, 22a04f4).
+pitch check in nv_hdr_act and nv_hdr_sps and the PPS range extension parse against the syntax of the standard
+(6667073), the reader request merge in nv_hdr_parse and nv_hdr_ps (88c67df), and the error positions of nv_ctu and
+nv_resid (f3c44b1, c12048d, 22a04f4).
 
 Skimmed, by a diff that ignores white space: the formatting and comment commits of nv_bsdma, nv_cabac, nv_ctl,
-nv_fifo and nv_skid (12d2791, a884a24, ca7e77b, 9da7fbc, 220ceb2), and the prediction-block changes of
-nv_ctu_step_cu (343094e, e92f878, 323ddf0, e814e31). The packed field-reader types in the nv_hdr parameter-set,
+nv_fifo, nv_skid and nv_sao_align (12d2791, a884a24, ca7e77b, 9da7fbc, 220ceb2), and the prediction-block changes
+of nv_ctu_step_cu (343094e, e92f878, 323ddf0, e814e31). The packed field-reader types in the nv_hdr parameter-set,
 VUI, HRD, PTL and scaling parsers (28b5a35) were compared with the old code line by line after the reader's port
 names were mapped to the new structure fields: only declarations, port connections and whole-structure assignments
-differ, and no element check changed. Not read: nv_hdr_ctl's diff apart from its fault registers, the PPS range
-extension parse, the restructured body of nv_sao.sv apart from the parts named above, nv_sao_align, and the move
-of the picture and slice records into nv_pkg for nv_ctu (fba770e, whose nv_dbf part was read).
+differ, and no element check changed. Not read: nv_hdr_ctl's diff apart from its fault registers, the restructured
+body of nv_sao.sv apart from the parts named above, and the move of the picture and slice records into nv_pkg for
+nv_ctu (fba770e, whose nv_dbf part was read).
 
 No functional defect was shown. Two guards were added to the nv_hdr unit testbench as bound assertions
 (dv/hdr/hdr_fault_check.sv), and the nv_hdr suite, run as ``make test-hdr`` runs it, passed all 94 tests with
