@@ -362,3 +362,120 @@ unknown bits in one top-level run of six clean inter clips and one of seven dama
        entry that becomes its successor's above-left neighbour (damage stream d0505, 71 Cb samples).
      - The intake reads that entry while it emits the concealed CTU.
      - nv_ctu suite conceal_up_left, which fails on the old code.
+
+Independent read of the RTL changes since 10f1cd9
+-------------------------------------------------
+
+A reviewer who wrote none of it read the RTL changes between 10f1cd9 and 52a901d (``git diff 10f1cd9 52a901d --
+rtl/``, 79 files) for functional slips, timing hazards and the house style. The read was not complete, and the
+table names only what was read.
+
+Read in full: nv_sao_burst and nv_sao_wr_arb as they now stand, nv_sao_write's command and split logic,
+nv_sao_copy's band fill and burst emission, the third lane stage of nv_sao_region (39bd402), nv_sao's watermark,
+completion and motion-field command logic, nv_param_shadow and its use in nv_mvd_refs, nv_sao_region, nv_itq,
+nv_intra_seq, nv_inter and nv_dbf_collect (356e027, 38d728b), nv_axi's lost-event count and its path into
+ERR_DROPPED (f3baa28), the function rewrites of nv_axi (2c8d69d), the projection by additions in nv_intra_ref
+(4588799), the walk copies of nv_inter_cache (5639c11), the bank word of nv_inter_pkg (0fcd056), the stream order
+assertions of nv_vdec (7430340), the changes of nv_hdr_dpb (154274c, 40af9d3, 0df28ee), the new nv_hdr_err, the
+pitch check in nv_hdr_act and nv_hdr_sps and the PPS range extension parse against the syntax of the standard
+(6667073), the reader request merge in nv_hdr_parse and nv_hdr_ps (88c67df), and the error positions of nv_ctu and
+nv_resid (f3c44b1, c12048d, 22a04f4).
+
+Skimmed, by a diff that ignores white space: the formatting and comment commits of nv_bsdma, nv_cabac, nv_ctl,
+nv_fifo, nv_skid and nv_sao_align (12d2791, a884a24, ca7e77b, 9da7fbc, 220ceb2), and the prediction-block changes
+of nv_ctu_step_cu (343094e, e92f878, 323ddf0, e814e31). The packed field-reader types in the nv_hdr parameter-set,
+VUI, HRD, PTL and scaling parsers (28b5a35) were compared with the old code line by line after the reader's port
+names were mapped to the new structure fields: only declarations, port connections and whole-structure assignments
+differ, and no element check changed. Not read: nv_hdr_ctl's diff apart from its fault registers, the restructured
+body of nv_sao.sv apart from the parts named above, and the move of the picture and slice records into nv_pkg for
+nv_ctu (fba770e, whose nv_dbf part was read).
+
+No functional defect was shown. Two guards were added to the nv_hdr unit testbench as bound assertions
+(dv/hdr/hdr_fault_check.sv), and the nv_hdr suite, run as ``make test-hdr`` runs it, passed all 94 tests with
+them on the RTL of 52a901d. A third, bound into nv_sao from dv/sao/sao_wm_check.sv, checks that neither
+watermark falls while the picture stays in nv_sao, and the nv_sao suite passed all 27 tests with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 16 46 34
+
+   * - #
+     - file
+     - finding
+     - test, run or reason
+   * - 31
+     - rtl/hdr/nv_hdr_err.sv
+     - A fault of the field reader or a parser is registered for one cycle and acted on only if nv_hdr_ctl stands
+       in H_NAL_HDR, H_PS or H_SLICE in that cycle. Otherwise the register is overwritten and the fault is lost
+       without a record or an abort. Nothing in the RTL asserts that it cannot happen.
+     - Bound assertion p_fault_acted_on in the nv_hdr testbench. It holds over the 94 tests of the nv_hdr suite
+       (an inverted copy fires in truncated_header, so the faults are reached). Not shown.
+   * - 32
+     - rtl/hdr/nv_hdr_ps.sv
+     - In V_WAIT and P_WAIT a parser's done now moves the state on (PS_FINISH, P_STAGE) even when a fault comes
+       in the same cycle, where the fault took priority before. The child parsers raise done and fail in
+       different states today, so the order matters only if a later change lets them meet.
+     - Bound assertion p_done_alone in the nv_hdr testbench, which holds over the nv_hdr suite. Not shown.
+   * - 33
+     - rtl/intra/nv_intra_seq.sv, rtl/resid/nv_resid.sv
+     - The fields read from the shadow keep their register names (``width_r``, ``log2_ctb_r``,
+       ``ts_enabled_r``, ``pcm_luma_r`` and others) although they are now continuous assignments, against the
+       house rule that ``_r`` names a register.
+     - Style, shown by reading; no test applies.
+   * - 34
+     - rtl/common/nv_param_shadow.sv
+     - The shadow's beats have no reset, so nv_intra_seq's width, height and CTB size and nv_itq's bit depths
+       are unknown until the first K_PIC beats, where they were reset before. The commit argues that no unit
+       reads them before a picture's beats, which agrees with the read but is not checked by an assertion.
+     - The suites' random_state tests of nv_intra and nv_itq, which start the unit's registers at random values,
+       pass on 52a901d (the command of ``make test-intra`` and ``make test-itq``, with ONLY=random_state). Not
+       shown.
+   * - 35
+     - rtl/top/nv_vdec.sv
+     - The stream order assertions name signals inside nv_sao, nv_inter_cache's fill and nv_mvd's collocated
+       reader by hierarchical path, so a rename inside one of those units breaks the top-level simulation
+       build, though not synthesis.
+     - Style and upkeep; no test applies.
+   * - 36
+     - rtl/inter/nv_inter_cache.sv
+     - The first tile row's product (pitch by ``ty0``, 25 bits) is still a multiply in one cycle, now from
+       registers. A 16x16 multiply takes about 1.5 ns at the slow corner, so it should fit the 3,125 ps
+       period from registers.
+     - ``make synth-unit SYNTH_UNIT=inter`` on 52a901d: slack +47 ps, latest path from ``u_cache.walk_r`` to
+       ``u_cache.row_addr_r``. The product is not among the 200 latest paths of the report. No hazard.
+   * - 37
+     - rtl/sao/nv_sao.sv
+     - The output and motion-field writers form their addresses with a multiply of a row by the pitch in the
+       command's cycle (``out_beat.y * pitch``, ``mf_y16 * mf_pitch``). Both were there at 10f1cd9, so they are
+       outside this diff, but nv_sao has held the large build's latest path (Synthesis).
+     - ``make synth-unit SYNTH_UNIT=sao`` on 52a901d: slack +76 ps, and the unit's latest path is this one, from
+       the motion-field descriptor FIFO's read pointer through the address arithmetic (28 full adders) and the
+       4 KB split into ``u_mf_write.req_second_r``. It meets alone, with the least margin of the unit.
+   * - 38
+     - rtl/resid/nv_resid_step_level.sv
+     - The remaining-level prefix record now subtracts the answer's bin count and adds the prefix remainder
+       behind the bin position from nv_cabac, in the cycle of the answer.
+     - ``make synth-unit SYNTH_UNIT=resid`` on 52a901d: slack +16 ps, latest path from ``u_parse.parse_r`` to
+       ``pending_r``, not through the new adders. No hazard.
+   * - 39
+     - rtl/cabac/nv_cabac_engine.sv and assertions in several units
+     - The formatter put the arguments of ``regular_loop`` two to a line and split ``$stable( )`` calls of
+       many assertions over three lines. The first is against one port per line, the second is only hard to
+       read.
+     - Style; no test applies.
+   * - 40
+     - rtl/hdr/nv_hdr_ctl.sv, nv_hdr_ps.sv, nv_hdr_parse.sv
+     - The faults and slice requests registered ahead of nv_hdr_ctl's state take one cycle more per NAL unit
+       and per fault. The change was timed on nv_hdr alone, and its commit says that the whole design was not.
+     - ``make synth-unit SYNTH_UNIT=hdr`` on 52a901d: slack +72 ps, latest path from the port ``i_hring`` to
+       ``u_parse.u_slice.state_r``. The whole design was not synthesized in this review.
+   * - 41
+     - rtl/sao/nv_sao_burst.sv, nv_sao_wr_arb.sv, rtl/axi/nv_axi.sv, rtl/intra/nv_intra_ref.sv,
+       rtl/inter/nv_inter_cache.sv, rtl/hdr/nv_hdr_dpb.sv
+     - No slip found. Checked cases: a request held back until its burst's data is complete, marks with equal
+       counts and counter wrap, a held grant of the arbiter, lost events of all three sources in one cycle
+       (2 bits), the stepped products against k x invAngle + 128, the walk copies reloaded at each list and
+       plane, and the damage of the lists read from the live DPB (the mark and the end of a reference's flight
+       land at the same edge).
+     - Reading only, and for the writers' marks the bound assertion p_wm_rises over the nv_sao suite (an
+       inverted copy fires in write_ctb16_8bit).
