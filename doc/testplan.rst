@@ -1098,8 +1098,8 @@ depth, at the cycle given.
      - 7, 9, 9, 14, 13, 9
 
 Figures, measured on a machine shared with other jobs (load average about 45 on 8 cores), so the times are
-upper bounds. ``make formal`` as a whole, with the ring and renormalization proofs and FORMAL_JOBS at 4, was
-not timed, and the four new proofs alone took about 7 minutes one after another:
+upper bounds. ``make formal`` now starts the longest proofs first. It was timed with FORMAL_JOBS at 2, not at the
+default of 4 that CI uses:
 
 .. list-table::
    :header-rows: 1
@@ -1123,6 +1123,11 @@ not timed, and the four new proofs alone took about 7 minutes one after another:
    * - formal
      - axi_write_beats (commit 9c37e8d)
      - 135 s
+   * - formal
+     - all eight proofs with FORMAL_JOBS at 2, in the order of that commit (commit 4768d99): axi_write_beats
+       239 s, inter_cache 228 s, ring_order 222 s, jobs 114 s, axi_read 28 s, axi_write 26 s, renorm 18 s,
+       err_fifo 11 s
+     - 515 s
    * - formal-cover
      - inter_cache's six covers, one after another (the harness of commit f948a8a before its bookkeeping moved
        into nv_inter_cache_track)
