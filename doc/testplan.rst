@@ -1132,6 +1132,13 @@ default of 4 that CI uses:
      - inter_cache's six covers, one after another (the harness of commit f948a8a before its bookkeeping moved
        into nv_inter_cache_track)
      - 701 s
+   * - formal
+     - inter_cache, axi_write_beats, jobs, axi_read, axi_write and err_fifo, FORMAL_JOBS at 2, on the merge of
+       main at 7ffa96f and commit 4768d99, all passing
+     - 417 s
+   * - formal-cover
+     - inter_cache's six covers on the same merge, reached at the cycles given above
+     - 660 s
    * - mutants
      - mutants killed, of 30, with m35 survived and waived (commit b35b7b3, one suite at a time, 5 minutes)
      - 29 killed
@@ -1142,6 +1149,9 @@ default of 4 that CI uses:
      - the 17 rows whose files changed, on main at 7ffa96f with this table and offset_at_end
        (ONLY_MUTANTS, one suite at a time, 6 minutes with the m35 proofs)
      - 16 killed, m35 equivalent
+   * - mutants
+     - m42 again on main at ef8742e, whose nv_cabac.sv changed after that run (ONLY_MUTANTS, with the m35 proofs)
+     - m42 killed by offset_at_end
 
 The deliberate test bugs are listed in dv/mutants/mutants.tsv (30 rows, drawn by ``make mutants-draw``). m26 left
 the table when the header checks moved its line more than 50 lines from where it was drawn, and the next draw
