@@ -1178,8 +1178,8 @@ depth, at the cycle given.
      - 7, 9, 9, 14, 13, 9
 
 Figures, measured on a machine shared with other jobs (load average about 45 on 8 cores), so the times are
-upper bounds. ``make formal`` as a whole, with the ring and renormalization proofs and FORMAL_JOBS at 4, was
-not timed, and the four new proofs alone took about 7 minutes one after another:
+upper bounds. ``make formal`` now starts the longest proofs first. It was timed with FORMAL_JOBS at 2, not at the
+default of 4 that CI uses:
 
 .. list-table::
    :header-rows: 1
@@ -1203,10 +1203,22 @@ not timed, and the four new proofs alone took about 7 minutes one after another:
    * - formal
      - axi_write_beats (commit 9c37e8d)
      - 135 s
+   * - formal
+     - all eight proofs with FORMAL_JOBS at 2, in the order of that commit (commit 4768d99): axi_write_beats
+       239 s, inter_cache 228 s, ring_order 222 s, jobs 114 s, axi_read 28 s, axi_write 26 s, renorm 18 s,
+       err_fifo 11 s
+     - 515 s
    * - formal-cover
      - inter_cache's six covers, one after another (the harness of commit f948a8a before its bookkeeping moved
        into nv_inter_cache_track)
      - 701 s
+   * - formal
+     - inter_cache, axi_write_beats, jobs, axi_read, axi_write and err_fifo, FORMAL_JOBS at 2, on the merge of
+       main at 7ffa96f and commit 4768d99, all passing
+     - 417 s
+   * - formal-cover
+     - inter_cache's six covers on the same merge, reached at the cycles given above
+     - 660 s
    * - mutants
      - mutants killed, of 30, with m35 survived and waived (commit b35b7b3, one suite at a time, 5 minutes)
      - 29 killed
@@ -1217,6 +1229,9 @@ not timed, and the four new proofs alone took about 7 minutes one after another:
      - the 17 rows whose files changed, on main at 7ffa96f with this table and offset_at_end
        (ONLY_MUTANTS, one suite at a time, 6 minutes with the m35 proofs)
      - 16 killed, m35 equivalent
+   * - mutants
+     - m42 again on main at ef8742e, whose nv_cabac.sv changed after that run (ONLY_MUTANTS, with the m35 proofs)
+     - m42 killed by offset_at_end
 
 The deliberate test bugs are listed in dv/mutants/mutants.tsv (30 rows, drawn by ``make mutants-draw``). m26 left
 the table when the header checks moved its line more than 50 lines from where it was drawn, and the next draw
