@@ -506,3 +506,10 @@ compared, so no clean clip raises a record. Every legal profile of the bitstream
 6 and decoded by the model without a record (a throwaway loop over ``hevc_writer.py``, not a make target). The
 directed top-level tests of the new checks take their expected records from the model, and their byte edits
 were placed with ``--syntax``.
+
+The checks of the second detection round (nuh_layer_id against vps_max_layer_id, the VPS of an activated SPS,
+a gap after a cleanly ended segment and the job's pitch) were run the same way: every clip of
+``dv/tests/cases`` with the testbench's job boundaries, buffers and pitch, and every legal writer profile on
+seeds 1 to 6, gave no record. A gap and a missing VPS are only recorded, and the segment or picture is decoded
+as before, so the model's pictures change only where a picture is refused for the pitch, or where a RASL
+segment follows a started picture of its job and is now refused instead of skipped.
