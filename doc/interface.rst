@@ -157,6 +157,14 @@ has a concealed CTU, or one of whose slices has a damaged or missing picture in 
 marked damaged in its completion record. An RPS entry that no list of the picture holds (a picture of I slices
 only, an entry of RefPicSetStFoll or LtFoll, or one beyond num_ref_idx_active) damages nothing.
 
+An RPS entry of RefPicSetStCurrBefore, StCurrAfter or LtCurr that names a missing picture (REF_MISSING) is
+replaced by the concealment reference, or, when there is none, by a mid-grey picture generated as in 8.3.3.2.
+The generated picture has the POC of its RPS entry (only the LSBs for a long-term entry without
+delta_poc_msb_present_flag) and is a long-term picture when the entry is in RefPicSetLtCurr. It stays in the DPB
+as a reference picture until the RPS of a later picture leaves it out, as a decoded picture would. A later
+picture that names the same POC therefore finds it and gives no second REF_MISSING record, and its list entry
+still marks that picture damaged.
+
 A picture whose only slice header is damaged, so that the job has slice data but no valid slice header, is
 concealed whole from the stream's active SPS and the most recent picture of its DPB, and completes with the
 status decoded, the damaged flag set, and the POC of that picture plus one. It takes a DPB slot as a short-term
