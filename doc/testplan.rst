@@ -626,6 +626,31 @@ exactly once and concealed and marked as the model does, and no clean picture wa
 left is d0010's slice, whose nuh_layer_id flip nv_hdr drops without the record that ``hdr_layer_id`` asks for.
 This is no campaign figure, since the other 980 streams were not run on that design.
 
+``make damage-campaign`` then ran whole on the merged design of commit 52a901d (three simulations at a time,
+2,708 s, all 1,000 streams), with the model of this branch's rules up to the Exp-Golomb position fix. Every
+target but the first was met.
+
+=================================================== ======================= ===============
+figure (make damage-campaign, 52a901d)              measured                target
+=================================================== ======================= ===============
+damaged slices flagged                              89.0 % (863 of 970)     at least 95 %
+flagged slices with the first record within 2 CTUs  90.3 % (779 of 863)     at least 90 %
+watchdog expiries handled within 20,000 cycles      22 of 22                every one
+pictures with every CTU written exactly once        1,504 of 1,504          every one
+jobs completed within their bound                   1,796 of 1,796          every one
+pictures concealed and marked as the model does     1,463 of 1,463          every one
+clean pictures equal to ffmpeg's                    436 of 436              every one
+clean pictures not marked damaged                   436 of 436              every one
+streams with no write outside the job's buffers     1,000 of 1,000          every one
+streams run to their end                            1,000 of 1,000          every one
+=================================================== ======================= ===============
+
+The model flags 879 of the 970 slices (90.6 %). The design's 16 fewer are the checks of the second round that
+nv_hdr does not make yet (``hdr_layer_id``, ``hdr_vps_missing``, ``slice_gap``), mostly in flip_slice_header
+(74 of 100 against the model's 89). Of the 13 first records unequal to the model's, 12 are nv_hdr's TRUNCATED
+positions, its SPS range extension flags and the gap rule, each with its directed test, and one (d0966) was the
+model's, fixed after that merge.
+
 ``make damage-ci`` on commit ea79468 (55 streams, two simulations at a time, 421 s):
 
 =================================================== ======================= ===============
