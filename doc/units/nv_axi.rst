@@ -296,8 +296,9 @@ RAM wrappers
 word being written is not allowed) have a read latency of one cycle and hold their output until the next read.
 By default they are behavioural arrays. With ``NV_ASAP7_MACROS`` defined, an array above 4,096 bits is tiled onto
 the ASAP7 platform's macros: ``fakeram7`` one-port RAMs (256x32, 64x256, 256x256, 2048x39, 128x64) for nv_ram_1p
-and ``fakeregfile`` 1R1W register files (64x64, 128x64, 32x46) for nv_ram_1r1w. The wrapper picks the macro that
-wastes the fewest bits, then the one that needs fewer instances. The word is split over columns of macros and the
+and ``fakeregfile`` 1R1W register files (64x64, 32x46) for nv_ram_1r1w. The wrapper picks the macro that wastes
+the fewest bits, then the one that needs fewer instances. fakeregfile_128x64 is not used, because its supply
+straps lie so close to its edge pins that the router leaves spacing faults at every pin it reaches. The word is split over columns of macros and the
 address over rows, and the read row is remembered for the output multiplexer. No macro has a usable write mask, so
 whole words are written and the register files' mask is tied to all ones. The simulation models of the macros are
 in ``rtl/common/macros`` with the file list ``macros.f``, written from the pin lists of the platform.

@@ -20,12 +20,13 @@ module nv_ram_1r1w #(
 `endif
 
   // register-file table: fakeregfile depth and width of each kind
-  localparam int unsigned NUM_KINDS = 3;
+  // fakeregfile_128x64 is left out: its M4 supply straps end 24 nm from its edge pins, and the router leaves
+  // spacing faults on every pin that it reaches, so a 128-word array takes two fakeregfile_64x64 instead.
+  localparam int unsigned NUM_KINDS = 2;
 
   function automatic int unsigned kind_depth(input int unsigned kind);
     case (kind)
       0:       return 64;
-      1:       return 128;
       default: return 32;
     endcase
   endfunction
@@ -33,7 +34,6 @@ module nv_ram_1r1w #(
   function automatic int unsigned kind_width(input int unsigned kind);
     case (kind)
       0:       return 64;
-      1:       return 64;
       default: return 46;
     endcase
   endfunction
@@ -128,18 +128,6 @@ module nv_ram_1r1w #(
         for (genvar c = 0; c < COLS; c++) begin : g_col
           if (KIND == 0) begin : g_64x64
             fakeregfile_64x64 u_macro (
-                .rclk(i_clk),
-                .wclk(i_clk),
-                .ren_in(ren),
-                .wen_in(wen),
-                .raddr_in(rd_macro_addr),
-                .waddr_in(wr_macro_addr),
-                .wdata_in(wdata_wide[c*M_WIDTH+:M_WIDTH]),
-                .wmask_in('1),
-                .rdata_out(rdata_rows[r][c*M_WIDTH+:M_WIDTH])
-            );
-          end else if (KIND == 1) begin : g_128x64
-            fakeregfile_128x64 u_macro (
                 .rclk(i_clk),
                 .wclk(i_clk),
                 .ren_in(ren),
