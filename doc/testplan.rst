@@ -1280,8 +1280,8 @@ Unit suites against planted faults
 Every test of a unit suite must fail on at least one fault of the unit it names. The faults of
 dv/mutants/faults.tsv are deliberate test bugs. Each is applied to a copy of the design under build/faults and
 never to the product. Most were planted by hand (an output bit inverted, an input held back, a check or a
-handshake dropped), and the rows named mNN repeat lines of the mutant table as it stood on this branch.
-``make faults`` runs, for each unit, the suite on an unchanged copy and then each fault of the unit in table
+handshake dropped), and the rows named mNN repeat lines of the mutant table as it stood on 10f1cd9.
+The runs below were made on the design of 10f1cd9. The text of six rows (h03, h04, h06, m20, s02 and b03) was later moved to where the merged design holds the same lines (nv_hdr_err, the list damage of nv_hdr_dpb, nv_hdr_sps's packed reader, nv_sao_burst and nv_bsdma_fetch), and those six have not been run on it. ``make faults`` runs, for each unit, the suite on an unchanged copy and then each fault of the unit in table
 order on the tests that pass unchanged and that no earlier fault has failed. A test is therefore listed with the
 first fault that failed it, and a fault late in the table may have run on a few tests only. A failed check, an
 assertion or the testbench's cycle watchdog counts as a fail. A copy that does not build and a test stopped
