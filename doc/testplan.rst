@@ -1264,7 +1264,7 @@ added m40 (an aborted CTB's K_CTU on nv_mvd's edge stream), which survived the n
 checked the framing of the three output streams; ctb32 now kills it. m16 left in the same way when nv_sao_region's
 CTB geometry became a register and its line changed, and the next draw added m41 (nv_cabac's regular engine),
 which basic kills. m20 and m28 left when nv_hdr's field reader became packed types and the text of both lines
-changed, and the next draw added m42 and m43, both in nv_cabac. basic kills m43. m42 (``need >= avail`` for
+changed, and the next draw added m42 and m43, both in nv_cabac. basic kills m43. m34's line moved 56 lines down with nv_hdr's grey list entries, past the 50 lines around the drawn line that the runner searches, so ``make mutants`` reported it gone. Its text is unchanged, so the row keeps its test bug at the new line number (258), where clip_b10_aq_qp_delta kills it (``ONLY_MUTANTS=m34 make mutants``). m42 (``need >= avail`` for
 the class of an initialization error) survived the nv_cabac suite, because it differs only when the 9 bits of
 an initialization end exactly at the end of the NAL unit, and nv_ctu always aligns before an initialization, so
 that never happens in a stream. The unit test offset_at_end now reads such an initialization after a 7-bit raw
