@@ -243,6 +243,10 @@ SYNTAX_RANGE  num_positive_pics                           num_positive_pics is a
                                                           num_negative_pics
 RBSP_LEFTOVER the bit after the last element parsed       rbsp_trailing_bits( ) of a VPS, SPS or PPS is a 1 bit
                                                           followed by zero bits to the end of the NAL unit
+SYNTAX_RANGE  the bit after the last element of the SPS   pic_width_in_luma_samples and
+                                                          pic_height_in_luma_samples are multiples of MinCbSizeY
+                                                          (7.4.3.2.1), checked once the SPS is read, where
+                                                          MinCbSizeY is known
 ============= =========================================== ======================================================
 
 MaxLumaPs comes from the level that the parameter set itself declares (Table A.8 of the standard, where level
@@ -263,8 +267,9 @@ general_level_idc  MaxLumaPs  largest side
 ================== ========== ============
 
 MaxDpbSize follows A.4.2 with maxDpbPicBuf 6: it is 16 when PicSizeInSamplesY is at most MaxLumaPs / 4, 12 when
-at most MaxLumaPs / 2, 8 when at most 3 x MaxLumaPs / 4, and 6 above (the quotients rounded down). Where
-vps_extension_flag is 1, or an extension flag of an SPS or PPS other than its range extension flag is 1, the
+at most MaxLumaPs / 2, 8 when at most 3 x MaxLumaPs / 4, and 6 above (the quotients rounded down). A profile
+outside the build is UNSUPPORTED at the first bit of general_level_idc, where the profile and its compatibility
+flags are known. Where vps_extension_flag is 1, or an extension flag of an SPS or PPS other than its range extension flag is 1, the
 rest of the NAL unit is extension data, and only its last 1 bit is required. A unit that ends at its last
 element, or whose extension data holds no 1 bit, fails at the bit after that element, which is then the end of
 the unit. The limits of a PPS that depend on its SPS are checked at
@@ -374,7 +379,8 @@ they need no check.
 Some constraints are not checked. The smallest tile column (256 luma samples) and tile row (64) of the Main
 profile, the tile and slice-segment counts of Table A.8 and the sub-layer level_idc values leave the stream
 decodable when they are broken. The limits that join the VPS with the SPS, other than the VPS's presence, are
-not checked either, since an SPS is decoded without its VPS.
+not checked either, since an SPS is decoded without its VPS. Nor is the order of bit_rate_value_minus1 and
+cpb_size_value_minus1 across the entries of hrd_parameters( ) (E.3.3), which no decoding step uses.
 
 Memory
 ------
@@ -392,7 +398,7 @@ AXI4 master rules
 The master issues INCR bursts of full 32-byte beats, at most 16 beats, which never cross a 4 KB boundary. Reads
 use the IDs below, with a fixed number of reads outstanding per ID class, so a stalled bitstream fetch never
 blocks a pixel fetch. A read is issued only when buffer space for all its beats is reserved, so RREADY is high
-whenever the master is out of reset. Reads of one ID are expected back in order, and reads of different IDs in
+from the second cycle after reset, as is BREADY. Reads of one ID are expected back in order, and reads of different IDs in
 any order. A write address is issued only once all data beats of the burst are buffered. Write data of one
 burst is never interleaved with another's.
 

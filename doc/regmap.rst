@@ -81,8 +81,8 @@ Registers
      - ERR_DROPPED
      - RW
      - 0
-     - error records dropped because the FIFO or an event queue on the way to it was full (saturating, a write
-       sets it)
+     - [31:0] error records dropped because the FIFO or an event queue on the way to it was full, saturating at
+       0xFFFFFFFF (a write sets it)
    * - 0x0100-0x013C
      - JOB_W0..JOB_W15
      - RW
@@ -259,7 +259,8 @@ Completion record
      - [3:0] DPB slot, [4] PicOutputFlag, [5] IRAP, [6] NoOutputOfPriorPicsFlag, [11:8] sps_max_num_reorder_pics,
        [15:12] sps_max_dec_pic_buffering_minus1, [31:16] release mask (DPB slots that this picture's RPS releases)
    * - COMP_W3
-     - SpsMaxLatencyPictures + 1 (0 means no limit)
+     - sps_max_latency_increase_plus1 of the highest sub-layer (0 means no limit), from which the host derives
+       SpsMaxLatencyPictures with COMP_W2[11:8]
    * - COMP_W4
      - [15:0] conformance window left, [31:16] right offset, in luma samples
    * - COMP_W5
@@ -268,6 +269,11 @@ Completion record
      - [15:0] error records of the job, [31:16] concealed CTUs
    * - COMP_W7
      - cycles from the job's start to its completion
+
+COMP_W2[6] is 1 for a CRA picture with NoRaslOutputFlag 1, no_output_of_prior_pics_flag for an IDR or BLA
+picture (the first picture of a stream included), and 0 for every other picture. The first picture decoded after
+NEW_SEQUENCE, in that job or a later one, releases no slot and reports a release mask of 0, because the flag has
+already discarded the DPB. The host frees the stream's slots itself when it commits NEW_SEQUENCE.
 
 Error record
 ------------
