@@ -635,7 +635,7 @@ def report(args, out, score, usable, logs, entries, batches, elapsed):
     }
     lines = ["damage campaign %s: seed %d, %d streams, %d simulations of %d streams, %d at a time, %.0f s" % (
         args.name, args.seed, len(entries), batches, args.batch, args.sims, elapsed)]
-    missed = 0
+    missed = {}
     for figure, (hit, total) in sorted(score.count.items()):
         ratio = hit / total if total else 0.0
         target = targets.get(figure)
@@ -643,11 +643,19 @@ def report(args, out, score, usable, logs, entries, batches, elapsed):
             lines.append("FIGURE %-72s %5.1f %% (%d of %d), no target" % (figure, 100 * ratio, hit, total))
             continue
         met = total > 0 and ratio >= target
-        missed += 0 if met else 1
+        if not met:
+            missed[figure] = round(100 * ratio, 1)
         lines.append("FIGURE %-72s %5.1f %% (%d of %d) target at least %.0f %%: %s" % (
             figure, 100 * ratio, hit, total, 100 * target, "MET" if met else "MISSED"))
-    if "watchdog expiries handled within 20,000 cycles" not in score.count:
-        lines.append("FIGURE watchdog expiries handled within 20,000 cycles: no expiry seen")
+    # a run without a watchdog expiry has nothing to time, any other target must be measured
+    for figure in targets:
+        if figure in score.count:
+            continue
+        if figure == "watchdog expiries handled within 20,000 cycles":
+            lines.append("FIGURE watchdog expiries handled within 20,000 cycles: no expiry seen")
+        else:
+            missed[figure] = None
+            lines.append("FIGURE %-72s not measured: MISSED" % figure)
     lines.append("per kind: damaged slices flagged, flagged by the model, first record within 2 CTUs, clean pictures "
                  "equal to ffmpeg's")
     for kind, row in sorted(score.kinds.items()):
@@ -665,12 +673,56 @@ def report(args, out, score, usable, logs, entries, batches, elapsed):
     unfinished = score.count.get("streams run to their end", (0, 0))
     if unfinished[0] != unfinished[1]:
         sys.exit("%d streams were not run to their end" % (unfinished[1] - unfinished[0]))
+    if args.known:
+        problems = check_waiver(args.known, missed, targets, os.path.join(ROOT, "dv/known_issues"))
+        if problems:
+            sys.exit("\n".join(problems))
+        for figure in sorted(missed):
+            print("KNOWN %s: %s %.1f %%, listed in dv/known_issues" % (args.known, figure, missed[figure]))
+        return
     if missed:
-        if args.known and any(line.startswith(args.known + " ") for line in open(os.path.join(ROOT,
-                                                                                              "dv/known_issues"))):
-            print("KNOWN %s: %d targets missed, listed in dv/known_issues" % (args.known, missed))
-            return
-        sys.exit("%d targets missed" % missed)
+        sys.exit("%d targets missed: %s" % (len(missed), ", ".join(sorted(missed))))
+
+
+WAIVED = re.compile(r"\{([^{}]*)\}")
+WAIVED_FIGURE = re.compile(r"^\s*([a-z0-9 ,']+?)\s*:\s*(\d+(?:\.\d)?)\s*%\s*$")
+
+
+def check_waiver(key, missed, targets, path):
+    """Problems with the known-issues lines of key against the missed targets.
+
+    Each line names the figures it waives as {figure: value %}, by the name the campaign prints and with the value
+    measured when it was listed. A missed figure that no line names, a group that does not parse or names no
+    target, a named figure that is now met and one that measures below its listed value are each a problem."""
+    problems = []
+    waived = {}
+    lines = [line.rstrip("\n") for line in open(path) if line.startswith(key + " ")]
+    for line in lines:
+        groups = WAIVED.findall(line)
+        if not groups:
+            problems.append("%s: the line names no figure as {figure: value %%}" % key)
+        for group in groups:
+            m = WAIVED_FIGURE.match(group)
+            if not m or m.group(1) not in targets:
+                problems.append("%s: {%s} does not name a figure with a target as {figure: value %%}" % (key, group))
+                continue
+            waived[m.group(1)] = float(m.group(2))
+    for figure in sorted(missed):
+        value = missed[figure]
+        if figure not in waived:
+            problems.append("%s: %s missed (%s), not listed in dv/known_issues" % (
+                key, figure, "not measured" if value is None else "%.1f %%" % value))
+        elif value is None:
+            problems.append("%s: %s listed at %.1f %%, not measured in this run" % (key, figure, waived[figure]))
+        elif value < waived[figure]:
+            problems.append("%s: %s %.1f %%, below the %.1f %% that dv/known_issues lists" % (
+                key, figure, value, waived[figure]))
+        elif value > waived[figure]:
+            print("NOTE %s: %s %.1f %%, above the %.1f %% that dv/known_issues lists" % (
+                key, figure, value, waived[figure]))
+    for figure in sorted(set(waived) - set(missed)):
+        problems.append("%s: %s is met, so its line in dv/known_issues must be taken off" % (key, figure))
+    return problems
 
 
 if __name__ == "__main__":
