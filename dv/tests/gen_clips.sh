@@ -1,9 +1,12 @@
 #!/usr/bin/env bash
 # Builds the clean clips of dv/tests/cases with ffmpeg's libx265 encoder from lavfi sources.
-# Usage: dv/tests/gen_clips.sh [output directory]
+# Usage: dv/tests/gen_clips.sh [output directory [clip ...]]
+# Named clips alone are built when any are given.
 set -euo pipefail
 
 out=${1:-$(cd "$(dirname "$0")" && pwd)/cases}
+shift $(( $# > 0 ? 1 : 0 ))
+only=" $* "
 mkdir -p "$out"
 
 common="log-level=error:frame-threads=1:info=0:hash=0"
@@ -47,6 +50,9 @@ clips=(
   "b8_tu_depth        200x120  5 yuv420p     testsrc2  keyint=30:bframes=2:b-adapt=0:qp=28:tu-intra-depth=3:tu-inter-depth=3:max-tu-size=16"
   "b8_offsets_deblock 200x120  5 yuv420p     testsrc2  keyint=30:bframes=2:b-adapt=0:qp=34:cbqpoffs=-3:crqpoffs=4:deblock=3,-2"
   "b8_refs4_ctu16     72x40    8 yuv420p     testsrc2  keyint=30:bframes=3:b-adapt=0:ref=4:ctu=16:qp=30"
+  "p8_pan_256x64      256x64   8 yuv420p     pan       keyint=30:bframes=0:qp=30:ref=1:min-cu-size=8"
+  "b8_hier_256x128    256x128  9 yuv420p     testsrc2  keyint=30:bframes=3:b-pyramid=1:b-adapt=0:qp=30"
+  "b8_zoom_320x192    320x192  9 yuv420p     zoom      keyint=30:bframes=3:b-pyramid=1:b-adapt=0:qp=30"
 )
 
 # a non-default scaling list file in the encoder's text format (read in this order), values made up to
@@ -76,12 +82,15 @@ source_of() {
     testsrc2) echo "testsrc2=size=$size:rate=25" ;;
     mandel)   echo "mandelbrot=size=$size:rate=25" ;;
     fade)     echo "testsrc2=size=$size:rate=25,fade=type=in:start_frame=1:nb_frames=6" ;;
+    pan)      echo "mandelbrot=size=640x360:rate=25,crop=${size/x/:}:x=100+3*n:y=120+2*n" ;;
+    zoom)     echo "testsrc2=size=$size:rate=25,zoompan=z=1+0.02*on:d=1:x=iw/2-iw/zoom/2:y=ih/2-ih/zoom/2:s=$size" ;;
     *) echo "unknown source $kind" >&2; exit 1 ;;
   esac
 }
 
 for entry in "${clips[@]}"; do
   read -r name size frames pixfmt kind params <<< "$entry"
+  [[ $only == "  " || $only == *" $name "* ]] || continue
   params=${params//@LISTS@/$lists}
   ffmpeg -nostdin -hide_banner -loglevel error -f lavfi -i "$(source_of "$kind" "$size")" \
     -frames:v "$frames" -pix_fmt "$pixfmt" -c:v libx265 -x265-params "$common:$params" \
@@ -90,6 +99,7 @@ for entry in "${clips[@]}"; do
 done
 
 # the open-GOP clip cut at its first CRA picture, so its RASL pictures must be dropped
+[[ $only == "  " || $only == *" b8_cra_start "* ]] || exit 0
 cut=$(grep -obUaP '\x00\x00\x01\x40\x01' "$out/b8_open_gop.hevc" | sed -n 2p | cut -d: -f1)
 tail -c +$((cut + 1)) "$out/b8_open_gop.hevc" > "$out/b8_cra_start.hevc"
 echo "b8_cra_start $(stat -c %s "$out/b8_cra_start.hevc") bytes"
