@@ -68,7 +68,6 @@ module tb_job_queue #(
   string           job_order = "";
 
   int unsigned     errors = 0;
-  longint unsigned total_ctus = 0;
   longint unsigned total_pictures = 0;
   int unsigned     nv12_pictures = 0;
   int unsigned     p010_pictures = 0;
@@ -78,6 +77,16 @@ module tb_job_queue #(
   longint unsigned startup_sum = 0;
   longint unsigned startup_count = 0;
   longint          previous_last_write = -1;
+
+  // cycles from one completion to the next, against the picture's luma samples
+  longint unsigned total_samples = 0;
+  longint unsigned partial_pictures = 0;
+  longint unsigned irap_cycles = 0;
+  longint unsigned irap_samples = 0;
+  longint unsigned irap_pictures = 0;
+  longint unsigned clip_cycles [MAX_CLIPS];
+  longint unsigned clip_samples [MAX_CLIPS];
+  longint unsigned clip_pictures [MAX_CLIPS];
 
   initial begin
     void'($value$plusargs("cases=%s", cases_dir));
@@ -716,12 +725,14 @@ module tb_job_queue #(
 
   task automatic complete(input comp_rec_t rec); /*verilator no_inline_task*/
     int unsigned index;
+    longint unsigned interval;
     if (pending.size() == 0) begin
       fail($sformatf("completion for tag %h with no job in flight", rec.tag));
       return;
     end
     index = pending.pop_front();
     jobs[index].done_cycle = now();
+    interval = jobs[index].done_cycle - (last_done != 0 ? last_done : first_commit);
     last_done = jobs[index].done_cycle;
     $display("[%0d] completion: tag %h stream %0d status %0d damaged %0d poc %0d slot %0d out %0d irap %0d nooutprior %0d reorder %0d dpbmax %0d release %h latency %0d conf %0d,%0d,%0d,%0d errors %0d concealed %0d cycles %0d",
              now(), rec.tag, rec.stream, rec.status, rec.damaged, rec.poc, rec.slot, rec.output_flag, rec.irap,
@@ -764,7 +775,16 @@ module tb_job_queue #(
           fail($sformatf("tag %h: the conformance window %0d,%0d,%0d,%0d makes a %0dx%0d picture of %0dx%0d, not %0dx%0d",
                          rec.tag, rec.conf_left, rec.conf_right, rec.conf_top, rec.conf_bottom, clip_width[c],
                          clip_height[c], coded_w, coded_h, clip_coded_width[c], clip_coded_height[c]));
-        total_ctus += longint'((coded_w + 63) / 64) * ((coded_h + 63) / 64);
+        total_samples += longint'(coded_w) * coded_h;
+        if (coded_w % 64 != 0 || coded_h % 64 != 0) partial_pictures++;
+        clip_cycles[c] += interval;
+        clip_samples[c] += longint'(coded_w) * coded_h;
+        clip_pictures[c]++;
+        if (rec.irap) begin
+          irap_cycles += interval;
+          irap_samples += longint'(coded_w) * coded_h;
+          irap_pictures++;
+        end
         // every sample of the coded picture is written, each CTU exactly once
         tb_nv_vdec.u_mem.take_hits(jobs[index].luma, coded_w * bps, coded_h, jobs[index].pitch, missing[0],
                                    repeated[0]);

@@ -16,6 +16,7 @@ module tb_nv_vdec #(
   longint unsigned cycle = 0;
   longint unsigned max_cycles = 400000;
   string test_name = "regs";
+  real perf_ctus = 0.0;
   int unsigned local_errors = 0;
 
   // AXI4-Lite
@@ -1214,21 +1215,40 @@ module tb_nv_vdec #(
     u_jobs.check_error_counts();
   endtask
 
+  // cycles per 4,096 luma samples, a 64x64 CTU, over pictures that are whole CTUs; every picture counts, and the
+  // IRAP and inter pictures are split by the cycles from the previous completion to their own
   task automatic report_ctu_figure(); /*verilator no_inline_task*/
     real per_ctu;
     real startup;
+    real ctus;
+    real inter_ctus;
     longint unsigned span = u_jobs.last_done - u_jobs.first_commit;
-    if (u_jobs.total_ctus == 0) begin
+    if (u_jobs.total_samples == 0) begin
       fail("cycles per CTU: no picture decoded, the figure cannot be measured");
       return;
     end
-    per_ctu = real'(span) / real'(u_jobs.total_ctus);
+    if (u_jobs.partial_pictures != 0)
+      fail($sformatf("cycles per CTU: %0d pictures are not whole 64x64 CTUs", u_jobs.partial_pictures));
+    ctus = real'(u_jobs.total_samples) / 4096.0;
+    inter_ctus = real'(u_jobs.total_samples - u_jobs.irap_samples) / 4096.0;
+    per_ctu = real'(span) / ctus;
     startup = u_jobs.startup_count > 0 ? real'(u_jobs.startup_sum) / real'(u_jobs.startup_count) : -1.0;
-    $display("FIGURE cycles_per_64x64_ctu %0.1f target at most %0.1f: %s (%0d cycles, %0d CTUs, %0d pictures)",
-             per_ctu, CTU_CYCLES_TARGET, per_ctu <= CTU_CYCLES_TARGET ? "MET" : "MISSED", span,
-             u_jobs.total_ctus, u_jobs.total_pictures);
+    $display("FIGURE cycles_per_64x64_ctu %0.1f target at most %0.1f: %s (%0d cycles, %0.1f CTUs, %0d pictures, IRAP pictures included)",
+             per_ctu, CTU_CYCLES_TARGET, per_ctu <= CTU_CYCLES_TARGET ? "MET" : "MISSED", span, ctus,
+             u_jobs.total_pictures);
+    $display("FIGURE cycles_per_64x64_ctu_inter_pictures %0.1f, no target (%0d cycles, %0.1f CTUs, %0d pictures)",
+             inter_ctus > 0.0 ? real'(span - u_jobs.irap_cycles) / inter_ctus : 0.0, span - u_jobs.irap_cycles,
+             inter_ctus, u_jobs.total_pictures - u_jobs.irap_pictures);
+    $display("FIGURE cycles_per_64x64_ctu_irap_pictures %0.1f, no target (%0d cycles, %0.1f CTUs, %0d pictures)",
+             u_jobs.irap_samples > 0 ? real'(u_jobs.irap_cycles) * 4096.0 / real'(u_jobs.irap_samples) : 0.0,
+             u_jobs.irap_cycles, real'(u_jobs.irap_samples) / 4096.0, u_jobs.irap_pictures);
+    for (int unsigned c = 0; c < u_jobs.num_clips; c++)
+      if (u_jobs.clip_samples[c] > 0)
+        $display("FIGURE cycles_per_64x64_ctu_clip %s %0.1f, no target (%0d pictures)", u_jobs.clip_name[c],
+                 real'(u_jobs.clip_cycles[c]) * 4096.0 / real'(u_jobs.clip_samples[c]), u_jobs.clip_pictures[c]);
     $display("FIGURE per_picture_overhead %0.1f cycles (gap from one picture's last sample write to the next one's first, mean of %0d); cycles per picture %0.1f",
              startup, u_jobs.startup_count, real'(span) / real'(u_jobs.total_pictures));
+    perf_ctus = ctus;
     if (per_ctu > CTU_CYCLES_TARGET) fail("cycles per 64x64 CTU above the target");
   endtask
 
