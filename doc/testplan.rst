@@ -571,11 +571,16 @@ their records, clean pictures that the model does not mark damaged, and output p
 damaged ones included. A difference in the last figure is listed with the other misses, marked as having no
 target. ``make damage-campaign`` runs all 1,000 streams of seed 1, three simulations at a time, and writes
 ``build/damage/campaign.txt``. ``make damage-ci`` runs the first five streams of each kind of the same draw (55
-streams), two simulations at a time (``DAMAGE_CI_SIMS``), and passes when every target is met or when
-``damage/ci`` stands in ``dv/known_issues``. A stream whose simulation stopped before its end fails the run
-either way, because its figures could not be scored (a simulation stopped by the machine running out of memory
-was seen once with four at a time beside other work). The run on commit ea79468 took 421 s with two simulations
-at a time, on a machine shared with other work.
+streams), two simulations at a time (``DAMAGE_CI_SIMS``). It passes when every target is met, or when each
+missed target is waived by its ``damage/ci`` line in ``dv/known_issues``. The line names each waived figure as
+``{figure: value %}``, with the name that the campaign prints and the value measured when it was listed, for
+example ``{damaged slices flagged: 86.0 %}``. The run fails on a missed target that the line does not name, on a
+group that does not parse or names no target, on a waived figure below its listed value and on a waived figure
+that is met, which must then be taken off the line. A waived figure above its listed value passes with a note. A
+target figure that the run did not measure counts as missed, except the watchdog figure in a run without an
+expiry. A stream whose simulation stopped before its end fails the run whatever the line says, because its
+figures could not be scored (a simulation stopped by the machine running out of memory was seen once with four
+at a time beside other work).
 
 ``make damage-campaign`` ran on commit 10f1cd9 four simulations at a time, in 4,943 s, beside other work. One
 simulation (streams d0560 to d0569) was stopped by the machine running out of memory after nine of its ten
@@ -664,23 +669,31 @@ nv_hdr does not make yet (``hdr_layer_id``, ``hdr_vps_missing``, ``slice_gap``),
 positions, its SPS range extension flags and the gap rule, each with its directed test, and one (d0966) was the
 model's, fixed after that merge.
 
-``make damage-ci`` on commit ea79468 (55 streams, two simulations at a time, 421 s):
+``make damage-ci`` on the design of commit 81edda4 (55 streams, two simulations at a time, 101 s):
 
 =================================================== ======================= ===============
 figure (make damage-ci, 55 streams)                 measured                target
 =================================================== ======================= ===============
-damaged slices flagged                              82.0 % (41 of 50)       at least 95 %
-flagged slices with the first record within 2 CTUs  95.1 % (39 of 41)       at least 90 %
+damaged slices flagged                              86.0 % (43 of 50)       at least 95 %
+flagged slices with the first record within 2 CTUs  95.3 % (41 of 43)       at least 90 %
 watchdog expiries handled within 20,000 cycles      6 of 6                  every one
-pictures with every CTU written exactly once        87 of 89                every one
+pictures with every CTU written exactly once        88 of 88                every one
 jobs completed within their bound                   108 of 108              every one
-pictures concealed and marked as the model does     77 of 84                every one
+pictures concealed and marked as the model does     82 of 82                every one
 clean pictures equal to ffmpeg's                    30 of 30                every one
 clean pictures not marked damaged                   30 of 30                every one
 streams with no write outside the job's buffers     55 of 55                every one
 streams run to their end                            55 of 55                every one
 =================================================== ======================= ===============
 
+The model also flags 43 of the 50 damaged slices, and the seven left are damage that no check finds (below). The
+first misses of the waiver were shown on copies of this run's results, scored again with ``campaign.py
+--score-only``. A picture reported as written twice, a write outside the job's buffers, one completion past its
+bound and one changed luma sample of a clean picture each failed the run, on its own missed figure, with damaged
+slices flagged still waived.
+
+On commit ea79468 the subset flagged 82.0 % (41 of 50). Two pictures were not written exactly once and seven
+were not marked as the model marks them.
 The two pictures not written exactly once and six of the seven marking differences come from the model and are
 settled by the interface specification on its side: the job's buffers (d0029), a first slice header that fails
 after activation (d0024, d0055) and a RASL picture after a spliced IDR picture (d0080). The seventh belongs to
@@ -744,14 +757,79 @@ A missed target fails the target's run. Neither target is part of ``make test``.
      - Figure
      - Target
    * - perf-ctu
-     - cycles from the first commit to the last completion, divided by the 64x64 CTU count (the coded picture
-       rounded up to 64x64 blocks), over every inter clip (``p*`` and ``b*``) run back to back under the memory
-       model; beside it the mean cycles per picture and the per-picture overhead, taken as the mean gap from one
-       picture's last sample write to the next picture's first (zero where they overlap)
+     - cycles from the first commit to the last completion, divided by the luma samples over 4,096 (one 64x64
+       CTU), over the inter clips of whole 64x64 CTUs run back to back under the memory model, every picture
+       counted, the IRAP pictures included; a picture that is not whole 64x64 CTUs fails the run
      - at most 2,300 cycles per CTU
    * - perf-bins
      - PERF_BINS divided by PERF_CABAC_BUSY after the intra QP 22 clips
      - at least 1.0 bin per busy cycle
+
+Cycles per CTU
+~~~~~~~~~~~~~~
+
+``make perf-ctu`` decodes the three clips below as one stream each, one after another, with the job queue kept
+full, and compares every picture with ffmpeg's. The memory model draws each read latency from 50 to 400 cycles
+and holds a ready in 20 % of the cycles. Each clip is whole 64x64 CTUs, so a CTU is 4,096 luma samples. The
+clips come from ``dv/tests/gen_clips.sh`` with x265's defaults for everything not listed (three references
+where the row does not say one).
+
+================= ========= ================= ================================== ==============================
+clip              size      pictures, output  content                            encoder settings
+                            order
+================= ========= ================= ================================== ==============================
+p8_pan_256x64     256x64    I and 7 P         a 256x64 window of a Mandelbrot    QP 30, CTU 64, minimum CU 8,
+                  (4 CTUs)                    zoom moved by (3, 2) samples a     one reference, no B pictures
+                                              picture
+b8_hier_256x128   256x128   I B B B P B B B P testsrc2                           QP 30, 3 B pictures in a
+                  (8 CTUs)                                                       pyramid, fixed GOP
+b8_zoom_320x192   320x192   I B B B P B B B P testsrc2 zoomed in by 2 % a        as b8_hier_256x128
+                  (15 CTUs)                   picture
+================= ========= ================= ================================== ==============================
+
+The figure divides the whole span by all 239 CTUs of the 26 pictures. Beside it the testbench prints figures
+without a target, in which each picture takes the cycles from the previous completion to its own: the inter
+pictures alone, the IRAP pictures alone and each clip. On the design of commit 81edda4, with the simulator's
+seeds 1, 2 and 3 (``TOP_SEED``):
+
+========================================= ========================== ===============
+figure (make perf-ctu, 81edda4)           cycles per 64x64 CTU       target
+========================================= ========================== ===============
+every picture, IRAP pictures included     2,750.7, 2,757.8, 2,747.4  at most 2,300
+inter pictures alone (23)                 2,694.0, 2,699.4, 2,688.6  none
+IRAP pictures alone (3)                   3,196.0, 3,216.0, 3,209.3  none
+p8_pan_256x64                             4,220.9, 4,249.0, 4,220.9  none
+b8_hier_256x128                           2,367.0, 2,359.5, 2,372.0  none
+b8_zoom_320x192                           2,606.9, 2,616.7, 2,598.3  none
+========================================= ========================== ===============
+
+The target is missed and listed in the known issues. A run takes about two minutes of wall time. The probe
+``tb_perf_probe``, bound into ``nv_vdec`` by ``+perf_probe``, prints where the cycles go. Its counts below are
+from seed 1, over the cycles in which a later picture of a clip is the oldest job in flight.
+
+* nv_ctu parses a CU only when its cu, pred, lf and tu outputs all have room. nv_intra takes the pred records in
+  order from an 8-entry FIFO. It takes an inter CU only once every block before it is written, and then takes
+  the CU's prediction samples from nv_inter before the next record. The pred stream is stalled in 67.6 % of the cycles, while the cu stream to nv_mvd and the mv stream to
+  nv_inter are idle in 97.6 % and 97.9 %. nv_mvd and the reference lookup of nv_inter therefore run only a few
+  CUs ahead of reconstruction.
+* The reference cache makes 49.0 reads a CTU and holds 5.0 in flight on average, against the 48 that its IDs
+  allow, at a mean of 276 cycles from request to last beat. By Little's law that is 49.0 x 276 / 5.0 = 2,705
+  cycles a CTU, against the 2,694 measured. A miss waits at the head of its queue in 4.7 % of the cycles and on
+  the watermark in 2.8 %, so the fill path itself is not the limit.
+* nv_intra's output (the recon stream, 770 beats a CTU) moves in 28.6 % of the cycles and the ipred stream from
+  nv_inter is idle in 69.5 %. nv_cabac is busy in 40.9 % of the cycles at 0.98 bins a busy cycle.
+* The IRAP pictures take 13.1 % of the cycles for 11.3 % of the CTUs. They carry 2,631 bins a CTU, and nv_cabac
+  is busy in 74.5 % of their cycles at 1.11 bins a busy cycle, so they are bound by the arithmetic decoder at
+  about 2,400 cycles a CTU before any other wait. With them as measured, the inter pictures would have to reach
+  2,186 cycles a CTU for the average to meet 2,300.
+* p8_pan_256x64 is one CTU row high, so each P picture reads rows of its reference that are written only at the
+  end of the picture before it. Its pictures hardly overlap, and its 4 CTUs a picture carry the whole gap from
+  one picture's last write to the next one's first (1,714 cycles on average over all pictures).
+
+The same run with a read latency of 10 to 20 cycles and no backpressure (``+mem_latency_min=10
++mem_latency_max=20 +mem_backpressure=0``, outside the target's conditions) gave 2,202.7 cycles a CTU, 2,086.4
+for the inter pictures, with 1.5 reads in flight. The read latency thus costs about 600 cycles a CTU of the
+inter pictures, and the rest is the serial hand-off between nv_inter and nv_intra.
 
 Verilator
 ---------
