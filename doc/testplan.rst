@@ -803,15 +803,16 @@ b8_hier_256x128                           2,367.0, 2,359.5, 2,372.0  none
 b8_zoom_320x192                           2,606.9, 2,616.7, 2,598.3  none
 ========================================= ========================== ===============
 
-The target is missed and listed in the known issues. A run takes about two minutes of wall time. The probe
-``tb_perf_probe``, bound into ``nv_vdec`` by ``+perf_probe``, prints where the cycles go. Its counts below are
-from seed 1, over the cycles in which a later picture of a clip is the oldest job in flight.
+The target is missed and listed in the known issues. A run took 100 to 228 s of wall time on the shared machine.
+The probe ``tb_perf_probe``, which only this target compiles and binds into ``nv_vdec``, prints where the cycles
+go. Its counts below are from seed 1, over the cycles in which a later picture of a clip is the oldest job in
+flight.
 
 * nv_ctu parses a CU only when its cu, pred, lf and tu outputs all have room. nv_intra takes the pred records in
-  order from an 8-entry FIFO. It takes an inter CU only once every block before it is written, and then takes
-  the CU's prediction samples from nv_inter before the next record. The pred stream is stalled in 67.6 % of the cycles, while the cu stream to nv_mvd and the mv stream to
-  nv_inter are idle in 97.6 % and 97.9 %. nv_mvd and the reference lookup of nv_inter therefore run only a few
-  CUs ahead of reconstruction.
+  order from an 8-entry FIFO. It takes an inter CU only once every block before it is written, and then takes the
+  CU's prediction samples from nv_inter before the next record. The pred stream is stalled in 67.6 % of the cycles,
+  while the cu stream to nv_mvd and the mv stream to nv_inter are idle in 97.6 % and 97.9 %. nv_mvd and the
+  reference lookup of nv_inter therefore run only a few CUs ahead of reconstruction.
 * The reference cache makes 49.0 reads a CTU and holds 5.0 in flight on average, against the 48 that its IDs
   allow, at a mean of 276 cycles from request to last beat. By Little's law that is 49.0 x 276 / 5.0 = 2,705
   cycles a CTU, against the 2,694 measured. A miss waits at the head of its queue in 4.7 % of the cycles and on
@@ -822,9 +823,9 @@ from seed 1, over the cycles in which a later picture of a clip is the oldest jo
   is busy in 74.5 % of their cycles at 1.11 bins a busy cycle, so they are bound by the arithmetic decoder at
   about 2,400 cycles a CTU before any other wait. With them as measured, the inter pictures would have to reach
   2,186 cycles a CTU for the average to meet 2,300.
-* p8_pan_256x64 is one CTU row high, so each P picture reads rows of its reference that are written only at the
-  end of the picture before it. Its pictures hardly overlap, and its 4 CTUs a picture carry the whole gap from
-  one picture's last write to the next one's first (1,714 cycles on average over all pictures).
+* p8_pan_256x64 is one CTU row high, so the reference reads of each P picture wait on the watermark until the
+  picture before it has written its last row, and its 4 CTUs a picture carry the whole gap from one picture's
+  last sample write to the next one's first (1,714 cycles on average over all pictures).
 
 The same run with a read latency of 10 to 20 cycles and no backpressure (``+mem_latency_min=10
 +mem_latency_max=20 +mem_backpressure=0``, outside the target's conditions) gave 2,202.7 cycles a CTU, 2,086.4

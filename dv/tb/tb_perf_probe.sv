@@ -43,7 +43,6 @@ module tb_perf_probe (
   logic [STREAMS-1:0] valid;
   logic [STREAMS-1:0] ready;
 
-  bit              enabled = 1'b0;
   int unsigned     kind;
   longint unsigned window [2];
   longint unsigned moved [2][STREAMS];
@@ -60,7 +59,6 @@ module tb_perf_probe (
   longint unsigned ref_open = 0;
 
   initial begin
-    enabled = $test$plusargs("perf_probe");
     for (int k = 0; k < 2; k++) begin
       window[k] = 0;
       busy_cycles[k] = 0;
@@ -110,7 +108,7 @@ module tb_perf_probe (
   // counted while a job is in flight, in two sets: the cycles in which a clip's first picture (its only IRAP
   // picture in the measured clips) is the oldest job, and the others
   always @(posedge i_clk) begin
-    if (enabled && tb_nv_vdec.u_jobs.pending.size() != 0) begin
+    if (tb_nv_vdec.u_jobs.pending.size() != 0) begin
       kind = tb_nv_vdec.u_jobs.jobs[tb_nv_vdec.u_jobs.pending[0]].unit == 0 ? 1 : 0;
       window[kind]++;
       for (int i = 0; i < STREAMS; i++) begin
@@ -123,19 +121,18 @@ module tb_perf_probe (
       if (u_inter.u_cache.u_fill.miss_valid && u_inter.u_cache.u_fill.wm_block) watermark_waiting[kind]++;
       reads_open[kind] += ref_open;
     end
-    if (enabled) begin
-      // mean read latency from the reads outstanding in each cycle (Little's law)
-      ref_waiting += ref_open;
-      if (valid[14] && ready[14]) begin
-        ref_requests++;
-        ref_open++;
-      end
-      if (ref_rd_data_valid) begin
-        ref_beats++;
-        if (ref_rd_data.last) begin
-          ref_done++;
-          ref_open--;
-        end
+
+    // mean read latency from the reads outstanding in each cycle (Little's law)
+    ref_waiting += ref_open;
+    if (valid[14] && ready[14]) begin
+      ref_requests++;
+      ref_open++;
+    end
+    if (ref_rd_data_valid) begin
+      ref_beats++;
+      if (ref_rd_data.last) begin
+        ref_done++;
+        ref_open--;
       end
     end
   end

@@ -13,6 +13,5 @@
 ../tb/tb_nv_vdec_cover.sv
 ../tb/tb_nv_vdec.sv
 ../tb/tb_front_end_check.sv
-../tb/tb_perf_probe.sv
 ../top/tb_nv_vdec_reuse.sv
 ../top/nv_vdec_wm_check.sv

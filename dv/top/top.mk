@@ -111,11 +111,12 @@ test-top: top-iso top-model-pictures
 test-top-full: top-model-refs
 	dv/bin/run_suite top/full $(BUILD)
 
-# cycles per 64x64 CTU over the whole-CTU inter clips, every picture counted, target at most 2,300
+# cycles per 64x64 CTU over the whole-CTU inter clips, every picture counted, target at most 2,300; the probe of
+# the streams is compiled here alone
 perf-ctu: top-refs
 	@mkdir -p $(TOP_DIR)/perf
-	cd $(TOP_DIR) && $(SIM) -F $(CURDIR)/dv/top/tb.f --top tb_nv_vdec $(call sim_seed,$(TOP_SEED)) +test=perf_ctu \
-	  +cases=$(CURDIR)/$(TOP_CASES) +refs=ref +out=out +max_cycles=50000000 +perf_probe \
+	cd $(TOP_DIR) && $(SIM) -F $(CURDIR)/dv/top/tb.f $(CURDIR)/dv/tb/tb_perf_probe.sv --top tb_nv_vdec \
+	  $(call sim_seed,$(TOP_SEED)) +test=perf_ctu +cases=$(CURDIR)/$(TOP_CASES) +refs=ref +out=out +max_cycles=50000000 \
 	  +clips=$(subst $(space),$(comma),$(PERF_CLIPS)) > perf/perf_ctu.log 2>&1; \
 	  status=$$?; grep '^FIGURE' perf/perf_ctu.log || { echo "perf-ctu: no figure, see $(TOP_DIR)/perf/perf_ctu.log"; exit 1; }; \
 	  exit $$status
