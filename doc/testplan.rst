@@ -669,7 +669,8 @@ nv_hdr does not make yet (``hdr_layer_id``, ``hdr_vps_missing``, ``slice_gap``),
 positions, its SPS range extension flags and the gap rule, each with its directed test, and one (d0966) was the
 model's, fixed after that merge.
 
-``make damage-ci`` on the design of commit 81edda4 (55 streams, two simulations at a time, 101 s):
+``make damage-ci`` on the design of commit 81edda4 (55 streams, two simulations at a time, 101 s and 171 s in
+two runs with the same figures, on a machine shared with other work):
 
 =================================================== ======================= ===============
 figure (make damage-ci, 55 streams)                 measured                target
