@@ -339,23 +339,34 @@ first so that their pictures are marked long-term before the short-term entries 
 orders it. Each match compares the entry with all 16 DPB entries at once. A picture of another size
 counts as missing, and so does a picture of RefPicSetStCurrBefore, StCurrAfter or LtCurr whose TemporalId
 is above the current picture's (REF_MISSING, the entry replaced like any missing one). Each DPB entry keeps
-its picture's TemporalId and whether it was concealed whole for these checks. Pictures in no RPS list are then marked unused, the concealment reference is chosen
+its picture's TemporalId and whether it was concealed whole for these checks. Pictures in no RPS list are then marked unused and the concealment reference is chosen
 (the RPS picture present with the nearest POC, the earlier on a tie, among those of no higher
-TemporalId), and the lowest free DPB entry is
-taken for the new picture. pic_info is sent, then the K_PIC beats and the scaling lists. The new picture
-enters the DPB at the end of the job.
+TemporalId). When there is none, each current RPS entry whose POC no DPB picture holds gets the picture that
+8.3.3.2 generates, in the lowest free DPB entry, one entry a cycle. The generated picture has the POC of its RPS
+entry (as the slice header gives it, so only the LSBs for a long-term entry without
+delta_poc_msb_present_flag), is long-term when the entry is of RefPicSetLtCurr, damaged and of TemporalId 0,
+and has the current picture's size but no picture number. The lowest free DPB entry is then taken for the new
+picture. pic_info is sent, then the K_PIC beats and the scaling lists. The new picture enters the DPB at the end
+of the job.
 
 For every P or B segment RefPicList0 and RefPicList1 are built as 8.3.4 specifies, one index per cycle.
-An entry that names a missing picture is replaced by the concealment reference, or by grey when there is
-none. A grey entry names its place in RefPicListTemp0 as its slot, and stands for the picture that 8.3.3.2
-would generate: the POC of its RPS entry (as the slice header gives it, so only the LSBs for a long-term entry
-without delta_poc_msb_present_flag), long-term when the entry is of RefPicSetLtCurr. The scan that chooses the
-concealment reference takes these values for each place, and pic_param_t.refs carries them in every slot that
-holds no reference, so that nv_mvd finds defined distances for grey entries. Unlike the interface specification,
-nv_hdr does not keep the generated picture in the DPB, so a later picture that names the same missing POC
-records REF_MISSING again and takes its own concealment reference or grey (top/ref_missing_persist, a known
-issue). The own segment address and the next segment's address are converted to tile scan, then the slice
-parameters, weights and entry points are sent and the NAL unit is handed over.
+An entry that names a missing picture is replaced by the concealment reference, or by the picture generated
+for it when there is none. A generated picture is named by a grey entry with its own DPB slot, in the picture
+that made it and in every later picture whose RPS finds it. Its entry of pic_param_t.refs is not valid, since
+it has no samples or motion in memory, but carries its POC and marking, which nv_mvd takes for the distances of
+the grey entry. nv_inter gives mid-grey for a grey entry, nv_mvd takes no temporal candidate from a grey
+collocated picture, and a generated concealment reference sets conceal_grey. A generated picture leaves the DPB
+when an RPS leaves it out, as any picture does, but it is in no release mask and releases no picture number, and
+the POC check of the slice header leaves it out. An entry whose picture is held but has another size or a higher
+TemporalId gets no generated picture: with no concealment reference its grey entry names the slot of the held
+picture, which the RPS keeps. The own segment address and the next segment's address are converted to tile
+scan, then the slice parameters, weights and entry points are sent and the NAL unit is handed over.
+
+Every RPS entry holds at most one DPB entry, its own picture or the generated one. An RPS holds at most
+sps_max_dec_pic_buffering_minus1 entries, 15 at most, so a DPB entry is always left for the new picture, except
+when inter RPS prediction derives 16 short-term entries in an SPS without long-term pictures, which only a
+damaged stream gives. A generated picture is made only while a second entry is free, so that the last free entry
+stays with the new picture.
 
 These steps are run by nv_hdr_seq, a second state machine beside the one of nv_hdr_ctl. nv_hdr_ctl
 starts it with one of three pulses and waits in a single state for its done:
@@ -399,8 +410,8 @@ AUX_WEIGHT beats                     weights_present and a P or B slice: list 0 
 weight_t offsets                     as coded (8-bit units); weights include 1 << denominator
 AUX_ENTRY beat index                 entry number modulo 256
 slice_qp                             SliceQpY in two's complement (negative for high bit depths)
-pic_param_t.refs                     the DPB after this picture's marking; the picture's own entry is
-                                     not valid in it
+pic_param_t.refs                     the DPB after this picture's marking; the picture's own entry and
+                                     generated pictures are not valid in it
 refs.in_flight                       set while the job that wrote the picture has not completed
 refs.ref_luma_base, ref_chroma_base  the picture's tiled reference copy: ref_base and ref_base +
                                      ref_luma_size of its job
@@ -419,7 +430,9 @@ Per-stream state and in-flight pictures
 The state table keeps, per stream, the VPS, SPS and PPS valid bits, the POC of the previous TemporalId 0
 picture, the POC of the last IRAP picture, the first-picture and RASL-skip flags, the active SPS and PPS ids, the CRC of the active SPS
 record and its main fields (word 0 of the record), the last decoded DPB entry and the 16 DPB entries (valid, long-term, damaged, job slot, picture number, POC, pitch, the two planes of the
-tiled reference copy, the motion-field base, width, height, TemporalId and whether it was concealed whole). Whether a DPB picture is still being
+tiled reference copy, the motion-field base, width, height, TemporalId, whether it was concealed whole and whether
+it was generated). A generated picture writes only the fields it has, so the picture number of a released
+entry stays in place until the release queue has read it. Whether a DPB picture is still being
 written is not stored. Per job slot a busy bit and the picture number of the slot's picture are kept, and
 ref_pic_t.in_flight is set when a DPB entry's job slot is busy with exactly that picture number. A
 completed job therefore never leaves a stale in-flight flag in another stream's stored DPB, and a reused
@@ -451,7 +464,7 @@ back as nv_inter processes records already sent, so the wait ends.
 Damage
 ~~~~~~
 
-A DPB entry is damaged when its picture was concealed as a whole picture, has a damaged or missing picture
+A DPB entry is damaged when its picture was concealed as a whole picture or generated, has a damaged or missing picture
 in RefPicList0 or RefPicList1 of one of its accepted segments, or completed with the damaged flag of its
 completion record. A fault found by nv_hdr damages a picture only through the CTUs that it leaves to
 concealment, which the completion reports, so a skipped duplicate slice segment damages nothing. The last is known only at completion: i_job_done_damaged marks the
@@ -678,6 +691,12 @@ parser raises done and a fault in the same cycle. The suite runs:
   third tool flag is set (UNSUPPORTED at that flag) (sps_range_flags);
 - a P picture that starts the stream with both pictures of its RPS lost: two REF_MISSING records and two grey
   list entries whose slots carry POC 2 and POC 1, short-term (grey_entries);
+- a stream that starts at a P picture of POC 2 whose RPS names the lost POC 1, then POC 3 naming POC 2 and 1,
+  POC 4 naming POC 3 and POC 5 naming POC 4 and 1: one REF_MISSING record for POC 2 and none for POC 3, whose
+  entry for POC 1 is grey with POC 1 and whose completion is damaged, then REF_MISSING again for POC 5, whose
+  entry takes POC 4 (generated_kept);
+- in every test, the DPB slots as a host sees them from pic_info: a picture takes no slot that a held picture
+  owns, and a release mask names only held slots;
 - damage marking: a picture reported damaged at completion whose successors start after that
   completion (DPB flag), or before it (ref_jobs), and a hierarchical-B clip with two damaged pictures;
 - a slow consumer, two runs from a random start state, a reset in mid-traffic and one while the first
@@ -707,6 +726,9 @@ Not built or not tested:
   long-term entries of the RPS signature (only the short-term coding is varied in picture_constants), and
   nal_unit_type or TemporalId differing in a dependent segment.
 - When the DPB is full the new picture is not stored.
+- A generated picture is made only while a DPB entry besides the new picture's is free. In an RPS of 16 entries
+  a grey entry can find none, and it then names slot 0 and takes the POC of the picture held there for its motion
+  vector distances.
 - Several runs of elements are still read as one field, so a unit that ends inside one is TRUNCATED at the
   run's first bit, where the interface specification names the element the unit ends in: the two base-layer
   flags of the VPS; sar_width with sar_height, video_format with the two flags after it, the three colour

@@ -21,6 +21,8 @@ expected values) and NAME.adj (what the damage changes in those expectations). U
   listpoc POC LIST IDX VALUE   in the picture of POC, the list entry refers to the picture of POC VALUE
   greypoc POC LIST IDX VALUE LT   in the picture of POC, the list entry is grey and stands for a picture of POC
                      VALUE, long-term when LT is 1
+  absent POC         the picture of POC is missing from the played stream, so an RPS entry that names it damages
+                     the picture whose lists use it
 """
 import os
 import random
@@ -668,6 +670,27 @@ def grey_entries(outdir):
     missing = 'err %d %d 0 0 3' % (ERR_REF_MISSING, rps_flag_bit(1, 0, 1))
     write(outdir, 'grey_entries', units, damaged=damaged,
           adj=['drop 0', 'drop 1', 'drop 2', missing, missing, 'greypoc 3 0 0 2 0', 'greypoc 3 0 1 1 0'])
+
+
+def generated_kept(outdir):
+    """The stream starts at a P picture of POC 2 whose RPS names the lost POC 1, so POC 1 is generated and stays in
+    the DPB: POC 3, whose RPS names POC 2 and POC 1, finds it (no second REF_MISSING record, a grey entry that stands
+    for POC 1, damaged). POC 4 leaves it out, so POC 5, which names POC 1 again, records REF_MISSING and takes its
+    concealment reference, POC 4."""
+    s = sps(sets=[('explicit', [(-1, 1)], []), ('explicit', [(-1, 1), (-2, 1)], []),
+                  ('explicit', [(-1, 1), (-4, 1)], [])])
+    units = [vps(), s, pps(0), slice_nal(19, 0, 0, 2, num_sets=3),
+             slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=3),
+             slice_nal(1, 0, 2, 1, rps_idx=0, num_sets=3),
+             slice_nal(1, 0, 3, 1, rps_idx=1, num_sets=3, num_refs=2),
+             slice_nal(1, 0, 4, 1, rps_idx=0, num_sets=3),
+             slice_nal(1, 0, 5, 1, rps_idx=2, num_sets=3, num_refs=2)]
+    damaged = units[:3] + units[5:]
+    bit = rps_flag_bit(1, 0, 1)
+    write(outdir, 'generated_kept', units, damaged=damaged,
+          adj=['drop 0', 'drop 1', 'absent 1', 'err %d %d 0 0 3' % (ERR_REF_MISSING, bit),
+               'err %d %d 0 0 6' % (ERR_REF_MISSING, bit), 'greypoc 2 0 0 1 0', 'greypoc 3 0 1 1 0',
+               'listpoc 5 0 1 4'])
 
 
 def ue_bits(v):
@@ -1498,6 +1521,7 @@ def main():
     ptl_truncated(outdir)
     sps_range_flags(outdir)
     grey_entries(outdir)
+    generated_kept(outdir)
     dependent_after_refused(outdir)
     level_limits(outdir)
     first_header_fails(outdir)

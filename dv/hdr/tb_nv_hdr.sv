@@ -800,6 +800,8 @@ module tb_nv_hdr #(
   longint listpoc[$];
   // grey list entries: picture POC, list, index, the POC and long-term flag that the entry stands for
   longint greypoc[$];
+  // pictures lost from the played stream
+  longint absent_pocs[$];
   bit    conceal_open;
 
   task automatic load_adjustments(input string path);
@@ -875,6 +877,8 @@ module tb_nv_hdr #(
         listpoc.push_back(d);
       end else if ($sscanf(line, "nowrite_sps %d", a) == 1) begin
         nowrite_sps.push_back(a);
+      end else if ($sscanf(line, "absent %d", a) == 1) begin
+        absent_pocs.push_back(a);
       end
     end
     $fclose(fd);
@@ -1073,8 +1077,15 @@ module tb_nv_hdr #(
       longint refs[$];
       split_ints(next_line("R"), refs);
       for (int k = 0; k < int'(refs[0]); k++) begin
+        bit lost;
+        lost = 1'b0;
+        foreach (absent_pocs[a]) begin
+          if (absent_pocs[a] == refs[1 + 2 * k]) begin
+            lost = 1'b1;
+          end
+        end
         slot_note[cur_pic.job].ref_poc.push_back(refs[1 + 2 * k]);
-        slot_note[cur_pic.job].ref_present.push_back(refs[2 + 2 * k] != 0);
+        slot_note[cur_pic.job].ref_present.push_back(refs[2 + 2 * k] != 0 && !lost);
         slot_note[cur_pic.job].ref_used.push_back(1'b0);
       end
       slot_note[cur_pic.job].checked = 1'b1;
@@ -1343,6 +1354,38 @@ module tb_nv_hdr #(
     end
   end
 
+  // DPB slots as a host that keeps one buffer a slot sees them from pic_info: a picture takes a slot that no held
+  // picture owns, and a release names only held slots
+  bit slot_held[2][DPB_SIZE];
+
+  task automatic check_slots(input int job_index, input pic_info_t info);
+    int stream;
+    stream = two_streams ? job_index % 2 : 0;
+    if (job_index == 0 || (two_streams && job_index == 1) || (pass_jobs != 0 && job_index % pass_jobs == 0)) begin
+      for (int s = 0; s < DPB_SIZE; s++) begin
+        slot_held[stream][s] = 1'b0;
+      end
+    end
+    if (info.status != DONE_DECODED) begin
+      return;
+    end
+    for (int s = 0; s < DPB_SIZE; s++) begin
+      if (info.release_mask[s] && !slot_held[stream][s]) begin
+        $error("job %0d releases DPB slot %0d, which holds no picture", job_index, s);
+        errors++;
+      end
+      if (info.release_mask[s]) begin
+        slot_held[stream][s] = 1'b0;
+      end
+    end
+    if (slot_held[stream][info.dpb_slot]) begin
+      $error("job %0d takes DPB slot %0d, which a held picture owns", job_index, info.dpb_slot);
+      errors++;
+    end else begin
+      slot_held[stream][info.dpb_slot] = 1'b1;
+    end
+  endtask
+
   // picture information and errors
   int info_cycle[16];
   int pic_infos;
@@ -1367,6 +1410,7 @@ module tb_nv_hdr #(
       info_ref_jobs[pic_info.job]     = pic_info.ref_jobs;
       info_cycle[pic_info.job]        = cycle;
       slot_job_index[pic_info.job]    = pic_infos;
+      check_slots(pic_infos, pic_info);
       if (pic_info.status == DONE_DECODED) begin
         info_jobs.push_back(pic_infos);
         info_pocs.push_back($signed(pic_info.poc));
@@ -1522,6 +1566,9 @@ module tb_nv_hdr #(
     foreach (slot_note[k]) begin
       slot_note[k].checked = 1'b0;
       info_open[k] = 1'b0;
+    end
+    foreach (slot_held[st, s]) begin
+      slot_held[st][s] = 1'b0;
     end
   endtask
 

@@ -55,28 +55,29 @@ module nv_hdr_dpb
   output logic                          o_list_done,
   output ref_entry_t [MAX_REFS-1:0]     o_list0,
   output ref_entry_t [MAX_REFS-1:0]     o_list1,
-  output logic [4:0]                    o_num_curr,
-  // a grey entry's picture at each place of the current RPS lists
-  output poc_t [DPB_SIZE-1:0]           o_grey_poc,
-  output logic [DPB_SIZE-1:0]           o_grey_long_term
+  output logic [4:0]                    o_num_curr
 );
 
   localparam logic [2:0] RPS_ST_BEFORE = 3'd0;
   localparam logic [2:0] RPS_ST_AFTER  = 3'd1;
   localparam logic [2:0] RPS_LT_CURR   = 3'd3;
 
+  // found: a picture of the entry's POC is held, usable or not; generated: that picture is a generated one
   // order: where the entry's POC sits among the current entries, in the order in which they came
   typedef struct packed {
     logic       missing;
+    logic       found;
+    logic       generated;
     slot_t      slot;
     logic [3:0] order;
   } curr_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     D_IDLE,
     D_CONCEAL,
     D_LIST,
-    D_CONCEAL_LAST
+    D_CONCEAL_LAST,
+    D_GENERATE
   } dpb_state_e;
 
   dpb_state_e                  state_r;
@@ -101,10 +102,6 @@ module nv_hdr_dpb
   logic [4:0]                  n_ltc_nxt;
   poc_t [15:0]                 curr_poc_r;
   poc_t [15:0]                 curr_poc_nxt;
-  poc_t [DPB_SIZE-1:0]         grey_poc_r;
-  poc_t [DPB_SIZE-1:0]         grey_poc_nxt;
-  logic [DPB_SIZE-1:0]         grey_lt_r;
-  logic [DPB_SIZE-1:0]         grey_lt_nxt;
   /* verilator lint_off UNUSEDSIGNAL */
   curr_t                       place;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -124,11 +121,14 @@ module nv_hdr_dpb
   poc_t                        best_dist_nxt;
   poc_t                        best_poc_r;
   poc_t                        best_poc_nxt;
+  logic                        best_generated_r;
+  logic                        best_generated_nxt;
   logic                        cand_valid_r;
   logic                        cand_valid_nxt;
   slot_t                       cand_slot_r;
   poc_t                        cand_dist_r;
   poc_t                        cand_poc_r;
+  logic                        cand_generated_r;
   logic                        finish_done_r;
   logic                        finish_done_nxt;
   logic                        list_done_r;
@@ -154,7 +154,12 @@ module nv_hdr_dpb
   logic                        hit_missing;
   logic [4:0]                  num_curr;
   logic                        free_found;
+  logic                        spare_found;
+  logic [DPB_SIZE-1:0]         free_mask;
+  logic [DPB_SIZE-1:0]         free_first;
+  logic                        generate_now;
   slot_t                       free_slot;
+  logic [4:0]                  place_index;
   poc_t                        scan_dist;
   logic                        scan_candidate;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -192,7 +197,7 @@ module nv_hdr_dpb
   always_comb begin
     poc_match = 1'b0;
     for (int s = 0; s < DPB_SIZE; s++) begin
-      poc_match |= dpb_r[s].valid && !dpb_r[s].concealed && dpb_r[s].poc == i_cur_poc;
+      poc_match |= dpb_r[s].valid && !dpb_r[s].concealed && !dpb_r[s].generated && dpb_r[s].poc == i_cur_poc;
     end
   end
 
@@ -204,12 +209,17 @@ module nv_hdr_dpb
     free_found = 1'b0;
     free_slot  = '0;
     for (int s = DPB_SIZE - 1; s >= 0; s--) begin
+      free_mask[s] = !dpb_r[s].valid;
       if (!dpb_r[s].valid) begin
         free_found = 1'b1;
         free_slot  = slot_t'(s);
       end
     end
   end
+
+  // the lowest free entry as a one-hot mask, and a second free entry besides it, which the new picture keeps
+  assign free_first  = free_mask & (~free_mask + 1'b1);
+  assign spare_found = (free_mask & ~free_first) != '0;
 
   assign scan_dist      = dpb_r[scan_r].poc > i_cur_poc ? dpb_r[scan_r].poc - i_cur_poc
                                                         : i_cur_poc - dpb_r[scan_r].poc;
@@ -236,22 +246,11 @@ module nv_hdr_dpb
     return result;
   endfunction
 
-  // A missing entry with no concealment reference stands for a picture of its own (8.3.3), so its slot names its
-  // place in the RPS. Entries of both lists that name the same missing picture then compare equal.
-  function automatic slot_t rps_place(input logic list1, input logic [3:0] k, input logic [4:0] n_before,
-                                      input logic [4:0] n_after);
-    logic [4:0] k5;
-    k5 = {1'b0, k};
-    if (!list1 || k5 >= n_before + n_after) begin
-      return slot_t'(k5);
-    end else if (k5 < n_after) begin
-      return slot_t'(k5 + n_before);
-    end
-    return slot_t'(k5 - n_after);
-  endfunction
+  // the RPS entry at a place of RefPicListTemp0 before any wrap, which visits every current entry once
+  assign place       = curr_entry(1'b0, scan_r, n_before_r, n_after_r, before_r, after_r, ltc_r);
+  assign place_index = {1'b0, scan_r};
 
-  // the RPS entry at a place of RefPicListTemp0 before any wrap, as rps_place numbers grey entries
-  assign place = curr_entry(1'b0, scan_r, n_before_r, n_after_r, before_r, after_r, ltc_r);
+  assign generate_now = !best_valid_r && place_index < num_curr && place.missing && !place.found && spare_found;
 
   assign idx0  = i_mod_l0 ? i_entry_l0[scan_r] : wrap0_r;
   assign idx1  = i_mod_l1 ? i_entry_l1[scan_r] : wrap1_r;
@@ -267,8 +266,6 @@ module nv_hdr_dpb
     after_nxt       = after_r;
     ltc_nxt         = ltc_r;
     curr_poc_nxt    = curr_poc_r;
-    grey_poc_nxt    = grey_poc_r;
-    grey_lt_nxt     = grey_lt_r;
     n_before_nxt    = n_before_r;
     n_after_nxt     = n_after_r;
     n_ltc_nxt       = n_ltc_r;
@@ -280,6 +277,7 @@ module nv_hdr_dpb
     best_slot_nxt   = best_slot_r;
     best_dist_nxt   = best_dist_r;
     best_poc_nxt    = best_poc_r;
+    best_generated_nxt = best_generated_r;
     finish_done_nxt = 1'b0;
     cand_valid_nxt  = 1'b0;
     list_done_nxt   = 1'b0;
@@ -315,7 +313,7 @@ module nv_hdr_dpb
       end
       release_nxt = '0;
       for (int s = 0; s < DPB_SIZE; s++) begin
-        release_nxt[s] = dpb_r[s].valid;
+        release_nxt[s] = dpb_r[s].valid && !dpb_r[s].generated;
       end
     end
 
@@ -328,15 +326,18 @@ module nv_hdr_dpb
       end
       case (i_rps_kind)
         RPS_ST_BEFORE: begin
-          before_nxt[n_before_r[3:0]] = '{missing: hit_missing, slot: hit_slot, order: num_curr[3:0]};
+          before_nxt[n_before_r[3:0]] = '{missing: hit_missing, found: hit_found, generated: dpb_r[hit_slot].generated,
+                                     slot: hit_slot, order: num_curr[3:0]};
           n_before_nxt = n_before_r + 5'd1;
         end
         RPS_ST_AFTER: begin
-          after_nxt[n_after_r[3:0]] = '{missing: hit_missing, slot: hit_slot, order: num_curr[3:0]};
+          after_nxt[n_after_r[3:0]] = '{missing: hit_missing, found: hit_found, generated: dpb_r[hit_slot].generated,
+                                     slot: hit_slot, order: num_curr[3:0]};
           n_after_nxt = n_after_r + 5'd1;
         end
         RPS_LT_CURR: begin
-          ltc_nxt[n_ltc_r[3:0]] = '{missing: hit_missing, slot: hit_slot, order: num_curr[3:0]};
+          ltc_nxt[n_ltc_r[3:0]] = '{missing: hit_missing, found: hit_found, generated: dpb_r[hit_slot].generated,
+                                     slot: hit_slot, order: num_curr[3:0]};
           n_ltc_nxt = n_ltc_r + 5'd1;
         end
         default: begin
@@ -356,8 +357,9 @@ module nv_hdr_dpb
       D_IDLE: begin
         if (i_finish) begin
           // pictures outside the RPS are no longer references; an IRAP picture has released them all already
+          // a generated picture has no number and no slot that the host knows, so it is dropped unreported
           for (int s = 0; s < DPB_SIZE; s++) begin
-            release_nxt[s] = release_r[s] || (dpb_r[s].valid && !(keep_r[s] || i_keep_all));
+            release_nxt[s] = release_r[s] || (dpb_r[s].valid && !dpb_r[s].generated && !(keep_r[s] || i_keep_all));
             dpb_nxt[s].valid = dpb_r[s].valid && (keep_r[s] || i_keep_all);
             dpb_nxt[s].long_term = dpb_r[s].long_term || lt_mark_r[s];
           end
@@ -378,11 +380,7 @@ module nv_hdr_dpb
 
       // nearest POC in the RPS, the earlier one on a tie: each entry's distance is registered and compared
       // with the best in the next cycle, so the scan takes one cycle more than the entries
-      // the same scan takes the POC and marking of the generated picture that a grey entry of each place
-      // stands for (8.3.3.2), so that its distance never comes from a slot that holds another picture
       D_CONCEAL: begin
-        grey_poc_nxt[scan_r] = {1'b0, scan_r} < num_curr ? curr_poc_r[place.order] : '0;
-        grey_lt_nxt[scan_r]  = {1'b0, scan_r} < num_curr && {1'b0, scan_r} >= n_before_r + n_after_r;
         cand_valid_nxt = scan_candidate;
         scan_nxt       = scan_r + 4'd1;
         if (scan_r == 4'd15) begin
@@ -390,26 +388,58 @@ module nv_hdr_dpb
         end
       end
       D_CONCEAL_LAST: begin
-        finish_done_nxt = 1'b1;
-        state_nxt       = D_IDLE;
+        state_nxt = D_GENERATE;
+      end
+
+      // with no concealment reference, each current entry whose POC is held by no picture gets a generated
+      // picture (8.3.3.2) in the lowest free entry, one a cycle; the new picture keeps the last free entry
+      D_GENERATE: begin
+        for (int s = 0; s < DPB_SIZE; s++) begin
+          if (generate_now && free_first[s]) begin
+            dpb_nxt[s].valid     = 1'b1;
+            dpb_nxt[s].generated = 1'b1;
+            dpb_nxt[s].long_term = place_index >= n_before_r + n_after_r;
+            dpb_nxt[s].damaged   = 1'b1;
+            dpb_nxt[s].poc       = curr_poc_r[place.order];
+            dpb_nxt[s].width     = i_cur_width;
+            dpb_nxt[s].height    = i_cur_height;
+            dpb_nxt[s].tid       = '0;
+            dpb_nxt[s].concealed = 1'b0;
+          end
+        end
+        if (generate_now) begin
+          if (place_index < n_before_r) begin
+            before_nxt[scan_r].slot = free_slot;
+          end else if (place_index < n_before_r + n_after_r) begin
+            after_nxt[4'(place_index - n_before_r)].slot = free_slot;
+          end else begin
+            ltc_nxt[4'(place_index - n_before_r - n_after_r)].slot = free_slot;
+          end
+        end
+        scan_nxt = scan_r + 4'd1;
+        if (best_valid_r || place_index + 5'd1 >= num_curr) begin
+          finish_done_nxt = 1'b1;
+          state_nxt       = D_IDLE;
+        end
       end
 
       // pictures that the active entries use, for the damage of the picture
       D_LIST: begin
         if (num_curr != '0) begin
+          // a missing entry takes the concealment reference, or the picture generated for it
           if ({1'b0, scan_r} < i_num_l0) begin
-            list0_nxt[scan_r] = pick0.missing ? '{grey: !best_valid_r, slot: best_valid_r ? best_slot_r
-                                                                     : rps_place(1'b0, idx0, n_before_r, n_after_r)}
-                                              : '{grey: 1'b0, slot: pick0.slot};
+            list0_nxt[scan_r] = pick0.missing ? '{grey: !best_valid_r || best_generated_r,
+                                                  slot: best_valid_r ? best_slot_r : pick0.slot}
+                                              : '{grey: pick0.generated, slot: pick0.slot};
             list_missing_nxt |= pick0.missing;
             if (!pick0.missing) begin
               used_nxt[pick0.slot] = 1'b1;
             end
           end
           if ({1'b0, scan_r} < i_num_l1) begin
-            list1_nxt[scan_r] = pick1.missing ? '{grey: !best_valid_r, slot: best_valid_r ? best_slot_r
-                                                                     : rps_place(1'b1, idx1, n_before_r, n_after_r)}
-                                              : '{grey: 1'b0, slot: pick1.slot};
+            list1_nxt[scan_r] = pick1.missing ? '{grey: !best_valid_r || best_generated_r,
+                                                  slot: best_valid_r ? best_slot_r : pick1.slot}
+                                              : '{grey: pick1.generated, slot: pick1.slot};
             list_missing_nxt |= pick1.missing;
             if (!pick1.missing) begin
               used_nxt[pick1.slot] = 1'b1;
@@ -417,8 +447,8 @@ module nv_hdr_dpb
           end
         end else begin
           list_missing_nxt |= i_num_l0 != '0 || i_num_l1 != '0;
-          list0_nxt[scan_r] = '{grey: !best_valid_r, slot: best_valid_r ? best_slot_r : '0};
-          list1_nxt[scan_r] = '{grey: !best_valid_r, slot: best_valid_r ? best_slot_r : '0};
+          list0_nxt[scan_r] = '{grey: !best_valid_r || best_generated_r, slot: best_valid_r ? best_slot_r : '0};
+          list1_nxt[scan_r] = '{grey: !best_valid_r || best_generated_r, slot: best_valid_r ? best_slot_r : '0};
         end
         wrap0_nxt = {1'b0, wrap0_r} + 5'd1 >= num_curr ? '0 : wrap0_r + 4'd1;
         wrap1_nxt = {1'b0, wrap1_r} + 5'd1 >= num_curr ? '0 : wrap1_r + 4'd1;
@@ -437,10 +467,11 @@ module nv_hdr_dpb
     if (cand_valid_r &&
         (!best_valid_r || cand_dist_r < best_dist_r ||
          (cand_dist_r == best_dist_r && $signed(cand_poc_r) < $signed(best_poc_r)))) begin
-      best_valid_nxt = 1'b1;
-      best_slot_nxt  = cand_slot_r;
-      best_dist_nxt  = cand_dist_r;
-      best_poc_nxt   = cand_poc_r;
+      best_valid_nxt     = 1'b1;
+      best_slot_nxt      = cand_slot_r;
+      best_dist_nxt      = cand_dist_r;
+      best_poc_nxt       = cand_poc_r;
+      best_generated_nxt = cand_generated_r;
     end
 
     if (i_insert) begin
@@ -464,7 +495,8 @@ module nv_hdr_dpb
   assign o_cur_slot      = free_slot;
   assign o_dpb_full      = !free_found;
   assign o_release_mask  = release_r;
-  assign o_conceal_valid = best_valid_r;
+  // a generated picture as concealment reference gives mid-grey, as no reference does
+  assign o_conceal_valid = best_valid_r && !best_generated_r;
   assign o_conceal_slot  = best_slot_r;
 
   // damage of the pictures that the last lists use; a reference still being decoded reports its damage at
@@ -482,8 +514,6 @@ module nv_hdr_dpb
     end
   end
   assign o_list_done     = list_done_r;
-  assign o_grey_poc       = grey_poc_r;
-  assign o_grey_long_term = grey_lt_r;
   assign o_list0         = list0_r;
   assign o_list1         = list1_r;
 
@@ -539,15 +569,15 @@ module nv_hdr_dpb
     after_r       <= after_nxt;
     ltc_r         <= ltc_nxt;
     curr_poc_r    <= curr_poc_nxt;
-    grey_poc_r    <= grey_poc_nxt;
-    grey_lt_r     <= grey_lt_nxt;
     missing_poc_r <= missing_poc_nxt;
     best_slot_r   <= best_slot_nxt;
     cand_slot_r   <= scan_r;
     cand_dist_r   <= scan_dist;
     cand_poc_r    <= dpb_r[scan_r].poc;
+    cand_generated_r <= dpb_r[scan_r].generated;
     best_dist_r   <= best_dist_nxt;
     best_poc_r    <= best_poc_nxt;
+    best_generated_r <= best_generated_nxt;
     list0_r       <= list0_nxt;
     list1_r       <= list1_nxt;
   end
@@ -556,7 +586,8 @@ module nv_hdr_dpb
   function automatic logic ids_unique(input dpb_entry_t [DPB_SIZE-1:0] entries);
     for (int a = 0; a < DPB_SIZE; a++) begin
       for (int b = a + 1; b < DPB_SIZE; b++) begin
-        if (entries[a].valid && entries[b].valid && entries[a].pic_id == entries[b].pic_id) begin
+        if (entries[a].valid && !entries[a].generated && entries[b].valid && !entries[b].generated &&
+            entries[a].pic_id == entries[b].pic_id) begin
           return 1'b0;
         end
       end

@@ -19,8 +19,6 @@ module nv_hdr_params
   input  logic [MAX_TILE_ROWS-1:0][CTB_Y_W-1:0] i_row_start,
   input  dpb_entry_t [DPB_SIZE-1:0]          i_entries,
   input  logic [DPB_SIZE-1:0]                i_in_flight,
-  input  poc_t [DPB_SIZE-1:0]                i_grey_poc,
-  input  logic [DPB_SIZE-1:0]                i_grey_long_term,
   input  logic                               i_conceal_valid,
   input  slot_t                              i_conceal_slot,
   // slice segment
@@ -99,14 +97,15 @@ module nv_hdr_params
     o_pic_param.tile_col_start            = i_col_start;
     o_pic_param.tile_row_start            = i_row_start;
     for (int s = 0; s < DPB_SIZE; s++) begin
-      o_pic_param.refs[s].valid       = i_entries[s].valid;
+      // a generated picture has no samples, so it is no valid reference, but grey entries take its POC and
+      // marking
+      o_pic_param.refs[s].valid       = i_entries[s].valid && !i_entries[s].generated;
       o_pic_param.refs[s].in_flight   = i_in_flight[s];
-      // a slot with no reference carries what a grey entry that names it stands for
-      o_pic_param.refs[s].long_term   = i_entries[s].valid ? i_entries[s].long_term : i_grey_long_term[s];
+      o_pic_param.refs[s].long_term   = i_entries[s].long_term;
       o_pic_param.refs[s].damaged     = i_entries[s].damaged;
       o_pic_param.refs[s].job         = i_entries[s].job;
       o_pic_param.refs[s].pic_id      = i_entries[s].pic_id;
-      o_pic_param.refs[s].poc         = i_entries[s].valid ? i_entries[s].poc : i_grey_poc[s];
+      o_pic_param.refs[s].poc         = i_entries[s].poc;
       o_pic_param.refs[s].pitch       = i_entries[s].pitch;
       o_pic_param.refs[s].mf_base     = i_entries[s].mf_base;
       o_pic_param.refs[s].ref_chroma_base = i_entries[s].ref_chroma_base;

@@ -112,8 +112,6 @@ module nv_hdr_pics
   logic                    dpb_list_start;
   logic                    dpb_missing;
   logic [4:0]              dpb_num_curr;
-  poc_t [DPB_SIZE-1:0]     dpb_grey_poc;
-  logic [DPB_SIZE-1:0]     dpb_grey_long_term;
   logic [MAX_JOBS-1:0]     dpb_ref_jobs;
   logic [DPB_SIZE-1:0]     dpb_release;
   logic                    dpb_rps_begin;
@@ -155,10 +153,11 @@ module nv_hdr_pics
   slot_t                   state_entry_slot;
   logic                    state_entry_valid;
 
-  // a reference is in flight while the job that decodes it has not completed
+  // a reference is in flight while the job that decodes it has not completed; a generated picture has no job
   always_comb begin
     for (int s = 0; s < DPB_SIZE; s++) begin
-      dpb_in_flight[s] = slot_busy[dpb_entries[s].job] && slot_pic[dpb_entries[s].job] == dpb_entries[s].pic_id;
+      dpb_in_flight[s] = !dpb_entries[s].generated && slot_busy[dpb_entries[s].job] &&
+                         slot_pic[dpb_entries[s].job] == dpb_entries[s].pic_id;
     end
   end
 
@@ -287,8 +286,6 @@ module nv_hdr_pics
     .i_row_start(conv_row_start),
     .i_entries(dpb_entries),
     .i_in_flight(dpb_in_flight),
-    .i_grey_poc(dpb_grey_poc),
-    .i_grey_long_term(dpb_grey_long_term),
     .i_conceal_valid(conceal_valid),
     .i_conceal_slot(conceal_slot),
     .i_hdr(i_sh),
@@ -399,9 +396,7 @@ module nv_hdr_pics
     .o_list_done(dpb_list_done),
     .o_list0(dpb_list0),
     .o_list1(dpb_list1),
-    .o_num_curr(dpb_num_curr),
-    .o_grey_poc(dpb_grey_poc),
-    .o_grey_long_term(dpb_grey_long_term)
+    .o_num_curr(dpb_num_curr)
   );
 
   nv_hdr_ids #(

@@ -143,6 +143,8 @@ package nv_hdr_pkg;
     logic [11:0]              height;
     logic [2:0]               tid;
     logic                     concealed;
+    // mid-grey picture made for a missing reference, with no number, samples or motion in memory
+    logic                     generated;
   } dpb_entry_t;
 
   localparam int unsigned STATE_W = $bits(dpb_entry_t) > $bits(sps_rec_t) ? $bits(dpb_entry_t) : $bits(sps_rec_t);

@@ -199,7 +199,7 @@ module nv_hdr_seq
     // a new sequence queues the numbers of every picture of the stream
     if (i_drop_all) begin
       for (int s = 0; s < DPB_SIZE; s++) begin
-        o_ids_drop_mask[s] = i_dpb_entries[s].valid;
+        o_ids_drop_mask[s] = i_dpb_entries[s].valid && !i_dpb_entries[s].generated;
       end
     end
 
@@ -475,7 +475,7 @@ module nv_hdr_seq
 `ifndef SYNTHESIS
   function automatic logic held_by_dpb(input pic_id_t id);
     for (int s = 0; s < DPB_SIZE; s++) begin
-      if (i_dpb_entries[s].valid && i_dpb_entries[s].pic_id == id) begin
+      if (i_dpb_entries[s].valid && !i_dpb_entries[s].generated && i_dpb_entries[s].pic_id == id) begin
         return 1'b1;
       end
     end
