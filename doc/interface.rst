@@ -172,7 +172,11 @@ names it, neither in the DPB slot field nor in a release mask.
 A picture whose only slice header is damaged, so that the job has slice data but no valid slice header, is
 concealed whole from the stream's active SPS and the most recent picture of its DPB, and completes with the
 status decoded, the damaged flag set, and the POC of that picture plus one. It takes a DPB slot as a short-term
-picture.
+picture. When no DPB slot of its stream is free, it is written to its output buffers as usual but not stored in
+the DPB. The DPB is then unchanged, so no held picture is evicted and later pictures that name the held pictures
+still find them, and the completion record has COMP_W2[7] (not stored) set and its DPB slot and release mask 0. A
+decoded picture whose RPS keeps all 16 pictures of the DPB, which only a damaged stream can give, is handled in
+the same way.
 
 No edge that has a sample of a concealed CTU on either side is deblocked, whichever CTU the edge belongs to. For
 SAO a concealed CTU counts as a slice of its own with slice_loop_filter_across_slices_enabled_flag equal to 0, and

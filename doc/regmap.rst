@@ -256,7 +256,8 @@ Completion record
    * - COMP_W1
      - POC
    * - COMP_W2
-     - [3:0] DPB slot, [4] PicOutputFlag, [5] IRAP, [6] NoOutputOfPriorPicsFlag, [11:8] sps_max_num_reorder_pics,
+     - [3:0] DPB slot, [4] PicOutputFlag, [5] IRAP, [6] NoOutputOfPriorPicsFlag, [7] not stored (no DPB slot was
+       free, so the picture is not kept for reference and [3:0] and [31:16] are 0), [11:8] sps_max_num_reorder_pics,
        [15:12] sps_max_dec_pic_buffering_minus1, [31:16] release mask (DPB slots that this picture's RPS releases)
    * - COMP_W3
      - SpsMaxLatencyPictures + 1 (0 means no limit)

@@ -365,8 +365,10 @@ scan, then the slice parameters, weights and entry points are sent and the NAL u
 Every RPS entry holds at most one DPB entry, its own picture or the generated one. An RPS holds at most
 sps_max_dec_pic_buffering_minus1 entries, 15 at most, so a DPB entry is always left for the new picture, except
 when inter RPS prediction derives 16 short-term entries in an SPS without long-term pictures, which only a
-damaged stream gives. A generated picture is made only while a second entry is free, so that the last free entry
-stays with the new picture.
+damaged stream gives. A picture concealed whole marks nothing, so it can find all 16 entries held. A new picture
+that finds no free entry, concealed whole or decoded, is not stored: the DPB is unchanged, pic_info has
+not_stored set and dpb_slot and release_mask 0, and its number goes back at the end of its job. A generated
+picture is made only while a second entry is free, so that the last free entry stays with the new picture.
 
 These steps are run by nv_hdr_seq, a second state machine beside the one of nv_hdr_ctl. nv_hdr_ctl
 starts it with one of three pulses and waits in a single state for its done:
@@ -695,8 +697,11 @@ parser raises done and a fault in the same cycle. The suite runs:
   POC 4 naming POC 3 and POC 5 naming POC 4 and 1: one REF_MISSING record for POC 2 and none for POC 3, whose
   entry for POC 1 is grey with POC 1 and whose completion is damaged, then REF_MISSING again for POC 5, whose
   entry takes POC 4 (generated_kept);
+- 16 pictures of 48 x 16 samples held in the DPB, then POC 16 with its first segment lost (SLICE_ORDER, concealed
+  whole): not stored, slot and release mask 0, and POC 18, which keeps POC 0 and 2 to 15, takes the slot of POC 1
+  (full_dpb_conceal);
 - in every test, the DPB slots as a host sees them from pic_info: a picture takes no slot that a held picture
-  owns, and a release mask names only held slots;
+  owns, a release mask names only held slots, and not_stored is set exactly where the test expects it;
 - damage marking: a picture reported damaged at completion whose successors start after that
   completion (DPB flag), or before it (ref_jobs), and a hierarchical-B clip with two damaged pictures;
 - a slow consumer, two runs from a random start state, a reset in mid-traffic and one while the first
@@ -725,7 +730,6 @@ Not built or not tested:
   of the sub-layer before, the lower bound of log2_min_pcm_luma_coding_block_size_minus3, the
   long-term entries of the RPS signature (only the short-term coding is varied in picture_constants), and
   nal_unit_type or TemporalId differing in a dependent segment.
-- When the DPB is full the new picture is not stored.
 - A generated picture is made only while a DPB entry besides the new picture's is free. In an RPS of 16 entries
   a grey entry can find none, and it then names slot 0 and takes the POC of the picture held there for its motion
   vector distances.

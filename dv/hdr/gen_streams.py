@@ -23,6 +23,7 @@ expected values) and NAME.adj (what the damage changes in those expectations). U
                      VALUE, long-term when LT is 1
   absent POC         the picture of POC is missing from the played stream, so an RPS entry that names it damages
                      the picture whose lists use it
+  unstored JOB       job JOB finds no free DPB slot: its picture is not stored and pic_info says so
 """
 import os
 import random
@@ -691,6 +692,26 @@ def generated_kept(outdir):
           adj=['drop 0', 'drop 1', 'absent 1', 'err %d %d 0 0 3' % (ERR_REF_MISSING, bit),
                'err %d %d 0 0 6' % (ERR_REF_MISSING, bit), 'greypoc 2 0 0 1 0', 'greypoc 3 0 1 1 0',
                'listpoc 5 0 1 4'])
+
+
+def full_dpb_conceal(outdir):
+    """Pictures of POC 0 to 15 whose RPSs keep every earlier picture fill all 16 DPB slots. The first segment of
+    POC 16 is lost, so its second segment gives SLICE_ORDER and the picture is concealed whole with no free slot: it
+    is not stored and names no slot. POC 18 keeps POC 0 and 2 to 15, predicts from POC 0 and takes the slot of
+    POC 1, which its RPS releases."""
+    units = [aud(), vps(), sps(width=48, height=16, log2_ctb=4, max_dec_minus1=15), pps(0), slice_nal(19, 0, 0, 2)]
+    for poc in range(1, 16):
+        rps = ('explicit', [(-1, 1)] + [(-d, 0) for d in range(2, poc + 1)], [])
+        units += [aud(), slice_nal(1, 0, poc, 1, rps=rps)]
+    rps = ('explicit', [(-1, 1)] + [(-d, 0) for d in range(2, 15)] + [(-16, 0)], [])
+    first = slice_nal(1, 0, 16, 1, rps=rps)
+    second = slice_nal(1, 0, 16, 1, rps=rps, address=1, addr_bits=2)
+    rps = ('explicit', [(-d, 0) for d in range(3, 17)] + [(-18, 1)], [])
+    last = [aud(), slice_nal(1, 0, 18, 1, rps=rps)]
+    damaged = units + [aud(), second] + last
+    units += [aud(), first, second] + last
+    write(outdir, 'full_dpb_conceal', units, damaged=damaged,
+          adj=['err %d 16 0 0 36' % ERR_SLICE_ORDER, 'drop 16', 'conceal 16 16 15', 'unstored 16'])
 
 
 def ue_bits(v):
@@ -1522,6 +1543,7 @@ def main():
     sps_range_flags(outdir)
     grey_entries(outdir)
     generated_kept(outdir)
+    full_dpb_conceal(outdir)
     dependent_after_refused(outdir)
     level_limits(outdir)
     first_header_fails(outdir)

@@ -800,8 +800,9 @@ module tb_nv_hdr #(
   longint listpoc[$];
   // grey list entries: picture POC, list, index, the POC and long-term flag that the entry stands for
   longint greypoc[$];
-  // pictures lost from the played stream
+  // pictures lost from the played stream, and jobs whose picture finds no free DPB slot
   longint absent_pocs[$];
+  bit    unstored_jobs[int];
   bit    conceal_open;
 
   task automatic load_adjustments(input string path);
@@ -879,6 +880,8 @@ module tb_nv_hdr #(
         nowrite_sps.push_back(a);
       end else if ($sscanf(line, "absent %d", a) == 1) begin
         absent_pocs.push_back(a);
+      end else if ($sscanf(line, "unstored %d", a) == 1) begin
+        unstored_jobs[a] = 1'b1;
       end
     end
     $fclose(fd);
@@ -1366,6 +1369,7 @@ module tb_nv_hdr #(
         slot_held[stream][s] = 1'b0;
       end
     end
+    check($sformatf("not-stored flag of job %0d", job_index), info.not_stored, unstored_jobs.exists(job_index));
     if (info.status != DONE_DECODED) begin
       return;
     end
@@ -1378,7 +1382,10 @@ module tb_nv_hdr #(
         slot_held[stream][s] = 1'b0;
       end
     end
-    if (slot_held[stream][info.dpb_slot]) begin
+    if (info.not_stored) begin
+      check($sformatf("DPB slot of job %0d, not stored", job_index), info.dpb_slot, 0);
+      check($sformatf("release mask of job %0d, not stored", job_index), info.release_mask, 0);
+    end else if (slot_held[stream][info.dpb_slot]) begin
       $error("job %0d takes DPB slot %0d, which a held picture owns", job_index, info.dpb_slot);
       errors++;
     end else begin

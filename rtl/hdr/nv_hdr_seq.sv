@@ -313,7 +313,9 @@ module nv_hdr_seq
         info_nxt.job                          = i_job.job;
         info_nxt.status                       = DONE_DECODED;
         info_nxt.poc                          = o_pic_poc;
-        info_nxt.dpb_slot                     = o_pic_slot;
+        // a picture that found no free slot names none, so no completion names a slot of a held picture
+        info_nxt.dpb_slot                     = pic_slot_valid_r ? o_pic_slot : '0;
+        info_nxt.not_stored                   = !pic_slot_valid_r;
         info_nxt.release_mask                 = i_dpb_release;
         info_nxt.pic_output_flag              = i_conceal_mode ? 1'b1 : i_sh.output_flag;
         info_nxt.irap                         = !i_conceal_mode && i_nal_is_irap;

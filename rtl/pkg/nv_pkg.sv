@@ -176,6 +176,8 @@ package nv_pkg;
     logic [3:0]    max_num_reorder;
     logic [31:0]   max_latency_increase_plus1;
     logic [3:0]    max_dec_pic_buffering_minus1;
+    // no DPB slot was free, so the picture is written out but not kept for reference
+    logic          not_stored;
   } pic_info_t;
 
   // picture and slice parameters, carried as PARAM_W-bit beats of K_PIC and K_SLICE records
