@@ -699,7 +699,8 @@ parser raises done and a fault in the same cycle. The suite runs:
   entry takes POC 4 (generated_kept);
 - 16 pictures of 48 x 16 samples held in the DPB, then POC 16 with its first segment lost (SLICE_ORDER, concealed
   whole): not stored, slot and release mask 0, and POC 18, which keeps POC 0 and 2 to 15, takes the slot of POC 1
-  (full_dpb_conceal);
+  (full_dpb_conceal), and the same 16 pictures followed by POC 16 whose short-term RPS, derived by inter RPS
+  prediction, keeps all 16: decoded but not stored (full_dpb_decoded);
 - in every test, the DPB slots as a host sees them from pic_info: a picture takes no slot that a held picture
   owns, a release mask names only held slots, and not_stored is set exactly where the test expects it;
 - damage marking: a picture reported damaged at completion whose successors start after that

@@ -714,6 +714,25 @@ def full_dpb_conceal(outdir):
           adj=['err %d 16 0 0 36' % ERR_SLICE_ORDER, 'drop 16', 'conceal 16 16 15', 'unstored 16'])
 
 
+def full_dpb_decoded(outdir):
+    """Pictures of POC 0 to 15 whose RPSs keep every earlier picture fill all 16 DPB slots, and POC 16 keeps all 16
+    through a short-term RPS that inter RPS prediction derives with 16 entries in an SPS without long-term
+    pictures, which the standard forbids: POC 16 is decoded but not stored and names no slot. POC 17 keeps only
+    POC 15 and takes a slot that its RPS releases. ffmpeg refuses that RPS, so the reference stream gives POC 16
+    an explicit RPS of 13 entries with the same current entry and the same length, and the same lists follow."""
+    sets = [('explicit', [(-d, 1 if d == 1 else 0) for d in range(1, 16)], [])]
+    units = [aud(), vps(), sps(width=48, height=16, log2_ctb=4, max_dec_minus1=15, sets=sets), pps(0),
+             slice_nal(19, 0, 0, 2, num_sets=1)]
+    for poc in range(1, 16):
+        rps = ('explicit', [(-1, 1)] + [(-d, 0) for d in range(2, poc + 1)], [])
+        units += [aud(), slice_nal(1, 0, poc, 1, rps=rps, num_sets=1)]
+    last = [aud(), slice_nal(1, 0, 17, 1, rps=('explicit', [(-2, 1)], []), num_sets=1)]
+    legal = ('explicit', [(-1, 1)] + [(-d, 0) for d in range(2, 14)], [])
+    damaged = units + [aud(), slice_nal(1, 0, 16, 1, rps=('inter', 1, -1, [(0, 1)] * 15 + [(1, 1)]), num_sets=1)]
+    units += [aud(), slice_nal(1, 0, 16, 1, rps=legal, num_sets=1)]
+    write(outdir, 'full_dpb_decoded', units + last, damaged=damaged + last, adj=['unstored 16'])
+
+
 def ue_bits(v):
     return 2 * (v + 1).bit_length() - 1
 
@@ -1544,6 +1563,7 @@ def main():
     grey_entries(outdir)
     generated_kept(outdir)
     full_dpb_conceal(outdir)
+    full_dpb_decoded(outdir)
     dependent_after_refused(outdir)
     level_limits(outdir)
     first_header_fails(outdir)
