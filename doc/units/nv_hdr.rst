@@ -59,7 +59,7 @@ nv_hdr_strps            st_ref_pic_set( ) syntax and inter-RPS derivation, for t
 nv_hdr_mem              record writes on the psw port and record loads on the ps port
 nv_hdr_state            per-stream state table in SRAM, loaded at a job's start and stored at its end
 nv_hdr_dpb              the 16-entry DPB of the current stream, RPS matching, marking, concealment
-                        reference, RefPicList0 and RefPicList1
+                        reference, generated pictures, RefPicList0 and RefPicList1
 nv_hdr_conv             tile boundaries and raster-to-tile-scan address conversion (shift-and-subtract
                         divider, no divide operator)
 nv_hdr_ids              picture numbers: free list, queue of released numbers, damaged flag per number
@@ -709,13 +709,15 @@ parser raises done and a fault in the same cycle. The suite runs:
   parameter-set write is unanswered, a kill before the job starts, two interleaved streams (three
   clips), and the small build, which decodes 8-bit streams and refuses 10-bit ones.
 
-At top level, make test-top was run in full on the design as it stands: 48 of its 50 cases pass, every
-decode case among them, so no new check flags a clean clip or a writer stream there. class_unsupported and err_fifo_damage fail on the same damaged
-stream (writer_deblock_sao_xor37-02), whose damage also clears general_level_idc. nv_hdr records
-SYNTAX_RANGE at general_level_idc (bit 112 of the SPS) ahead of the UNSUPPORTED at bit 123 that this branch's
+At top level, make test-top was run in full on the design before generated pictures were kept in the DPB: 48 of
+its 50 cases pass, every decode case among them, so no new check flags a clean clip or a writer stream there.
+class_unsupported and err_fifo_damage fail on the same damaged stream (writer_deblock_sao_xor37-02), whose
+damage also clears general_level_idc. nv_hdr records SYNTAX_RANGE at general_level_idc (bit 112 of the SPS) ahead of the UNSUPPORTED at bit 123 that this branch's
 copy of the reference model expects, since that copy has no level check. The reference model that follows
 the present interface specification gives the design's record for that stream. make test-top-full was not
-run.
+run. On the design with generated pictures and the not-stored rule only ten cases were run, one at a time, and
+all pass: ref_missing_persist, ref_missing_grey, class_ref_missing, conceal_first_header, lost_header,
+hdr_poc_repeat, pic_number_reuse, decode_b8, conceal_resume and sps_enlarged.
 
 Not built or not tested:
 

@@ -595,6 +595,22 @@ module nv_hdr_dpb
     return 1'b1;
   endfunction
 
+  function automatic logic names_generated(input ref_entry_t [MAX_REFS-1:0] list, input logic [4:0] count);
+    for (int i = 0; i < MAX_REFS; i++) begin
+      if (5'(i) < count && !list[i].grey && dpb_r[list[i].slot].valid && dpb_r[list[i].slot].generated) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // a generated picture has no samples or motion in memory, so every list entry that names it is grey
+  property p_generated_grey;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      list_done_r |-> !names_generated(list0_r, i_num_l0) && !names_generated(list1_r, i_num_l1);
+  endproperty
+  assert property (p_generated_grey);
+
   property p_rps_only_idle;
     @(posedge i_clk) disable iff (!i_rst_n) i_rps_valid |-> state_r == D_IDLE;
   endproperty
