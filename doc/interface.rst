@@ -165,9 +165,9 @@ as a reference picture until the RPS of a later picture leaves it out, as a deco
 picture that names the same POC therefore finds it and gives no second REF_MISSING record, and its list entry
 still marks that picture damaged. An entry whose picture is held but has another size or a higher TemporalId gets
 no generated picture: its mid-grey list entry stands in for the held picture, which the RPS keeps. A generated
-picture has no samples or motion in memory: as the collocated
-picture it gives no temporal candidate, as the concealment reference it gives mid-grey, and no completion record
-names it, neither in the DPB slot field nor in a release mask.
+picture has no samples or motion in memory. As the collocated picture it gives no temporal candidate, as the
+concealment reference it gives mid-grey, and no completion record names it, neither in the DPB slot field nor in
+a release mask.
 
 A picture whose only slice header is damaged, so that the job has slice data but no valid slice header, is
 concealed whole from the stream's active SPS and the most recent picture of its DPB, and completes with the

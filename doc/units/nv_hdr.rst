@@ -712,12 +712,13 @@ parser raises done and a fault in the same cycle. The suite runs:
 At top level, make test-top was run in full on the design before generated pictures were kept in the DPB: 48 of
 its 50 cases pass, every decode case among them, so no new check flags a clean clip or a writer stream there.
 class_unsupported and err_fifo_damage fail on the same damaged stream (writer_deblock_sao_xor37-02), whose
-damage also clears general_level_idc. nv_hdr records SYNTAX_RANGE at general_level_idc (bit 112 of the SPS) ahead of the UNSUPPORTED at bit 123 that this branch's
-copy of the reference model expects, since that copy has no level check. The reference model that follows
-the present interface specification gives the design's record for that stream. make test-top-full was not
-run. On the design with generated pictures and the not-stored rule only ten cases were run, one at a time, and
-all pass: ref_missing_persist, ref_missing_grey, class_ref_missing, conceal_first_header, lost_header,
-hdr_poc_repeat, pic_number_reuse, decode_b8, conceal_resume and sps_enlarged.
+damage also clears general_level_idc. nv_hdr records SYNTAX_RANGE at general_level_idc (bit 112 of the SPS)
+ahead of the UNSUPPORTED at bit 123 that this branch's copy of the reference model expects, since that copy has
+no level check. The reference model that follows the present interface specification gives the design's record
+for that stream. make test-top-full was not run. On the design with generated pictures and the not-stored rule
+only ten cases were run, one at a time, and all pass: ref_missing_persist, ref_missing_grey, class_ref_missing,
+conceal_first_header, lost_header, hdr_poc_repeat, pic_number_reuse, decode_b8, conceal_resume and
+sps_enlarged.
 
 Not built or not tested:
 
