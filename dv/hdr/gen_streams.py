@@ -21,6 +21,9 @@ expected values) and NAME.adj (what the damage changes in those expectations). U
   listpoc POC LIST IDX VALUE   in the picture of POC, the list entry refers to the picture of POC VALUE
   greypoc POC LIST IDX VALUE LT   in the picture of POC, the list entry is grey and stands for a picture of POC
                      VALUE, long-term when LT is 1
+  absent POC         the picture of POC is missing from the played stream, so an RPS entry that names it damages
+                     the picture whose lists use it
+  unstored JOB       job JOB finds no free DPB slot: its picture is not stored and pic_info says so
 """
 import os
 import random
@@ -668,6 +671,66 @@ def grey_entries(outdir):
     missing = 'err %d %d 0 0 3' % (ERR_REF_MISSING, rps_flag_bit(1, 0, 1))
     write(outdir, 'grey_entries', units, damaged=damaged,
           adj=['drop 0', 'drop 1', 'drop 2', missing, missing, 'greypoc 3 0 0 2 0', 'greypoc 3 0 1 1 0'])
+
+
+def generated_kept(outdir):
+    """The stream starts at a P picture of POC 2 whose RPS names the lost POC 1, so POC 1 is generated and stays in
+    the DPB: POC 3, whose RPS names POC 2 and POC 1, finds it (no second REF_MISSING record, a grey entry that stands
+    for POC 1, damaged). POC 4 leaves it out, so POC 5, which names POC 1 again, records REF_MISSING and takes its
+    concealment reference, POC 4."""
+    s = sps(sets=[('explicit', [(-1, 1)], []), ('explicit', [(-1, 1), (-2, 1)], []),
+                  ('explicit', [(-1, 1), (-4, 1)], [])])
+    units = [vps(), s, pps(0), slice_nal(19, 0, 0, 2, num_sets=3),
+             slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=3),
+             slice_nal(1, 0, 2, 1, rps_idx=0, num_sets=3),
+             slice_nal(1, 0, 3, 1, rps_idx=1, num_sets=3, num_refs=2),
+             slice_nal(1, 0, 4, 1, rps_idx=0, num_sets=3),
+             slice_nal(1, 0, 5, 1, rps_idx=2, num_sets=3, num_refs=2)]
+    damaged = units[:3] + units[5:]
+    bit = rps_flag_bit(1, 0, 1)
+    write(outdir, 'generated_kept', units, damaged=damaged,
+          adj=['drop 0', 'drop 1', 'absent 1', 'err %d %d 0 0 3' % (ERR_REF_MISSING, bit),
+               'err %d %d 0 0 6' % (ERR_REF_MISSING, bit), 'greypoc 2 0 0 1 0', 'greypoc 3 0 1 1 0',
+               'listpoc 5 0 1 4'])
+
+
+def full_dpb_conceal(outdir):
+    """Pictures of POC 0 to 15 whose RPSs keep every earlier picture fill all 16 DPB slots. The first segment of
+    POC 16 is lost, so its second segment gives SLICE_ORDER and the picture is concealed whole with no free slot: it
+    is not stored and names no slot. POC 18 keeps POC 0 and 2 to 15, predicts from POC 0 and takes the slot of
+    POC 1, which its RPS releases."""
+    units = [aud(), vps(), sps(width=48, height=16, log2_ctb=4, max_dec_minus1=15), pps(0), slice_nal(19, 0, 0, 2)]
+    for poc in range(1, 16):
+        rps = ('explicit', [(-1, 1)] + [(-d, 0) for d in range(2, poc + 1)], [])
+        units += [aud(), slice_nal(1, 0, poc, 1, rps=rps)]
+    rps = ('explicit', [(-1, 1)] + [(-d, 0) for d in range(2, 15)] + [(-16, 0)], [])
+    first = slice_nal(1, 0, 16, 1, rps=rps)
+    second = slice_nal(1, 0, 16, 1, rps=rps, address=1, addr_bits=2)
+    rps = ('explicit', [(-d, 0) for d in range(3, 17)] + [(-18, 1)], [])
+    last = [aud(), slice_nal(1, 0, 18, 1, rps=rps)]
+    damaged = units + [aud(), second] + last
+    units += [aud(), first, second] + last
+    write(outdir, 'full_dpb_conceal', units, damaged=damaged,
+          adj=['err %d 16 0 0 36' % ERR_SLICE_ORDER, 'drop 16', 'conceal 16 16 15', 'unstored 16'])
+
+
+def full_dpb_decoded(outdir):
+    """Pictures of POC 0 to 15 whose RPSs keep every earlier picture fill all 16 DPB slots, and POC 16 keeps all 16
+    through a short-term RPS that inter RPS prediction derives with 16 entries in an SPS without long-term
+    pictures, which the standard forbids: POC 16 is decoded but not stored and names no slot. POC 17 keeps only
+    POC 15 and takes a slot that its RPS releases. ffmpeg refuses that RPS, so the reference stream gives POC 16
+    an explicit RPS of 13 entries with the same current entry and the same length, and the same lists follow."""
+    sets = [('explicit', [(-d, 1 if d == 1 else 0) for d in range(1, 16)], [])]
+    units = [aud(), vps(), sps(width=48, height=16, log2_ctb=4, max_dec_minus1=15, sets=sets), pps(0),
+             slice_nal(19, 0, 0, 2, num_sets=1)]
+    for poc in range(1, 16):
+        rps = ('explicit', [(-1, 1)] + [(-d, 0) for d in range(2, poc + 1)], [])
+        units += [aud(), slice_nal(1, 0, poc, 1, rps=rps, num_sets=1)]
+    last = [aud(), slice_nal(1, 0, 17, 1, rps=('explicit', [(-2, 1)], []), num_sets=1)]
+    legal = ('explicit', [(-1, 1)] + [(-d, 0) for d in range(2, 14)], [])
+    damaged = units + [aud(), slice_nal(1, 0, 16, 1, rps=('inter', 1, -1, [(0, 1)] * 15 + [(1, 1)]), num_sets=1)]
+    units += [aud(), slice_nal(1, 0, 16, 1, rps=legal, num_sets=1)]
+    write(outdir, 'full_dpb_decoded', units + last, damaged=damaged + last, adj=['unstored 16'])
 
 
 def ue_bits(v):
@@ -1498,6 +1561,9 @@ def main():
     ptl_truncated(outdir)
     sps_range_flags(outdir)
     grey_entries(outdir)
+    generated_kept(outdir)
+    full_dpb_conceal(outdir)
+    full_dpb_decoded(outdir)
     dependent_after_refused(outdir)
     level_limits(outdir)
     first_header_fails(outdir)
