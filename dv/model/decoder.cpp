@@ -24,20 +24,32 @@ Decoder::~Decoder() = default;
 
 void Decoder::report_error(ErrClass c, const std::string &what, int ctb_addr) {
   errors++;
-  if (dumps_.errors) {
-    int slice = slice_dec_ ? slice_dec_->sh_.slice_addr_rs : 0;
-    // a header error names the segment once its address is known, and slice 0 and CTU 0 before
-    if (!in_slice_data_) {
-      slice = std::max(hdr_slice_addr_, 0);
-      ctb_addr = std::max(hdr_segment_addr_, 0);
-    }
-    size_t bit = !cur_br_ ? 0 : in_slice_data_ ? cur_br_->pos() : cur_br_->element_start();
-    if (record_bit_ >= 0) bit = (size_t)record_bit_;
-    fprintf(dumps_.errors, "err %x 0 %x %x %x %x %x # %s\n", (unsigned)c, slice, ctb_addr < 0 ? 0u : (unsigned)ctb_addr,
-            (unsigned)cur_nal_offset_, (unsigned)bit, cur_ && pic_active_ ? (unsigned)cur_->poc : 0u, what.c_str());
+  int slice = slice_dec_ ? slice_dec_->sh_.slice_addr_rs : 0;
+  // a header error names the segment once its address is known, and slice 0 and CTU 0 before
+  if (!in_slice_data_) {
+    slice = std::max(hdr_slice_addr_, 0);
+    ctb_addr = std::max(hdr_segment_addr_, 0);
   }
+  size_t bit = !cur_br_ ? 0 : in_slice_data_ ? cur_br_->pos() : cur_br_->element_start();
+  if (record_bit_ >= 0) bit = (size_t)record_bit_;
+  Record r{c, slice, ctb_addr < 0 ? 0 : ctb_addr, cur_nal_offset_, bit, poc_known_, what};
+  if (!job_starts.empty())
+    job_records_.push_back(r);
+  else
+    write_record(r, cur_ && pic_active_ ? cur_->poc : coded_poc_);
   record_bit_ = -1;
   fprintf(stderr, "error class %d: %s\n", (int)c, what.c_str());
+}
+
+void Decoder::write_record(const Record &r, int poc) {
+  if (!dumps_.errors) return;
+  fprintf(dumps_.errors, "err %x 0 %x %x %x %x %x # %s\n", (unsigned)r.err_class, r.slice, (unsigned)r.ctu,
+          (unsigned)r.nal, (unsigned)r.bit, r.poc_known ? (unsigned)poc : 0u, r.what.c_str());
+}
+
+void Decoder::flush_records(int poc) {
+  for (const Record &r : job_records_) write_record(r, poc);
+  job_records_.clear();
 }
 
 void Decoder::decode_stream(const std::vector<uint8_t> &stream) {
@@ -121,7 +133,10 @@ void Decoder::decode_nal(const NalUnit &nal) {
     if (jobs) job_header_ok_ = true;
     return;
   }
-  if (first && !(jobs && job_pic_started_)) finish_picture();
+  if (first && !(jobs && job_pic_started_)) {
+    finish_picture();
+    poc_known_ = false;
+  }
   cur_br_ = &br;
   try {
     parse_slice_header(br, nal, sh);
@@ -286,13 +301,13 @@ void Decoder::start_picture(const NalUnit &nal, SliceHeader &sh) {
     auto usable = [&](Picture *p) { return p->width == sps.width && p->height == sps.height; };
     int n_lt = sh.num_long_term_sps + sh.num_long_term_pics;
     for (int i = 0; i < n_lt; i++) {
-      int target = sh.lt_poc[i];
+      long long target = sh.lt_poc[i];
       bool full = sh.lt_msb_present[i];
       if (full) target = poc - sh.lt_cycle[i] * max_lsb - (poc & (max_lsb - 1)) + sh.lt_poc[i];
       Picture *found = nullptr;
       for (auto &p : dpb_)
         if (p->is_ref && (full ? p->poc == target : (p->poc & (max_lsb - 1)) == target)) found = p.get();
-      entries.push_back({found ? found->poc : target, sh.lt_used[i] ? 3 : 4, true, found});
+      entries.push_back({found ? found->poc : (int)target, sh.lt_used[i] ? 3 : 4, true, found});
     }
     for (int i = 0; i < sh.st_rps.num_pics(); i++) {
       int target = poc + sh.st_rps.delta_poc[i];
@@ -466,10 +481,18 @@ void Decoder::finish_picture() {
   cur_br_ = nullptr;
   int concealed = slice_dec_->conceal();
   if (concealed) cur_->damaged = true;
+  // a picture concealed whole finds no free slot when the stream's DPB is full; it is written out but not stored,
+  // and no held picture is evicted
+  int held = 0;
+  for (auto &p : dpb_)
+    if (p->is_ref) held++;
+  cur_->not_stored = cur_->concealed_whole && held >= kDpbSlots;
+  job_pic_done_ = true;
+  job_poc_ = cur_->poc;
   if (dumps_.pictures)
-    fprintf(dumps_.pictures, "pic %x %x %x %x %x %x %x %x\n", cur_->decode_index, (unsigned)cur_->poc, cur_->damaged,
-            concealed, cur_->output_flag, cur_->width, cur_->height,
-            std::max(sps_active_.bit_depth_luma, sps_active_.bit_depth_chroma));
+    fprintf(dumps_.pictures, "pic %x %x %x %x %x %x %x %x %x\n", cur_->decode_index, (unsigned)cur_->poc,
+            cur_->damaged, concealed, cur_->output_flag, cur_->width, cur_->height,
+            std::max(sps_active_.bit_depth_luma, sps_active_.bit_depth_chroma), cur_->not_stored);
   write_stage("recon");
   if (!skip_loop_filter) {
     slice_dec_->deblock();
@@ -480,10 +503,12 @@ void Decoder::finish_picture() {
   write_memory_format();
   write_motion_field();
   pictures_decoded++;
-  last_decoded_ = cur_;
-  cur_->is_ref = true;
-  cur_->long_term = false;
-  dpb_.push_back(cur_);
+  if (!cur_->not_stored) {
+    last_decoded_ = cur_;
+    cur_->is_ref = true;
+    cur_->long_term = false;
+    dpb_.push_back(cur_);
+  }
   if (cur_->output_flag) {
     for (auto &p : pending_output_) p->latency_count++;
     cur_->latency_count = 0;
@@ -507,11 +532,16 @@ void Decoder::begin_job() {
   job_vcl_seen_ = false;
   job_header_ok_ = false;
   skip_picture_ = false;
+  poc_known_ = false;
+  coded_poc_ = 0;
+  job_pic_done_ = false;
 }
 
+// the job's records carry the POC of the picture it completes with, or the POC its first segment gave
 void Decoder::end_job() {
   finish_picture();
   if (job_vcl_seen_ && !job_header_ok_) conceal_lost_picture();
+  flush_records(job_pic_done_ ? job_poc_ : coded_poc_);
 }
 
 // a job with slice data but no accepted slice header: the whole picture is concealed from the active SPS and

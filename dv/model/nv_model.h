@@ -246,7 +246,7 @@ struct SliceHeader {
   int st_rps_bits = 0;
   int num_long_term_sps = 0, num_long_term_pics = 0;
   int lt_poc[32] = {};       // poc_lsb_lt, resolved to the full POC when the picture starts
-  int lt_cycle[32] = {};     // DeltaPocMsbCycleLt
+  long long lt_cycle[32] = {}; // DeltaPocMsbCycleLt
   bool lt_used[32] = {};
   bool lt_msb_present[32] = {};
   bool temporal_mvp = false;
@@ -311,6 +311,7 @@ struct Picture {
   bool damaged = false;
   int temporal_id = 0;
   bool concealed_whole = false;  // its POC was assigned by the decoder
+  bool not_stored = false;       // concealed whole into a full DPB, so kept out of it
 
   void alloc(int w, int h, int bdl, int bdc);
   uint16_t &at(int c, int x, int y) { return plane[c][(size_t)y * stride[c] + x]; }
@@ -387,6 +388,8 @@ class Decoder {
   int errors = 0;
 
   void report_error(ErrClass c, const std::string &what, int ctb_addr = -1);
+  // DPB slots of a stream, which every reference picture (a generated one included) holds
+  static constexpr int kDpbSlots = 16;
 
  private:
   friend class SliceDecoder;
@@ -478,6 +481,24 @@ class Decoder {
   // the associated IRAP picture of leading and trailing pictures
   bool irap_seen_ = false;
   int irap_poc_ = 0;
+
+  // POC of the records: 0 until the picture's first slice segment header has passed slice_pic_order_cnt_lsb (an
+  // IDR picture's from its first flag on), then that of the picture; with jobs the records wait for the job's end,
+  // when the POC of a picture concealed whole is known
+  struct Record {
+    ErrClass err_class;
+    int slice, ctu;
+    size_t nal, bit;
+    bool poc_known;
+    std::string what;
+  };
+  void write_record(const Record &r, int poc);
+  void flush_records(int poc);
+  std::vector<Record> job_records_;
+  bool poc_known_ = false;
+  int coded_poc_ = 0;
+  int job_poc_ = 0;
+  bool job_pic_done_ = false;
 
   // job state when the host's jobs are given
   size_t job_index_ = 0;

@@ -102,22 +102,32 @@ static int max_dpb_size(long pic_size, long max_luma_ps) {
   return 6;
 }
 
-static void parse_profile_tier_level(BitReader &br, int max_sub_layers_minus1, int *profile_idc, int *level_idc) {
-  br.u(2, "general_profile_space");
-  br.u(1, "general_tier_flag");
-  *profile_idc = (int)br.u(5, "general_profile_idc");
-  br.u(32, "general_profile_compatibility_flags");
-  br.u(4, "general_source_flags");
-  // the 43 reserved bits are one element, so a unit that ends inside them is recorded at their first bit
+// the profile fields of profile_tier_level( ), general or of a sub-layer; each flag is an element of its own, and the
+// 43 reserved bits are one element, so a unit that ends inside them is recorded at their first bit
+static int parse_profile_fields(BitReader &br, bool sub_layer) {
+  br.u(2, sub_layer ? "sub_layer_profile_space" : "general_profile_space");
+  br.u(1, sub_layer ? "sub_layer_tier_flag" : "general_tier_flag");
+  int idc = (int)br.u(5, sub_layer ? "sub_layer_profile_idc" : "general_profile_idc");
+  for (int j = 0; j < 32; j++)
+    br.flag(sub_layer ? "sub_layer_profile_compatibility_flag" : "general_profile_compatibility_flag");
+  br.flag(sub_layer ? "sub_layer_progressive_source_flag" : "general_progressive_source_flag");
+  br.flag(sub_layer ? "sub_layer_interlaced_source_flag" : "general_interlaced_source_flag");
+  br.flag(sub_layer ? "sub_layer_non_packed_constraint_flag" : "general_non_packed_constraint_flag");
+  br.flag(sub_layer ? "sub_layer_frame_only_constraint_flag" : "general_frame_only_constraint_flag");
   size_t reserved = br.pos();
-  br.u(32, "general_reserved");
+  br.u(32, sub_layer ? "sub_layer_reserved" : "general_reserved");
   try {
-    br.u(11, "general_reserved");
+    br.u(11, sub_layer ? "sub_layer_reserved" : "general_reserved");
   } catch (const DecodeError &) {
     br.mark(reserved);
     throw;
   }
-  br.u(1, "general_inbld_flag");
+  br.u(1, sub_layer ? "sub_layer_inbld_flag" : "general_inbld_flag");
+  return idc;
+}
+
+static void parse_profile_tier_level(BitReader &br, int max_sub_layers_minus1, int *profile_idc, int *level_idc) {
+  *profile_idc = parse_profile_fields(br, false);
   *level_idc = (int)br.u(8, "general_level_idc");
   if (!max_luma_ps(*level_idc)) fail(ERR_SYNTAX_RANGE, "general_level_idc %d is no level of Table A.8", *level_idc);
   int prof_present[8] = {}, level_present[8] = {};
@@ -128,11 +138,7 @@ static void parse_profile_tier_level(BitReader &br, int max_sub_layers_minus1, i
   if (max_sub_layers_minus1 > 0)
     for (int i = max_sub_layers_minus1; i < 8; i++) br.u(2, "reserved_zero_2bits");
   for (int i = 0; i < max_sub_layers_minus1; i++) {
-    if (prof_present[i]) {
-      br.u(32, "sub_layer_profile");
-      br.u(32, "sub_layer_profile");
-      br.u(24, "sub_layer_profile");
-    }
+    if (prof_present[i]) parse_profile_fields(br, true);
     if (level_present[i]) br.u(8, "sub_layer_level_idc");
   }
 }
@@ -442,13 +448,16 @@ void Decoder::parse_sps(BitReader &br) {
       fail(ERR_SYNTAX_RANGE, "sps_max_num_reorder_pics %d", s.max_num_reorder[i]);
     s.max_latency_increase_plus1[i] = (int)br.ue("sps_max_latency_increase_plus1");
   }
+  // each limit is checked at the element that completes it
   s.log2_min_cb = (int)br.ue("log2_min_luma_coding_block_size_minus3", 3) + 3;
+  int min_cb = 1 << s.log2_min_cb;
+  if (s.width % min_cb || s.height % min_cb) fail(ERR_SYNTAX_RANGE, "picture size not a multiple of the minimum CB");
   s.log2_ctb = s.log2_min_cb + (int)br.ue("log2_diff_max_min_luma_coding_block_size", 3);
-  s.log2_min_tb = (int)br.ue("log2_min_luma_transform_block_size_minus2", 3) + 2;
-  s.log2_max_tb = s.log2_min_tb + (int)br.ue("log2_diff_max_min_luma_transform_block_size", 3);
   if (s.log2_ctb < 4 || s.log2_ctb > 6) fail(ERR_SYNTAX_RANGE, "CTB size");
-  if (s.log2_min_tb >= s.log2_min_cb || s.log2_max_tb > 5 || s.log2_max_tb > s.log2_ctb)
-    fail(ERR_SYNTAX_RANGE, "transform block sizes");
+  s.log2_min_tb = (int)br.ue("log2_min_luma_transform_block_size_minus2", 3) + 2;
+  if (s.log2_min_tb >= s.log2_min_cb) fail(ERR_SYNTAX_RANGE, "MinTbLog2SizeY not below MinCbLog2SizeY");
+  s.log2_max_tb = s.log2_min_tb + (int)br.ue("log2_diff_max_min_luma_transform_block_size", 3);
+  if (s.log2_max_tb > 5 || s.log2_max_tb > s.log2_ctb) fail(ERR_SYNTAX_RANGE, "MaxTbLog2SizeY beyond Min(CtbLog2SizeY, 5)");
   s.max_th_depth_inter = (int)br.ue("max_transform_hierarchy_depth_inter", s.log2_ctb - s.log2_min_tb);
   s.max_th_depth_intra = (int)br.ue("max_transform_hierarchy_depth_intra", s.log2_ctb - s.log2_min_tb);
   s.scaling_list_enabled = br.flag("scaling_list_enabled_flag");
@@ -462,14 +471,14 @@ void Decoder::parse_sps(BitReader &br) {
   s.pcm = br.flag("pcm_enabled_flag");
   if (s.pcm) {
     s.pcm_bit_depth_luma = (int)br.u(4, "pcm_sample_bit_depth_luma_minus1") + 1;
+    if (s.pcm_bit_depth_luma > s.bit_depth_luma) fail(ERR_SYNTAX_RANGE, "PcmBitDepthY above BitDepthY");
     s.pcm_bit_depth_chroma = (int)br.u(4, "pcm_sample_bit_depth_chroma_minus1") + 1;
+    if (s.pcm_bit_depth_chroma > s.bit_depth_chroma) fail(ERR_SYNTAX_RANGE, "PcmBitDepthC above BitDepthC");
     s.log2_min_pcm = (int)br.ue("log2_min_pcm_luma_coding_block_size_minus3", 2) + 3;
     if (s.log2_min_pcm < std::min(s.log2_min_cb, 5)) fail(ERR_SYNTAX_RANGE, "Log2MinIpcmCbSizeY below MinCbLog2SizeY");
     s.log2_max_pcm = s.log2_min_pcm + (int)br.ue("log2_diff_max_min_pcm_luma_coding_block_size", 2);
+    if (s.log2_max_pcm > std::min(s.log2_ctb, 5)) fail(ERR_SYNTAX_RANGE, "Log2MaxIpcmCbSizeY beyond Min(CtbLog2SizeY, 5)");
     s.pcm_loop_filter_disabled = br.flag("pcm_loop_filter_disabled_flag");
-    if (s.pcm_bit_depth_luma > s.bit_depth_luma || s.pcm_bit_depth_chroma > s.bit_depth_chroma ||
-        s.log2_max_pcm > std::min(s.log2_ctb, 5))
-      fail(ERR_SYNTAX_RANGE, "PCM parameters");
   }
   int num_st = (int)br.ue("num_short_term_ref_pic_sets", 64);
   s.st_rps.resize(num_st);
@@ -498,9 +507,6 @@ void Decoder::parse_sps(BitReader &br) {
   }
   check_trailing_bits(br, extension_data);
 
-  int min_cb = 1 << s.log2_min_cb;
-  if (s.width == 0 || s.height == 0 || s.width % min_cb || s.height % min_cb)
-    fail(ERR_SYNTAX_RANGE, "picture size not a multiple of the minimum CB");
   s.ctb_size = 1 << s.log2_ctb;
   s.width_ctbs = (s.width + s.ctb_size - 1) >> s.log2_ctb;
   s.height_ctbs = (s.height + s.ctb_size - 1) >> s.log2_ctb;
@@ -696,6 +702,10 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
   sh.first_slice_in_pic = br.flag("first_slice_segment_in_pic_flag");
   if (sh.first_slice_in_pic && !job_starts.empty() && job_pic_started_)
     fail(ERR_SLICE_ORDER, "a second first slice segment in the job");
+  if (sh.first_slice_in_pic && (nal.type == NAL_IDR_W_RADL || nal.type == NAL_IDR_N_LP)) {
+    poc_known_ = true;
+    coded_poc_ = 0;
+  }
   if (!sh.first_slice_in_pic && !pic_active_ && !skip_picture_)
     fail(ERR_SLICE_ORDER, "slice segment without a first slice segment in the picture");
   // a later segment is compared with the picture's first segment, element by element
@@ -812,6 +822,8 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
         bool no_rasl = irap ? (nal.type <= NAL_BLA_N_LP || first_picture_ || after_eos_) : no_rasl_output_;
         bool skip = (!irap && first_picture_ && job_starts.empty()) || ((nal.type == 8 || nal.type == NAL_RASL_R) && no_rasl);
         if (!skip) check_picture_order(nal, sh, sps, irap && no_rasl);
+        poc_known_ = true;
+        coded_poc_ = picture_order_count(sh, sps, irap && no_rasl);
       }
       sh.st_rps_sps_flag = br.flag("short_term_ref_pic_set_sps_flag");
       sh.rps_bit = br.element_start();
@@ -834,7 +846,7 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
         if (sh.st_rps.num_pics() + sh.num_long_term_sps + sh.num_long_term_pics >
             sps.max_dec_pic_buffering[sps.max_sub_layers - 1] - 1)
           fail(ERR_SYNTAX_RANGE, "%d pictures in the RPS", sh.st_rps.num_pics() + sh.num_long_term_sps + sh.num_long_term_pics);
-        int msb_cycle_prev = 0;
+        long long msb_cycle_prev = 0;
         for (int i = 0; i < sh.num_long_term_sps + sh.num_long_term_pics; i++) {
           int lsb;
           if (i < sh.num_long_term_sps) {
@@ -849,8 +861,9 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
             sh.lt_used[i] = br.flag("used_by_curr_pic_lt_flag");
           }
           sh.lt_msb_present[i] = br.flag("delta_poc_msb_present_flag");
-          int cycle = 0;
-          if (sh.lt_msb_present[i]) cycle = (int)br.ue("delta_poc_msb_cycle_lt");
+          long long cycle = 0;
+          // 7.4.7.1 bounds the element by 2^(32 - log2_max_pic_order_cnt_lsb_minus4 - 4)
+          if (sh.lt_msb_present[i]) cycle = br.ue("delta_poc_msb_cycle_lt", 1u << (32 - sps.log2_max_poc_lsb));
           if (i != 0 && i != sh.num_long_term_sps) cycle += msb_cycle_prev;
           msb_cycle_prev = cycle;
           sh.lt_poc[i] = lsb;
@@ -934,9 +947,9 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
     sh.cb_qp_offset = sh.cr_qp_offset = 0;
     if (pps.slice_chroma_qp_offsets_present) {
       sh.cb_qp_offset = br.se("slice_cb_qp_offset", -12, 12);
+      if (std::abs(pps.cb_qp_offset + sh.cb_qp_offset) > 12) fail(ERR_SYNTAX_RANGE, "Cb QP offsets");
       sh.cr_qp_offset = br.se("slice_cr_qp_offset", -12, 12);
-      if (std::abs(pps.cb_qp_offset + sh.cb_qp_offset) > 12 || std::abs(pps.cr_qp_offset + sh.cr_qp_offset) > 12)
-        fail(ERR_SYNTAX_RANGE, "chroma QP offsets");
+      if (std::abs(pps.cr_qp_offset + sh.cr_qp_offset) > 12) fail(ERR_SYNTAX_RANGE, "Cr QP offsets");
     }
     sh.deblocking_override = false;
     if (pps.deblocking_override_enabled) sh.deblocking_override = br.flag("deblocking_filter_override_flag");
