@@ -333,17 +333,18 @@ module tb_job_queue #(
     end
     while ($fgets(line, fd) > 0) begin
       model_pic_t pic;
-      logic [31:0] field [8];
-      int count = $sscanf(line, "pic %h %h %h %h %h %h %h %h", field[0], field[1], field[2], field[3], field[4],
-                          field[5], field[6], field[7]);
-      if (count == 5 || count == 8) begin
+      logic [31:0] field [9];
+      int count = $sscanf(line, "pic %h %h %h %h %h %h %h %h %h", field[0], field[1], field[2], field[3], field[4],
+                          field[5], field[6], field[7], field[8]);
+      if (count == 5 || count == 8 || count == 9) begin
         pic.poc = int'(signed'(field[1]));
         pic.damaged = field[2][0];
         pic.concealed = int'(field[3]);
         pic.output_flag = field[4][0];
-        pic.width = count == 8 ? int'(field[5]) : 0;
-        pic.height = count == 8 ? int'(field[6]) : 0;
-        pic.depth = count == 8 ? int'(field[7]) : 0;
+        pic.width = count >= 8 ? int'(field[5]) : 0;
+        pic.height = count >= 8 ? int'(field[6]) : 0;
+        pic.depth = count >= 8 ? int'(field[7]) : 0;
+        pic.not_stored = count == 9 ? field[8][0] : 1'b0;
         model_pics[c].push_back(pic);
       end else if (line.len() > 1) begin
         fail($sformatf("%s: line not understood: %s", path, line));
@@ -390,10 +391,10 @@ module tb_job_queue #(
     pic = model_pics[c][k];
     jobs[index].model_damaged = pic.damaged;
     if (rec.poc != pic.poc || rec.damaged != pic.damaged || rec.concealed != pic.concealed ||
-        rec.output_flag != pic.output_flag)
-      fail($sformatf("%s tag %h: POC %0d damaged %0d concealed %0d output %0d, the model has %0d %0d %0d %0d",
-                     clip_name[c], rec.tag, rec.poc, rec.damaged, rec.concealed, rec.output_flag, pic.poc,
-                     pic.damaged, pic.concealed, pic.output_flag));
+        rec.output_flag != pic.output_flag || rec.not_stored != pic.not_stored)
+      fail($sformatf("%s tag %h: POC %0d damaged %0d concealed %0d output %0d not stored %0d, the model has %0d %0d %0d %0d %0d",
+                     clip_name[c], rec.tag, rec.poc, rec.damaged, rec.concealed, rec.output_flag, rec.not_stored,
+                     pic.poc, pic.damaged, pic.concealed, pic.output_flag, pic.not_stored));
   endfunction
 
   // error records of a clip against the model's, with NAL offsets taken from the job to the stream
@@ -723,9 +724,9 @@ module tb_job_queue #(
     index = pending.pop_front();
     jobs[index].done_cycle = now();
     last_done = jobs[index].done_cycle;
-    $display("[%0d] completion: tag %h stream %0d status %0d damaged %0d poc %0d slot %0d out %0d irap %0d nooutprior %0d reorder %0d dpbmax %0d release %h latency %0d conf %0d,%0d,%0d,%0d errors %0d concealed %0d cycles %0d",
+    $display("[%0d] completion: tag %h stream %0d status %0d damaged %0d poc %0d slot %0d out %0d irap %0d nooutprior %0d notstored %0d reorder %0d dpbmax %0d release %h latency %0d conf %0d,%0d,%0d,%0d errors %0d concealed %0d cycles %0d",
              now(), rec.tag, rec.stream, rec.status, rec.damaged, rec.poc, rec.slot, rec.output_flag, rec.irap,
-             rec.no_output_prior, rec.max_reorder, rec.max_dec_minus1, rec.release_mask, rec.max_latency,
+             rec.no_output_prior, rec.not_stored, rec.max_reorder, rec.max_dec_minus1, rec.release_mask, rec.max_latency,
              rec.conf_left, rec.conf_right, rec.conf_top, rec.conf_bottom, rec.errors, rec.concealed, rec.cycles);
     if (rec.tag != jobs[index].tag || rec.stream != jobs[index].stream)
       fail($sformatf("completion tag %h stream %0d, expected tag %h stream %0d (jobs complete in commit order)",
@@ -833,8 +834,12 @@ module tb_job_queue #(
     for (int i = 0; i < clip_dpb[c].size(); i++) begin
       if (rec.release_mask[clip_dpb[c][i].slot]) clip_dpb[c][i].referenced = 1'b0;
     end
+    // a picture that is not stored names no slot and releases none, and no held slot may be named
+    if (rec.not_stored && (rec.slot != 0 || rec.release_mask != 0))
+      fail($sformatf("tag %h is not stored but names DPB slot %0d and release mask %h", rec.tag, rec.slot,
+                     rec.release_mask));
     for (int i = 0; i < clip_dpb[c].size(); i++) begin
-      if (clip_dpb[c][i].referenced && clip_dpb[c][i].slot == rec.slot)
+      if (!rec.not_stored && clip_dpb[c][i].referenced && clip_dpb[c][i].slot == rec.slot)
         fail($sformatf("tag %h takes DPB slot %0d, which still holds the reference picture of POC %0d",
                        rec.tag, rec.slot, clip_dpb[c][i].poc));
     end
@@ -856,7 +861,7 @@ module tb_job_queue #(
         if (clip_dpb[c][i].needed && clip_dpb[c][i].poc > rec.poc) clip_dpb[c][i].latency++;
     entry.slot = rec.slot;
     entry.poc = rec.poc;
-    entry.referenced = 1'b1;
+    entry.referenced = !rec.not_stored;
     entry.needed = rec.output_flag;
     entry.latency = 0;
     entry.job = index;

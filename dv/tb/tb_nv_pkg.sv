@@ -126,6 +126,7 @@ package tb_nv_pkg;
     int unsigned width;
     int unsigned height;
     int unsigned depth;
+    bit          not_stored;
   } model_pic_t;
 
   typedef struct {
@@ -149,6 +150,7 @@ package tb_nv_pkg;
     bit          output_flag;
     bit          irap;
     bit          no_output_prior;
+    bit          not_stored;
     int unsigned max_reorder;
     int unsigned max_dec_minus1;
     int unsigned release_mask;
@@ -189,6 +191,7 @@ package tb_nv_pkg;
     rec.output_flag     = word[2][4];
     rec.irap            = word[2][5];
     rec.no_output_prior = word[2][6];
+    rec.not_stored      = word[2][7];
     rec.max_reorder     = int'(word[2][11:8]);
     rec.max_dec_minus1  = int'(word[2][15:12]);
     rec.release_mask    = int'(word[2][31:16]);

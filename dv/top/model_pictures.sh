@@ -32,7 +32,7 @@ while read -r name; do
     coded_height=$height
   fi
   depth=0
-  while read -r _ _ _ _ _ _ _ _ hex_depth; do
+  while read -r _ _ _ _ _ _ _ _ hex_depth _; do
     [ $((16#$hex_depth)) -gt "$depth" ] && depth=$((16#$hex_depth))
   done < <(grep '^pic ' "$pictures")
   bytes=$(( (width * height + 2 * ((width + 1) / 2) * ((height + 1) / 2)) * (depth > 8 ? 2 : 1) ))

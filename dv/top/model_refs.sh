@@ -47,7 +47,7 @@ for dir in "${dirs[@]}"; do
       read -r width height depth _ coded_width coded_height < "$refs/$base.info"
       geometry=yes
     elif [ ! -f "$refs/$name.info" ] && [ "$dir" != "${dirs[0]}" ] &&
-         read -r _ _ _ _ _ _ hex_width hex_height hex_depth < "$out/$name/pictures.txt"; then
+         read -r _ _ _ _ _ _ hex_width hex_height hex_depth _ < "$out/$name/pictures.txt"; then
       width=$((16#$hex_width))
       height=$((16#$hex_height))
       depth=$((16#$hex_depth))
