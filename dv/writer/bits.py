@@ -6,6 +6,11 @@ class BitWriter:
         self.out = bytearray()
         self.acc = 0
         self.count = 0
+        self.marks = {}
+
+    def mark(self, name):
+        """Notes the position of the element written next, the first time the name is given."""
+        self.marks.setdefault(name, self.bits_written())
 
     def u(self, n, value):
         if n == 0:

@@ -28,6 +28,7 @@ def profile_layer(bw, main10):
     bw.u(1, 0)
     bw.u(5, 2 if main10 else 1)
     for j in range(32):
+        bw.mark("general_profile_compatibility_flag[%d]" % j)
         bw.flag(j == 2 or (j == 1 and not main10))
     bw.u(1, 1)
     bw.u(1, 0)
@@ -65,20 +66,34 @@ def sub_layer_ordering(bw, sps):
         bw.ue(latency)
 
 
-def vps_rbsp(sps):
-    bw = BitWriter()
+def vps_rbsp(sps, bw=None):
+    bw = bw or BitWriter()
     bw.u(4, sps.vps_id)
     bw.u(1, 1)
     bw.u(1, 1)
+    bw.mark("vps_max_layers_minus1")
     bw.u(6, 0)
     bw.u(3, sps.sub_layers - 1)
     bw.flag(sps.temporal_id_nesting)
+    bw.mark("vps_reserved_0xffff_16bits")
     bw.u(16, 0xFFFF)
     profile_tier_level(bw, sps)
     sub_layer_ordering(bw, sps)
     bw.u(6, 0)
     bw.ue(0)
-    bw.u(1, 0)
+    timing = getattr(sps, "vps_timing", None)
+    bw.flag(timing is not None)
+    if timing is not None:
+        # vps_timing_info( ) with one hrd_parameters( ) for layer set 0
+        units, scale, ticks_minus1 = timing.units, timing.scale, timing.ticks_minus1
+        bw.u(32, units)
+        bw.u(32, scale)
+        bw.flag(ticks_minus1 is not None)
+        if ticks_minus1 is not None:
+            bw.ue(ticks_minus1)
+        bw.ue(1)
+        bw.ue(0)
+        hrd_parameters(bw, timing.hrd)
     bw.u(1, 0)
     bw.trailing_bits()
     return bw.data()
@@ -191,14 +206,18 @@ def hrd_parameters(bw, hrd):
         bw.flag(hrd.sub_pic)
         if hrd.sub_pic:
             bw.u(8, hrd.tick_divisor_minus2)
+            bw.mark("du_cpb_removal_delay_increment_length_minus1")
             bw.u(5, hrd.du_delay_length_minus1)
             bw.flag(hrd.sub_pic_in_sei)
             bw.u(5, hrd.du_output_delay_length_minus1)
         bw.u(4, hrd.bit_rate_scale)
+        bw.mark("cpb_size_scale")
         bw.u(4, hrd.cpb_size_scale)
         if hrd.sub_pic:
             bw.u(4, hrd.cpb_size_du_scale)
-        for length in hrd.delay_lengths_minus1:
+        for name, length in zip(("initial_cpb_removal_delay_length_minus1", "au_cpb_removal_delay_length_minus1",
+                                 "dpb_output_delay_length_minus1"), hrd.delay_lengths_minus1):
+            bw.mark(name)
             bw.u(5, length)
     bw.flag(hrd.fixed_general)
     if not hrd.fixed_general:
@@ -238,7 +257,8 @@ def vui_parameters(bw, vui):
         bw.flag(full_range)
         bw.flag(colour is not None)
         if colour is not None:
-            for value in colour:
+            for name, value in zip(("colour_primaries", "transfer_characteristics", "matrix_coeffs"), colour):
+                bw.mark(name)
                 bw.u(8, value)
     bw.flag(vui.chroma_loc is not None)
     if vui.chroma_loc is not None:
@@ -255,6 +275,7 @@ def vui_parameters(bw, vui):
     if vui.timing is not None:
         units, scale, ticks_minus1 = vui.timing
         bw.u(32, units)
+        bw.mark("vui_time_scale")
         bw.u(32, scale)
         bw.flag(ticks_minus1 is not None)
         if ticks_minus1 is not None:
@@ -274,8 +295,8 @@ def vui_parameters(bw, vui):
         bw.ue(15)
 
 
-def sps_rbsp(sps):
-    bw = BitWriter()
+def sps_rbsp(sps, bw=None):
+    bw = bw or BitWriter()
     bw.u(4, sps.vps_id)
     bw.u(3, sps.sub_layers - 1)
     bw.flag(sps.temporal_id_nesting)
@@ -308,6 +329,7 @@ def sps_rbsp(sps):
     bw.flag(sps.pcm is not None)
     if sps.pcm is not None:
         bw.u(4, sps.pcm.bit_depth_luma - 1)
+        bw.mark("pcm_sample_bit_depth_chroma_minus1")
         bw.u(4, sps.pcm.bit_depth_chroma - 1)
         bw.ue(sps.pcm.log2_min - 3)
         bw.ue(sps.pcm.log2_max - sps.pcm.log2_min)
@@ -331,20 +353,24 @@ def sps_rbsp(sps):
     return bw.data()
 
 
-def pps_rbsp(pps):
-    bw = BitWriter()
+def pps_rbsp(pps, bw=None):
+    bw = bw or BitWriter()
     bw.ue(pps.pps_id)
     bw.ue(pps.sps_id)
     bw.flag(pps.dependent_slices)
+    bw.mark("output_flag_present_flag")
     bw.flag(pps.output_flag_present)
+    bw.mark("num_extra_slice_header_bits")
     bw.u(3, pps.num_extra_bits)
     bw.flag(pps.sign_hiding)
+    bw.mark("cabac_init_present_flag")
     bw.flag(pps.cabac_init_present)
     bw.ue(pps.num_ref_l0_default - 1)
     bw.ue(pps.num_ref_l1_default - 1)
     bw.se(pps.init_qp - 26)
     bw.flag(pps.constrained_intra)
     bw.flag(pps.transform_skip)
+    bw.mark("cu_qp_delta_enabled_flag")
     bw.flag(pps.cu_qp_delta)
     if pps.cu_qp_delta:
         bw.ue(pps.diff_cu_qp_delta_depth)
@@ -353,8 +379,11 @@ def pps_rbsp(pps):
     bw.flag(pps.slice_chroma_qp_offsets)
     bw.flag(pps.weighted_pred)
     bw.flag(pps.weighted_bipred)
+    bw.mark("transquant_bypass_enabled_flag")
     bw.flag(pps.transquant_bypass)
+    bw.mark("tiles_enabled_flag")
     bw.flag(pps.tiles is not None)
+    bw.mark("entropy_coding_sync_enabled_flag")
     bw.flag(pps.wpp)
     if pps.tiles is not None:
         tiles = pps.tiles
@@ -368,9 +397,11 @@ def pps_rbsp(pps):
                 bw.ue(height - 1)
         bw.flag(tiles.loop_filter_across)
     bw.flag(pps.loop_filter_across_slices)
+    bw.mark("deblocking_filter_control_present_flag")
     bw.flag(pps.deblocking_control)
     if pps.deblocking_control:
         bw.flag(pps.deblocking_override_enabled)
+        bw.mark("pps_deblocking_filter_disabled_flag")
         bw.flag(pps.deblocking_disabled)
         if not pps.deblocking_disabled:
             bw.se(pps.beta_offset_div2)

@@ -3,8 +3,9 @@
 import os
 from types import SimpleNamespace as NS
 
-from params import SLICE_B
-from stream import (clone, default_draw, default_pps, default_sps, draw_weights, plan_b_pictures,
+from params import (NAL_IDR_W_RADL, NAL_PPS, NAL_SPS, NAL_TRAIL_R, NAL_VPS, SLICE_B, SLICE_I, SLICE_P, pps_rbsp,
+                    sps_rbsp, vps_rbsp)
+from stream import (clone, cut_rbsp, default_draw, default_pps, default_sps, draw_weights, plan_b_pictures,
                     plan_pictures, random_scaling_lists, random_vui, tiles)
 
 
@@ -427,6 +428,183 @@ def pps_range(rng):
     return [sequence(sps, [refused, plain], pics, default_draw(), breaks_limits=True)]
 
 
+# streams for the header positions of records: parameter sets cut short inside an element that follows other
+# fixed-length elements, each with an id that no picture uses, after a legal sequence. A set is cut at a byte
+# boundary, so the first variant whose element straddles one (or starts at one) is taken
+def _cut(variants, write, name, length):
+    for variant in variants:
+        rbsp = cut_rbsp(lambda bw: write(variant, bw), name, length)
+        if rbsp is not None:
+            return rbsp
+    raise ValueError("no variant cuts %s" % name)
+
+
+def _hrd(sub_pic):
+    return NS(nal=True, vcl=False, sub_pic=sub_pic, tick_divisor_minus2=77, du_delay_length_minus1=19,
+              sub_pic_in_sei=True, du_output_delay_length_minus1=22, bit_rate_scale=5, cpb_size_scale=9,
+              cpb_size_du_scale=3, delay_lengths_minus1=[23, 17, 29], fixed_general=True, fixed_within_cvs=True,
+              elemental_duration_minus1=0, low_delay=False, cpbs=[(1000, 2000, 300, 400, False)])
+
+
+def _vui(colour=None, timing=None, hrd=None):
+    return NS(aspect_ratio=(1, 0, 0), overscan=None, signal=(5, False, colour) if colour else None, chroma_loc=None,
+              neutral_chroma=False, display_window=None, timing=timing, hrd=hrd, restriction=False,
+              restricted_lists=False)
+
+
+def cut_vps(rng):
+    base = _legal_first(rng)
+    sps = base.sps
+    cuts = [
+        _cut([clone(sps, vps_id=1)], vps_rbsp, "vps_max_layers_minus1", 6),
+        _cut([clone(sps, vps_id=2)], vps_rbsp, "vps_reserved_0xffff_16bits", 16),
+        _cut([clone(sps, vps_id=3)], vps_rbsp, "general_profile_compatibility_flag[8]", 1),
+        _cut([clone(sps, vps_id=4, vps_timing=NS(units=1001, scale=60000, ticks_minus1=ticks, hrd=_hrd(False)))
+              for ticks in range(64)], vps_rbsp, "dpb_output_delay_length_minus1", 5),
+    ]
+    base.options["extra_sets"] = [(NAL_VPS, rbsp) for rbsp in cuts]
+    return [base]
+
+
+def cut_sps(rng):
+    base = _legal_first(rng)
+    sps = base.sps
+    pcm = NS(bit_depth_luma=8, bit_depth_chroma=8, log2_min=3, log2_max=4, loop_filter_disabled=False)
+
+    def variants(**fields):
+        return [clone(sps, sps_id=i, max_latency_increase_plus1=latency, **fields)
+                for latency in range(8) for i in range(1, 16)]
+    cuts = [
+        _cut(variants(pcm=pcm), sps_rbsp, "pcm_sample_bit_depth_chroma_minus1", 4),
+        _cut(variants(vui=_vui(colour=(1, 1, 1))), sps_rbsp, "transfer_characteristics", 8),
+        _cut(variants(vui=_vui(timing=(1001, 60000, None))), sps_rbsp, "vui_time_scale", 32),
+        _cut(variants(vui=_vui(timing=(1001, 60000, None), hrd=_hrd(False))), sps_rbsp,
+             "au_cpb_removal_delay_length_minus1", 5),
+        _cut(variants(vui=_vui(timing=(1001, 60000, 0), hrd=_hrd(True))), sps_rbsp,
+             "du_cpb_removal_delay_increment_length_minus1", 5),
+    ]
+    base.options["extra_sets"] = [(NAL_SPS, rbsp) for rbsp in cuts]
+    return [base]
+
+
+def cut_pps(rng):
+    base = _legal_first(rng)
+
+    def variants(**fields):
+        # the count of Exp-Golomb elements, each of an odd length, sets the parity of a position
+        return [default_pps(pps_id=i, init_qp=qp, cu_qp_delta=delta, **fields)
+                for delta in (False, True) for qp in range(22, 38) for i in range(1, 64)]
+    cuts = [
+        _cut(variants(num_extra_bits=2), pps_rbsp, "num_extra_slice_header_bits", 3),
+        _cut(variants(transform_skip=True), pps_rbsp, "cu_qp_delta_enabled_flag", 1),
+        _cut(variants(weighted_pred=True), pps_rbsp, "transquant_bypass_enabled_flag", 1),
+        _cut(variants(sign_hiding=True), pps_rbsp, "cabac_init_present_flag", 1),
+        _cut(variants(transquant_bypass=True), pps_rbsp, "tiles_enabled_flag", 1),
+        _cut(variants(transquant_bypass=True), pps_rbsp, "entropy_coding_sync_enabled_flag", 1),
+        _cut(variants(), pps_rbsp, "deblocking_filter_control_present_flag", 1),
+        _cut(variants(deblocking_control=True, deblocking_override_enabled=True), pps_rbsp,
+             "pps_deblocking_filter_disabled_flag", 1),
+    ]
+    base.options["extra_sets"] = [(NAL_PPS, rbsp) for rbsp in cuts]
+    return [base]
+
+
+def pcm_range(rng):
+    # the second element of a pair out of range: PcmBitDepthC above BitDepthC with PcmBitDepthY legal, and
+    # Log2MaxIpcmCbSizeY above CtbLog2SizeY with Log2MinIpcmCbSizeY legal
+    base = _legal_first(rng)
+    deep = clone(base.sps, sps_id=1, pcm=NS(bit_depth_luma=8, bit_depth_chroma=10, log2_min=3, log2_max=4,
+                                            loop_filter_disabled=False))
+    large = clone(base.sps, sps_id=2, log2_ctb=4, log2_max_tb=4, pcm=NS(bit_depth_luma=8, bit_depth_chroma=8, log2_min=4,
+                                                         log2_max=5, loop_filter_disabled=False))
+    base.options["extra_sets"] = [(NAL_SPS, sps_rbsp(deep)), (NAL_SPS, sps_rbsp(large))]
+    return [base]
+
+
+# streams for the POC of records, the range of delta_poc_msb_cycle_lt and the DPB after damage, from fixed
+# picture plans
+def _planned(specs, pps_id=0):
+    """Pictures from (POC, nal_unit_type, slice_type, RPS) each, the RPS as (delta, used) pairs, negative deltas
+    first from the nearest."""
+    pictures = []
+    for n, (poc, nal_type, slice_type, rps) in enumerate(specs):
+        pictures.append(NS(index=n, poc=poc, nal_type=nal_type, slice_type=slice_type, rps=list(rps), rps_sps_idx=None,
+                           rps_predict=None, lt=[], temporal_mvp=False, num_ref_l0=1, num_ref_l1=1,
+                           num_ref_override=False, list_entries=None, list_entries_l1=None, mvd_l1_zero=False,
+                           collocated_from_l0=True, collocated_ref_idx=0, max_merge_cand=5,
+                           num_pic_total_curr=sum(1 for _, used in rps if used), output_flag=True,
+                           no_output_of_prior_pics=False, pps_id=pps_id, temporal_id=0))
+    return pictures
+
+
+def _pcm_sps(**fields):
+    # 16x16 CTBs that are each one PCM CU, with SAO and deblocking off, so a picture holds its coded samples
+    return default_sps(width=48, height=16, log2_ctb=4, log2_min_cb=4, log2_min_tb=2, log2_max_tb=4,
+                       max_th_depth_intra=0, max_th_depth_inter=0, sao=False, pcm=NS(
+                           bit_depth_luma=8, bit_depth_chroma=8, log2_min=4, log2_max=4, loop_filter_disabled=False),
+                       **fields)
+
+
+def _pcm_pps(**fields):
+    return default_pps(init_qp=30, deblocking_control=True, deblocking_disabled=True, **fields)
+
+
+def _pcm_draw():
+    return default_draw(p_pcm=1.0, p_nxn=0.0, p_skip=1.0, p_intra_in_p=0.0)
+
+
+def msb_cycle_range(rng):
+    # delta_poc_msb_cycle_lt at its bound, 2^24 with log2_max_pic_order_cnt_lsb_minus4 4, in POC 2, and one above
+    # it in POC 4, which is concealed whole as POC 3; both entries have poc_lsb_lt 5 and are not used by the
+    # picture, and no picture has POC 5
+    sps = default_sps(width=64, height=64, log2_ctb=5, long_term_present=True, log2_max_poc_lsb=8)
+    pics = _planned([(0, NAL_IDR_W_RADL, SLICE_I, []), (1, NAL_TRAIL_R, SLICE_P, [(-1, True)]),
+                     (2, NAL_TRAIL_R, SLICE_P, [(-1, True)]), (4, NAL_TRAIL_R, SLICE_P, [(-2, True)])])
+    for pic, cycle in ((pics[2], 1 << 24), (pics[3], (1 << 24) + 1)):
+        pic.lt = [NS(lsb=5, used=False, msb_present=True, msb_cycle=cycle, sps_idx=None)]
+    return [sequence(sps, [default_pps(init_qp=30)], pics, default_draw(), breaks_limits=True)]
+
+
+def ref_missing_poc(rng):
+    # POC 1 is never sent, and POC 2 names it beside POC 0
+    sps = default_sps(width=64, height=64, log2_ctb=5)
+    pics = _planned([(0, NAL_IDR_W_RADL, SLICE_I, []), (1, NAL_TRAIL_R, SLICE_P, [(-1, True)]),
+                     (2, NAL_TRAIL_R, SLICE_P, [(-1, True), (-2, True)])])
+    return [sequence(sps, [default_pps(init_qp=30)], pics, default_draw(), lost={1: "all"})]
+
+
+def slice_gap_pcm(rng):
+    # three independent one-CTB segments a picture; the middle one of the second picture is not sent
+    sps = _pcm_sps()
+    pics = _planned([(0, NAL_IDR_W_RADL, SLICE_I, []), (1, NAL_TRAIL_R, SLICE_I, [(-1, True)])])
+    return [sequence(sps, [_pcm_pps()], pics, _pcm_draw(), segment_starts=(0, 1, 2), lost={1: {1}})]
+
+
+def grey_persist(rng):
+    # the stream starts at POC 2, whose RPS names POC 1; POC 3 names POC 2 and POC 1, and predicts from POC 1 alone
+    sps = default_sps(width=64, height=32, log2_ctb=5)
+    pics = _planned([(0, NAL_IDR_W_RADL, SLICE_I, []), (1, NAL_TRAIL_R, SLICE_P, [(-1, True)]),
+                     (2, NAL_TRAIL_R, SLICE_P, [(-1, True)]),
+                     (3, NAL_TRAIL_R, SLICE_P, [(-1, True), (-2, True)])])
+    pics[3].list_entries = [1]
+    pps = default_pps(init_qp=30, lists_modification=True)
+    return [sequence(sps, [pps], pics, default_draw(p_skip=0.6, p_intra_in_p=0.0), lost={0: "all", 1: "all"})]
+
+
+def dpb_full(rng):
+    # sixteen PCM pictures that keep every earlier one fill the DPB of sps_max_dec_pic_buffering_minus1 15; POC 16
+    # keeps POC 0 and 2 to 15 and loses its first segment, and POC 18 keeps the same pictures and copies POC 0
+    # with skipped CUs of zero motion
+    sps = _pcm_sps(max_dec_pic_buffering_minus1=15)
+    specs = [(0, NAL_IDR_W_RADL, SLICE_I, [])]
+    for poc in range(1, 16):
+        specs.append((poc, NAL_TRAIL_R, SLICE_I, [(-d, False) for d in range(1, poc + 1)]))
+    kept = [q for q in range(15, 1, -1)] + [0]
+    specs.append((16, NAL_TRAIL_R, SLICE_I, [(q - 16, False) for q in kept]))
+    specs.append((18, NAL_TRAIL_R, SLICE_P, [(q - 18, q == 0) for q in kept]))
+    return [sequence(sps, [_pcm_pps()], _planned(specs), _pcm_draw(), segment_starts=(0, 2), lost={16: {0}})]
+
+
 def _broken(base, rule):
     """The profile base with one slice-data rule broken once, at the first chance the stream gives."""
     def profile(rng):
@@ -502,7 +680,8 @@ PROFILES = {f.__name__: f for f in (
     wide_4096, tile_motion, tile_motion_apart, ctb16_across, output_flags_across, slices_dependent_across,
     pcm_bypass_luma_sao, wpp_luma_sao, pps_replace_luma_sao, ctu_bits, sps_resent, pps_resent, sps_change,
     sps_change_vui, pps_change, level_size, pcm_min, rps_size, lt_sum, pps_range, cu_qp_delta_range, mvd, level_prefix, level_range,
-    last_ctu, entry_point, end_of_subset)}
+    last_ctu, entry_point, end_of_subset, cut_vps, cut_sps, cut_pps, pcm_range, msb_cycle_range, ref_missing_poc,
+    slice_gap_pcm, grey_persist, dpb_full)}
 
 # profiles whose streams ffmpeg refuses by design; they are checked against the reference model alone
 with open(os.path.join(os.path.dirname(os.path.abspath(__file__)), "model_only")) as _f:

@@ -3,7 +3,7 @@
 import copy
 from types import SimpleNamespace as NS
 
-from bits import nal_unit
+from bits import BitWriter, nal_unit
 from params import (NAL_AUD, NAL_EOS, NAL_IDR_W_RADL, NAL_PPS, NAL_SPS, NAL_TRAIL_R, NAL_VPS, SLICE_B, SLICE_I,
                     SLICE_P, aud_rbsp, pps_rbsp, prediction_flags, slice_header, sps_rbsp, vps_rbsp)
 from picture import Geometry, PictureCoder
@@ -383,14 +383,22 @@ class StreamWriter:
         self.out += nal_unit(NAL_SPS, sps_rbsp(sps))
         for pps in pps_list:
             self.out += nal_unit(NAL_PPS, pps_rbsp(pps))
+        # parameter sets that break a rule on purpose, whole or cut short (cut_rbsp)
+        for nal_type, rbsp in slice_options.get("extra_sets", ()):
+            self.out += nal_unit(nal_type, rbsp)
+        lost = slice_options.get("lost", {})
         by_id = {p.pps_id: p for p in pps_list}
         pocs = [pic.poc for pic in pictures]
         if (sps.max_num_reorder or sps.conf_window is not None or pocs != sorted(pocs)
                 or any(pic.no_output_of_prior_pics for pic in pictures)):
             self.output_in_decoding_order = False
+        # a picture lost whole leaves nothing, and the next picture joins the access unit in progress
+        started = False
         for pic in pictures:
-            if pic is not pictures[0]:
+            lost_whole = lost.get(pic.index) == "all"
+            if started and not lost_whole:
                 self.unit_starts.append(len(self.out))
+            started = started or not lost_whole
             sps_update = getattr(pic, "sps_update", None)
             if sps_update is not None:
                 # the SPS sent again inside the sequence; later pictures are coded with it
@@ -401,20 +409,21 @@ class StreamWriter:
                 # a PPS may change its contents between pictures of one sequence
                 self.out += nal_unit(NAL_PPS, pps_rbsp(update))
                 by_id[update.pps_id] = update
-            self.picture(sps, by_id[pic.pps_id], pic, draw, slice_options)
+            self.picture(sps, by_id[pic.pps_id], pic, draw, slice_options, lost.get(pic.index, ()))
 
-    def picture(self, sps, pps, pic, draw, options):
+    def picture(self, sps, pps, pic, draw, options, lost=()):
+        """Codes a picture; the segments whose index lost holds (or "all") are coded but not written."""
         rng = self.rng
         geo = Geometry(sps, pps)
         coder = PictureCoder(sps, pps, pic, draw, rng)
         segments = plan_segments(rng, geo, pps, options.get("p_cut", 0.0), options.get("p_dependent", 0.0),
                                  options.get("p_inner", 0.0), options.get("segment_starts"))
-        if options.get("access_unit_delimiters"):
+        if options.get("access_unit_delimiters") and lost != "all":
             types = {pic.slice_type} | ({SLICE_I} if options.get("p_i_slice") else set())
             self.out += nal_unit(NAL_AUD, aud_rbsp(types), pic.temporal_id)
         sl = None
         mid_pps = getattr(pic, "mid_pps", None)
-        for seg in segments:
+        for index, seg in enumerate(segments):
             if mid_pps is not None and seg is not segments[0]:
                 # a PPS with the picture's PPS id between two of its segments; the segments stay coded with the
                 # PPS of the first one
@@ -431,6 +440,8 @@ class StreamWriter:
             if rng.random() < options.get("p_cabac_zero_words", 0.0):
                 data += b"\x00\x00" * rng.randint(1, 3)
                 self.stats["cabac_zero_words"] = self.stats.get("cabac_zero_words", 0) + 1
+            if lost == "all" or index in lost:
+                continue
             self.out += nal_unit(pic.nal_type, header + data, pic.temporal_id)
             self.stats["segments"] += 1
             self.stats["substreams"] += len(epb)
@@ -456,6 +467,20 @@ class StreamWriter:
         """Byte ranges of the access units, first and last plus one."""
         ends = self.unit_starts[1:] + [len(self.out)]
         return list(zip(self.unit_starts, ends))
+
+
+def cut_rbsp(write, name, length):
+    """The RBSP that write(bw) makes, cut at a byte boundary so that the unit ends inside the element name of
+    length bits (the first missing bit lies in it), or None when no boundary falls there or the last byte kept is
+    zero, which a decoder takes as trailing zero bytes."""
+    bw = BitWriter()
+    write(bw)
+    rbsp = bw.data()
+    start = bw.marks[name]
+    keep = (start + 7) // 8
+    if keep == 0 or 8 * keep >= start + length or rbsp[keep - 1] == 0:
+        return None
+    return rbsp[:keep]
 
 
 def clone(ns, **fields):
