@@ -110,7 +110,10 @@ Every check raises an error record of the class of the interface specification. 
      - Where the model finds it
    * - SYNTAX_RANGE
      - a checked header field, a motion vector difference, cu_qp_delta or coefficient level outside its range
-       in clause 7.4, an Exp-Golomb prefix longer than 32 bits, a coeff_abs_level_remaining prefix of 18 ones,
+       in clause 7.4 (a limit that joins fields at the element that completes it, such as PcmBitDepthC at
+       pcm_sample_bit_depth_chroma_minus1 and the slice's Cb QP offset sum at slice_cb_qp_offset;
+       delta_poc_msb_cycle_lt up to 2^(32 - log2_max_pic_order_cnt_lsb_minus4 - 4)), an Exp-Golomb prefix
+       longer than 32 bits, a coeff_abs_level_remaining prefix of 18 ones,
        a nonzero alignment bit, a last significant position outside the block; and the constraints of the
        interface specification on TemporalId, the level (Table A.8 and MaxDpbSize), the sub-layer ordering
        values, the PCM block sizes, the conformance window and the size of the RPS
@@ -126,7 +129,8 @@ Every check raises an error record of the class of the interface specification. 
    * - CTU_BITS
      - a CTU reads more than 5 x RawCtuBits / 3 bits of slice data
    * - TRUNCATED
-     - a read beyond the end of the NAL unit
+     - a read beyond the end of the NAL unit, at the first bit of the element that it falls in; every flag of
+       profile_tier_level( ) is an element, and general_reserved_zero_43bits is one
    * - REF_MISSING
      - an entry of RefPicSetStCurrBefore, StCurrAfter or LtCurr is not in the DPB, has another picture size or
        a TemporalId above the current picture's
@@ -186,8 +190,14 @@ The model decides these details where the specification leaves them open:
      - the position reached by the arithmetic decoder when the error is found; header records, their
        addresses and CTU_BITS records follow the Errors section of the interface specification
    * - POC of a record
-     - the current picture's POC once the picture has started, 0 before (REF_MISSING included, which is found
-       while the picture starts)
+     - 0 until the first slice segment header of the picture has passed slice_pic_order_cnt_lsb (an IDR
+       picture's from first_slice_segment_in_pic_flag), then the picture's POC for every later record of the
+       job, REF_MISSING included. With ``--jobs`` the records of a job are written at its end, so those of a
+       picture concealed whole carry the POC that it completes with
+   * - a picture concealed whole into a full DPB
+     - when all 16 DPB slots hold reference pictures (generated grey ones included), the picture is written and
+       output but not stored: the DPB is unchanged, and a later picture concealed whole does not take it as the
+       most recent picture
    * - DPB of the POC check
      - the decoded pictures held for reference, of the current coded video sequence; a picture concealed whole
        and a grey picture made for a missing reference are left out
@@ -261,7 +271,8 @@ arrays are written from the highest index down. Files written with ``--dump DIR`
      - ``err``
    * - ``pictures.txt``
      - top level
-     - ``pic``: decode index, POC, damaged, concealed CTUs, PicOutputFlag, width, height, largest bit depth
+     - ``pic``: decode index, POC, damaged, concealed CTUs, PicOutputFlag, width, height, largest bit depth,
+       not stored (1 for a picture concealed whole into a full DPB)
    * - ``ctu_bits.txt``
      - statistics
      - CtbAddrInTs, CtbAddrInRs and slice-data bits of each decoded CTU
@@ -513,3 +524,13 @@ a gap after a cleanly ended segment and the job's pitch) were run the same way: 
 seeds 1 to 6, gave no record. A gap and a missing VPS are only recorded, and the segment or picture is decoded
 as before, so the model's pictures change only where a picture is refused for the pitch, or where a RASL
 segment follows a started picture of its job and is now refused instead of skipped.
+
+The element positions of the SPS limits and profile_tier_level( ) flags, the bound of delta_poc_msb_cycle_lt,
+the POC of records and the pictures that are not stored were added together. ``make check-clips`` then gave 66
+identical, 6 known issues and 2 not compared, and the model's decode of every clip of ``make top-model-refs``
+kept its pictures, its output and its records, except the POC of records: REF_MISSING and the records of a
+first slice segment header after its POC (or of an IDR picture) now carry the picture's POC in 12 of those
+clips. The writer streams of the new directed tests were also written without their lost parts and decoded by
+both: the model equals ffmpeg on ``slice_gap_pcm``, ``ref_missing_poc``, ``grey_persist`` and ``dpb_full``, and
+its decode of the damaged ``dpb_full`` equals ffmpeg's decode of the whole stream on every picture but the one
+concealed.

@@ -471,6 +471,33 @@ and every control output required to be known after reset (Layout, section Gate-
        POC 0 and stream 0's next picture takes that number, and twice more the other way round. Both streams
        must equal ffmpeg, and a checker on the mv stream fails the test unless a number released by one
        stream's picture is taken by the other stream's next picture start
+   * - hdr_cut_vps, hdr_cut_sps, hdr_cut_pps
+     - parameter sets cut short inside an element that follows other fixed-length elements, after a legal
+       sequence (writer profiles cut_vps, cut_sps and cut_pps): each gives TRUNCATED at the first bit of that
+       element, among them general_profile_compatibility_flag[8], dpb_output_delay_length_minus1 in a VPS,
+       pcm_sample_bit_depth_chroma_minus1, transfer_characteristics and two HRD length fields in an SPS, and
+       eight PPS elements
+   * - hdr_pcm_range
+     - an 8-bit SPS with PCM sample bit depths 8 and 10 (SYNTAX_RANGE at pcm_sample_bit_depth_chroma_minus1),
+       and one whose PCM blocks reach 32x32 with 16x16 CTBs (at log2_diff_max_min_pcm_luma_coding_block_size)
+   * - hdr_msb_cycle_range
+     - delta_poc_msb_cycle_lt at its bound of 2^24 gives no record, and 2^24 + 1 gives SYNTAX_RANGE at the
+       element: that slice is refused and its picture is concealed whole as POC 3, the POC its record carries
+   * - ref_missing_poc
+     - an IDR picture, then POC 2 naming the POC 1 that was never sent: REF_MISSING at bit 29 carries POC 2
+   * - slice_gap_pcm
+     - the middle of three independent one-CTB PCM segments lost: SLICE_ORDER at the third segment's
+       slice_segment_address, CTU 1 concealed from POC 0
+   * - ref_missing_persist_start
+     - a stream that starts at POC 2, whose RPS names POC 1: the grey picture made for POC 1 stays in the DPB,
+       so POC 3, which names POC 2 and POC 1 and predicts from POC 1, gives no record and is damaged
+   * - dpb_full_conceal
+     - POC 0 to 15 fill the 16 DPB slots and POC 16 loses its first segment: POC 16 is concealed whole and not
+       stored (COMP_W2[7] set, slot and release mask 0), and POC 18 finds POC 0, is not damaged and equals
+       the model, whose decode of it equals ffmpeg's decode of the whole stream
+
+Every decoded completion is checked against the model's not-stored flag, and no completion may name a DPB slot
+that a reference picture of its stream still holds, as the release masks of the earlier completions tell.
 
 Damage campaign
 ---------------

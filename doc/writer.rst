@@ -360,6 +360,47 @@ after a legal 64x64 sequence, so the stream has pictures and the broken sequence
        of 18 ones) or of 32,768, end_of_slice_segment_flag 0 at the last CTU of the picture, the first entry
        point one byte late, and end_of_subset_one_bit 0
 
+The profiles below serve the directed tests of record positions and of the DPB after damage, also through
+``TOP_WRITTEN``. A profile can append parameter sets to those of its sequence, whole or cut short: the bit
+writer notes where named elements begin, and a set is cut at the first byte boundary inside the chosen element
+(or at its first bit), over a list of variants of its id and other fields until one gives such a boundary and a
+last byte that is not zero. A profile can also code pictures or slice segments and leave them out of the stream,
+and a picture left out whole adds no access unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Profile
+     - Stream
+   * - cut_vps
+     - a legal 64x64 sequence, then VPSs 1 to 4 cut inside vps_max_layers_minus1,
+       vps_reserved_0xffff_16bits, general_profile_compatibility_flag[8] and, in a VPS with timing and HRD
+       parameters, dpb_output_delay_length_minus1
+   * - cut_sps
+     - the same sequence, then SPSs cut inside pcm_sample_bit_depth_chroma_minus1, transfer_characteristics,
+       vui_time_scale, au_cpb_removal_delay_length_minus1 and du_cpb_removal_delay_increment_length_minus1
+   * - cut_pps
+     - the same sequence, then PPSs cut inside num_extra_slice_header_bits and at seven flags that follow other
+       fixed-length elements
+   * - pcm_range
+     - the same sequence, then an 8-bit SPS with PCM sample bit depths 8 and 10, and one with 16x16 CTBs and
+       32x32 PCM blocks
+   * - msb_cycle_range
+     - POC 0, 1, 2 and 4 with log2_max_pic_order_cnt_lsb_minus4 4; POC 2 and 4 carry a long-term entry with
+       poc_lsb_lt 5, not used by the picture, whose delta_poc_msb_cycle_lt is 2^24 and 2^24 + 1
+   * - ref_missing_poc
+     - POC 0, 1 and 2 with POC 1 left out, so POC 2 names it beside POC 0
+   * - slice_gap_pcm
+     - two 48x16 pictures of three one-CTB PCM segments each, the middle segment of the second left out
+   * - grey_persist
+     - POC 0 to 3 with POC 0 and 1 left out; POC 2 names POC 1, and POC 3 names POC 2 and POC 1 and predicts
+       from POC 1 through list modification
+   * - dpb_full
+     - 48x16 PCM pictures with sps_max_dec_pic_buffering_minus1 15: POC 0 to 15 keep every earlier picture,
+       POC 16 keeps POC 0 and 2 to 15 and has two segments, the first left out, and POC 18 keeps the same
+       pictures and copies POC 0 with skipped CUs
+
 The size column gives the coded size. The conformance window crops output_flags to 72x44 and conf_window to
 96x58 in this draw. ffmpeg outputs 2 of the 6 pictures of output_flags, because two have pic_output_flag 0 and
 the second IDR drops the two that still wait for output. Every stream is below 26 KB.
@@ -445,6 +486,8 @@ Results
 ~~~~~~~
 
 make_streams.sh passes on the committed set (36 passed, 0 failed), and running it twice gives the same bytes.
+After the profiles of record positions were added, the writer gave the same bytes as before for the 36
+committed streams and the 16 earlier ``TOP_WRITTEN`` streams; make_streams.sh was not run again.
 ``dv/model/check_clips.sh`` finds the model equal to ffmpeg on all 10 streams added last (bipred_same to
 pps_replace_luma_sao), and on writer_sps_resent.
 The same checks, without the size limit, the EPB requirement and the PCM check, were run on seeds 1 to 30 of
@@ -455,7 +498,7 @@ ffmpeg and the reference model give the same pictures with the filters on.
 Status
 ------
 
-Built: every module above, all 40 profiles (36 in the committed set), and make_streams.sh with its checks.
+Built: every module above, all 61 profiles (36 in the committed set), and make_streams.sh with its checks.
 The committed set is made by make_streams.sh and passes it.
 
 Not built: SEI, end-of-bitstream NAL units, CRA, BLA, RASL and RADL pictures, VPS timing and HRD, the range
