@@ -78,6 +78,7 @@ void Decoder::decode_stream(const std::vector<uint8_t> &stream) {
   }
   cur_br_ = nullptr;
   if (job_index_ > 0) end_job();
+  flush_records(coded_poc_);
   finish_picture();
   output_cvs();
   nals_ = nullptr;
