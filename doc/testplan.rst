@@ -477,9 +477,10 @@ and every control output required to be known after reset (Layout, section Gate-
        element, among them general_profile_compatibility_flag[8], dpb_output_delay_length_minus1 in a VPS,
        pcm_sample_bit_depth_chroma_minus1, transfer_characteristics and two HRD length fields in an SPS, and
        eight PPS elements
-   * - hdr_pcm_range
-     - an 8-bit SPS with PCM sample bit depths 8 and 10 (SYNTAX_RANGE at pcm_sample_bit_depth_chroma_minus1),
-       and one whose PCM blocks reach 32x32 with 16x16 CTBs (at log2_diff_max_min_pcm_luma_coding_block_size)
+   * - hdr_pair_range
+     - SPSs whose limit joins two elements, each SYNTAX_RANGE at the second (writer profile pair_range):
+       PcmBitDepthC above BitDepthC, Log2MaxIpcmCbSizeY, CtbLog2SizeY, MinTbLog2SizeY against MinCbLog2SizeY, the
+       width against MinCbSizeY (at log2_min_luma_coding_block_size_minus3) and MaxTbLog2SizeY
    * - hdr_msb_cycle_range
      - delta_poc_msb_cycle_lt at its bound of 2^24 gives no record, and 2^24 + 1 gives SYNTAX_RANGE at the
        element: that slice is refused and its picture is concealed whole as POC 3, the POC its record carries

@@ -383,9 +383,10 @@ and a picture left out whole adds no access unit.
    * - cut_pps
      - the same sequence, then PPSs cut inside num_extra_slice_header_bits and at seven flags that follow other
        fixed-length elements
-   * - pcm_range
-     - the same sequence, then an 8-bit SPS with PCM sample bit depths 8 and 10, and one with 16x16 CTBs and
-       32x32 PCM blocks
+   * - pair_range
+     - the same sequence, then six SPSs whose second element of a pair is out of range: PCM sample bit depths 8
+       and 10 at 8 bits, 32x32 PCM blocks with 16x16 CTBs, 8x8 CTBs, a smallest transform as large as the
+       smallest coding block, a width of 56 with 16x16 coding blocks, and 32x32 transforms with 16x16 CTBs
    * - msb_cycle_range
      - POC 0, 1, 2 and 4 with log2_max_pic_order_cnt_lsb_minus4 4; POC 2 and 4 carry a long-term entry with
        poc_lsb_lt 5, not used by the picture, whose delta_poc_msb_cycle_lt is 2^24 and 2^24 + 1

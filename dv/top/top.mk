@@ -220,9 +220,9 @@ $(TOP_DIR)/damaged/$(TOP_GREY_CLIP).hevc: $(TOP_CASES)/writer_sub_layers.hevc dv
 	dv/top/damage_clip.py $(TOP_DIR)/edits/writer_sub_layers_keep2.hevc $@ drop 4
 
 # writer streams of the header positions, the range of delta_poc_msb_cycle_lt, the POC of records and the DPB after
-# damage: a VPS, SPSs and PPSs cut short inside an element that follows other fixed-length elements, two SPSs whose
+# damage: a VPS, SPSs and PPSs cut short inside an element that follows other fixed-length elements, SPSs whose
 # second element of a pair is out of range, delta_poc_msb_cycle_lt at its bound and one above, a picture that names
 # one never sent, a one-CTB segment lost between two others, a stream that starts with its references missing, and a
 # picture concealed whole into a full DPB
-TOP_WRITTEN  += cut_vps:1 cut_sps:1 cut_pps:1 pcm_range:1 msb_cycle_range:1 ref_missing_poc:1 slice_gap_pcm:1 \
+TOP_WRITTEN  += cut_vps:1 cut_sps:1 cut_pps:1 pair_range:1 msb_cycle_range:1 ref_missing_poc:1 slice_gap_pcm:1 \
                 grey_persist:1 dpb_full:1

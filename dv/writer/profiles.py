@@ -509,15 +509,23 @@ def cut_pps(rng):
     return [base]
 
 
-def pcm_range(rng):
-    # the second element of a pair out of range: PcmBitDepthC above BitDepthC with PcmBitDepthY legal, and
-    # Log2MaxIpcmCbSizeY above CtbLog2SizeY with Log2MinIpcmCbSizeY legal
+def pair_range(rng):
+    # the second element of a pair out of range, one SPS each: PcmBitDepthC above BitDepthC with PcmBitDepthY
+    # legal, Log2MaxIpcmCbSizeY above CtbLog2SizeY, 8x8 CTBs, MinTbLog2SizeY equal to MinCbLog2SizeY, a width that
+    # is no multiple of MinCbSizeY, and MaxTbLog2SizeY above CtbLog2SizeY
     base = _legal_first(rng)
-    deep = clone(base.sps, sps_id=1, pcm=NS(bit_depth_luma=8, bit_depth_chroma=10, log2_min=3, log2_max=4,
-                                            loop_filter_disabled=False))
-    large = clone(base.sps, sps_id=2, log2_ctb=4, log2_max_tb=4, pcm=NS(bit_depth_luma=8, bit_depth_chroma=8, log2_min=4,
-                                                         log2_max=5, loop_filter_disabled=False))
-    base.options["extra_sets"] = [(NAL_SPS, sps_rbsp(deep)), (NAL_SPS, sps_rbsp(large))]
+    sps = base.sps
+    broken = [
+        clone(sps, sps_id=1, pcm=NS(bit_depth_luma=8, bit_depth_chroma=10, log2_min=3, log2_max=4,
+                                    loop_filter_disabled=False)),
+        clone(sps, sps_id=2, log2_ctb=4, log2_max_tb=4, pcm=NS(bit_depth_luma=8, bit_depth_chroma=8, log2_min=4,
+                                                               log2_max=5, loop_filter_disabled=False)),
+        clone(sps, sps_id=3, log2_min_cb=3, log2_ctb=3, log2_max_tb=3),
+        clone(sps, sps_id=4, log2_min_cb=3, log2_min_tb=3),
+        clone(sps, sps_id=5, width=56, log2_min_cb=4),
+        clone(sps, sps_id=6, log2_ctb=4, log2_max_tb=5),
+    ]
+    base.options["extra_sets"] = [(NAL_SPS, sps_rbsp(broken_sps)) for broken_sps in broken]
     return [base]
 
 
@@ -680,7 +688,7 @@ PROFILES = {f.__name__: f for f in (
     wide_4096, tile_motion, tile_motion_apart, ctb16_across, output_flags_across, slices_dependent_across,
     pcm_bypass_luma_sao, wpp_luma_sao, pps_replace_luma_sao, ctu_bits, sps_resent, pps_resent, sps_change,
     sps_change_vui, pps_change, level_size, pcm_min, rps_size, lt_sum, pps_range, cu_qp_delta_range, mvd, level_prefix, level_range,
-    last_ctu, entry_point, end_of_subset, cut_vps, cut_sps, cut_pps, pcm_range, msb_cycle_range, ref_missing_poc,
+    last_ctu, entry_point, end_of_subset, cut_vps, cut_sps, cut_pps, pair_range, msb_cycle_range, ref_missing_poc,
     slice_gap_pcm, grey_persist, dpb_full)}
 
 # profiles whose streams ffmpeg refuses by design; they are checked against the reference model alone
