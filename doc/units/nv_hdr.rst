@@ -143,16 +143,24 @@ PPS is parsed when its flag is set. When vps_extension_flag is 1, or an SPS or P
 the range extension flag is 1, the rest of the unit after the flags and the range extension is extension
 data, which is ignored. Only a 1 bit after them is then required, and its absence is RBSP_LEFTOVER at the
 bit after them. A PPS that ends inside its eight extension flags is TRUNCATED there, and one whose other
-extension flags are 0 has its trailing bits checked as usual. The flags of a PPS are read one element a
-cycle (the seven extension flags after pps_range_extension_flag as one element, as the reference model
-reads them), so a PPS that ends inside a run of flags is TRUNCATED at the first element missing rather than
-at the start of the run. In profile_tier_level( ) the four source flags, general_reserved_zero_43bits and
-general_inbld_flag are read as three elements. The 43 bits take two reads, and the second is marked as part of
-the same element (the cont bit of the read request), so a unit that ends in either is TRUNCATED at the first
-reserved bit. The SPS reads sps_range_extension_flag, the seven flags after it as one element and the nine
-range extension flags one a cycle, so the first tool flag set is UNSUPPORTED at its own bit even when the unit
-ends soon after it. nv_bsdma never delivers a trailing zero byte,
+extension flags are 0 has its trailing bits checked as usual. nv_bsdma never delivers a trailing zero byte,
 so a unit that does not end in the byte of the flags has such a bit.
+
+Each read of the field reader is one syntax element, so a SYNTAX_RANGE or TRUNCATED record names the element
+that fails or that the unit ends in, never the start of a run. Runs of flags are read one flag a cycle (the
+flags of the PPS, the general and sub-layer compatibility and source flags, the sub-layer present flags, the
+base-layer and layer-set flags of the VPS, the flags of the VUI and hrd_parameters( ), the weight flags of
+pred_weight_table( ) and slice_reserved_flag), and runs of longer elements one element a cycle (the two PCM
+sample depths, sar_width and sar_height, the three colour elements, the sub-picture fields, scales and lengths
+of hrd_parameters( ), each element of sub_layer_profile( ), reserved_zero_2bits and the extension data bytes
+of the slice segment header). The first range extension tool flag that is set is therefore UNSUPPORTED at its
+own bit even when the unit ends soon after it. Four fields are kept as one read because each is one element:
+vps_reserved_0xffff_16bits, general_reserved_zero_43bits and its sub-layer copy, and the seven extension flags
+after sps_range_extension_flag and pps_range_extension_flag, which the interface specification defines as
+one element. The 43 reserved bits take two reads, and the second is marked as part of the same element (the
+cont bit of the read request), so a unit that ends in either is TRUNCATED at the first reserved bit. The NAL
+unit header is read as one 16-bit field, whose checks give their own bits (0, 7 and 13), so a unit of one
+byte is TRUNCATED at bit 0.
 
 pps_range_extension( ) must leave every tool off. log2_max_transform_skip_block_size_minus2 (present with
 transform_skip_enabled_flag), log2_sao_offset_scale_luma and log2_sao_offset_scale_chroma must be 0, and
@@ -676,6 +684,13 @@ parser raises done and a fault in the same cycle. The suite runs:
 - SPSs with a range extension: one that ends after its first tool flag, which is set (UNSUPPORTED), one that
   ends inside the seven flags after sps_range_extension_flag (TRUNCATED at that element) and a whole one whose
   third tool flag is set (UNSUPPORTED at that flag) (sps_range_flags);
+- runs of elements once read as one field: an SPS whose pcm_sample_bit_depth_chroma_minus1 is above the
+  chroma bit depth (SYNTAX_RANGE at that element) and one that ends inside it, and copies of a VPS with two
+  hrd_parameters( ) and of an SPS with a VUI cut at a byte boundary inside the compatibility flags, the HRD
+  present flags, sub-picture fields, scales and lengths, and sar_width with sar_height (element_runs); P
+  pictures whose slice segment header ends inside slice_reserved_flag, the weight flags of
+  pred_weight_table( ) and the extension data bytes (slice_runs, each picture concealed whole). Each
+  TRUNCATED record names the element that the unit ends in;
 - a P picture that starts the stream with both pictures of its RPS lost: two REF_MISSING records and two grey
   list entries whose slots carry POC 2 and POC 1, short-term (grey_entries);
 - damage marking: a picture reported damaged at completion whose successors start after that
@@ -707,12 +722,6 @@ Not built or not tested:
   long-term entries of the RPS signature (only the short-term coding is varied in picture_constants), and
   nal_unit_type or TemporalId differing in a dependent segment.
 - When the DPB is full the new picture is not stored.
-- Several runs of elements are still read as one field, so a unit that ends inside one is TRUNCATED at the
-  run's first bit, where the interface specification names the element the unit ends in: the two base-layer
-  flags of the VPS; sar_width with sar_height, video_format with the two flags after it, the three colour
-  elements, the three field flags and the three restriction flags of the VUI; and the two present flags, the
-  sub-picture fields, the two scales and the three lengths of hrd_parameters( ). The reference model reads
-  each element alone. No test covers these positions.
 - A missing VPS is recorded only when the activation of the picture succeeds. When a later activation check
   fails (a PPS limit, the job's buffers or pitch), the reference model records the missing VPS and that
   failure, and nv_hdr only the failure.

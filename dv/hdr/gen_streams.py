@@ -38,18 +38,26 @@ CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'tests', 
 
 
 class Bits:
+    """Each call of u, ue or se writes one syntax element, whose first bit is kept in starts."""
     def __init__(self):
         self.bits = []
+        self.starts = []
+        self.inner = False
 
     def u(self, n, v):
+        if not self.inner:
+            self.starts.append(len(self.bits))
         for i in range(n - 1, -1, -1):
             self.bits.append((v >> i) & 1)
 
     def ue(self, v):
+        self.starts.append(len(self.bits))
+        self.inner = True
         v += 1
         n = v.bit_length()
         self.u(n - 1, 0)
         self.u(n, v)
+        self.inner = False
 
     def se(self, v):
         self.ue(2 * v - 1 if v > 0 else -2 * v)
@@ -104,12 +112,15 @@ def nal(nal_type, payload, tid=0):
     return b'\x00\x00\x00\x01' + bytes(out)
 
 
-def ptl(w, max_sub=0, level=123):
+def ptl(w, max_sub=0, level=123, compat=0x60000000):
     w.u(2, 0)
     w.u(1, 0)
     w.u(5, 1)
-    w.u(32, 0x60000000)
-    w.u(4, 0b1001)
+    runs.append((16 + len(w.bits), 32))
+    for j in range(32):
+        w.u(1, (compat >> (31 - j)) & 1)
+    for b in (1, 0, 0, 1):
+        w.u(1, b)
     w.u(32, 0)
     w.u(11, 0)
     w.u(1, 0)
@@ -129,19 +140,23 @@ def hrd(w, common, max_sub, nal_hrd=1, vcl_hrd=1, sub_pic=1, layers=((1, 1, 0, 1
     """hrd_parameters( ); layers holds (fixed_pic_rate_general, fixed_pic_rate_within_cvs, low_delay, cpb_cnt)
     of each sub-layer, the last entry repeated."""
     if common:
+        runs.append((16 + len(w.bits), 2))
         w.u(1, nal_hrd)
         w.u(1, vcl_hrd)
         if nal_hrd or vcl_hrd:
             w.u(1, sub_pic)
             if sub_pic:
+                runs.append((16 + len(w.bits), 19))
                 w.u(8, 23)
                 w.u(5, 7)
                 w.u(1, 1)
                 w.u(5, 9)
+            runs.append((16 + len(w.bits), 8))
             w.u(4, 3)
             w.u(4, 5)
             if sub_pic:
                 w.u(4, 2)
+            runs.append((16 + len(w.bits), 15))
             w.u(5, 23)
             w.u(5, 15)
             w.u(5, 4)
@@ -172,10 +187,12 @@ def hrd(w, common, max_sub, nal_hrd=1, vcl_hrd=1, sub_pic=1, layers=((1, 1, 0, 1
 
 
 def vps(max_sub=0, timing=False, tail=b'', ext=None, nesting=1, level=123):
-    global after_bit
+    global after_bit, last_writer
     w = Bits()
+    last_writer = w
     w.u(4, 0)
-    w.u(2, 3)
+    w.u(1, 1)
+    w.u(1, 1)
     w.u(6, 0)
     w.u(3, max_sub)
     element_bit['nesting'] = 16 + len(w.bits)
@@ -191,8 +208,8 @@ def vps(max_sub=0, timing=False, tail=b'', ext=None, nesting=1, level=123):
         # two layer sets of layers 0 and 1, with timing and two HRDs
         w.u(6, 1)
         w.ue(2)
-        w.u(2, 0b11)
-        w.u(2, 0b01)
+        for flag in (1, 1, 0, 1):
+            w.u(1, flag)
         w.u(1, 1)
         w.u(32, 1001)
         w.u(32, 60000)
@@ -216,14 +233,22 @@ def vps(max_sub=0, timing=False, tail=b'', ext=None, nesting=1, level=123):
     return nal(32, w.data() + tail)
 
 
-def vui_hrd(max_sub, bad_denom=False, bad_cpb=False, time_scale=30000):
+def vui_hrd(max_sub, bad_denom=False, bad_cpb=False, time_scale=30000, sar=None):
     """vui_parameters( ) with timing, hrd_parameters( ) and the bitstream restrictions."""
     def write_vui(w):
+        if sar:
+            w.u(1, 1)
+            w.u(8, 255)
+            runs.append((16 + len(w.bits), 32))
+            w.u(16, sar[0])
+            w.u(16, sar[1])
+        else:
+            w.u(1, 0)
         w.u(1, 0)
         w.u(1, 0)
         w.u(1, 0)
-        w.u(1, 0)
-        w.u(3, 0)
+        for _ in range(3):
+            w.u(1, 0)
         w.u(1, 0)
         w.u(1, 1)
         w.u(32, 1001)
@@ -232,7 +257,8 @@ def vui_hrd(max_sub, bad_denom=False, bad_cpb=False, time_scale=30000):
         w.u(1, 1)
         hrd(w, 1, max_sub, layers=((0, 0, 0, 3), (1, 1, 0, 0)), bad_cpb=bad_cpb)
         w.u(1, 1)
-        w.u(3, 0b011)
+        for flag in (0, 1, 1):
+            w.u(1, flag)
         w.ue(0)
         w.ue(2)
         w.ue(17 if bad_denom else 1)
@@ -269,16 +295,18 @@ def scaling_data(w, rng):
 def sps(sps_id=0, width=64, height=64, log2_ctb=4, sets=(), lt=(), scaling=None, max_dec_minus1=15,
         log2_poc=8, scaling_enabled=False, log2_min_cb=3, log2_min_tb=2, log2_max_tb=None, th_inter=1, th_intra=1,
         max_sub=0, vui=None, tail=b'', ext=None, tmvp=0, level=123, conf=None, nesting=1, bit_depth=8,
-        ext_flags='00000001'):
+        ext_flags='00000001', pcm=None, compat=0x60000000):
     """The bit of each element that a limit of the level or a cross-field limit checks is left in
-    element_bit."""
-    global after_bit
+    element_bit. pcm gives pcm_sample_bit_depth_luma_minus1 and pcm_sample_bit_depth_chroma_minus1, with
+    8x8 PCM blocks."""
+    global after_bit, last_writer
     w = Bits()
+    last_writer = w
     w.u(4, 0)
     w.u(3, max_sub)
     element_bit['nesting'] = 16 + len(w.bits)
     w.u(1, nesting)
-    ptl(w, max_sub, level)
+    ptl(w, max_sub, level, compat)
     w.ue(sps_id)
     w.ue(1)
     element_bit['width'] = 16 + len(w.bits)
@@ -317,7 +345,15 @@ def sps(sps_id=0, width=64, height=64, log2_ctb=4, sets=(), lt=(), scaling=None,
         scaling_data(w, random.Random(scaling))
     w.u(1, 0)
     w.u(1, 0)
-    w.u(1, 0)
+    w.u(1, 1 if pcm else 0)
+    if pcm:
+        element_bit['pcm_luma'] = 16 + len(w.bits)
+        w.u(4, pcm[0])
+        element_bit['pcm_chroma'] = 16 + len(w.bits)
+        w.u(4, pcm[1])
+        w.ue(0)
+        w.ue(0)
+        w.u(1, 0)
     w.ue(len(sets))
     for idx, rps in enumerate(sets):
         st_rps(w, idx, len(sets), rps)
@@ -329,6 +365,7 @@ def sps(sps_id=0, width=64, height=64, log2_ctb=4, sets=(), lt=(), scaling=None,
             w.u(1, used)
     w.u(1, tmvp)
     w.u(1, 0)
+    element_bit['vui'] = 16 + len(w.bits)
     w.u(1, 1 if vui else 0)
     if vui:
         vui(w)
@@ -371,7 +408,8 @@ def st_rps(w, idx, num, rps):
 
 
 def pps(pps_id=0, sps_id=0, tiles=None, scaling=None, lists_mod=0, dependent=0, uniform=False, init_qp=0,
-        tail=b'', ext=None, output_flag=0, stop=None, tskip=0, range_ext=None, other_ext=False):
+        tail=b'', ext=None, output_flag=0, stop=None, tskip=0, range_ext=None, other_ext=False, extra_bits=0,
+        weighted=0, sh_ext=0):
     """range_ext gives pps_range_extension( ) as (log2_max_transform_skip_block_size_minus2,
     cross_component_prediction_enabled_flag, chroma_qp_offset_list_enabled_flag, log2_sao_offset_scale_luma,
     log2_sao_offset_scale_chroma); the first bit of each of its elements is left in element_bit. other_ext
@@ -383,7 +421,7 @@ def pps(pps_id=0, sps_id=0, tiles=None, scaling=None, lists_mod=0, dependent=0, 
     element_bit['pps_flags1'] = 16 + len(w.bits)
     w.u(1, dependent)
     w.u(1, output_flag)
-    w.u(3, 0)
+    w.u(3, extra_bits)
     w.u(1, 0)
     w.u(1, 0)
     w.ue(0)
@@ -396,7 +434,7 @@ def pps(pps_id=0, sps_id=0, tiles=None, scaling=None, lists_mod=0, dependent=0, 
     w.se(0)
     element_bit['pps_flags3'] = 16 + len(w.bits)
     w.u(1, 0)
-    w.u(1, 0)
+    w.u(1, weighted)
     w.u(1, 0)
     w.u(1, 0)
     w.u(1, 1 if tiles else 0)
@@ -421,7 +459,7 @@ def pps(pps_id=0, sps_id=0, tiles=None, scaling=None, lists_mod=0, dependent=0, 
         scaling_data(w, random.Random(scaling))
     w.u(1, lists_mod)
     w.ue(0)
-    w.u(1, 0)
+    w.u(1, sh_ext)
     if range_ext is not None:
         w.u(1, 1)
         w.u(8, 0x81 if other_ext else 0x80)
@@ -461,11 +499,12 @@ def pps(pps_id=0, sps_id=0, tiles=None, scaling=None, lists_mod=0, dependent=0, 
 def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_idx=0, num_sets=0,
               lt_present=False, num_lt_sps=0, lt=(), lt_sps_count=0, num_refs=1, lists_mod=False, num_curr=1,
               lists=None, num_entry=None, qp_delta=0, address=0, addr_bits=0, dependent=None, align=None,
-              no_output=0, output=None, tmvp=None, col_idx=0):
+              no_output=0, output=None, tmvp=None, col_idx=0, extra=None, weights=False, ext_bytes=None):
     """output and tmvp are written when given, as pic_output_flag and slice_temporal_mvp_enabled_flag; the bit
     of each element is left in element_bit."""
-    global align_fault_bit
+    global align_fault_bit, last_writer
     w = Bits()
+    last_writer = w
     w.u(1, 1 if address == 0 else 0)
     if 16 <= nal_type <= 23:
         w.u(1, no_output)
@@ -479,6 +518,10 @@ def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_i
                 w.ue(num_entry)
             w.align()
             return nal(nal_type, w.data() + bytes([0xa5, 0x5a, 0xc3, 0x3c] * 8))
+    if extra:
+        runs.append((16 + len(w.bits), len(extra)))
+        for flag in extra:
+            w.u(1, flag)
     w.ue(slice_type)
     if output is not None:
         element_bit['output'] = 16 + len(w.bits)
@@ -525,6 +568,23 @@ def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_i
         element_bit['col_idx'] = 16 + len(w.bits)
         if tmvp and num_refs > 1:
             w.ue(col_idx)
+        # pred_weight_table( ) of a P slice: every other entry weighted in luma, every third in chroma
+        if weights:
+            w.ue(6)
+            w.se(-1)
+            runs.append((16 + len(w.bits), 2 * num_refs))
+            for i in range(num_refs):
+                w.u(1, 1 - i % 2)
+            for i in range(num_refs):
+                w.u(1, 1 if i % 3 == 0 else 0)
+            for i in range(num_refs):
+                if i % 2 == 0:
+                    w.se(3 - i)
+                    w.se(i - 5)
+                if i % 3 == 0:
+                    for j in range(2):
+                        w.se(j - i)
+                        w.se(2 * i - 7)
         w.ue(0)
     w.se(qp_delta)
     if num_entry is not None:
@@ -533,6 +593,11 @@ def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_i
             w.ue(15)
             for k in range(num_entry):
                 w.u(16, 100 + k)
+    if ext_bytes is not None:
+        w.ue(len(ext_bytes))
+        runs.append((16 + len(w.bits), 8 * len(ext_bytes)))
+        for byte in ext_bytes:
+            w.u(8, byte)
     start = len(w.bits)
     w.align()
     # a broken byte_alignment( ): the alignment bit cleared, or the last zero bit set
@@ -547,6 +612,10 @@ def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_i
 
 
 element_bit = {}
+
+
+# the element runs that the parser once read as one field, as (first bit, length) from the NAL unit header
+runs = []
 
 
 def replace(path, data):
@@ -1187,6 +1256,94 @@ def sps_range_flags(outdir):
     write(outdir, 'sps_range_flags', head + [p1], damaged=head + bad + [p1], adj=adj)
 
 
+def run_cuts(unit, writer, found):
+    """Copies of UNIT cut at a byte boundary inside one of the runs in found, each with the first bit of the
+    element that the cut falls in, where that is not the first bit of the run. A copy whose last byte is 0 is
+    left out, since the stream would drop that byte."""
+    starts = [16 + b for b in writer.starts]
+    rbsp = bytes([0, 0]) + writer.data()
+    cuts = []
+    for first, length in found:
+        for bit in range(first + 1, first + length):
+            at = max(b for b in starts if b <= bit)
+            if bit % 8 == 0 and at != first and rbsp[bit // 8 - 1] != 0:
+                cuts.append((cut_at_bit(unit, bit), at))
+                break
+    return cuts
+
+
+def element_runs(outdir):
+    """Parameter sets whose element runs were read as one field: an SPS whose pcm_sample_bit_depth_chroma_minus1
+    is above BitDepthC - 1 (SYNTAX_RANGE at that element, not at the luma element before it), an SPS that ends
+    inside pcm_sample_bit_depth_chroma_minus1, and copies of a VPS with two hrd_parameters( ) and of an SPS with
+    a VUI, its sample aspect ratio and hrd_parameters( ), cut inside the compatibility flags of
+    profile_tier_level( ), the present flags, sub-picture fields, scales and lengths of hrd_parameters( ) and
+    sar_width with sar_height: each TRUNCATED at the element that the unit ends in."""
+    global runs
+    sets = [('explicit', [(-1, 1)], [])]
+    head = [vps(max_sub=1, timing=True), sps(sets=sets, max_sub=1), pps(0), slice_nal(19, 0, 0, 2, num_sets=1)]
+    p1 = slice_nal(1, 0, 1, 1, rps_idx=0, num_sets=1)
+    bad = []
+    adj = []
+
+    def add(unit, err, bit):
+        bad.append(unit)
+        adj.append('err %d %d 0 0 %d' % (err, bit, len(head) + len(bad) - 1))
+
+    add(sps(1, sets=sets, pcm=(7, 9)), ERR_SYNTAX_RANGE, element_bit['pcm_chroma'])
+    # an SPS id and width that put a byte boundary inside the chroma element, after a nonzero byte
+    found = None
+    for sps_id in range(1, 16):
+        for width in (64, 128, 256, 512):
+            unit = sps(sps_id, width=width, sets=sets, pcm=(3, 7))
+            rbsp = bytes([0, 0]) + last_writer.data()
+            chroma = element_bit['pcm_chroma']
+            for bit in range(chroma, chroma + 4):
+                if bit % 8 == 0 and rbsp[bit // 8 - 1] != 0:
+                    found = (cut_at_bit(unit, bit), chroma)
+                    break
+            if found:
+                break
+        if found:
+            break
+    add(found[0], ERR_TRUNCATED, found[1])
+    runs = []
+    unit = vps(max_sub=1, timing=True)
+    for cut, bit in run_cuts(unit, last_writer, runs):
+        add(cut, ERR_TRUNCATED, bit)
+    runs = []
+    unit = sps(1, sets=sets, max_sub=1, vui=vui_hrd(1, sar=(0x1234, 0x5678)), compat=0x7fffffff)
+    for cut, bit in run_cuts(unit, last_writer, runs):
+        add(cut, ERR_TRUNCATED, bit)
+    write(outdir, 'element_runs', head + [p1], damaged=head + bad + [p1], adj=adj)
+
+
+def slice_runs(outdir):
+    """P pictures whose only slice segment header ends inside slice_reserved_flag[ ] (seven of them), inside
+    luma_weight_l0_flag[ ] and chroma_weight_l0_flag[ ] (eight entries) and inside
+    slice_segment_header_extension_data_byte[ ] (five bytes): each TRUNCATED at the element that the unit ends
+    in, and each picture concealed whole from the one before."""
+    global runs
+    sets = [('explicit', [(-1, 1)], [])]
+    common = dict(num_sets=1, extra=[1, 0, 1, 1, 0, 1, 1], ext_bytes=[0x5a, 0xc3, 0x81, 0x7e, 0x24])
+    head = [vps(), sps(sets=sets), pps(0, extra_bits=7, weighted=1, sh_ext=1),
+            slice_nal(19, 0, 0, 2, **common)]
+    units = list(head)
+    damaged = list(head)
+    adj = []
+    for k in range(3):
+        poc = k + 1
+        whole = slice_nal(1, 0, poc, 1, rps_idx=0, num_refs=8, weights=True, **common)
+        units.append(whole)
+        runs = []
+        slice_nal(1, 0, poc, 1, rps_idx=0, num_refs=8, weights=True, **common)
+        cut, bit = run_cuts(whole, last_writer, [runs[k]])[0]
+        damaged.append(cut)
+        adj += ['err %d %d 0 0 %d' % (ERR_TRUNCATED, bit, len(damaged) - 1), 'drop %d' % poc,
+                'conceal %d %d %d' % (poc, poc, poc - 1)]
+    write(outdir, 'slice_runs', units, damaged=damaged, adj=adj)
+
+
 def sps_pitch(outdir):
     """A 10-bit SPS 128 samples wide in a job whose pitch holds 128 bytes a row is UNSUPPORTED at
     bit_depth_chroma_minus8 and never written, so its picture names an SPS never received (PARAM_SET). Another SPS
@@ -1497,6 +1654,8 @@ def main():
     vps_missing(outdir)
     ptl_truncated(outdir)
     sps_range_flags(outdir)
+    element_runs(outdir)
+    slice_runs(outdir)
     grey_entries(outdir)
     dependent_after_refused(outdir)
     level_limits(outdir)

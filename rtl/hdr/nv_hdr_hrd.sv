@@ -22,7 +22,7 @@ module nv_hdr_hrd
     R_IDLE,
     R_PRESENT,
     R_SUB_PIC,
-    R_SUB_PIC_FIELDS,
+    R_TICK_DIVISOR,
     R_SCALES,
     R_DU_SCALE,
     R_LENGTHS,
@@ -37,7 +37,10 @@ module nv_hdr_hrd
     R_CPB_SIZE,
     R_CPB_SIZE_DU,
     R_BIT_RATE_DU,
-    R_CBR
+    R_CBR,
+    R_DU_REMOVAL,
+    R_DU_SEI,
+    R_DU_OUTPUT
   } hrd_state_e;
 
   hrd_state_e  state_r;
@@ -63,6 +66,8 @@ module nv_hdr_hrd
   logic        pass_nxt;
   logic        done_r;
   logic        done_nxt;
+  logic [1:0]  step_r;
+  logic [1:0]  step_nxt;
   logic        fail;
 
   always_comb begin
@@ -77,6 +82,7 @@ module nv_hdr_hrd
     cpb_nxt       = cpb_r;
     pass_nxt      = pass_r;
     done_nxt      = 1'b0;
+    step_nxt      = step_r;
     fail          = 1'b0;
     o_rd    = '{valid: 1'b0, kind: RD_U, width: 6'd1, cont: 1'b0};
 
@@ -90,38 +96,71 @@ module nv_hdr_hrd
         end
       end
 
+      // nal_hrd_parameters_present_flag, then vcl_hrd_parameters_present_flag
       R_PRESENT: begin
         o_rd.valid = 1'b1;
-        o_rd.width = 6'd2;
         if (i_rd.done) begin
-          nal_nxt     = i_rd.value[1];
-          vcl_nxt     = i_rd.value[0];
+          step_nxt    = 2'd1;
           sub_pic_nxt = 1'b0;
-          state_nxt   = i_rd.value[1:0] != '0 ? R_SUB_PIC : R_LAYER;
+          if (step_r == '0) begin
+            nal_nxt = i_rd.value[0];
+          end else begin
+            vcl_nxt   = i_rd.value[0];
+            step_nxt  = '0;
+            state_nxt = nal_r || i_rd.value[0] ? R_SUB_PIC : R_LAYER;
+          end
         end
       end
       R_SUB_PIC: begin
         o_rd.valid = 1'b1;
         if (i_rd.done) begin
           sub_pic_nxt = i_rd.value[0];
-          state_nxt   = i_rd.value[0] ? R_SUB_PIC_FIELDS : R_SCALES;
+          state_nxt   = i_rd.value[0] ? R_TICK_DIVISOR : R_SCALES;
         end
       end
-      // tick divisor, DU removal delay length, timing SEI flag, DU output delay length: any value
-      R_SUB_PIC_FIELDS: begin
-        o_rd.valid = 1'b1;
-        o_rd.kind  = RD_SKIP;
-        o_rd.width = 6'd19;
-        if (i_rd.done) begin
-          state_nxt = R_SCALES;
-        end
-      end
-      R_SCALES: begin
+      // the sub-picture fields, the scales and the lengths, one element a read: any value
+      R_TICK_DIVISOR: begin
         o_rd.valid = 1'b1;
         o_rd.kind  = RD_SKIP;
         o_rd.width = 6'd8;
         if (i_rd.done) begin
-          state_nxt = sub_pic_r ? R_DU_SCALE : R_LENGTHS;
+          state_nxt = R_DU_REMOVAL;
+        end
+      end
+      R_DU_REMOVAL: begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SKIP;
+        o_rd.width = 6'd5;
+        if (i_rd.done) begin
+          state_nxt = R_DU_SEI;
+        end
+      end
+      R_DU_SEI: begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SKIP;
+        if (i_rd.done) begin
+          state_nxt = R_DU_OUTPUT;
+        end
+      end
+      R_DU_OUTPUT: begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SKIP;
+        o_rd.width = 6'd5;
+        if (i_rd.done) begin
+          state_nxt = R_SCALES;
+        end
+      end
+      // bit_rate_scale, then cpb_size_scale
+      R_SCALES: begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SKIP;
+        o_rd.width = 6'd4;
+        if (i_rd.done) begin
+          step_nxt = 2'd1;
+          if (step_r != '0) begin
+            step_nxt  = '0;
+            state_nxt = sub_pic_r ? R_DU_SCALE : R_LENGTHS;
+          end
         end
       end
       R_DU_SCALE: begin
@@ -132,12 +171,18 @@ module nv_hdr_hrd
           state_nxt = R_LENGTHS;
         end
       end
+      // initial_cpb_removal_delay_length_minus1, au_cpb_removal_delay_length_minus1 and
+      // dpb_output_delay_length_minus1
       R_LENGTHS: begin
         o_rd.valid = 1'b1;
         o_rd.kind  = RD_SKIP;
-        o_rd.width = 6'd15;
+        o_rd.width = 6'd5;
         if (i_rd.done) begin
-          state_nxt = R_LAYER;
+          step_nxt = step_r + 2'd1;
+          if (step_r == 2'd2) begin
+            step_nxt  = '0;
+            state_nxt = R_LAYER;
+          end
         end
       end
 
@@ -237,6 +282,7 @@ module nv_hdr_hrd
     endcase
 
     if (fail || i_abort) begin
+      step_nxt  = '0;
       state_nxt = R_IDLE;
     end
   end
@@ -250,12 +296,14 @@ module nv_hdr_hrd
     if (!i_rst_n) begin
       state_r   <= R_IDLE;
       done_r    <= 1'b0;
+      step_r    <= '0;
       nal_r     <= 1'b0;
       vcl_r     <= 1'b0;
       sub_pic_r <= 1'b0;
     end else begin
       state_r   <= state_nxt;
       done_r    <= done_nxt;
+      step_r    <= step_nxt;
       nal_r     <= nal_nxt;
       vcl_r     <= vcl_nxt;
       sub_pic_r <= sub_pic_nxt;

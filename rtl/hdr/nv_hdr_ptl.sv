@@ -20,7 +20,7 @@ module nv_hdr_ptl
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     T_IDLE,
     T_SPACE,
     T_TIER,
@@ -34,8 +34,15 @@ module nv_hdr_ptl
     T_SUBFLAGS,
     T_SUBRES,
     T_SUBLAYER,
-    T_SKIP,
-    T_LEVEL_CHECK
+    T_SUB_SPACE,
+    T_LEVEL_CHECK,
+    T_SUB_TIER,
+    T_SUB_PROFILE,
+    T_SUB_FLAGS,
+    T_SUB_RESERVED,
+    T_SUB_RESERVED_END,
+    T_SUB_INBLD,
+    T_SUB_LEVEL
   } ptl_state_e;
 
   ptl_state_e   state_r;
@@ -46,8 +53,10 @@ module nv_hdr_ptl
   logic [2:0]   count_nxt;
   logic [13:0]  sub_flags_r;
   logic [13:0]  sub_flags_nxt;
-  logic [7:0]   skip_r;
-  logic [7:0]   skip_nxt;
+  logic [5:0]   flag_r;
+  logic [5:0]   flag_nxt;
+  logic         sub_level_r;
+  logic         sub_level_nxt;
   logic         profile_ok_r;
   logic         profile_ok_nxt;
   logic         fail;
@@ -60,7 +69,8 @@ module nv_hdr_ptl
     sub_layers_nxt = sub_layers_r;
     count_nxt      = count_r;
     sub_flags_nxt  = sub_flags_r;
-    skip_nxt       = skip_r;
+    flag_nxt       = flag_r;
+    sub_level_nxt  = sub_level_r;
     profile_ok_nxt = profile_ok_r;
     level_nxt      = level_r;
     fail           = 1'b0;
@@ -96,28 +106,33 @@ module nv_hdr_ptl
         o_rd.width = 6'd5;
         if (i_rd.done) begin
           profile_ok_nxt = i_rd.value[4:0] == 5'd1 || i_rd.value[4:0] == 5'd2 || i_rd.value[4:0] == 5'd4;
+          flag_nxt       = '0;
           state_nxt      = T_COMPAT;
         end
       end
+      // general_profile_compatibility_flag[j], one flag a read, of which 1, 2 and 4 admit the profile
       T_COMPAT: begin
         o_rd.valid = 1'b1;
-        o_rd.width = 6'd32;
         if (i_rd.done) begin
-          // compatibility flags 1, 2 and 4 are bits 30, 29 and 27 of the field
-          if (i_rd.value[30] || i_rd.value[29] || i_rd.value[27]) begin
+          if (i_rd.value[0] && (flag_r == 6'd1 || flag_r == 6'd2 || flag_r == 6'd4)) begin
             profile_ok_nxt = 1'b1;
           end
-          state_nxt = T_FLAGS;
+          flag_nxt = flag_r + 6'd1;
+          if (flag_r == 6'd31) begin
+            flag_nxt  = '0;
+            state_nxt = T_FLAGS;
+          end
         end
       end
-      // the four source flags, general_reserved_zero_43bits and general_inbld_flag, each one element for the
-      // position of a truncation, the 43 bits in two reads
+      // the four source flags one a read, then general_reserved_zero_43bits, one element in two reads
       T_FLAGS: begin
         o_rd.valid = 1'b1;
         o_rd.kind  = RD_SKIP;
-        o_rd.width = 6'd4;
         if (i_rd.done) begin
-          state_nxt = T_RESERVED;
+          flag_nxt = flag_r + 6'd1;
+          if (flag_r == 6'd3) begin
+            state_nxt = T_RESERVED;
+          end
         end
       end
       T_RESERVED: begin
@@ -148,9 +163,11 @@ module nv_hdr_ptl
         o_rd.valid = 1'b1;
         o_rd.width = 6'd8;
         if (i_rd.done) begin
-          count_nxt = '0;
-          level_nxt = i_rd.value[7:0];
-          state_nxt = T_LEVEL_CHECK;
+          count_nxt     = '0;
+          flag_nxt      = '0;
+          sub_flags_nxt = '0;
+          level_nxt     = i_rd.value[7:0];
+          state_nxt     = T_LEVEL_CHECK;
         end
       end
       // a registered level, so that the table stays off the reader's path
@@ -164,21 +181,28 @@ module nv_hdr_ptl
           state_nxt = T_SUBFLAGS;
         end
       end
+      // profile present flag of sub-layer i at bit 13-2i, level present at 12-2i
       T_SUBFLAGS: begin
         o_rd.valid = 1'b1;
-        o_rd.width = 6'({sub_layers_r, 1'b0});
         if (i_rd.done) begin
-          // profile present flag of sub-layer i at bit 13-2i, level present at 12-2i
-          sub_flags_nxt = 14'(i_rd.value << (6'd14 - 6'({sub_layers_r, 1'b0})));
-          state_nxt     = T_SUBRES;
+          sub_flags_nxt[4'd13 - flag_r[3:0]] = i_rd.value[0];
+          flag_nxt = flag_r + 6'd1;
+          if (flag_r[3:0] == {sub_layers_r, 1'b0} - 4'd1) begin
+            flag_nxt  = 6'(sub_layers_r);
+            state_nxt = T_SUBRES;
+          end
         end
       end
+      // reserved_zero_2bits[i], one element a read
       T_SUBRES: begin
         o_rd.valid = 1'b1;
         o_rd.kind  = RD_SKIP;
-        o_rd.width = 6'd16 - 6'({sub_layers_r, 1'b0});
+        o_rd.width = 6'd2;
         if (i_rd.done) begin
-          state_nxt = T_SUBLAYER;
+          flag_nxt = flag_r + 6'd1;
+          if (flag_r == 6'd7) begin
+            state_nxt = T_SUBLAYER;
+          end
         end
       end
       T_SUBLAYER: begin
@@ -186,27 +210,81 @@ module nv_hdr_ptl
           o_done    = 1'b1;
           state_nxt = T_IDLE;
         end else begin
-          skip_nxt  = (sub_flags_r[13] ? 8'd88 : 8'd0) + (sub_flags_r[12] ? 8'd8 : 8'd0);
+          sub_level_nxt = sub_flags_r[12];
           sub_flags_nxt = {sub_flags_r[11:0], 2'b00};
-          count_nxt = count_r + 3'd1;
-          state_nxt = T_SKIP;
+          count_nxt     = count_r + 3'd1;
+          state_nxt     = sub_flags_r[13] ? T_SUB_SPACE : sub_flags_r[12] ? T_SUB_LEVEL : T_SUBLAYER;
         end
       end
 
-      // sub_layer_profile( ) and sub_layer_level_idc of a present sub-layer: any value
-      T_SKIP: begin
-        if (skip_r == '0) begin
-          state_nxt = T_SUBLAYER;
-        end else begin
-          o_rd.valid = 1'b1;
-          o_rd.kind  = RD_SKIP;
-          o_rd.width = skip_r > 8'd32 ? 6'd32 : 6'(skip_r);
-          if (i_rd.done) begin
-            skip_nxt = skip_r - 8'(o_rd.width);
+      // sub_layer_profile( ) and sub_layer_level_idc of a present sub-layer, element by element: any value
+      T_SUB_SPACE: begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SKIP;
+        o_rd.width = 6'd2;
+        if (i_rd.done) begin
+          state_nxt = T_SUB_TIER;
+        end
+      end
+      T_SUB_TIER: begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SKIP;
+        if (i_rd.done) begin
+          state_nxt = T_SUB_PROFILE;
+        end
+      end
+      T_SUB_PROFILE: begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SKIP;
+        o_rd.width = 6'd5;
+        if (i_rd.done) begin
+          flag_nxt  = '0;
+          state_nxt = T_SUB_FLAGS;
+        end
+      end
+      // the 32 compatibility flags and the four source flags
+      T_SUB_FLAGS: begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SKIP;
+        if (i_rd.done) begin
+          flag_nxt = flag_r + 6'd1;
+          if (flag_r == 6'd35) begin
+            state_nxt = T_SUB_RESERVED;
           end
         end
       end
-
+      T_SUB_RESERVED: begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SKIP;
+        o_rd.width = 6'd32;
+        if (i_rd.done) begin
+          state_nxt = T_SUB_RESERVED_END;
+        end
+      end
+      T_SUB_RESERVED_END: begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SKIP;
+        o_rd.width = 6'd11;
+        o_rd.cont  = 1'b1;
+        if (i_rd.done) begin
+          state_nxt = T_SUB_INBLD;
+        end
+      end
+      T_SUB_INBLD: begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SKIP;
+        if (i_rd.done) begin
+          state_nxt = sub_level_r ? T_SUB_LEVEL : T_SUBLAYER;
+        end
+      end
+      T_SUB_LEVEL: begin
+        o_rd.valid = 1'b1;
+        o_rd.kind  = RD_SKIP;
+        o_rd.width = 6'd8;
+        if (i_rd.done) begin
+          state_nxt = T_SUBLAYER;
+        end
+      end
 
       default: begin
         state_nxt = T_IDLE;
@@ -277,7 +355,8 @@ module nv_hdr_ptl
     sub_layers_r <= sub_layers_nxt;
     count_r      <= count_nxt;
     sub_flags_r  <= sub_flags_nxt;
-    skip_r       <= skip_nxt;
+    flag_r       <= flag_nxt;
+    sub_level_r  <= sub_level_nxt;
     profile_ok_r <= profile_ok_nxt;
     level_r      <= level_nxt;
   end

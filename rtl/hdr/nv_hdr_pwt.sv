@@ -128,17 +128,19 @@ module nv_hdr_pwt
           state_nxt           = W_LUMA_FLAGS;
         end
       end
+      // luma_weight_l0_flag[i] of every entry, then the chroma flags, one flag a read
       W_LUMA_FLAGS, W_CHROMA_FLAGS: begin
         o_rd_valid = 1'b1;
-        o_rd_width = 6'(list_sel_r ? num_l1_r : num_l0_r);
         if (i_rd_done) begin
           if (state_r == W_LUMA_FLAGS) begin
-            luma_flags_nxt = 16'(i_rd_value << (6'd16 - o_rd_width));
-            state_nxt         = W_CHROMA_FLAGS;
+            luma_flags_nxt[4'd15 - loop_r[3:0]] = i_rd_value[0];
           end else begin
-            chroma_flags_nxt = 16'(i_rd_value << (6'd16 - o_rd_width));
-            loop_nxt            = '0;
-            state_nxt           = W_ENTRY;
+            chroma_flags_nxt[4'd15 - loop_r[3:0]] = i_rd_value[0];
+          end
+          loop_nxt = loop_r + 9'd1;
+          if (loop_r + 9'd1 == 9'(list_sel_r ? num_l1_r : num_l0_r)) begin
+            loop_nxt  = '0;
+            state_nxt = state_r == W_LUMA_FLAGS ? W_CHROMA_FLAGS : W_ENTRY;
           end
         end
       end

@@ -371,6 +371,7 @@ module nv_hdr_slice
         o_rd_kind  = RD_UE;
         if (i_rd_done) begin
           sh_pps_id_nxt = i_rd_value[5:0];
+          loop_nxt      = '0;
           if (i_rd_value > 32'd63) begin
             fail = 1'b1;
           end else if (!sh_first_r) begin
@@ -434,14 +435,14 @@ module nv_hdr_slice
           sh_slice_addr_nxt = '0;
         end
         indep_addr_nxt = sh_first_r ? '0 : sh_slice_addr_r;
-        if (i_ctx.num_extra_bits == '0) begin
+        // slice_reserved_flag[i], one flag a read
+        if (loop_r == 9'(i_ctx.num_extra_bits)) begin
           state_nxt = SH_TYPE;
         end else begin
           o_rd_valid = 1'b1;
           o_rd_kind  = RD_SKIP;
-          o_rd_width = 6'(i_ctx.num_extra_bits);
           if (i_rd_done) begin
-            state_nxt = SH_TYPE;
+            loop_nxt = loop_r + 9'd1;
           end
         end
       end

@@ -349,13 +349,14 @@ module nv_hdr_slice_tail
           state_nxt = i_rd_value != '0 ? SH_EXT_SKIP : SH_ALIGN1;
         end
       end
+      // slice_segment_header_extension_data_byte, one byte a read
       SH_EXT_SKIP: begin
         o_rd_valid = 1'b1;
         o_rd_kind  = RD_SKIP;
-        o_rd_width = loop_r > 9'd4 ? 6'd32 : 6'({loop_r[2:0], 3'd0});
+        o_rd_width = 6'd8;
         if (i_rd_done) begin
-          loop_nxt  = loop_r > 9'd4 ? loop_r - 9'd4 : '0;
-          state_nxt = loop_r > 9'd4 ? SH_EXT_SKIP : SH_ALIGN1;
+          loop_nxt  = loop_r - 9'd1;
+          state_nxt = loop_r == 9'd1 ? SH_ALIGN1 : SH_EXT_SKIP;
         end
       end
       // byte_alignment( )

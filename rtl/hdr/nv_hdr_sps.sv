@@ -130,6 +130,7 @@ module nv_hdr_sps
   logic                    done;
   logic [2:0]              log2_ctb;
   logic [2:0]              max_tb_limit;
+  logic [3:0]              pcm_depth_limit;
   logic                    rest_start;
   logic                    rest_done;
   logic                    rest_fail;
@@ -148,6 +149,7 @@ module nv_hdr_sps
   sps_rec_t                rest_sps;
 
   assign log2_ctb      = sps_r.log2_ctb;
+  assign pcm_depth_limit = count_r == '0 ? sps_r.bit_depth_luma : sps_r.bit_depth_chroma;
   assign max_tb_limit  = log2_ctb < 3'd5 ? log2_ctb : 3'd5;
 
   always_comb begin
@@ -481,20 +483,26 @@ module nv_hdr_sps
             end
             default: begin
               sps_nxt.pcm_enabled = i_rd.value[0];
+              count_nxt  = '0;
               rest_start = !i_rd.value[0];
               state_nxt  = i_rd.value[0] ? S_PCM_BD : S_REST;
             end
           endcase
         end
       end
+      // pcm_sample_bit_depth_luma_minus1, then the chroma element
       S_PCM_BD: begin
         o_rd.valid = 1'b1;
-        o_rd.width = 6'd8;
+        o_rd.width = 6'd4;
         if (i_rd.done) begin
-          fail = i_rd.value[7:4] >= sps_r.bit_depth_luma || i_rd.value[3:0] >= sps_r.bit_depth_chroma;
-          sps_nxt.pcm_bit_depth_luma   = i_rd.value[7:4] + 4'd1;
-          sps_nxt.pcm_bit_depth_chroma = i_rd.value[3:0] + 4'd1;
-          state_nxt = S_PCM_MIN;
+          fail      = i_rd.value[3:0] >= pcm_depth_limit;
+          count_nxt = 7'd1;
+          if (count_r == '0) begin
+            sps_nxt.pcm_bit_depth_luma = i_rd.value[3:0] + 4'd1;
+          end else begin
+            sps_nxt.pcm_bit_depth_chroma = i_rd.value[3:0] + 4'd1;
+            state_nxt = S_PCM_MIN;
+          end
         end
       end
       S_PCM_MIN: begin

@@ -117,15 +117,20 @@ module nv_hdr_vps
         o_rd.width = 6'd4;
         if (i_rd.done) begin
           id_nxt    = i_rd.value[3:0];
+          count_nxt = '0;
           state_nxt = V_FLAGS;
         end
       end
+      // vps_base_layer_internal_flag, then vps_base_layer_available_flag
       V_FLAGS: begin
         o_rd.valid = 1'b1;
-        o_rd.width = 6'd2;
         if (i_rd.done) begin
-          base_internal_nxt = i_rd.value[1];
-          state_nxt         = V_MAX_LAYERS;
+          count_nxt = 7'd1;
+          if (count_r == '0) begin
+            base_internal_nxt = i_rd.value[0];
+          end else begin
+            state_nxt = V_MAX_LAYERS;
+          end
         end
       end
       V_MAX_LAYERS: begin
@@ -217,7 +222,7 @@ module nv_hdr_vps
           state_nxt      = V_SETS;
         end
       end
-      // layer_id_included_flag of every layer set after the first: any value
+      // layer_id_included_flag of every layer set after the first, one flag a read: any value
       V_SETS: begin
         if (loop_r > 11'(layer_sets_r)) begin
           state_nxt = V_TIMING;
@@ -233,9 +238,8 @@ module nv_hdr_vps
         end else begin
           o_rd.valid = 1'b1;
           o_rd.kind  = RD_SKIP;
-          o_rd.width = skip_r > 8'd32 ? 6'd32 : 6'(skip_r);
           if (i_rd.done) begin
-            skip_nxt = skip_r - 8'(o_rd.width);
+            skip_nxt = skip_r - 8'd1;
           end
         end
       end

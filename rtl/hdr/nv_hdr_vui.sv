@@ -46,7 +46,8 @@ module nv_hdr_vui
     U_SEGMENT,
     U_BYTES,
     U_BITS,
-    U_MV
+    U_MV,
+    U_SIGNAL_FLAGS
   } vui_state_e;
 
   vui_state_e  state_r;
@@ -82,15 +83,20 @@ module nv_hdr_vui
         o_rd.valid = 1'b1;
         o_rd.width = 6'd8;
         if (i_rd.done) begin
+          count_nxt = '0;
           state_nxt = i_rd.value[7:0] == 8'd255 ? U_SAR : U_OVERSCAN;
         end
       end
+      // sar_width, then sar_height
       U_SAR: begin
         o_rd.valid = 1'b1;
         o_rd.kind  = RD_SKIP;
-        o_rd.width = 6'd32;
+        o_rd.width = 6'd16;
         if (i_rd.done) begin
-          state_nxt = U_OVERSCAN;
+          count_nxt = 7'd1;
+          if (count_r != '0) begin
+            state_nxt = U_OVERSCAN;
+          end
         end
       end
       U_OVERSCAN: begin
@@ -113,17 +119,33 @@ module nv_hdr_vui
       end
       U_SIGNAL_FIELDS: begin
         o_rd.valid = 1'b1;
-        o_rd.width = 6'd5;
+        o_rd.width = 6'd3;
         if (i_rd.done) begin
-          state_nxt = i_rd.value[0] ? U_COLOUR : U_CHROMA_LOC;
+          count_nxt = '0;
+          state_nxt = U_SIGNAL_FLAGS;
         end
       end
+      // video_full_range_flag, then colour_description_present_flag
+      U_SIGNAL_FLAGS: begin
+        o_rd.valid = 1'b1;
+        if (i_rd.done) begin
+          count_nxt = 7'd1;
+          if (count_r != '0) begin
+            count_nxt = '0;
+            state_nxt = i_rd.value[0] ? U_COLOUR : U_CHROMA_LOC;
+          end
+        end
+      end
+      // colour_primaries, transfer_characteristics and matrix_coeffs
       U_COLOUR: begin
         o_rd.valid = 1'b1;
         o_rd.kind  = RD_SKIP;
-        o_rd.width = 6'd24;
+        o_rd.width = 6'd8;
         if (i_rd.done) begin
-          state_nxt = U_CHROMA_LOC;
+          count_nxt = count_r + 7'd1;
+          if (count_r == 7'd2) begin
+            state_nxt = U_CHROMA_LOC;
+          end
         end
       end
       U_CHROMA_LOC: begin
@@ -139,14 +161,20 @@ module nv_hdr_vui
         if (i_rd.done) begin
           fail      = i_rd.value > 32'd5;
           count_nxt = count_r + 7'd1;
-          state_nxt = count_r == 7'd1 ? U_FIELD_FLAGS : U_CHROMA_SITE;
+          if (count_r == 7'd1) begin
+            count_nxt = '0;
+            state_nxt = U_FIELD_FLAGS;
+          end
         end
       end
+      // neutral_chroma_indication_flag, field_seq_flag and frame_field_info_present_flag
       U_FIELD_FLAGS: begin
         o_rd.valid = 1'b1;
-        o_rd.width = 6'd3;
         if (i_rd.done) begin
-          state_nxt = U_DISPLAY;
+          count_nxt = count_r + 7'd1;
+          if (count_r == 7'd2) begin
+            state_nxt = U_DISPLAY;
+          end
         end
       end
       U_DISPLAY: begin
@@ -208,6 +236,7 @@ module nv_hdr_vui
       U_RESTRICT: begin
         o_rd.valid = 1'b1;
         if (i_rd.done) begin
+          count_nxt = '0;
           if (i_rd.value[0]) begin
             state_nxt = U_RESTRICT_FLAGS;
           end else begin
@@ -216,11 +245,14 @@ module nv_hdr_vui
           end
         end
       end
+      // tiles_fixed_structure_flag, motion_vectors_over_pic_boundaries_flag and restricted_ref_pic_lists_flag
       U_RESTRICT_FLAGS: begin
         o_rd.valid = 1'b1;
-        o_rd.width = 6'd3;
         if (i_rd.done) begin
-          state_nxt = U_SEGMENT;
+          count_nxt = count_r + 7'd1;
+          if (count_r == 7'd2) begin
+            state_nxt = U_SEGMENT;
+          end
         end
       end
       U_SEGMENT: begin
