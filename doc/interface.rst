@@ -231,8 +231,12 @@ SYNTAX_RANGE  conf_win_bottom_offset                      2 x (conf_win_top_offs
 SYNTAX_RANGE  sps_max_dec_pic_buffering_minus1[i]         sps_max_dec_pic_buffering_minus1[i] + 1 is at most
                                                           MaxDpbSize and the value is not below that of
                                                           sub-layer i - 1
+SYNTAX_RANGE  vps_max_dec_pic_buffering_minus1[i]         the value is not below that of sub-layer i - 1
 SYNTAX_RANGE  sps_max_num_reorder_pics[i]                 sps_max_num_reorder_pics[i] is at most
                                                           sps_max_dec_pic_buffering_minus1[i] and not below the
+                                                          value of sub-layer i - 1
+SYNTAX_RANGE  vps_max_num_reorder_pics[i]                 vps_max_num_reorder_pics[i] is at most
+                                                          vps_max_dec_pic_buffering_minus1[i] and not below the
                                                           value of sub-layer i - 1
 SYNTAX_RANGE  log2_diff_max_min_luma_coding_block_size    CtbLog2SizeY is 4 to 6
 SYNTAX_RANGE  log2_min_pcm_luma_coding_block_size_minus3  Log2MinIpcmCbSizeY is at least Min(MinCbLog2SizeY, 5)

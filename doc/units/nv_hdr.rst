@@ -188,9 +188,10 @@ conf_win_right_offset                       2 x (conf_win_left_offset + conf_win
 conf_win_bottom_offset                      2 x (conf_win_top_offset + conf_win_bottom_offset) below
                                             the height
 sps_max_dec_pic_buffering_minus1[i]         plus 1 at most MaxDpbSize (A.4.2), and not below the
-                                            value of sub-layer i - 1
+                                            value of sub-layer i - 1 (vps_max_dec_pic_buffering_minus1[i]
+                                            likewise in the VPS, without MaxDpbSize)
 sps_max_num_reorder_pics[i]                 at most sps_max_dec_pic_buffering_minus1[i], and not
-                                            below the value of sub-layer i - 1
+                                            below the value of sub-layer i - 1 (also in the VPS)
 log2_diff_max_min_luma_coding_block_size    CtbLog2SizeY 4 to 6
 log2_min_pcm_luma_coding_block_size_minus3  Log2MinIpcmCbSizeY at least Min(MinCbLog2SizeY, 5)
 =========================================== =========================================================
@@ -285,7 +286,9 @@ Every element of 7.3.6 is read and checked, including dependent slice segments, 
 the short-term RPS (explicit, by index into the SPS, or inter-predicted from an SPS set), long-term
 pictures from the SPS table or coded in the header with their POC MSB cycles (NumNegativePics,
 NumPositivePics, num_long_term_sps and num_long_term_pics together at most
-sps_max_dec_pic_buffering_minus1, else SYNTAX_RANGE at num_long_term_pics), list modification,
+sps_max_dec_pic_buffering_minus1, else SYNTAX_RANGE at num_long_term_pics, and each delta_poc_msb_cycle_lt at
+most 2^(32 - log2_max_pic_order_cnt_lsb_minus4 - 4), compared in the cycle after it without a read), list
+modification,
 pred_weight_table( ), entry points and the header extension, which is skipped. In byte_alignment( ) a
 cleared alignment_bit_equal_to_one or a set alignment zero bit is SYNTAX_RANGE at that bit. The zero bits are
 read one a cycle for that reason, which costs up to seven cycles a segment. A dependent segment keeps
@@ -533,8 +536,10 @@ A fault found by a parser, a unit that ends inside an element, an Exp-Golomb cod
 drop and activation requests of the slice parser are registered at the inputs of nv_hdr_ctl and acted on in
 the next cycle, so that its state does not wait for the field reader. The parser that found the fault has
 stopped by then, and nv_hdr_ps keeps its state until the abort that follows. The record takes the bit
-position and the addresses registered in the cycle of the fault. The NAL unit header is decoded from a
-register in the cycle after it is read. Each of these costs one cycle per NAL unit or per fault.
+position and the addresses registered in the cycle of the fault. An Exp-Golomb code with more than 15
+leading zeros is read in two cycles, its prefix and then its suffix, and nv_hdr_err keeps the position of the
+prefix for a fault of the suffix cycle, so such a code is recorded at its first bit like any other. The NAL
+unit header is decoded from a register in the cycle after it is read. Each of these costs one cycle per NAL unit or per fault.
 
 ============= ==========================================================================================
 class         raised when
@@ -684,6 +689,11 @@ parser raises done and a fault in the same cycle. The suite runs:
 - SPSs with a range extension: one that ends after its first tool flag, which is set (UNSUPPORTED), one that
   ends inside the seven flags after sps_range_extension_flag (TRUNCATED at that element) and a whole one whose
   third tool flag is set (UNSUPPORTED at that flag) (sps_range_flags);
+- Exp-Golomb elements whose range the standard bounds: delta_poc_msb_cycle_lt of 2^30 and 2^24 + 1 with
+  log2_max_pic_order_cnt_lsb_minus4 4 (SYNTAX_RANGE at its first bit, each a code of two reads, the pictures
+  concealed whole) and of 2^24 (decoded), VPSs whose DPB size or reorder count falls from sub-layer 0 to 1,
+  and VUIs with log2_max_mv_length_horizontal 16 (accepted) and log2_max_mv_length_vertical 16
+  (element_ranges);
 - runs of elements once read as one field: an SPS whose pcm_sample_bit_depth_chroma_minus1 is above the
   chroma bit depth (SYNTAX_RANGE at that element) and one that ends inside it, and copies of a VPS with two
   hrd_parameters( ) and of an SPS with a VUI cut at a byte boundary inside the compatibility flags, the HRD

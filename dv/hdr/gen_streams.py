@@ -186,7 +186,9 @@ def hrd(w, common, max_sub, nal_hrd=1, vcl_hrd=1, sub_pic=1, layers=((1, 1, 0, 1
                     w.u(1, j & 1)
 
 
-def vps(max_sub=0, timing=False, tail=b'', ext=None, nesting=1, level=123):
+def vps(max_sub=0, timing=False, tail=b'', ext=None, nesting=1, level=123, ordering=None):
+    """ordering gives vps_max_dec_pic_buffering_minus1 and vps_max_num_reorder_pics of each sub-layer; the bit
+    of the last one of each is left in element_bit."""
     global after_bit, last_writer
     w = Bits()
     last_writer = w
@@ -200,9 +202,12 @@ def vps(max_sub=0, timing=False, tail=b'', ext=None, nesting=1, level=123):
     w.u(16, 0xffff)
     ptl(w, max_sub, level)
     w.u(1, 1)
-    for _ in range(max_sub + 1):
-        w.ue(15)
-        w.ue(0)
+    for i in range(max_sub + 1):
+        dec_buf, reorder = ordering[i] if ordering else (15, 0)
+        element_bit['vps_dec_buf'] = 16 + len(w.bits)
+        w.ue(dec_buf)
+        element_bit['vps_reorder'] = 16 + len(w.bits)
+        w.ue(reorder)
         w.ue(0)
     if timing:
         # two layer sets of layers 0 and 1, with timing and two HRDs
@@ -233,7 +238,7 @@ def vps(max_sub=0, timing=False, tail=b'', ext=None, nesting=1, level=123):
     return nal(32, w.data() + tail)
 
 
-def vui_hrd(max_sub, bad_denom=False, bad_cpb=False, time_scale=30000, sar=None):
+def vui_hrd(max_sub, bad_denom=False, bad_cpb=False, time_scale=30000, sar=None, mv_lengths=(15, 15)):
     """vui_parameters( ) with timing, hrd_parameters( ) and the bitstream restrictions."""
     def write_vui(w):
         if sar:
@@ -262,8 +267,10 @@ def vui_hrd(max_sub, bad_denom=False, bad_cpb=False, time_scale=30000, sar=None)
         w.ue(0)
         w.ue(2)
         w.ue(17 if bad_denom else 1)
-        w.ue(15)
-        w.ue(15)
+        element_bit['mv_horizontal'] = 16 + len(w.bits)
+        w.ue(mv_lengths[0])
+        element_bit['mv_vertical'] = 16 + len(w.bits)
+        w.ue(mv_lengths[1])
     return write_vui
 
 
@@ -552,6 +559,7 @@ def slice_nal(nal_type, pps_id, poc_lsb, slice_type, log2_poc=8, rps=None, rps_i
                 # a third value is delta_poc_msb_cycle_lt
                 w.u(1, 1 if len(entry) > 2 else 0)
                 if len(entry) > 2:
+                    element_bit['msb_cycle'] = 16 + len(w.bits)
                     w.ue(entry[2])
         if tmvp is not None:
             element_bit['tmvp'] = 16 + len(w.bits)
@@ -1344,6 +1352,42 @@ def slice_runs(outdir):
     write(outdir, 'slice_runs', units, damaged=damaged, adj=adj)
 
 
+def element_ranges(outdir):
+    """Exp-Golomb elements whose range the standard bounds. With log2_max_pic_order_cnt_lsb_minus4 4, P pictures
+    whose only long-term entry has delta_poc_msb_cycle_lt 2^30 and 2^24 + 1 (SYNTAX_RANGE at that element, a
+    long code whose suffix the reader takes in a second cycle, and each picture concealed whole), and one at the
+    bound of 2^24 that decodes. VPSs whose vps_max_dec_pic_buffering_minus1 or vps_max_num_reorder_pics falls
+    from sub-layer 0 to sub-layer 1 (SYNTAX_RANGE at the value of sub-layer 1), and an SPS whose VUI has
+    log2_max_mv_length_horizontal 16 and log2_max_mv_length_vertical 15, which passes, next to one whose
+    vertical length is 16."""
+    sets = [('explicit', [(-1, 1)], [])]
+    head = [vps(max_sub=1), sps(sets=sets, lt=[(0, 1)]), pps(0), slice_nal(19, 0, 0, 2, num_sets=1)]
+    common = dict(num_sets=1, rps_idx=0, lt_present=True, num_lt_sps=1, lt_sps_count=0)
+    units = list(head)
+    damaged = list(head)
+    adj = []
+    for poc, cycle in ((1, 1 << 30), (2, (1 << 24) + 1)):
+        units.append(slice_nal(1, 0, poc, 1, lt=[(5, 0, 1)], **common))
+        damaged.append(slice_nal(1, 0, poc, 1, lt=[(5, 0, cycle)], **common))
+        adj += ['err %d %d 0 0 %d' % (ERR_SYNTAX_RANGE, element_bit['msb_cycle'], len(damaged) - 1),
+                'drop %d' % poc, 'conceal %d %d %d' % (poc, poc, poc - 1)]
+    bound = slice_nal(1, 0, 3, 1, lt=[(5, 0, 1 << 24)], **common)
+    units.append(bound)
+    damaged.append(bound)
+    checks = [(lambda: vps(max_sub=1, ordering=((4, 0), (3, 0))), 'vps_dec_buf'),
+              (lambda: vps(max_sub=1, ordering=((4, 2), (4, 1))), 'vps_reorder'),
+              (lambda: sps(1, sets=sets, vui=vui_hrd(0, mv_lengths=(15, 16))), 'mv_vertical')]
+    for make, element in checks:
+        damaged.insert(len(head), make())
+        adj = [line if not line.startswith('err') else
+               ' '.join(line.split()[:-1] + [str(int(line.split()[-1]) + 1)]) for line in adj]
+        adj.insert(0, 'err %d %d 0 0 %d' % (ERR_SYNTAX_RANGE, element_bit[element], len(head)))
+    damaged.insert(len(head), sps(2, sets=sets, vui=vui_hrd(0, mv_lengths=(16, 15))))
+    adj = [line if not line.startswith('err') else
+           ' '.join(line.split()[:-1] + [str(int(line.split()[-1]) + 1)]) for line in adj]
+    write(outdir, 'element_ranges', units, damaged=damaged, adj=adj)
+
+
 def sps_pitch(outdir):
     """A 10-bit SPS 128 samples wide in a job whose pitch holds 128 bytes a row is UNSUPPORTED at
     bit_depth_chroma_minus8 and never written, so its picture names an SPS never received (PARAM_SET). Another SPS
@@ -1656,6 +1700,7 @@ def main():
     sps_range_flags(outdir)
     element_runs(outdir)
     slice_runs(outdir)
+    element_ranges(outdir)
     grey_entries(outdir)
     dependent_after_refused(outdir)
     level_limits(outdir)

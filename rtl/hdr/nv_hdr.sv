@@ -129,6 +129,7 @@ module nv_hdr #(
 
   // field reader
   logic                    rd_start;
+  logic                    rd_long;
   logic                    top_rd_valid;
   rd_kind_e                top_rd_kind;
   logic [5:0]              top_rd_width;
@@ -250,6 +251,7 @@ module nv_hdr #(
     .i_rd_overflow(rd_overflow),
     .i_rd_trunc(rd_trunc),
     .i_rd_start(rd_start),
+    .i_rd_long(rd_long),
     .i_rd_value(rd_value),
     .i_rps_busy(rps_busy),
     .i_rps_ram_en(rps_ram_en),
@@ -503,6 +505,7 @@ module nv_hdr #(
     .o_rd_overflow(rd_overflow),
     .o_rd_trunc(rd_trunc),
     .o_rd_start(rd_start),
+    .o_rd_long(rd_long),
     .o_rd_value(rd_value),
     .o_row_h(row_h),
     .o_rps_busy(rps_busy),

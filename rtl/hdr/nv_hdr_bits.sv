@@ -16,6 +16,8 @@ module nv_hdr_bits
   output logic        o_trunc,
   output logic        o_overflow,
   output logic [5:0]  o_advance,
+  // the suffix of a long Exp-Golomb code is being read
+  output logic        o_long,
   // what is left of the NAL unit: alignment zero bits only, or more
   output logic        o_tail_ok,
   output logic        o_tail_bad
@@ -134,6 +136,8 @@ module nv_hdr_bits
       end
     end
   end
+
+  assign o_long = long_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

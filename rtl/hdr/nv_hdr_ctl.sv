@@ -51,6 +51,7 @@ module nv_hdr_ctl
   input  logic                        i_rd_overflow,
   input  logic                        i_rd_trunc,
   input  logic                        i_rd_start,
+  input  logic                        i_rd_long,
   /* verilator lint_off UNUSEDSIGNAL */
   input  logic [31:0]                 i_rd_value,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -658,6 +659,7 @@ module nv_hdr_ctl
     .i_hring(i_hring),
     .i_sh(i_sh),
     .i_rd_start(i_rd_start),
+    .i_rd_long(i_rd_long),
     .i_rd_done(i_rd_done),
     .i_slice_rps_flag(i_slice_rps_flag),
     .i_slice_poc_flag(i_slice_poc_flag),

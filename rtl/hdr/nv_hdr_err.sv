@@ -42,6 +42,7 @@ module nv_hdr_err
   input  slice_hdr_t           i_sh,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                 i_rd_start,
+  input  logic                 i_rd_long,
   input  logic                 i_rd_done,
   input  logic                 i_slice_rps_flag,
   input  logic                 i_slice_poc_flag,
@@ -79,6 +80,9 @@ module nv_hdr_err
   logic [15:0]             ev_slice_addr_r;
   logic [15:0]             ev_ctb_addr_r;
   logic [BITPOS_W-1:0]     elem_pos_r;
+  logic [BITPOS_W-1:0]     prefix_pos_r;
+  logic                    suffix;
+  logic [BITPOS_W-1:0]     start_pos;
   logic [BITPOS_W-1:0]     after_pos_r;
   logic                    after_pending_r;
   logic [BITPOS_W-1:0]     rps_pos_r;
@@ -96,6 +100,11 @@ module nv_hdr_err
   assign o_react             = i_element_state &&
                                (ev_trunc_r || ev_overflow_r || ev_ps_fail_r || ev_slice_fail_r);
   assign o_trunc_or_overflow = i_element_state && (ev_trunc_r || ev_overflow_r);
+
+  // a long Exp-Golomb code reads its suffix in the cycle after its prefix, where the window has moved past
+  // the element's first bit, so the position of the prefix is kept for it
+  assign suffix    = i_rd_start && i_rd_long;
+  assign start_pos = suffix ? prefix_pos_r : i_hring.bit_pos;
 
   // the first bit after the last element, where a stop bit after an extension flag is missing
   assign after_pos = after_pending_r ? i_hring.bit_pos : after_pos_r;
@@ -189,12 +198,15 @@ module nv_hdr_err
     ev_slice_class_r  <= i_slice_fail_class;
     ev_slice_detail_r <= i_slice_fail_detail;
     ev_slice_at_r     <= i_slice_fail_at;
-    ev_pos_r          <= i_rd_start ? i_hring.bit_pos : elem_pos_r;
+    ev_pos_r          <= i_rd_start ? start_pos : elem_pos_r;
     ev_after_pos_r    <= after_pos;
     ev_slice_addr_r   <= i_sh.slice_addr;
     ev_ctb_addr_r     <= i_sh.addr;
     if (i_rd_done) begin
-      elem_pos_r <= i_hring.bit_pos;
+      elem_pos_r <= start_pos;
+    end
+    if (!i_rd_long) begin
+      prefix_pos_r <= i_hring.bit_pos;
     end
     after_pending_r <= i_rd_done;
     if (after_pending_r) begin

@@ -63,10 +63,16 @@ module nv_hdr_lt
   logic [15:0]  msb_nxt;
   poc_t         cycle_r;
   poc_t         cycle_nxt;
+  logic [31:0]  msb_cycle_r;
+  logic [31:0]  msb_cycle_nxt;
+  logic [31:0]  msb_cycle_max;
   logic [2:0]   word_slot_r;
   logic [2:0]   word_slot_nxt;
   logic [5:0]   idx_bits;
   logic         fail;
+
+  // 7.4.7.1 bounds delta_poc_msb_cycle_lt by 2^(32 - log2_max_pic_order_cnt_lsb_minus4 - 4)
+  assign msb_cycle_max = 32'd1 << (6'd32 - 6'(i_log2_max_poc_lsb));
 
   // bits of lt_idx_sps
   always_comb begin
@@ -87,6 +93,7 @@ module nv_hdr_lt
     used_nxt      = used_r;
     msb_nxt       = msb_r;
     cycle_nxt     = cycle_r;
+    msb_cycle_nxt = msb_cycle_r;
     word_slot_nxt = word_slot_r;
     fail          = 1'b0;
     o_done        = 1'b0;
@@ -186,18 +193,21 @@ module nv_hdr_lt
         o_rd_valid = 1'b1;
         o_rd_kind  = RD_UE;
         if (i_rd_done) begin
-          cycle_nxt = cycle_r + i_rd_value;
-          state_nxt = L_NEXT;
+          cycle_nxt     = cycle_r + i_rd_value;
+          msb_cycle_nxt = i_rd_value;
+          state_nxt     = L_NEXT;
         end
       end
-      // the full POC is formed from the registered cycle count, off the reader's path
+      // the full POC is formed from the registered cycle count, and delta_poc_msb_cycle_lt checked, off the
+      // reader's path
       L_NEXT: begin
+        fail = msb_r[index_r] && msb_cycle_r > msb_cycle_max;
         if (msb_r[index_r]) begin
           poc_nxt[index_r] = i_poc - (cycle_r << i_log2_max_poc_lsb) - (i_poc & i_lsb_mask) + poc_r[index_r];
         end
         index_nxt = index_r + 4'd1;
         if (5'(index_r) + 5'd1 == total_r) begin
-          o_done    = 1'b1;
+          o_done    = !fail;
           state_nxt = L_IDLE;
         end else begin
           state_nxt = 5'(index_r) + 5'd1 < 5'(sps_count_r) ? L_IDX : L_LSB;
@@ -237,6 +247,7 @@ module nv_hdr_lt
     used_r      <= used_nxt;
     msb_r       <= msb_nxt;
     cycle_r     <= cycle_nxt;
+    msb_cycle_r <= msb_cycle_nxt;
     word_slot_r <= word_slot_nxt;
   end
 

@@ -97,6 +97,7 @@ module nv_hdr_parse
   output logic                        o_rd_overflow,
   output logic                        o_rd_trunc,
   output logic                        o_rd_start,
+  output logic                        o_rd_long,
   output logic [31:0]                 o_rd_value,
   output logic [MAX_TILE_ROWS-1:0][7:0] o_row_h,
   output logic                        o_rps_busy,
@@ -243,6 +244,7 @@ module nv_hdr_parse
     .o_trunc(o_rd_trunc),
     .o_overflow(o_rd_overflow),
     .o_advance(o_rd_advance),
+    .o_long(o_rd_long),
     .o_tail_ok(rd_tail_ok),
     .o_tail_bad(rd_tail_bad)
   );

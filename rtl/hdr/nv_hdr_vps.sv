@@ -74,6 +74,10 @@ module nv_hdr_vps
   logic         base_internal_nxt;
   logic [3:0]   dec_buf_r;
   logic [3:0]   dec_buf_nxt;
+  logic [3:0]   reorder_r;
+  logic [3:0]   reorder_nxt;
+  logic         first_layer_r;
+  logic         first_layer_nxt;
   logic [5:0]   max_layer_id_r;
   logic [5:0]   max_layer_id_nxt;
   logic [9:0]   layer_sets_r;
@@ -93,6 +97,8 @@ module nv_hdr_vps
     skip_nxt          = skip_r;
     base_internal_nxt = base_internal_r;
     dec_buf_nxt       = dec_buf_r;
+    reorder_nxt       = reorder_r;
+    first_layer_nxt   = first_layer_r;
     max_layer_id_nxt  = max_layer_id_r;
     layer_sets_nxt    = layer_sets_r;
     loop_nxt          = loop_r;
@@ -173,15 +179,17 @@ module nv_hdr_vps
       V_ORDER_FLAG: begin
         o_rd.valid = 1'b1;
         if (i_rd.done) begin
-          count_nxt = i_rd.value[0] ? '0 : 7'(sub_layers_r);
-          state_nxt = V_DEC_BUF;
+          count_nxt       = i_rd.value[0] ? '0 : 7'(sub_layers_r);
+          first_layer_nxt = 1'b1;
+          state_nxt       = V_DEC_BUF;
         end
       end
       V_DEC_BUF: begin
         o_rd.valid = 1'b1;
         o_rd.kind  = RD_UE;
         if (i_rd.done) begin
-          fail        = i_rd.value > 32'd15;
+          // neither count may fall from one sub-layer to the next
+          fail        = i_rd.value > 32'd15 || (!first_layer_r && i_rd.value[3:0] < dec_buf_r);
           dec_buf_nxt = i_rd.value[3:0];
           state_nxt   = V_REORDER;
         end
@@ -190,17 +198,19 @@ module nv_hdr_vps
         o_rd.valid = 1'b1;
         o_rd.kind  = RD_UE;
         if (i_rd.done) begin
-          fail      = i_rd.value > 32'(dec_buf_r);
-          state_nxt = V_LATENCY;
+          fail        = i_rd.value > 32'(dec_buf_r) || (!first_layer_r && i_rd.value[3:0] < reorder_r);
+          reorder_nxt = i_rd.value[3:0];
+          state_nxt   = V_LATENCY;
         end
       end
       V_LATENCY: begin
         o_rd.valid = 1'b1;
         o_rd.kind  = RD_UE;
         if (i_rd.done) begin
-          fail      = i_rd.value == 32'hffff_ffff;
-          count_nxt = count_r + 7'd1;
-          state_nxt = count_r == 7'(sub_layers_r) ? V_MAX_LAYER_ID : V_DEC_BUF;
+          fail            = i_rd.value == 32'hffff_ffff;
+          count_nxt       = count_r + 7'd1;
+          first_layer_nxt = 1'b0;
+          state_nxt       = count_r == 7'(sub_layers_r) ? V_MAX_LAYER_ID : V_DEC_BUF;
         end
       end
       V_MAX_LAYER_ID: begin
@@ -384,6 +394,8 @@ module nv_hdr_vps
     skip_r          <= skip_nxt;
     base_internal_r <= base_internal_nxt;
     dec_buf_r       <= dec_buf_nxt;
+    reorder_r       <= reorder_nxt;
+    first_layer_r   <= first_layer_nxt;
     max_layer_id_r  <= max_layer_id_nxt;
     layer_sets_r    <= layer_sets_nxt;
     loop_r          <= loop_nxt;

@@ -272,11 +272,12 @@ module nv_hdr_vui
           state_nxt = state_r == U_BYTES ? U_BITS : U_MV;
         end
       end
+      // log2_max_mv_length_horizontal up to 16, log2_max_mv_length_vertical up to 15
       U_MV: begin
         o_rd.valid = 1'b1;
         o_rd.kind  = RD_UE;
         if (i_rd.done) begin
-          fail      = i_rd.value > 32'd15;
+          fail      = i_rd.value > (count_r == '0 ? 32'd16 : 32'd15);
           count_nxt = count_r + 7'd1;
           if (count_r == 7'd1) begin
             done_nxt  = 1'b1;
