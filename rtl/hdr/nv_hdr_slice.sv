@@ -436,7 +436,7 @@ module nv_hdr_slice
         end
         indep_addr_nxt = sh_first_r ? '0 : sh_slice_addr_r;
         // slice_reserved_flag[i], one flag a read
-        if (loop_r == 9'(i_ctx.num_extra_bits)) begin
+        if (loop_r[2:0] == i_ctx.num_extra_bits) begin
           state_nxt = SH_TYPE;
         end else begin
           o_rd_valid = 1'b1;
