@@ -238,6 +238,13 @@ SYNTAX_RANGE  sps_max_num_reorder_pics[i]                 sps_max_num_reorder_pi
 SYNTAX_RANGE  vps_max_num_reorder_pics[i]                 vps_max_num_reorder_pics[i] is at most
                                                           vps_max_dec_pic_buffering_minus1[i] and not below the
                                                           value of sub-layer i - 1
+SYNTAX_RANGE  bit_rate_value_minus1[i]                    for i above 0, bit_rate_value_minus1[i] is above
+                                                          bit_rate_value_minus1[i - 1] of the same
+                                                          sub_layer_hrd_parameters( ), and likewise
+                                                          bit_rate_du_value_minus1[i]
+SYNTAX_RANGE  cpb_size_value_minus1[i]                    for i above 0, cpb_size_value_minus1[i] is at most
+                                                          cpb_size_value_minus1[i - 1], and likewise
+                                                          cpb_size_du_value_minus1[i]
 SYNTAX_RANGE  log2_diff_max_min_luma_coding_block_size    CtbLog2SizeY is 4 to 6
 SYNTAX_RANGE  log2_min_pcm_luma_coding_block_size_minus3  Log2MinIpcmCbSizeY is at least Min(MinCbLog2SizeY, 5)
 SYNTAX_RANGE  num_negative_pics                           num_negative_pics of an st_ref_pic_set( ), in an SPS

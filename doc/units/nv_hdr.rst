@@ -133,8 +133,11 @@ marks the SRAM copy stale.
 
 hrd_parameters( ) is parsed wherever it occurs (each one of the VPS timing information and the one of the
 SPS VUI) with the sub_layer_hrd_parameters( ) of every sub-layer, and its fields are range-checked like
-any other. With cprms_present_flag = 0 the flags of the previous hrd_parameters( ) of the VPS stay in
-force, as 7.4.3.1 specifies.
+any other. From the second CPB of a sub_layer_hrd_parameters( ) on, each bit rate must be above the one
+before and each CPB size at most the one before (E.3.3), both for the access unit and the decoding unit
+values. Each value is registered and compared with the previous one of its kind in a cycle without a read,
+so the check costs a cycle per value and stays off the reader's path. With cprms_present_flag = 0 the flags
+of the previous hrd_parameters( ) of the VPS stay in force, as 7.4.3.1 specifies.
 
 rbsp_trailing_bits( ) of a VPS, SPS or PPS must be a 1 bit followed by zero bits to the end of the NAL unit.
 A stop bit of 0, a unit that ends where the stop bit should be, and any 1 bit after the stop bit are
@@ -692,7 +695,8 @@ parser raises done and a fault in the same cycle. The suite runs:
 - Exp-Golomb elements whose range the standard bounds: delta_poc_msb_cycle_lt of 2^30 and 2^24 + 1 with
   log2_max_pic_order_cnt_lsb_minus4 4 (SYNTAX_RANGE at its first bit, each a code of two reads, the pictures
   concealed whole) and of 2^24 (decoded), VPSs whose DPB size or reorder count falls from sub-layer 0 to 1,
-  and VUIs with log2_max_mv_length_horizontal 16 (accepted) and log2_max_mv_length_vertical 16
+  VUIs with log2_max_mv_length_horizontal 16 (accepted) and log2_max_mv_length_vertical 16, a VPS whose
+  second CPB has a bit rate no higher than the first's and a VUI whose second CPB is larger than the first
   (element_ranges);
 - runs of elements once read as one field: an SPS whose pcm_sample_bit_depth_chroma_minus1 is above the
   chroma bit depth (SYNTAX_RANGE at that element) and one that ends inside it, and copies of a VPS with two

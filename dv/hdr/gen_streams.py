@@ -136,9 +136,11 @@ def ptl(w, max_sub=0, level=123, compat=0x60000000):
             w.u(8, 120)
 
 
-def hrd(w, common, max_sub, nal_hrd=1, vcl_hrd=1, sub_pic=1, layers=((1, 1, 0, 1),), bad_cpb=False):
+def hrd(w, common, max_sub, nal_hrd=1, vcl_hrd=1, sub_pic=1, layers=((1, 1, 0, 1),), bad_cpb=False, bad_order=None):
     """hrd_parameters( ); layers holds (fixed_pic_rate_general, fixed_pic_rate_within_cvs, low_delay, cpb_cnt)
-    of each sub-layer, the last entry repeated."""
+    of each sub-layer, the last entry repeated. Bit rates rise and CPB sizes fall from one CPB to the next;
+    bad_order 'rate' or 'size' breaks that at the second CPB of the first sub-layer, whose element is left in
+    element_bit['hrd_order']."""
     if common:
         runs.append((16 + len(w.bits), 2))
         w.u(1, nal_hrd)
@@ -175,18 +177,27 @@ def hrd(w, common, max_sub, nal_hrd=1, vcl_hrd=1, sub_pic=1, layers=((1, 1, 0, 1
             w.ue(32 if bad_cpb else cpb_cnt)
         else:
             cpb_cnt = 0
-        for present in (nal_hrd, vcl_hrd):
+        for k, present in enumerate((nal_hrd, vcl_hrd)):
             if present:
                 for j in range(cpb_cnt + 1):
-                    w.ue(1000 * (j + 1))
-                    w.ue(3000 * (j + 1))
+                    broken = i == 0 and j == 1 and k == 0
+                    if broken and bad_order == 'rate':
+                        element_bit['hrd_order'] = 16 + len(w.bits)
+                        w.ue(1000 * j)
+                    else:
+                        w.ue(1000 * (j + 1))
+                    if broken and bad_order == 'size':
+                        element_bit['hrd_order'] = 16 + len(w.bits)
+                        w.ue(3000 * (cpb_cnt + 1) + 1)
+                    else:
+                        w.ue(3000 * (cpb_cnt + 1 - j))
                     if sub_pic:
-                        w.ue(500 * (j + 1))
+                        w.ue(500 * (cpb_cnt + 1 - j))
                         w.ue(700 * (j + 1))
                     w.u(1, j & 1)
 
 
-def vps(max_sub=0, timing=False, tail=b'', ext=None, nesting=1, level=123, ordering=None):
+def vps(max_sub=0, timing=False, tail=b'', ext=None, nesting=1, level=123, ordering=None, bad_order=None):
     """ordering gives vps_max_dec_pic_buffering_minus1 and vps_max_num_reorder_pics of each sub-layer; the bit
     of the last one of each is left in element_bit."""
     global after_bit, last_writer
@@ -222,7 +233,7 @@ def vps(max_sub=0, timing=False, tail=b'', ext=None, nesting=1, level=123, order
         w.ue(1)
         w.ue(2)
         w.ue(0)
-        hrd(w, 1, max_sub, layers=((1, 1, 0, 2), (0, 0, 0, 1)))
+        hrd(w, 1, max_sub, layers=((1, 1, 0, 2), (0, 0, 0, 1)), bad_order=bad_order)
         w.ue(2)
         w.u(1, 1)
         hrd(w, 1, max_sub, vcl_hrd=0, sub_pic=0, layers=((0, 1, 0, 0), (0, 0, 1, 0)))
@@ -238,7 +249,8 @@ def vps(max_sub=0, timing=False, tail=b'', ext=None, nesting=1, level=123, order
     return nal(32, w.data() + tail)
 
 
-def vui_hrd(max_sub, bad_denom=False, bad_cpb=False, time_scale=30000, sar=None, mv_lengths=(15, 15)):
+def vui_hrd(max_sub, bad_denom=False, bad_cpb=False, time_scale=30000, sar=None, mv_lengths=(15, 15),
+            bad_order=None):
     """vui_parameters( ) with timing, hrd_parameters( ) and the bitstream restrictions."""
     def write_vui(w):
         if sar:
@@ -260,7 +272,7 @@ def vui_hrd(max_sub, bad_denom=False, bad_cpb=False, time_scale=30000, sar=None,
         w.u(32, time_scale)
         w.u(1, 0)
         w.u(1, 1)
-        hrd(w, 1, max_sub, layers=((0, 0, 0, 3), (1, 1, 0, 0)), bad_cpb=bad_cpb)
+        hrd(w, 1, max_sub, layers=((0, 0, 0, 3), (1, 1, 0, 0)), bad_cpb=bad_cpb, bad_order=bad_order)
         w.u(1, 1)
         for flag in (0, 1, 1):
             w.u(1, flag)
@@ -1359,7 +1371,8 @@ def element_ranges(outdir):
     bound of 2^24 that decodes. VPSs whose vps_max_dec_pic_buffering_minus1 or vps_max_num_reorder_pics falls
     from sub-layer 0 to sub-layer 1 (SYNTAX_RANGE at the value of sub-layer 1), and an SPS whose VUI has
     log2_max_mv_length_horizontal 16 and log2_max_mv_length_vertical 15, which passes, next to one whose
-    vertical length is 16."""
+    vertical length is 16. A VPS whose second CPB has a bit rate no higher than the first's, and an SPS whose
+    VUI gives its second CPB a larger size than the first (SYNTAX_RANGE at that element)."""
     sets = [('explicit', [(-1, 1)], [])]
     head = [vps(max_sub=1), sps(sets=sets, lt=[(0, 1)]), pps(0), slice_nal(19, 0, 0, 2, num_sets=1)]
     common = dict(num_sets=1, rps_idx=0, lt_present=True, num_lt_sps=1, lt_sps_count=0)
@@ -1376,7 +1389,9 @@ def element_ranges(outdir):
     damaged.append(bound)
     checks = [(lambda: vps(max_sub=1, ordering=((4, 0), (3, 0))), 'vps_dec_buf'),
               (lambda: vps(max_sub=1, ordering=((4, 2), (4, 1))), 'vps_reorder'),
-              (lambda: sps(1, sets=sets, vui=vui_hrd(0, mv_lengths=(15, 16))), 'mv_vertical')]
+              (lambda: sps(1, sets=sets, vui=vui_hrd(0, mv_lengths=(15, 16))), 'mv_vertical'),
+              (lambda: vps(max_sub=1, timing=True, bad_order='rate'), 'hrd_order'),
+              (lambda: sps(1, sets=sets, vui=vui_hrd(0, bad_order='size')), 'hrd_order')]
     for make, element in checks:
         damaged.insert(len(head), make())
         adj = [line if not line.startswith('err') else

@@ -40,8 +40,16 @@ module nv_hdr_hrd
     R_CBR,
     R_DU_REMOVAL,
     R_DU_SEI,
-    R_DU_OUTPUT
+    R_DU_OUTPUT,
+    R_ORDER
   } hrd_state_e;
+
+  typedef enum logic [1:0] {
+    RATE,
+    SIZE,
+    SIZE_DU,
+    RATE_DU
+  } cpb_element_e;
 
   hrd_state_e  state_r;
   hrd_state_e  state_nxt;
@@ -68,6 +76,18 @@ module nv_hdr_hrd
   logic        done_nxt;
   logic [1:0]  step_r;
   logic [1:0]  step_nxt;
+  cpb_element_e element_r;
+  cpb_element_e element_nxt;
+  logic [31:0] value_r;
+  logic [31:0] value_nxt;
+  logic [31:0] rate_r;
+  logic [31:0] rate_nxt;
+  logic [31:0] size_r;
+  logic [31:0] size_nxt;
+  logic [31:0] size_du_r;
+  logic [31:0] size_du_nxt;
+  logic [31:0] rate_du_r;
+  logic [31:0] rate_du_nxt;
   logic        fail;
 
   always_comb begin
@@ -83,6 +103,12 @@ module nv_hdr_hrd
     pass_nxt      = pass_r;
     done_nxt      = 1'b0;
     step_nxt      = step_r;
+    element_nxt   = element_r;
+    value_nxt     = value_r;
+    rate_nxt      = rate_r;
+    size_nxt      = size_r;
+    size_du_nxt   = size_du_r;
+    rate_du_nxt   = rate_du_r;
     fail          = 1'b0;
     o_rd    = '{valid: 1'b0, kind: RD_U, width: 6'd1, cont: 1'b0};
 
@@ -259,14 +285,42 @@ module nv_hdr_hrd
         o_rd.valid = 1'b1;
         o_rd.kind  = RD_UE;
         if (i_rd.done) begin
-          fail = i_rd.value == 32'hffff_ffff;
+          fail      = i_rd.value == 32'hffff_ffff;
+          value_nxt = i_rd.value;
           case (state_r)
-            R_BIT_RATE:    state_nxt = R_CPB_SIZE;
-            R_CPB_SIZE:    state_nxt = sub_pic_r ? R_CPB_SIZE_DU : R_CBR;
-            R_CPB_SIZE_DU: state_nxt = R_BIT_RATE_DU;
-            default:       state_nxt = R_CBR;
+            R_BIT_RATE:    element_nxt = RATE;
+            R_CPB_SIZE:    element_nxt = SIZE;
+            R_CPB_SIZE_DU: element_nxt = SIZE_DU;
+            default:       element_nxt = RATE_DU;
           endcase
+          state_nxt = R_ORDER;
         end
+      end
+      // from the second CPB on, each bit rate must rise and each CPB size must not, checked in a cycle without
+      // a read to keep the compare off the reader's path
+      R_ORDER: begin
+        case (element_r)
+          RATE: begin
+            fail      = cpb_r != '0 && value_r <= rate_r;
+            rate_nxt  = value_r;
+            state_nxt = R_CPB_SIZE;
+          end
+          SIZE: begin
+            fail      = cpb_r != '0 && value_r > size_r;
+            size_nxt  = value_r;
+            state_nxt = sub_pic_r ? R_CPB_SIZE_DU : R_CBR;
+          end
+          SIZE_DU: begin
+            fail        = cpb_r != '0 && value_r > size_du_r;
+            size_du_nxt = value_r;
+            state_nxt   = R_BIT_RATE_DU;
+          end
+          default: begin
+            fail        = cpb_r != '0 && value_r <= rate_du_r;
+            rate_du_nxt = value_r;
+            state_nxt   = R_CBR;
+          end
+        endcase
       end
       R_CBR: begin
         o_rd.valid = 1'b1;
@@ -317,6 +371,12 @@ module nv_hdr_hrd
     cpb_cnt_r   <= cpb_cnt_nxt;
     cpb_r       <= cpb_nxt;
     pass_r      <= pass_nxt;
+    element_r   <= element_nxt;
+    value_r     <= value_nxt;
+    rate_r      <= rate_nxt;
+    size_r      <= size_nxt;
+    size_du_r   <= size_du_nxt;
+    rate_du_r   <= rate_du_nxt;
   end
 
 `ifndef SYNTHESIS
