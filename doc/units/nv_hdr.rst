@@ -194,7 +194,8 @@ sps_max_dec_pic_buffering_minus1[i]         plus 1 at most MaxDpbSize (A.4.2), a
                                             value of sub-layer i - 1 (vps_max_dec_pic_buffering_minus1[i]
                                             likewise in the VPS, without MaxDpbSize)
 sps_max_num_reorder_pics[i]                 at most sps_max_dec_pic_buffering_minus1[i], and not
-                                            below the value of sub-layer i - 1 (also in the VPS)
+                                            below the value of sub-layer i - 1 (also in the VPS, where
+                                            both orders are compared in a cycle without a read)
 log2_diff_max_min_luma_coding_block_size    CtbLog2SizeY 4 to 6
 log2_min_pcm_luma_coding_block_size_minus3  Log2MinIpcmCbSizeY at least Min(MinCbLog2SizeY, 5)
 =========================================== =========================================================

@@ -57,7 +57,9 @@ module nv_hdr_vps
     V_STOP,
     V_DONE,
     V_TAIL,
-    V_EXT_END
+    V_EXT_END,
+    V_DEC_ORDER,
+    V_REORDER_ORDER
   } vps_state_e;
 
   vps_state_e   state_r;
@@ -74,8 +76,12 @@ module nv_hdr_vps
   logic         base_internal_nxt;
   logic [3:0]   dec_buf_r;
   logic [3:0]   dec_buf_nxt;
+  logic [3:0]   dec_buf_prev_r;
+  logic [3:0]   dec_buf_prev_nxt;
   logic [3:0]   reorder_r;
   logic [3:0]   reorder_nxt;
+  logic [3:0]   reorder_prev_r;
+  logic [3:0]   reorder_prev_nxt;
   logic         first_layer_r;
   logic         first_layer_nxt;
   logic [5:0]   max_layer_id_r;
@@ -98,6 +104,8 @@ module nv_hdr_vps
     base_internal_nxt = base_internal_r;
     dec_buf_nxt       = dec_buf_r;
     reorder_nxt       = reorder_r;
+    dec_buf_prev_nxt  = dec_buf_prev_r;
+    reorder_prev_nxt  = reorder_prev_r;
     first_layer_nxt   = first_layer_r;
     max_layer_id_nxt  = max_layer_id_r;
     layer_sets_nxt    = layer_sets_r;
@@ -188,20 +196,31 @@ module nv_hdr_vps
         o_rd.valid = 1'b1;
         o_rd.kind  = RD_UE;
         if (i_rd.done) begin
-          // neither count may fall from one sub-layer to the next
-          fail        = i_rd.value > 32'd15 || (!first_layer_r && i_rd.value[3:0] < dec_buf_r);
-          dec_buf_nxt = i_rd.value[3:0];
-          state_nxt   = V_REORDER;
+          fail             = i_rd.value > 32'd15;
+          dec_buf_prev_nxt = dec_buf_r;
+          dec_buf_nxt      = i_rd.value[3:0];
+          state_nxt        = V_DEC_ORDER;
         end
       end
       V_REORDER: begin
         o_rd.valid = 1'b1;
         o_rd.kind  = RD_UE;
         if (i_rd.done) begin
-          fail        = i_rd.value > 32'(dec_buf_r) || (!first_layer_r && i_rd.value[3:0] < reorder_r);
-          reorder_nxt = i_rd.value[3:0];
-          state_nxt   = V_LATENCY;
+          fail             = i_rd.value > 32'(dec_buf_r);
+          reorder_prev_nxt = reorder_r;
+          reorder_nxt      = i_rd.value[3:0];
+          state_nxt        = V_REORDER_ORDER;
         end
+      end
+      // neither count may fall from one sub-layer to the next, compared in a cycle without a read to keep
+      // the compare off the reader's path
+      V_DEC_ORDER: begin
+        fail      = !first_layer_r && dec_buf_r < dec_buf_prev_r;
+        state_nxt = V_REORDER;
+      end
+      V_REORDER_ORDER: begin
+        fail      = !first_layer_r && reorder_r < reorder_prev_r;
+        state_nxt = V_LATENCY;
       end
       V_LATENCY: begin
         o_rd.valid = 1'b1;
@@ -395,6 +414,8 @@ module nv_hdr_vps
     base_internal_r <= base_internal_nxt;
     dec_buf_r       <= dec_buf_nxt;
     reorder_r       <= reorder_nxt;
+    dec_buf_prev_r  <= dec_buf_prev_nxt;
+    reorder_prev_r  <= reorder_prev_nxt;
     first_layer_r   <= first_layer_nxt;
     max_layer_id_r  <= max_layer_id_nxt;
     layer_sets_r    <= layer_sets_nxt;

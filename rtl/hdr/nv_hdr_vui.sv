@@ -47,7 +47,8 @@ module nv_hdr_vui
     U_BYTES,
     U_BITS,
     U_MV,
-    U_SIGNAL_FLAGS
+    U_SIGNAL_FLAGS,
+    U_MV_H
   } vui_state_e;
 
   vui_state_e  state_r;
@@ -263,26 +264,23 @@ module nv_hdr_vui
           state_nxt = U_BYTES;
         end
       end
-      U_BYTES, U_BITS: begin
+      // max_bytes_per_pic_denom, max_bits_per_min_cu_denom and log2_max_mv_length_horizontal, each up to 16
+      U_BYTES, U_BITS, U_MV_H: begin
         o_rd.valid = 1'b1;
         o_rd.kind  = RD_UE;
         if (i_rd.done) begin
           fail      = i_rd.value > 32'd16;
-          count_nxt = '0;
-          state_nxt = state_r == U_BYTES ? U_BITS : U_MV;
+          state_nxt = state_r == U_BYTES ? U_BITS : state_r == U_BITS ? U_MV_H : U_MV;
         end
       end
-      // log2_max_mv_length_horizontal up to 16, log2_max_mv_length_vertical up to 15
+      // log2_max_mv_length_vertical
       U_MV: begin
         o_rd.valid = 1'b1;
         o_rd.kind  = RD_UE;
         if (i_rd.done) begin
-          fail      = i_rd.value > (count_r == '0 ? 32'd16 : 32'd15);
-          count_nxt = count_r + 7'd1;
-          if (count_r == 7'd1) begin
-            done_nxt  = 1'b1;
-            state_nxt = U_IDLE;
-          end
+          fail      = i_rd.value > 32'd15;
+          done_nxt  = 1'b1;
+          state_nxt = U_IDLE;
         end
       end
 
