@@ -540,10 +540,11 @@ A fault found by a parser, a unit that ends inside an element, an Exp-Golomb cod
 drop and activation requests of the slice parser are registered at the inputs of nv_hdr_ctl and acted on in
 the next cycle, so that its state does not wait for the field reader. The parser that found the fault has
 stopped by then, and nv_hdr_ps keeps its state until the abort that follows. The record takes the bit
-position and the addresses registered in the cycle of the fault. An Exp-Golomb code with more than 15
-leading zeros is read in two cycles, its prefix and then its suffix, and nv_hdr_err keeps the position of the
-prefix for a fault of the suffix cycle, so such a code is recorded at its first bit like any other. The NAL
-unit header is decoded from a register in the cycle after it is read. Each of these costs one cycle per NAL unit or per fault.
+position and the addresses registered in the cycle of the fault. The NAL unit header is decoded from a
+register in the cycle after it is read. Each of these costs one cycle per NAL unit or per fault. An
+Exp-Golomb code with more than 15 leading zeros is read in two cycles, its prefix and then its suffix, and
+nv_hdr_err keeps the position of the prefix for a fault of the suffix cycle, so such a code is recorded at its
+first bit like any other.
 
 ============= ==========================================================================================
 class         raised when
@@ -737,6 +738,10 @@ Not built or not tested:
   long-term entries of the RPS signature (only the short-term coding is varied in picture_constants), and
   nal_unit_type or TemporalId differing in a dependent segment.
 - When the DPB is full the new picture is not stored.
+- The reference model reads the 32 compatibility flags, the four source flags and sub_layer_profile( ) as
+  wider fields, and checks neither delta_poc_msb_cycle_lt nor the sub-layer order of the VPS nor the CPB
+  order of hrd_parameters( ). A damaged stream that ends or breaks a rule there gives a record at another
+  bit, or one that the model does not give.
 - A missing VPS is recorded only when the activation of the picture succeeds. When a later activation check
   fails (a PPS limit, the job's buffers or pitch), the reference model records the missing VPS and that
   failure, and nv_hdr only the failure.
