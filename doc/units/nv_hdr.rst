@@ -133,8 +133,11 @@ marks the SRAM copy stale.
 
 hrd_parameters( ) is parsed wherever it occurs (each one of the VPS timing information and the one of the
 SPS VUI) with the sub_layer_hrd_parameters( ) of every sub-layer, and its fields are range-checked like
-any other. With cprms_present_flag = 0 the flags of the previous hrd_parameters( ) of the VPS stay in
-force, as 7.4.3.1 specifies.
+any other. From the second CPB of a sub_layer_hrd_parameters( ) on, each bit rate must be above the one
+before and each CPB size at most the one before (E.3.3), both for the access unit and the decoding unit
+values. Each value is registered and compared with the previous one of its kind in a cycle without a read,
+so the check costs a cycle per value and stays off the reader's path. With cprms_present_flag = 0 the flags
+of the previous hrd_parameters( ) of the VPS stay in force, as 7.4.3.1 specifies.
 
 rbsp_trailing_bits( ) of a VPS, SPS or PPS must be a 1 bit followed by zero bits to the end of the NAL unit.
 A stop bit of 0, a unit that ends where the stop bit should be, and any 1 bit after the stop bit are
@@ -143,16 +146,24 @@ PPS is parsed when its flag is set. When vps_extension_flag is 1, or an SPS or P
 the range extension flag is 1, the rest of the unit after the flags and the range extension is extension
 data, which is ignored. Only a 1 bit after them is then required, and its absence is RBSP_LEFTOVER at the
 bit after them. A PPS that ends inside its eight extension flags is TRUNCATED there, and one whose other
-extension flags are 0 has its trailing bits checked as usual. The flags of a PPS are read one element a
-cycle (the seven extension flags after pps_range_extension_flag as one element, as the reference model
-reads them), so a PPS that ends inside a run of flags is TRUNCATED at the first element missing rather than
-at the start of the run. In profile_tier_level( ) the four source flags, general_reserved_zero_43bits and
-general_inbld_flag are read as three elements. The 43 bits take two reads, and the second is marked as part of
-the same element (the cont bit of the read request), so a unit that ends in either is TRUNCATED at the first
-reserved bit. The SPS reads sps_range_extension_flag, the seven flags after it as one element and the nine
-range extension flags one a cycle, so the first tool flag set is UNSUPPORTED at its own bit even when the unit
-ends soon after it. nv_bsdma never delivers a trailing zero byte,
+extension flags are 0 has its trailing bits checked as usual. nv_bsdma never delivers a trailing zero byte,
 so a unit that does not end in the byte of the flags has such a bit.
+
+Each read of the field reader is one syntax element, so a SYNTAX_RANGE or TRUNCATED record names the element
+that fails or that the unit ends in, never the start of a run. Runs of flags are read one flag a cycle (the
+flags of the PPS, the general and sub-layer compatibility and source flags, the sub-layer present flags, the
+base-layer and layer-set flags of the VPS, the flags of the VUI and hrd_parameters( ), the weight flags of
+pred_weight_table( ) and slice_reserved_flag), and runs of longer elements one element a cycle (the two PCM
+sample depths, sar_width and sar_height, the three colour elements, the sub-picture fields, scales and lengths
+of hrd_parameters( ), each element of sub_layer_profile( ), reserved_zero_2bits and the extension data bytes
+of the slice segment header). The first range extension tool flag that is set is therefore UNSUPPORTED at its
+own bit even when the unit ends soon after it. Four fields are kept as one read because each is one element:
+vps_reserved_0xffff_16bits, general_reserved_zero_43bits and its sub-layer copy, and the seven extension flags
+after sps_range_extension_flag and pps_range_extension_flag, which the interface specification defines as
+one element. The 43 reserved bits take two reads, and the second is marked as part of the same element (the
+cont bit of the read request), so a unit that ends in either is TRUNCATED at the first reserved bit. The NAL
+unit header is read as one 16-bit field, whose checks give their own bits (0, 7 and 13), so a unit of one
+byte is TRUNCATED at bit 0.
 
 pps_range_extension( ) must leave every tool off. log2_max_transform_skip_block_size_minus2 (present with
 transform_skip_enabled_flag), log2_sao_offset_scale_luma and log2_sao_offset_scale_chroma must be 0, and
@@ -180,9 +191,11 @@ conf_win_right_offset                       2 x (conf_win_left_offset + conf_win
 conf_win_bottom_offset                      2 x (conf_win_top_offset + conf_win_bottom_offset) below
                                             the height
 sps_max_dec_pic_buffering_minus1[i]         plus 1 at most MaxDpbSize (A.4.2), and not below the
-                                            value of sub-layer i - 1
+                                            value of sub-layer i - 1 (vps_max_dec_pic_buffering_minus1[i]
+                                            likewise in the VPS, without MaxDpbSize)
 sps_max_num_reorder_pics[i]                 at most sps_max_dec_pic_buffering_minus1[i], and not
-                                            below the value of sub-layer i - 1
+                                            below the value of sub-layer i - 1 (also in the VPS, where
+                                            both orders are compared in a cycle without a read)
 log2_diff_max_min_luma_coding_block_size    CtbLog2SizeY 4 to 6
 log2_min_pcm_luma_coding_block_size_minus3  Log2MinIpcmCbSizeY at least Min(MinCbLog2SizeY, 5)
 =========================================== =========================================================
@@ -277,7 +290,9 @@ Every element of 7.3.6 is read and checked, including dependent slice segments, 
 the short-term RPS (explicit, by index into the SPS, or inter-predicted from an SPS set), long-term
 pictures from the SPS table or coded in the header with their POC MSB cycles (NumNegativePics,
 NumPositivePics, num_long_term_sps and num_long_term_pics together at most
-sps_max_dec_pic_buffering_minus1, else SYNTAX_RANGE at num_long_term_pics), list modification,
+sps_max_dec_pic_buffering_minus1, else SYNTAX_RANGE at num_long_term_pics, and each delta_poc_msb_cycle_lt at
+most 2^(32 - log2_max_pic_order_cnt_lsb_minus4 - 4), compared in the cycle after it without a read), list
+modification,
 pred_weight_table( ), entry points and the header extension, which is skipped. In byte_alignment( ) a
 cleared alignment_bit_equal_to_one or a set alignment zero bit is SYNTAX_RANGE at that bit. The zero bits are
 read one a cycle for that reason, which costs up to seven cycles a segment. A dependent segment keeps
@@ -541,7 +556,10 @@ drop and activation requests of the slice parser are registered at the inputs of
 the next cycle, so that its state does not wait for the field reader. The parser that found the fault has
 stopped by then, and nv_hdr_ps keeps its state until the abort that follows. The record takes the bit
 position and the addresses registered in the cycle of the fault. The NAL unit header is decoded from a
-register in the cycle after it is read. Each of these costs one cycle per NAL unit or per fault.
+register in the cycle after it is read. Each of these costs one cycle per NAL unit or per fault. An
+Exp-Golomb code with more than 15 leading zeros is read in two cycles, its prefix and then its suffix, and
+nv_hdr_err keeps the position of the prefix for a fault of the suffix cycle, so such a code is recorded at its
+first bit like any other.
 
 ============= ==========================================================================================
 class         raised when
@@ -691,6 +709,19 @@ parser raises done and a fault in the same cycle. The suite runs:
 - SPSs with a range extension: one that ends after its first tool flag, which is set (UNSUPPORTED), one that
   ends inside the seven flags after sps_range_extension_flag (TRUNCATED at that element) and a whole one whose
   third tool flag is set (UNSUPPORTED at that flag) (sps_range_flags);
+- Exp-Golomb elements whose range the standard bounds: delta_poc_msb_cycle_lt of 2^30 and 2^24 + 1 with
+  log2_max_pic_order_cnt_lsb_minus4 4 (SYNTAX_RANGE at its first bit, each a code of two reads, the pictures
+  concealed whole) and of 2^24 (decoded), VPSs whose DPB size or reorder count falls from sub-layer 0 to 1,
+  VUIs with log2_max_mv_length_horizontal 16 (accepted) and log2_max_mv_length_vertical 16, a VPS whose
+  second CPB has a bit rate no higher than the first's and a VUI whose second CPB is larger than the first
+  (element_ranges);
+- runs of elements once read as one field: an SPS whose pcm_sample_bit_depth_chroma_minus1 is above the
+  chroma bit depth (SYNTAX_RANGE at that element) and one that ends inside it, and copies of a VPS with two
+  hrd_parameters( ) and of an SPS with a VUI cut at a byte boundary inside the compatibility flags, the HRD
+  present flags, sub-picture fields, scales and lengths, and sar_width with sar_height (element_runs); P
+  pictures whose slice segment header ends inside slice_reserved_flag, the weight flags of
+  pred_weight_table( ) and the extension data bytes (slice_runs, each picture concealed whole). Each
+  TRUNCATED record names the element that the unit ends in;
 - a P picture that starts the stream with both pictures of its RPS lost: two REF_MISSING records and two grey
   list entries whose slots carry POC 2 and POC 1, short-term (grey_entries);
 - a stream that starts at a P picture of POC 2 whose RPS names the lost POC 1, then POC 3 naming POC 2 and 1,
@@ -737,12 +768,10 @@ Not built or not tested:
 - A generated picture is made only while a DPB entry besides the new picture's is free. In an RPS of 16 entries
   a grey entry can find none, and it then names slot 0 and takes the POC of the picture held there for its motion
   vector distances.
-- Several runs of elements are still read as one field, so a unit that ends inside one is TRUNCATED at the
-  run's first bit, where the interface specification names the element the unit ends in: the two base-layer
-  flags of the VPS; sar_width with sar_height, video_format with the two flags after it, the three colour
-  elements, the three field flags and the three restriction flags of the VUI; and the two present flags, the
-  sub-picture fields, the two scales and the three lengths of hrd_parameters( ). The reference model reads
-  each element alone. No test covers these positions.
+- The reference model reads the 32 compatibility flags, the four source flags and sub_layer_profile( ) as
+  wider fields, and checks neither delta_poc_msb_cycle_lt nor the sub-layer order of the VPS nor the CPB
+  order of hrd_parameters( ). A damaged stream that ends or breaks a rule there gives a record at another
+  bit, or one that the model does not give.
 - A missing VPS is recorded only when the activation of the picture succeeds. When a later activation check
   fails (a PPS limit, the job's buffers or pitch), the reference model records the missing VPS and that
   failure, and nv_hdr only the failure.

@@ -57,7 +57,9 @@ module nv_hdr_vps
     V_STOP,
     V_DONE,
     V_TAIL,
-    V_EXT_END
+    V_EXT_END,
+    V_DEC_ORDER,
+    V_REORDER_ORDER
   } vps_state_e;
 
   vps_state_e   state_r;
@@ -74,6 +76,14 @@ module nv_hdr_vps
   logic         base_internal_nxt;
   logic [3:0]   dec_buf_r;
   logic [3:0]   dec_buf_nxt;
+  logic [3:0]   dec_buf_prev_r;
+  logic [3:0]   dec_buf_prev_nxt;
+  logic [3:0]   reorder_r;
+  logic [3:0]   reorder_nxt;
+  logic [3:0]   reorder_prev_r;
+  logic [3:0]   reorder_prev_nxt;
+  logic         first_layer_r;
+  logic         first_layer_nxt;
   logic [5:0]   max_layer_id_r;
   logic [5:0]   max_layer_id_nxt;
   logic [9:0]   layer_sets_r;
@@ -93,6 +103,10 @@ module nv_hdr_vps
     skip_nxt          = skip_r;
     base_internal_nxt = base_internal_r;
     dec_buf_nxt       = dec_buf_r;
+    reorder_nxt       = reorder_r;
+    dec_buf_prev_nxt  = dec_buf_prev_r;
+    reorder_prev_nxt  = reorder_prev_r;
+    first_layer_nxt   = first_layer_r;
     max_layer_id_nxt  = max_layer_id_r;
     layer_sets_nxt    = layer_sets_r;
     loop_nxt          = loop_r;
@@ -117,15 +131,20 @@ module nv_hdr_vps
         o_rd.width = 6'd4;
         if (i_rd.done) begin
           id_nxt    = i_rd.value[3:0];
+          count_nxt = '0;
           state_nxt = V_FLAGS;
         end
       end
+      // vps_base_layer_internal_flag, then vps_base_layer_available_flag
       V_FLAGS: begin
         o_rd.valid = 1'b1;
-        o_rd.width = 6'd2;
         if (i_rd.done) begin
-          base_internal_nxt = i_rd.value[1];
-          state_nxt         = V_MAX_LAYERS;
+          count_nxt = 7'd1;
+          if (count_r == '0) begin
+            base_internal_nxt = i_rd.value[0];
+          end else begin
+            state_nxt = V_MAX_LAYERS;
+          end
         end
       end
       V_MAX_LAYERS: begin
@@ -168,34 +187,49 @@ module nv_hdr_vps
       V_ORDER_FLAG: begin
         o_rd.valid = 1'b1;
         if (i_rd.done) begin
-          count_nxt = i_rd.value[0] ? '0 : 7'(sub_layers_r);
-          state_nxt = V_DEC_BUF;
+          count_nxt       = i_rd.value[0] ? '0 : 7'(sub_layers_r);
+          first_layer_nxt = 1'b1;
+          state_nxt       = V_DEC_BUF;
         end
       end
       V_DEC_BUF: begin
         o_rd.valid = 1'b1;
         o_rd.kind  = RD_UE;
         if (i_rd.done) begin
-          fail        = i_rd.value > 32'd15;
-          dec_buf_nxt = i_rd.value[3:0];
-          state_nxt   = V_REORDER;
+          fail             = i_rd.value > 32'd15;
+          dec_buf_prev_nxt = dec_buf_r;
+          dec_buf_nxt      = i_rd.value[3:0];
+          state_nxt        = V_DEC_ORDER;
         end
       end
       V_REORDER: begin
         o_rd.valid = 1'b1;
         o_rd.kind  = RD_UE;
         if (i_rd.done) begin
-          fail      = i_rd.value > 32'(dec_buf_r);
-          state_nxt = V_LATENCY;
+          fail             = i_rd.value > 32'(dec_buf_r);
+          reorder_prev_nxt = reorder_r;
+          reorder_nxt      = i_rd.value[3:0];
+          state_nxt        = V_REORDER_ORDER;
         end
+      end
+      // neither count may fall from one sub-layer to the next, compared in a cycle without a read to keep
+      // the compare off the reader's path
+      V_DEC_ORDER: begin
+        fail      = !first_layer_r && dec_buf_r < dec_buf_prev_r;
+        state_nxt = V_REORDER;
+      end
+      V_REORDER_ORDER: begin
+        fail      = !first_layer_r && reorder_r < reorder_prev_r;
+        state_nxt = V_LATENCY;
       end
       V_LATENCY: begin
         o_rd.valid = 1'b1;
         o_rd.kind  = RD_UE;
         if (i_rd.done) begin
-          fail      = i_rd.value == 32'hffff_ffff;
-          count_nxt = count_r + 7'd1;
-          state_nxt = count_r == 7'(sub_layers_r) ? V_MAX_LAYER_ID : V_DEC_BUF;
+          fail            = i_rd.value == 32'hffff_ffff;
+          count_nxt       = count_r + 7'd1;
+          first_layer_nxt = 1'b0;
+          state_nxt       = count_r == 7'(sub_layers_r) ? V_MAX_LAYER_ID : V_DEC_BUF;
         end
       end
       V_MAX_LAYER_ID: begin
@@ -217,7 +251,7 @@ module nv_hdr_vps
           state_nxt      = V_SETS;
         end
       end
-      // layer_id_included_flag of every layer set after the first: any value
+      // layer_id_included_flag of every layer set after the first, one flag a read: any value
       V_SETS: begin
         if (loop_r > 11'(layer_sets_r)) begin
           state_nxt = V_TIMING;
@@ -233,9 +267,8 @@ module nv_hdr_vps
         end else begin
           o_rd.valid = 1'b1;
           o_rd.kind  = RD_SKIP;
-          o_rd.width = skip_r > 8'd32 ? 6'd32 : 6'(skip_r);
           if (i_rd.done) begin
-            skip_nxt = skip_r - 8'(o_rd.width);
+            skip_nxt = skip_r - 8'd1;
           end
         end
       end
@@ -380,6 +413,10 @@ module nv_hdr_vps
     skip_r          <= skip_nxt;
     base_internal_r <= base_internal_nxt;
     dec_buf_r       <= dec_buf_nxt;
+    reorder_r       <= reorder_nxt;
+    dec_buf_prev_r  <= dec_buf_prev_nxt;
+    reorder_prev_r  <= reorder_prev_nxt;
+    first_layer_r   <= first_layer_nxt;
     max_layer_id_r  <= max_layer_id_nxt;
     layer_sets_r    <= layer_sets_nxt;
     loop_r          <= loop_nxt;
