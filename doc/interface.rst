@@ -398,8 +398,7 @@ they need no check.
 Some constraints are not checked. The smallest tile column (256 luma samples) and tile row (64) of the Main
 profile, the tile and slice-segment counts of Table A.8 and the sub-layer level_idc values leave the stream
 decodable when they are broken. The limits that join the VPS with the SPS, other than the VPS's presence, are
-not checked either, since an SPS is decoded without its VPS. Nor is the order of bit_rate_value_minus1 and
-cpb_size_value_minus1 across the entries of hrd_parameters( ) (E.3.3), which no decoding step uses.
+not checked either, since an SPS is decoded without its VPS.
 
 Memory
 ------
