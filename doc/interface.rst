@@ -188,7 +188,8 @@ until an independent segment is accepted, and their CTUs are concealed.
 
 A CTU watchdog expiry aborts the slice like a front-end error. A job-limit expiry ends its own job. When the job
 is still in the front end, the bitstream fetch stops, the rest of the picture is concealed and the job completes
-with status aborted. When it has left the front end, the back end finishes it and only the record is written.
+with status aborted. The job's data then ends wherever the fetch stood, so after the WATCHDOG record no bitstream
+error of that job is recorded. When it has left the front end, the back end finishes it and only the record is written.
 Every expiry is handled within 20,000 cycles.
 
 Constraints of the standard

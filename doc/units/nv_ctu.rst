@@ -85,6 +85,12 @@ Ports
    * - ``i_kill_valid``, ``i_kill``
      - in
      - job limit expiry while the job is in the front end
+   * - ``i_job_start_valid``, ``i_job_start``
+     - in
+     - nv_bsdma takes the next job from ``fe_job``, which clears the killed flag of its slot
+   * - ``o_killed``
+     - out
+     - the job of the picture in work was killed, to nv_resid
    * - ``o_err_valid``, ``o_err``
      - out
      - error events, source ``ERR_SRC_CTU``
@@ -351,8 +357,8 @@ An error event carries the job, the slice address (SliceAddrRs, the first CTU of
 dependent segment), the CTU address (raster scan), the RBSP bit position after the last completed request and a
 detail code (``syntax_elem_e`` of nv_ctu_pkg). Since each bypass bin is one bit, a fault whose bin lies inside a
 bypass answer is recorded at the bit after that bin: an Exp-Golomb prefix that takes k past 16, and an mvd x out of
-range whose sign is followed by the sign of y in the same run. The NAL byte offset is not known to nv_ctu and is
-reported as 0. Errors found after a CTU's end_of_slice_segment_flag and before the next CTU's data (the segment
+range whose sign is followed by the sign of y in the same run. The NAL byte offset is that of the data port, which
+nv_cabac returns with every answer. Errors found after a CTU's end_of_slice_segment_flag and before the next CTU's data (the segment
 bound, end_of_subset_one_bit, alignment, entry point, engine initialization and trailing bits) carry the address of
 the CTU that ended. A segment that runs to the picture end therefore names its last CTU, never an address outside
 the picture.
@@ -404,9 +410,16 @@ binarization can give.
 
 An error inside a CTU aborts it: K_ABORT on all four streams, a wait until nv_resid is idle, ``BIN_FINISH`` to give
 the NAL unit back (its error ignored), and the next segment or the picture end conceals from that CTU. An error
-between CTUs ends the segment the same way without K_ABORT. A watchdog abort or a kill of the current job does the
-same once the outstanding request has completed (a request is never withdrawn) and raises no event of nv_ctu.
-After a kill, the picture's further segments are given back without a query until K_PIC_END.
+between CTUs ends the segment the same way without K_ABORT. A watchdog abort does the same once the outstanding
+request has completed (a request is never withdrawn) and raises no event of nv_ctu.
+
+A kill ends the job's data wherever nv_bsdma's fetch stood, so the end of that data is no bitstream error. nv_ctu
+keeps a killed flag per job slot, set by ``i_kill`` and cleared when ``i_job_start`` names the slot, which happens
+before any kill of the job that takes the slot. A kill that comes while an earlier picture is still in work is
+therefore kept until the killed job's picture arrives. While the flag of the current picture's job is set, no error
+event is raised, the segment in work stops as after a watchdog abort, and the picture's further segments are given
+back without a query until K_PIC_END. ``o_killed`` carries the flag to nv_resid, whose blocks all belong to the
+picture in work, because nv_ctu waits for nv_resid to be idle before it leaves a segment.
 
 Status
 ~~~~~~
@@ -456,6 +469,11 @@ the testbench for split and skip contexts and the most probable modes):
    * - abort_conceal, watchdog, kill
      - abort mid-CTU, concealment before the next segment and at the picture end, watchdog and kill with an
        outstanding request
+   * - kill_ahead
+     - a kill of the next picture's job while the picture before it is decoded: the killed picture's segment is
+       given back unread and without a query, and the whole picture is concealed at its end
+   * - kill_finish
+     - a kill while ``BIN_FINISH`` is outstanding, which then fails: no RBSP_LEFTOVER
    * - entry_overrun
      - end_of_slice_segment_flag that leaves the read position exactly on the next entry point at a byte
        boundary (legal), then one bit past it (RBSP_LEFTOVER for that CTU with the flag's bit position, and no
@@ -512,8 +530,7 @@ bits against 5 x RawCtuBits / 3 = 81,920 (RawCtuBits 49,152). The excess is reac
 the test expects CTU_BITS with the bit position of the CTU start, K_ABORT and the CTU concealed at the picture
 end. The clip tests tie ``i_resid_bin_ack`` low, so there the count holds nv_ctu's own bins only.
 
-Not tested: tile rows, 10-bit SAO offsets, a kill between
-segments, pictures of several slices with tiles and WPP together, and the bins-per-cycle figure, which needs the
+Not tested: tile rows, 10-bit SAO offsets, pictures of several slices with tiles and WPP together, and the bins-per-cycle figure, which needs the
 top level (``make perf-bins``). Every test prints its worst CTU in cycles from K_CTU to K_CTU_END on the lf stream.
 
 ``make perf-bins`` measures 1.256 bins per busy cycle on the intra QP 22 clips (115,753 bins in 92,139 busy

@@ -489,7 +489,9 @@ Errors
 ~~~~~~
 
 The error event carries the job, the slice address, the segment address, the NAL unit's offset and the
-RBSP bit position of the element (the position after it when the element was read in an earlier cycle). A
+RBSP bit position of the element (the position after it when the element was read in an earlier cycle). No
+event is raised for a killed job, because its data ends wherever nv_bsdma's fetch stood and a header cut there
+is not a bitstream error. A
 REF_MISSING event gives the position of short_term_ref_pic_set_sps_flag in the picture's first segment.
 The detail numbers the parser state that found the fault, which names the syntax element together with
 the NAL unit type at that offset. nv_hdr_sps and nv_hdr_sps_tail number their states within the codes of

@@ -74,6 +74,9 @@ Ports
    * - ``o_tu_valid``, ``i_tu_ready``, ``o_tu``
      - out
      - tu stream to nv_itq, from the output queue
+   * - ``i_killed``
+     - in
+     - the job of nv_ctu's picture was killed (defaults to 0 when left open)
    * - ``o_err_valid``, ``o_err``
      - out
      - error event, source ``ERR_SRC_RESID`` (registered)
@@ -242,10 +245,14 @@ Errors
 ~~~~~~
 
 Each block reports at most one error event, with the job, slice address and CTB address of the last K_CTU record
-and the RBSP bit position of the bin where the fault was seen. ``nal_offset`` is 0, because nv_resid does not see
-the ring. After an event, no other is reported until a K_ABORT or K_CTU record leaves the input queue. nv_ctu
-aborts the slice on the first event, and the chroma blocks it has already queued behind the failing block would
-otherwise report the same truncation again.
+and the RBSP bit position of the bin where the fault was seen. ``nal_offset`` is the data port's, returned by
+nv_cabac with the failing answer. After an event, no other is reported until a K_ABORT or K_CTU record leaves the
+input queue. nv_ctu aborts the slice on the first event, and the chroma blocks it has already queued behind the
+failing block would otherwise report the same truncation again.
+
+No event is raised while ``i_killed`` is high. A kill ends the job's data wherever nv_bsdma's fetch stood, and the
+block in work then reads past that end, which is not a bitstream error. nv_ctu holds ``i_killed`` from the kill
+until its next picture, and every block nv_resid holds belongs to nv_ctu's picture.
 
 .. list-table::
    :header-rows: 1
@@ -329,6 +336,9 @@ drawn blocks. Every output record is compared in full, with random backpressure 
        the testbench takes from the encoder's bin count, after which the stream is no longer followed
    * - ``reset``
      - reset in mid-traffic, then a new slice presented from the first cycle after it
+   * - ``killed``
+     - ``i_killed`` high and the NAL unit cut inside the luma samples of a PCM unit: the block reads to its end
+       and no TRUNCATED event is raised
    * - ``random_state``
      - ``mixed`` from a random initial state of every register of nv_resid
    * - ``handoff``

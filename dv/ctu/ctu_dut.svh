@@ -32,6 +32,9 @@ logic             abort_valid;
 job_t             abort_job;
 logic             kill_valid;
 job_t             kill_job;
+logic             job_start_valid;
+job_t             job_start;
+logic             killed;
 logic             err_valid;
 err_event_t       err;
 
@@ -75,6 +78,9 @@ nv_ctu u_dut (
   .i_abort(abort_job),
   .i_kill_valid(kill_valid),
   .i_kill(kill_job),
+  .i_job_start_valid(job_start_valid),
+  .i_job_start(job_start),
+  .o_killed(killed),
   .o_err_valid(err_valid),
   .o_err(err)
 );

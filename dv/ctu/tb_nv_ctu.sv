@@ -629,8 +629,10 @@ module tb_nv_ctu;
     end
   end
 
-  // a held request stalls until the TB has raised the watchdog abort or the kill, and is answered after it
+  // a held request stalls until the TB has raised the watchdog abort or the kill, and is answered after it; hold 3
+  // kills the job of a later picture
   int held_cycles = 0;
+  int kill_ahead_job = 0;
   always @(posedge clk) begin
     abort_valid <= 1'b0;
     kill_valid <= 1'b0;
@@ -642,7 +644,7 @@ module tb_nv_ctu;
           abort_job <= pic.job;
         end else begin
           kill_valid <= 1'b1;
-          kill_job <= pic.job;
+          kill_job <= cur.hold == 3 ? job_t'(kill_ahead_job) : pic.job;
         end
       end else if (held_cycles == 26) begin
         held_cycles = 0;
@@ -849,6 +851,8 @@ module tb_nv_ctu;
     abort_job = '0;
     kill_valid = 1'b0;
     kill_job = '0;
+    job_start_valid = 1'b0;
+    job_start = '0;
     conceal_rsp = '0;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "intra_split";

@@ -13,6 +13,8 @@ module tb_nv_ctu_model;
   assign abort_job   = '0;
   assign kill_valid  = 1'b0;
   assign kill_job    = '0;
+  assign job_start_valid = 1'b0;
+  assign job_start   = '0;
   assign resid_rsp   = '0;
 
   initial clk = 1'b0;

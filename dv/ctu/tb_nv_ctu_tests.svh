@@ -563,6 +563,50 @@
     pic_close_conceal(1, 1, 26);
   endtask
 
+  // a kill names the job of the next picture while this unit still decodes the one before: that picture's segment
+  // is given back unread, so the end of its data raises nothing, and the whole picture is concealed
+  task automatic test_kill_ahead();
+    int serial = 0;
+    mk_pic(64, 64);
+    mk_slice(SLICE_I, 0, 1, 26);
+    cur_qp = 26;
+    send_pic();
+    send_slice(no_entries);
+    seg_open(0, 0, BIN_INIT_CTX, 11);
+    intra_ctu(0, 0, 0, 0, 0, 0, 0, 1, 6, serial);
+    b_term(1, "end_of_slice_segment_flag, held while the next job is killed");
+    bin_script[$].hold = 3;
+    b_op(BIN_SAVE_DEP, "dependent-slice store");
+    b_op(BIN_FINISH, "slice trailing bits");
+    pic_close(1, 0);
+    mk_pic(128, 64);
+    pic.job = 4'd4;
+    kill_ahead_job = 4;
+    mk_slice(SLICE_I, 0, 2, 26);
+    send_pic();
+    send_slice(no_entries);
+    b_push(BIN_FINISH, 0, 0, 0, 0, "killed segment given back at the end of its data", 1);
+    pic_close_conceal(0, 2, 26);
+  endtask
+
+  // a kill while the trailing bits are checked: the check fails at the end of the killed job's data, and no record
+  // is raised for it
+  task automatic test_kill_finish();
+    int serial = 0;
+    mk_pic(64, 64);
+    mk_slice(SLICE_I, 0, 1, 26);
+    cur_qp = 26;
+    send_pic();
+    send_slice(no_entries);
+    seg_open(0, 0, BIN_INIT_CTX, 11);
+    intra_ctu(0, 0, 0, 0, 0, 0, 0, 1, 6, serial);
+    b_term(1, "end_of_slice_segment_flag");
+    b_op(BIN_SAVE_DEP, "dependent-slice store");
+    b_push(BIN_FINISH, 0, 0, 0, 0, "trailing bits cut by the kill", 1);
+    bin_script[$].hold = 2;
+    pic_close(1, 0);
+  endtask
+
   // the segment reaches the next segment's address without end_of_slice_segment_flag: the record names the
   // CTU whose flag was 0
   task automatic test_end_of_slice();
@@ -1286,6 +1330,8 @@
       "abort_conceal": test_abort_conceal();
       "watchdog": test_stopped(1);
       "kill": test_stopped(2);
+      "kill_ahead": test_kill_ahead();
+      "kill_finish": test_kill_finish();
       "end_of_slice": test_end_of_slice();
       "end_of_picture": test_end_of_picture();
       "wide": test_wide();

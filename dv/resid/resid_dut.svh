@@ -8,6 +8,7 @@ logic       resid_held;
 logic       tu_valid;
 logic       tu_ready;
 tu_rec_t    tu;
+logic       killed = 1'b0;
 logic       err_valid;
 err_event_t err;
 
@@ -26,6 +27,7 @@ nv_resid u_dut (
   .o_tu_valid(tu_valid),
   .i_tu_ready(tu_ready),
   .o_tu(tu),
+  .i_killed(killed),
   .o_err_valid(err_valid),
   .o_err(err)
 );

@@ -86,6 +86,10 @@ module tb_nv_resid;
   int             parse_bins;
   bit             prefix_error_seen;
   bit             stop_at_error;
+  // the job is killed and its NAL unit cut inside a PCM block, as the fetch of a killed job stops
+  bit             cut_by_kill;
+  int             cut_byte;
+  bit             cut_seen;
   int             checked_groups;
 
   // hand-off: idle cycles from the bin that pushes a header to the first request of its block
@@ -568,8 +572,9 @@ module tb_nv_resid;
         if (renc.prefix_bin > 0 && served_bins >= renc.prefix_bin && served_bins - int'(resid_rsp.count) < renc.prefix_bin)
           prefix_pos = int'(resid_rsp.bit_pos) - (served_bins - renc.prefix_bin);
       end
-      if (tu_valid && tu_ready && prefix_error_seen) begin
-        // the parse no longer follows the stream after a prefix overrun
+      if (resid_rsp.ack && resid_rsp.error) cut_seen = 1;
+      if (tu_valid && tu_ready && (prefix_error_seen || cut_seen)) begin
+        // the parse no longer follows the stream after a prefix overrun or past the cut
       end else if (tu_valid && tu_ready) begin
         if (expected.size() == 0) begin
           $error("unexpected record kind %0d beat %0d", tu.kind, tu.beat_kind);
@@ -730,7 +735,7 @@ module tb_nv_resid;
     fork
       begin
         run_actions();
-        if (stop_at_error) repeat (200) @(posedge clk);
+        if (stop_at_error || cut_by_kill) repeat (200) @(posedge clk);
         else wait (expected.size() == 0);
         repeat (10) @(posedge clk);
       end
@@ -742,12 +747,16 @@ module tb_nv_resid;
     join_any
     disable fork;
 
-    if (!ring_done && !stop_at_error) begin
+    if (!ring_done && !stop_at_error && !cut_by_kill) begin
       $error("the NAL unit was not finished");
       errors++;
     end
     if (stop_at_error && !prefix_error_seen) begin
       $error("no error event for the prefix overrun");
+      errors++;
+    end
+    if (cut_by_kill && !cut_seen) begin
+      $error("the PCM block never reached the end of the cut NAL unit");
       errors++;
     end
     if (!stop_at_error && seen_errors != expected_errors) begin
@@ -782,6 +791,9 @@ module tb_nv_resid;
     force_value = 0;
     forced_tail = 0;
     stop_at_error = 0;
+    cut_by_kill = 0;
+    cut_byte = -1;
+    cut_seen = 0;
     case (name)
       "basic": begin
         sdh_enabled = 0;
@@ -850,6 +862,21 @@ module tb_nv_resid;
         forced_level = 40000;
         gen_tu(2, 0);
       end
+      // the NAL unit of a killed job ends inside the luma samples of a PCM unit: the block reads to its end, and
+      // the truncation is not recorded because the job was killed
+      "killed": begin
+        int samples_from;
+        cut_by_kill = 1;
+        killed = 1'b1;
+        backpressure = 20;
+        gen_slice_setup();
+        gen_slice(12, 1, 0);
+        samples_from = enc.out.size();
+        gen_pcm(4);
+        cut_byte = 3 + (samples_from + (enc.out.size() - samples_from) / 2) / 8;
+        // the engine restart after the samples lies past the cut
+        void'(actions.pop_back());
+      end
       "reset": begin
         backpressure = 30;
         gen_slice_setup();
@@ -861,6 +888,9 @@ module tb_nv_resid;
       end
     endcase
     build_nal();
+    if (cut_byte >= 0) begin
+      while (nal.size() > cut_byte) void'(nal.pop_back());
+    end
   endfunction
 
   function automatic void gen_slice_setup(); /*verilator no_inline_task*/

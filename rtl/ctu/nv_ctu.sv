@@ -43,6 +43,9 @@ module nv_ctu
   input  nv_pkg::job_t i_abort,
   input  logic i_kill_valid,
   input  nv_pkg::job_t i_kill,
+  input  logic i_job_start_valid,
+  input  nv_pkg::job_t i_job_start,
+  output logic o_killed,
   output logic o_err_valid,
   output nv_pkg::err_event_t o_err
 );
@@ -65,7 +68,7 @@ module nv_ctu
   logic [7:0]    rem_w;
   logic [7:0]    rem_h;
   logic          abort_hit;
-  logic          kill_hit;
+  logic [MAX_JOBS-1:0] killed_jobs_r;
 
   // intake side
   logic [PARAM_IDX_W-1:0] beat_index;
@@ -140,7 +143,24 @@ module nv_ctu
   logic          tu_empty;
 
   assign abort_hit = i_abort_valid && i_abort == pic_r.job;
-  assign kill_hit = i_kill_valid && i_kill == pic_r.job;
+
+  // killed jobs by slot; a kill can name a job whose picture has not reached this unit yet, and a slot is
+  // cleared when its next job starts, which is before any kill of that job
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      killed_jobs_r <= '0;
+    end else begin
+      if (i_job_start_valid) begin
+        killed_jobs_r[i_job_start] <= 1'b0;
+      end
+      if (i_kill_valid) begin
+        killed_jobs_r[i_kill] <= 1'b1;
+      end
+    end
+  end
+
+  assign killed = killed_jobs_r[pic_r.job];
+  assign o_killed = killed;
 
   // slice stream, concealment and picture framing
   nv_ctu_intake u_intake (
@@ -166,8 +186,7 @@ module nv_ctu
     .i_pos(pos_r),
     .o_pos_init(in_pos_init),
     .o_pos_step(in_pos_step),
-    .i_kill_hit(kill_hit),
-    .o_killed(killed),
+    .i_killed(killed),
     .o_pic_start(pic_start),
     .o_seg_start(seg_start),
     .o_skip_slice(skip_slice),
@@ -324,7 +343,6 @@ module nv_ctu
     .i_resid_rsp_ack(i_resid_bin_ack),
     .i_resid_rsp_bit_pos(i_resid_bin_pos),
     .i_abort_hit(abort_hit),
-    .i_kill_hit(kill_hit),
     .i_cu_ready(cu_in_ready),
     .i_pred_ready(pred_in_ready),
     .i_lf_ready(lf_in_ready),

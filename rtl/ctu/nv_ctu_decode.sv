@@ -48,7 +48,6 @@ module nv_ctu_decode
   input  logic                  i_resid_rsp_ack,
   input  logic [BITPOS_W-1:0]   i_resid_rsp_bit_pos,
   input  logic                  i_abort_hit,
-  input  logic                  i_kill_hit,
   input  logic                  i_cu_ready,
   input  logic                  i_pred_ready,
   input  logic                  i_lf_ready,
@@ -696,7 +695,7 @@ module nv_ctu_decode
   end
 
   // a request is never withdrawn, so a stop waits for the outstanding one to complete
-  assign want_stop = (i_abort_hit || i_kill_hit || stop_pending_r) &&
+  assign want_stop = (i_abort_hit || i_killed || stop_pending_r) &&
                      !(state_r inside {D_IDLE, D_SEG_CHECK, D_DROP, D_ABORT, D_ABORT_WAIT, D_FINISH});
   assign stopped = want_stop && !(o_bin_req.valid && !i_rsp_ack);
 
@@ -739,7 +738,8 @@ module nv_ctu_decode
       substream_r <= substream_nxt;
       start_load_r <= start_load_nxt;
       ended_r <= ended_nxt;
-      err_valid_r <= err_valid_nxt;
+      // the data of a killed job ends wherever its fetch stood, so nothing found in it is recorded
+      err_valid_r <= err_valid_nxt && !i_killed;
       progress_valid_r <= progress_valid_nxt;
       resid_ack_r <= i_resid_rsp_ack;
       size_wait_r <= (i_rsp_ack || i_resid_rsp_ack) ? 3'd4 : (size_wait_r == '0 ? '0 : size_wait_r - 3'd1);

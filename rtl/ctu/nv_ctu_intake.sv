@@ -24,8 +24,7 @@ module nv_ctu_intake
   input  ctb_pos_t              i_pos,
   output logic                  o_pos_init,
   output logic                  o_pos_step,
-  input  logic                  i_kill_hit,
-  output logic                  o_killed,
+  input  logic                  i_killed,
   output logic                  o_pic_start,
   output logic                  o_seg_start,
   output logic                  o_skip_slice,
@@ -80,8 +79,6 @@ module nv_ctu_intake
   intake_state_e state_nxt;
   logic          pos_pending_r;
   logic          pos_pending_nxt;
-  logic          killed_r;
-  logic          killed_nxt;
   logic          pic_end_r;
   logic          pic_end_nxt;
   logic          query_valid_r;
@@ -175,7 +172,6 @@ module nv_ctu_intake
   always_comb begin
     state_nxt = state_r;
     pos_pending_nxt = pos_pending_r;
-    killed_nxt = killed_r || i_kill_hit;
     pic_end_nxt = pic_end_r;
     query_valid_nxt = query_valid_r;
     skip_slice_nxt = skip_slice_r;
@@ -220,7 +216,6 @@ module nv_ctu_intake
                 o_tu = '{kind: K_PIC, beat_kind: TU_HEADER, payload: TU_PAYLOAD_W'(head.beat)};
                 if (head.beat.index == '0) begin
                   pos_pending_nxt = 1'b1;
-                  killed_nxt = 1'b0;
                   o_pic_start = 1'b1;
                 end
               end else begin
@@ -280,7 +275,7 @@ module nv_ctu_intake
       I_SLICE_AUX: begin
         if (aux_count_r == aux_expected || (head_valid && head.kind != K_AUX)) begin
           pic_end_nxt = 1'b0;
-          if (killed_r) begin
+          if (i_killed) begin
             o_seg_start = 1'b1;
             state_nxt = I_DECODE;
           end else begin
@@ -429,7 +424,6 @@ module nv_ctu_intake
     if (!i_rst_n) begin
       state_r <= I_IDLE;
       pos_pending_r <= 1'b0;
-      killed_r <= 1'b0;
       pic_end_r <= 1'b0;
       query_valid_r <= 1'b0;
       skip_slice_r <= 1'b0;
@@ -441,7 +435,6 @@ module nv_ctu_intake
     end else begin
       state_r <= state_nxt;
       pos_pending_r <= pos_pending_nxt;
-      killed_r <= killed_nxt;
       pic_end_r <= pic_end_nxt;
       query_valid_r <= query_valid_nxt;
       skip_slice_r <= skip_slice_nxt;
@@ -457,7 +450,6 @@ module nv_ctu_intake
     progress_r <= progress_nxt;
   end
 
-  assign o_killed = killed_r;
   assign o_skip_slice = skip_slice_r;
   assign o_entry_wr_addr = entry_count_r;
   assign o_entry_wr_data = entry_sum_nxt;

@@ -187,6 +187,7 @@ module nv_hdr_ctl
   logic [5:0]              nal_type_nxt;
   logic                    pic_started_nxt;
   logic                    slice_record;
+  logic                    err_valid;
   logic                    tid_bad;
   logic                    layer_bad;
   logic                    vps_missing;
@@ -666,8 +667,11 @@ module nv_hdr_ctl
     .o_react(react),
     .o_trunc_or_overflow(reader_fault),
     .o_err(o_err),
-    .o_err_valid(o_err_valid)
+    .o_err_valid(err_valid)
   );
+
+  // the data of a killed job ends wherever its fetch stood, so a header cut there is not recorded
+  assign o_err_valid = err_valid && !killed_r;
 
 `ifndef SYNTHESIS
   property p_one_reader;

@@ -18,6 +18,7 @@ module nv_resid #(
   output logic o_tu_valid,
   input  logic i_tu_ready,
   output nv_pkg::tu_rec_t o_tu,
+  input  logic i_killed = 1'b0,
   output logic o_err_valid,
   output nv_pkg::err_event_t o_err
 );
@@ -402,7 +403,8 @@ module nv_resid #(
       armed_r      <= arm;
       bank_busy_r  <= bank_busy_nxt;
       bank_sel_r   <= bank_sel_nxt;
-      err_valid_r  <= err_now;
+      // the data of a killed job ends wherever its fetch stood, so a fault found in it is not recorded
+      err_valid_r  <= err_now && !i_killed;
       if (parse_err_valid || pcm_err_valid) begin
         err_mute_r <= 1'b1;
       end else if (in_pop && in_rec.kind inside {K_ABORT, K_CTU}) begin

@@ -71,6 +71,7 @@ module nv_vdec #(
   nv_pkg::job_start_t hdr_job;
   logic kill_valid;
   nv_pkg::job_t kill;
+  logic ctu_killed;
   logic ctu_abort_valid;
   nv_pkg::job_t ctu_abort;
   logic bounds_valid;
@@ -509,6 +510,9 @@ module nv_vdec #(
     .i_abort(ctu_abort),
     .i_kill_valid(kill_valid),
     .i_kill(kill),
+    .i_job_start_valid(fe_job_valid && fe_job_ready),
+    .i_job_start(fe_job.job),
+    .o_killed(ctu_killed),
     .o_err_valid(err_valid[nv_pkg::ERR_SRC_CTU]),
     .o_err(err[nv_pkg::ERR_SRC_CTU])
   );
@@ -534,6 +538,7 @@ module nv_vdec #(
     .o_tu_valid(tu_valid),
     .i_tu_ready(tu_ready),
     .o_tu(tu),
+    .i_killed(ctu_killed),
     .o_err_valid(err_valid[nv_pkg::ERR_SRC_RESID]),
     .o_err(err[nv_pkg::ERR_SRC_RESID])
   );
