@@ -112,6 +112,10 @@ The units settled these details of the records as they were built.
 record                        detail
 ============================= ===========================================================================
 slice_param_t.slice_qp        SliceQpY in two's complement (negative at 10 bits)
+slice_param_t.nal_offset,     the segment's NAL unit offset in the job and the first bit of its
+addr_bit                      slice_segment_address, for nv_ctu's SLICE_ORDER record after a lost segment
+slice_param_t.follows_refused nv_hdr refused a segment of the picture after the one it sent before this one,
+                              so concealed CTUs ahead of this segment are no sign of a lost segment
 lf stream                     a CU's LF_TU records come before its LF_CU, because QpY is known only after
                               the CU's first coded transform block
 tu_cmd_t.qp                   the component's Qp' (with the bit-depth offset)

@@ -399,6 +399,12 @@ the picture.
      - CTU_SIZE
      - 3 x (bits of the CTU) exceeds 5 x RawCtuBits, checked while the CTU is parsed and before it closes. The
        record gives the bit position at which the CTU began.
+   * - SLICE_ORDER
+     - SEGMENT_ADDR
+     - a segment that is decoded had CTUs concealed ahead of it by its query, the previous segment of the picture
+       ended with end_of_slice_segment_flag 1 and passed ``BIN_FINISH`` and its entry-point count, and
+       ``follows_refused`` is clear in the segment's record. The record gives the segment's SliceAddrRs, its
+       slice_segment_address and the ``nal_offset`` and ``addr_bit`` of its record, and the segment is decoded.
 
 merge_idx, ref_idx_l0, ref_idx_l1, mpm_idx, intra_chroma_pred_mode, part_mode, inter_pred_idc, sao_type_idx,
 sao_offset_abs and the last_sig_coeff prefixes have truncated binarizations whose cMax is the largest value the
@@ -462,7 +468,8 @@ the testbench for split and skip contexts and the most probable modes):
      - dependent segment loads the stored contexts and keeps the slice identity
    * - conceal_up_left
      - a dependent segment that resumes after a concealed CTU: its first CTU keeps the above-left CTB of its own
-       slice (damage stream d0505 of seed 1 lost it, and 71 Cb samples were predicted from substituted references)
+       slice (damage stream d0505 of seed 1 lost it, and 71 Cb samples were predicted from substituted references),
+       and SLICE_ORDER names the dependent segment's slice for the lost segment before it
    * - dependent_error
      - END_OF_SLICE in a dependent segment at the picture end: the record names the slice (SliceAddrRs 0), not the
        segment's first CTU
@@ -474,6 +481,10 @@ the testbench for split and skip contexts and the most probable modes):
        given back unread and without a query, and the whole picture is concealed at its end
    * - kill_finish
      - a kill while ``BIN_FINISH`` is outstanding, which then fails: no RBSP_LEFTOVER
+   * - slice_gap
+     - five one-CTB segments with CTU 1 and CTU 3 lost: SLICE_ORDER with the NAL offset and address bit of the
+       record for the segment after the clean first one, none for the segment whose record has
+       ``follows_refused`` set, and both segments decoded (``slice_gap_bp`` with backpressure)
    * - entry_overrun
      - end_of_slice_segment_flag that leaves the read position exactly on the next entry point at a byte
        boundary (legal), then one bit past it (RBSP_LEFTOVER for that CTU with the flag's bit position, and no

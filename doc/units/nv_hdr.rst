@@ -407,6 +407,9 @@ refs.ref_luma_base, ref_chroma_base  the picture's tiled reference copy: ref_bas
 release_valid, release_id            up to 16 released picture numbers, packed from entry 0
 conf_* of pic_info                   in luma samples
 pic_param_t tile fields              num_tile_cols and rows are 1 and the starts 0 without tiles
+slice_param_t.nal_offset, addr_bit   the segment's NAL unit offset and the first bit of its
+                                     slice_segment_address (addr_bit 0 in a picture's first segment)
+slice_param_t.follows_refused        a segment was refused after the segment sent before this one
 ==================================== ==================================================================
 
 The output FIFO holds 4 beats so that the sequencer can keep one beat in flight from a RAM read (scaling

@@ -795,7 +795,8 @@ module tb_nv_ctu;
         e = exp_err.pop_front();
         if (err.err_class != e.err_class || err.detail != e.detail || err.ctb_addr != e.ctb_addr ||
             err.slice_addr != e.slice_addr || err.job != e.job ||
-            ((e.err_class == ERR_CTU_BITS || e.bit_offset != '0) && err.bit_offset != e.bit_offset)) begin
+            ((e.err_class == ERR_CTU_BITS || e.bit_offset != '0) && err.bit_offset != e.bit_offset) ||
+            (e.nal_offset != '0 && err.nal_offset != e.nal_offset)) begin
           fail($sformatf("error event: expected %s/%0d ctb %0d slice %0d bit %0d, got %s/%0d ctb %0d slice %0d bit %0d",
                          e.err_class.name(), e.detail, e.ctb_addr, e.slice_addr, e.bit_offset, err.err_class.name(),
                          err.detail, err.ctb_addr, err.slice_addr, err.bit_offset));

@@ -563,6 +563,50 @@
     pic_close_conceal(1, 1, 26);
   endtask
 
+  // one-CTB segments with CTU 1 and CTU 3 lost: the segment after the first gap follows a segment that ended cleanly
+  // and is recorded at its slice_segment_address, the one after the second gap follows a refused segment and is not
+  task automatic test_slice_gap();
+    int serial = 0;
+    err_event_t e;
+    mk_pic(320, 64);
+    mk_slice(SLICE_I, 0, 2, 26);
+    cur_qp = 26;
+    send_pic();
+    send_slice(no_entries);
+    seg_open(0, 0, BIN_INIT_CTX, 11);
+    intra_ctu(0, 0, 0, 0, 0, 0, 0, 1, 6, serial);
+    seg_close();
+
+    mk_slice(SLICE_I, 2, 4, 26);
+    slc.nal_offset = 32'd1413;
+    slc.addr_bit = 32'd20;
+    send_slice(no_entries);
+    seg_open(2, 1, BIN_INIT_CTX, 11);
+    conceal_expect(1, 1, 0, 1, 26);
+    e = '0;
+    e.err_class = ERR_SLICE_ORDER;
+    e.detail = SE_SEGMENT_ADDR;
+    e.job = pic.job;
+    e.slice_addr = 16'd2;
+    e.ctb_addr = 16'd2;
+    e.nal_offset = 32'd1413;
+    e.bit_offset = 32'd20;
+    exp_err.push_back(e);
+    intra_ctu(2, 2, 0, 0, 0, 0, 0, 1, 6, serial);
+    seg_close();
+
+    mk_slice(SLICE_I, 4, 5, 26);
+    slc.nal_offset = 32'd2100;
+    slc.addr_bit = 32'd20;
+    slc.follows_refused = 1'b1;
+    send_slice(no_entries);
+    seg_open(4, 1, BIN_INIT_CTX, 11);
+    conceal_expect(3, 3, 0, 3, 26);
+    intra_ctu(4, 4, 0, 0, 0, 0, 0, 1, 6, serial);
+    seg_close();
+    pic_close(5, 0);
+  endtask
+
   // a kill names the job of the next picture while this unit still decodes the one before: that picture's segment
   // is given back unread, so the end of its data raises nothing, and the whole picture is concealed
   task automatic test_kill_ahead();
@@ -957,6 +1001,8 @@
     send_slice(no_entries);
     seg_open(3, 1, BIN_LOAD_DEP, 31);
     conceal_expect(2, 0, 1, 2, 26);
+    // the segment before the gap ended cleanly, so the lost segment is recorded, with the dependent segment's slice
+    expect_err(ERR_SLICE_ORDER, SE_SEGMENT_ADDR, 3, 0);
     intra_ctu(3, 1, 1, 0, 1, 1, 0, 1, 6, serial);
     seg_close();
     pic_close(4, 0);
@@ -1331,6 +1377,7 @@
       "watchdog": test_stopped(1);
       "kill": test_stopped(2);
       "kill_ahead": test_kill_ahead();
+      "slice_gap": test_slice_gap();
       "kill_finish": test_kill_finish();
       "end_of_slice": test_end_of_slice();
       "end_of_picture": test_end_of_picture();

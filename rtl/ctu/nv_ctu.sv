@@ -81,6 +81,7 @@ module nv_ctu
   logic          pic_start;
   logic          seg_start;
   logic          skip_slice;
+  logic          gap;
   logic          in_cu_push;
   cu_rec_t       in_cu;
   logic          in_pred_push;
@@ -190,6 +191,7 @@ module nv_ctu
     .o_pic_start(pic_start),
     .o_seg_start(seg_start),
     .o_skip_slice(skip_slice),
+    .o_gap(gap),
     .i_seg_done(seg_done),
     .i_cu_ready(cu_in_ready),
     .i_pred_ready(pred_in_ready),
@@ -303,6 +305,7 @@ module nv_ctu
     .i_rst_n(i_rst_n),
     .i_seg_start(seg_start),
     .i_skip_slice(skip_slice),
+    .i_gap(gap),
     .i_killed(killed),
     .i_pic_start(pic_start),
     .i_conceal_above_valid(in_line_rd_r),
@@ -324,6 +327,9 @@ module nv_ctu
     .i_init_type(slice_r.cabac_init_type),
     .i_lf_across_slices(slice_r.loop_filter_across_slices),
     .i_num_entry_points(slice_r.num_entry_points),
+    .i_nal_offset(slice_r.nal_offset),
+    .i_addr_bit(slice_r.addr_bit),
+    .i_follows_refused(slice_r.follows_refused),
     .i_tree_cfg(tree_cfg),
     .i_pos(pos_r),
     .i_step_new_tile(step_new_tile),

@@ -8,6 +8,7 @@ module nv_ctu_decode
   input  logic                  i_rst_n,
   input  logic                  i_seg_start,
   input  logic                  i_skip_slice,
+  input  logic                  i_gap,
   input  logic                  i_killed,
   input  logic                  i_pic_start,
   input  logic                  i_conceal_above_valid,
@@ -29,6 +30,9 @@ module nv_ctu_decode
   input  logic [1:0]            i_init_type,
   input  logic                  i_lf_across_slices,
   input  logic [8:0]            i_num_entry_points,
+  input  logic [OFFSET_W-1:0]   i_nal_offset,
+  input  logic [BITPOS_W-1:0]   i_addr_bit,
+  input  logic                  i_follows_refused,
   input  tree_cfg_t             i_tree_cfg,
   input  ctb_pos_t              i_pos,
   input  logic                  i_step_new_tile,
@@ -112,6 +116,9 @@ module nv_ctu_decode
   logic          ack;
   logic          dep_valid_r;
   logic          dep_valid_nxt;
+  // the last segment of the picture ended with end_of_slice_segment_flag and passed its trailing checks
+  logic          clean_r;
+  logic          clean_nxt;
   logic          seg_first_r;
   logic          seg_first_nxt;
   logic          new_tile_r;
@@ -283,6 +290,7 @@ module nv_ctu_decode
     state_nxt = state_r;
     req_nxt = req_r;
     dep_valid_nxt = dep_valid_r;
+    clean_nxt = clean_r;
     seg_first_nxt = seg_first_r;
     new_tile_nxt = new_tile_r;
     new_row_nxt = new_row_r;
@@ -335,6 +343,7 @@ module nv_ctu_decode
     end
     if (i_pic_start) begin
       dep_valid_nxt = 1'b0;
+      clean_nxt = 1'b0;
     end
     if (i_conceal_above_valid) begin
       prev_above_nxt = i_line_rd_data;
@@ -350,9 +359,21 @@ module nv_ctu_decode
       // decide whether the segment is decoded
       D_SEG_CHECK: begin
         substream_nxt = '0;
+        clean_nxt = 1'b0;
         if (i_skip_slice || i_killed || i_pos.ts != i_segment_addr_ts || (i_dependent && !dep_valid_r)) begin
           state_nxt = D_DROP;
         end else begin
+          // concealed CTUs after a segment that ended cleanly, with no segment refused since, were lost with a
+          // segment between them; the record is written and the segment decoded
+          if (i_gap && clean_r && !i_follows_refused) begin
+            err_valid_nxt = 1'b1;
+            err_nxt.err_class = ERR_SLICE_ORDER;
+            err_nxt.detail = SE_SEGMENT_ADDR;
+            err_nxt.slice_addr = i_slice_addr_rs;
+            err_nxt.ctb_addr = i_pos.rs;
+            err_nxt.nal_offset = i_nal_offset;
+            err_nxt.bit_offset = i_addr_bit;
+          end
           seg_first_nxt = 1'b1;
           slice_rs_nxt = i_slice_addr_rs;
           ended_nxt = 1'b0;
@@ -643,6 +664,8 @@ module nv_ctu_decode
             err_valid_nxt = 1'b1;
             err_nxt.err_class = ERR_RBSP_LEFTOVER;
             err_nxt.detail = i_rsp_error ? SE_TRAILING : SE_ENTRY_POINT;
+          end else begin
+            clean_nxt = 1'b1;
           end
           dep_valid_nxt = 1'b1;
           o_seg_done = 1'b1;
@@ -710,6 +733,7 @@ module nv_ctu_decode
       state_r <= D_IDLE;
       req_r <= '0;
       dep_valid_r <= 1'b0;
+      clean_r <= 1'b0;
       seg_first_r <= 1'b0;
       new_tile_r <= 1'b0;
       new_row_r <= 1'b0;
@@ -730,6 +754,7 @@ module nv_ctu_decode
       state_r <= state_nxt;
       req_r <= req_nxt;
       dep_valid_r <= dep_valid_nxt;
+      clean_r <= clean_nxt;
       seg_first_r <= seg_first_nxt;
       new_tile_r <= new_tile_nxt;
       new_row_r <= new_row_nxt;

@@ -28,6 +28,7 @@ module nv_ctu_intake
   output logic                  o_pic_start,
   output logic                  o_seg_start,
   output logic                  o_skip_slice,
+  output logic                  o_gap,
   input  logic                  i_seg_done,
   input  logic                  i_cu_ready,
   input  logic                  i_pred_ready,
@@ -85,6 +86,8 @@ module nv_ctu_intake
   logic          query_valid_nxt;
   logic          skip_slice_r;
   logic          skip_slice_nxt;
+  logic          gap_r;
+  logic          gap_nxt;
   ctb_addr_t     conceal_left_r;
   ctb_addr_t     conceal_left_nxt;
   logic [9:0]    aux_count_r;
@@ -175,6 +178,7 @@ module nv_ctu_intake
     pic_end_nxt = pic_end_r;
     query_valid_nxt = query_valid_r;
     skip_slice_nxt = skip_slice_r;
+    gap_nxt = gap_r;
     conceal_left_nxt = conceal_left_r;
     aux_count_nxt = aux_count_r;
     entry_count_nxt = entry_count_r;
@@ -315,6 +319,7 @@ module nv_ctu_intake
         if (i_conceal_rsp_valid) begin
           conceal_left_nxt = i_conceal_rsp.count;
           skip_slice_nxt = i_conceal_rsp.skip_slice;
+          gap_nxt = !pic_end_r && i_conceal_rsp.count != '0;
           state_nxt = I_CONCEAL_CTU;
         end
       end
@@ -427,6 +432,7 @@ module nv_ctu_intake
       pic_end_r <= 1'b0;
       query_valid_r <= 1'b0;
       skip_slice_r <= 1'b0;
+      gap_r <= 1'b0;
       conceal_left_r <= '0;
       aux_count_r <= '0;
       entry_count_r <= '0;
@@ -438,6 +444,7 @@ module nv_ctu_intake
       pic_end_r <= pic_end_nxt;
       query_valid_r <= query_valid_nxt;
       skip_slice_r <= skip_slice_nxt;
+      gap_r <= gap_nxt;
       conceal_left_r <= conceal_left_nxt;
       aux_count_r <= aux_count_nxt;
       entry_count_r <= entry_count_nxt;
@@ -451,6 +458,7 @@ module nv_ctu_intake
   end
 
   assign o_skip_slice = skip_slice_r;
+  assign o_gap = gap_r;
   assign o_entry_wr_addr = entry_count_r;
   assign o_entry_wr_data = entry_sum_nxt;
   assign o_progress_valid = progress_valid_r;

@@ -32,7 +32,8 @@ package nv_ctu_pkg;
     SE_ENGINE_INIT     = 8'd23,
     SE_TRAILING        = 8'd24,
     SE_CTU_SIZE        = 8'd25,
-    SE_SLICE_BOUND     = 8'd26
+    SE_SLICE_BOUND     = 8'd26,
+    SE_SEGMENT_ADDR    = 8'd27
   } syntax_elem_e;
 
   typedef enum logic [6:0] {

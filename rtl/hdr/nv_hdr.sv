@@ -198,6 +198,12 @@ module nv_hdr #(
   logic                    out_ram_en;
   logic [PS_RAM_AW-1:0]    out_ram_addr;
 
+  // place of the segment's slice_segment_address, and a refusal since the last segment sent
+  logic [OFFSET_W-1:0]     sh_nal_offset_r;
+  logic [BITPOS_W-1:0]     sh_addr_bit_r;
+  logic                    refused_since_r;
+  logic                    sh_follows_refused_r;
+
   // picture numbers
   logic                    ids_busy;
 
@@ -378,6 +384,9 @@ module nv_hdr #(
     .o_seq_col_fail(seq_col_fail),
     .o_poc_in_dpb(poc_in_dpb),
     .i_sh(sh),
+    .i_sh_nal_offset(sh_nal_offset_r),
+    .i_sh_addr_bit(sh_addr_bit_r),
+    .i_sh_follows_refused(sh_follows_refused_r),
     .i_slice_weight(slice_weight),
     .i_sps(sps),
     .i_state_load_start(state_load_start),
@@ -534,6 +543,36 @@ module nv_hdr #(
     .o_slice_weight(slice_weight),
     .o_sps(sps)
   );
+
+  // the record of a segment holds these from its header's end until its last beat is sent
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refused_since_r      <= 1'b0;
+      sh_follows_refused_r <= 1'b0;
+    end else begin
+      if (seq_segment) begin
+        sh_follows_refused_r <= refused_since_r;
+      end
+      if (slice_refused) begin
+        refused_since_r <= 1'b1;
+      end else if (seq_segment) begin
+        refused_since_r <= 1'b0;
+      end
+    end
+  end
+
+  // a picture's first segment has no slice_segment_address, and its record keeps bit 0
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sh_nal_offset_r <= '0;
+      sh_addr_bit_r   <= '0;
+    end else if (slice_start) begin
+      sh_nal_offset_r <= i_hring.nal_offset;
+      sh_addr_bit_r   <= '0;
+    end else if (slice_addr_flag) begin
+      sh_addr_bit_r   <= i_hring.bit_pos;
+    end
+  end
 
 `ifndef SYNTHESIS
   property p_slice_stable;

@@ -29,6 +29,9 @@ module nv_hdr_params
   input  ctb_addr_t                          i_end_ts,
   input  ref_entry_t [MAX_REFS-1:0]          i_list0,
   input  ref_entry_t [MAX_REFS-1:0]          i_list1,
+  input  logic [OFFSET_W-1:0]                i_nal_offset,
+  input  logic [BITPOS_W-1:0]                i_addr_bit,
+  input  logic                               i_follows_refused,
   /* verilator lint_on UNUSEDSIGNAL */
   output pic_param_t                         o_pic_param,
   output slice_param_t                       o_slice_param,
@@ -149,6 +152,9 @@ module nv_hdr_params
     o_slice_param.weights_present           = i_hdr.weights;
     o_slice_param.num_entry_points          = i_hdr.num_entry;
     o_slice_param.offset_len_minus1         = i_hdr.offset_len;
+    o_slice_param.nal_offset                = i_nal_offset;
+    o_slice_param.addr_bit                  = i_addr_bit;
+    o_slice_param.follows_refused           = i_follows_refused;
   end
 
   always_comb begin

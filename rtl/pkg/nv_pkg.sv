@@ -306,6 +306,11 @@ package nv_pkg;
     logic                     weights_present;
     logic [8:0]               num_entry_points;
     logic [4:0]               offset_len_minus1;
+    // where the segment starts in the job, for a record at its slice_segment_address
+    logic [OFFSET_W-1:0]      nal_offset;
+    logic [BITPOS_W-1:0]      addr_bit;
+    // a segment of the picture was refused after the one sent before this one
+    logic                     follows_refused;
   } slice_param_t;
 
   localparam int unsigned SLICE_PARAM_BEATS = ($bits(slice_param_t) + PARAM_W - 1) / PARAM_W;
