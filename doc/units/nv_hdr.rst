@@ -601,7 +601,9 @@ records with random gaps, models the parameter-set memory with 4 to 40 cycles of
 backpressure, and checks every picture parameter, tile boundary, scaling-list byte, slice parameter,
 reference list (as POCs), weight, entry point and the handover position against values derived from
 ffmpeg's trace_headers output by dv/hdr/trace_expect.py, which implements the derivations of the standard
-on its own. It checks that every parameter-set write stays inside one slot and that no read is issued
+on its own. The NAL unit offset of each slice record must be that of the NAL unit handed over after it, and
+its addr_bit the bit after slice_pic_parameter_set_id (one later when the PPS enables dependent segments),
+which the testbench reads from the RBSP. It checks that every parameter-set write stays inside one slot and that no read is issued
 while a write is unanswered. It stands for nv_inter in returning released picture numbers after a random
 delay, and checks in every picture record that the picture's number is held by no other picture, that
 every DPB entry carries the number and the tiled reference-copy planes of the picture it names, and that

@@ -247,6 +247,26 @@ module tb_nv_hdr #(
   bit  ring_at_end;
   int  jobs_done;
   int  handover_bit[$];
+  // where each handed-over segment lies: its NAL unit offset, and the bit after its slice_pic_parameter_set_id
+  // (0 for a picture's first segment), where slice_segment_address or dependent_slice_segment_flag begins
+  int  handover_nal[$];
+  int  handover_addr[$];
+
+  function automatic bit rbsp_bit(input int nal, input int pos);
+    return rbsp[nal_start[nal] + (pos >> 3)][7 - (pos & 7)];
+  endfunction
+
+  function automatic int after_pps_id(input int nal);
+    int pos;
+    int zeros;
+    int nal_type;
+    if (rbsp_bit(nal, 16)) return 0;
+    nal_type = (rbsp[nal_start[nal]] >> 1) & 8'h3f;
+    pos = nal_type >= 16 && nal_type <= 23 ? 18 : 17;
+    zeros = 0;
+    while (!rbsp_bit(nal, pos + zeros)) zeros++;
+    return pos + 2 * zeros + 1;
+  endfunction
 
   always_comb begin
     hring = '0;
@@ -323,6 +343,8 @@ module tb_nv_hdr #(
               errors++;
             end
             handover_bit.push_back(ptr_n);
+            handover_nal.push_back(nal_offset[ring_nal]);
+            handover_addr.push_back(after_pps_id(ring_nal));
           end
           index_n   = ring_index + 1;
           arrived_n = 0;
@@ -989,6 +1011,8 @@ module tb_nv_hdr #(
   int                                   pics_seen;
   int                                   slices_seen;
   int                                   expected_data_bit[$];
+  int                                   slice_nal[$];
+  int                                   slice_addr_bit[$];
   longint                               exp_pic_poc[$];
   int                                   pic_end_seen;
 
@@ -1186,6 +1210,8 @@ module tb_nv_hdr #(
     check("end_addr_ts", cur_slice.end_addr_ts,
           end_addr_override.exists(slices_seen) ? end_addr_override[slices_seen] : v[23]);
     expected_data_bit.push_back(int'(v[24]));
+    slice_nal.push_back(int'(cur_slice.nal_offset));
+    slice_addr_bit.push_back(int'(cur_slice.addr_bit));
     for (int lst = 0; lst < 2; lst++) begin
       line = next_line("L");
       split_ints(line, l);
@@ -1507,7 +1533,11 @@ module tb_nv_hdr #(
     info_jobs.delete();
     info_pocs.delete();
     handover_bit.delete();
+    handover_nal.delete();
+    handover_addr.delete();
     expected_data_bit.delete();
+    slice_nal.delete();
+    slice_addr_bit.delete();
     exp_pic_poc.delete();
     done_queue.delete();
     done_time.delete();
@@ -1686,6 +1716,11 @@ module tb_nv_hdr #(
     check("handovers", handover_bit.size(), expected_data_bit.size());
     for (int k = 0; k < handover_bit.size() && k < expected_data_bit.size(); k++) begin
       check($sformatf("slice %0d data start bit", k), handover_bit[k], expected_data_bit[k]);
+      check($sformatf("slice %0d NAL unit offset", k), slice_nal[k], handover_nal[k]);
+      // the address follows dependent_slice_segment_flag when the PPS enables dependent segments
+      if (slice_addr_bit[k] != handover_addr[k] + 1) begin
+        check($sformatf("slice %0d slice_segment_address bit", k), slice_addr_bit[k], handover_addr[k]);
+      end
     end
     $display("%0d jobs, %0d pictures, %0d slice segments, %0d parameter-set reads, %0d writes, %0d cycles",
              jobs_done, pics_seen, slices_seen, reads_issued, writes_issued, cycle);
