@@ -69,6 +69,7 @@ module nv_ctu
   logic [7:0]    rem_h;
   logic          abort_hit;
   logic [MAX_JOBS-1:0] killed_jobs_r;
+  logic          killed_r;
 
   // intake side
   logic [PARAM_IDX_W-1:0] beat_index;
@@ -146,10 +147,12 @@ module nv_ctu
   assign abort_hit = i_abort_valid && i_abort == pic_r.job;
 
   // killed jobs by slot; a kill can name a job whose picture has not reached this unit yet, and a slot is
-  // cleared when its next job starts, which is before any kill of that job
+  // cleared when its next job starts, which is before any kill of that job. The flag of the picture's job is
+  // registered once more, so that the stop reaches the tree state from a flop.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       killed_jobs_r <= '0;
+      killed_r <= 1'b0;
     end else begin
       if (i_job_start_valid) begin
         killed_jobs_r[i_job_start] <= 1'b0;
@@ -157,11 +160,12 @@ module nv_ctu
       if (i_kill_valid) begin
         killed_jobs_r[i_kill] <= 1'b1;
       end
+      killed_r <= killed_jobs_r[pic_r.job];
     end
   end
 
-  assign killed = killed_jobs_r[pic_r.job];
-  assign o_killed = killed;
+  assign killed = killed_r;
+  assign o_killed = killed_r;
 
   // slice stream, concealment and picture framing
   nv_ctu_intake u_intake (
