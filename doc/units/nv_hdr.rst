@@ -435,6 +435,9 @@ refs.ref_luma_base, ref_chroma_base  the picture's tiled reference copy: ref_bas
 release_valid, release_id            up to 16 released picture numbers, packed from entry 0
 conf_* of pic_info                   in luma samples
 pic_param_t tile fields              num_tile_cols and rows are 1 and the starts 0 without tiles
+slice_param_t.nal_offset, addr_bit   the segment's NAL unit offset and the first bit of its
+                                     slice_segment_address (addr_bit 0 in a picture's first segment)
+slice_param_t.follows_refused        a segment was refused after the segment sent before this one
 ==================================== ==================================================================
 
 The output FIFO holds 4 beats so that the sequencer can keep one beat in flight from a RAM read (scaling
@@ -519,7 +522,9 @@ Errors
 ~~~~~~
 
 The error event carries the job, the slice address, the segment address, the NAL unit's offset and the
-RBSP bit position of the element (the position after it when the element was read in an earlier cycle). A
+RBSP bit position of the element (the position after it when the element was read in an earlier cycle). No
+event is raised for a killed job, because its data ends wherever nv_bsdma's fetch stood and a header cut there
+is not a bitstream error. A
 REF_MISSING event gives the position of short_term_ref_pic_set_sps_flag in the picture's first segment.
 The detail numbers the parser state that found the fault, which names the syntax element together with
 the NAL unit type at that offset. nv_hdr_sps and nv_hdr_sps_tail number their states within the codes of
@@ -629,7 +634,9 @@ records with random gaps, models the parameter-set memory with 4 to 40 cycles of
 backpressure, and checks every picture parameter, tile boundary, scaling-list byte, slice parameter,
 reference list (as POCs), weight, entry point and the handover position against values derived from
 ffmpeg's trace_headers output by dv/hdr/trace_expect.py, which implements the derivations of the standard
-on its own. It checks that every parameter-set write stays inside one slot and that no read is issued
+on its own. The NAL unit offset of each slice record must be that of the NAL unit handed over after it, and
+its addr_bit the bit after slice_pic_parameter_set_id (one later when the PPS enables dependent segments),
+which the testbench reads from the RBSP. It checks that every parameter-set write stays inside one slot and that no read is issued
 while a write is unanswered. It stands for nv_inter in returning released picture numbers after a random
 delay, and checks in every picture record that the picture's number is held by no other picture, that
 every DPB entry carries the number and the tiled reference-copy planes of the picture it names, and that

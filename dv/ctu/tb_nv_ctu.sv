@@ -629,8 +629,10 @@ module tb_nv_ctu;
     end
   end
 
-  // a held request stalls until the TB has raised the watchdog abort or the kill, and is answered after it
+  // a held request stalls until the TB has raised the watchdog abort or the kill, and is answered after it; hold 3
+  // kills the job of a later picture
   int held_cycles = 0;
+  int kill_ahead_job = 0;
   always @(posedge clk) begin
     abort_valid <= 1'b0;
     kill_valid <= 1'b0;
@@ -642,7 +644,7 @@ module tb_nv_ctu;
           abort_job <= pic.job;
         end else begin
           kill_valid <= 1'b1;
-          kill_job <= pic.job;
+          kill_job <= cur.hold == 3 ? job_t'(kill_ahead_job) : pic.job;
         end
       end else if (held_cycles == 26) begin
         held_cycles = 0;
@@ -793,7 +795,8 @@ module tb_nv_ctu;
         e = exp_err.pop_front();
         if (err.err_class != e.err_class || err.detail != e.detail || err.ctb_addr != e.ctb_addr ||
             err.slice_addr != e.slice_addr || err.job != e.job ||
-            ((e.err_class == ERR_CTU_BITS || e.bit_offset != '0) && err.bit_offset != e.bit_offset)) begin
+            ((e.err_class == ERR_CTU_BITS || e.bit_offset != '0) && err.bit_offset != e.bit_offset) ||
+            (e.nal_offset != '0 && err.nal_offset != e.nal_offset)) begin
           fail($sformatf("error event: expected %s/%0d ctb %0d slice %0d bit %0d, got %s/%0d ctb %0d slice %0d bit %0d",
                          e.err_class.name(), e.detail, e.ctb_addr, e.slice_addr, e.bit_offset, err.err_class.name(),
                          err.detail, err.ctb_addr, err.slice_addr, err.bit_offset));
@@ -849,6 +852,8 @@ module tb_nv_ctu;
     abort_job = '0;
     kill_valid = 1'b0;
     kill_job = '0;
+    job_start_valid = 1'b0;
+    job_start = '0;
     conceal_rsp = '0;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "intra_split";

@@ -24,11 +24,11 @@ module nv_ctu_intake
   input  ctb_pos_t              i_pos,
   output logic                  o_pos_init,
   output logic                  o_pos_step,
-  input  logic                  i_kill_hit,
-  output logic                  o_killed,
+  input  logic                  i_killed,
   output logic                  o_pic_start,
   output logic                  o_seg_start,
   output logic                  o_skip_slice,
+  output logic                  o_gap,
   input  logic                  i_seg_done,
   input  logic                  i_cu_ready,
   input  logic                  i_pred_ready,
@@ -80,14 +80,14 @@ module nv_ctu_intake
   intake_state_e state_nxt;
   logic          pos_pending_r;
   logic          pos_pending_nxt;
-  logic          killed_r;
-  logic          killed_nxt;
   logic          pic_end_r;
   logic          pic_end_nxt;
   logic          query_valid_r;
   logic          query_valid_nxt;
   logic          skip_slice_r;
   logic          skip_slice_nxt;
+  logic          gap_r;
+  logic          gap_nxt;
   ctb_addr_t     conceal_left_r;
   ctb_addr_t     conceal_left_nxt;
   logic [9:0]    aux_count_r;
@@ -175,10 +175,10 @@ module nv_ctu_intake
   always_comb begin
     state_nxt = state_r;
     pos_pending_nxt = pos_pending_r;
-    killed_nxt = killed_r || i_kill_hit;
     pic_end_nxt = pic_end_r;
     query_valid_nxt = query_valid_r;
     skip_slice_nxt = skip_slice_r;
+    gap_nxt = gap_r;
     conceal_left_nxt = conceal_left_r;
     aux_count_nxt = aux_count_r;
     entry_count_nxt = entry_count_r;
@@ -220,7 +220,6 @@ module nv_ctu_intake
                 o_tu = '{kind: K_PIC, beat_kind: TU_HEADER, payload: TU_PAYLOAD_W'(head.beat)};
                 if (head.beat.index == '0) begin
                   pos_pending_nxt = 1'b1;
-                  killed_nxt = 1'b0;
                   o_pic_start = 1'b1;
                 end
               end else begin
@@ -280,7 +279,7 @@ module nv_ctu_intake
       I_SLICE_AUX: begin
         if (aux_count_r == aux_expected || (head_valid && head.kind != K_AUX)) begin
           pic_end_nxt = 1'b0;
-          if (killed_r) begin
+          if (i_killed) begin
             o_seg_start = 1'b1;
             state_nxt = I_DECODE;
           end else begin
@@ -320,6 +319,7 @@ module nv_ctu_intake
         if (i_conceal_rsp_valid) begin
           conceal_left_nxt = i_conceal_rsp.count;
           skip_slice_nxt = i_conceal_rsp.skip_slice;
+          gap_nxt = !pic_end_r && i_conceal_rsp.count != '0;
           state_nxt = I_CONCEAL_CTU;
         end
       end
@@ -429,10 +429,10 @@ module nv_ctu_intake
     if (!i_rst_n) begin
       state_r <= I_IDLE;
       pos_pending_r <= 1'b0;
-      killed_r <= 1'b0;
       pic_end_r <= 1'b0;
       query_valid_r <= 1'b0;
       skip_slice_r <= 1'b0;
+      gap_r <= 1'b0;
       conceal_left_r <= '0;
       aux_count_r <= '0;
       entry_count_r <= '0;
@@ -441,10 +441,10 @@ module nv_ctu_intake
     end else begin
       state_r <= state_nxt;
       pos_pending_r <= pos_pending_nxt;
-      killed_r <= killed_nxt;
       pic_end_r <= pic_end_nxt;
       query_valid_r <= query_valid_nxt;
       skip_slice_r <= skip_slice_nxt;
+      gap_r <= gap_nxt;
       conceal_left_r <= conceal_left_nxt;
       aux_count_r <= aux_count_nxt;
       entry_count_r <= entry_count_nxt;
@@ -457,8 +457,8 @@ module nv_ctu_intake
     progress_r <= progress_nxt;
   end
 
-  assign o_killed = killed_r;
   assign o_skip_slice = skip_slice_r;
+  assign o_gap = gap_r;
   assign o_entry_wr_addr = entry_count_r;
   assign o_entry_wr_data = entry_sum_nxt;
   assign o_progress_valid = progress_valid_r;
