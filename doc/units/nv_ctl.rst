@@ -91,8 +91,9 @@ its address arrived, provided the previous read data has been taken. It takes th
 group (control, job staging, context bases, completion head, error head, counters) into registers, the next cycle
 selects the group, and RVALID rises in the cycle after that. The read mux is split this way to keep each stage to a
 few levels of logic at 320 MHz. Reads and writes are independent. A read and a write performed in the same cycle
-see the registers as they were before the write. The protection bits are ignored. Every ready is low while
-``i_rst_n`` is low, and all three are high in the first cycle after reset.
+see the registers as they were before the write. The protection bits are ignored. Every ready, BVALID, RVALID
+and ``o_irq`` are gated with ``i_rst_n``, so they are low from the moment reset is asserted, even between clock
+edges, and the three readies are high in the first cycle after reset.
 
 Jobs
 ~~~~
@@ -395,6 +396,10 @@ records with random readiness.
        internal timing and counts the meetings): both take effect and the records stay in order
    * - random_state
      - the completion test from a random initial state
+   * - reset_between_edges
+     - reset asserted between two clock edges while a write response and read data are held and IRQ bit 3 is
+       pending and enabled: BVALID, RVALID, ``o_irq`` and every other valid and ready are low before the next
+       edge
 
 Not tested in the unit suite: an expiry of the job limit for a job that nv_bsdma has not yet taken (it cannot
 expire, as it has not started), commits with a stream number at or above NUM_STREAMS (their context base is 0),

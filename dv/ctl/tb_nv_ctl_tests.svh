@@ -1136,6 +1136,65 @@ task automatic t_limit_full();
   check_completion(1);
 endtask
 
+// reset falling between clock edges clears every valid, ready and the interrupt at once
+task automatic t_reset_between_edges();
+  logic refused;
+  int guard;
+  set_contexts();
+  wr(R_IRQ_ENABLE, 32'h8);
+  for (int i = 0; i < 16; i++) begin
+    commit_job(i, 16'(i), refused);
+    check(!refused, $sformatf("commit %0d refused", i));
+  end
+  commit_job(3, 16'hBEEF, refused);
+  check(refused, "commit into a full queue was accepted");
+  wait_cycles(4);
+  check(irq, "o_irq low with COMMIT_REFUSED pending and enabled");
+
+  // a write and a read whose responses the host holds
+  @(negedge clk);
+  awvalid = 1'b1;
+  awaddr  = R_PERF;
+  wvalid  = 1'b1;
+  wdata   = 32'h1234;
+  while (awvalid || wvalid) begin
+    logic aw_taken;
+    logic w_taken;
+    aw_taken = awvalid && awready;
+    w_taken  = wvalid && wready;
+    @(negedge clk);
+    if (aw_taken) awvalid = 1'b0;
+    if (w_taken) wvalid = 1'b0;
+  end
+  arvalid = 1'b1;
+  araddr  = R_STATUS;
+  while (!arready) @(negedge clk);
+  @(negedge clk);
+  arvalid = 1'b0;
+  guard   = 0;
+  while (!(bvalid && rvalid) && guard < 100) begin
+    @(negedge clk);
+    guard++;
+  end
+  check(bvalid && rvalid && irq, "responses held and interrupt pending before reset");
+
+  // reset falls a quarter period after a rising edge
+  @(posedge clk);
+  #2;
+  rst_n = 1'b0;
+  #1;
+  check(!bvalid, "o_s_axil_bvalid high while reset is low");
+  check(!rvalid, "o_s_axil_rvalid high while reset is low");
+  check(!irq, "o_irq high while reset is low");
+  check(!(awready || wready || arready || fe_job_valid || hdr_job_valid || kill_valid || ctu_abort_valid
+          || bounds_valid || conceal_query_ready || conceal_rsp_valid || job_done_valid),
+        "a valid or ready output high while reset is low");
+  do_reset(3);
+  expect_reg(R_IRQ_STATUS, '1, 0, "IRQ_STATUS after reset");
+  expect_reg(R_PERF, '1, 0, "PERF0 after reset");
+  check(!irq && !bvalid && !rvalid, "outputs after reset");
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "regs":          t_regs();
@@ -1154,6 +1213,7 @@ task automatic run_test(input string name);
     "limit_queued":  t_limit_queued();
     "limit_back":    t_limit_back();
     "limit_full":    t_limit_full();
+    "reset_between_edges": t_reset_between_edges();
     default:         fail({"unknown test ", name});
   endcase
 endtask

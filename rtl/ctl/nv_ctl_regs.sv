@@ -123,7 +123,7 @@ module nv_ctl_regs #(
 
   assign o_s_axil_awready = !aw_full_r && i_rst_n;
   assign o_s_axil_wready = !w_full_r && i_rst_n;
-  assign o_s_axil_bvalid = bvalid_r;
+  assign o_s_axil_bvalid = bvalid_r && i_rst_n;
   assign o_s_axil_bresp = bresp_r;
   assign write = aw_full_r && w_full_r && !bvalid_r;
   assign wword = aw_word_r;
@@ -256,7 +256,7 @@ module nv_ctl_regs #(
   logic [PERF_COUNTERS-1:0] rd_perf_lo;
 
   assign o_s_axil_arready = !ar_full_r && i_rst_n;
-  assign o_s_axil_rvalid = rvalid_r;
+  assign o_s_axil_rvalid = rvalid_r && i_rst_n;
   assign o_s_axil_rdata = rdata_r;
   assign o_s_axil_rresp = rresp_r;
   assign read = ar_full_r && !read_pending_r && (!rvalid_r || i_s_axil_rready);
@@ -490,7 +490,7 @@ module nv_ctl_regs #(
     end
   end
 
-  assign o_irq       = irq_r;
+  assign o_irq       = irq_r && i_rst_n;
   assign o_enable    = enable_r;
   assign o_ctu_limit = ctu_limit_r;
   assign o_job_limit = job_limit_r;
