@@ -1103,8 +1103,10 @@ top-level testbench load, so every simulation checks them on real traffic.
    * - jobs (nv_ctl_jobs)
      - every accepted job goes to the front end once and completes once, oldest first, under its own tag and
        stream, including behind a killed job of another stream; a queue is refused only when 16 jobs are held;
-       a finished oldest job completes within 6 cycles once the completion FIFO has room, and a queued job is
-       loaded within 8 cycles of a free front-end record
+       a finished oldest job completes within 6 cycles once the completion FIFO has room and no event of it is
+       in flight, and a queued job is loaded within 8 cycles of a free front-end record; the record's error
+       count holds every event counted for the job, and no event is counted against a slot after its record
+       was built or while it holds no job
      - 16 slots, JOB_LIMIT below 48
      - 22 cycles, passes
    * - err_fifo (nv_ctl_err)
@@ -1138,7 +1140,9 @@ top-level testbench load, so every simulation checks them on real traffic.
      - 15 cycles, passes
 
 The jobs environment lets the header parser send a decoded picture's information a second time, up to the
-picture's completion and also in the cycle of a progress pulse of the same job. The err_fifo proof is shallow: 13 cycles let the settling property follow events of the first four cycles only,
+picture's completion and also in the cycle of a progress pulse of the same job. Its error path raises a slot's
+in-flight flag only for a held job that has not finished, keeps it up while the slot's count is added to, and
+adds at most 2 a cycle, which is the rule that the error manager and nv_axi keep for every unit's events. The err_fifo proof is shallow: 13 cycles let the settling property follow events of the first four cycles only,
 and a step more took four times as long. The axi_write proof reaches only the first beat on W, at its last
 cycle, as one cycle more took three minutes. axi_write_beats takes the request ports out, so that a granted
 burst's beats are read at once, and reaches a later beat of a burst and a second burst's beat at cycle 7. A cover of
@@ -1162,7 +1166,8 @@ job queue (nv_ctl_jobs_model) is shared with nv_ctl_jobs_sva.
 
 Each concurrent checker was seen to fire: a bound tightened or a condition inverted in the jobs, error, cache,
 read and write checkers failed the completion, errors, basic8 and (for both nv_axi checkers) basic tests. Two faults planted in copies of the RTL made the proofs fail: a
-completion started for a job that had not finished (jobs, a_done_order at cycle 8) and an arrival mask popped
+completion started for a job that had not finished (jobs, a_done_order at cycle 8), a completion started while
+an event of the job was in flight (jobs, a_done_errors) and an arrival mask popped
 before all of its events were taken (err_fifo, a_settled at cycle 10). Four more made the inter_cache proof
 fail: every way taken as free of locks (a_victim_free at cycle 10), an errored fill left valid (a_valid_clean at
 cycle 10), a release that drops no line (a_no_stale_hit at cycle 14) and the caps applied to the oldest block

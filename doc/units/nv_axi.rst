@@ -53,9 +53,12 @@ Ports
    * - ``o_err_valid``, ``o_err``
      - out
      - BUS error events, source ``ERR_SRC_AXI``
-   * - ``o_err_lost``
+   * - ``o_err_lost``, ``o_err_lost_job``
      - out
-     - events that found their queue full in the cycle before (0 to 3), to nv_ctl's drop count
+     - one bit per event queue, set for an event that found the queue full in the cycle before, with its job
+   * - ``o_err_busy``
+     - out
+     - one bit per job slot, set while an event of the job is raised or queued here, one cycle late
 
 Every burst is INCR with AxSIZE 5 (32 bytes), AxCACHE ``4'b0011`` and AxPROT ``3'b000``. AxLEN is the
 requester's ``len``. Requesters guarantee 32-byte alignment and that no burst crosses a 4 KB boundary, and nv_axi
@@ -166,8 +169,14 @@ Error events
 Read responses, dropped bursts and write responses each feed a four-entry event queue, and a round-robin picks
 one event a cycle for ``o_err``. Each source can raise at most one event a cycle and at most one a burst, so a
 queue fills only under an unbroken run of failing single-beat bursts. An event that finds its queue full is
-dropped and counted on ``o_err_lost``, and nv_ctl adds the count to ERR_DROPPED as it does for a record that finds
-the error FIFO full. Such an event is not in its job's error count of the completion record.
+dropped and passed on ``o_err_lost`` with its job, and nv_ctl adds it to ERR_DROPPED and to the job's error count,
+as it does for a record that finds the error FIFO full.
+
+``o_err_busy`` has the bit of a job set from the cycle after one of its events is raised until the cycle after
+it leaves on ``o_err`` or ``o_err_lost``. nv_ctl holds the job's completion while the bit is set. An event is
+raised in the cycle in which its read data or write response reaches the requester, or earlier for a dropped
+burst, and nv_sao reports a picture's end no sooner than two cycles after its last write response, so the bit is
+always set before nv_ctl can see the job finish.
 
 Every event has class BUS, the job of the burst, zero slice and CTU addresses, and the detail byte below.
 
@@ -273,8 +282,9 @@ into nv_axi_rd and nv_axi_wr.
    * - event_storm
      - single-beat reads of the ps and mf ports and single-beat writes of every port on failing pages, the writes
        also outside every window, with no backpressure, so that events arrive faster than one a cycle. Every
-       expected BUS event must be raised or counted on ``o_err_lost``, and the test fails unless some were
-       counted
+       expected BUS event must be raised or passed on ``o_err_lost`` with its job and kind, and the test fails
+       unless some were lost. In every test, each event on ``o_err`` or ``o_err_lost`` has its job's bit set on
+       ``o_err_busy``, and no bit is left set once the traffic has drained
    * - bounds_forward
      - after random traffic, the bounds of three job slots are loaded again, with the luma window moved by 4 KB,
        while one burst inside only the new window and one inside only the old window pass the first write

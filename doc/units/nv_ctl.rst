@@ -77,9 +77,13 @@ Ports
    * - ``i_err_valid``, ``i_err``
      - in
      - one error port per source unit
-   * - ``i_axi_err_lost``
+   * - ``i_axi_err_lost*``
      - in
-     - events that nv_axi could not queue in a cycle (0 to 3), counted as dropped records
+     - events that nv_axi could not queue, one bit per queue with the event's job, counted as dropped records
+       and in their jobs' error counts
+   * - ``i_axi_err_busy``
+     - in
+     - job slots with an event raised or queued in nv_axi
 
 Register access
 ~~~~~~~~~~~~~~~
@@ -139,11 +143,19 @@ A job starts when nv_bsdma takes its front-end record. It has left the front end
 ``pic_end`` or after a ``pic_info`` with status NO_PICTURE or SKIPPED. It has finished after ``pic_done`` or
 after such a ``pic_info``.
 
-The oldest job completes when it has finished and the completion FIFO has room. Its record is built from the
+The oldest job completes when it has finished, the completion FIFO has room and no event of the job is in
+flight. Its record is built from the
 stored ``pic_info`` (zeros if none came), the slot's error and concealed-CTU counts and its start time, and is
 pushed into the FIFO in the next cycle. ``o_job_done`` pulses with the push, and the slot is already free in that
 cycle, because its record was taken when it was built, so a commit in the cycle of the push may reuse it. A job that
 finished out of order waits behind the older ones, and a finished job waits while the FIFO is full.
+
+An event is in flight from the cycle after it is raised in nv_axi, or after it reaches nv_ctl from another unit
+or from nv_ctl's own watchdogs, until the cycle after it is added to its slot's count (see Error manager). Every
+unit raises a job's events before it reports the job finished, so the record counts every event of the job and no
+event reaches a slot after its record was built. An assertion checks the latter. A job-limit expiry is seen only
+for a job that has not finished, and the job's completion also waits for the cycle in which the expiry is handed
+to the error manager, so an expiry is either in the job's count or, when the job finished first, never raised.
 
 .. list-table::
    :header-rows: 1
@@ -248,8 +260,13 @@ records. An event that finds its source queue full is dropped and counted as wel
 nv_axi could not queue (``i_axi_err_lost``). ERR_DROPPED adds every drop,
 IRQ bit 2 is set for it, and IRQ bit 1 is set for every record pushed. Decoding never waits for the error
 manager. The POC is 0 until ``pic_info`` has come for the job. The stream and tag are those of the slot when the
-record is built, so an event that arrives after its job completed carries the identity of the next job in that
-slot.
+record is built, which is the event's own job, because the job cannot complete while its event is in flight.
+
+Every event is added to its job's error count, whether it was recorded or dropped at the error FIFO, at its source
+queue or in nv_axi. The record stage and the drops of one cycle are registered, the next stage sums them per
+slot (at most 18), and nv_ctl_jobs adds the sums in the cycle after. Each source queue keeps the jobs of its
+entries beside it, and a registered flag per slot is set while an event of that job is anywhere from the inputs to
+the sums.
 
 .. list-table::
    :header-rows: 1
@@ -400,6 +417,13 @@ records with random readiness.
      - reset asserted between two clock edges while a write response and read data are held and IRQ bit 3 is
        pending and enabled: BVALID, RVALID, ``o_irq`` and every other valid and ready are low before the next
        edge
+   * - late_events
+     - a unit's event in the cycle of its job's ``pic_done``, and an event and a lost event of nv_axi that reach
+       nv_ctl 40 cycles after their jobs' ``pic_done`` while ``i_axi_err_busy`` flags the jobs: no completion
+       until the events are in, each counted in its own job's record, each record naming its own job
+   * - limit_end
+     - 48 jobs with JOB_LIMIT 300 whose ``pic_done`` sweeps from 16 cycles before the limit to 78 after it: in
+       every job the completion's error count equals the WATCHDOG records that name it (0 or 1)
 
 Not tested in the unit suite: an expiry of the job limit for a job that nv_bsdma has not yet taken (it cannot
 expire, as it has not started), commits with a stream number at or above NUM_STREAMS (their context base is 0),

@@ -60,7 +60,9 @@ module tb_nv_axi;
   job_t bounds_job;
   logic err_valid;
   err_event_t err;
-  logic [1:0] err_lost;
+  logic [AXI_ERR_QUEUES-1:0] err_lost;
+  job_t [AXI_ERR_QUEUES-1:0] err_lost_job;
+  logic [MAX_JOBS-1:0] err_busy;
   int unsigned lost_events;
 
   nv_axi u_dut (
@@ -153,7 +155,9 @@ module tb_nv_axi;
       .i_bounds_job(bounds_job),
       .o_err_valid(err_valid),
       .o_err(err),
-      .o_err_lost(err_lost)
+      .o_err_lost(err_lost),
+      .o_err_lost_job(err_lost_job),
+      .o_err_busy(err_busy)
   );
 
   // helpers
@@ -704,8 +708,25 @@ module tb_nv_axi;
 
   // error events
   // a dropped burst's event may come before its response, so events are matched at the end
+  // queues of nv_axi's events in order: read responses, dropped writes, write responses
+  localparam logic [1:0] LOST_KIND[AXI_ERR_QUEUES] = '{2'd0, 2'd2, 2'd1};
+  event_t lost_q[$];
+
   always @(posedge clk) begin
-    if (rst_n) lost_events += int'(err_lost);
+    if (rst_n) begin
+      lost_events += $countones(err_lost);
+      for (int q = 0; q < AXI_ERR_QUEUES; q++) begin
+        if (err_lost[q]) begin
+          event_t e;
+          e.kind = LOST_KIND[q];
+          e.port = '0;
+          e.job  = err_lost_job[q];
+          lost_q.push_back(e);
+          if (!err_busy[e.job]) fail($sformatf("job %0d not flagged busy with a lost event", e.job));
+        end
+      end
+      if (err_valid && !err_busy[err.job]) fail($sformatf("job %0d not flagged busy with its event", err.job));
+    end
   end
 
   always @(posedge clk) begin
@@ -772,6 +793,7 @@ module tb_nv_axi;
     end
     event_q.delete();
     raised_q.delete();
+    lost_q.delete();
     lost_events = 0;
     expected_mem.delete();
     slave_mem.delete();
@@ -905,6 +927,20 @@ module tb_nv_axi;
       fail($sformatf("%0d BUS events never raised, %0d counted as lost", event_q.size(), lost_events
            ));
     end
+    // each lost event names the job and kind of one that was never raised
+    foreach (lost_q[k]) begin
+      int found;
+      found = -1;
+      for (int i = 0; i < event_q.size(); i++) begin
+        if (found < 0 && event_q[i].kind == lost_q[k].kind && event_q[i].job == lost_q[k].job) found = i;
+      end
+      if (found < 0) begin
+        fail($sformatf("lost event kind %0d job %0d was raised or never expected", lost_q[k].kind, lost_q[k].job));
+      end else begin
+        event_q.delete(found);
+      end
+    end
+    if (err_busy != '0) fail("jobs still flagged busy after the traffic drained");
     if (test == "event_storm" && lost_events == 0) fail("the storm lost no event");
     // the ports whose events are left to their requesters, and those that keep theirs, must each have met errors
     if (error_rate != 0) begin

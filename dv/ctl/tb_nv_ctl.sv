@@ -84,7 +84,9 @@ module tb_nv_ctl;
   logic cabac_busy = 0;
   logic [2:0] cabac_bins = 0;
   logic [NUM_ERR_SRC-1:0] err_valid = '0;
-  logic [1:0] axi_err_lost = '0;
+  logic [AXI_ERR_QUEUES-1:0] axi_err_lost = '0;
+  job_t [AXI_ERR_QUEUES-1:0] axi_err_lost_job = '0;
+  logic [MAX_JOBS-1:0] axi_err_busy = '0;
   err_event_t [NUM_ERR_SRC-1:0] err = '0;
 
   nv_ctl #(
@@ -146,7 +148,9 @@ module tb_nv_ctl;
       .i_cabac_bins(cabac_bins),
       .i_err_valid(err_valid),
       .i_err(err),
-      .i_axi_err_lost(axi_err_lost)
+      .i_axi_err_lost(axi_err_lost),
+      .i_axi_err_lost_job(axi_err_lost_job),
+      .i_axi_err_busy(axi_err_busy)
   );
 
   task automatic fail(input string msg);

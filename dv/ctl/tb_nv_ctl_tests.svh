@@ -369,11 +369,16 @@ task automatic t_errors();
   wr(R_IRQ_STATUS, 32'h4);
   expect_reg(R_IRQ_STATUS, 32'h4, 32'h0, "ERROR_DROPPED cleared");
   @(negedge clk);
-  axi_err_lost = 2'd3;
+  axi_err_lost     = 3'b111;
+  axi_err_lost_job = {job_t'(jobs[1].slot), job_t'(jobs[0].slot), job_t'(jobs[1].slot)};
+  jobs[0].errors++;
+  jobs[1].errors += 2;
   @(negedge clk);
-  axi_err_lost = 2'd1;
+  axi_err_lost     = 3'b010;
+  axi_err_lost_job = {job_t'(jobs[1].slot), job_t'(jobs[0].slot), job_t'(jobs[1].slot)};
+  jobs[0].errors++;
   @(negedge clk);
-  axi_err_lost = 2'd0;
+  axi_err_lost = '0;
   wait_cycles(5);
   expect_reg(R_ERR_DROPPED, '1, 32'd4, "ERR_DROPPED after four events lost in nv_axi");
   expect_reg(R_IRQ_STATUS, 32'h4, 32'h4, "ERROR_DROPPED after events lost in nv_axi");
@@ -894,11 +899,13 @@ task automatic t_meet();
   expect_reg(R_STATUS, 32'h1F00, 32'h0300, "three completions after the meeting pop and push");
   for (int i = 1; i < 4; i++) check_completion(i);
 
-  // an error event is pushed on the third rising edge after it is raised
-  raise_error(ERR_SRC_HDR, 3, ERR_PARAM_SET, e);
-  err_expect.push_back(expected_error(ERR_SRC_HDR, 3, e));
-  raise_error(ERR_SRC_HDR, 3, ERR_PARAM_SET, e);
-  err_expect.push_back(expected_error(ERR_SRC_HDR, 3, e));
+  // an error event is pushed on the third rising edge after it is raised, here against a job still held
+  commit_job(4, 16'd104, refused);
+  wait_started(4);
+  raise_error(ERR_SRC_HDR, 4, ERR_PARAM_SET, e);
+  err_expect.push_back(expected_error(ERR_SRC_HDR, 4, e));
+  raise_error(ERR_SRC_HDR, 4, ERR_PARAM_SET, e);
+  err_expect.push_back(expected_error(ERR_SRC_HDR, 4, e));
   wait_cycles(6);
   err_before = err_meets;
   fork
@@ -915,8 +922,8 @@ task automatic t_meet();
       timed_pop(R_ERR_POP);
     end
   join
-  jobs[3].errors++;
-  err_expect.push_back(expected_error(ERR_SRC_DBF, 3, e));
+  jobs[4].errors++;
+  err_expect.push_back(expected_error(ERR_SRC_DBF, 4, e));
   void'(err_expect.pop_front());
   wait_cycles(6);
   check(err_meets == err_before + 1, "the error pop did not meet the push");
@@ -1195,6 +1202,131 @@ task automatic t_reset_between_edges();
   check(!irq && !bvalid && !rvalid, "outputs after reset");
 endtask
 
+// events of a job that reach nv_ctl with or after its finish are counted in its own completion and name it
+task automatic pop_all_errors(ref err_rec_t records[$]);
+  err_rec_t r;
+  logic valid;
+  records.delete();
+  while (1) begin
+    pop_error(r, valid);
+    if (!valid) break;
+    records.push_back(r);
+  end
+endtask
+
+task automatic t_late_events();
+  logic refused;
+  err_event_t e;
+  err_rec_t records[$];
+  int unsigned done_before;
+  set_contexts();
+  wr(R_CTRL, 1);
+  for (int i = 0; i < 4; i++) begin
+    commit_job(i, 16'h0A00 + 16'(i), refused);
+    check(!refused, "commit refused");
+    wait_started(i);
+    pulse_pic_info(i, DONE_DECODED);
+    pulse_progress(i, 0, 1'b0, 1'b1);
+  end
+
+  // a unit's event in the cycle of the picture's end
+  e            = '0;
+  e.err_class  = ERR_BUS;
+  e.job        = job_t'(jobs[0].slot);
+  e.nal_offset = 32'h0A00;
+  jobs[0].errors++;
+  @(negedge clk);
+  err_valid[ERR_SRC_SAO] = 1'b1;
+  err[ERR_SRC_SAO]       = e;
+  pic_done_valid         = 1'b1;
+  pic_done               = job_t'(jobs[0].slot);
+  @(negedge clk);
+  err_valid      = '0;
+  pic_done_valid = 1'b0;
+
+  // nv_axi's events, queued and lost, that reach nv_ctl after the picture's end
+  done_before = job_done_seen;
+  for (int i = 1; i < 3; i++) axi_err_busy[jobs[i].slot] = 1'b1;
+  pulse_pic_done(1);
+  pulse_pic_done(2);
+  wait_cycles(40);
+  check(job_done_seen == done_before + 1, "a job completed with an event in nv_axi");
+  e            = '0;
+  e.err_class  = ERR_BUS;
+  e.job        = job_t'(jobs[1].slot);
+  e.nal_offset = 32'h0A01;
+  jobs[1].errors++;
+  jobs[2].errors++;
+  @(negedge clk);
+  err_valid[ERR_SRC_AXI] = 1'b1;
+  err[ERR_SRC_AXI]       = e;
+  axi_err_lost           = 3'b100;
+  axi_err_lost_job[2]    = job_t'(jobs[2].slot);
+  @(negedge clk);
+  err_valid    = '0;
+  axi_err_lost = '0;
+  axi_err_busy = '0;
+  finish_job(3, DONE_DECODED);
+  wait_for(done_before + 3, job_done_seen, "completions");
+  for (int i = 0; i < 4; i++) check_completion(i);
+  pop_all_errors(records);
+  check(records.size() == 2, $sformatf("%0d records, expected 2", records.size()));
+  foreach (records[k]) begin
+    int index;
+    index = int'(records[k].w[4][1:0]);
+    check(records[k].w[1] == 32'h0A00 + 32'(index), $sformatf(
+          "record of job %0d names tag %08h", index, records[k].w[1]));
+  end
+endtask
+
+// a job-limit expiry about the time of the picture's end is either in the completion or not raised at all
+task automatic t_limit_end();
+  logic refused;
+  err_rec_t records[$];
+  int unsigned limit;
+  int unsigned raised;
+  int unsigned counted;
+  limit = 300;
+  set_contexts();
+  wr(R_CTU_LIMIT, 0);
+  wr(R_JOB_LIMIT, limit);
+  wr(R_CTRL, 1);
+  raised = 0;
+  for (int trial = 0; trial < 48; trial++) begin
+    int index;
+    longint unsigned start;
+    logic [31:0] w6;
+    commit_job(trial % NUM_STREAMS, 16'h0C00 + 16'(trial), refused);
+    index = jobs.size() - 1;
+    check(!refused, "commit refused");
+    wait_started(index);
+    start = jobs[index].start_cycle;
+    pulse_pic_info(index, DONE_DECODED);
+    pulse_progress(index, 0, 1'b0, 1'b1);
+    // the end sweeps the cycles around the expiry and its check
+    while (cycle < start + limit - 16 + 2 * trial) @(negedge clk);
+    pulse_pic_done(index);
+    wait_for(jobs.size(), job_done_seen, "completions");
+    wait_cycles(40);
+    pop_all_errors(records);
+    foreach (records[k]) begin
+      check(records[k].w[0][4:1] == 4'(ERR_WATCHDOG) && records[k].w[0][23:16] == 8'd2
+            && records[k].w[1] == 32'h0C00 + 32'(trial), $sformatf(
+            "trial %0d: record W0 %08h W1 %08h", trial, records[k].w[0], records[k].w[1]));
+    end
+    rd(R_COMP_W0 + 16'd24, w6);
+    jobs[index].errors = records.size();
+    counted = w6[15:0];
+    if (records.size() != 0) raised++;
+    check(counted == records.size(), $sformatf(
+          "trial %0d: end %0d cycles after the start, %0d records, COMP_W6 errors %0d", trial,
+          limit - 16 + 2 * trial, records.size(), counted));
+    check_completion(index);
+  end
+  $display("expiries recorded in %0d of 48 trials", raised);
+  check(raised != 0 && raised != 48, "the sweep missed the expiry");
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "regs":          t_regs();
@@ -1214,6 +1346,8 @@ task automatic run_test(input string name);
     "limit_back":    t_limit_back();
     "limit_full":    t_limit_full();
     "reset_between_edges": t_reset_between_edges();
+    "late_events":   t_late_events();
+    "limit_end":     t_limit_end();
     default:         fail({"unknown test ", name});
   endcase
 endtask

@@ -93,14 +93,16 @@ module nv_axi #(
     input nv_pkg::job_t i_bounds_job,
     output logic o_err_valid,
     output nv_pkg::err_event_t o_err,
-    output logic [1:0] o_err_lost
+    output logic [nv_pkg::AXI_ERR_QUEUES-1:0] o_err_lost,
+    output nv_pkg::job_t [nv_pkg::AXI_ERR_QUEUES-1:0] o_err_lost_job,
+    output logic [nv_pkg::MAX_JOBS-1:0] o_err_busy
 );
   import nv_pkg::*;
   import nv_axi_pkg::*;
 
   localparam int unsigned RD_PORTS = 5;
   localparam int unsigned WR_PORTS = 3;
-  localparam int unsigned ERR_SOURCES = 3;
+  localparam int unsigned ERR_SOURCES = AXI_ERR_QUEUES;
   localparam int unsigned ERR_DEPTH = 4;
 
   // read path
@@ -246,12 +248,44 @@ module nv_axi #(
 
   // an event that meets a full queue is counted as dropped, as a record that meets a full error FIFO is
   logic [ERR_SOURCES-1:0] lost;
+  logic [MAX_JOBS-1:0] held[ERR_SOURCES];
 
   for (genvar s = 0; s < ERR_SOURCES; s++) begin : g_err
     logic push_ready;
     logic [$clog2(ERR_DEPTH+1)-1:0] count;
+    logic [$clog2(ERR_DEPTH+1)-1:0] fill;
+    job_t [ERR_DEPTH-1:0] held_job_r;
+    job_t [ERR_DEPTH-1:0] held_job_nxt;
 
     assign lost[s] = src_valid[s] && !push_ready;
+
+    // jobs of the queued events, oldest first
+    always_comb begin
+      held_job_nxt = held_job_r;
+      fill         = count;
+      if (queued_pop[s]) begin
+        held_job_nxt = {job_t'(0), held_job_r[ERR_DEPTH-1:1]};
+        fill         = count - 1'b1;
+      end
+      for (int i = 0; i < ERR_DEPTH; i++) begin
+        if (src_valid[s] && push_ready && int'(fill) == i) begin
+          held_job_nxt[i] = src_event[s].job;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      held_job_r <= held_job_nxt;
+    end
+
+    always_comb begin
+      held[s] = '0;
+      for (int i = 0; i < ERR_DEPTH; i++) begin
+        if (int'(count) > i) begin
+          held[s][held_job_r[i]] = 1'b1;
+        end
+      end
+    end
 
     nv_fifo #(
         .WIDTH($bits(err_event_t)),
@@ -284,7 +318,8 @@ module nv_axi #(
 
   logic err_valid_r;
   err_event_t err_r;
-  logic [1:0] err_lost_r;
+  logic [ERR_SOURCES-1:0] err_lost_r;
+  job_t [ERR_SOURCES-1:0] err_lost_job_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -294,7 +329,13 @@ module nv_axi #(
     end else begin
       last_src_r  <= last_src_nxt;
       err_valid_r <= queued_pop != '0;
-      err_lost_r  <= 2'($countones(lost));
+      err_lost_r  <= lost;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < ERR_SOURCES; s++) begin
+      err_lost_job_r[s] <= src_event[s].job;
     end
   end
 
@@ -314,9 +355,38 @@ module nv_axi #(
     end
   end
 
-  assign o_err_valid = err_valid_r;
-  assign o_err       = err_r;
-  assign o_err_lost  = err_lost_r;
+  // jobs with an event raised and not yet handed to nv_ctl, a cycle late. A unit's finish of a job follows
+  // the response that raised its last event here by at least two cycles, so the flag is up before nv_ctl can
+  // complete the job.
+  logic [MAX_JOBS-1:0] busy_nxt;
+  logic [MAX_JOBS-1:0] busy_r;
+
+  always_comb begin
+    busy_nxt = '0;
+    for (int s = 0; s < ERR_SOURCES; s++) begin
+      busy_nxt = busy_nxt | held[s];
+      if (src_valid[s]) begin
+        busy_nxt[src_event[s].job] = 1'b1;
+      end
+    end
+    if (err_valid_r) begin
+      busy_nxt[err_r.job] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+    end else begin
+      busy_r <= busy_nxt;
+    end
+  end
+
+  assign o_err_valid    = err_valid_r;
+  assign o_err          = err_r;
+  assign o_err_lost     = err_lost_r;
+  assign o_err_lost_job = err_lost_job_r;
+  assign o_err_busy     = busy_r;
 
 `ifndef SYNTHESIS
   // the build parameters stay within the limits the packages are sized for

@@ -58,7 +58,9 @@ module nv_ctl #(
     input logic [2:0] i_cabac_bins,
     input logic [nv_pkg::NUM_ERR_SRC-1:0] i_err_valid,
     input nv_pkg::err_event_t [nv_pkg::NUM_ERR_SRC-1:0] i_err,
-    input logic [1:0] i_axi_err_lost
+    input logic [nv_pkg::AXI_ERR_QUEUES-1:0] i_axi_err_lost,
+    input nv_pkg::job_t [nv_pkg::AXI_ERR_QUEUES-1:0] i_axi_err_lost_job,
+    input logic [nv_pkg::MAX_JOBS-1:0] i_axi_err_busy
 );
   import nv_pkg::*;
   import nv_axi_pkg::*;
@@ -101,8 +103,9 @@ module nv_ctl #(
   logic err_recorded;
   logic [3:0] err_dropped;
   logic [4:0] dropped;
-  logic job_error_valid;
-  job_t job_error;
+  err_add_t [MAX_JOBS-1:0] job_errors;
+  logic [MAX_JOBS-1:0] err_busy;
+  logic [MAX_JOBS-1:0] events_in_flight;
   logic fatal;
   logic expire_valid;
   job_t expire_job;
@@ -201,8 +204,8 @@ module nv_ctl #(
       .i_pic_info(i_pic_info),
       .i_pic_done_valid(i_pic_done_valid),
       .i_pic_done(i_pic_done),
-      .i_err_count_valid(job_error_valid),
-      .i_err_count_job(job_error),
+      .i_err_add(job_errors),
+      .i_err_busy(events_in_flight),
       .o_job_done_valid(o_job_done_valid),
       .o_job_done(o_job_done),
       .o_job_done_damaged(o_job_done_damaged),
@@ -277,12 +280,15 @@ module nv_ctl #(
 
   nv_ctl_err #(
       .SOURCES(ERR_SOURCES),
-      .DEPTH  (ERR_DEPTH)
+      .DEPTH(ERR_DEPTH),
+      .LOST(AXI_ERR_QUEUES)
   ) u_err (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_event_valid(event_valid),
       .i_event(events),
+      .i_lost(i_axi_err_lost),
+      .i_lost_job(i_axi_err_lost_job),
       .i_slot_stream(slot_stream),
       .i_slot_tag(slot_tag),
       .i_slot_poc(slot_poc),
@@ -292,13 +298,15 @@ module nv_ctl #(
       .o_count(err_count),
       .o_recorded(err_recorded),
       .o_dropped(err_dropped),
-      .o_job_error_valid(job_error_valid),
-      .o_job_error(job_error),
+      .o_job_errors(job_errors),
+      .o_job_bus(),
+      .o_busy(err_busy),
       .o_fatal(fatal)
   );
 
   // events nv_axi could not queue count as dropped records
-  assign dropped = 5'(err_dropped) + 5'(i_axi_err_lost);
+  assign dropped = 5'(err_dropped) + 5'($countones(i_axi_err_lost));
+  assign events_in_flight = err_busy | i_axi_err_busy;
 
   // interrupt sources
   always_comb begin

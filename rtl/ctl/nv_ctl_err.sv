@@ -1,11 +1,14 @@
 module nv_ctl_err #(
     parameter int unsigned SOURCES = 14,
-    parameter int unsigned DEPTH   = 64
+    parameter int unsigned DEPTH   = 64,
+    parameter int unsigned LOST    = 3
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic [SOURCES-1:0] i_event_valid,
     input nv_pkg::err_event_t [SOURCES-1:0] i_event,
+    input logic [LOST-1:0] i_lost,
+    input nv_pkg::job_t [LOST-1:0] i_lost_job,
     input nv_pkg::stream_t [nv_pkg::MAX_JOBS-1:0] i_slot_stream,
     input nv_pkg::tag_t [nv_pkg::MAX_JOBS-1:0] i_slot_tag,
     input nv_pkg::poc_t [nv_pkg::MAX_JOBS-1:0] i_slot_poc,
@@ -15,8 +18,9 @@ module nv_ctl_err #(
     output logic [$clog2(DEPTH+1)-1:0] o_count,
     output logic o_recorded,
     output logic [3:0] o_dropped,
-    output logic o_job_error_valid,
-    output nv_pkg::job_t o_job_error,
+    output nv_pkg::err_add_t [nv_pkg::MAX_JOBS-1:0] o_job_errors,
+    output logic [nv_pkg::MAX_JOBS-1:0] o_job_bus,
+    output logic [nv_pkg::MAX_JOBS-1:0] o_busy,
     output logic o_fatal
 );
   import nv_pkg::*;
@@ -38,12 +42,44 @@ module nv_ctl_err #(
   logic [SOURCES-1:0] queued_pop;
   logic [SOURCES-1:0] overflow;
   err_event_t [SOURCES-1:0] queued;
+  logic [MAX_JOBS-1:0] held[SOURCES];
 
   for (genvar s = 0; s < SOURCES; s++) begin : g_src
     logic push_ready;
     logic [$clog2(QUEUE_DEPTH+1)-1:0] count;
+    logic [$clog2(QUEUE_DEPTH+1)-1:0] fill;
+    job_t [QUEUE_DEPTH-1:0] held_job_r;
+    job_t [QUEUE_DEPTH-1:0] held_job_nxt;
 
     assign overflow[s] = i_event_valid[s] && !push_ready;
+
+    // jobs of the queued events, oldest first
+    always_comb begin
+      held_job_nxt = held_job_r;
+      fill         = count;
+      if (queued_pop[s]) begin
+        held_job_nxt = {job_t'(0), held_job_r[QUEUE_DEPTH-1:1]};
+        fill         = count - 1'b1;
+      end
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        if (i_event_valid[s] && push_ready && int'(fill) == i) begin
+          held_job_nxt[i] = i_event[s].job;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      held_job_r <= held_job_nxt;
+    end
+
+    always_comb begin
+      held[s] = '0;
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        if (int'(count) > i) begin
+          held[s][held_job_r[i]] = 1'b1;
+        end
+      end
+    end
 
     nv_fifo #(
         .WIDTH($bits(err_event_t)),
@@ -194,33 +230,127 @@ module nv_ctl_err #(
 
   logic recorded_r;
   logic [3:0] dropped_r;
-  logic job_error_valid_r;
-  job_t job_error_r;
   logic fatal_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      recorded_r        <= 1'b0;
-      dropped_r         <= '0;
-      job_error_valid_r <= 1'b0;
-      fatal_r           <= 1'b0;
+      recorded_r <= 1'b0;
+      dropped_r  <= '0;
+      fatal_r    <= 1'b0;
     end else begin
       recorded_r <= push;
-      dropped_r <= overflow_count + 4'(event_valid_r && fifo_full);
-      job_error_valid_r <= event_valid_r;
-      fatal_r <= event_valid_r && event_r.err_class == ERR_WATCHDOG && fatal_source(source_r);
+      dropped_r  <= overflow_count + 4'(event_valid_r && fifo_full);
+      fatal_r    <= event_valid_r && event_r.err_class == ERR_WATCHDOG && fatal_source(source_r);
+    end
+  end
+
+  assign o_recorded = recorded_r;
+  assign o_dropped  = dropped_r;
+  assign o_fatal    = fatal_r;
+
+  // events of each job: the one built into a record, and those dropped at a source queue or in nv_axi
+  logic [SOURCES-1:0] drop_valid_r;
+  job_t [SOURCES-1:0] drop_job_r;
+  logic [SOURCES-1:0] drop_bus_r;
+  logic [LOST-1:0] lost_r;
+  job_t [LOST-1:0] lost_job_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_valid_r <= '0;
+      lost_r       <= '0;
+    end else begin
+      drop_valid_r <= overflow;
+      lost_r       <= i_lost;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    job_error_r <= event_r.job;
+    for (int s = 0; s < SOURCES; s++) begin
+      drop_job_r[s] <= i_event[s].job;
+      drop_bus_r[s] <= i_event[s].err_class == ERR_BUS;
+    end
+    lost_job_r <= i_lost_job;
   end
 
-  assign o_recorded        = recorded_r;
-  assign o_dropped         = dropped_r;
-  assign o_job_error_valid = job_error_valid_r;
-  assign o_job_error       = job_error_r;
-  assign o_fatal           = fatal_r;
+  // per-slot sums in their own stage, so the slot counts in nv_ctl_jobs take one add
+  err_add_t [MAX_JOBS-1:0] add_nxt;
+  err_add_t [MAX_JOBS-1:0] add_r;
+  logic [MAX_JOBS-1:0] bus_nxt;
+  logic [MAX_JOBS-1:0] bus_r;
+
+  always_comb begin
+    for (int j = 0; j < MAX_JOBS; j++) begin
+      add_nxt[j] = err_add_t'(event_valid_r && event_r.job == JOB_W'(j));
+      bus_nxt[j] = event_valid_r && event_r.job == JOB_W'(j) && event_r.err_class == ERR_BUS;
+      for (int s = 0; s < SOURCES; s++) begin
+        add_nxt[j] = add_nxt[j] + err_add_t'(drop_valid_r[s] && drop_job_r[s] == JOB_W'(j));
+        bus_nxt[j] = bus_nxt[j] || (drop_valid_r[s] && drop_job_r[s] == JOB_W'(j) && drop_bus_r[s]);
+      end
+      for (int l = 0; l < LOST; l++) begin
+        add_nxt[j] = add_nxt[j] + err_add_t'(lost_r[l] && lost_job_r[l] == JOB_W'(j));
+        bus_nxt[j] = bus_nxt[j] || (lost_r[l] && lost_job_r[l] == JOB_W'(j));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      add_r <= '0;
+      bus_r <= '0;
+    end else begin
+      add_r <= add_nxt;
+      bus_r <= bus_nxt;
+    end
+  end
+
+  assign o_job_errors = add_r;
+  assign o_job_bus    = bus_r;
+
+  // jobs with an event anywhere between the inputs and the slot counts, a cycle late. nv_ctl_jobs holds a
+  // job's completion while its flag is up, so every event of the job is in its record and the slot is not
+  // reused under an event in flight.
+  logic [MAX_JOBS-1:0] busy_nxt;
+  logic [MAX_JOBS-1:0] busy_r;
+
+  always_comb begin
+    busy_nxt = '0;
+    for (int s = 0; s < SOURCES; s++) begin
+      busy_nxt = busy_nxt | held[s];
+      if (i_event_valid[s]) begin
+        busy_nxt[i_event[s].job] = 1'b1;
+      end
+      if (drop_valid_r[s]) begin
+        busy_nxt[drop_job_r[s]] = 1'b1;
+      end
+    end
+    for (int l = 0; l < LOST; l++) begin
+      if (i_lost[l]) begin
+        busy_nxt[i_lost_job[l]] = 1'b1;
+      end
+      if (lost_r[l]) begin
+        busy_nxt[lost_job_r[l]] = 1'b1;
+      end
+    end
+    if (event_valid_r) begin
+      busy_nxt[event_r.job] = 1'b1;
+    end
+    for (int j = 0; j < MAX_JOBS; j++) begin
+      if (add_r[j] != '0) begin
+        busy_nxt[j] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+    end else begin
+      busy_r <= busy_nxt;
+    end
+  end
+
+  assign o_busy = busy_r;
 
 `ifndef SYNTHESIS
   property p_order_room;

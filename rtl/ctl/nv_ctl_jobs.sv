@@ -30,8 +30,8 @@ module nv_ctl_jobs (
     input nv_pkg::pic_info_t i_pic_info,
     input logic i_pic_done_valid,
     input nv_pkg::job_t i_pic_done,
-    input logic i_err_count_valid,
-    input nv_pkg::job_t i_err_count_job,
+    input nv_pkg::err_add_t [nv_pkg::MAX_JOBS-1:0] i_err_add,
+    input logic [nv_pkg::MAX_JOBS-1:0] i_err_busy,
     output logic o_job_done_valid,
     output nv_pkg::job_t o_job_done,
     output logic o_job_done_damaged,
@@ -285,16 +285,21 @@ module nv_ctl_jobs (
   );
 
   // completion in commit order
+  logic expire_valid_r;
+  job_t expire_job_r;
   comp_state_e comp_state_r;
   logic comp_start;
   logic comp_push_r;
   pic_info_t info_data;
 
   assign comp_stall = count_r != '0 && finished_r[head_r] && i_comp_full;
-  // the previous record is still on its way into the FIFO while comp_push_r is set
+  // the previous record is still on its way into the FIFO while comp_push_r is set. A finished job also waits
+  // for its events in flight and for a job-limit expiry on its way to the error manager, so its record counts
+  // them all.
   assign comp_start = comp_state_r == COMP_IDLE && count_r != '0 && finished_r[head_r] && !i_comp_full
                       && !comp_push_r && !(fe_pop && fe_job_r.job == head_r)
-                      && !(i_pic_info_valid && i_pic_info.job == head_r);
+                      && !(i_pic_info_valid && i_pic_info.job == head_r) && !i_err_busy[head_r]
+                      && !(expire_valid_r && expire_job_r == head_r);
   assign complete = comp_state_r == COMP_BUILD;
 
   nv_ram_1r1w #(
@@ -349,8 +354,6 @@ module nv_ctl_jobs (
 
   logic kill_valid_r;
   job_t kill_r;
-  logic expire_valid_r;
-  job_t expire_job_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -559,6 +562,14 @@ module nv_ctl_jobs (
   end
 
   // per-slot identity and counts
+  logic [16:0] err_sum[SLOTS];
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      err_sum[s] = {1'b0, err_count_r[s]} + 17'(i_err_add[s]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < SLOTS; s++) begin
       if (commit && tail_r == SLOT_PTR_W'(s)) begin
@@ -571,8 +582,8 @@ module nv_ctl_jobs (
         if (i_pic_info_valid && i_pic_info.job == SLOT_PTR_W'(s)) begin
           poc_r[s] <= i_pic_info.poc;
         end
-        if (i_err_count_valid && i_err_count_job == SLOT_PTR_W'(s) && err_count_r[s] != '1) begin
-          err_count_r[s] <= err_count_r[s] + 1'b1;
+        if (i_err_add[s] != '0) begin
+          err_count_r[s] <= err_sum[s][16] ? '1 : err_sum[s][15:0];
         end
         if (i_progress_valid && !i_progress_pic_end && i_progress_concealed
             && i_progress_job == SLOT_PTR_W'(s) && conceal_count_r[s] != '1) begin
@@ -621,6 +632,31 @@ module nv_ctl_jobs (
     @(posedge i_clk) disable iff (!i_rst_n) complete |-> started_r[head_r];
   endproperty
   assert property (p_head_started);
+
+  // slots holding a job, from its commit to its completion record
+  logic [SLOTS-1:0] held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      if (complete) begin
+        held_r[head_r] <= 1'b0;
+      end
+      if (commit) begin
+        held_r[tail_r] <= 1'b1;
+      end
+    end
+  end
+
+  // no event is counted against a job once its completion record is built, nor against a free slot
+  for (genvar s = 0; s < SLOTS; s++) begin : g_count_check
+    property p_count_while_held;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        i_err_add[s] != '0 |-> held_r[s] && !(complete && head_r == SLOT_PTR_W'(s));
+    endproperty
+    assert property (p_count_while_held);
+  end
 `endif
 
 endmodule

@@ -87,6 +87,12 @@ package nv_pkg;
     logic [BITPOS_W-1:0]   bit_offset;
   } err_event_t;
 
+  // error path: nv_axi's event queues, and the events of one slot counted in one cycle
+  localparam int unsigned AXI_ERR_QUEUES = 3;
+  localparam int unsigned ERR_ADD_W      = 5;
+
+  typedef logic [ERR_ADD_W-1:0] err_add_t;
+
   // stream record kinds
   typedef enum logic [2:0] {
     K_PIC      = 3'd0,

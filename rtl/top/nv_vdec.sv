@@ -200,7 +200,9 @@ module nv_vdec #(
   nv_pkg::dbk_rec_t dbk;
   logic [NUM_ERR_SRC-1:0] err_valid;
   err_event_t [NUM_ERR_SRC-1:0] err;
-  logic [1:0] axi_err_lost;
+  logic [nv_pkg::AXI_ERR_QUEUES-1:0] axi_err_lost;
+  nv_pkg::job_t [nv_pkg::AXI_ERR_QUEUES-1:0] axi_err_lost_job;
+  logic [nv_pkg::MAX_JOBS-1:0] axi_err_busy;
 
   // ctl
   nv_ctl #(
@@ -263,7 +265,9 @@ module nv_vdec #(
     .i_cabac_bins(cabac_bins),
     .i_err_valid(err_valid),
     .i_err(err),
-    .i_axi_err_lost(axi_err_lost)
+    .i_axi_err_lost(axi_err_lost),
+    .i_axi_err_lost_job(axi_err_lost_job),
+    .i_axi_err_busy(axi_err_busy)
   );
 
   // axi
@@ -362,7 +366,9 @@ module nv_vdec #(
     .i_bounds_job(bounds_job),
     .o_err_valid(err_valid[nv_pkg::ERR_SRC_AXI]),
     .o_err(err[nv_pkg::ERR_SRC_AXI]),
-    .o_err_lost(axi_err_lost)
+    .o_err_lost(axi_err_lost),
+    .o_err_lost_job(axi_err_lost_job),
+    .o_err_busy(axi_err_busy)
   );
 
   // bsdma

@@ -19,8 +19,6 @@ module formal_err (
   logic [1:0] count;
   logic       recorded;
   logic [3:0] dropped;
-  logic       job_error_valid;
-  nv_pkg::job_t job_error;
   logic       fatal;
 
   always_ff @(posedge i_clk) begin
@@ -151,6 +149,8 @@ module formal_err (
     .i_rst_n(rst_n),
     .i_event_valid(i_event_valid),
     .i_event(events),
+    .i_lost('0),
+    .i_lost_job('0),
     .i_slot_stream('0),
     .i_slot_tag('0),
     .i_slot_poc('0),
@@ -160,8 +160,9 @@ module formal_err (
     .o_count(count),
     .o_recorded(recorded),
     .o_dropped(dropped),
-    .o_job_error_valid(job_error_valid),
-    .o_job_error(job_error),
+    .o_job_errors(),
+    .o_job_bus(),
+    .o_busy(),
     .o_fatal(fatal)
   );
 

@@ -15,8 +15,8 @@ module formal_jobs (
   input nv_pkg::pic_info_t   i_pic_info,
   input logic                i_pic_done_valid,
   input nv_pkg::job_t        i_pic_done,
-  input logic                i_err_count_valid,
-  input nv_pkg::job_t        i_err_count_job,
+  input nv_pkg::err_add_t [nv_pkg::MAX_JOBS-1:0] i_err_add,
+  input logic [nv_pkg::MAX_JOBS-1:0] i_err_busy,
   input logic                i_comp_full
 );
   import nv_pkg::*;
@@ -94,6 +94,45 @@ module formal_jobs (
     assume (i_pic_info.status != DONE_ABORTED);
   end
 
+  // the error path: a job's events are flagged in flight from before its finish is seen until they are counted,
+  // and a flag rises only for a job that is held and not finished
+  logic [SLOTS-1:0] err_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      err_busy_r <= '0;
+    end else begin
+      err_busy_r <= i_err_busy;
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_err_path
+    always_comb begin
+      assume (i_err_add[s] == '0 || i_err_busy[s]);
+      assume (!i_err_busy[s] || err_busy_r[s] || (live[s] && !finished[s]));
+      assume (i_err_add[s] <= 5'd2);
+      // none is counted against a job once its record is built, nor against a free slot
+      if (rst_n && i_err_add[s] != '0) begin
+        a_count_held: assert (live[s] && !(job_done_valid && job_done == job_t'(s)));
+      end
+    end
+  end
+
+  // events counted per slot since its commit, and the slots counted in the previous cycle
+  logic [7:0]       err_model_r[SLOTS];
+  logic [SLOTS-1:0] err_added_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!rst_n || (commit && tail == job_t'(s))) begin
+        err_model_r[s] <= '0;
+      end else begin
+        err_model_r[s] <= err_model_r[s] + 8'(i_err_add[s]);
+      end
+      err_added_r[s] <= rst_n && i_err_add[s] != '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       commit_number_r <= '0;
@@ -121,6 +160,7 @@ module formal_jobs (
     .i_job_done_valid(job_done_valid),
     .i_job_done(job_done),
     .i_comp_full(i_comp_full),
+    .i_err_busy(i_err_busy),
     .o_tail(tail),
     .o_head(head),
     .o_fe_next(fe_next),
@@ -154,7 +194,10 @@ module formal_jobs (
       // completes once, oldest first, after it finished, and under its own tag
       a_done_order: assert (job_done == head && live[head] && finished[head]);
       a_done_record: assert (comp_record[31:16] == tag[head] && comp_record[7:4] == stream[head]);
+      // every event of the job is in its record, and none is counted after the record was built
+      a_done_errors: assert (comp_record[6*32 +: 8] == err_model_r[head] && !err_added_r[head]);
     end
+
   end
 
   // depth reached: a full queue, a completion, a front-end job of another stream behind a killed one
@@ -198,8 +241,8 @@ module formal_jobs (
     .i_pic_info(i_pic_info),
     .i_pic_done_valid(i_pic_done_valid),
     .i_pic_done(i_pic_done),
-    .i_err_count_valid(i_err_count_valid),
-    .i_err_count_job(i_err_count_job),
+    .i_err_add(i_err_add),
+    .i_err_busy(i_err_busy),
     .o_job_done_valid(job_done_valid),
     .o_job_done(job_done),
     .o_job_done_damaged(),

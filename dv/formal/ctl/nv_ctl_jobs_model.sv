@@ -19,6 +19,7 @@ module nv_ctl_jobs_model
   input  logic                  i_job_done_valid,
   input  job_t                  i_job_done,
   input  logic                  i_comp_full,
+  input  logic [MAX_JOBS-1:0]   i_err_busy,
   output job_t                  o_tail,
   output job_t                  o_head,
   output job_t                  o_fe_next,
@@ -103,7 +104,7 @@ module nv_ctl_jobs_model
   logic       done_due;
   logic       load_due;
 
-  assign done_due = live_r[head_r] && finished_r[head_r] && !i_comp_full;
+  assign done_due = live_r[head_r] && finished_r[head_r] && !i_comp_full && !i_err_busy[head_r];
   assign load_due = i_enable && !i_fe_job_valid && fe_next_r != tail_r && live_r[fe_next_r] && !started_r[fe_next_r];
 
   always_ff @(posedge i_clk) begin

@@ -21,7 +21,8 @@ module nv_ctl_jobs_sva
   input job_t            o_job_done,
   input logic            o_comp_push,
   input logic [8*32-1:0] o_comp_record,
-  input logic            i_comp_full
+  input logic            i_comp_full,
+  input logic [MAX_JOBS-1:0] i_err_busy
 );
 
   localparam int unsigned SLOTS     = MAX_JOBS;
@@ -64,6 +65,7 @@ module nv_ctl_jobs_sva
     .i_job_done_valid(o_job_done_valid),
     .i_job_done(o_job_done),
     .i_comp_full(i_comp_full),
+    .i_err_busy(i_err_busy),
     .o_tail(tail),
     .o_head(head),
     .o_fe_next(fe_next),
