@@ -154,7 +154,9 @@ is concealed, so each CTU of each picture is written exactly once. A concealed C
 CTU of the concealment reference (the DPB picture in the RPS with the nearest POC, the earlier one on a tie), or
 filled with mid-grey (128, or 512 for 10 bits) when there is none. Its motion is stored as intra. A picture that
 has a concealed CTU, or one of whose slices has a damaged or missing picture in RefPicList0 or RefPicList1, is
-marked damaged in its completion record. An RPS entry that no list of the picture holds (a picture of I slices
+marked damaged in its completion record. Every BUS event of a job, recorded or dropped, also marks its picture
+damaged, because a failing read fed the decode zeros and a failing or dropped write left its samples, reference
+copy or motion field unknown in memory. Its damage carries through the DPB as that of a concealed picture. An RPS entry that no list of the picture holds (a picture of I slices
 only, an entry of RefPicSetStFoll or LtFoll, or one beyond num_ref_idx_active) damages nothing.
 
 An RPS entry of RefPicSetStCurrBefore, StCurrAfter or LtCurr that names a missing picture (REF_MISSING) is

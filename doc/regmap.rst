@@ -319,7 +319,7 @@ Code   Unit         Code   Unit
 =====  ===========  =====  ===================================
 
 The detail byte is defined by the source unit. The codes of nv_ctl and nv_axi are given in their unit
-documents. The POC is 0 until the header parser has reported the job's picture.
+documents. Source 5 raises no record, because nv_axi records failing motion-field reads. The POC is 0 until the header parser has reported the job's picture.
 
 Requests that meet
 ------------------

@@ -166,7 +166,8 @@ to the error manager, so an expiry is either in the job's count or, when the job
    * - status
      - ABORTED when the job limit expired, otherwise the ``pic_info`` status
    * - damaged
-     - a concealed CTU was counted, or ``pic_info.uses_damaged_ref``
+     - a concealed CTU or a BUS event (recorded or dropped) was counted, ``pic_info.uses_damaged_ref``, or a
+       reference in ``pic_info.ref_jobs`` completed damaged
    * - POC and W2 to W5
      - ``pic_info`` of the job
    * - W3
@@ -421,6 +422,9 @@ records with random readiness.
      - a unit's event in the cycle of its job's ``pic_done``, and an event and a lost event of nv_axi that reach
        nv_ctl 40 cycles after their jobs' ``pic_done`` while ``i_axi_err_busy`` flags the jobs: no completion
        until the events are in, each counted in its own job's record, each record naming its own job
+   * - bus_damage
+     - a recorded BUS event of nv_inter, a BUS event lost in nv_axi and one dropped at a full source queue each
+       mark their job damaged, in the record and on ``o_job_done_damaged``, while a syntax error does not
    * - limit_end
      - 48 jobs with JOB_LIMIT 300 whose ``pic_done`` sweeps from 16 cycles before the limit to 78 after it: in
        every job the completion's error count equals the WATCHDOG records that name it (0 or 1)

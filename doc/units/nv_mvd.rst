@@ -159,7 +159,6 @@ i_wm                             in    watermarks from nv_sao
 o_mv_*                           out   mv stream to nv_inter
 o_motion_edge_*                  out   motion_edge stream to nv_dbf
 o_mf_valid, i_mf_ready, o_mf     out   mf stream to nv_sao
-o_err_valid, o_err               out   error events
 ================================ ===== ===========================================================================
 
 Depths and deadlock freedom
@@ -179,10 +178,10 @@ picture is finished or below the watermark that names it (Top-level test plan, R
 Errors
 ~~~~~~
 
-A bus error on a collocated read is reported once per fetch as class BUS, with the slice and CTB address of the
-CTB that uses the entries, and the entries read as intra. A guessed fetch is reported when its CTB arrives, and
-not at all when it is dropped, because no CTB uses it. Syntax values (merge_idx, ref_idx, mvd range) are checked
-by nv_ctu.
+The entries of a collocated read that fails with a bus error are stored as zero and read as intra, and decoding
+goes on. nv_mvd raises no event for it, because nv_axi records each failing burst of the motion-field port once,
+and nv_ctl marks the picture damaged for that record. Syntax values (merge_idx, ref_idx, mvd range) are checked by
+nv_ctu.
 
 Structure
 ~~~~~~~~~
@@ -193,7 +192,7 @@ module         contents
 nv_mvd         input FIFO, output register slices, main sequence, PU edge flags, concealment
 nv_mvd_refs    picture and slice parameters, the slice's reference table (DPB slot, long-term flag and clipped
                POC distance per index)
-nv_mvd_col     collocated fetch and prefetch of the next CTB, prefetch buffer, bus error events
+nv_mvd_col     collocated fetch and prefetch of the next CTB, prefetch buffer
 nv_mvd_pu      derivation of one PU, with nv_mvd_search (spatial and temporal searches) and nv_mvd_scale
 nv_mvd_store   CTU store banks and inter maps, PU writer, above line, column buffer, corner, neighbour reads
 nv_mvd_pass    end-of-CTB pass with the framing of the motion_edge and mf streams
@@ -256,14 +255,14 @@ ctb32         a 48x64 P picture of 32x32 CTBs: a CTB 16 samples wide in the pict
               outside it absent from the edges and the mf entries), an aborted CTB whose PU still goes out and
               whose motion is not stored, and the same CTB again concealed
 col_wm_error  b_slice with the collocated picture in flight under a climbing watermark (no read before the CTB's
-              rows are covered) and a bus error on the last row read (one BUS event, the PUs unchanged)
+              rows are covered) and a bus error on the last row read (the PUs unchanged)
 random_state  b_slice from a random initial state of the unit
 throughput    six CTBs of 128 8x4 AMVP PUs and six of 20 PUs with temporal prediction on, every PU's vector
               taken from the PU before it or its neighbours (the left CTB's while its pass runs), so that the
               reads of a PU still being written and of a CTB in the pass are checked; all edge beats and mf
               entries; prints and checks the figures of Status
 col_prefetch  two CTBs of 20 PUs, with a bus error on the second CTB's collocated rows, which are read while
-              the first CTB runs: one BUS event that names the second CTB, the PUs unchanged
+              the first CTB runs, the PUs unchanged
 col_drop      two CTBs of a 128x128 picture whose collocated picture is in flight with a watermark that stops
               at 64 rows, so the prefetch guessed for CTB (0, 1) waits, then a new picture: the guess is dropped,
               and no read is made above the watermark

@@ -81,6 +81,7 @@ module tb_nv_ctl;
   job_t pic_done = '0;
   logic job_done_valid;
   job_t job_done;
+  logic job_done_damaged;
   logic cabac_busy = 0;
   logic [2:0] cabac_bins = 0;
   logic [NUM_ERR_SRC-1:0] err_valid = '0;
@@ -144,6 +145,7 @@ module tb_nv_ctl;
       .i_pic_done(pic_done),
       .o_job_done_valid(job_done_valid),
       .o_job_done(job_done),
+      .o_job_done_damaged(job_done_damaged),
       .i_cabac_busy(cabac_busy),
       .i_cabac_bins(cabac_bins),
       .i_err_valid(err_valid),
@@ -303,6 +305,8 @@ module tb_nv_ctl;
     pic_info_t       info;
     logic            info_seen;
     int              errors;
+    logic            bus;
+    logic            done_damaged;
     int              concealed;
     logic            aborted;
   } job_m;
@@ -403,6 +407,7 @@ module tb_nv_ctl;
           fail($sformatf("job_done %0d out of order", job_done));
         end
         slot_busy[job_done] = 1'b0;
+        if (job_done_seen < jobs.size()) jobs[job_done_seen].done_damaged = job_done_damaged;
         job_done_seen++;
       end
       if (kill_valid) begin
@@ -444,6 +449,8 @@ module tb_nv_ctl;
     j.info         = '0;
     j.info_seen    = 1'b0;
     j.errors       = 0;
+    j.bus          = 1'b0;
+    j.done_damaged = 1'bx;
     j.concealed    = 0;
     j.aborted      = 1'b0;
     // the job may be dispatched before the status read returns
@@ -548,6 +555,7 @@ module tb_nv_ctl;
     e.nal_offset = $urandom();
     e.bit_offset = $urandom();
     jobs[index].errors++;
+    if (cls == ERR_BUS) jobs[index].bus = 1'b1;
     @(negedge clk);
     err_valid[source] = 1'b1;
     err[source]       = e;
@@ -583,7 +591,7 @@ module tb_nv_ctl;
     j = jobs[index];
     p = j.info_seen ? j.info : '0;
     status = j.aborted ? DONE_ABORTED : p.status;
-    damaged = j.concealed != 0 || p.uses_damaged_ref;
+    damaged = j.concealed != 0 || j.bus || p.uses_damaged_ref;
     expect_w[0] = {j.w[0][31:16], 8'd0, j.w[0][3:0], damaged, 2'(status), 1'b1};
     expect_w[1] = p.poc;
     expect_w[2] = {
@@ -601,6 +609,9 @@ module tb_nv_ctl;
     expect_w[5] = {p.conf_bottom, p.conf_top};
     expect_w[6] = {16'(j.concealed), 16'(j.errors)};
     for (int i = 0; i < 8; i++) rd(R_COMP_W0 + 16'(4 * i), w[i]);
+    // the damaged flag that goes back to nv_hdr's DPB is that of the record
+    check(j.done_damaged === w[0][3], $sformatf(
+          "completion of job %0d: o_job_done_damaged differs from the record", index));
     for (int i = 0; i < 7; i++) begin
       check(w[i] == expect_w[i], $sformatf(
             "completion of job %0d: W%0d %08h, expected %08h", index, i, w[i], expect_w[i]));

@@ -327,6 +327,7 @@ task automatic t_errors();
       late[k].detail    = 8'(100 + k);
       late[k].job       = job_t'(jobs[0].slot);
       jobs[0].errors++;
+      jobs[0].bus = 1'b1;
     end
     @(negedge clk);
     err_valid              = '0;
@@ -373,6 +374,8 @@ task automatic t_errors();
   axi_err_lost_job = {job_t'(jobs[1].slot), job_t'(jobs[0].slot), job_t'(jobs[1].slot)};
   jobs[0].errors++;
   jobs[1].errors += 2;
+  jobs[0].bus = 1'b1;
+  jobs[1].bus = 1'b1;
   @(negedge clk);
   axi_err_lost     = 3'b010;
   axi_err_lost_job = {job_t'(jobs[1].slot), job_t'(jobs[0].slot), job_t'(jobs[1].slot)};
@@ -1235,6 +1238,7 @@ task automatic t_late_events();
   e.job        = job_t'(jobs[0].slot);
   e.nal_offset = 32'h0A00;
   jobs[0].errors++;
+  jobs[0].bus = 1'b1;
   @(negedge clk);
   err_valid[ERR_SRC_SAO] = 1'b1;
   err[ERR_SRC_SAO]       = e;
@@ -1257,6 +1261,8 @@ task automatic t_late_events();
   e.nal_offset = 32'h0A01;
   jobs[1].errors++;
   jobs[2].errors++;
+  jobs[1].bus = 1'b1;
+  jobs[2].bus = 1'b1;
   @(negedge clk);
   err_valid[ERR_SRC_AXI] = 1'b1;
   err[ERR_SRC_AXI]       = e;
@@ -1327,6 +1333,65 @@ task automatic t_limit_end();
   check(raised != 0 && raised != 48, "the sweep missed the expiry");
 endtask
 
+// every BUS event of a job, recorded or dropped anywhere, marks its picture damaged; other classes do not
+task automatic t_bus_damage();
+  logic refused;
+  err_event_t e;
+  set_contexts();
+  wr(R_CTRL, 1);
+  for (int i = 0; i < 5; i++) begin
+    commit_job(i, 16'h0B00 + 16'(i), refused);
+    check(!refused, "commit refused");
+    wait_started(i);
+    pulse_pic_info(i, DONE_DECODED);
+    pulse_progress(i, 0, 1'b0, 1'b1);
+  end
+
+  // recorded: a reference read of nv_inter, and a syntax error that damages nothing
+  raise_error(ERR_SRC_INTER, 0, ERR_BUS, e);
+  raise_error(ERR_SRC_CTU, 1, ERR_SYNTAX_RANGE, e);
+
+  // lost in nv_axi
+  @(negedge clk);
+  axi_err_lost        = 3'b010;
+  axi_err_lost_job[1] = job_t'(jobs[2].slot);
+  jobs[2].errors++;
+  jobs[2].bus = 1'b1;
+  @(negedge clk);
+  axi_err_lost = '0;
+
+  // dropped at a full source queue: two cycles of other events fill every queue, then nv_sao's BUS event of
+  // job 4 finds its queue full
+  for (int c = 0; c < 2; c++) begin
+    @(negedge clk);
+    for (int s = 0; s < NUM_ERR_SRC; s++) begin
+      e             = '0;
+      e.err_class   = ERR_CTU_BITS;
+      e.job         = job_t'(jobs[3].slot);
+      err_valid[s]  = 1'b1;
+      err[s]        = e;
+      jobs[3].errors++;
+    end
+  end
+  @(negedge clk);
+  err_valid             = '0;
+  e                     = '0;
+  e.err_class           = ERR_BUS;
+  e.job                 = job_t'(jobs[4].slot);
+  err_valid[ERR_SRC_SAO] = 1'b1;
+  err[ERR_SRC_SAO]       = e;
+  jobs[4].errors++;
+  jobs[4].bus = 1'b1;
+  @(negedge clk);
+  err_valid = '0;
+  wait_cycles(40);
+  expect_reg(R_ERR_DROPPED, '1, 2, "ERR_DROPPED after a lost and an overflowing event");
+
+  for (int i = 0; i < 5; i++) pulse_pic_done(i);
+  wait_for(5, job_done_seen, "completions");
+  for (int i = 0; i < 5; i++) check_completion(i);
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "regs":          t_regs();
@@ -1348,6 +1413,7 @@ task automatic run_test(input string name);
     "reset_between_edges": t_reset_between_edges();
     "late_events":   t_late_events();
     "limit_end":     t_limit_end();
+    "bus_damage":    t_bus_damage();
     default:         fail({"unknown test ", name});
   endcase
 endtask

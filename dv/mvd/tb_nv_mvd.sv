@@ -29,8 +29,6 @@ module tb_nv_mvd;
   logic         mf_valid;
   logic         mf_ready;
   mf_rec_t      mf;
-  logic         err_valid;
-  err_event_t   err;
 
   nv_mvd #(
     .NUM_STREAMS(16),
@@ -57,9 +55,7 @@ module tb_nv_mvd;
     .o_motion_edge(edge_rec),
     .o_mf_valid(mf_valid),
     .i_mf_ready(mf_ready),
-    .o_mf(mf),
-    .o_err_valid(err_valid),
-    .o_err(err)
+    .o_mf(mf)
   );
 
   int     errors;
@@ -86,7 +82,6 @@ module tb_nv_mvd;
   logic      drop_test;
   logic      third_test;
   job_t      third_next;
-  int        bus_errors;
 
   typedef struct {
     longint addr;
@@ -265,16 +260,6 @@ module tb_nv_mvd;
              edges_seen, mf_seen);
       $display("TEST FAILED");
       $finish;
-    end
-    if (err_valid) begin
-      if (wm_test && err.err_class == ERR_BUS && err.job == 4'd2) begin
-        bus_errors++;
-      end else if (prefetch_error_test && err.err_class == ERR_BUS && err.job == 4'd3 && err.ctb_addr == 1) begin
-        bus_errors++;
-      end else begin
-        $error("unexpected error event");
-        errors++;
-      end
     end
     if (mv_valid && mv_ready && mv.kind == K_ABORT) begin
       aborts++;
@@ -1015,7 +1000,6 @@ module tb_nv_mvd;
     tmvp_test  = 1'b0;
     full_rate  = 1'b0;
     mf_reads   = 0;
-    bus_errors = 0;
     wm_test    = test_name == "col_wm_error";
     prefetch_error_test = test_name == "col_prefetch";
     drop_test           = test_name == "col_drop";
@@ -1119,10 +1103,10 @@ module tb_nv_mvd;
     $display("%0d PUs, %0d edge beats, %0d motion entries, %0d cycles", pus_seen, edges_seen, mf_seen, cycles);
     if (errors == 0 && exp_pu_q.size() == 0 && exp_edge_q.size() == 0 && exp_mf_q.size() == 0 &&
         (test_name == "ctb32" ? pus_seen == 5 && edges_seen == 12 && mf_seen == 10 && aborts == 3 :
-         test_name == "col_wm_error" ? pus_seen == 5 && mf_reads == 4 && bus_errors == 1 :
+         test_name == "col_wm_error" ? pus_seen == 5 && mf_reads == 4 :
          test_name == "col_drop" ? pus_seen == 60 && mf_reads == 12 && edges_seen == 12 && mf_seen == 48 :
          third_test ? pus_seen == 40 && mf_reads != 0 && edges_seen == 8 && mf_seen == 32 && cycles > 1500 :
-         test_name == "col_prefetch" ? pus_seen == 40 && mf_reads == 8 && bus_errors == 1 && edges_seen == 8
+         test_name == "col_prefetch" ? pus_seen == 40 && mf_reads == 8 && edges_seen == 8
                                          && mf_seen == 32 :
          test_name == "b_slice" ? pus_seen == 5 && mf_reads != 0 && mf_seen == 16 && edges_seen == 4 :
          test_name == "conceal_whole" ? pus_seen == 42 && mf_reads != 0 && edges_seen == 16 && mf_seen == 64 :

@@ -29,8 +29,6 @@ module tb_nv_mvd_model;
   logic         mf_valid;
   logic         mf_ready;
   mf_rec_t      mf;
-  logic         err_valid;
-  err_event_t   err;
 
   nv_mvd #(
     .NUM_STREAMS(16),
@@ -57,9 +55,7 @@ module tb_nv_mvd_model;
     .o_motion_edge(edge_rec),
     .o_mf_valid(mf_valid),
     .i_mf_ready(mf_ready),
-    .o_mf(mf),
-    .o_err_valid(err_valid),
-    .o_err(err)
+    .o_mf(mf)
   );
 
   assign wm = '0;
@@ -167,10 +163,6 @@ module tb_nv_mvd_model;
       $error("watchdog: %0d PUs, %0d edge beats, %0d motion entries", pus_seen, edges_seen, mf_seen);
       $display("TEST FAILED");
       $finish;
-    end
-    if (err_valid) begin
-      $error("unexpected error event");
-      errors++;
     end
     if (mv_valid && mv_ready && mv.kind == K_DATA) begin
       mv_pu_t got;

@@ -104,6 +104,7 @@ module nv_ctl #(
   logic [3:0] err_dropped;
   logic [4:0] dropped;
   err_add_t [MAX_JOBS-1:0] job_errors;
+  logic [MAX_JOBS-1:0] job_bus;
   logic [MAX_JOBS-1:0] err_busy;
   logic [MAX_JOBS-1:0] events_in_flight;
   logic fatal;
@@ -206,6 +207,7 @@ module nv_ctl #(
       .i_pic_done(i_pic_done),
       .i_err_add(job_errors),
       .i_err_busy(events_in_flight),
+      .i_err_bus(job_bus),
       .o_job_done_valid(o_job_done_valid),
       .o_job_done(o_job_done),
       .o_job_done_damaged(o_job_done_damaged),
@@ -299,7 +301,7 @@ module nv_ctl #(
       .o_recorded(err_recorded),
       .o_dropped(err_dropped),
       .o_job_errors(job_errors),
-      .o_job_bus(),
+      .o_job_bus(job_bus),
       .o_busy(err_busy),
       .o_fatal(fatal)
   );

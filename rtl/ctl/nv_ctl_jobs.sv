@@ -32,6 +32,7 @@ module nv_ctl_jobs (
     input nv_pkg::job_t i_pic_done,
     input nv_pkg::err_add_t [nv_pkg::MAX_JOBS-1:0] i_err_add,
     input logic [nv_pkg::MAX_JOBS-1:0] i_err_busy,
+    input logic [nv_pkg::MAX_JOBS-1:0] i_err_bus,
     output logic o_job_done_valid,
     output nv_pkg::job_t o_job_done,
     output logic o_job_done_damaged,
@@ -100,6 +101,7 @@ module nv_ctl_jobs (
   logic [SLOTS-1:0] expired_r;
   logic [SLOTS-1:0] killed_r;
   logic [SLOTS-1:0] info_seen_r;
+  logic [SLOTS-1:0] bus_seen_r;
   stream_t [SLOTS-1:0] stream_r;
   tag_t [SLOTS-1:0] tag_r;
   poc_t [SLOTS-1:0] poc_r;
@@ -387,7 +389,9 @@ module nv_ctl_jobs (
 
   assign info = info_seen_r[head_r] ? info_data : '0;
   assign status = killed_r[head_r] ? DONE_ABORTED : info.status;
-  assign damaged = conceal_count_r[head_r] != '0 || info.uses_damaged_ref || (info.ref_jobs & slot_damaged_r) != '0;
+  // a bus error fed the decode zeros or left the picture, its copy or its motion field unknown in memory
+  assign damaged = conceal_count_r[head_r] != '0 || bus_seen_r[head_r] || info.uses_damaged_ref
+                   || (info.ref_jobs & slot_damaged_r) != '0;
 
   always_comb begin
     record[0] = {tag_r[head_r], 8'd0, stream_r[head_r], damaged, status, 1'b1};
@@ -481,6 +485,7 @@ module nv_ctl_jobs (
       expired_r      <= '0;
       killed_r       <= '0;
       info_seen_r    <= '0;
+      bus_seen_r     <= '0;
     end else begin
       count_r       <= count_nxt;
       fe_pending_r  <= fe_pending_nxt;
@@ -550,6 +555,7 @@ module nv_ctl_jobs (
         started_r[head_r]  <= 1'b0;
         finished_r[head_r] <= 1'b0;
       end
+      bus_seen_r <= bus_seen_r | i_err_bus;
       if (commit) begin
         started_r[tail_r]   <= 1'b0;
         fe_done_r[tail_r]   <= 1'b0;
@@ -557,6 +563,7 @@ module nv_ctl_jobs (
         expired_r[tail_r]   <= 1'b0;
         killed_r[tail_r]    <= 1'b0;
         info_seen_r[tail_r] <= 1'b0;
+        bus_seen_r[tail_r]  <= 1'b0;
       end
     end
   end

@@ -23,9 +23,7 @@ module nv_mvd #(
   output nv_pkg::edge_rec_t o_motion_edge,
   output logic o_mf_valid,
   input  logic i_mf_ready,
-  output nv_pkg::mf_rec_t o_mf,
-  output logic o_err_valid,
-  output nv_pkg::err_event_t o_err
+  output nv_pkg::mf_rec_t o_mf
 );
 
   import nv_pkg::*;
@@ -211,9 +209,7 @@ module nv_mvd #(
     .i_data(i_mf_rd_data),
     .i_rd_en(pu_rd_src == SRC_COL),
     .i_rd_addr(col_rd_addr),
-    .o_rd_entry(col_rd_entry),
-    .o_err_valid(o_err_valid),
-    .o_err(o_err)
+    .o_rd_entry(col_rd_entry)
   );
 
   // PU derivation

@@ -32,9 +32,7 @@ module nv_mvd_col
   // entries read by the PU derivation
   input  logic               i_rd_en,
   input  logic [4:0]         i_rd_addr,
-  output mf_entry_t          o_rd_entry,
-  output logic               o_err_valid,
-  output err_event_t         o_err
+  output mf_entry_t          o_rd_entry
 );
 
   localparam int unsigned BUF_DEPTH = 32;
@@ -61,7 +59,6 @@ module nv_mvd_col
   logic [CTB_X_W-1:0] fetch_x;
   logic [CTB_Y_W-1:0] fetch_y;
   logic               read_bank_r;
-  logic               bus_error;
   logic               idle;
   logic               waiting;
 
@@ -80,7 +77,6 @@ module nv_mvd_col
   logic                in_flight_r;
   job_t                pic_job_r;
   job_t                job_r;
-  logic                error_seen_r;
   logic                bank_r;
 
   logic [8:0]  x16_base;
@@ -187,18 +183,12 @@ module nv_mvd_col
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r      <= C_IDLE;
-      beat_in_r    <= '0;
-      error_seen_r <= 1'b0;
+      state_r   <= C_IDLE;
+      beat_in_r <= '0;
     end else begin
       state_r <= state_nxt;
       if (i_data_valid) begin
         beat_in_r <= i_data.last ? '0 : beat_in_r + 1'b1;
-      end
-      if (state_r == C_IDLE && fetch_start) begin
-        error_seen_r <= 1'b0;
-      end else if (i_data_valid && i_data.error) begin
-        error_seen_r <= 1'b1;
       end
     end
   end
@@ -267,7 +257,6 @@ module nv_mvd_col
   logic unused_bits;
   assign unused_bits = ^{i_wm.sample_rows, i_data.sub_id, i_col_pic, rd_word[255:ENTRY_BITS+$bits(mf_entry_t)],
                          rd_word[ENTRY_BITS-1:$bits(mf_entry_t)]};
-  assign bus_error = i_data_valid && i_data.error && !error_seen_r;
 
 
   // the CTB's own fetch, then a prefetch of the CTB expected next into the other bank
@@ -277,7 +266,6 @@ module nv_mvd_col
   logic               pre_issued_r;
   logic               pre_valid_r;
   logic               pre_hit;
-  logic               pre_error_r;
   logic               fetch_current_r;
   logic [CTB_X_W-1:0] pre_x_r;
   logic [CTB_Y_W-1:0] pre_y_r;
@@ -321,7 +309,6 @@ module nv_mvd_col
       read_bank_r     <= 1'b0;
       pre_valid_r     <= 1'b0;
       pre_issued_r    <= 1'b0;
-      pre_error_r     <= 1'b0;
       fetch_current_r <= 1'b0;
     end else begin
       // a missing collocated picture gives no temporal candidates
@@ -340,11 +327,6 @@ module nv_mvd_col
       end else if (i_params) begin
         pre_valid_r <= 1'b0;
       end
-      if (pre_start) begin
-        pre_error_r <= 1'b0;
-      end else if (bus_error && !fetch_current_r) begin
-        pre_error_r <= 1'b1;
-      end
     end
   end
 
@@ -354,36 +336,6 @@ module nv_mvd_col
       pre_y_r <= next_y;
     end
   end
-
-  // a bus error is reported once per fetch, with the address of the CTB that uses the entries
-  logic       err_valid_r;
-  err_event_t err_r;
-  logic       accept_hit;
-  logic       err_now;
-
-  assign accept_hit = i_take && col_needed && pre_hit;
-  assign err_now    = (bus_error && fetch_current_r) || (accept_hit && (pre_error_r || bus_error));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_valid_r <= 1'b0;
-    end else begin
-      err_valid_r <= err_now;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (err_now) begin
-      err_r            <= '0;
-      err_r.err_class  <= ERR_BUS;
-      err_r.job        <= i_job;
-      err_r.slice_addr <= accept_hit ? i_head.slice_addr_rs : i_ctu.slice_addr_rs;
-      err_r.ctb_addr   <= accept_hit ? i_head.addr_rs : i_ctu.addr_rs;
-    end
-  end
-
-  assign o_err_valid = err_valid_r;
-  assign o_err       = err_r;
 
 `ifndef SYNTHESIS
   property p_one_fetch;

@@ -570,10 +570,12 @@ module nv_vdec #(
     .o_motion_edge(motion_edge),
     .o_mf_valid(mf_valid),
     .i_mf_ready(mf_ready),
-    .o_mf(mf),
-    .o_err_valid(err_valid[nv_pkg::ERR_SRC_MVD]),
-    .o_err(err[nv_pkg::ERR_SRC_MVD])
+    .o_mf(mf)
   );
+
+  // a failing motion-field read is recorded by nv_axi, and nv_mvd goes on with zeroed motion
+  assign err_valid[nv_pkg::ERR_SRC_MVD] = 1'b0;
+  assign err[nv_pkg::ERR_SRC_MVD]       = '0;
 
   // inter
   nv_inter #(

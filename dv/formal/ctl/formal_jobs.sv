@@ -243,6 +243,7 @@ module formal_jobs (
     .i_pic_done(i_pic_done),
     .i_err_add(i_err_add),
     .i_err_busy(i_err_busy),
+    .i_err_bus('0),
     .o_job_done_valid(job_done_valid),
     .o_job_done(job_done),
     .o_job_done_damaged(),
