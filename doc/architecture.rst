@@ -199,9 +199,12 @@ signal         between          meaning
 fe_job         nv_ctl, nv_bsdma the next job (``job_start_t``) in commit order, popped when the unit starts it
 hdr_job        nv_ctl, nv_hdr   the same records for nv_hdr
 bounds         nv_ctl, nv_axi   the buffer windows of a job slot, loaded at dispatch
-err_lost       nv_axi, nv_ctl   error events that found nv_axi's event queue full, counted as dropped records
+err_lost       nv_axi, nv_ctl   error events that found nv_axi's event queue full, with their jobs, counted as
+                                dropped records and in their jobs' error counts
+err_busy       nv_axi, nv_ctl   job slots with an error event raised or queued in nv_axi
 pic_info       nv_hdr, nv_ctl   POC, DPB slot, output flags, status and reference damage for the completion
                                 record, at a picture's start and again at its end
+poc            nv_hdr, nv_ctl   the picture's POC once its first slice segment header has derived it
 progress       nv_ctu, nv_ctl   one per CTU issued, decoded or concealed, and one at the picture's end
 held           nv_ctu, nv_ctl   the front end waits on a full output stream, and the CTU watchdog stops
 conceal_query  nv_ctu, nv_ctl   before each segment's first CTU and at the picture's end: how many CTUs to

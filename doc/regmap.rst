@@ -283,7 +283,7 @@ Error record
    * - ERR_W1
      - [15:0] tag
    * - ERR_W2
-     - POC
+     - POC of the job's picture, 0 before slice_pic_order_cnt_lsb of its first slice segment header (below)
    * - ERR_W3
      - [15:0] slice segment address, [31:16] CTU address (raster)
    * - ERR_W4
@@ -319,7 +319,11 @@ Code   Unit         Code   Unit
 =====  ===========  =====  ===================================
 
 The detail byte is defined by the source unit. The codes of nv_ctl and nv_axi are given in their unit
-documents. Source 5 raises no record, because nv_axi records failing motion-field reads. The POC is 0 until the header parser has reported the job's picture.
+documents. Source 5 raises no record, because nv_axi records failing motion-field reads. The POC is known from
+slice_pic_order_cnt_lsb of the picture's first slice segment header on (for an IDR picture, from the place of
+that element), and a record raised before it has POC 0. Once the header parser has reported the picture, which
+for a decoded picture follows the RPS and for a picture concealed whole comes at its end, the POC is that of the
+completion record (COMP_W1).
 
 Requests that meet
 ------------------

@@ -65,6 +65,9 @@ Ports
    * - ``i_pic_info*``
      - in
      - picture information of nv_hdr, one or two pulses per job, of which the last is kept
+   * - ``i_hdr_poc*``
+     - in
+     - the POC of a job's picture, as soon as its first slice segment header has derived it
    * - ``i_pic_done*``
      - in
      - the picture's last write response, from nv_sao
@@ -260,7 +263,9 @@ tag and POC of the event's job slot, and pushed into the error FIFO, or dropped 
 records. An event that finds its source queue full is dropped and counted as well, and so is every event that
 nv_axi could not queue (``i_axi_err_lost``). ERR_DROPPED adds every drop,
 IRQ bit 2 is set for it, and IRQ bit 1 is set for every record pushed. Decoding never waits for the error
-manager. The POC is 0 until ``pic_info`` has come for the job. The stream and tag are those of the slot when the
+manager. The POC is 0 until ``i_hdr_poc`` or ``pic_info`` has come for the job. ``i_hdr_poc`` follows
+slice_pic_order_cnt_lsb of the picture's first slice segment header, and ``pic_info``, once it has come, keeps
+its POC against later ``i_hdr_poc`` pulses. The stream and tag are those of the slot when the
 record is built, which is the event's own job, because the job cannot complete while its event is in flight.
 
 Every event is added to its job's error count, whether it was recorded or dropped at the error FIFO, at its source
@@ -425,6 +430,9 @@ records with random readiness.
    * - bus_damage
      - a recorded BUS event of nv_inter, a BUS event lost in nv_axi and one dropped at a full source queue each
        mark their job damaged, in the record and on ``o_job_done_damaged``, while a syntax error does not
+   * - error_poc
+     - ERR_W2 is 0 before ``i_hdr_poc``, its POC after it (two jobs), the ``pic_info`` POC after that even
+       when a later ``i_hdr_poc`` names another, and 0 again for a new job in the slot
    * - limit_end
      - 48 jobs with JOB_LIMIT 300 whose ``pic_done`` sweeps from 16 cycles before the limit to 78 after it: in
        every job the completion's error count equals the WATCHDOG records that name it (0 or 1)

@@ -88,6 +88,8 @@ o_psw_wr_*            out   record writes, write ID 2
 o_slice_valid/ready   out   slice stream, registered (4-entry output FIFO)
 o_pic_info_valid      out   registered pulses: one at a picture's start and one before its K_PIC_END, or
                             one for a job without a picture
+o_poc_valid, o_poc    out   registered pulse with the job and the picture's POC, in the cycle after the
+                            first slice segment header has derived it from slice_pic_order_cnt_lsb
 i_job_done_valid      in    completion of a job slot, which ends the in-flight state of its picture
 i_job_done_damaged    in    with i_job_done_valid: the completed picture is damaged
 i_release             in    a picture number whose cache lines nv_inter has dropped (pic_release_t)

@@ -77,6 +77,8 @@ module tb_nv_ctl;
   conceal_rsp_t conceal_rsp;
   logic pic_info_valid = 0;
   pic_info_t pic_info = '0;
+  logic hdr_poc_valid = 0;
+  hdr_poc_t hdr_poc = '0;
   logic pic_done_valid = 0;
   job_t pic_done = '0;
   logic job_done_valid;
@@ -141,6 +143,8 @@ module tb_nv_ctl;
       .o_conceal_rsp(conceal_rsp),
       .i_pic_info_valid(pic_info_valid),
       .i_pic_info(pic_info),
+      .i_hdr_poc_valid(hdr_poc_valid),
+      .i_hdr_poc(hdr_poc),
       .i_pic_done_valid(pic_done_valid),
       .i_pic_done(pic_done),
       .o_job_done_valid(job_done_valid),

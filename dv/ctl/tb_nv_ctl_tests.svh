@@ -1392,6 +1392,68 @@ task automatic t_bus_damage();
   for (int i = 0; i < 5; i++) check_completion(i);
 endtask
 
+// ERR_W2: 0 before the header parser derives the POC, then its POC, and the pic_info POC once that has come
+task automatic pulse_hdr_poc(input int index, input logic [31:0] poc);
+  @(negedge clk);
+  hdr_poc_valid = 1'b1;
+  hdr_poc.job   = job_t'(jobs[index].slot);
+  hdr_poc.poc   = poc;
+  @(negedge clk);
+  hdr_poc_valid = 1'b0;
+endtask
+
+task automatic t_error_poc();
+  logic refused;
+  err_event_t e;
+  err_rec_t r;
+  logic valid;
+  logic [31:0] expect_poc[$];
+  set_contexts();
+  wr(R_CTRL, 1);
+  commit_job(2, 16'h0D00, refused);
+  commit_job(3, 16'h0D01, refused);
+  wait_started(0);
+  wait_started(1);
+
+  raise_error(ERR_SRC_HDR, 0, ERR_SLICE_ORDER, e);
+  expect_poc.push_back(0);
+  pulse_hdr_poc(0, 32'd2);
+  pulse_hdr_poc(1, 32'd7);
+  raise_error(ERR_SRC_HDR, 0, ERR_REF_MISSING, e);
+  expect_poc.push_back(2);
+  raise_error(ERR_SRC_CTU, 1, ERR_CTU_BITS, e);
+  expect_poc.push_back(7);
+  // a picture concealed whole reports another POC, which the later records keep
+  pulse_pic_info(0, DONE_DECODED);
+  pulse_hdr_poc(0, 32'd40);
+  raise_error(ERR_SRC_SAO, 0, ERR_BUS, e);
+  expect_poc.push_back(jobs[0].info.poc);
+  // a new job in a slot starts again from 0
+  finish_job(0, DONE_DECODED);
+  finish_job(1, DONE_DECODED);
+  wait_for(2, job_done_seen, "completions");
+  check_completion(0);
+  check_completion(1);
+  for (int i = 2; i < 16; i++) begin
+    commit_job(4, 16'h0D00 + 16'(i), refused);
+    wait_started(i);
+    finish_job(i, DONE_SKIPPED);
+  end
+  wait_for(16, job_done_seen, "completions");
+  for (int i = 2; i < 16; i++) check_completion(i);
+  commit_job(5, 16'h0D10, refused);
+  wait_started(16);
+  check(jobs[16].slot == jobs[0].slot, "the test expected slot reuse");
+  raise_error(ERR_SRC_HDR, 16, ERR_PARAM_SET, e);
+  expect_poc.push_back(0);
+  wait_cycles(20);
+  foreach (expect_poc[k]) begin
+    pop_error(r, valid);
+    check(valid && r.w[2] == expect_poc[k], $sformatf("record %0d: ERR_W2 %0d, expected %0d", k, r.w[2],
+                                                      expect_poc[k]));
+  end
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "regs":          t_regs();
@@ -1414,6 +1476,7 @@ task automatic run_test(input string name);
     "late_events":   t_late_events();
     "limit_end":     t_limit_end();
     "bus_damage":    t_bus_damage();
+    "error_poc":     t_error_poc();
     default:         fail({"unknown test ", name});
   endcase
 endtask

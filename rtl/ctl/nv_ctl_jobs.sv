@@ -28,6 +28,8 @@ module nv_ctl_jobs (
     input logic i_progress_pic_end,
     input logic i_pic_info_valid,
     input nv_pkg::pic_info_t i_pic_info,
+    input logic i_hdr_poc_valid,
+    input nv_pkg::hdr_poc_t i_hdr_poc,
     input logic i_pic_done_valid,
     input nv_pkg::job_t i_pic_done,
     input nv_pkg::err_add_t [nv_pkg::MAX_JOBS-1:0] i_err_add,
@@ -586,8 +588,11 @@ module nv_ctl_jobs (
         err_count_r[s]     <= '0;
         conceal_count_r[s] <= '0;
       end else begin
+        // the header's POC serves until pic_info reports the picture, whose POC then stays
         if (i_pic_info_valid && i_pic_info.job == SLOT_PTR_W'(s)) begin
           poc_r[s] <= i_pic_info.poc;
+        end else if (i_hdr_poc_valid && i_hdr_poc.job == SLOT_PTR_W'(s) && !info_seen_r[s]) begin
+          poc_r[s] <= i_hdr_poc.poc;
         end
         if (i_err_add[s] != '0) begin
           err_count_r[s] <= err_sum[s][16] ? '1 : err_sum[s][15:0];

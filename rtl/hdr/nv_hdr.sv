@@ -35,6 +35,8 @@ module nv_hdr #(
   output nv_pkg::slice_rec_t o_slice,
   output logic o_pic_info_valid,
   output nv_pkg::pic_info_t o_pic_info,
+  output logic o_poc_valid,
+  output nv_pkg::hdr_poc_t o_poc,
   input  logic i_job_done_valid,
   input  nv_pkg::job_t i_job_done,
   input  logic i_job_done_damaged,
@@ -87,6 +89,7 @@ module nv_hdr #(
   logic                    slice_skip;
   logic                    slice_rps_flag;
   logic                    slice_poc_flag;
+  logic                    slice_poc_valid;
   logic                    slice_col_flag;
   logic                    seq_col_fail;
   logic                    poc_in_dpb;
@@ -526,6 +529,7 @@ module nv_hdr #(
     .o_slice_rd_valid(slice_rd_valid),
     .o_slice_rps_flag(slice_rps_flag),
     .o_slice_poc_flag(slice_poc_flag),
+    .o_slice_poc_valid(slice_poc_valid),
     .o_slice_col_flag(slice_col_flag),
     .i_poc_in_dpb(poc_in_dpb),
     .o_slice_addr_flag(slice_addr_flag),
@@ -534,6 +538,11 @@ module nv_hdr #(
     .o_slice_weight(slice_weight),
     .o_sps(sps)
   );
+
+  // the picture's POC for the error records raised before its pic_info
+  assign o_poc_valid = slice_poc_valid;
+  assign o_poc.job   = job_r.job;
+  assign o_poc.poc   = sh.poc;
 
 `ifndef SYNTHESIS
   property p_slice_stable;

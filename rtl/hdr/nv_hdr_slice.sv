@@ -36,6 +36,8 @@ module nv_hdr_slice
   output slice_hdr_t               o_hdr,
   output logic                     o_rps_flag,
   output logic                     o_poc_flag,
+  // o_hdr.poc holds the picture's POC, derived in its first slice segment
+  output logic                     o_poc_valid,
   output logic                     o_col_flag,
   // POC of a picture of the DPB, concealed ones left out, equal to the header's, two cycles after the POC
   input  logic                     i_poc_in_dpb,
@@ -267,6 +269,18 @@ module nv_hdr_slice
   // where the RPS syntax starts, which a REF_MISSING record names
   assign o_rps_flag = state_r == SH_ST_SPS;
   assign o_poc_flag = state_r == SH_POC_LSB;
+
+  logic poc_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      poc_valid_r <= 1'b0;
+    end else begin
+      poc_valid_r <= state_r == SH_POC_CALC && sh_first_r && !i_abort;
+    end
+  end
+
+  assign o_poc_valid = poc_valid_r;
   assign o_col_flag = state_r == SH_TAIL && tail_col_flag;
 
   // where slice_segment_address starts, which a segment order record names

@@ -93,6 +93,12 @@ package nv_pkg;
 
   typedef logic [ERR_ADD_W-1:0] err_add_t;
 
+  // the POC of a job's picture, as soon as its first slice segment header has derived it
+  typedef struct packed {
+    job_t job;
+    poc_t poc;
+  } hdr_poc_t;
+
   // stream record kinds
   typedef enum logic [2:0] {
     K_PIC      = 3'd0,

@@ -86,6 +86,8 @@ module nv_vdec #(
   logic conceal_rsp_valid;
   nv_pkg::conceal_rsp_t conceal_rsp;
   logic pic_info_valid;
+  logic hdr_poc_valid;
+  nv_pkg::hdr_poc_t hdr_poc;
   nv_pkg::pic_info_t pic_info;
   logic pic_done_valid;
   nv_pkg::job_t pic_done;
@@ -256,6 +258,8 @@ module nv_vdec #(
     .o_conceal_rsp(conceal_rsp),
     .i_pic_info_valid(pic_info_valid),
     .i_pic_info(pic_info),
+    .i_hdr_poc_valid(hdr_poc_valid),
+    .i_hdr_poc(hdr_poc),
     .i_pic_done_valid(pic_done_valid),
     .i_pic_done(pic_done),
     .o_job_done_valid(job_done_valid),
@@ -444,6 +448,8 @@ module nv_vdec #(
     .o_slice(slice),
     .o_pic_info_valid(pic_info_valid),
     .o_pic_info(pic_info),
+    .o_poc_valid(hdr_poc_valid),
+    .o_poc(hdr_poc),
     .i_job_done_valid(job_done_valid),
     .i_job_done(job_done),
     .i_job_done_damaged(job_done_damaged),

@@ -239,6 +239,8 @@ module formal_jobs (
     .i_progress_pic_end(i_progress_pic_end),
     .i_pic_info_valid(i_pic_info_valid),
     .i_pic_info(i_pic_info),
+    .i_hdr_poc_valid(1'b0),
+    .i_hdr_poc('0),
     .i_pic_done_valid(i_pic_done_valid),
     .i_pic_done(i_pic_done),
     .i_err_add(i_err_add),
