@@ -411,6 +411,10 @@ and every control output required to be known after reset (Layout, section Gate-
    * - bus_data
      - SLVERR on the bitstream buffer past its first 256 bytes: a BUS record with the job's stream and tag, a
        decoded and damaged picture, and error counts equal to the records
+   * - mf_read_error
+     - SLVERR on every read of the first picture's motion field in ``p8_crop_100x60``: BUS records from nv_axi
+       only (none from nv_mvd) for the second picture, which completes damaged with its error count equal to
+       its records, the first picture clean and the third, which predicts from the second, damaged
    * - desc_loop
      - two descriptors pointing at each other without LAST: one BUS record with detail 3 and completion with no
        picture

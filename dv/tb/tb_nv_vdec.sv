@@ -1131,6 +1131,51 @@ module tb_nv_vdec #(
     u_jobs.check_error_counts();
   endtask
 
+  // collocated motion reads of the first P picture answer SLVERR: nv_axi alone records each failing burst, nv_mvd
+  // none, the picture completes damaged with every record counted, and the next picture, which predicts from it,
+  // is damaged through the DPB
+  task automatic test_mf_read_error(); /*verilator no_inline_task*/
+    int unsigned c;
+    int unsigned got;
+    int unsigned done = 0;
+    int unsigned first;
+    int unsigned axi_records = 0;
+    longint unsigned start;
+    u_jobs.setup_streams();
+    write_reg(REG_CTRL, 32'h1);
+    u_jobs.load_clip("p8_crop_100x60", 0, 1'b0, c);
+    first = u_jobs.jobs.size();
+    for (int k = 0; k < 3; k++) u_jobs.submit_next(c);
+    u_mem.add_fault(u_jobs.jobs[first].mf, u_jobs.jobs[first].mf + u_jobs.mf_bytes(u_jobs.jobs[first]),
+                    2'(RESP_SLVERR), 1'b1, 1'b0, 1'b0);
+    u_jobs.jobs[first + 1].expect_clean = 1'b0;
+    u_jobs.jobs[first + 2].expect_clean = 1'b0;
+    start = cycle;
+    while (done < 3 && cycle - start < 3000000) begin
+      u_jobs.service(1'b0, got);
+      done += got;
+    end
+    if (done < 3) begin
+      fail($sformatf("%0d of 3 completions", done));
+      return;
+    end
+    foreach (u_jobs.error_log[i]) begin
+      err_rec_t err = u_jobs.error_log[i];
+      if (err.source == 5) fail("a record from nv_mvd for a failing collocated read");
+      if (err.err_class != ERR_BUS || err.source != 0 || err.tag != u_jobs.jobs[first + 1].tag)
+        fail($sformatf("record class %0d source %0d tag %h, expected only BUS from nv_axi for tag %h", err.err_class,
+                       err.source, err.tag, u_jobs.jobs[first + 1].tag));
+      else axi_records++;
+    end
+    if (axi_records == 0) fail("no BUS record for the failing collocated reads");
+    if (u_jobs.completions[0].damaged) fail("the I picture completed damaged");
+    if (!u_jobs.completions[1].damaged || u_jobs.completions[1].errors != axi_records)
+      fail($sformatf("P picture: damaged %0d, %0d errors, expected damaged with %0d", u_jobs.completions[1].damaged,
+                     u_jobs.completions[1].errors, axi_records));
+    if (!u_jobs.completions[2].damaged) fail("the picture that predicts from the damaged one is not damaged");
+    u_jobs.check_error_counts();
+  endtask
+
   // two descriptors that point at each other and never set LAST: after 64 a BUS record with detail 3 ends the
   // bitstream, and the job completes with no picture
   task automatic test_desc_loop(); /*verilator no_inline_task*/
@@ -1273,6 +1318,7 @@ module tb_nv_vdec #(
       "campaign":        test_campaign();
       "ctu_watchdog":    test_ctu_watchdog();
       "bus_data":        test_bus_data();
+      "mf_read_error":   test_mf_read_error();
       "desc_loop":       test_desc_loop();
       "sps_enlarged":    test_sps_enlarged();
       "perf_ctu": begin
