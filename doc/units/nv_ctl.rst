@@ -455,4 +455,6 @@ nv_hdr, the receiver of o_hdr_job_valid, has no path with less than 13 ps to spa
 top level's port buffers of o_s_axil_awready, o_s_axil_wready and o_s_axil_arready 7 ps short, while the
 unit's own part of those paths (from i_rst_n) has 1,024 ps to spare. The input i_fe_held reaches the
 held-cycle counter 0.9 ps late, and every path between the unit's own registers and RAMs has at least 492 ps
-to spare.
+to spare. With the per-slot error sums and in-flight flags, ``make synth-unit SYNTH_UNIT=ctl`` (the unit alone,
+same corner and clock) gives a worst slack of 395 ps, from the record RAM into ``chroma_bytes_r``, and no path
+of the error path or the completion start is among its latest.
