@@ -77,14 +77,19 @@ module tb_nv_ctl;
   conceal_rsp_t conceal_rsp;
   logic pic_info_valid = 0;
   pic_info_t pic_info = '0;
+  logic hdr_poc_valid = 0;
+  hdr_poc_t hdr_poc = '0;
   logic pic_done_valid = 0;
   job_t pic_done = '0;
   logic job_done_valid;
   job_t job_done;
+  logic job_done_damaged;
   logic cabac_busy = 0;
   logic [2:0] cabac_bins = 0;
   logic [NUM_ERR_SRC-1:0] err_valid = '0;
-  logic [1:0] axi_err_lost = '0;
+  logic [AXI_ERR_QUEUES-1:0] axi_err_lost = '0;
+  job_t [AXI_ERR_QUEUES-1:0] axi_err_lost_job = '0;
+  logic [MAX_JOBS-1:0] axi_err_busy = '0;
   err_event_t [NUM_ERR_SRC-1:0] err = '0;
 
   nv_ctl #(
@@ -138,15 +143,20 @@ module tb_nv_ctl;
       .o_conceal_rsp(conceal_rsp),
       .i_pic_info_valid(pic_info_valid),
       .i_pic_info(pic_info),
+      .i_hdr_poc_valid(hdr_poc_valid),
+      .i_hdr_poc(hdr_poc),
       .i_pic_done_valid(pic_done_valid),
       .i_pic_done(pic_done),
       .o_job_done_valid(job_done_valid),
       .o_job_done(job_done),
+      .o_job_done_damaged(job_done_damaged),
       .i_cabac_busy(cabac_busy),
       .i_cabac_bins(cabac_bins),
       .i_err_valid(err_valid),
       .i_err(err),
-      .i_axi_err_lost(axi_err_lost)
+      .i_axi_err_lost(axi_err_lost),
+      .i_axi_err_lost_job(axi_err_lost_job),
+      .i_axi_err_busy(axi_err_busy)
   );
 
   task automatic fail(input string msg);
@@ -299,6 +309,8 @@ module tb_nv_ctl;
     pic_info_t       info;
     logic            info_seen;
     int              errors;
+    logic            bus;
+    logic            done_damaged;
     int              concealed;
     logic            aborted;
   } job_m;
@@ -399,6 +411,7 @@ module tb_nv_ctl;
           fail($sformatf("job_done %0d out of order", job_done));
         end
         slot_busy[job_done] = 1'b0;
+        if (job_done_seen < jobs.size()) jobs[job_done_seen].done_damaged = job_done_damaged;
         job_done_seen++;
       end
       if (kill_valid) begin
@@ -440,6 +453,8 @@ module tb_nv_ctl;
     j.info         = '0;
     j.info_seen    = 1'b0;
     j.errors       = 0;
+    j.bus          = 1'b0;
+    j.done_damaged = 1'bx;
     j.concealed    = 0;
     j.aborted      = 1'b0;
     // the job may be dispatched before the status read returns
@@ -544,6 +559,7 @@ module tb_nv_ctl;
     e.nal_offset = $urandom();
     e.bit_offset = $urandom();
     jobs[index].errors++;
+    if (cls == ERR_BUS) jobs[index].bus = 1'b1;
     @(negedge clk);
     err_valid[source] = 1'b1;
     err[source]       = e;
@@ -579,7 +595,7 @@ module tb_nv_ctl;
     j = jobs[index];
     p = j.info_seen ? j.info : '0;
     status = j.aborted ? DONE_ABORTED : p.status;
-    damaged = j.concealed != 0 || p.uses_damaged_ref;
+    damaged = j.concealed != 0 || j.bus || p.uses_damaged_ref;
     expect_w[0] = {j.w[0][31:16], 8'd0, j.w[0][3:0], damaged, 2'(status), 1'b1};
     expect_w[1] = p.poc;
     expect_w[2] = {
@@ -597,6 +613,9 @@ module tb_nv_ctl;
     expect_w[5] = {p.conf_bottom, p.conf_top};
     expect_w[6] = {16'(j.concealed), 16'(j.errors)};
     for (int i = 0; i < 8; i++) rd(R_COMP_W0 + 16'(4 * i), w[i]);
+    // the damaged flag that goes back to nv_hdr's DPB is that of the record
+    check(j.done_damaged === w[0][3], $sformatf(
+          "completion of job %0d: o_job_done_damaged differs from the record", index));
     for (int i = 0; i < 7; i++) begin
       check(w[i] == expect_w[i], $sformatf(
             "completion of job %0d: W%0d %08h, expected %08h", index, i, w[i], expect_w[i]));

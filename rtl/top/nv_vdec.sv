@@ -87,6 +87,8 @@ module nv_vdec #(
   logic conceal_rsp_valid;
   nv_pkg::conceal_rsp_t conceal_rsp;
   logic pic_info_valid;
+  logic hdr_poc_valid;
+  nv_pkg::hdr_poc_t hdr_poc;
   nv_pkg::pic_info_t pic_info;
   logic pic_done_valid;
   nv_pkg::job_t pic_done;
@@ -201,7 +203,9 @@ module nv_vdec #(
   nv_pkg::dbk_rec_t dbk;
   logic [NUM_ERR_SRC-1:0] err_valid;
   err_event_t [NUM_ERR_SRC-1:0] err;
-  logic [1:0] axi_err_lost;
+  logic [nv_pkg::AXI_ERR_QUEUES-1:0] axi_err_lost;
+  nv_pkg::job_t [nv_pkg::AXI_ERR_QUEUES-1:0] axi_err_lost_job;
+  logic [nv_pkg::MAX_JOBS-1:0] axi_err_busy;
 
   // ctl
   nv_ctl #(
@@ -255,6 +259,8 @@ module nv_vdec #(
     .o_conceal_rsp(conceal_rsp),
     .i_pic_info_valid(pic_info_valid),
     .i_pic_info(pic_info),
+    .i_hdr_poc_valid(hdr_poc_valid),
+    .i_hdr_poc(hdr_poc),
     .i_pic_done_valid(pic_done_valid),
     .i_pic_done(pic_done),
     .o_job_done_valid(job_done_valid),
@@ -264,7 +270,9 @@ module nv_vdec #(
     .i_cabac_bins(cabac_bins),
     .i_err_valid(err_valid),
     .i_err(err),
-    .i_axi_err_lost(axi_err_lost)
+    .i_axi_err_lost(axi_err_lost),
+    .i_axi_err_lost_job(axi_err_lost_job),
+    .i_axi_err_busy(axi_err_busy)
   );
 
   // axi
@@ -363,7 +371,9 @@ module nv_vdec #(
     .i_bounds_job(bounds_job),
     .o_err_valid(err_valid[nv_pkg::ERR_SRC_AXI]),
     .o_err(err[nv_pkg::ERR_SRC_AXI]),
-    .o_err_lost(axi_err_lost)
+    .o_err_lost(axi_err_lost),
+    .o_err_lost_job(axi_err_lost_job),
+    .o_err_busy(axi_err_busy)
   );
 
   // bsdma
@@ -439,6 +449,8 @@ module nv_vdec #(
     .o_slice(slice),
     .o_pic_info_valid(pic_info_valid),
     .o_pic_info(pic_info),
+    .o_poc_valid(hdr_poc_valid),
+    .o_poc(hdr_poc),
     .i_job_done_valid(job_done_valid),
     .i_job_done(job_done),
     .i_job_done_damaged(job_done_damaged),
@@ -569,10 +581,12 @@ module nv_vdec #(
     .o_motion_edge(motion_edge),
     .o_mf_valid(mf_valid),
     .i_mf_ready(mf_ready),
-    .o_mf(mf),
-    .o_err_valid(err_valid[nv_pkg::ERR_SRC_MVD]),
-    .o_err(err[nv_pkg::ERR_SRC_MVD])
+    .o_mf(mf)
   );
+
+  // a failing motion-field read is recorded by nv_axi, and nv_mvd goes on with zeroed motion
+  assign err_valid[nv_pkg::ERR_SRC_MVD] = 1'b0;
+  assign err[nv_pkg::ERR_SRC_MVD]       = '0;
 
   // inter
   nv_inter #(
