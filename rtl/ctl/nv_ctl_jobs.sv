@@ -402,7 +402,7 @@ module nv_ctl_jobs (
       info.release_mask,
       info.max_dec_pic_buffering_minus1,
       info.max_num_reorder,
-      1'b0,
+      info.not_stored,
       info.no_output_of_prior_pics,
       info.irap,
       info.pic_output_flag,

@@ -11,6 +11,3 @@ lint_off -rule UNUSEDPARAM -file "*" -match "*Parameter is not used: 'MAX_BIT_DE
 
 // fill counts of FIFOs whose consumer does not need them are left open
 lint_off -rule PINCONNECTEMPTY
-
-// pic_info_t.not_stored is not yet copied into COMP_W2[7] of the completion record
-lint_off -rule UNUSEDSIGNAL -file "*nv_ctl_jobs.sv" -match "*Bits of signal are not used: 'info'*"
