@@ -16,11 +16,14 @@ set neighbour_clock [get_pins [lindex [lsort $register_clocks] 0]]
 set inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 set outputs [all_outputs]
 
-# port budget of the whole decoder: a fifth of the period on each side
+# setup: a fifth of the period at each port, which the two sides of a boundary do not share
 set_input_delay -clock clk -reference_pin $neighbour_clock -max 625 $inputs
-set_input_delay -clock clk -reference_pin $neighbour_clock -min 50 $inputs
 set_output_delay -clock clk -reference_pin $neighbour_clock -max 625 $outputs
-set_output_delay -clock clk -reference_pin $neighbour_clock -min 50 $outputs
+
+# Hold at a boundary between units: an input may change 50 ps after the clock at the earliest, and an output of
+# -50 makes the driving unit hold its data that long, so both sides of the boundary check the same 50 ps.
+set_input_delay -clock clk -reference_pin $neighbour_clock -min 50 $inputs
+set_output_delay -clock clk -reference_pin $neighbour_clock -min -50 $outputs
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 4 $outputs
