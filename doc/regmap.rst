@@ -326,11 +326,12 @@ Code   Unit         Code   Unit
 =====  ===========  =====  ===================================
 
 The detail byte is defined by the source unit. The codes of nv_ctl and nv_axi are given in their unit
-documents. Source 5 raises no record, because nv_axi records failing motion-field reads. The POC is known from
-slice_pic_order_cnt_lsb of the picture's first slice segment header on (for an IDR picture, from the place of
-that element), and a record raised before it has POC 0. Once the header parser has reported the picture, which
-for a decoded picture follows the RPS and for a picture concealed whole comes at its end, the POC is that of the
-completion record (COMP_W1).
+documents. Source 5 raises no record, because nv_axi records failing motion-field reads. A record raised before
+slice_pic_order_cnt_lsb of the picture's first slice segment header has POC 0. From that element on, a record at
+the element included, it has the POC derived from that header (0 for an IDR picture from the place of the
+element). Once the header parser has reported the picture, which for a decoded picture follows the RPS and for a
+picture concealed whole comes at its end, the POC is that of the completion record (COMP_W1). The records of a
+picture concealed whole therefore carry the POC derived from its header, which can differ from its completion's.
 
 Requests that meet
 ------------------
