@@ -507,3 +507,24 @@ PROFILES = {f.__name__: f for f in (
 # profiles whose streams ffmpeg refuses by design; they are checked against the reference model alone
 with open(os.path.join(os.path.dirname(os.path.abspath(__file__)), "model_only")) as _f:
     MODEL_ONLY = set(_f.read().split())
+
+
+# intra pictures coded wholly as PCM without loop filtering, for the recovery tests: each CTU's samples are known
+# exactly, so a decoded CTU can be told from a concealed one
+def _pcm_picture(rng, width, height, starts):
+    sps = default_sps(width=width, height=height, log2_ctb=4, log2_min_cb=3, log2_max_tb=4, sao=False, pcm=NS(
+        bit_depth_luma=8, bit_depth_chroma=8, log2_min=3, log2_max=4, loop_filter_disabled=True))
+    pps = default_pps(init_qp=30)
+    draw = default_draw(p_pcm=1.0, p_nxn=0.0)
+    return [sequence(sps, [pps], plan_pictures(rng, sps, 1), draw, segment_starts=starts)]
+
+
+def pcm_idr(rng):
+    return _pcm_picture(rng, 32, 16, (0,))
+
+
+def pcm_segments(rng):
+    return _pcm_picture(rng, 48, 32, (0, 3))
+
+
+PROFILES.update({f.__name__: f for f in (pcm_idr, pcm_segments)})
