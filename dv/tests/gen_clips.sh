@@ -93,3 +93,17 @@ done
 cut=$(grep -obUaP '\x00\x00\x01\x40\x01' "$out/b8_open_gop.hevc" | sed -n 2p | cut -d: -f1)
 tail -c +$((cut + 1)) "$out/b8_open_gop.hevc" > "$out/b8_cra_start.hevc"
 echo "b8_cra_start $(stat -c %s "$out/b8_cra_start.hevc") bytes"
+
+# clips of the recovery tests, kept in their own folder so that the decode suites, the figures and the damage
+# campaign, which take every clip of the cases folder, leave them out
+recovery=(
+  "inter8_tmvp_32x16  32x16    3 yuv420p     testsrc2  keyint=30:bframes=0:ref=1:ctu=16:min-cu-size=8:tmvp=1:qp=28"
+)
+mkdir -p "$out/recovery"
+for entry in "${recovery[@]}"; do
+  read -r name size frames pixfmt kind params <<< "$entry"
+  ffmpeg -nostdin -hide_banner -loglevel error -f lavfi -i "$(source_of "$kind" "$size")" \
+    -frames:v "$frames" -pix_fmt "$pixfmt" -c:v libx265 -x265-params "$common:$params" \
+    -f hevc -y "$out/recovery/$name.hevc"
+  echo "recovery/$name $(stat -c %s "$out/recovery/$name.hevc") bytes"
+done
