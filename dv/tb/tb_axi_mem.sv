@@ -182,6 +182,8 @@ module tb_axi_mem #(
     void'($value$plusargs("mem_backpressure=%d", backpressure));
     void'($value$plusargs("mem_latency_min=%d", latency_min));
     void'($value$plusargs("mem_latency_max=%d", latency_max));
+    void'($value$plusargs("mem_bresp_min=%d", bresp_min));
+    void'($value$plusargs("mem_bresp_max=%d", bresp_max));
   end
 
   // memory access for the testbench
@@ -332,6 +334,51 @@ module tb_axi_mem #(
     if (prot != 3'b000) fail($sformatf("%s id %0d addr %h: prot %b, expected 000", channel, id, addr, prot));
   endfunction
 
+  // error responses for a number of bursts of an ID range that touch an address range, each counting its bursts
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    bit              on_read;
+    int unsigned     id_lo;
+    int unsigned     id_hi;
+    int unsigned     left;
+    int unsigned     hits;
+    logic [1:0]      resp;
+  } shot_t;
+
+  shot_t      shots [$];
+  logic [1:0] shot_answer;
+
+  function automatic int add_shot(input longint unsigned lo, input longint unsigned hi, input bit on_read,
+                                  input int unsigned id_lo, input int unsigned id_hi, input int unsigned bursts,
+                                  input logic [1:0] resp);
+    shot_t shot;
+    shot.lo = lo;
+    shot.hi = hi;
+    shot.on_read = on_read;
+    shot.id_lo = id_lo;
+    shot.id_hi = id_hi;
+    shot.left = bursts;
+    shot.hits = 0;
+    shot.resp = resp;
+    shots.push_back(shot);
+    return shots.size() - 1;
+  endfunction
+
+  function automatic logic [1:0] take_shot(input bit on_read, input logic [ID_W-1:0] id, input longint unsigned lo,
+                                           input longint unsigned hi);
+    shot_answer = 2'b00;
+    foreach (shots[i]) begin
+      if (shot_answer == 2'b00 && shots[i].left > 0 && shots[i].on_read == on_read && int'(id) >= shots[i].id_lo &&
+          int'(id) <= shots[i].id_hi && overlaps(shots[i].lo, shots[i].hi, lo, hi)) begin
+        shots[i].left--;
+        shots[i].hits++;
+        shot_answer = shots[i].resp;
+      end
+    end
+    return shot_answer;
+  endfunction
+
   function automatic void accept_read();
     read_t read;
     longint unsigned lo = longint'(i_araddr);
@@ -350,6 +397,7 @@ module tb_axi_mem #(
         read.hold = faults[i].hold;
       end
     end
+    if (take_shot(1'b1, i_arid, lo, hi) != 2'b00) read.resp = shot_answer;
     if (read.resp != 2'b00) bus_faults_given++;
     if (check_ref_reads && i_arid >= 8) begin
       foreach (output_lo[i])
@@ -382,6 +430,8 @@ module tb_axi_mem #(
                                          write.addr + (longint'(write.len) + 1) * BEAT_BYTES))
         write.resp = faults[i].resp;
     end
+    if (take_shot(1'b0, i_awid, write.addr, write.addr + (longint'(write.len) + 1) * BEAT_BYTES) != 2'b00)
+      write.resp = shot_answer;
     write_q.push_back(write);
   endfunction
 
