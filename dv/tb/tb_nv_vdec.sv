@@ -1248,6 +1248,8 @@ module tb_nv_vdec #(
     if (ratio < BINS_PER_CYCLE_TARGET) fail("bins per busy cycle below the target");
   endtask
 
+  `include "tb_nv_vdec_recovery.svh"
+
   initial begin
     int unsigned clips [$];
     void'($value$plusargs("test=%s", test_name));
@@ -1256,6 +1258,11 @@ module tb_nv_vdec #(
              MAX_BIT_DEPTH);
     reset_dut(10);
     case (test_name)
+      "count_write_errors": test_count_write_errors();
+      "count_limit_sweep":  test_count_limit_sweep();
+      "limit_kill":         test_limit_kill();
+      "bus_damage":         test_bus_damage();
+      "reset_async":        test_reset_async();
       "regs":            test_regs();
       "unmapped":        test_unmapped();
       "same_cycle":      test_same_cycle();

@@ -1,4 +1,5 @@
 -F ../../rtl/nv_vdec.f
++incdir+../tb
 ../formal/ctl/nv_ctl_jobs_model.sv
 ../formal/ctl/nv_ctl_jobs_sva.sv
 ../formal/ctl/nv_ctl_err_sva.sv

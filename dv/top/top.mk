@@ -218,3 +218,20 @@ $(TOP_DIR)/damaged/$(TOP_GREY_CLIP).hevc: $(TOP_CASES)/writer_sub_layers.hevc dv
 	@mkdir -p $(TOP_DIR)/edits $(TOP_DIR)/damaged
 	dv/top/damage_clip.py $< $(TOP_DIR)/edits/writer_sub_layers_keep2.hevc keep 2
 	dv/top/damage_clip.py $(TOP_DIR)/edits/writer_sub_layers_keep2.hevc $@ drop 4
+
+# the recovery tests' streams in one folder with ffmpeg's pictures: the writer's PCM pictures, made here, and the
+# clips of dv/tests/cases/recovery, which the decode suites, the figures and the damage campaign leave out
+TOP_RECOVERY         := $(TOP_DIR)/recovery
+TOP_RECOVERY_WRITTEN := pcm_idr:1 pcm_segments:1
+
+.PHONY: top-recovery
+top-recovery:
+	@mkdir -p $(TOP_RECOVERY)/cases
+	for spec in $(TOP_RECOVERY_WRITTEN); do \
+	  set -- $$(echo $$spec | tr : ' '); \
+	  dv/writer/hevc_writer.py --seed $$2 --profile $$1 --out $(TOP_RECOVERY)/cases/writer_$$1.hevc > /dev/null || exit 1; \
+	done
+	cp $(TOP_CASES)/recovery/*.hevc $(TOP_RECOVERY)/cases/
+	dv/top/make_refs.sh $(TOP_RECOVERY)/cases $(TOP_RECOVERY)/ref
+
+test-top: top-recovery
