@@ -54,9 +54,10 @@ a byte array and read bytes back.
      - AWREADY, WREADY and ARREADY low, and RVALID and BVALID withheld, in 20 % of cycles each
        (``+mem_backpressure``)
    * - write responses
-     - 10 to 60 cycles after the last data beat, in order per ID
+     - 10 to 60 cycles after the last data beat, in order per ID (``+mem_bresp_min``, ``+mem_bresp_max``)
    * - error injection
-     - address ranges answer SLVERR or DECERR on reads, writes or both; a range can also hold reads forever
+     - address ranges answer SLVERR or DECERR on reads, writes or both; a range can also hold reads forever. A
+       range can instead answer only the first N bursts of an ID range that touch it, and counts them
    * - reset
      - drops every read and write in flight, keeps the memory contents
 
@@ -269,6 +270,10 @@ Tests
 one decode test per clip of ``dv/tests/cases`` plus multi-stream and split-buffer runs. The full suite is
 written by ``dv/top/make_full_suite.sh`` and is regenerated when clips are added. Tests named ``small_``
 use the small build (4 streams, 1920x1088, 8 bits).
+The recovery tests (``count_*``, ``limit_kill_*``, ``bus_damage_*``) take their streams from ``build/top/recovery``,
+where ``make test-top`` writes the writer's ``pcm_idr`` and ``pcm_segments`` streams beside the clips of
+``dv/tests/cases/recovery`` and ffmpeg's pictures of each. They commit and collect their own jobs, so an access
+unit can be repeated, killed or damaged on purpose, and every job carries a tag of its own.
 ``make gate-top`` runs regs on the synthesized netlist of each build, with every register starting unknown
 and every control output required to be known after reset (Layout, section Gate-level test).
 
@@ -471,6 +476,42 @@ and every control output required to be known after reset (Layout, section Gate-
        POC 0 and stream 0's next picture takes that number, and twice more the other way round. Both streams
        must equal ffmpeg, and a checker on the mv stream fails the test unless a number released by one
        stream's picture is taken by the other stream's next picture start
+   * - count_write_errors
+     - every write burst into one buffer of a job answered with SLVERR or DECERR, for each buffer in turn (the
+       reference copy's luma and CbCr planes, the luma and chroma planes, the motion field) and for
+       ``writer_pcm_idr`` (32x16) and ``writer_pcm_segments`` (48x32), twelve jobs queued back to back: one BUS
+       record of nv_axi per failing burst with the job's stream and tag, COMP_W6 equal to the records of the job,
+       and the jobs without a fault decoded clean and equal to ffmpeg
+   * - count_limit_sweep
+     - ``writer_pcm_segments`` with a fixed memory latency of 30 cycles and no backpressure, its active cycles
+       taken from COMP_W7 without a limit, then JOB_LIMIT stepped a cycle at a time from 40 cycles before the
+       shortest run to 2 after the longest, one job at a time and then three queued at once. Each job's records
+       are the job limit's WATCHDOG record alone or none, COMP_W6 equals them, a job whose limit lies 32 cycles
+       or more before its COMP_W7 has the record and one whose limit is at or after it has none, an aborted
+       job's CTUs are each ffmpeg's or mid-grey (as many as COMP_W6 counts concealed), and a decoded one is
+       ffmpeg's picture
+   * - limit_kill_pcm, limit_kill_intra, limit_kill_next_job
+     - JOB_LIMIT swept across a whole job (fixed fractions of its length without a limit, and fine steps over
+       its first part, where the bitstream is fetched), memory latency 10 to 40 cycles: ``writer_pcm_segments``
+       and ``writer_pcm_idr``, and ``intra8_200x120``. A killed job has the job limit's WATCHDOG record and no
+       other, COMP_W6 equals its records, its status is aborted or decoded, a picture with a concealed CTU is
+       damaged, every byte of a written picture is written once, the CTUs of a PCM picture are each ffmpeg's or
+       mid-grey (as many as are counted concealed), and an unconcealed non-PCM picture is ffmpeg's.
+       limit_kill_next_job puts JOB_LIMIT 334 ahead of the steps and leaves out the fine ones, so each job's
+       picture must survive the kills of the jobs before it
+   * - bus_damage_ref_read, bus_damage_mf_read, bus_damage_sample_write, bus_damage_ref_write
+     - ``recovery/inter8_tmvp_32x16`` (I, P, P, each P picture listing only the picture before it), run twice,
+       with one burst answered SLVERR in picture 1 and then in picture 2: the first reference-sample read
+       (IDs 8 to 15), the collocated motion-field read (ID 2), a write of the picture's luma samples or a write of
+       its reference copy's CbCr plane. The picture of the failing burst and the pictures that reference it are
+       damaged, the others are not and equal ffmpeg's, every picture is decoded without concealment and written
+       once, and the failing burst gives exactly one BUS record, from nv_inter for the sample read and from nv_axi
+       for the others
+   * - reset_async
+     - a register read and a register write whose responses the host holds (RREADY and BREADY low), IRQ_STATUS
+       bit 3 set and enabled and memory reads outstanding, then i_rst_n falling 1, 4 and 8 time units after a
+       rising edge (three rounds): every valid and ready output of both buses and o_irq sampled low right after
+       the fall and between the next edges, and the registers at their reset values afterwards
 
 Damage campaign
 ---------------

@@ -360,6 +360,12 @@ after a legal 64x64 sequence, so the stream has pictures and the broken sequence
        of 18 ones) or of 32,768, end_of_slice_segment_flag 0 at the last CTU of the picture, the first entry
        point one byte late, and end_of_subset_one_bit 0
 
+Two legal profiles are not in the committed set either: the top-level recovery tests write them at test time
+(``TOP_RECOVERY_WRITTEN``) and compare them with ffmpeg. Each is one IDR picture at CTB 16 whose every CU is PCM
+with 8-bit samples and pcm_loop_filter_disabled_flag 1, with SAO off, so every decoded sample equals the coded
+one and a concealed CTU (mid-grey) is told from a decoded one. pcm_idr is 32x16 in one slice, pcm_segments
+48x32 in two slices starting at CTBs 0 and 3.
+
 The size column gives the coded size. The conformance window crops output_flags to 72x44 and conf_window to
 96x58 in this draw. ffmpeg outputs 2 of the 6 pictures of output_flags, because two have pic_output_flag 0 and
 the second IDR drops the two that still wait for output. Every stream is below 26 KB.
