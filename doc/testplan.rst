@@ -485,11 +485,13 @@ and every control output required to be known after reset (Layout, section Gate-
    * - count_limit_sweep
      - ``writer_pcm_segments`` with a fixed memory latency of 30 cycles and no backpressure, its active cycles
        taken from COMP_W7 without a limit, then JOB_LIMIT stepped a cycle at a time from 40 cycles before the
-       shortest run to 2 after the longest, one job at a time and then three queued at once. Each job's records
-       are the job limit's WATCHDOG record alone or none, COMP_W6 equals them, a job whose limit lies 32 cycles
-       or more before its COMP_W7 has the record and one whose limit is at or after it has none, an aborted
-       job's CTUs are each ffmpeg's or mid-grey (as many as COMP_W6 counts concealed), and a decoded one is
-       ffmpeg's picture
+       shortest run to 2 after the longest, one job at a time. Each job's records are the job limit's WATCHDOG
+       record alone or none, COMP_W6 equals them, a job whose limit lies 32 cycles or more before its COMP_W7
+       has the record and one whose limit is at or after it has none, an aborted job's CTUs are each ffmpeg's
+       or mid-grey (as many as COMP_W6 counts concealed), and a decoded one is ffmpeg's picture. With
+       ``+queued=3`` the sweep is then repeated with three jobs committed at once for every third limit; that
+       run (seed 141) takes 480,000 cycles and reached 13 GB of memory in the simulator, so it is not in the
+       suite
    * - limit_kill_pcm, limit_kill_intra, limit_kill_next_job
      - JOB_LIMIT swept across a whole job (fixed fractions of its length without a limit, and fine steps over
        its first part, where the bitstream is fetched), memory latency 10 to 40 cycles: ``writer_pcm_segments``

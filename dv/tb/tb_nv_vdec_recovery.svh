@@ -316,14 +316,19 @@
       fail($sformatf("JOB_LIMIT %0d tag %h: no WATCHDOG record for a job that ran %0d cycles", limit, rec.tag,
                      rec.cycles));
     if (limit >= rec.cycles && records.size() != 0)
-      fail($sformatf("JOB_LIMIT %0d tag %h: a WATCHDOG record for a job that completed after %0d cycles", limit,
-                     rec.tag, rec.cycles));
+      fail($sformatf("JOB_LIMIT %0d tag %h: a WATCHDOG record, though the job completed within its limit, in %0d cycles",
+                     limit, rec.tag, rec.cycles));
     if (rec.status == DONE_ABORTED) begin
       int unsigned decoded;
       int unsigned grey;
       int unsigned other;
       recovery_written(index, written, once);
-      recovery_ctus(index, 0, decoded, grey, other);
+      if (written) recovery_ctus(index, 0, decoded, grey, other);
+      else begin
+        decoded = 0;
+        grey = 0;
+        other = 0;
+      end
       if (records.size() == 0) fail($sformatf("JOB_LIMIT %0d tag %h: aborted without a record", limit, rec.tag));
       if (other != 0 || grey != rec.concealed || rec.damaged != (grey != 0))
         fail($sformatf("JOB_LIMIT %0d tag %h: %0d CTUs decoded, %0d grey and %0d neither; %0d concealed, damaged %0d",
@@ -349,7 +354,10 @@
     int unsigned first_limit;
     int unsigned last_limit;
     int unsigned margin = 40;
+    int unsigned queued = 1;
     void'($value$plusargs("sweep_margin=%d", margin));
+    void'($value$plusargs("queued=%d", queued));
+    if (queued == 0) queued = 1;
     u_jobs.setup_streams();
     write_reg(REG_CTRL, 32'h1);
     u_jobs.load_clip("writer_pcm_segments", 0, 1'b1, c);
@@ -374,22 +382,22 @@
     first_limit = shortest - margin;
     last_limit = longest + 2;
 
-    // one job at a time, then three at once, so that a job starts while the one before it is in the back end
-    for (int unsigned limit = first_limit; limit <= last_limit; limit++) begin
-      int unsigned index;
-      write_reg(REG_JOB_LIMIT, limit);
-      recovery_submit(c, 0, 0, 32'h1, index);
-      recovery_wait(index, 400000);
-      recovery_settle();
-      check_limit_job(index, limit, shortest);
-    end
-    for (int unsigned limit = first_limit; limit <= last_limit; limit += 3) begin
-      int unsigned index [3];
-      write_reg(REG_JOB_LIMIT, limit);
-      foreach (index[k]) recovery_submit(c, 0, 0, 32'h1, index[k]);
-      foreach (index[k]) recovery_wait(index[k], 400000);
-      recovery_settle();
-      foreach (index[k]) check_limit_job(index[k], limit, shortest);
+    // one job at a time; then, with +queued=N, N jobs committed at once for each limit, so that a job starts
+    // while the one before it is in the back end
+    for (int unsigned group = 1; group <= queued; group += queued - 1) begin
+      for (int unsigned limit = first_limit; limit <= last_limit; limit += group) begin
+        int unsigned index [$];
+        write_reg(REG_JOB_LIMIT, limit);
+        for (int unsigned k = 0; k < group; k++) begin
+          int unsigned next;
+          recovery_submit(c, 0, 0, 32'h1, next);
+          index.push_back(next);
+        end
+        foreach (index[k]) recovery_wait(index[k], 400000);
+        recovery_settle();
+        foreach (index[k]) check_limit_job(index[k], limit, shortest);
+      end
+      if (queued == 1) break;
     end
     write_reg(REG_JOB_LIMIT, 32'd0);
     recovery_no_drops();
@@ -404,6 +412,7 @@
     string name = "";
     int unsigned steps = 16;
     int unsigned fine_step = 8;
+    int unsigned fine_from = 0;
     int unsigned fine_to = 0;
     int unsigned first_limits [$];
     string limit_list;
@@ -413,6 +422,7 @@
     end
     void'($value$plusargs("steps=%d", steps));
     void'($value$plusargs("fine_step=%d", fine_step));
+    void'($value$plusargs("fine_from=%d", fine_from));
     void'($value$plusargs("fine_to=%d", fine_to));
     // limits run ahead of the sweep, given as a comma-separated list
     if ($value$plusargs("limits=%s", limit_list)) begin
@@ -453,7 +463,8 @@
       // coarse steps across the job, and fine ones over its first quarter, where the bitstream is fetched
       for (int unsigned step = 1; step < steps; step++) limits.push_back(length * step / steps);
       if (fine_step > 0)
-        for (int unsigned limit = fine_step; limit < (fine_to > 0 ? fine_to : length / 4); limit += fine_step)
+        for (int unsigned limit = fine_from > 0 ? fine_from : fine_step; limit < (fine_to > 0 ? fine_to : length / 4);
+             limit += fine_step)
           limits.push_back(limit);
       foreach (first_limits[l]) limits.push_front(first_limits[first_limits.size() - 1 - l]);
       foreach (limits[l]) begin
