@@ -507,7 +507,7 @@ and every control output required to be known after reset (Layout, section Gate-
        (IDs 8 to 15), the collocated motion-field read (ID 2), a write of the picture's luma samples or a write of
        its reference copy's CbCr plane. The picture of the failing burst and the pictures that reference it are
        damaged, the others are not and equal ffmpeg's, every picture is decoded without concealment and written
-       once, and the failing burst gives exactly one BUS record, from nv_inter for the sample read and from nv_axi
+       once, and the failing burst gives exactly one BUS record, from nv_inter for the reference read and from nv_axi
        for the others
    * - reset_async
      - a register read and a register write whose responses the host holds (RREADY and BREADY low), IRQ_STATUS

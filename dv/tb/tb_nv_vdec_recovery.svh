@@ -687,7 +687,7 @@
 
       // reset falls between edges and is sampled between edges
       @(posedge i_clk);
-      #(offsets[round]);
+      repeat (offsets[round]) #1;
       i_rst_n = 1'b0;
       #1;
       for (int edge_count = 0; edge_count < 4; edge_count++) begin
