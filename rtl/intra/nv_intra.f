@@ -12,4 +12,5 @@ nv_intra_fwd.sv
 nv_intra_dispatch.sv
 nv_intra_seq.sv
 nv_intra_out.sv
+nv_intra_queue.sv
 nv_intra.sv

@@ -26,7 +26,9 @@ module nv_intra
 );
 
   localparam int unsigned SW          = MAX_BIT_DEPTH;
-  localparam int unsigned IN_DEPTH    = 8;
+  localparam int unsigned IPRED_DEPTH = 8;
+  localparam int unsigned PRED_DEPTH  = 64;
+  localparam int unsigned RESID_DEPTH = 64;
 
   typedef logic [SW-1:0] pix_t;
 
@@ -41,13 +43,13 @@ module nv_intra
   logic       ipred_valid;
   logic       ipred_pop;
   ipred_rec_t ipred_head;
-  logic [$clog2(IN_DEPTH+1)-1:0] pred_count;
-  logic [$clog2(IN_DEPTH+1)-1:0] resid_count;
-  logic [$clog2(IN_DEPTH+1)-1:0] ipred_count;
+  logic [$clog2(PRED_DEPTH+1)-1:0] pred_count;
+  logic [$clog2(RESID_DEPTH+1)-1:0] resid_count;
+  logic [$clog2(IPRED_DEPTH+1)-1:0] ipred_count;
 
-  nv_fifo #(
+  nv_intra_queue #(
     .WIDTH($bits(pred_rec_t)),
-    .DEPTH(IN_DEPTH)
+    .DEPTH(PRED_DEPTH)
   ) u_pred_fifo (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -60,9 +62,9 @@ module nv_intra
     .o_count(pred_count)
   );
 
-  nv_fifo #(
+  nv_intra_queue #(
     .WIDTH($bits(resid_rec_t)),
-    .DEPTH(IN_DEPTH)
+    .DEPTH(RESID_DEPTH)
   ) u_resid_fifo (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -77,7 +79,7 @@ module nv_intra
 
   nv_fifo #(
     .WIDTH($bits(ipred_rec_t)),
-    .DEPTH(IN_DEPTH)
+    .DEPTH(IPRED_DEPTH)
   ) u_ipred_fifo (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -616,8 +618,7 @@ module nv_intra
 
   property p_counts_in_range;
     @(posedge i_clk) disable iff (!i_rst_n)
-      int'(pred_count) <= IN_DEPTH && int'(resid_count) <= IN_DEPTH && int'(ipred_count) <= IN_DEPTH
-;
+      int'(pred_count) <= PRED_DEPTH && int'(resid_count) <= RESID_DEPTH && int'(ipred_count) <= IPRED_DEPTH;
   endproperty
   assert property (p_counts_in_range);
 
