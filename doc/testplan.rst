@@ -790,48 +790,44 @@ b8_zoom_320x192   320x192   I B B B P B B B P testsrc2 zoomed in by 2 % a       
 
 The figure divides the whole span by all 239 CTUs of the 26 pictures. Beside it the testbench prints figures
 without a target, in which each picture takes the cycles from the previous completion to its own: the inter
-pictures alone, the IRAP pictures alone and each clip. On the design of commit 81edda4, with the simulator's
+pictures alone, the IRAP pictures alone and each clip. On the design of commit 8829378, with the simulator's
 seeds 1, 2 and 3 (``TOP_SEED``):
 
 ========================================= ========================== ===============
-figure (make perf-ctu, 81edda4)           cycles per 64x64 CTU       target
+figure (make perf-ctu, 8829378)           cycles per 64x64 CTU       target
 ========================================= ========================== ===============
-every picture, IRAP pictures included     2,750.7, 2,757.8, 2,747.4  at most 2,300
-inter pictures alone (23)                 2,694.0, 2,699.4, 2,688.6  none
-IRAP pictures alone (3)                   3,196.0, 3,216.0, 3,209.3  none
-p8_pan_256x64                             4,220.9, 4,249.0, 4,220.9  none
-b8_hier_256x128                           2,367.0, 2,359.5, 2,372.0  none
-b8_zoom_320x192                           2,606.9, 2,616.7, 2,598.3  none
+every picture, IRAP pictures included     2,218.8, 2,224.1, 2,222.3  at most 2,300
+inter pictures alone (23)                 2,100.7, 2,103.1, 2,103.6  none
+IRAP pictures alone (3)                   3,146.7, 3,174.7, 3,154.7  none
+p8_pan_256x64                             3,758.5, 3,775.4, 3,774.3  none
+b8_hier_256x128                           1,959.0, 1,961.0, 1,961.0  none
+b8_zoom_320x192                           1,992.5, 1,996.7, 1,993.8  none
 ========================================= ========================== ===============
 
-The target is missed and listed in the known issues. A run took 100 to 228 s of wall time on the shared machine.
-The probe ``tb_perf_probe``, which only this target compiles and binds into ``nv_vdec``, prints where the cycles
-go. Its counts below are from seed 1, over the cycles in which a later picture of a clip is the oldest job in
-flight.
+The target is met on every seed, and every picture matches ffmpeg's. A run took 126 to 132 s of wall time on the
+shared machine. The probe ``tb_perf_probe``, which only this target compiles and binds into ``nv_vdec``, prints
+where the cycles go. Its counts below are from seed 1, over the cycles in which a later picture of a clip is the
+oldest job in flight.
 
-* nv_ctu parses a CU only when its cu, pred, lf and tu outputs all have room. nv_intra takes the pred records in
-  order from an 8-entry FIFO. It takes an inter CU only once every block before it is written, and then takes the
-  CU's prediction samples from nv_inter before the next record. The pred stream is stalled in 67.6 % of the cycles,
-  while the cu stream to nv_mvd and the mv stream to nv_inter are idle in 97.6 % and 97.9 %. nv_mvd and the
-  reference lookup of nv_inter therefore run only a few CUs ahead of reconstruction.
-* The reference cache makes 49.0 reads a CTU and holds 5.0 in flight on average, against the 48 that its IDs
-  allow, at a mean of 276 cycles from request to last beat. By Little's law that is 49.0 x 276 / 5.0 = 2,705
-  cycles a CTU, against the 2,694 measured. A miss waits at the head of its queue in 4.7 % of the cycles and on
-  the watermark in 2.8 %, so the fill path itself is not the limit.
-* nv_intra's output (the recon stream, 770 beats a CTU) moves in 28.6 % of the cycles and the ipred stream from
-  nv_inter is idle in 69.5 %. nv_cabac is busy in 40.9 % of the cycles at 0.98 bins a busy cycle.
-* The IRAP pictures take 13.1 % of the cycles for 11.3 % of the CTUs. They carry 2,631 bins a CTU, and nv_cabac
-  is busy in 74.5 % of their cycles at 1.11 bins a busy cycle, so they are bound by the arithmetic decoder at
-  about 2,400 cycles a CTU before any other wait. With them as measured, the inter pictures would have to reach
-  2,186 cycles a CTU for the average to meet 2,300.
+* nv_ctu parses a CU only when its cu, pred, lf and tu outputs all have room. nv_intra's pred and resid FIFOs
+  hold 64 records each, so the pred stream is stalled in only 1.8 % of the cycles, and nv_ctu now waits mostly
+  on the lf stream to nv_dbf, which is stalled in 33.9 %. The resid stream is stalled in 25.0 %.
+* nv_intra takes an inter CU only once every block before it is written, and then takes the CU's prediction
+  samples from nv_inter before the next record. The ipred stream moves in 33.6 % of the cycles and the recon
+  stream in 36.7 %.
+* The reference cache makes 44.1 reads a CTU and holds 6.8 in flight on average, against the 48 that its IDs
+  allow, at a mean of 288 cycles from request to last beat. A miss waits at the head of its queue in 7.5 % of
+  the cycles and on the watermark in 4.9 %. nv_cabac is busy in 59.6 % of the cycles at 0.86 bins a busy cycle.
+* The IRAP pictures take 16.0 % of the cycles for 11.3 % of the CTUs. They carry 2,671 bins a CTU, and nv_cabac
+  is busy in 81.3 % of their cycles at 1.04 bins a busy cycle, so they are bound by the arithmetic decoder.
 * p8_pan_256x64 is one CTU row high, so the reference reads of each P picture wait on the watermark until the
   picture before it has written its last row, and its 4 CTUs a picture carry the whole gap from one picture's
-  last sample write to the next one's first (1,714 cycles on average over all pictures).
+  last sample write to the next one's first (651 cycles on average over all pictures).
 
-The same run with a read latency of 10 to 20 cycles and no backpressure (``+mem_latency_min=10
-+mem_latency_max=20 +mem_backpressure=0``, outside the target's conditions) gave 2,202.7 cycles a CTU, 2,086.4
-for the inter pictures, with 1.5 reads in flight. The read latency thus costs about 600 cycles a CTU of the
-inter pictures, and the rest is the serial hand-off between nv_inter and nv_intra.
+On 81edda4, whose pred and resid FIFOs held 8 records, the same seeds gave 2,750.7, 2,757.8 and 2,747.4, with the
+pred stream stalled in 67.6 % of the cycles and 5.0 reads in flight. The same run on 81edda4 with a read latency
+of 10 to 20 cycles and no backpressure (``+mem_latency_min=10 +mem_latency_max=20 +mem_backpressure=0``, outside
+the target's conditions) gave 2,202.7 cycles a CTU, 2,086.4 for the inter pictures, with 1.5 reads in flight.
 
 Verilator
 ---------

@@ -11,8 +11,9 @@ Clip1(prediction + residual) at eight samples a cycle.
 
 The unit has these parts:
 
-* three input FIFOs and the record decode (``nv_intra``), and the CTU sequencer (``nv_intra_seq``), which holds
-  the picture parameters and walks the CTU's records in decoding order;
+* three input FIFOs, of which the pred and resid ones are RAM FIFOs (``nv_intra_queue``), the record decode
+  (``nv_intra``), and the CTU sequencer (``nv_intra_seq``), which holds the picture parameters and walks the CTU's
+  records in decoding order;
 * two CTB buffers (``nv_intra_ctb_buf``) with their port selection and busy flags (``nv_intra_ctb_pair``), one
   being reconstructed while the other is sent to nv_dbf;
 * the decoded and intra maps of the CTB (``nv_intra_map``);
@@ -303,15 +304,15 @@ Queues and deadlock
      - Depth
      - Reason
    * - pred input
-     - 8
-     - absorbs the lead of the pred stream (a PRED_CU per CU and the blocks in the dispatch slots) so that nv_ctu
-       seldom waits on it
+     - 64
+     - lets nv_ctu parse several CUs ahead of reconstruction, so that nv_mvd and nv_inter start the reference
+       reads of later inter CUs while an inter CU waits for its prediction samples
    * - resid input
-     - 8
-     - keeps a block's rows streaming at a beat a cycle
+     - 64
+     - holds the residual rows of those later CUs, which nv_itq sends before nv_intra can take them
    * - ipred input
      - 8
-     - the same for inter prediction samples
+     - keeps an inter CU's sample rows streaming at a beat a cycle
    * - dispatch slots
      - 2
      - the next block and the one after it, so that one builder reads while the other waits for its pending block
@@ -328,6 +329,11 @@ Queues and deadlock
    * - recon output
      - 4
      - registered output; credits cover the read latency of the buffer
+
+The pred and resid FIFOs keep their records in ``nv_ram_1r1w`` (94 and 132 bits a word) and read the oldest
+ahead into four head registers, which give one record a cycle. A record pushed while the RAM and its read are
+empty goes straight to the head registers, so an empty FIFO presents it in the next cycle as a register FIFO
+would. The ready output and the RAM read depend only on registers.
 
 nv_intra cannot deadlock with its producers. Every input stream is in decoding order, and nv_intra consumes each
 in that order. At any time it waits for exactly one next record: the head of the pred stream, the RESID_TU or
