@@ -804,7 +804,7 @@ b8_hier_256x128                           1,959.0, 1,961.0, 1,961.0  none
 b8_zoom_320x192                           1,992.5, 1,996.7, 1,993.8  none
 ========================================= ========================== ===============
 
-The target is met on every seed, and every picture matches ffmpeg's. A run took 126 to 132 s of wall time on the
+The target is met on every seed, and every picture matches ffmpeg's. A run took 123 to 132 s of wall time on the
 shared machine. The probe ``tb_perf_probe``, which only this target compiles and binds into ``nv_vdec``, prints
 where the cycles go. Its counts below are from seed 1, over the cycles in which a later picture of a clip is the
 oldest job in flight.
