@@ -79,6 +79,7 @@ Ports
 port                  dir   use
 ===================== ===== ================================================================================
 i_job_valid/ready     in    job records in commit order, popped when the previous job has been stored
+i_job_start_valid     in    with i_job_start: nv_bsdma takes the next job of that slot (fe_job handshake)
 i_kill_valid, i_kill  in    job-limit expiry of a job slot, taken at the next NAL unit boundary
 i_hring               in    header ring port
 o_hring_ctl           out   advance, handover and done, combinational from the ring window (see below)
@@ -118,6 +119,12 @@ with done, an end of sequence NAL unit makes the next picture start a new coded 
 VCL NAL unit pops its look-ahead record. At the job-end marker nv_hdr sends K_PIC_END when a picture was
 started, pops the job-end look-ahead record, acknowledges the marker with done and stores the stream's
 state.
+
+A kill of the job being parsed marks it killed, and its remaining NAL units are dropped. A kill of any other
+slot is kept pending, and the next job that nv_hdr starts in that slot starts killed. The pending kill is
+cleared when nv_bsdma takes the slot's next job, because a kill always comes before its job's completion and
+so before the slot is reused. A kill seen in the cycle of that take is kept, since it can only be of the
+job taken.
 
 Parameter sets
 ^^^^^^^^^^^^^^

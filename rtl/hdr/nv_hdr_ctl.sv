@@ -17,6 +17,8 @@ module nv_hdr_ctl
   /* verilator lint_on UNUSEDSIGNAL */
   input  nv_pkg::job_start_t          i_job,
   input  logic                        i_job_valid,
+  input  nv_pkg::job_t                i_job_start,
+  input  logic                        i_job_start_valid,
   input  nv_pkg::job_t                i_kill,
   input  logic                        i_kill_valid,
   /* verilator lint_off UNUSEDSIGNAL */
@@ -292,6 +294,11 @@ module nv_hdr_ctl
     fail_class           = ERR_SYNTAX_RANGE;
 
     // kills
+    // a kill that comes after nv_hdr has finished its job would otherwise stay pending for the next job of
+    // the slot, so the pending kill is dropped when nv_bsdma takes that next job
+    if (i_job_start_valid) begin
+      kill_pending_nxt[i_job_start] = 1'b0;
+    end
     if (i_kill_valid) begin
       if (state_r != H_IDLE && i_kill == o_job.job) begin
         killed_nxt = 1'b1;

@@ -424,6 +424,8 @@ module nv_vdec #(
     .i_job_valid(hdr_job_valid),
     .o_job_ready(hdr_job_ready),
     .i_job(hdr_job),
+    .i_job_start_valid(fe_job_valid && fe_job_ready),
+    .i_job_start(fe_job.job),
     .i_kill_valid(kill_valid),
     .i_kill(kill),
     .i_hring(hring),
