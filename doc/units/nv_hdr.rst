@@ -637,7 +637,7 @@ Status
 Built: every module above, with the behaviour this document describes. The unit is clean under the
 lint and slang front ends and passes the synthesis front-end check.
 
-Tested (make test-hdr, 100 tests, all passing): the testbench plays Annex B files through its own
+Tested (make test-hdr, 108 tests, all passing): the testbench plays Annex B files through its own
 emulation-prevention removal and ring model (data arriving a few bytes per cycle), feeds look-ahead
 records with random gaps, models the parameter-set memory with 4 to 40 cycles of latency and random
 backpressure, and checks every picture parameter, tile boundary, scaling-list byte, slice parameter,
@@ -754,7 +754,15 @@ parser raises done and a fault in the same cycle. The suite runs:
   completion (DPB flag), or before it (ref_jobs), and a hierarchical-B clip with two damaged pictures;
 - a slow consumer, two runs from a random start state, a reset in mid-traffic and one while the first
   parameter-set write is unanswered, a kill before the job starts, two interleaved streams (three
-  clips), and the small build, which decodes 8-bit streams and refuses 10-bit ones.
+  clips), and the small build, which decodes 8-bit streams and refuses 10-bit ones;
+- a job killed after nv_hdr has finished it, while the next job is parsed, and the next job of its slot,
+  which must decode as if there had been no kill (kill_after_finish), and the last job killed inside its first
+  slice segment header with its data cut three cycles later, which must raise no error event and end with
+  NO_PICTURE (kill_in_header). The testbench stands for nv_bsdma in taking each job as soon as the job
+  before it has started;
+- the POC output in missing_ref, segments, clip_b8_slices and kill_after_finish: one pulse per job, with the
+  job slot and POC of the picture line of the stream, and none later than the REF_MISSING event of the same
+  header.
 
 At top level, make test-top was run in full on the design before generated pictures were kept in the DPB: 48 of
 its 50 cases pass, every decode case among them, so no new check flags a clean clip or a writer stream there.
@@ -774,7 +782,7 @@ Not built or not tested:
 - With cprms_present_flag = 0 the flags of the previous hrd_parameters( ) are kept as the standard says,
   and ffmpeg's parser instead reads them as 0, so no test covers that case.
 - The data of VPS, SPS and PPS extensions other than the range extensions is not parsed.
-- A kill takes effect at the next NAL unit boundary. A kill in the middle of a job, a RASL picture
+- A kill takes effect at the next NAL unit boundary. A RASL picture
   skipped in the middle of a stream, an end of sequence NAL unit, long-term pictures with a POC MSB cycle
   other than 0, B-slice list modification and the WPP entry-point limit have no directed test.
 - Not tested by a directed test, though built: sps_max_num_reorder_pics not below the value

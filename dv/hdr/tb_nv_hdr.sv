@@ -18,8 +18,12 @@ module tb_nv_hdr #(
   logic               job_valid;
   logic               job_ready;
   job_start_t         job;
+  logic               take_valid;
+  job_t               take_job;
   logic               kill_valid;
   job_t               kill;
+  logic               poc_valid;
+  hdr_poc_t           poc_out;
   ring_port_t         hring;
   ring_ctl_t          hring_ctl;
   logic               la_valid;
@@ -62,6 +66,8 @@ module tb_nv_hdr #(
     .i_job_valid(job_valid),
     .o_job_ready(job_ready),
     .i_job(job),
+    .i_job_start_valid(take_valid),
+    .i_job_start(take_job),
     .i_kill_valid(kill_valid),
     .i_kill(kill),
     .i_hring(hring),
@@ -87,6 +93,8 @@ module tb_nv_hdr #(
     .o_slice(slice_rec),
     .o_pic_info_valid(pic_info_valid),
     .o_pic_info(pic_info),
+    .o_poc_valid(poc_valid),
+    .o_poc(poc_out),
     .i_job_done_valid(job_done_valid),
     .i_job_done(job_done),
     .i_job_done_damaged(job_done_damaged),
@@ -244,6 +252,10 @@ module tb_nv_hdr #(
   int  ring_nal;
   int  ring_ptr;
   int  ring_arrived;
+  // a killed job's data ends where the fetch stood, here after the first bytes of one NAL unit
+  localparam int CUT_BYTES = 4;
+  int  cut_nal = -1;
+  bit  cut_done;
   bit  ring_at_end;
   int  jobs_done;
   int  handover_bit[$];
@@ -278,7 +290,7 @@ module tb_nv_hdr #(
       end else begin
         hring.window     = rbsp_bits(ring_nal, ring_ptr, ring_arrived);
         hring.avail      = 6'((ring_arrived * 8 - ring_ptr) > 32 ? 32 : ring_arrived * 8 - ring_ptr);
-        hring.nal_end    = ring_arrived == nal_len[ring_nal];
+        hring.nal_end    = ring_arrived == nal_len[ring_nal] || (ring_nal == cut_nal && cut_done);
         hring.bit_pos    = 32'(ring_ptr);
         hring.removed    = 32'((ring_ptr >> 3) < nal_len[ring_nal] ? ep_before[nal_start[ring_nal] + (ring_ptr >> 3)]
                                                                     : ep_before[nal_start[ring_nal] + nal_len[ring_nal] - 1]);
@@ -349,7 +361,7 @@ module tb_nv_hdr #(
           index_n   = ring_index + 1;
           arrived_n = 0;
           ptr_n     = 0;
-          if (index_n >= job_count[ring_job]) begin
+          if (index_n >= job_count[ring_job] || (ring_nal == cut_nal && cut_done)) begin
             end_n = 1'b1;
           end else begin
             nal_n = job_first[ring_job] + index_n;
@@ -358,6 +370,9 @@ module tb_nv_hdr #(
           arrived_n = ring_arrived + $urandom_range(0, 6);
           if (arrived_n > nal_len[ring_nal]) begin
             arrived_n = nal_len[ring_nal];
+          end
+          if (ring_nal == cut_nal && arrived_n > CUT_BYTES) begin
+            arrived_n = CUT_BYTES;
           end
         end
       end
@@ -445,11 +460,53 @@ module tb_nv_hdr #(
   end
 
   assign job_valid  = i_rst_n && jobs_sent < job_first.size();
-  // +kill_last: the last job's slot is killed before the job starts
-  bit kill_last;
+  // nv_bsdma takes each job before nv_hdr may start it, here as soon as the previous job has started
+  int jobs_taken;
+  assign take_valid = i_rst_n && jobs_taken == jobs_sent && jobs_sent < job_first.size();
+  assign take_job   = job_t'(jobs_sent % 16);
   always @(posedge i_clk) begin
-    kill_valid <= i_rst_n && kill_last && cycle == 3;
-    kill       <= job_t'((job_first.size() - 1) % 16);
+    if (!i_rst_n) begin
+      jobs_taken <= 0;
+    end else if (take_valid) begin
+      jobs_taken <= jobs_taken + 1;
+    end
+  end
+
+  // +kill_last: the last job is killed after nv_bsdma has taken it and before nv_hdr starts it
+  // +kill_done=N: job N is killed after nv_hdr has finished it, while job N+1 is parsed
+  // +kill_in_header: the last job is killed inside its first slice segment header, and its data is cut there
+  bit kill_last;
+  bit kill_last_sent;
+  int kill_done;
+  bit kill_done_sent;
+  bit kill_in_header;
+  int cut_wait;
+  always @(posedge i_clk) begin
+    kill_valid <= 1'b0;
+    if (!i_rst_n) begin
+      kill_last_sent <= 1'b0;
+      kill_done_sent <= 1'b0;
+      cut_done       <= 1'b0;
+      cut_wait       <= 0;
+    end else if (kill_last && !kill_last_sent && jobs_taken == job_first.size() && jobs_sent < job_first.size()) begin
+      kill_valid     <= 1'b1;
+      kill           <= job_t'((job_first.size() - 1) % 16);
+      kill_last_sent <= 1'b1;
+    end else if (kill_done >= 0 && !kill_done_sent && jobs_sent == kill_done + 2) begin
+      kill_valid     <= 1'b1;
+      kill           <= job_t'(kill_done % 16);
+      kill_done_sent <= 1'b1;
+    end else if (kill_in_header && cut_wait == 0 && ring_nal == cut_nal && ring_ptr >= 16 &&
+                 ring_arrived == CUT_BYTES) begin
+      kill_valid <= 1'b1;
+      kill       <= job_t'(ring_job % 16);
+      cut_wait   <= 1;
+    end
+    // the fetch stops a few cycles after the kill
+    if (i_rst_n && cut_wait != 0 && !cut_done) begin
+      cut_wait <= cut_wait + 1;
+      cut_done <= cut_wait == 3;
+    end
   end
 
   always @(posedge i_clk) begin
@@ -1501,6 +1558,62 @@ module tb_nv_hdr #(
     end
   end
 
+  // +poc_check: one POC pulse per job, from its picture's first slice segment, ahead of the REF_MISSING
+  // event of that header, with the POC that the picture line of the stream gives
+  bit     poc_check;
+  bit     poc_in_job[16];
+  int     poc_got_job[$];
+  longint poc_got[$];
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      foreach (poc_in_job[k]) poc_in_job[k] = 1'b0;
+    end else if (poc_check) begin
+      if (job_valid && job_ready) begin
+        poc_in_job[job.job] = 1'b0;
+      end
+      if (poc_valid) begin
+        if (poc_in_job[poc_out.job]) begin
+          $error("cycle %0d: second POC pulse for job slot %0d", cycle, poc_out.job);
+          errors++;
+        end
+        poc_in_job[poc_out.job] = 1'b1;
+        poc_got_job.push_back(int'(poc_out.job));
+        poc_got.push_back($signed(poc_out.poc));
+      end
+      if (err_valid && err.err_class == ERR_REF_MISSING && !poc_in_job[err.job]) begin
+        $error("cycle %0d: REF_MISSING of job slot %0d ahead of its POC", cycle, err.job);
+        errors++;
+      end
+    end
+  end
+
+  // every job with a VCL NAL unit carries one picture, in the order of the picture lines
+  task automatic check_pocs();
+    int     want_job[$];
+    longint want_poc[$];
+    longint v[$];
+    foreach (job_first[j]) begin
+      for (int k = 0; k < job_count[j]; k++) begin
+        if (is_vcl((rbsp[nal_start[job_first[j] + k]] >> 1) & 8'h3f)) begin
+          want_job.push_back(j % 16);
+          break;
+        end
+      end
+    end
+    foreach (exp_lines[i]) begin
+      if (exp_lines[i].substr(0, 0) == "P") begin
+        split_ints(exp_lines[i], v);
+        want_poc.push_back(v[0]);
+      end
+    end
+    check("pictures of the stream", want_poc.size(), want_job.size());
+    check("POC pulses", poc_got.size(), want_poc.size());
+    for (int k = 0; k < poc_got.size() && k < want_poc.size() && k < want_job.size(); k++) begin
+      check($sformatf("POC pulse %0d job slot", k), poc_got_job[k], want_job[k]);
+      check($sformatf("POC pulse %0d POC", k), poc_got[k], want_poc[k]);
+    end
+  endtask
+
   // run
 
   int reset_at;
@@ -1590,6 +1703,8 @@ module tb_nv_hdr #(
     slice_nal.delete();
     slice_addr_bit.delete();
     exp_pic_poc.delete();
+    poc_got.delete();
+    poc_got_job.delete();
     done_queue.delete();
     done_time.delete();
     rd_pending.delete();
@@ -1692,6 +1807,24 @@ module tb_nv_hdr #(
       exp_lines.delete();
       exp_lines.push_back("K 0");
     end
+    poc_check = $test$plusargs("poc_check");
+    if (!$value$plusargs("kill_done=%d", kill_done)) begin
+      kill_done = -1;
+    end
+    if (kill_done >= 0 && kill_done + 16 >= job_first.size()) begin
+      $error("+kill_done=%0d needs a job in the same slot after it", kill_done);
+      errors++;
+    end
+    if ($test$plusargs("kill_in_header")) begin
+      kill_in_header = 1'b1;
+      for (int k = 0; k < job_count[job_first.size() - 1]; k++) begin
+        if (cut_nal < 0 && is_vcl((rbsp[nal_start[job_first[job_first.size() - 1] + k]] >> 1) & 8'h3f)) begin
+          cut_nal = job_first[job_first.size() - 1] + k;
+        end
+      end
+      job_status[job_first.size() - 1] = DONE_NO_PICTURE;
+      drop_pics.push_back(job_first.size() - 1);
+    end
     if ($test$plusargs("kill_last")) begin
       kill_last = 1'b1;
       if (job_first.size() > 16) begin
@@ -1743,6 +1876,21 @@ module tb_nv_hdr #(
       check("skipped pictures", pics_skipped, k.size() != 0 ? k[0] : -1);
     end
     check("expected error events left", exp_errors.size(), 0);
+    if (poc_check) begin
+      check_pocs();
+    end
+    if (kill_in_header && !cut_done) begin
+      $error("the killed job's data was never cut");
+      errors++;
+    end
+    if (kill_last && !kill_last_sent) begin
+      $error("the last job was not killed before it started");
+      errors++;
+    end
+    if (kill_done >= 0 && !kill_done_sent) begin
+      $error("job %0d was never killed", kill_done);
+      errors++;
+    end
     if ($test$plusargs("expect_reuse") && reuses == 0) begin
       $error("no picture number was used twice in %0d pictures", ids_allocated);
       errors++;
