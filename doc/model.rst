@@ -78,7 +78,8 @@ Main 10:
 
 * NAL unit extraction with emulation-prevention removal (clause 7.4.2), VPS, SPS, PPS and slice segment
   headers, with range checks on the fields that bound the decoding process; the VUI, hrd_parameters( ) and
-  the range extensions are read only to reach the trailing bits;
+  the range extensions are read to reach the trailing bits, with the checks of the interface specification on
+  them;
 * POC (8.3.1), the reference picture set with short-term prediction and long-term pictures (8.3.2),
   reference picture lists with modification (8.3.4), explicit weights (7.4.7.3);
 * CABAC (9.3): context initialization, the bit-serial arithmetic decoding engine with 9-bit registers,
@@ -111,12 +112,15 @@ Every check raises an error record of the class of the interface specification. 
    * - SYNTAX_RANGE
      - a checked header field, a motion vector difference, cu_qp_delta or coefficient level outside its range
        in clause 7.4 (a limit that joins fields at the element that completes it, such as PcmBitDepthC at
-       pcm_sample_bit_depth_chroma_minus1 and the slice's Cb QP offset sum at slice_cb_qp_offset;
-       delta_poc_msb_cycle_lt up to 2^(32 - log2_max_pic_order_cnt_lsb_minus4 - 4)), an Exp-Golomb prefix
+       pcm_sample_bit_depth_chroma_minus1 and the slice's Cb QP offset sum at slice_cb_qp_offset, except the
+       picture size against MinCbSizeY, at the bit after the SPS's last element;
+       delta_poc_msb_cycle_lt up to 2^(32 - log2_max_pic_order_cnt_lsb_minus4 - 4);
+       log2_max_mv_length_horizontal up to 16 and log2_max_mv_length_vertical up to 15), an Exp-Golomb prefix
        longer than 32 bits, a coeff_abs_level_remaining prefix of 18 ones,
        a nonzero alignment bit, a last significant position outside the block; and the constraints of the
        interface specification on TemporalId, the level (Table A.8 and MaxDpbSize), the sub-layer ordering
-       values, the PCM block sizes, the conformance window and the size of the RPS
+       values of the VPS and the SPS, the bit rates and CPB sizes across the CPBs of hrd_parameters( ), the PCM
+       block sizes, the conformance window and the size of the RPS
    * - CABAC_OFFSET
      - the 9 bits read at an engine initialization are 510 or 511
    * - END_OF_SLICE
@@ -156,7 +160,9 @@ dependent segment after a segment whose header failed, are dropped without a fur
 at the next independent segment. At the picture end every CTU that was not decoded is concealed: it is copied
 from the co-located CTB of the concealment reference, the picture of the current RPS present in the DPB with
 the nearest POC (the earlier one on a tie), or filled with mid-grey when there is none. A missing reference
-is replaced in the lists by the concealment reference, or by a grey picture. A picture with a concealed CTU,
+is replaced in the lists by the concealment reference, or by a grey picture that stays in the DPB until an RPS
+leaves it out. An entry whose picture is held but has another size or a higher TemporalId is replaced in the same
+way, except that its grey picture fills only the list entry, and the held picture stays. A picture with a concealed CTU,
 or with a damaged or missing picture in a reference picture list of one of its slices, is marked damaged in
 ``pictures.txt``; RPS entries that no list holds damage nothing. An error that conceals nothing
 (a repeated slice that is skipped, a fault in a parameter set) does not mark the picture.
@@ -190,14 +196,14 @@ The model decides these details where the specification leaves them open:
      - the position reached by the arithmetic decoder when the error is found; header records, their
        addresses and CTU_BITS records follow the Errors section of the interface specification
    * - POC of a record
-     - 0 until the first slice segment header of the picture has passed slice_pic_order_cnt_lsb (an IDR
-       picture's from first_slice_segment_in_pic_flag), then the picture's POC for every later record of the
-       job, REF_MISSING included. With ``--jobs`` the records of a job are written at its end, so those of a
-       picture concealed whole carry the POC that it completes with
-   * - a picture concealed whole into a full DPB
-     - when all 16 DPB slots hold reference pictures (generated grey ones included), the picture is written and
-       output but not stored: the DPB is unchanged, and a later picture concealed whole does not take it as the
-       most recent picture
+     - 0 before slice_pic_order_cnt_lsb of the picture's first slice segment header, and the POC derived from
+       that header from the element on (the records of its SLICE_ORDER checks and REF_MISSING included), as the
+       register map gives it. A picture concealed whole keeps that POC in its records, and an IDR picture's is
+       0 throughout
+   * - a picture into a full DPB
+     - when all 16 DPB slots hold reference pictures (generated grey ones included) after a picture is concealed
+       whole or after the RPS of a decoded picture, the picture is written and output but not stored: the DPB is
+       unchanged, and a later picture concealed whole does not take it as the most recent picture
    * - DPB of the POC check
      - the decoded pictures held for reference, of the current coded video sequence; a picture concealed whole
        and a grey picture made for a missing reference are left out
@@ -272,7 +278,7 @@ arrays are written from the highest index down. Files written with ``--dump DIR`
    * - ``pictures.txt``
      - top level
      - ``pic``: decode index, POC, damaged, concealed CTUs, PicOutputFlag, width, height, largest bit depth,
-       not stored (1 for a picture concealed whole into a full DPB)
+       not stored (1 for a picture that finds the DPB full)
    * - ``ctu_bits.txt``
      - statistics
      - CtbAddrInTs, CtbAddrInRs and slice-data bits of each decoded CTU

@@ -32,24 +32,14 @@ void Decoder::report_error(ErrClass c, const std::string &what, int ctb_addr) {
   }
   size_t bit = !cur_br_ ? 0 : in_slice_data_ ? cur_br_->pos() : cur_br_->element_start();
   if (record_bit_ >= 0) bit = (size_t)record_bit_;
-  Record r{c, slice, ctb_addr < 0 ? 0 : ctb_addr, cur_nal_offset_, bit, poc_known_, what};
-  if (!job_starts.empty())
-    job_records_.push_back(r);
-  else
-    write_record(r, cur_ && pic_active_ ? cur_->poc : coded_poc_);
+  // a record carries 0 until the picture's first slice segment header reaches slice_pic_order_cnt_lsb, then the POC
+  // that header gives, and the picture's own once it has started, so a picture concealed whole keeps the coded POC
+  int poc = !poc_known_ ? 0 : cur_ && pic_active_ ? cur_->poc : coded_poc_;
+  if (dumps_.errors)
+    fprintf(dumps_.errors, "err %x 0 %x %x %x %x %x # %s\n", (unsigned)c, slice, ctb_addr < 0 ? 0u : (unsigned)ctb_addr,
+            (unsigned)cur_nal_offset_, (unsigned)bit, (unsigned)poc, what.c_str());
   record_bit_ = -1;
   fprintf(stderr, "error class %d: %s\n", (int)c, what.c_str());
-}
-
-void Decoder::write_record(const Record &r, int poc) {
-  if (!dumps_.errors) return;
-  fprintf(dumps_.errors, "err %x 0 %x %x %x %x %x # %s\n", (unsigned)r.err_class, r.slice, (unsigned)r.ctu,
-          (unsigned)r.nal, (unsigned)r.bit, r.poc_known ? (unsigned)poc : 0u, r.what.c_str());
-}
-
-void Decoder::flush_records(int poc) {
-  for (const Record &r : job_records_) write_record(r, poc);
-  job_records_.clear();
 }
 
 void Decoder::decode_stream(const std::vector<uint8_t> &stream) {
@@ -78,7 +68,6 @@ void Decoder::decode_stream(const std::vector<uint8_t> &stream) {
   }
   cur_br_ = nullptr;
   if (job_index_ > 0) end_job();
-  flush_records(coded_poc_);
   finish_picture();
   output_cvs();
   nals_ = nullptr;
@@ -290,6 +279,7 @@ void Decoder::start_picture(const NalUnit &nal, SliceHeader &sh) {
   rps_lt_curr_missing_.clear();
   std::vector<Picture *> keep;
   conceal_ref_ = nullptr;
+  stand_ins_.clear();
   if (!idr) {
     // entries: list 0 st-curr-before, 1 st-curr-after, 2 st-foll, 3 lt-curr, 4 lt-foll
     struct Entry {
@@ -332,6 +322,8 @@ void Decoder::start_picture(const NalUnit &nal, SliceHeader &sh) {
       if (d < best || (d == best && e.pic->poc < conceal_ref_->poc)) conceal_ref_ = e.pic;
     }
     for (Entry &e : entries) {
+      // a held picture of another size or a higher TemporalId stays held, but is no list entry
+      bool held = e.pic != nullptr;
       if (e.pic) keep.push_back(e.pic);
       if (e.pic && !usable(e.pic)) e.pic = nullptr;
       if (e.pic && e.list != 2 && e.list != 4 && e.pic->temporal_id > nal.temporal_id_plus1 - 1) e.pic = nullptr;
@@ -340,8 +332,9 @@ void Decoder::start_picture(const NalUnit &nal, SliceHeader &sh) {
         stand_in = true;
         // named at the start of the picture's RPS syntax, whichever entry is missing
         hdr_br_.mark(sh.rps_bit);
-        report_error(ERR_REF_MISSING, "reference picture with POC " + std::to_string(e.poc) + " missing");
-        e.pic = conceal_ref_ ? conceal_ref_ : generate_missing(e.poc, e.lt);
+        report_error(ERR_REF_MISSING, "reference picture with POC " + std::to_string(e.poc) +
+                                          (held ? " unusable" : " missing"));
+        e.pic = conceal_ref_ ? conceal_ref_ : generate_missing(e.poc, e.lt, !held);
         keep.push_back(e.pic);
       }
       if (!e.pic) continue;
@@ -404,7 +397,9 @@ int Decoder::next_segment_ts(const Pps &pps, const Sps &sps) {
   return sps.size_ctbs;
 }
 
-Picture *Decoder::generate_missing(int poc, bool lt) {
+// a mid-grey picture for a missing RPS entry, held in the DPB; one that stands in for a held picture only fills the
+// list entry
+Picture *Decoder::generate_missing(int poc, bool lt, bool stored) {
   auto p = std::make_shared<Picture>();
   p->alloc(sps_active_.width, sps_active_.height, sps_active_.bit_depth_luma, sps_active_.bit_depth_chroma);
   p->poc = poc;
@@ -412,7 +407,10 @@ Picture *Decoder::generate_missing(int poc, bool lt) {
   p->long_term = lt;
   p->missing = true;
   p->output_flag = false;
-  dpb_.push_back(p);
+  if (stored)
+    dpb_.push_back(p);
+  else
+    stand_ins_.push_back(p);
   return p.get();
 }
 
@@ -482,14 +480,12 @@ void Decoder::finish_picture() {
   cur_br_ = nullptr;
   int concealed = slice_dec_->conceal();
   if (concealed) cur_->damaged = true;
-  // a picture concealed whole finds no free slot when the stream's DPB is full; it is written out but not stored,
-  // and no held picture is evicted
+  // a picture finds no free slot when the stream's DPB is full, after a whole concealment or an RPS that keeps every
+  // slot; it is written out but not stored, and no held picture is evicted
   int held = 0;
   for (auto &p : dpb_)
     if (p->is_ref) held++;
-  cur_->not_stored = cur_->concealed_whole && held >= kDpbSlots;
-  job_pic_done_ = true;
-  job_poc_ = cur_->poc;
+  cur_->not_stored = held >= kDpbSlots;
   if (dumps_.pictures)
     fprintf(dumps_.pictures, "pic %x %x %x %x %x %x %x %x %x\n", cur_->decode_index, (unsigned)cur_->poc,
             cur_->damaged, concealed, cur_->output_flag, cur_->width, cur_->height,
@@ -535,14 +531,11 @@ void Decoder::begin_job() {
   skip_picture_ = false;
   poc_known_ = false;
   coded_poc_ = 0;
-  job_pic_done_ = false;
 }
 
-// the job's records carry the POC of the picture it completes with, or the POC its first segment gave
 void Decoder::end_job() {
   finish_picture();
   if (job_vcl_seen_ && !job_header_ok_) conceal_lost_picture();
-  flush_records(job_pic_done_ ? job_poc_ : coded_poc_);
 }
 
 // a job with slice data but no accepted slice header: the whole picture is concealed from the active SPS and

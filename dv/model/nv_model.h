@@ -411,7 +411,7 @@ class Decoder {
   void dump_nals(const std::vector<NalUnit> &nals);
   void bump_while_needed(bool check_fullness);
   void write_picture(const Picture &pic, FILE *f);
-  Picture *generate_missing(int poc, bool lt);
+  Picture *generate_missing(int poc, bool lt, bool stored);
   void dump_slice(const SliceHeader &sh);
   void flush_slice_dump(int end_ts);
   void dump_pic();
@@ -464,6 +464,7 @@ class Decoder {
   bool no_rasl_output_ = false;
   int cvs_index_ = 0;
   std::vector<std::shared_ptr<Picture>> dpb_;
+  std::vector<std::shared_ptr<Picture>> stand_ins_;
   std::vector<std::shared_ptr<Picture>> pending_output_;
   int decode_count_ = 0;
   std::shared_ptr<Picture> last_decoded_;
@@ -482,23 +483,10 @@ class Decoder {
   bool irap_seen_ = false;
   int irap_poc_ = 0;
 
-  // POC of the records: 0 until the picture's first slice segment header has passed slice_pic_order_cnt_lsb (an
-  // IDR picture's from its first flag on), then that of the picture; with jobs the records wait for the job's end,
-  // when the POC of a picture concealed whole is known
-  struct Record {
-    ErrClass err_class;
-    int slice, ctu;
-    size_t nal, bit;
-    bool poc_known;
-    std::string what;
-  };
-  void write_record(const Record &r, int poc);
-  void flush_records(int poc);
-  std::vector<Record> job_records_;
+  // POC of the records: 0 until the first slice segment header of the picture reaches slice_pic_order_cnt_lsb (an IDR
+  // picture's from where it would be), then the POC that header gives
   bool poc_known_ = false;
   int coded_poc_ = 0;
-  int job_poc_ = 0;
-  bool job_pic_done_ = false;
 
   // job state when the host's jobs are given
   size_t job_index_ = 0;

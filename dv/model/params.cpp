@@ -177,16 +177,29 @@ static void parse_hrd(BitReader &br, bool common, int max_sub_layers_minus1, boo
       low_delay = br.flag("low_delay_hrd_flag");
     int cpb_cnt = 1;
     if (!low_delay) cpb_cnt = (int)br.ue("cpb_cnt_minus1", 31) + 1;
-    for (int k = 0; k < (*nal_hrd ? 1 : 0) + (*vcl_hrd ? 1 : 0); k++)
+    // across the CPBs of one sub_layer_hrd_parameters( ) the bit rates rise and the CPB sizes do not (E.3.3)
+    for (int k = 0; k < (*nal_hrd ? 1 : 0) + (*vcl_hrd ? 1 : 0); k++) {
+      uint32_t rate_prev = 0, size_prev = 0, size_du_prev = 0, rate_du_prev = 0;
       for (int j = 0; j < cpb_cnt; j++) {
-        br.ue("bit_rate_value_minus1");
-        br.ue("cpb_size_value_minus1");
+        uint32_t rate = br.ue("bit_rate_value_minus1");
+        if (j > 0 && rate <= rate_prev) fail(ERR_SYNTAX_RANGE, "bit_rate_value_minus1[%d] not above the previous CPB's", j);
+        uint32_t size = br.ue("cpb_size_value_minus1");
+        if (j > 0 && size > size_prev) fail(ERR_SYNTAX_RANGE, "cpb_size_value_minus1[%d] above the previous CPB's", j);
         if (*sub_pic) {
-          br.ue("cpb_size_du_value_minus1");
-          br.ue("bit_rate_du_value_minus1");
+          uint32_t size_du = br.ue("cpb_size_du_value_minus1");
+          if (j > 0 && size_du > size_du_prev)
+            fail(ERR_SYNTAX_RANGE, "cpb_size_du_value_minus1[%d] above the previous CPB's", j);
+          uint32_t rate_du = br.ue("bit_rate_du_value_minus1");
+          if (j > 0 && rate_du <= rate_du_prev)
+            fail(ERR_SYNTAX_RANGE, "bit_rate_du_value_minus1[%d] not above the previous CPB's", j);
+          size_du_prev = size_du;
+          rate_du_prev = rate_du;
         }
         br.flag("cbr_flag");
+        rate_prev = rate;
+        size_prev = size;
       }
+    }
   }
 }
 
@@ -365,10 +378,16 @@ void Decoder::parse_vps(BitReader &br) {
   int profile_idc = 0, level_idc = 0;
   parse_profile_tier_level(br, max_sub_layers_minus1, &profile_idc, &level_idc);
   int ordering = br.flag("vps_sub_layer_ordering_info_present_flag");
+  int dpb_prev = 0, reorder_prev = 0;
   for (int i = ordering ? 0 : max_sub_layers_minus1; i <= max_sub_layers_minus1; i++) {
-    br.ue("vps_max_dec_pic_buffering_minus1", 15);
-    br.ue("vps_max_num_reorder_pics", 15);
+    int dpb = (int)br.ue("vps_max_dec_pic_buffering_minus1", 15);
+    if (ordering && i > 0 && dpb < dpb_prev) fail(ERR_SYNTAX_RANGE, "vps_max_dec_pic_buffering_minus1 %d", dpb);
+    int reorder = (int)br.ue("vps_max_num_reorder_pics", 15);
+    if (reorder > dpb || (ordering && i > 0 && reorder < reorder_prev))
+      fail(ERR_SYNTAX_RANGE, "vps_max_num_reorder_pics %d", reorder);
     br.ue("vps_max_latency_increase_plus1");
+    dpb_prev = dpb;
+    reorder_prev = reorder;
   }
   int max_layer_id = (int)br.u(6, "vps_max_layer_id");
   if (max_layer_id > 62) fail(ERR_SYNTAX_RANGE, "vps_max_layer_id");
@@ -448,10 +467,7 @@ void Decoder::parse_sps(BitReader &br) {
       fail(ERR_SYNTAX_RANGE, "sps_max_num_reorder_pics %d", s.max_num_reorder[i]);
     s.max_latency_increase_plus1[i] = (int)br.ue("sps_max_latency_increase_plus1");
   }
-  // each limit is checked at the element that completes it
   s.log2_min_cb = (int)br.ue("log2_min_luma_coding_block_size_minus3", 3) + 3;
-  int min_cb = 1 << s.log2_min_cb;
-  if (s.width % min_cb || s.height % min_cb) fail(ERR_SYNTAX_RANGE, "picture size not a multiple of the minimum CB");
   s.log2_ctb = s.log2_min_cb + (int)br.ue("log2_diff_max_min_luma_coding_block_size", 3);
   if (s.log2_ctb < 4 || s.log2_ctb > 6) fail(ERR_SYNTAX_RANGE, "CTB size");
   s.log2_min_tb = (int)br.ue("log2_min_luma_transform_block_size_minus2", 3) + 2;
@@ -506,6 +522,9 @@ void Decoder::parse_sps(BitReader &br) {
         if (br.flag("sps_range_extension tool flag")) fail(ERR_UNSUPPORTED, "range extension tool in the SPS");
   }
   check_trailing_bits(br, extension_data);
+  // picture size against MinCbSizeY, at the bit after the last element
+  int min_cb = 1 << s.log2_min_cb;
+  if (s.width % min_cb || s.height % min_cb) fail(ERR_SYNTAX_RANGE, "picture size not a multiple of the minimum CB");
 
   s.ctb_size = 1 << s.log2_ctb;
   s.width_ctbs = (s.width + s.ctb_size - 1) >> s.log2_ctb;
@@ -821,9 +840,9 @@ void Decoder::parse_slice_header(BitReader &br, const NalUnit &nal, SliceHeader 
         bool irap = nal.type >= NAL_BLA_W_LP && nal.type <= 23;
         bool no_rasl = irap ? (nal.type <= NAL_BLA_N_LP || first_picture_ || after_eos_) : no_rasl_output_;
         bool skip = (!irap && first_picture_ && job_starts.empty()) || ((nal.type == 8 || nal.type == NAL_RASL_R) && no_rasl);
-        if (!skip) check_picture_order(nal, sh, sps, irap && no_rasl);
         poc_known_ = true;
         coded_poc_ = picture_order_count(sh, sps, irap && no_rasl);
+        if (!skip) check_picture_order(nal, sh, sps, irap && no_rasl);
       }
       sh.st_rps_sps_flag = br.flag("short_term_ref_pic_set_sps_flag");
       sh.rps_bit = br.element_start();
