@@ -540,3 +540,11 @@ clips. The writer streams of the new directed tests were also written without th
 both: the model equals ffmpeg on ``slice_gap_pcm``, ``ref_missing_poc``, ``grey_persist`` and ``dpb_full``, and
 its decode of the damaged ``dpb_full`` equals ffmpeg's decode of the whole stream on every picture but the one
 concealed.
+
+The record POC of a picture concealed whole, the position of the picture size against MinCbSizeY, the VPS and
+HRD order checks and the grey entry for an unusable held picture were then brought to the specification.
+``make check-clips`` gave 69 identical, 6 known issues and 2 not compared. Of the clips of ``make
+top-model-refs`` only the records of 10 changed, and no picture: the POC of a record at or after
+slice_pic_order_cnt_lsb, also in pictures concealed whole, and the bit of the MinCbSizeY check. The streams of
+the nv_hdr tests element_ranges, element_runs and ptl_truncated, decoded by the model, give the class and bit
+of every parameter-set record that their generator lists.

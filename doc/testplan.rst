@@ -444,7 +444,7 @@ and every control output required to be known after reset (Layout, section Gate-
    * - ref_missing_persist
      - all six access units of ``writer_sub_layers`` without the IDR slice (``TOP_PERSIST``): the picture generated
        for the missing POC 0 stays in the DPB, so only the first P picture records REF_MISSING and the later
-       pictures that name POC 0 refer to the generated picture, compared with the model (a known issue)
+       pictures that name POC 0 refer to the generated picture, compared with the model
    * - sps_enlarged
      - the first SPS of ``intra8_64x64`` edited to 64x96 against 64x64 buffers: an UNSUPPORTED record for that
        job, no picture and no write outside the buffers, and the later units decode clean
@@ -483,11 +483,13 @@ and every control output required to be known after reset (Layout, section Gate-
        eight PPS elements
    * - hdr_pair_range
      - SPSs whose limit joins two elements, each SYNTAX_RANGE at the second (writer profile pair_range):
-       PcmBitDepthC above BitDepthC, Log2MaxIpcmCbSizeY, CtbLog2SizeY, MinTbLog2SizeY against MinCbLog2SizeY, the
-       width against MinCbSizeY (at log2_min_luma_coding_block_size_minus3) and MaxTbLog2SizeY
+       PcmBitDepthC above BitDepthC, Log2MaxIpcmCbSizeY, CtbLog2SizeY, MinTbLog2SizeY against MinCbLog2SizeY and
+       MaxTbLog2SizeY, and the width against MinCbSizeY, which is SYNTAX_RANGE at the bit after the SPS's last
+       element
    * - hdr_msb_cycle_range
      - delta_poc_msb_cycle_lt at its bound of 2^24 gives no record, and 2^24 + 1 gives SYNTAX_RANGE at the
-       element: that slice is refused and its picture is concealed whole as POC 3, the POC its record carries
+       element: that slice is refused and its picture is concealed whole as POC 3, while its record carries POC 4,
+       the POC that its header gives
    * - ref_missing_poc
      - an IDR picture, then POC 2 naming the POC 1 that was never sent: REF_MISSING at bit 29 carries POC 2
    * - slice_gap_pcm
@@ -2114,9 +2116,7 @@ in it, to see each control test fail on its fault. On the final design ``make te
 test passing or listed in dv/known_issues, and every error class has its directed test with each record
 compared field by field with the model's (class_ctu_bits, first_slice_flag_cleared, first_slice_flag_set and
 err_fifo_damage were added last). The parameter-set tests sps_change, sps_change_vui, pps_change_in_picture,
-sps_resent, pps_resent and pps_replace were added after that. pps_change_in_picture and sps_change_vui fail on
-the design, which raises no record for a PPS changed inside a picture or an SPS changed in its VUI alone
-(dv/known_issues). The covergroups of the cover points and the unit testbenches' part in ``make coverage`` were
+sps_resent, pps_resent and pps_replace were added after that. The covergroups of the cover points and the unit testbenches' part in ``make coverage`` were
 added last, and the results are given under Coverage.
 
 Not built
@@ -2129,4 +2129,6 @@ CTU_BITS (the largest CTU of the intra QP 22 clips takes about a tenth of the li
 a writer stream. The model does not write the tiled
 reference copy. The nv_sao suite compares the copy with the model's picture tile by tile, and every decode test
 at the top level runs with ``+check_ref_reads``, so a reference read of an output buffer fails it. The source unit and detail byte of a record are compared nowhere, as the model
-gives neither.
+gives neither. No top-level stream has an RPS entry whose held picture has another size or a higher
+TemporalId while no concealment reference exists, a decoded picture whose RPS keeps all 16 DPB slots, or a VPS
+or hrd_parameters( ) that breaks a sub-layer or CPB order (the nv_hdr test element_ranges has the last).
