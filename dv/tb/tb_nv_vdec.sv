@@ -1326,6 +1326,7 @@ module tb_nv_vdec #(
       "count_write_errors": test_count_write_errors();
       "count_limit_sweep":  test_count_limit_sweep();
       "limit_kill":         test_limit_kill();
+      "queued_kill":        test_queued_kill();
       "bus_damage":         test_bus_damage();
       "reset_async":        test_reset_async();
       "regs":            test_regs();

@@ -292,7 +292,8 @@
   endtask
 
   // one job of the sweep against the limit it ran under
-  task automatic check_limit_job(input int unsigned index, input int unsigned limit, input int unsigned shortest); /*verilator no_inline_task*/
+  task automatic check_limit_job(input int unsigned index, input int unsigned limit, input int unsigned shortest,
+                                 input int unsigned stream); /*verilator no_inline_task*/
     comp_rec_t rec;
     err_rec_t records [$];
     bit written;
@@ -304,7 +305,7 @@
              limit, int'(shortest) - int'(limit), rec.status, records.size(), rec.errors, rec.cycles);
     foreach (records[r])
       if (records[r].err_class != ERR_WATCHDOG || records[r].source != SRC_JOB_LIMIT ||
-          records[r].detail != LIMIT_DETAIL || records[r].stream != 0)
+          records[r].detail != LIMIT_DETAIL || records[r].stream != stream)
         fail($sformatf("JOB_LIMIT %0d tag %h: record %s, expected only the job limit's WATCHDOG (source 12, detail 2)",
                        limit, rec.tag, record_text(records[r])));
     if (records.size() > 1)
@@ -395,10 +396,88 @@
         end
         foreach (index[k]) recovery_wait(index[k], 400000);
         recovery_settle();
-        foreach (index[k]) check_limit_job(index[k], limit, shortest);
+        foreach (index[k]) check_limit_job(index[k], limit, shortest, 0);
       end
       if (queued == 1) break;
     end
+    write_reg(REG_JOB_LIMIT, 32'd0);
+    recovery_no_drops();
+    recovery_known_tags();
+  endtask
+
+  // three jobs of writer_pcm_segments committed at once under +first_limit=, which ends the second job in its
+  // front end; once that job's record is read, JOB_LIMIT is set to the tail limit for the third job, which waits
+  // behind it, so that the third job's kill falls at each step of its own decode. Each group takes a stream of its
+  // own, because a kill in the second segment can leave the stream's next jobs without a picture (the listed
+  // issue that limit_kill_next_job shows).
+  task automatic test_queued_kill(); /*verilator no_inline_task*/
+    localparam int unsigned GROUP = 3;
+    int unsigned c;
+    int unsigned shortest = 0;
+    int unsigned first_limit = 0;
+    int unsigned tail_from = 0;
+    int unsigned tail_to = 0;
+    int unsigned tail_step = 1;
+    int unsigned ctus;
+    int unsigned partial = 0;
+    void'($value$plusargs("first_limit=%d", first_limit));
+    void'($value$plusargs("tail_from=%d", tail_from));
+    void'($value$plusargs("tail_to=%d", tail_to));
+    void'($value$plusargs("tail_step=%d", tail_step));
+    if (first_limit == 0 || tail_from == 0 || tail_to < tail_from || tail_step == 0) begin
+      fail("+first_limit=, +tail_from=, +tail_to= and +tail_step= must name a range of limits");
+      return;
+    end
+    u_jobs.setup_streams();
+    write_reg(REG_CTRL, 32'h1);
+    u_jobs.load_clip("writer_pcm_segments", 0, 1'b1, c);
+    ctus = ((u_jobs.clip_width[c] + RECOVERY_CTB - 1) / RECOVERY_CTB) *
+           ((u_jobs.clip_height[c] + RECOVERY_CTB - 1) / RECOVERY_CTB);
+
+    write_reg(REG_JOB_LIMIT, 32'd0);
+    begin
+      int unsigned index;
+      recovery_submit(c, 0, 0, 32'h1, index);
+      recovery_wait(index, 400000);
+      recovery_settle();
+      if (!recovery_done.exists(index)) return;
+      recovery_expect_clean(index, 0, "job without a limit");
+      shortest = recovery_done[index].cycles;
+    end
+
+    if ((tail_to - tail_from) / tail_step >= NUM_STREAMS) begin
+      fail($sformatf("%0d tail limits for %0d streams", (tail_to - tail_from) / tail_step + 1, NUM_STREAMS));
+      return;
+    end
+    for (int unsigned tail = tail_from; tail <= tail_to; tail += tail_step) begin
+      int unsigned index [GROUP];
+      int unsigned stream = (tail - tail_from) / tail_step;
+      bit expired = 1'b0;
+      longint unsigned start;
+      write_reg(REG_JOB_LIMIT, first_limit);
+      for (int unsigned k = 0; k < GROUP; k++) recovery_submit(c, 0, stream, 32'h1, index[k]);
+      start = cycle;
+      while (!expired && cycle - start < 100000) begin
+        recovery_poll();
+        foreach (u_jobs.error_log[i])
+          if (u_jobs.error_log[i].tag == u_jobs.jobs[index[GROUP - 2]].tag) expired = 1'b1;
+        if (!expired) wait_cycles(16);
+      end
+      if (!expired) begin
+        fail($sformatf("JOB_LIMIT %0d: the second job of the group did not expire", first_limit));
+        return;
+      end
+      write_reg(REG_JOB_LIMIT, tail);
+      foreach (index[k]) recovery_wait(index[k], 400000);
+      recovery_settle();
+      for (int unsigned k = 0; k < GROUP; k++)
+        check_limit_job(index[k], k == GROUP - 1 ? tail : first_limit, shortest, stream);
+      if (recovery_done.exists(index[GROUP - 1]) && recovery_done[index[GROUP - 1]].status == DONE_ABORTED &&
+          recovery_done[index[GROUP - 1]].concealed inside {[1 : ctus - 1]})
+        partial++;
+    end
+    $display("%0d of the third jobs were killed with part of their picture decoded", partial);
+    if (partial == 0) fail("no third job was killed with part of its picture decoded");
     write_reg(REG_JOB_LIMIT, 32'd0);
     recovery_no_drops();
     recovery_known_tags();
