@@ -522,8 +522,14 @@ and every control output required to be known after reset (Layout, section Gate-
        has the record and one whose limit is at or after it has none, an aborted job's CTUs are each ffmpeg's
        or mid-grey (as many as COMP_W6 counts concealed), and a decoded one is ffmpeg's picture. With
        ``+queued=3`` the sweep is then repeated with three jobs committed at once for every third limit; that
-       run (seed 141) takes 480,000 cycles and reached 13 GB of memory in the simulator, so it is not in the
-       suite
+       run (seed 141) takes about 406,000 cycles and 12 GB of memory in the simulator, so it is not in the
+       suite, and queued_kill checks the same case
+   * - queued_kill, queued_kill_fine
+     - three jobs of ``writer_pcm_segments``, each group on its own stream, committed at once at a fixed memory
+       latency of 30 cycles: the second job ends in its front end, and JOB_LIMIT is then set for the third, which
+       waits behind it, so that its kill falls across its own decode (queued_kill from 2,900 to 5,350 cycles in
+       steps of 350, queued_kill_fine from 4,560 to 4,616 in steps of 8). Every job gets the checks of
+       count_limit_sweep, and the test fails unless a third job is killed with part of its picture decoded
    * - limit_kill_pcm, limit_kill_intra, limit_kill_next_job
      - JOB_LIMIT swept across a whole job (fixed fractions of its length without a limit, and fine steps over
        its first part, where the bitstream is fetched), memory latency 10 to 40 cycles: ``writer_pcm_segments``
