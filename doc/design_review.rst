@@ -479,3 +479,54 @@ watermark falls while the picture stays in nv_sao, and the nv_sao suite passed a
        land at the same edge).
      - Reading only, and for the writers' marks the bound assertion p_wm_rises over the nv_sao suite (an
        inverted copy fires in write_ctb16_8bit).
+
+Independent read of the RTL changes since 81edda4
+-------------------------------------------------
+
+A reviewer who wrote none of it read the whole RTL diff between 81edda4 and 0879e53 (``git diff 81edda4 0879e53
+-- rtl/``) with the code around each hunk, against the requirements and the sections of the specification on the
+job limit, the error manager, the completion and error records, concealment and generated pictures, and the kill
+rules of nv_hdr, nv_ctu and nv_resid. nv_bsdma, nv_sao, nv_inter, nv_cabac, nv_ctl_sup and nv_hdr_bits were not
+read. Two throwaway testbenches, kept out of the repository, drove nv_intra_queue (64 entries, 200,000 cycles of
+random traffic, every record out in order) and nv_ctl_err (14 sources and 3 lost-event inputs for 300,000 cycles,
+checking that no event of a job is still uncounted once the job's busy flag falls).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 16 46 34
+
+   * - #
+     - file
+     - finding
+     - test, run or reason
+   * - 42
+     - rtl/ctl/nv_ctl_err.sv, rtl/ctl/nv_ctl_jobs.sv
+     - A record takes its POC from the job slot when it is built, not when its event was raised. An event
+       raised just before the header derives the POC (a PPS range error, say), which waits in the error
+       manager's queues behind some twenty events of other streams, is built after the POC has arrived and
+       carries it where the register map gives 0. The same holds for a record raised just before a whole
+       concealed picture's pic_info.
+     - Shown by reading a case, not by a test. Listed in the README's known issues; the fix is to read the
+       slot's POC when the event enters its source queue and carry it with the event.
+   * - 43
+     - rtl/hdr/nv_hdr_hrd.sv
+     - The new enum ``cpb_element_e`` names its values ``RATE``, ``SIZE``, ``SIZE_DU`` and ``RATE_DU`` without
+       the prefix that the module's other enums carry.
+     - Style; no test applies. Left, since nv_hdr was laid out on this RTL.
+   * - 44
+     - rtl/ctl/nv_ctl_jobs.sv
+     - ``err_sum`` is declared 17 bits wide by a literal rather than from the width of the count it extends.
+     - Style; no test applies. Left, since nv_ctl was laid out on this RTL.
+   * - 45
+     - rtl/hdr/nv_hdr_vps.sv, nv_hdr_slice_tail.sv
+     - Elements that were read as one field are now read one a cycle, so a damaged VPS with 1,024 layer sets
+       and vps_max_layer_id 62 takes about 64,000 cycles, and a slice header extension of 256 bytes 256 cycles.
+     - Performance only, within the job limit's default. No test applies.
+   * - 46
+     - rtl/ctl, rtl/axi, rtl/hdr/nv_hdr_ctl.sv, rtl/ctu, rtl/resid, rtl/hdr/nv_hdr_dpb.sv, rtl/intra
+     - No slip found in the per-slot in-flight flags of nv_axi and nv_ctl_err, the completion hold of
+       nv_ctl_jobs, the reset gating of nv_ctl_regs, nv_intra_queue's bypass, read-ahead and pointers, the kill
+       flags of nv_hdr and nv_ctu and their clearing at the next take of the slot, nv_ctu's record of a segment
+       after a gap, the generated pictures of nv_hdr_dpb, and the element counts of the split readers against
+       the syntax tables.
+     - Reading, and the two throwaway testbenches above.
