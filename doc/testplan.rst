@@ -54,9 +54,10 @@ a byte array and read bytes back.
      - AWREADY, WREADY and ARREADY low, and RVALID and BVALID withheld, in 20 % of cycles each
        (``+mem_backpressure``)
    * - write responses
-     - 10 to 60 cycles after the last data beat, in order per ID
+     - 10 to 60 cycles after the last data beat, in order per ID (``+mem_bresp_min``, ``+mem_bresp_max``)
    * - error injection
-     - address ranges answer SLVERR or DECERR on reads, writes or both; a range can also hold reads forever
+     - address ranges answer SLVERR or DECERR on reads, writes or both; a range can also hold reads forever. A
+       range can instead answer only the first N bursts of an ID range that touch it, and counts them
    * - reset
      - drops every read and write in flight, keeps the memory contents
 
@@ -269,6 +270,10 @@ Tests
 one decode test per clip of ``dv/tests/cases`` plus multi-stream and split-buffer runs. The full suite is
 written by ``dv/top/make_full_suite.sh`` and is regenerated when clips are added. Tests named ``small_``
 use the small build (4 streams, 1920x1088, 8 bits).
+The recovery tests (``count_*``, ``limit_kill_*``, ``bus_damage_*``) take their streams from ``build/top/recovery``,
+where ``make test-top`` writes the writer's ``pcm_idr`` and ``pcm_segments`` streams beside the clips of
+``dv/tests/cases/recovery`` and ffmpeg's pictures of each. They commit and collect their own jobs, so an access
+unit can be repeated, killed or damaged on purpose, and every job carries a tag of its own.
 ``make gate-top`` runs regs on the synthesized netlist of each build, with every register starting unknown
 and every control output required to be known after reset (Layout, section Gate-level test).
 
@@ -500,6 +505,45 @@ and every control output required to be known after reset (Layout, section Gate-
      - POC 0 to 15 fill the 16 DPB slots and POC 16 loses its first segment: POC 16 is concealed whole and not
        stored (COMP_W2[7] set, slot and release mask 0), and POC 18 finds POC 0, is not damaged and equals
        the model, whose decode of it equals ffmpeg's decode of the whole stream
+
+   * - count_write_errors
+     - every write burst into one buffer of a job answered with SLVERR or DECERR, for each buffer in turn (the
+       reference copy's luma and CbCr planes, the luma and chroma planes, the motion field) and for
+       ``writer_pcm_idr`` (32x16) and ``writer_pcm_segments`` (48x32), twelve jobs queued back to back: one BUS
+       record of nv_axi per failing burst with the job's stream and tag, COMP_W6 equal to the records of the job,
+       and the jobs without a fault decoded clean and equal to ffmpeg
+   * - count_limit_sweep
+     - ``writer_pcm_segments`` with a fixed memory latency of 30 cycles and no backpressure, its active cycles
+       taken from COMP_W7 without a limit, then JOB_LIMIT stepped a cycle at a time from 40 cycles before the
+       shortest run to 2 after the longest, one job at a time. Each job's records are the job limit's WATCHDOG
+       record alone or none, COMP_W6 equals them, a job whose limit lies 32 cycles or more before its COMP_W7
+       has the record and one whose limit is at or after it has none, an aborted job's CTUs are each ffmpeg's
+       or mid-grey (as many as COMP_W6 counts concealed), and a decoded one is ffmpeg's picture. With
+       ``+queued=3`` the sweep is then repeated with three jobs committed at once for every third limit; that
+       run (seed 141) takes 480,000 cycles and reached 13 GB of memory in the simulator, so it is not in the
+       suite
+   * - limit_kill_pcm, limit_kill_intra, limit_kill_next_job
+     - JOB_LIMIT swept across a whole job (fixed fractions of its length without a limit, and fine steps over
+       its first part, where the bitstream is fetched), memory latency 10 to 40 cycles: ``writer_pcm_segments``
+       and ``writer_pcm_idr``, and ``intra8_200x120``. A killed job has the job limit's WATCHDOG record and no
+       other, COMP_W6 equals its records, its status is aborted or decoded, a picture with a concealed CTU is
+       damaged, every byte of a written picture is written once, the CTUs of a PCM picture are each ffmpeg's or
+       mid-grey (as many as are counted concealed), and an unconcealed non-PCM picture is ffmpeg's.
+       limit_kill_next_job puts JOB_LIMIT 334 ahead of the steps and leaves out the fine ones, so each job's
+       picture must survive the kills of the jobs before it
+   * - bus_damage_ref_read, bus_damage_mf_read, bus_damage_sample_write, bus_damage_ref_write
+     - ``recovery/inter8_tmvp_32x16`` (I, P, P, each P picture listing only the picture before it), run twice,
+       with one burst answered SLVERR in picture 1 and then in picture 2: the first reference-sample read
+       (IDs 8 to 15), the collocated motion-field read (ID 2), a write of the picture's luma samples or a write of
+       its reference copy's CbCr plane. The picture of the failing burst and the pictures that reference it are
+       damaged, the others are not and equal ffmpeg's, every picture is decoded without concealment and written
+       once, and the failing burst gives exactly one BUS record, from nv_inter for the reference read and from nv_axi
+       for the others
+   * - reset_async
+     - a register read and a register write whose responses the host holds (RREADY and BREADY low), IRQ_STATUS
+       bit 3 set and enabled and memory reads outstanding, then i_rst_n falling 1, 4 and 8 time units after a
+       rising edge (three rounds): every valid and ready output of both buses and o_irq sampled low right after
+       the fall and between the next edges, and the registers at their reset values afterwards
 
 Every decoded completion is checked against the model's not-stored flag, and no completion may name a DPB slot
 that a reference picture of its stream still holds, as the release masks of the earlier completions tell.
@@ -822,48 +866,44 @@ b8_zoom_320x192   320x192   I B B B P B B B P testsrc2 zoomed in by 2 % a       
 
 The figure divides the whole span by all 239 CTUs of the 26 pictures. Beside it the testbench prints figures
 without a target, in which each picture takes the cycles from the previous completion to its own: the inter
-pictures alone, the IRAP pictures alone and each clip. On the design of commit 81edda4, with the simulator's
+pictures alone, the IRAP pictures alone and each clip. On the design of commit 8829378, with the simulator's
 seeds 1, 2 and 3 (``TOP_SEED``):
 
 ========================================= ========================== ===============
-figure (make perf-ctu, 81edda4)           cycles per 64x64 CTU       target
+figure (make perf-ctu, 8829378)           cycles per 64x64 CTU       target
 ========================================= ========================== ===============
-every picture, IRAP pictures included     2,750.7, 2,757.8, 2,747.4  at most 2,300
-inter pictures alone (23)                 2,694.0, 2,699.4, 2,688.6  none
-IRAP pictures alone (3)                   3,196.0, 3,216.0, 3,209.3  none
-p8_pan_256x64                             4,220.9, 4,249.0, 4,220.9  none
-b8_hier_256x128                           2,367.0, 2,359.5, 2,372.0  none
-b8_zoom_320x192                           2,606.9, 2,616.7, 2,598.3  none
+every picture, IRAP pictures included     2,218.8, 2,224.1, 2,222.3  at most 2,300
+inter pictures alone (23)                 2,100.7, 2,103.1, 2,103.6  none
+IRAP pictures alone (3)                   3,146.7, 3,174.7, 3,154.7  none
+p8_pan_256x64                             3,758.5, 3,775.4, 3,774.3  none
+b8_hier_256x128                           1,959.0, 1,961.0, 1,961.0  none
+b8_zoom_320x192                           1,992.5, 1,996.7, 1,993.8  none
 ========================================= ========================== ===============
 
-The target is missed and listed in the known issues. A run took 100 to 228 s of wall time on the shared machine.
-The probe ``tb_perf_probe``, which only this target compiles and binds into ``nv_vdec``, prints where the cycles
-go. Its counts below are from seed 1, over the cycles in which a later picture of a clip is the oldest job in
-flight.
+The target is met on every seed, and every picture matches ffmpeg's. A run took 123 to 132 s of wall time on the
+shared machine. The probe ``tb_perf_probe``, which only this target compiles and binds into ``nv_vdec``, prints
+where the cycles go. Its counts below are from seed 1, over the cycles in which a later picture of a clip is the
+oldest job in flight.
 
-* nv_ctu parses a CU only when its cu, pred, lf and tu outputs all have room. nv_intra takes the pred records in
-  order from an 8-entry FIFO. It takes an inter CU only once every block before it is written, and then takes the
-  CU's prediction samples from nv_inter before the next record. The pred stream is stalled in 67.6 % of the cycles,
-  while the cu stream to nv_mvd and the mv stream to nv_inter are idle in 97.6 % and 97.9 %. nv_mvd and the
-  reference lookup of nv_inter therefore run only a few CUs ahead of reconstruction.
-* The reference cache makes 49.0 reads a CTU and holds 5.0 in flight on average, against the 48 that its IDs
-  allow, at a mean of 276 cycles from request to last beat. By Little's law that is 49.0 x 276 / 5.0 = 2,705
-  cycles a CTU, against the 2,694 measured. A miss waits at the head of its queue in 4.7 % of the cycles and on
-  the watermark in 2.8 %, so the fill path itself is not the limit.
-* nv_intra's output (the recon stream, 770 beats a CTU) moves in 28.6 % of the cycles and the ipred stream from
-  nv_inter is idle in 69.5 %. nv_cabac is busy in 40.9 % of the cycles at 0.98 bins a busy cycle.
-* The IRAP pictures take 13.1 % of the cycles for 11.3 % of the CTUs. They carry 2,631 bins a CTU, and nv_cabac
-  is busy in 74.5 % of their cycles at 1.11 bins a busy cycle, so they are bound by the arithmetic decoder at
-  about 2,400 cycles a CTU before any other wait. With them as measured, the inter pictures would have to reach
-  2,186 cycles a CTU for the average to meet 2,300.
+* nv_ctu parses a CU only when its cu, pred, lf and tu outputs all have room. nv_intra's pred and resid FIFOs
+  hold 64 records each, so the pred stream is stalled in only 1.8 % of the cycles, and nv_ctu now waits mostly
+  on the lf stream to nv_dbf, which is stalled in 33.9 %. The resid stream is stalled in 25.0 %.
+* nv_intra takes an inter CU only once every block before it is written, and then takes the CU's prediction
+  samples from nv_inter before the next record. The ipred stream moves in 33.6 % of the cycles and the recon
+  stream in 36.7 %.
+* The reference cache makes 44.1 reads a CTU and holds 6.8 in flight on average, against the 48 that its IDs
+  allow, at a mean of 288 cycles from request to last beat. A miss waits at the head of its queue in 7.5 % of
+  the cycles and on the watermark in 4.9 %. nv_cabac is busy in 59.6 % of the cycles at 0.86 bins a busy cycle.
+* The IRAP pictures take 16.0 % of the cycles for 11.3 % of the CTUs. They carry 2,671 bins a CTU, and nv_cabac
+  is busy in 81.3 % of their cycles at 1.04 bins a busy cycle, so they are bound by the arithmetic decoder.
 * p8_pan_256x64 is one CTU row high, so the reference reads of each P picture wait on the watermark until the
   picture before it has written its last row, and its 4 CTUs a picture carry the whole gap from one picture's
-  last sample write to the next one's first (1,714 cycles on average over all pictures).
+  last sample write to the next one's first (651 cycles on average over all pictures).
 
-The same run with a read latency of 10 to 20 cycles and no backpressure (``+mem_latency_min=10
-+mem_latency_max=20 +mem_backpressure=0``, outside the target's conditions) gave 2,202.7 cycles a CTU, 2,086.4
-for the inter pictures, with 1.5 reads in flight. The read latency thus costs about 600 cycles a CTU of the
-inter pictures, and the rest is the serial hand-off between nv_inter and nv_intra.
+On 81edda4, whose pred and resid FIFOs held 8 records, the same seeds gave 2,750.7, 2,757.8 and 2,747.4, with the
+pred stream stalled in 67.6 % of the cycles and 5.0 reads in flight. The same run on 81edda4 with a read latency
+of 10 to 20 cycles and no backpressure (``+mem_latency_min=10 +mem_latency_max=20 +mem_backpressure=0``, outside
+the target's conditions) gave 2,202.7 cycles a CTU, 2,086.4 for the inter pictures, with 1.5 reads in flight.
 
 Verilator
 ---------

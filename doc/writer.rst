@@ -402,6 +402,12 @@ and a picture left out whole adds no access unit.
        POC 16 keeps POC 0 and 2 to 15 and has two segments, the first left out, and POC 18 keeps the same
        pictures and copies POC 0 with skipped CUs
 
+Two legal profiles are not in the committed set either: the top-level recovery tests write them at test time
+(``TOP_RECOVERY_WRITTEN``) and compare them with ffmpeg. Each is one IDR picture at CTB 16 whose every CU is PCM
+with 8-bit samples and pcm_loop_filter_disabled_flag 1, with SAO off, so every decoded sample equals the coded
+one and a concealed CTU (mid-grey) is told from a decoded one. pcm_idr is 32x16 in one slice, pcm_segments
+48x32 in two slices starting at CTBs 0 and 3.
+
 The size column gives the coded size. The conformance window crops output_flags to 72x44 and conf_window to
 96x58 in this draw. ffmpeg outputs 2 of the 6 pictures of output_flags, because two have pic_output_flag 0 and
 the second IDR drops the two that still wait for output. Every stream is below 26 KB.
