@@ -4,8 +4,9 @@ PNR_UNITS      ?= $(UNITS)
 PNR_THREADS    ?= 4
 PNR_EQUIV_WALL ?= 5400
 # units proved from reset: without it the checker found no relation between the registers of the routed unit and
-# its RTL, where synthesis had merged, tied off or left unread registers (314 in nv_intra, 4,474 in nv_sao)
-PNR_EQUIV_RESET_UNITS ?= intra sao itq inter
+# its RTL, where synthesis had merged, tied off or left unread registers (314 in nv_intra, 4,474 in nv_sao,
+# 12,383 in nv_dbf)
+PNR_EQUIV_RESET_UNITS ?= intra sao itq inter dbf
 PNR_DIR         = $(BUILD)/pnr
 
 # units past 40,000 cells that are laid out at the small build's sizes, since a layout run of their full size
