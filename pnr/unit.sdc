@@ -16,7 +16,8 @@ set neighbour_clock [get_pins [lindex [lsort $register_clocks] 0]]
 set inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 set outputs [all_outputs]
 
-# setup: a fifth of the period at each port, which the two sides of a boundary do not share
+# setup: a fifth of the period at each port, which does not add up across a boundary, so the whole-design
+# synthesis and not the unit layouts times the paths between units
 set_input_delay -clock clk -reference_pin $neighbour_clock -max 625 $inputs
 set_output_delay -clock clk -reference_pin $neighbour_clock -max 625 $outputs
 
