@@ -80,6 +80,12 @@ lists, mvd_l1_zero_flag, the collocated picture, explicit weight tables over the
 merge candidate count, the slice QP (including the extremes of its range), SAO and deblocking flags and offsets,
 and the loop filter across slices.
 
+A profile can also give its pictures in decoding order as a list of POC, nal_unit_type, TemporalId and the POCs
+that the picture references (``plan_coded_order`` in stream.py). Each RPS then holds the pictures that the
+current or a later picture references, used by the current picture where it references them. This gives CRA
+pictures after the first picture with RASL and RADL pictures, TRAIL_N pictures of TemporalId 0 and pictures
+decoded after one of higher POC.
+
 Slice data draws SAO parameters with merges, split flags, intra modes through the MPM list, every intra and
 inter partition, PCM with aligned raw samples, transquant bypass, merge and AMVP with mvd, ref_idx and
 inter_pred_idc, transform trees, cu_qp_delta, transform skip and residuals. Residual levels run from 1 to the
@@ -108,6 +114,11 @@ The writer keeps every stream inside the constraints of the standard that a rand
   sequence that breaks them, unless its profile breaks them on purpose.
 * Every parameter set ends in a stop bit and zero bits, IRAP pictures, the VPS and the SPS have TemporalId 0,
   and the pictures of upper sub-layers are TRAIL_N, TSA_N or STSA_N pictures that no picture references.
+* In a plan given in decoding order, every POC follows from its slice_pic_order_cnt_lsb and prevTid0Pic, and
+  the current picture, prevTid0Pic and the pictures of the RPS span less than MaxPicOrderCntLsb / 2 (8.3.1).
+  The profile keeps RADL pictures to references of their CRA picture and of RADL pictures, puts leading
+  pictures before the trailing pictures of their CRA picture, and lets no trailing picture keep a picture that
+  precedes its CRA picture.
 * Entry point offsets count the emulation-prevention bytes of their substream (7.4.7.1). Because a substream
   and a slice header always end in a non-zero byte, escaping one substream never depends on another.
 
@@ -302,6 +313,21 @@ dv/tests/cases/writer_NAME.hevc, made with the seed that make_streams.sh lists.
      - PPS 0 changed between pictures (sign hiding, extra slice header bits, cu_qp_delta, chroma QP and
        deblocking offsets) and sent again unchanged between the three slices of every picture. ffmpeg
        refuses any PPS between two slices of a picture, so the stream is in ``model_only``
+   * - poc_wrap
+     - 1
+     - 64x48
+     - 40 I, P
+     - CTB 16, log2_max_pic_order_cnt_lsb_minus4 0 in one sequence, so the POC LSBs wrap twice, up to 3
+       references, TMVP, no chroma SAO
+   * - poc_prev_tid0
+     - 1
+     - 64x48
+     - 26 I, P, B
+     - as poc_wrap with POCs up to 54, in groups of six. Each group begins with a TRAIL_R picture or a CRA
+       picture, and two pictures of lower POC follow it in decoding order: pictures of TemporalId 1 (two
+       sub-layers), TRAIL_N pictures, RASL pictures or RADL pictures, in turn. None of these may become
+       prevTid0Pic. The last of each group lies 11 below the next group's first picture, whose POC comes out
+       16 too low when that picture is taken as prevTid0Pic
    * - sps_change
      - 1
      - 96x64
@@ -493,6 +519,9 @@ Results
 ~~~~~~~
 
 make_streams.sh passes on the committed set (36 passed, 0 failed), and running it twice gives the same bytes.
+With poc_wrap and poc_prev_tid0 added it passes with 38, filtered output equal in both new streams, and every
+other profile gives the same bytes as before. ``dv/model/check_clips.sh`` finds the model equal to ffmpeg on
+the two new streams.
 After the profiles of record positions were added, the writer gave the same bytes as before for the 36
 committed streams and the 16 earlier ``TOP_WRITTEN`` streams; make_streams.sh was not run again.
 ``dv/model/check_clips.sh`` finds the model equal to ffmpeg on all 10 streams added last (bipred_same to
@@ -505,9 +534,9 @@ ffmpeg and the reference model give the same pictures with the filters on.
 Status
 ------
 
-Built: every module above, all 61 profiles (36 in the committed set), and make_streams.sh with its checks.
+Built: every module above, all 65 profiles (38 in the committed set), and make_streams.sh with its checks.
 The committed set is made by make_streams.sh and passes it.
 
-Not built: SEI, end-of-bitstream NAL units, CRA, BLA, RASL and RADL pictures, VPS timing and HRD, the range
+Not built: SEI, end-of-bitstream NAL units, BLA pictures, VPS timing and HRD, the range
 extensions, 4:0:0, and damaged streams (the error campaign makes those). make_streams.sh is not part of
 ``make ci``, and .ci/run does not install libde265-examples.

@@ -49,6 +49,8 @@ streams=(
   "pps_replace_luma_sao 1"
   "sps_resent 1"
   "pps_resent 1"
+  "poc_wrap 1"
+  "poc_prev_tid0 1"
 )
 model_only=" $(tr '\n' ' ' < "$here/model_only") "
 # libde265 ignores no_output_of_prior_pics_flag, so it outputs more pictures than ffmpeg here

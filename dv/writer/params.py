@@ -2,7 +2,14 @@
 
 from bits import BitWriter
 
+NAL_TRAIL_N = 0
 NAL_TRAIL_R = 1
+NAL_TSA_N = 2
+NAL_STSA_N = 4
+NAL_RADL_N = 6
+NAL_RADL_R = 7
+NAL_RASL_N = 8
+NAL_RASL_R = 9
 NAL_IDR_W_RADL = 19
 NAL_IDR_N_LP = 20
 NAL_CRA = 21

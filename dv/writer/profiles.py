@@ -3,10 +3,11 @@
 import os
 from types import SimpleNamespace as NS
 
-from params import (NAL_IDR_W_RADL, NAL_PPS, NAL_SPS, NAL_TRAIL_R, NAL_VPS, SLICE_B, SLICE_I, SLICE_P, pps_rbsp,
+from params import (NAL_CRA, NAL_IDR_W_RADL, NAL_PPS, NAL_RADL_N, NAL_RADL_R, NAL_RASL_N, NAL_RASL_R, NAL_SPS,
+                    NAL_STSA_N, NAL_TRAIL_N, NAL_TRAIL_R, NAL_TSA_N, NAL_VPS, SLICE_B, SLICE_I, SLICE_P, pps_rbsp,
                     sps_rbsp, vps_rbsp)
-from stream import (clone, cut_rbsp, default_draw, default_pps, default_sps, draw_weights, plan_b_pictures,
-                    plan_pictures, random_scaling_lists, random_vui, tiles)
+from stream import (clone, cut_rbsp, default_draw, default_pps, default_sps, derive_poc, draw_weights,
+                    plan_b_pictures, plan_coded_order, plan_pictures, random_scaling_lists, random_vui, tiles)
 
 
 def sequence(sps, pps_list, pictures, draw, **options):
@@ -334,6 +335,58 @@ def pps_resent(rng):
             pic.pps_update = contents
         pic.mid_pps = contents
     return [sequence(sps, [first], pics, default_draw(), segment_starts=(0, 2, 5), lf_across_all=True)]
+
+
+def poc_wrap(rng):
+    # MaxPicOrderCntLsb 16, so slice_pic_order_cnt_lsb wraps twice in one sequence. Chroma SAO is off because
+    # ffmpeg takes some chroma neighbours before their deblocking with 16x16 CTBs
+    sps = default_sps(width=64, height=48, log2_ctb=4, log2_max_tb=4, log2_max_poc_lsb=4, temporal_mvp=True)
+    pps = default_pps(init_qp=34, num_ref_l0_default=2)
+    pics = plan_pictures(rng, sps, 40, inter=True, max_refs=3)
+    return [sequence(sps, [pps], pics, default_draw(p_skip=0.4, density=0.15), no_chroma_sao=True)]
+
+
+def poc_prev_tid0(rng):
+    # Groups of six POCs with MaxPicOrderCntLsb 16. Each group starts with a picture that becomes prevTid0Pic
+    # (TRAIL_R, or a CRA picture after the first picture), followed in decoding order by two pictures of lower POC
+    # that must not become prevTid0Pic. The lower of the two comes last and lies 11 below the next group's first
+    # picture, whose POC would come out 16 too low if it were taken.
+    sps = default_sps(width=64, height=48, log2_ctb=4, log2_max_tb=4, log2_max_poc_lsb=4, temporal_mvp=True,
+                      sub_layers=2, sub_layer_ptl=[(False, False)], temporal_id_nesting=False,
+                      max_dec_pic_buffering_minus1=5, max_num_reorder=2)
+    pps = default_pps(init_qp=34, num_ref_l0_default=2, num_ref_l1_default=2)
+    max_lsb = 1 << sps.log2_max_poc_lsb
+    step = 6
+
+    # types of the first follower, type of the last one, TemporalId of both
+    followers = {"upper": ((NAL_TRAIL_N, NAL_TRAIL_R, NAL_TSA_N, NAL_STSA_N), NAL_TRAIL_R, 1),
+                 "non_ref": ((NAL_TRAIL_N,), NAL_TRAIL_N, 0),
+                 "rasl": ((NAL_RASL_N, NAL_RASL_R), NAL_RASL_R, 0),
+                 "radl": ((NAL_RADL_N, NAL_RADL_R), NAL_RADL_R, 0)}
+    kinds = ("upper", "non_ref", "rasl", "radl") * 2
+    entries = [(0, NAL_IDR_W_RADL, 0, [])]
+    last = []
+    for k, kind in enumerate(kinds, 1):
+        head = step * k
+        before = head - step
+        leading = kind in ("rasl", "radl")
+        entries.append((head, NAL_CRA if leading else NAL_TRAIL_R, 0, [] if leading else [before]))
+        types, last_type, temporal_id = followers[kind]
+        referable = [head] if kind == "radl" else [before, head]
+        for poc, nal_type in ((before + rng.randint(2, step - 1), rng.choice(types)), (before + 1, last_type)):
+            refs = rng.sample(referable, rng.randint(1, len(referable)))
+            entries.append((poc, nal_type, temporal_id, refs))
+            if nal_type in (NAL_RASL_R, NAL_RADL_R):
+                referable = referable + [poc]
+        last.append(len(entries) - 1)
+    entries.append((step * (len(kinds) + 1), NAL_TRAIL_R, 0, [step * len(kinds)]))
+    pics = plan_coded_order(rng, sps, entries)
+
+    for index in last:
+        following = pics[index + 1]
+        if derive_poc(following.poc & (max_lsb - 1), pics[index].poc, max_lsb) == following.poc:
+            raise ValueError("picture %d placed where it leaves the next POC unchanged" % pics[index].poc)
+    return [sequence(sps, [pps], pics, default_draw(p_skip=0.4, density=0.15), no_chroma_sao=True)]
 
 
 def sps_change(rng):
@@ -686,8 +739,9 @@ PROFILES = {f.__name__: f for f in (
     slices_dependent, pcm_bypass, qp_delta, deblock_sao, output_flags, conf_window, inter_basic, inter_ltr,
     inter_b, weighted, scaling_lists, sub_layers, pps_replace, ctb64_edges, bitdepth_mixed, bipred_same,
     wide_4096, tile_motion, tile_motion_apart, ctb16_across, output_flags_across, slices_dependent_across,
-    pcm_bypass_luma_sao, wpp_luma_sao, pps_replace_luma_sao, ctu_bits, sps_resent, pps_resent, sps_change,
-    sps_change_vui, pps_change, level_size, pcm_min, rps_size, lt_sum, pps_range, cu_qp_delta_range, mvd, level_prefix, level_range,
+    pcm_bypass_luma_sao, wpp_luma_sao, pps_replace_luma_sao, ctu_bits, sps_resent, pps_resent, poc_wrap,
+    poc_prev_tid0, sps_change, sps_change_vui, pps_change, level_size, pcm_min, rps_size, lt_sum, pps_range,
+    cu_qp_delta_range, mvd, level_prefix, level_range,
     last_ctu, entry_point, end_of_subset, cut_vps, cut_sps, cut_pps, pair_range, msb_cycle_range, ref_missing_poc,
     slice_gap_pcm, grey_persist, dpb_full)}
 

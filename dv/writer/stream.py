@@ -4,8 +4,8 @@ import copy
 from types import SimpleNamespace as NS
 
 from bits import BitWriter, nal_unit
-from params import (NAL_AUD, NAL_EOS, NAL_IDR_W_RADL, NAL_PPS, NAL_SPS, NAL_TRAIL_R, NAL_VPS, SLICE_B, SLICE_I,
-                    SLICE_P, aud_rbsp, pps_rbsp, prediction_flags, slice_header, sps_rbsp, vps_rbsp)
+from params import (NAL_AUD, NAL_EOS, NAL_IDR_N_LP, NAL_IDR_W_RADL, NAL_PPS, NAL_SPS, NAL_TRAIL_R, NAL_VPS, SLICE_B,
+                    SLICE_I, SLICE_P, aud_rbsp, pps_rbsp, prediction_flags, slice_header, sps_rbsp, vps_rbsp)
 from picture import Geometry, PictureCoder
 
 
@@ -270,6 +270,73 @@ def plan_b_pictures(rng, sps, count, max_refs=3, list_mod=False, pps_ids=(0,), p
             pic.max_merge_cand = rng.randint(1, 5)
             dpb = [poc + d for d, _ in pic.rps]
         dpb.append(poc)
+        pictures.append(pic)
+    return pictures
+
+
+def derive_poc(lsb, prev_tid0_poc, max_lsb):
+    """PicOrderCntVal of 8.3.1 from slice_pic_order_cnt_lsb and the POC of prevTid0Pic."""
+    prev_lsb = prev_tid0_poc & (max_lsb - 1)
+    msb = prev_tid0_poc - prev_lsb
+    if lsb < prev_lsb and prev_lsb - lsb >= max_lsb // 2:
+        msb += max_lsb
+    elif lsb > prev_lsb and lsb - prev_lsb > max_lsb // 2:
+        msb -= max_lsb
+    return msb + lsb
+
+
+def may_be_prev_tid0(pic):
+    """TemporalId 0 and neither a RASL, a RADL nor a sub-layer non-reference picture."""
+    return pic.temporal_id == 0 and not 6 <= pic.nal_type <= 9 and not (pic.nal_type <= 14 and pic.nal_type % 2 == 0)
+
+
+def plan_coded_order(rng, sps, entries, pps_ids=(0,)):
+    """Pictures in decoding order from (POC, nal_unit_type, TemporalId, reference POCs) entries after one IDR
+    picture. Each RPS holds the pictures that the current or a later picture references. Raises ValueError when a
+    POC does not follow from its LSBs and prevTid0Pic, or when the current picture, prevTid0Pic and the RPS span
+    MaxPicOrderCntLsb / 2 or more (8.3.1)."""
+    max_lsb = 1 << sps.log2_max_poc_lsb
+    pictures = []
+    prev_tid0_poc = 0
+    for n, (poc, nal_type, temporal_id, refs) in enumerate(entries):
+        pic = NS(index=n, poc=poc, nal_type=nal_type, temporal_id=temporal_id, rps=[], rps_sps_idx=None,
+                 rps_predict=None, lt=[], temporal_mvp=False, num_ref_l0=1, num_ref_l1=1, num_ref_override=False,
+                 list_entries=None, list_entries_l1=None, mvd_l1_zero=False, collocated_from_l0=True,
+                 collocated_ref_idx=0, max_merge_cand=5, num_pic_total_curr=0, output_flag=True,
+                 no_output_of_prior_pics=False, pps_id=pps_ids[n % len(pps_ids)], slice_type=SLICE_I)
+        earlier = {e[0] for e in entries[:n]}
+        later_refs = {q for e in entries[n:] for q in e[3]}
+        if not set(refs) <= earlier:
+            raise ValueError("picture %d references a picture not decoded before it" % poc)
+        if n == 0:
+            if nal_type != NAL_IDR_W_RADL or poc != 0:
+                raise ValueError("the plan must start with an IDR picture")
+        elif 16 <= nal_type <= 23 and (refs or nal_type in (NAL_IDR_W_RADL, NAL_IDR_N_LP)):
+            raise ValueError("IRAP picture %d after the first picture must be a CRA picture without references" % poc)
+        else:
+            if derive_poc(poc & (max_lsb - 1), prev_tid0_poc, max_lsb) != poc:
+                raise ValueError("POC %d does not follow from prevTid0Pic %d" % (poc, prev_tid0_poc))
+            kept = sorted(earlier & later_refs)
+            span = [poc, prev_tid0_poc] + kept
+            if max(span) - min(span) >= max_lsb // 2:
+                raise ValueError("POC %d spans %d with prevTid0Pic and its RPS" % (poc, max(span) - min(span)))
+            negative = sorted((q - poc for q in kept if q < poc), reverse=True)
+            positive = sorted(q - poc for q in kept if q > poc)
+            pic.rps = [(d, poc + d in refs) for d in negative + positive]
+            pic.temporal_mvp = sps.temporal_mvp
+        if refs:
+            total = pic.num_pic_total_curr = len(refs)
+            pic.slice_type = SLICE_B if max(refs) > poc or rng.random() < 0.5 else SLICE_P
+            pic.num_ref_l0 = rng.randint(1, min(total + 1, 4))
+            pic.num_ref_l1 = rng.randint(1, min(total + 1, 4))
+            pic.num_ref_override = rng.random() < 0.3
+            pic.mvd_l1_zero = pic.slice_type == SLICE_B and rng.random() < 0.4
+            pic.collocated_from_l0 = pic.slice_type == SLICE_P or rng.random() < 0.5
+            count_ref = pic.num_ref_l0 if pic.collocated_from_l0 else pic.num_ref_l1
+            pic.collocated_ref_idx = rng.randint(0, count_ref - 1)
+            pic.max_merge_cand = rng.randint(1, 5)
+        if may_be_prev_tid0(pic):
+            prev_tid0_poc = poc
         pictures.append(pic)
     return pictures
 
