@@ -507,6 +507,17 @@ and every control output required to be known after reset (Layout, section Gate-
      - POC 0 to 15 fill the 16 DPB slots and POC 16 loses its first segment: POC 16 is concealed whole and not
        stored (COMP_W2[7] set, slot and release mask 0), and POC 18 finds POC 0, is not damaged and equals
        the model, whose decode of it equals ffmpeg's decode of the whole stream
+   * - poc_wrap, poc_prev_tid0
+     - PicOrderCntVal across many wraps of slice_pic_order_cnt_lsb with MaxPicOrderCntLsb 16, from the writer
+       profiles of the same names: 40 P pictures of 64x48 in one sequence, and 26 pictures in groups of six
+       POCs. Each group begins with a TRAIL_R or CRA picture, followed in decoding order by two pictures of
+       lower POC that must not become prevTid0Pic: pictures of TemporalId 1, TRAIL_N pictures, RASL pictures
+       (decoded, since their CRA picture is not the first picture) or RADL pictures. The last of each group
+       lies 11 below the next group's first picture, whose POC comes out 16 too low if that picture is taken.
+       Every completion's POC must equal the model's in decoding order, the pictures ffmpeg's in the output
+       order that the records give, and no record may be raised. A copy of the model that leaves out any one
+       of the four exclusions gives a wrong POC at the first picture after the groups of that kind. Both
+       streams are also in the nv_hdr suite, whose expected POCs come from ffmpeg's header trace
 
    * - count_write_errors
      - every write burst into one buffer of a job answered with SLVERR or DECERR, for each buffer in turn (the

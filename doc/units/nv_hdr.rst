@@ -659,7 +659,7 @@ far. Two assertions bound into the unit from dv/hdr/hdr_fault_check.sv check tha
 field reader or a parser always finds nv_hdr_ctl in a state that acts on it, and that no parameter-set
 parser raises done and a fault in the same cycle. The suite runs:
 
-- every clip of dv/tests/cases;
+- every encoder clip of dv/tests/cases, and the writer streams writer_poc_wrap and writer_poc_prev_tid0;
 - directed streams from dv/hdr/gen_streams.py: an SPS at the largest short-term RPS, long-term and
   scaling-list sizes, used with inter-RPS prediction, list modification and long-term references; a PPS
   with scaling lists written to the slot next to the PPS in use, with that PPS reloaded and decoding
@@ -760,9 +760,9 @@ parser raises done and a fault in the same cycle. The suite runs:
   slice segment header with its data cut three cycles later, which must raise no error event and end with
   NO_PICTURE (kill_in_header). The testbench stands for nv_bsdma in taking each job as soon as the job
   before it has started;
-- the POC output in missing_ref, segments, clip_b8_slices and kill_after_finish: one pulse per job, with the
-  job slot and POC of the picture line of the stream, and none later than the REF_MISSING event of the same
-  header.
+- the POC output in missing_ref, segments, clip_b8_slices, kill_after_finish and the two writer streams: one
+  pulse per job, with the job slot and POC of the picture line of the stream, and none later than the
+  REF_MISSING event of the same header.
 
 At top level, make test-top was run in full on the design before generated pictures were kept in the DPB: 48 of
 its 50 cases pass, every decode case among them, so no new check flags a clean clip or a writer stream there.
