@@ -70,6 +70,7 @@ module tb_axi_mem #(
     int unsigned     beat;
     logic [1:0]      resp;
     int unsigned     gap;
+    int              copy;
   } write_t;
 
   typedef struct {
@@ -101,6 +102,23 @@ module tb_axi_mem #(
     longint          last_write;
   } window_t;
 
+  typedef struct {
+    int              key;
+    longint unsigned base;
+    longint unsigned luma_bytes;
+    longint unsigned chroma_bytes;
+    int unsigned     pitch;
+  } copy_buffer_t;
+
+  // a burst into a tiled reference copy, with its strobes, until its picture is checked
+  typedef struct {
+    int                  key;
+    bit                  chroma;
+    longint unsigned     offset;
+    int unsigned         beats;
+    logic [DATA_W/8-1:0] strobes [MAX_BEATS];
+  } copy_burst_t;
+
   // sparse memory of whole beats
   logic [DATA_W-1:0] lines [longint unsigned];
 
@@ -110,6 +128,9 @@ module tb_axi_mem #(
   bresp_t  bresp_q [NUM_IDS][$];
   fault_t  faults [$];
   window_t windows [$];
+  copy_buffer_t copy_buffers [$];
+  copy_burst_t  copy_bursts [int unsigned];
+  int unsigned  copy_count = 0;
 
   // knobs
   int unsigned backpressure = 20;
@@ -134,6 +155,10 @@ module tb_axi_mem #(
   // sample writes per byte, for the written-once check of each picture
   bit              track_writes = 1'b1;
   int unsigned     write_hits [longint unsigned];
+
+  // reference-copy bursts held to their bands
+  int unsigned     copy_pictures_checked = 0;
+  longint unsigned copy_bursts_checked = 0;
 
   // cover counters
   int unsigned cover_id_at_limit;
@@ -275,6 +300,28 @@ module tb_axi_mem #(
     for (int i = windows.size() - 1; i >= 0; i--) begin
       if (windows[i].key == key) windows.delete(i);
     end
+    for (int i = copy_buffers.size() - 1; i >= 0; i--) begin
+      if (copy_buffers[i].key == key) copy_buffers.delete(i);
+    end
+    forget_copy(key);
+  endfunction
+
+  // the tiled reference copy of a job, whose write bursts are then kept for take_copy
+  function automatic void add_copy_buffer(input int key, input longint unsigned base, input longint unsigned luma_bytes,
+                                          input longint unsigned chroma_bytes, input int unsigned pitch);
+    copy_buffer_t buffer;
+    buffer.key = key;
+    buffer.base = base;
+    buffer.luma_bytes = luma_bytes;
+    buffer.chroma_bytes = chroma_bytes;
+    buffer.pitch = pitch;
+    copy_buffers.push_back(buffer);
+  endfunction
+
+  function automatic void forget_copy(input int key);
+    int unsigned numbers [$];
+    foreach (copy_bursts[n]) if (copy_bursts[n].key == key) numbers.push_back(n);
+    foreach (numbers[i]) copy_bursts.delete(numbers[i]);
   endfunction
 
   function automatic longint first_write(input int key);
@@ -425,6 +472,24 @@ module tb_axi_mem #(
     write.beat = 0;
     write.resp = 2'b00;
     write.gap = 0;
+    write.copy = -1;
+    if (i_awid == 0) begin
+      foreach (copy_buffers[i]) begin
+        longint unsigned base = copy_buffers[i].base;
+        if (write.copy < 0 && write.addr >= base &&
+            write.addr < base + copy_buffers[i].luma_bytes + copy_buffers[i].chroma_bytes) begin
+          copy_burst_t burst;
+          burst.key = copy_buffers[i].key;
+          burst.chroma = write.addr >= base + copy_buffers[i].luma_bytes;
+          burst.offset = write.addr - base - (burst.chroma ? copy_buffers[i].luma_bytes : 0);
+          burst.beats = write.len + 1;
+          foreach (burst.strobes[beat]) burst.strobes[beat] = '0;
+          copy_bursts[copy_count] = burst;
+          write.copy = int'(copy_count);
+          copy_count++;
+        end
+      end
+    end
     foreach (faults[i]) begin
       if (faults[i].on_write && overlaps(faults[i].lo, faults[i].hi, write.addr,
                                          write.addr + (longint'(write.len) + 1) * BEAT_BYTES))
@@ -467,6 +532,8 @@ module tb_axi_mem #(
       longint unsigned line = addr >> BEAT_SHIFT;
       bit last_expected = write_q[0].beat == write_q[0].len;
       check_beat(write_q[0], addr, beat.strb);
+      if (write_q[0].copy >= 0 && copy_bursts.exists(write_q[0].copy) && write_q[0].beat < MAX_BEATS)
+        copy_bursts[write_q[0].copy].strobes[write_q[0].beat] = beat.strb;
       if (beat.strb != '0 && beat.strb != '1) cover_partial_beats++;
       if (track_writes && write_q[0].id == 0) begin
         for (int lane = 0; lane < BEAT_BYTES; lane++)
@@ -517,9 +584,136 @@ module tb_axi_mem #(
     end
   endfunction
 
+  // rows [first, last] of the area that holds a row of a plane, for CTBs of the given size; an area starts 5 luma
+  // or 3 chroma rows above its CTB row, and the last one reaches the plane's bottom
+  function automatic void area_rows(input bit chroma, input int unsigned row, input int unsigned size,
+                                    input int unsigned rows, input int unsigned ctb_rows, output int unsigned first,
+                                    output int unsigned last);
+    int unsigned step = chroma ? size / 2 : size;
+    int unsigned shift = chroma ? 3 : 5;
+    int unsigned k = (row + shift) / step;
+    if (k > ctb_rows - 1) k = ctb_rows - 1;
+    first = k * step > shift ? k * step - shift : 0;
+    last = k == ctb_rows - 1 ? rows - 1 : (k + 1) * step - shift - 1;
+  endfunction
+
+  function automatic string copy_burst_text(input copy_burst_t burst, input int unsigned pitch);
+    longint unsigned tile_row_bytes = 8 * longint'(pitch);
+    return $sformatf("%s plane, tile (%0d,%0d), first place %0d, %0d beats", burst.chroma ? "CbCr" : "luma",
+                     (burst.offset % tile_row_bytes) / 256, burst.offset / tile_row_bytes, (burst.offset % 256) / 32,
+                     burst.beats);
+  endfunction
+
+  // the bursts into a job's reference copy against its picture, row_bytes wide and rows high in luma; the bursts
+  // are then forgotten. The testbench does not read the SPS, so the bands are taken for whichever CTB size of 16,
+  // 32 and 64 gives the fewest faults.
+  function automatic int unsigned take_copy(input int key, input int unsigned row_bytes, input int unsigned rows,
+                                            output string first_fault);
+    int unsigned sizes [3] = '{16, 32, 64};
+    int unsigned band_faults [3] = '{0, 0, 0};
+    string band_first [3];
+    int unsigned best = 0;
+    int unsigned pitch = 0;
+    int unsigned bursts = 0;
+    int unsigned missing = 0;
+    int unsigned repeated = 0;
+    int unsigned outside = 0;
+    string outside_first = "";
+    logic [31:0] written [longint unsigned];
+    bit found = 1'b0;
+    first_fault = "";
+    foreach (copy_buffers[i]) if (copy_buffers[i].key == key && !found) begin
+      pitch = copy_buffers[i].pitch;
+      found = 1'b1;
+    end
+    if (!found) begin
+      first_fault = "no reference copy is known for the job";
+      return 1;
+    end
+
+    // each burst holds the rows of one area that lie in one tile row
+    foreach (copy_bursts[n]) begin
+      copy_burst_t burst = copy_bursts[n];
+      int unsigned plane_rows = burst.chroma ? rows / 2 : rows;
+      int unsigned tile_y = int'(burst.offset / (8 * longint'(pitch)));
+      int unsigned tile_x = int'((burst.offset % (8 * longint'(pitch))) / 256);
+      int unsigned top = 8 * tile_y + int'(burst.offset % 256) / 32;
+      if (burst.key != key) continue;
+      bursts++;
+      foreach (sizes[s]) begin
+        int unsigned first;
+        int unsigned last;
+        int unsigned band_top;
+        int unsigned band_bottom;
+        if (top >= plane_rows || 32 * tile_x >= row_bytes) begin
+          band_faults[s]++;
+          if (band_faults[s] == 1) band_first[s] = {copy_burst_text(burst, pitch), ", outside the picture"};
+          continue;
+        end
+        area_rows(burst.chroma, top, sizes[s], plane_rows, (rows + sizes[s] - 1) / sizes[s], first, last);
+        band_top = first > 8 * tile_y ? first : 8 * tile_y;
+        band_bottom = last < 8 * tile_y + 7 ? last : 8 * tile_y + 7;
+        if (top != band_top || top + burst.beats - 1 != band_bottom) begin
+          band_faults[s]++;
+          if (band_faults[s] == 1)
+            band_first[s] = $sformatf("%s: rows %0d to %0d, where %0dx%0d CTBs give the band of rows %0d to %0d",
+                                      copy_burst_text(burst, pitch), top, top + burst.beats - 1, sizes[s], sizes[s],
+                                      band_top, band_bottom);
+        end
+      end
+
+      // strobes by row and tile column
+      for (int unsigned beat = 0; beat < burst.beats && beat < MAX_BEATS; beat++) begin
+        int unsigned row = top + beat;
+        longint unsigned position = {burst.chroma, 33'(row), 30'(tile_x)};
+        logic [31:0] in_picture = '0;
+        logic [31:0] strobes = burst.strobes[beat];
+        if (row < plane_rows)
+          for (int b = 0; b < 32; b++) in_picture[b] = 32 * tile_x + b < row_bytes;
+        if ((strobes & ~in_picture) != '0) begin
+          if (outside == 0)
+            outside_first = $sformatf("%s: %0d strobed bytes of row %0d outside the picture",
+                                      copy_burst_text(burst, pitch), $countones(strobes & ~in_picture), row);
+          outside += $countones(strobes & ~in_picture);
+        end
+        if (!written.exists(position)) written[position] = '0;
+        repeated += $countones(written[position] & strobes);
+        written[position] |= strobes & in_picture;
+      end
+    end
+
+    // every byte of the picture written once, none outside it
+    for (int plane = 0; plane < 2; plane++) begin
+      int unsigned plane_rows = plane == 1 ? rows / 2 : rows;
+      for (int unsigned row = 0; row < plane_rows; row++)
+        for (int unsigned tile_x = 0; 32 * tile_x < row_bytes; tile_x++) begin
+          longint unsigned position = {1'(plane), 33'(row), 30'(tile_x)};
+          logic [31:0] in_picture = '0;
+          for (int b = 0; b < 32; b++) in_picture[b] = 32 * tile_x + b < row_bytes;
+          if (!written.exists(position)) missing += $countones(in_picture);
+          else missing += $countones(in_picture & ~written[position]);
+        end
+    end
+    forget_copy(key);
+
+    for (int s = 1; s < 3; s++) if (band_faults[s] < band_faults[best]) best = s;
+    copy_pictures_checked++;
+    copy_bursts_checked += longint'(bursts);
+    if (band_faults[best] != 0)
+      first_fault = $sformatf("%s (faults with CTB sizes 16, 32 and 64: %0d, %0d, %0d)", band_first[best],
+                              band_faults[0], band_faults[1], band_faults[2]);
+    else if (outside != 0) first_fault = outside_first;
+    else if (repeated != 0 || missing != 0)
+      first_fault = $sformatf("%0d bytes of the %0dx%0d-byte picture written more than once and %0d never written",
+                              repeated, row_bytes, rows, missing);
+    return band_faults[best] + (outside != 0) + (repeated != 0) + (missing != 0);
+  endfunction
+
   function automatic void report();
     $display("memory: %0d read beats, %0d write beats, %0d error responses given", read_beats, write_beats,
              bus_faults_given);
+    $display("memory: %0d reference-copy bursts of %0d pictures held to their bands", copy_bursts_checked,
+             copy_pictures_checked);
     $display("memory cover: %0d reads to an ID's limit, %0d 16-beat bursts, %0d bursts ending on 4 KB, %0d partial beats, %0d interleaved beats, %0d resets in flight",
              cover_id_at_limit, cover_long_bursts, cover_4k_end, cover_partial_beats, cover_interleaved,
              cover_reset_in_flight);

@@ -589,6 +589,7 @@ module tb_job_queue #(
     tb_nv_vdec.u_mem.add_window(job.mf, job.mf + mf_bytes(job), int'(index), 16'h0002);
     tb_nv_vdec.u_mem.add_window(job.ref_copy, job.ref_copy + job.ref_luma_size + job.ref_chroma_size, int'(index),
                                 16'h0001);
+    tb_nv_vdec.u_mem.add_copy_buffer(int'(index), job.ref_copy, job.ref_luma_size, job.ref_chroma_size, job.pitch);
     tb_nv_vdec.u_mem.add_output_buffer(job.luma, job.luma + longint'(job.pitch) * job.max_height);
     tb_nv_vdec.u_mem.add_output_buffer(job.chroma, job.chroma + longint'(job.pitch) * job.max_height / 2);
     commit(job);
@@ -760,6 +761,8 @@ module tb_job_queue #(
         int unsigned bps = clip_depth[c] > 8 ? 2 : 1;
         int unsigned missing [2];
         int unsigned repeated [2];
+        int unsigned copy_faults;
+        string copy_fault;
         bit other_size = 1'b0;
         // a damaged stream can switch to another picture size, which only the model's dump tells
         if (clip_model[c] && clip_decoded[c] < model_pics[c].size() && model_pics[c][clip_decoded[c]].width != 0 &&
@@ -797,6 +800,10 @@ module tb_job_queue #(
         if (repeated[0] != 0 || repeated[1] != 0)
           fail($sformatf("tag %h: %0d luma and %0d chroma bytes written more than once", rec.tag, repeated[0],
                          repeated[1]));
+        copy_faults = tb_nv_vdec.u_mem.take_copy(int'(index), coded_w * bps, coded_h, copy_fault);
+        if (copy_faults != 0)
+          fail($sformatf("tag %h: %0d faults in the bursts of the reference copy, the first: %s", rec.tag, copy_faults,
+                         copy_fault));
         total_pictures++;
         // gap at the back end's output between the previous picture's last sample write and this one's first
         first_write = this_first;

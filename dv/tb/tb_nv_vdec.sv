@@ -972,6 +972,8 @@ module tb_nv_vdec #(
     write_reg(REG_CTRL, 32'h1);
     load_clip_list(clips);
     u_jobs.run_clips(clips, $test$plusargs("interleave"), budget);
+    if (u_jobs.total_pictures != 0 && u_mem.copy_bursts_checked == 0)
+      fail($sformatf("%0d pictures decoded, but no burst of their reference copies was checked", u_jobs.total_pictures));
     if (u_jobs.damage == "" && u_jobs.model_dir == "") begin
       foreach (u_jobs.error_log[i]) fail($sformatf("error record of class %s for a clean clip",
                                                    class_name(u_jobs.error_log[i].err_class)));

@@ -34,6 +34,7 @@
     u_mem.add_window(job.chroma, job.chroma + longint'(job.pitch) * job.max_height / 2, int'(index), 16'h0001);
     u_mem.add_window(job.mf, job.mf + u_jobs.mf_bytes(job), int'(index), 16'h0002);
     u_mem.add_window(job.ref_copy, job.ref_copy + job.ref_luma_size + job.ref_chroma_size, int'(index), 16'h0001);
+    u_mem.add_copy_buffer(int'(index), job.ref_copy, job.ref_luma_size, job.ref_chroma_size, job.pitch);
     u_mem.add_output_buffer(job.luma, job.luma + longint'(job.pitch) * job.max_height);
     u_mem.add_output_buffer(job.chroma, job.chroma + longint'(job.pitch) * job.max_height / 2);
     u_jobs.commit(job);
@@ -200,6 +201,14 @@
     if (written && !once)
       fail($sformatf("tag %h: %0d luma and %0d chroma bytes never written, %0d and %0d written more than once",
                      job.tag, missing[0], missing[1], repeated[0], repeated[1]));
+    if (written) begin
+      string copy_fault;
+      int unsigned copy_faults = u_mem.take_copy(int'(index), width * (u_jobs.clip_depth[c] > 8 ? 2 : 1), height,
+                                                 copy_fault);
+      if (copy_faults != 0)
+        fail($sformatf("tag %h: %0d faults in the bursts of the reference copy, the first: %s", job.tag, copy_faults,
+                       copy_fault));
+    end
   endtask
 
   // a job that decoded cleanly: no record, not damaged, ffmpeg's picture
