@@ -94,6 +94,15 @@ int pic_beat_count;
 mem_wr_data_t pic_beats[$];
 mem_wr_data_t mfw_beats[$];
 
+// bursts into the reference copy, by plane and offset in the plane, and bytes of the copy written twice
+typedef struct {
+  bit     chroma;
+  longint offset;
+  int     beats;
+} copy_burst_t;
+copy_burst_t copy_bursts[$];
+int copy_repeated;
+
 task automatic write_beat(ref mem_wr_req_t reqs[$], ref int beat_index, input mem_wr_data_t data,
                           ref int pending[$], ref int bursts);
   mem_wr_req_t req;
@@ -108,7 +117,18 @@ task automatic write_beat(ref mem_wr_req_t reqs[$], ref int beat_index, input me
     $error("write burst crosses 4 KB: %h len %0d", req.addr, req.len);
     errors++;
   end
+  if (beat_index == 0 && longint'(req.addr) >= REF_LUMA_BASE && longint'(req.addr) < REF_CHROMA_BASE + 40'h10_0000)
+  begin
+    copy_burst_t burst;
+    burst.chroma = longint'(req.addr) >= REF_CHROMA_BASE;
+    burst.offset = longint'(req.addr) - (burst.chroma ? REF_CHROMA_BASE : REF_LUMA_BASE);
+    burst.beats = int'(req.len) + 1;
+    copy_bursts.push_back(burst);
+  end
   for (int k = 0; k < 32; k++) begin
+    if (data.strb[k] && address >= REF_LUMA_BASE && address < REF_CHROMA_BASE + 40'h10_0000 &&
+        memory.exists(address + k))
+      copy_repeated++;
     if (data.strb[k]) memory[address+k] = data.data[8*k+:8];
   end
   if (data.last != (beat_index == int'(req.len))) begin
@@ -250,6 +270,46 @@ function automatic int compare_mf();
   return mismatches;
 endfunction
 
+// each copy burst writes the rows of one area that lie in one tile row: areas start 5 luma or 3 chroma rows above
+// their CTB row, the first is clipped at row 0 and the last reaches the picture's bottom
+function automatic int check_copy_bursts();
+  int faults = 0;
+  int ctb_rows = (height + size - 1) / size;
+  foreach (copy_bursts[i]) begin
+    int rows = copy_bursts[i].chroma ? height / 2 : height;
+    int step = copy_bursts[i].chroma ? size / 2 : size;
+    int shift = copy_bursts[i].chroma ? 3 : 5;
+    int tile_y = int'(copy_bursts[i].offset / (8 * PITCH));
+    int tile_x = int'((copy_bursts[i].offset % (8 * PITCH)) / 256);
+    int top = 8 * tile_y + int'(copy_bursts[i].offset % 256) / 32;
+    int area = (top + shift) / step;
+    int first;
+    int last;
+    if (area > ctb_rows - 1) area = ctb_rows - 1;
+    first = area * step > shift ? area * step - shift : 0;
+    last = area == ctb_rows - 1 ? rows - 1 : (area + 1) * step - shift - 1;
+    if (first < 8 * tile_y) first = 8 * tile_y;
+    if (last > 8 * tile_y + 7) last = 8 * tile_y + 7;
+    if (top != first || top + copy_bursts[i].beats - 1 != last) begin
+      if (faults < 40)
+        $error("copy burst of the %s plane, tile (%0d,%0d), first place %0d, %0d beats: rows %0d to %0d, expected the band of rows %0d to %0d",
+               copy_bursts[i].chroma ? "CbCr" : "luma", tile_x, tile_y, top % 8, copy_bursts[i].beats, top,
+               top + copy_bursts[i].beats - 1, first, last);
+      faults++;
+    end
+  end
+  if (copy_bursts.size() == 0) begin
+    $error("no burst into the reference copy");
+    faults++;
+  end
+  if (copy_repeated != 0) begin
+    $error("%0d bytes of the reference copy written more than once", copy_repeated);
+    faults++;
+  end
+  $display("%0d bursts of the reference copy held to their bands", copy_bursts.size());
+  return faults;
+endfunction
+
 // the reference copy, tile by tile: every sample of the picture, and no byte outside it
 function automatic int compare_copy();
   int mismatches = 0;
@@ -281,6 +341,7 @@ function automatic int compare_copy();
       end
     end
   end
+  mismatches += check_copy_bursts();
   foreach (memory[address]) begin
     longint offset;
     int plane;
