@@ -127,6 +127,15 @@ At each decoded completion the memory model's record of sample writes must show 
 (the display size plus the conformance window) written exactly once, which is how the top level sees that each
 CTU is written once, decoded or concealed.
 
+The memory model also keeps every burst that enters a job's tiled reference copy, with its strobes. At each
+decoded completion each of these bursts must hold exactly the rows of one area that lie in one tile row (the
+band of the nv_sao unit document, section Writes), and together they must write every byte of the coded picture
+in both planes once and no byte outside it. A band cut in two leaves the same bytes in memory, so no picture
+comparison sees it. The testbench does not read the SPS and takes the bands of whichever CTB size of 16, 32 or 64
+gives the fewest faults, so a copy cut into the bands of another of these sizes would pass. A decode test that
+completes pictures but checks no copy burst fails, and the recovery tests check the copy of every picture they
+find written.
+
 In damage tests (``+damage=truncate`` or ``+damage=flip`` on access unit ``+damage_unit``) the chosen access
 unit is cut in the middle of its slice data, or one bit three quarters into it is flipped. A picture whose
 completion is not marked damaged must still match ffmpeg's picture of the clean clip. The errors that each

@@ -154,9 +154,12 @@ Three more tests chain nv_dbf into nv_sao from the model's reconstructed picture
 pictures with SAO off check the write-out, the copy, the motion field (up to 68 CTB columns) and the write budget
 without a reference, because the written picture must equal the input. Every burst is checked for alignment, 4 KB
 and WLAST, every watermark against the bytes of both writes already in memory, pic_done against the last write
-response, and no byte of the copy buffer outside the picture may be written. On a picture of more than one CTB
-row, the sample watermark must reach S - 6 rows and the motion-field watermark S rows before pic_done (a copy of
-the design that marks only the last CTB row fails this). The chained tests send a random motion-field entry for
+response, and no byte of the copy buffer outside the picture may be written. Each copy burst must hold exactly
+the rows of one area in one tile row, and no byte of the copy may be written twice. A copy of the design whose
+band collector never adds a tile's last row to the band above fails every test of the suite but the three
+writer tests, whose commands form no areas and whose bursts are not held to bands. On a picture of more than one
+CTB row, the sample watermark must reach S - 6 rows and the motion-field watermark S rows before pic_done (a copy
+of the design that marks only the last CTB row fails this). The chained tests send a random motion-field entry for
 every 16x16 block and check the written motion field. Every test fails on an error event of nv_dbf or nv_sao,
 and when its dumps are missing. An assertion bound into nv_sao from dv/sao/sao_wm_check.sv fails a test in which
 either watermark falls while its picture stays in the unit.
