@@ -1442,6 +1442,10 @@ default of 4 that CI uses:
    * - mutants
      - m42 again on main at ef8742e, whose nv_cabac.sv changed after that run (ONLY_MUTANTS, with the m35 proofs)
      - m42 killed by offset_at_end
+   * - mutants
+     - f01 and f02 of dv/mutants/found.tsv, each on the top-level tests of its row, on main at 7167d68 with this
+       table (``ONLY_MUTANTS="f01 f02"``, run.py alone, 49 s)
+     - f01 killed by poc_wrap, f02 by decode_intra8
 
 The deliberate test bugs are listed in dv/mutants/mutants.tsv (30 rows, drawn by ``make mutants-draw``). m26 left
 the table when the header checks moved its line more than 50 lines from where it was drawn, and the next draw
@@ -1455,7 +1459,14 @@ an initialization end exactly at the end of the NAL unit, and nv_ctu always alig
 that never happens in a stream. The unit test offset_at_end now reads such an initialization after a 7-bit raw
 read and kills it.
 ``make mutants`` applies each to a copy of the RTL and runs the unit's suite on it, and a failing test counts as
-a kill only once it passes on the same copy with the line restored. ``make mutants`` then proves m35 equivalent
+a kill only once it passes on the same copy with the line restored.
+
+dv/mutants/found.tsv holds one-line faults that passed every per-landing check when they were tried, and
+``make mutants`` runs them too. f01 makes every NAL unit type but RASL_N count as RASL in nv_hdr's choice of
+prevTid0Pic, so the POC derivation keeps its first prevTid0Pic, and poc_wrap and poc_prev_tid0 were added for
+it. f02 closes the reference copy's band before the row in place 7 of a tile rather than before place 0, which
+leaves the same bytes in memory in one more burst a tile, and the band check of the memory model was added for
+it. Both rows are of unit top, so each runs only the top-level tests that its row names. ``make mutants`` then proves m35 equivalent
 with eqy (dv/mutants/m35/run), the only survivor, which stays listed in dv/mutants/waivers with that proof as its
 reason.
 

@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
-"""Runs the deliberate test bugs of mutants.tsv whose unit is listed in ci_units.
+"""Runs the deliberate test bugs of mutants.tsv whose unit is listed in ci_units, and those of found.tsv.
 
 Each mutant is applied to a copy of rtl/ and dv/ under build/mutants/, and the unit's own suite runs on the
-copy. The mutant is killed when the suite fails (a failed check, an assertion or the testbench's cycle
+copy. A mutant of unit top runs only the top-level tests named in its row, on the main build folder's clips and
+references, which make test-top prepares. The mutant is killed when the suite fails (a failed check, an assertion or the testbench's cycle
 watchdog), and the failing test then passes on the copy with the line restored. A copy that does not build, a
 wall-clock time-out, or a test that fails without the mutant too, is not a kill. Survivors fail the run unless
 they are listed in waivers with a reason. MUTANT_JOBS sets how many suites run at once (4), and ONLY_MUTANTS
@@ -41,8 +42,18 @@ def suite_tops(unit):
     return tops
 
 
-def run_one(row, build, model):
-    ident, unit, path, number, _, _, old, new, _ = row
+def link_top_inputs(top_build, copy):
+    # clips, pictures and model dumps are shared; the copy writes its own logs and output pictures
+    source = os.path.join(ROOT, top_build, 'top')
+    target = os.path.join(copy, 'build', 'top')
+    os.makedirs(os.path.join(target, 'out'), exist_ok=True)
+    for entry in os.listdir(source):
+        if entry != 'out' and os.path.isdir(os.path.join(source, entry)):
+            os.symlink(os.path.join(source, entry), os.path.join(target, entry))
+
+
+def run_one(row, build, model, top_build):
+    ident, unit, path, number, _, _, old, new, catching = row
     copy = os.path.join(build, ident)
     shutil.rmtree(copy, ignore_errors=True)
     for folder in ('rtl', 'dv', 'tools', 'syn', 'pnr'):
@@ -67,6 +78,10 @@ def run_one(row, build, model):
         handle.write('\n'.join(lines))
     env = dict(os.environ)
     env['STOP_ON_FAIL'] = '1'
+    env.pop('ONLY', None)
+    if unit == 'top':
+        link_top_inputs(top_build, copy)
+        env['ONLY'] = ' '.join(name.split('/', 1)[1] for name in catching.split(','))
     for top in suite_tops(unit):
         elab = subprocess.run(env['SIM_ELAB'].split() + ['-F', os.path.join(copy, 'dv', unit, 'tb.f'), '--top', top],
                               cwd=copy, capture_output=True, text=True, env=env)
@@ -112,6 +127,7 @@ def main():
         return 1
     rows = [line.rstrip('\n').split('\t') for line in open(os.path.join(HERE, 'mutants.tsv'))][1:]
     rows = [row for row in rows if row[1] in units]
+    rows += [line.rstrip('\n').split('\t') for line in open(os.path.join(HERE, 'found.tsv'))][1:]
     if os.environ.get('ONLY_MUTANTS'):
         rows = [row for row in rows if row[0] in os.environ['ONLY_MUTANTS'].split()]
     if not rows:
@@ -121,9 +137,12 @@ def main():
     if built.returncode != 0 or not os.path.exists(model):
         print('FAIL mutants: the reference model does not build')
         return 1
+    if any(row[1] == 'top' for row in rows) and not os.path.isdir(os.path.join(ROOT, top_build, 'top', 'ref')):
+        print('FAIL mutants: the top-level references are missing (make test-top prepares them)')
+        return 1
     failures = 0
     with ThreadPoolExecutor(max_workers=int(os.environ.get('MUTANT_JOBS', '4'))) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, build, model), rows))
+        outcomes = list(pool.map(lambda row: run_one(row, build, model, top_build), rows))
     for row, outcome in zip(rows, outcomes):
         note = ''
         if not outcome.startswith('killed'):
