@@ -797,6 +797,10 @@ first misses of the waiver were shown on copies of this run's results, scored ag
 bound and one changed luma sample of a clean picture each failed the run, on its own missed figure, with damaged
 slices flagged still waived.
 
+On commit 6d41d9b, whose RTL is that of 032706a, the subset is drawn from a clip set with the two POC streams
+added, so its streams differ: 90.0 % (45 of 50) of damaged slices flagged, as the model flags, 93.3 % (42 of 45)
+within 2 CTUs, and every other target met (``make damage-ci`` in ``make ci``, 72 s).
+
 On commit ea79468 the subset flagged 82.0 % (41 of 50). Two pictures were not written exactly once and seven
 were not marked as the model marks them.
 The two pictures not written exactly once and six of the seven marking differences come from the model and are
