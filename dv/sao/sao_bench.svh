@@ -270,26 +270,18 @@ function automatic int compare_mf();
   return mismatches;
 endfunction
 
-// each copy burst writes the rows of one area that lie in one tile row: areas start 5 luma or 3 chroma rows above
-// their CTB row, the first is clipped at row 0 and the last reaches the picture's bottom
+// each copy burst writes the rows of one area that lie in one tile row
 function automatic int check_copy_bursts();
   int faults = 0;
   int ctb_rows = (height + size - 1) / size;
   foreach (copy_bursts[i]) begin
-    int rows = copy_bursts[i].chroma ? height / 2 : height;
-    int step = copy_bursts[i].chroma ? size / 2 : size;
-    int shift = copy_bursts[i].chroma ? 3 : 5;
     int tile_y = int'(copy_bursts[i].offset / (8 * PITCH));
     int tile_x = int'((copy_bursts[i].offset % (8 * PITCH)) / 256);
     int top = 8 * tile_y + int'(copy_bursts[i].offset % 256) / 32;
-    int area = (top + shift) / step;
-    int first;
-    int last;
-    if (area > ctb_rows - 1) area = ctb_rows - 1;
-    first = area * step > shift ? area * step - shift : 0;
-    last = area == ctb_rows - 1 ? rows - 1 : (area + 1) * step - shift - 1;
-    if (first < 8 * tile_y) first = 8 * tile_y;
-    if (last > 8 * tile_y + 7) last = 8 * tile_y + 7;
+    int unsigned first;
+    int unsigned last;
+    tb_nv_pkg::copy_band(copy_bursts[i].chroma, top, size, copy_bursts[i].chroma ? height / 2 : height, ctb_rows,
+                         first, last);
     if (top != first || top + copy_bursts[i].beats - 1 != last) begin
       if (faults < 40)
         $error("copy burst of the %s plane, tile (%0d,%0d), first place %0d, %0d beats: rows %0d to %0d, expected the band of rows %0d to %0d",

@@ -1,6 +1,7 @@
 -F ../../rtl/common.f
 -F ../../rtl/dbf/nv_dbf.f
 -F ../../rtl/sao/nv_sao.f
+../tb/tb_nv_pkg.sv
 ../tb/tb_dump_pkg.sv
 ../tb/tb_model_pkg.sv
 +incdir+.

@@ -306,10 +306,11 @@ module tb_axi_mem #(
     forget_copy(key);
   endfunction
 
-  // the tiled reference copy of a job, whose write bursts are then kept for take_copy
+  // the tiled reference copy of a job, a window for write ID 0 whose bursts are also kept for take_copy
   function automatic void add_copy_buffer(input int key, input longint unsigned base, input longint unsigned luma_bytes,
                                           input longint unsigned chroma_bytes, input int unsigned pitch);
     copy_buffer_t buffer;
+    add_window(base, base + luma_bytes + chroma_bytes, key, 16'h0001);
     buffer.key = key;
     buffer.base = base;
     buffer.luma_bytes = luma_bytes;
@@ -584,19 +585,6 @@ module tb_axi_mem #(
     end
   endfunction
 
-  // rows [first, last] of the area that holds a row of a plane, for CTBs of the given size; an area starts 5 luma
-  // or 3 chroma rows above its CTB row, and the last one reaches the plane's bottom
-  function automatic void area_rows(input bit chroma, input int unsigned row, input int unsigned size,
-                                    input int unsigned rows, input int unsigned ctb_rows, output int unsigned first,
-                                    output int unsigned last);
-    int unsigned step = chroma ? size / 2 : size;
-    int unsigned shift = chroma ? 3 : 5;
-    int unsigned k = (row + shift) / step;
-    if (k > ctb_rows - 1) k = ctb_rows - 1;
-    first = k * step > shift ? k * step - shift : 0;
-    last = k == ctb_rows - 1 ? rows - 1 : (k + 1) * step - shift - 1;
-  endfunction
-
   function automatic string copy_burst_text(input copy_burst_t burst, input int unsigned pitch);
     longint unsigned tile_row_bytes = 8 * longint'(pitch);
     return $sformatf("%s plane, tile (%0d,%0d), first place %0d, %0d beats", burst.chroma ? "CbCr" : "luma",
@@ -641,8 +629,6 @@ module tb_axi_mem #(
       if (burst.key != key) continue;
       bursts++;
       foreach (sizes[s]) begin
-        int unsigned first;
-        int unsigned last;
         int unsigned band_top;
         int unsigned band_bottom;
         if (top >= plane_rows || 32 * tile_x >= row_bytes) begin
@@ -650,9 +636,8 @@ module tb_axi_mem #(
           if (band_faults[s] == 1) band_first[s] = {copy_burst_text(burst, pitch), ", outside the picture"};
           continue;
         end
-        area_rows(burst.chroma, top, sizes[s], plane_rows, (rows + sizes[s] - 1) / sizes[s], first, last);
-        band_top = first > 8 * tile_y ? first : 8 * tile_y;
-        band_bottom = last < 8 * tile_y + 7 ? last : 8 * tile_y + 7;
+        tb_nv_pkg::copy_band(burst.chroma, top, sizes[s], plane_rows, (rows + sizes[s] - 1) / sizes[s], band_top,
+                             band_bottom);
         if (top != band_top || top + burst.beats - 1 != band_bottom) begin
           band_faults[s]++;
           if (band_faults[s] == 1)

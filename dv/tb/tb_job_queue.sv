@@ -587,8 +587,6 @@ module tb_job_queue #(
     tb_nv_vdec.u_mem.add_window(job.chroma, job.chroma + longint'(job.pitch) * job.max_height / 2, int'(index),
                                 16'h0001);
     tb_nv_vdec.u_mem.add_window(job.mf, job.mf + mf_bytes(job), int'(index), 16'h0002);
-    tb_nv_vdec.u_mem.add_window(job.ref_copy, job.ref_copy + job.ref_luma_size + job.ref_chroma_size, int'(index),
-                                16'h0001);
     tb_nv_vdec.u_mem.add_copy_buffer(int'(index), job.ref_copy, job.ref_luma_size, job.ref_chroma_size, job.pitch);
     tb_nv_vdec.u_mem.add_output_buffer(job.luma, job.luma + longint'(job.pitch) * job.max_height);
     tb_nv_vdec.u_mem.add_output_buffer(job.chroma, job.chroma + longint'(job.pitch) * job.max_height / 2);

@@ -240,6 +240,22 @@ package tb_nv_pkg;
     endcase
   endfunction
 
+  // rows of the reference copy's band that holds a row of a plane: the rows of its area (5 luma or 3 chroma rows
+  // above the CTB row, the first clipped at 0, the last reaching the plane's bottom) that lie in the row's tile row
+  function automatic void copy_band(input bit chroma, input int unsigned row, input int unsigned ctb_size,
+                                    input int unsigned plane_rows, input int unsigned ctb_rows,
+                                    output int unsigned first, output int unsigned last);
+    int unsigned step = chroma ? ctb_size / 2 : ctb_size;
+    int unsigned shift = chroma ? 3 : 5;
+    int unsigned area = (row + shift) / step;
+    int unsigned tile_top = row / 8 * 8;
+    if (area > ctb_rows - 1) area = ctb_rows - 1;
+    first = area * step > shift ? area * step - shift : 0;
+    last = area == ctb_rows - 1 ? plane_rows - 1 : (area + 1) * step - shift - 1;
+    if (first < tile_top) first = tile_top;
+    if (last > tile_top + 7) last = tile_top + 7;
+  endfunction
+
   function automatic longint unsigned round_up(input longint unsigned value, input longint unsigned unit);
     return ((value + unit - 1) / unit) * unit;
   endfunction

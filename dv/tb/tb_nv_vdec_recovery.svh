@@ -33,7 +33,6 @@
     u_mem.add_window(job.luma, job.luma + longint'(job.pitch) * job.max_height, int'(index), 16'h0001);
     u_mem.add_window(job.chroma, job.chroma + longint'(job.pitch) * job.max_height / 2, int'(index), 16'h0001);
     u_mem.add_window(job.mf, job.mf + u_jobs.mf_bytes(job), int'(index), 16'h0002);
-    u_mem.add_window(job.ref_copy, job.ref_copy + job.ref_luma_size + job.ref_chroma_size, int'(index), 16'h0001);
     u_mem.add_copy_buffer(int'(index), job.ref_copy, job.ref_luma_size, job.ref_chroma_size, job.pitch);
     u_mem.add_output_buffer(job.luma, job.luma + longint'(job.pitch) * job.max_height);
     u_mem.add_output_buffer(job.chroma, job.chroma + longint'(job.pitch) * job.max_height / 2);
