@@ -146,7 +146,11 @@ them is TRUNCATED at the range extension flag or at the bit after it. The elemen
 syntax order, so a segment with first_slice_segment_in_pic_flag equal to 0 whose picture has no accepted first
 segment is recorded as SLICE_ORDER at that flag (bit 16) before its slice_pic_parameter_set_id is looked at. A
 REF_MISSING record gives the first bit of short_term_ref_pic_set_sps_flag, where the RPS syntax of the picture's
-first slice segment begins, whichever short-term or long-term entry names the missing picture.
+first slice segment begins, whichever short-term or long-term entry names the missing picture. A BLA or CRA
+picture whose RPS marks an entry as used by the current picture is SYNTAX_RANGE at the same bit. That record does
+not refuse the segment: the slices of such a picture are I slices, which use no reference, and it is decoded.
+A BLA picture, or a CRA picture with NoRaslOutputFlag equal to 1, holds no picture for that entry, so the entry
+also gives REF_MISSING, recorded after the SYNTAX_RANGE record.
 
 A front-end error aborts the slice: every unit drops the CTU in progress, the bitstream skips to the next NAL
 unit, and decoding resumes at the next independent slice segment. Every CTU of the picture that was not decoded
@@ -344,6 +348,10 @@ SYNTAX_RANGE  num_long_term_pics                          NumNegativePics + NumP
                                                           + num_long_term_pics is at most
                                                           sps_max_dec_pic_buffering_minus1[sps_max_sub_layers_minus1]
 SYNTAX_RANGE  the failing bit                             byte_alignment( ) is a 1 bit followed by zero bits
+SYNTAX_RANGE  short_term_ref_pic_set_sps_flag             NumPicTotalCurr is 0 in a BLA or CRA picture
+                                                          (7.4.7.2), counting the used entries of the
+                                                          short-term set, from the SPS or the slice header,
+                                                          and of the long-term entries
 REF_MISSING   short_term_ref_pic_set_sps_flag             no entry of RefPicSetStCurrBefore,
                                                           RefPicSetStCurrAfter or RefPicSetLtCurr has a
                                                           TemporalId above the current picture's

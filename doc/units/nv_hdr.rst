@@ -583,7 +583,9 @@ SYNTAX_RANGE  a field is outside its range in the NAL unit header (forbidden_zer
               st_ref_pic_set( ) or slice segment header, a limit of the declared level or a cross-field limit
               of the SPS fails, byte_alignment( ) of a slice segment header is broken, a derived value
               (SliceQpY, a POC delta, a weight) is outside its
-              range, a P or B slice has no current reference, or an Exp-Golomb code exceeds 32 bits
+              range, a P or B slice has no current reference or a BLA or CRA picture has one
+              (NumPicTotalCurr not 0, recorded at short_term_ref_pic_set_sps_flag of the picture's first
+              slice segment, and the picture decoded), or an Exp-Golomb code exceeds 32 bits
 TRUNCATED     the NAL unit ends inside an element
 RBSP_LEFTOVER rbsp_trailing_bits( ) of a VPS, SPS or PPS is missing or not a 1 bit and zero bits, or a unit
               has no 1 bit after the flag that begins its extension data
