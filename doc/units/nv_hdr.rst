@@ -534,7 +534,10 @@ The error event carries the job, the slice address, the segment address, the NAL
 RBSP bit position of the element (the position after it when the element was read in an earlier cycle). No
 event is raised for a killed job, because its data ends wherever nv_bsdma's fetch stood and a header cut there
 is not a bitstream error. A
-REF_MISSING event gives the position of short_term_ref_pic_set_sps_flag in the picture's first segment.
+REF_MISSING event gives the position of short_term_ref_pic_set_sps_flag in the picture's first segment, and so
+does the SYNTAX_RANGE event of a BLA or CRA picture with a current reference. nv_hdr_seq raises that event with
+detail 80 (the slice state of the flag) in the cycle in which it takes the picture's first segment, ahead of the
+picture's REF_MISSING events, and goes on with the picture.
 The detail numbers the parser state that found the fault, which names the syntax element together with
 the NAL unit type at that offset. nv_hdr_sps and nv_hdr_sps_tail number their states within the codes of
 nv_hdr_ps, and nv_hdr_slice_tail and nv_hdr_lists within those of nv_hdr_slice:

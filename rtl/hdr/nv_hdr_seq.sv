@@ -59,6 +59,8 @@ module nv_hdr_seq
   input  ref_entry_t [MAX_REFS-1:0]   i_list0,
   input  ref_entry_t [MAX_REFS-1:0]   i_list1,
   output logic                        o_ref_missing,
+  // a BLA or CRA picture's RPS has an entry used by the picture
+  output logic                        o_irap_refs,
   output logic                        o_started,
   output stream_misc_t                o_misc,
   output logic                        o_walk_start,
@@ -91,6 +93,8 @@ module nv_hdr_seq
   localparam logic [5:0] NAL_RADL_R = 6'd7;
   localparam logic [5:0] NAL_RASL_N = 6'd8;
   localparam logic [5:0] NAL_RASL_R = 6'd9;
+  localparam logic [5:0] NAL_BLA_LP = 6'd16;
+  localparam logic [5:0] NAL_BLA_N  = 6'd18;
   localparam logic [5:0] NAL_CRA    = 6'd21;
 
   typedef enum logic [4:0] {
@@ -124,6 +128,7 @@ module nv_hdr_seq
   logic                    info_valid_r;
   logic                    nal_is_rasl;
   logic                    nal_is_slnr;
+  logic                    nal_is_bla_cra;
   logic                    pic_damaged_nxt;
   logic                    pic_damaged_r;
   pic_id_t                 pic_id_nxt;
@@ -148,6 +153,8 @@ module nv_hdr_seq
 
   assign nal_is_rasl = i_nal_type == NAL_RASL_N || i_nal_type == NAL_RASL_R;
   assign nal_is_slnr = i_nal_type <= 6'd14 && !i_nal_type[0];
+  // an IDR picture is left out, since its set is not parsed and the count holds an earlier picture's
+  assign nal_is_bla_cra = (i_nal_type >= NAL_BLA_LP && i_nal_type <= NAL_BLA_N) || i_nal_type == NAL_CRA;
 
   always_comb begin
     state_nxt           = state_r;
@@ -173,6 +180,7 @@ module nv_hdr_seq
     pic_col_nxt        = pic_col_r;
     pic_col_valid_nxt  = pic_col_valid_r;
     o_ref_missing      = 1'b0;
+    o_irap_refs        = 1'b0;
     o_started          = 1'b0;
     o_misc             = i_misc;
     o_walk_start       = 1'b0;
@@ -243,6 +251,9 @@ module nv_hdr_seq
           if (i_sh.first) begin
             pic_col_valid_nxt = 1'b0;
           end
+          // NumPicTotalCurr of a BLA or CRA picture must be 0; the picture is still decoded, since its
+          // slices are I slices
+          o_irap_refs     = i_sh.first && nal_is_bla_cra && i_sh.num_curr != '0;
           o_walk_start    = i_sh.first;
           state_nxt       = i_sh.first ? S_RPS : (i_sh.slice_type == SLICE_I || i_sh.dependent ? S_SEG : S_LIST);
         end else if (i_conceal) begin
@@ -512,6 +523,13 @@ module nv_hdr_seq
     @(posedge i_clk) disable iff (!i_rst_n) (state_r == S_LIST && i_sh.first) |-> i_dpb_num_curr == i_sh.num_curr;
   endproperty
   assert property (p_curr_count_agrees);
+
+  // the header's count of a BLA or CRA picture is the one that the DPB walk finds
+  property p_irap_count_agrees;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == S_ALLOC && !i_conceal_mode && nal_is_bla_cra) |-> i_dpb_num_curr == i_sh.num_curr;
+  endproperty
+  assert property (p_irap_count_agrees);
 
   property p_release_not_referenced;
     @(posedge i_clk) disable iff (!i_rst_n) state_r == S_INFO |-> !releases_held();
