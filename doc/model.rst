@@ -120,7 +120,10 @@ Every check raises an error record of the class of the interface specification. 
        a nonzero alignment bit, a last significant position outside the block; and the constraints of the
        interface specification on TemporalId, the level (Table A.8 and MaxDpbSize), the sub-layer ordering
        values of the VPS and the SPS, the bit rates and CPB sizes across the CPBs of hrd_parameters( ), the PCM
-       block sizes, the conformance window and the size of the RPS
+       block sizes, the conformance window and the size of the RPS; a BLA or CRA picture whose RPS marks an
+       entry as used by the current picture (NumPicTotalCurr not 0, 7.4.7.2) is recorded at
+       short_term_ref_pic_set_sps_flag of its first segment, ahead of any REF_MISSING record of the picture, and
+       is decoded
    * - CABAC_OFFSET
      - the 9 bits read at an engine initialization are 510 or 511
    * - END_OF_SLICE
@@ -548,3 +551,9 @@ top-model-refs`` only the records of 10 changed, and no picture: the POC of a re
 slice_pic_order_cnt_lsb, also in pictures concealed whole, and the bit of the MinCbSizeY check. The streams of
 the nv_hdr tests element_ranges, element_runs and ptl_truncated, decoded by the model, give the class and bit
 of every parameter-set record that their generator lists.
+
+The NumPicTotalCurr check of BLA and CRA pictures was then added. ``make check-clips`` gave 71 identical, 6 known
+issues and 2 not compared. The model's records, pictures.txt and output of every stream of ``make
+top-model-refs`` (165 streams), of the nv_hdr suite's directed streams and the recovery clips, and of the 1,000
+streams of the damage campaign's seed-1 draw (decoded with their jobs, buffers and pitch) were compared with
+those of the model before the check, and none changed.
