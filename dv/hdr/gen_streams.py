@@ -1658,6 +1658,61 @@ def rps_size(outdir):
           adj=['err %d %d 0 0 5' % (ERR_SYNTAX_RANGE, element_bit['num_lt_pics']), 'drop 2', 'conceal 2 2 1'])
 
 
+def irap_stream(irap_type, irap_rps=None, sets=(), lt_sps=(), lt=(), lt_sps_count=0, start=False):
+    """16x16 pictures with MaxPicOrderCntLsb 16: an IDR picture of POC 0, a TRAIL_R P picture of POC 4, the I
+    picture of POC 8 with nal_unit_type irap_type and the RPS given (the SPS's first set when irap_rps is None),
+    and a TRAIL_R P picture of POC 12. The P pictures use {-4, used} from the slice header. With start the stream
+    begins at the picture of POC 8. Returns the units and the index of that picture's unit."""
+    previous = ('explicit', [(-4, 1)], [])
+    common = dict(log2_poc=4, num_sets=len(sets))
+    if lt_sps:
+        common.update(lt_present=True, num_lt_sps=len(lt_sps))
+    head = [vps(), sps(width=16, height=16, log2_poc=4, sets=sets, lt=lt_sps), pps(0)]
+    if not start:
+        head += [slice_nal(19, 0, 0, 2, **common), slice_nal(1, 0, 4, 1, rps=previous, **common)]
+    irap = slice_nal(irap_type, 0, 8, 2, rps=irap_rps, lt=lt, lt_sps_count=lt_sps_count, **common)
+    return head + [irap, slice_nal(1, 0, 12, 1, rps=previous, **common)], len(head)
+
+
+def irap_used(outdir, name, irap_type, missing=False, **stream):
+    """A BLA or CRA picture whose RPS marks an entry as used: SYNTAX_RANGE at its short_term_ref_pic_set_sps_flag,
+    followed by REF_MISSING at the same bit when the picture holds nothing for the entry, and the picture is
+    decoded."""
+    units, at = irap_stream(irap_type, **stream)
+    bit = rps_flag_bit(irap_type, 0, 2, log2_poc=4)
+    adj = ['err %d %d 0 0 %d' % (ERR_SYNTAX_RANGE, bit, at)]
+    if missing:
+        adj.append('err %d %d 0 0 %d' % (ERR_REF_MISSING, bit, at))
+    write(outdir, name, units, adj=adj)
+
+
+def irap_current(outdir):
+    """NumPicTotalCurr of BLA and CRA pictures: streams whose picture of POC 8 has an entry used by it, and two
+    without one."""
+    used = ('explicit', [(-4, 1)], [])
+    irap_used(outdir, 'cra_used_slice_rps', 21, irap_rps=used)
+    irap_used(outdir, 'cra_used_sps_rps', 21, sets=[used])
+    irap_used(outdir, 'bla_used', 16, missing=True, irap_rps=used)
+    irap_used(outdir, 'cra_first_used', 21, missing=True, irap_rps=used, start=True)
+
+    # long-term entries for POC 4, with POC 0 kept short-term and not used. sps() sets long_term_ref_pics_present_flag
+    # only with candidates, so the first candidate is one that no slice names.
+    unused = ('explicit', [(-8, 0)], [])
+    irap_used(outdir, 'cra_used_long_term', 21, irap_rps=unused, lt_sps=[(2, 0)], lt=[(4, 1)])
+    irap_used(outdir, 'cra_used_long_term_sps', 21, irap_rps=unused, lt_sps=[(2, 0), (4, 1)], lt=[(1, 1)],
+              lt_sps_count=1)
+
+    # every entry not used, short-term and long-term alike
+    units, _ = irap_stream(21, irap_rps=unused, lt_sps=[(2, 0)], lt=[(4, 0)])
+    write(outdir, 'cra_none_used', units)
+
+    # an IDR picture in place of the CRA picture, so the P picture after it has POC 4
+    units, at = irap_stream(21, irap_rps=unused)
+    units[at] = slice_nal(19, 0, 0, 2, log2_poc=4)
+    units[at + 1] = slice_nal(1, 0, 4, 1, log2_poc=4, rps=('explicit', [(-4, 1)], []))
+    write(outdir, 'idr_mid_stream', units)
+
+
 def pps_change_in_picture(outdir):
     """The picture's PPS is sent with another init_qp after the first of three segments of a P picture. The second
     segment fails at its slice_pic_parameter_set_id, the third, which names another PPS, fails there as
@@ -1797,6 +1852,7 @@ def main():
     pps_change_between_pictures(outdir)
     sps_vui_change_mid_cvs(outdir)
     sps_vui_resent(outdir)
+    irap_current(outdir)
 
 
 if __name__ == '__main__':
