@@ -576,6 +576,66 @@ and every control output required to be known after reset (Layout, section Gate-
 Every decoded completion is checked against the model's not-stored flag, and no completion may name a DPB slot
 that a reference picture of its stream still holds, as the release masks of the earlier completions tell.
 
+BLA and CRA pictures with a current reference
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A BLA or CRA picture whose RPS marks a short-term or long-term entry as used by the current picture breaks
+7.4.7.2 (NumPicTotalCurr not 0). The reference model records SYNTAX_RANGE at short_term_ref_pic_set_sps_flag of
+the picture's first segment, ahead of any REF_MISSING record of the picture, and decodes the picture. With that
+check ``make check-clips`` gave 71 identical, 6 known issues and 2 not compared. The model's records,
+``pictures.txt`` and output were also compared once with those of the model before the check, on every stream of
+``make top-model-refs``, the nv_hdr directed streams, the recovery clips and the 1,000 streams of the damage
+campaign's seed-1 draw, and none changed. That comparison is not a make target.
+
+The nv_hdr suite drives the unit alone with streams from ``dv/hdr/gen_streams.py``. Each has 16x16 pictures with
+MaxPicOrderCntLsb 16: an IDR picture of POC 0, a TRAIL_R P picture of POC 4 with the slice-header RPS {-4, used},
+the I picture of POC 8 given below and a TRAIL_R P picture of POC 12 with {-4, used} (cra_first_used has only the
+last two). The expected records (class, bit 26, slice 0, CTU 0 and the NAL unit offset, in order) come from the
+generator. The picture and slice fields and the reference lists come from ffmpeg's header trace, and with them
+every test also checks that POC 8 is decoded and that the list of POC 12 holds POC 8. Every test runs with
+``+poc_check``. The reference model, run once on the eight streams, gives the same class, bit, slice, CTU and NAL
+unit offset as the generator for every record of these pictures, and records nothing else in their headers (its
+END_OF_SLICE records come from the filler that stands for slice data, which nv_hdr does not parse).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - Picture of POC 8
+     - Records
+   * - cra_used_slice_rps
+     - CRA, slice-header RPS {-4, used}
+     - SYNTAX_RANGE
+   * - cra_used_sps_rps
+     - CRA, the SPS's only set {-4, used} (short_term_ref_pic_set_sps_flag 1)
+     - SYNTAX_RANGE
+   * - cra_used_long_term
+     - CRA, short-term {-8, not used} and a slice-header long-term entry for POC 4, used
+     - SYNTAX_RANGE
+   * - cra_used_long_term_sps
+     - CRA, short-term {-8, not used} and the second SPS candidate (POC LSB 4, used) through lt_idx_sps
+     - SYNTAX_RANGE
+   * - bla_used
+     - BLA_W_LP, slice-header RPS {-4, used}, whose entry finds no picture
+     - SYNTAX_RANGE, then REF_MISSING
+   * - cra_first_used
+     - CRA that starts the stream (NoRaslOutputFlag 1), slice-header RPS {-4, used}
+     - SYNTAX_RANGE, then REF_MISSING
+   * - cra_none_used
+     - CRA, short-term {-8, not used} and a slice-header long-term entry for POC 4, not used
+     - none
+   * - idr_mid_stream
+     - IDR_W_RADL, so POC 0 again, and the P picture after it is POC 4
+     - none
+
+On the design of ab1f3fb, before nv_hdr had the check, the six tests with a used entry fail and the two without
+pass. The four CRA tests inside a stream end with ``expected error events left is 1, expected 0``, and bla_used
+and cra_first_used report the REF_MISSING record (class 6, bit 26) as unexpected where SYNTAX_RANGE is due and end
+with two expected events left. cra_none_used and idr_mid_stream guard against a check that fires too often, so
+they pass on either design. With nv_hdr's check (f924099) all eight pass, and ``make test-hdr`` passes its 118
+tests.
+
 Damage campaign
 ---------------
 

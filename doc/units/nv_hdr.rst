@@ -743,6 +743,13 @@ parser raises done and a fault in the same cycle. The suite runs:
   pictures whose slice segment header ends inside slice_reserved_flag, the weight flags of
   pred_weight_table( ) and the extension data bytes (slice_runs, each picture concealed whole). Each
   TRUNCATED record names the element that the unit ends in;
+- BLA and CRA pictures of POC 8 between P pictures of POC 4 and 12, 16x16 with MaxPicOrderCntLsb 16, whose RPS
+  marks an entry as used: a CRA picture's set from the slice header (cra_used_slice_rps) or the SPS
+  (cra_used_sps_rps) and its long-term entry from the slice header (cra_used_long_term) or an SPS candidate
+  (cra_used_long_term_sps), each SYNTAX_RANGE at short_term_ref_pic_set_sps_flag and nothing else, and a BLA_W_LP
+  picture (bla_used) and a CRA picture that starts the stream (cra_first_used), each SYNTAX_RANGE then
+  REF_MISSING at that bit. Each picture is decoded and POC 12 refers to it. A CRA picture whose entries are all
+  not used (cra_none_used) and an IDR picture in the same place (idr_mid_stream) give no record;
 - a P picture that starts the stream with both pictures of its RPS lost: two REF_MISSING records and two grey
   list entries whose slots carry POC 2 and POC 1, short-term (grey_entries);
 - a stream that starts at a P picture of POC 2 whose RPS names the lost POC 1, then POC 3 naming POC 2 and 1,
