@@ -147,8 +147,9 @@ syntax order, so a segment with first_slice_segment_in_pic_flag equal to 0 whose
 segment is recorded as SLICE_ORDER at that flag (bit 16) before its slice_pic_parameter_set_id is looked at. A
 REF_MISSING record gives the first bit of short_term_ref_pic_set_sps_flag, where the RPS syntax of the picture's
 first slice segment begins, whichever short-term or long-term entry names the missing picture. A BLA or CRA
-picture whose RPS marks an entry as used by the current picture is SYNTAX_RANGE at the same bit. That record does
-not refuse the segment: the slices of such a picture are I slices, which use no reference, and it is decoded.
+picture whose RPS marks an entry as used by the current picture is SYNTAX_RANGE at the same bit, checked like
+REF_MISSING once the first segment's header has passed its other checks. Neither record refuses the segment: the
+slices of such a picture are I slices, which use no reference, and it is decoded.
 A BLA picture, or a CRA picture with NoRaslOutputFlag equal to 1, holds no picture for that entry, so the entry
 also gives REF_MISSING, recorded after the SYNTAX_RANGE record.
 
@@ -212,7 +213,8 @@ Constraints of the standard
 Besides the range of each element, the decoder checks the constraints below, which every conforming Main or
 Main 10 stream meets. A failure gives one record of the class shown, and the NAL unit is then handled as after
 any other error of its kind: a parameter set that fails is discarded, a slice segment whose header fails is
-not decoded, and a failure in slice data aborts the slice. Bit positions count from the first bit of the NAL
+not decoded (except at the RPS checks of a picture's first segment, above), and a failure in slice data aborts
+the slice. Bit positions count from the first bit of the NAL
 unit header, so nal_unit_type begins at bit 1, nuh_layer_id at bit 7 and nuh_temporal_id_plus1 at bit 13. A
 position that names an element is the first bit of that element. A NAL unit whose header fails is dropped before
 it counts as slice data, so a job whose only slice segment fails there completes without a picture. NAL units

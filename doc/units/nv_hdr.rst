@@ -566,7 +566,8 @@ low byte of the missing POC         REF_MISSING
 =================================== ========================================================
 
 A fault ends the NAL unit: a failed slice segment is not sent, and a failed parameter set writes
-nothing.
+nothing. The events of nv_hdr_seq at picture setup (REF_MISSING and the current reference of a BLA or CRA
+picture) are the exception, since they only record.
 
 A fault found by a parser, a unit that ends inside an element, an Exp-Golomb code over 32 bits and the skip,
 drop and activation requests of the slice parser are registered at the inputs of nv_hdr_ctl and acted on in
@@ -587,8 +588,7 @@ SYNTAX_RANGE  a field is outside its range in the NAL unit header (forbidden_zer
               of the SPS fails, byte_alignment( ) of a slice segment header is broken, a derived value
               (SliceQpY, a POC delta, a weight) is outside its
               range, a P or B slice has no current reference or a BLA or CRA picture has one
-              (NumPicTotalCurr not 0, recorded at short_term_ref_pic_set_sps_flag of the picture's first
-              slice segment, and the picture decoded), or an Exp-Golomb code exceeds 32 bits
+              (NumPicTotalCurr not 0), or an Exp-Golomb code exceeds 32 bits
 TRUNCATED     the NAL unit ends inside an element
 RBSP_LEFTOVER rbsp_trailing_bits( ) of a VPS, SPS or PPS is missing or not a 1 bit and zero bits, or a unit
               has no 1 bit after the flag that begins its extension data

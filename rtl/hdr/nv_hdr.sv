@@ -122,7 +122,7 @@ module nv_hdr #(
   logic                    seq_done;
   logic                    seq_order_fail;
   logic                    seq_ref_missing;
-  logic                    seq_irap_refs;
+  logic                    seq_bla_cra_refs;
   logic                    seq_started;
   stream_misc_t            seq_misc;
   logic                    no_picture;
@@ -274,7 +274,7 @@ module nv_hdr #(
     .i_seq_misc(seq_misc),
     .i_seq_order_fail(seq_order_fail),
     .i_seq_ref_missing(seq_ref_missing),
-    .i_seq_irap_refs(seq_irap_refs),
+    .i_seq_bla_cra_refs(seq_bla_cra_refs),
     .i_seq_started(seq_started),
     .i_sh(sh),
     .i_slice_act_req(slice_act_req),
@@ -406,7 +406,7 @@ module nv_hdr #(
     .o_seq_misc(seq_misc),
     .o_seq_order_fail(seq_order_fail),
     .o_seq_ref_missing(seq_ref_missing),
-    .o_seq_irap_refs(seq_irap_refs),
+    .o_seq_bla_cra_refs(seq_bla_cra_refs),
     .o_seq_started(seq_started),
     .o_pic_poc(pic_poc_r),
     .o_pic_info(o_pic_info),

@@ -64,7 +64,7 @@ module nv_hdr_ctl
   input  stream_misc_t                i_seq_misc,
   input  logic                        i_seq_order_fail,
   input  logic                        i_seq_ref_missing,
-  input  logic                        i_seq_irap_refs,
+  input  logic                        i_seq_bla_cra_refs,
   input  logic                        i_seq_started,
   /* verilator lint_off UNUSEDSIGNAL */
   input  slice_hdr_t                  i_sh,
@@ -653,7 +653,7 @@ module nv_hdr_ctl
     .i_act_fail_detail(i_act_fail_detail),
     .i_seq_col_fail(i_seq_col_fail),
     .i_seq_ref_missing(i_seq_ref_missing),
-    .i_seq_irap_refs(i_seq_irap_refs),
+    .i_seq_bla_cra_refs(i_seq_bla_cra_refs),
     .i_dpb_missing_poc(i_dpb_missing_poc),
     .i_rd_trunc(i_rd_trunc),
     .i_rd_overflow(i_rd_overflow),

@@ -23,7 +23,7 @@ module nv_hdr_err
   input  logic [7:0]           i_act_fail_detail,
   input  logic                 i_seq_col_fail,
   input  logic                 i_seq_ref_missing,
-  input  logic                 i_seq_irap_refs,
+  input  logic                 i_seq_bla_cra_refs,
   input  logic [7:0]           i_dpb_missing_poc,
   // faults of the field reader and the parsers, registered here
   input  logic                 i_rd_trunc,
@@ -65,7 +65,7 @@ module nv_hdr_err
   // detail of a missing VPS, after those of nv_hdr_act's states
   localparam logic [7:0] VPS_MISSING   = 8'd168;
   // detail of a BLA or CRA picture with a current reference: the slice state of short_term_ref_pic_set_sps_flag
-  localparam logic [7:0] IRAP_REFS     = 8'd80;
+  localparam logic [7:0] BLA_CRA_REFS  = 8'd80;
 
   logic                    ev_trunc_r;
   logic                    ev_overflow_r;
@@ -135,10 +135,10 @@ module nv_hdr_err
       err_nxt.detail    = i_dpb_missing_poc;
     end
 
-    if (i_seq_irap_refs) begin
+    if (i_seq_bla_cra_refs) begin
       err_valid_nxt     = 1'b1;
       err_nxt.err_class = ERR_SYNTAX_RANGE;
-      err_nxt.detail    = IRAP_REFS;
+      err_nxt.detail    = BLA_CRA_REFS;
     end
 
     // recorded at slice_pic_parameter_set_id, the last element read
@@ -169,7 +169,7 @@ module nv_hdr_err
     err_nxt.slice_addr = !i_slice_record ? '0 : o_react ? ev_slice_addr_r : i_sh.slice_addr;
     err_nxt.ctb_addr   = !i_slice_record ? '0 : o_react ? ev_ctb_addr_r : i_sh.addr;
     err_nxt.nal_offset = i_hring.nal_offset;
-    err_nxt.bit_offset = i_seq_ref_missing || i_seq_irap_refs ? rps_pos_r :
+    err_nxt.bit_offset = i_seq_ref_missing || i_seq_bla_cra_refs ? rps_pos_r :
                          i_in_segment ? (i_seq_col_fail ? col_pos_r : addr_pos_r) :
                          slice_pos_fixed ? slice_pos :
                          i_in_ps && ev_ps_fail_r && ev_ps_at_end_r ? ev_after_pos_r :
@@ -243,11 +243,11 @@ module nv_hdr_err
   assert property (p_one_fault);
 
   // the sequencer's record of a picture's RPS comes alone
-  property p_irap_refs_alone;
+  property p_bla_cra_refs_alone;
     @(posedge i_clk) disable iff (!i_rst_n)
-      i_seq_irap_refs |-> !(i_seq_ref_missing || i_vps_missing || o_react || i_fail);
+      i_seq_bla_cra_refs |-> !(i_seq_ref_missing || i_vps_missing || o_react || i_fail);
   endproperty
-  assert property (p_irap_refs_alone);
+  assert property (p_bla_cra_refs_alone);
 `endif
 
 endmodule

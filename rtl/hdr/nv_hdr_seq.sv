@@ -60,7 +60,7 @@ module nv_hdr_seq
   input  ref_entry_t [MAX_REFS-1:0]   i_list1,
   output logic                        o_ref_missing,
   // a BLA or CRA picture's RPS has an entry used by the picture
-  output logic                        o_irap_refs,
+  output logic                        o_bla_cra_refs,
   output logic                        o_started,
   output stream_misc_t                o_misc,
   output logic                        o_walk_start,
@@ -180,7 +180,7 @@ module nv_hdr_seq
     pic_col_nxt        = pic_col_r;
     pic_col_valid_nxt  = pic_col_valid_r;
     o_ref_missing      = 1'b0;
-    o_irap_refs        = 1'b0;
+    o_bla_cra_refs     = 1'b0;
     o_started          = 1'b0;
     o_misc             = i_misc;
     o_walk_start       = 1'b0;
@@ -251,9 +251,8 @@ module nv_hdr_seq
           if (i_sh.first) begin
             pic_col_valid_nxt = 1'b0;
           end
-          // NumPicTotalCurr of a BLA or CRA picture must be 0; the picture is still decoded, since its
-          // slices are I slices
-          o_irap_refs     = i_sh.first && nal_is_bla_cra && i_sh.num_curr != '0;
+          // current reference of a BLA or CRA picture, recorded only
+          o_bla_cra_refs  = i_sh.first && nal_is_bla_cra && i_sh.num_curr != '0;
           o_walk_start    = i_sh.first;
           state_nxt       = i_sh.first ? S_RPS : (i_sh.slice_type == SLICE_I || i_sh.dependent ? S_SEG : S_LIST);
         end else if (i_conceal) begin
@@ -525,11 +524,11 @@ module nv_hdr_seq
   assert property (p_curr_count_agrees);
 
   // the header's count of a BLA or CRA picture is the one that the DPB walk finds
-  property p_irap_count_agrees;
+  property p_bla_cra_count_agrees;
     @(posedge i_clk) disable iff (!i_rst_n)
       (state_r == S_ALLOC && !i_conceal_mode && nal_is_bla_cra) |-> i_dpb_num_curr == i_sh.num_curr;
   endproperty
-  assert property (p_irap_count_agrees);
+  assert property (p_bla_cra_count_agrees);
 
   property p_release_not_referenced;
     @(posedge i_clk) disable iff (!i_rst_n) state_r == S_INFO |-> !releases_held();
