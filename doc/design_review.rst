@@ -530,3 +530,109 @@ checking that no event of a job is still uncounted once the job's busy flag fall
        after a gap, the generated pictures of nv_hdr_dpb, and the element counts of the split readers against
        the syntax tables.
      - Reading, and the two throwaway testbenches above.
+
+Independent read of the NumPicTotalCurr check of BLA and CRA pictures
+---------------------------------------------------------------------
+
+A reviewer who wrote none of it read the change that makes a BLA or CRA picture whose RPS has an entry used by
+the picture give SYNTAX_RANGE at short_term_ref_pic_set_sps_flag (``git show ab1f3fb f924099``), with the code
+around each hunk. Read in full: nv_hdr_seq and nv_hdr_err as they now stand, and the count of the slice header
+record from its sources (curr_count of nv_hdr_slice, num_curr of nv_hdr_slice_tail, the sets of nv_hdr_strps
+from the slice header, from the SPS by index and by inter RPS prediction, and the entries of nv_hdr_lt). Read in
+part: nv_hdr_ctl's states H_SLICE, H_ACT, H_SEGMENT and H_PICTURE with its kill, concealment and abort handling
+and its record output, the slice states of nv_hdr_slice up to SH_TAIL, the field reader's fault outputs, the RPS
+walk of nv_hdr_rps and the marking and count of nv_hdr_dpb. The reading was against the Errors section of the
+interface specification with its tables of slice segment header checks, the error record of the register map
+and the Errors section of the nv_hdr unit document. The rest of nv_hdr, the units that give the record its POC
+downstream, and the reference model beyond its NumPicTotalCurr and long-term parse were not read.
+
+``make lint`` and ``make elab`` passed on f924099, and so did the 110 tests of the nv_hdr suite
+(``make test-hdr``), none of which raises the new record. Throwaway streams, kept out of the repository, were made
+with the suite's stream generator and played through the nv_hdr testbench. They hold a CRA picture with a used
+entry from an SPS set chosen by index, from a slice header set, from inter RPS prediction, from a long-term entry
+of the slice header and from a long-term candidate of the SPS, the inter RPS prediction and the SPS candidate again
+with every entry unused, a BLA picture, a CRA picture that starts the stream and one after an end of sequence, a
+CRA picture of three segments (one of them dependent), and an IDR picture after a P picture. Each gave the records
+of the specification, the new one at bit 30 with detail 80, slice and CTU address 0 and the NAL offset of its
+segment, followed by REF_MISSING where the DPB holds no picture, and every picture was decoded. p_irap_refs_alone
+and p_irap_count_agrees held in these runs, and inverted copies of both fired in the first stream. The reference
+model was run on four of these streams and on the three of findings 50 and 51.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 16 46 34
+
+   * - #
+     - file
+     - finding
+     - test, run or reason
+   * - 47
+     - rtl/hdr/nv_hdr_seq.sv, nv_hdr_err.sv
+     - No slip found in the check. Its count is the first segment's own in every path, because a BLA or CRA
+       header always reaches short_term_ref_pic_set_sps_flag, nv_hdr_strps clears or reloads the whole set,
+       nv_hdr_lt is cleared at the POC, and nv_hdr_slice_tail takes the count after both. The event comes in
+       the H_SLICE cycle that hands the segment over, where no other event of nv_hdr_err can be raised. A first
+       segment is never refused by the segment order or collocated checks, a killed job's record is dropped as
+       every other, and the concealment mode sends no segment.
+     - Reading, the throwaway streams above and the two assertions.
+   * - 48
+     - dv/hdr, dv/top
+     - No test exercises the check. The nv_hdr suite has no BLA or CRA picture with a used entry, no byte edit of
+       the top-level suite reaches it, and the test plan does not name it among the constraints of the slice
+       segment header.
+     - Shown by the suite's logs, which hold no record with detail 80. The throwaway streams above can become a
+       generator of the suite. A top-level byte edit needs finding 49 first.
+   * - 49
+     - dv/model/params.cpp
+     - The reference model counts NumPicTotalCurr but does not check it in a BLA or CRA picture. Every
+       comparison of records with the model (err_fifo_damage, the damage campaign's first records) therefore
+       differs from the RTL on a header that breaks the rule.
+     - Shown: the model gives no record for the CRA picture of the first throwaway stream and only REF_MISSING
+       for the BLA picture. The fix is a record without refusal after the count, at sh.rps_bit, placed as
+       finding 50 decides.
+   * - 50
+     - Interface specification, Errors
+     - The check is made when nv_hdr_seq takes the segment, so a first segment whose header fails after the RPS
+       gives only the later fault. The specification checks elements in syntax order, places this check at
+       short_term_ref_pic_set_sps_flag and does not refuse the segment for it, so a reader expects both
+       records.
+     - Shown: a CRA picture with a used entry and slice_qp_delta 40 gives SYNTAX_RANGE at bit 33 (detail 86)
+       alone, where bit 30 and then bit 33 are expected. Either the specification says that the check is made
+       on a header that has passed its other checks, as REF_MISSING is, or nv_hdr_slice raises it at
+       SH_RPS_CHECK.
+   * - 51
+     - rtl/hdr/nv_hdr_lt.sv
+     - Outside this change. num_long_term_sps is kept in 4 bits and refused above 16 at its own element. A value
+       of 16 is read as 0, so the lt_idx_sps entries are parsed as the elements that follow, and 17 to 32 are
+       recorded at num_long_term_sps. The specification allows up to num_long_term_ref_pics_sps there and
+       records the sum at num_long_term_pics.
+     - Shown: with sps_max_dec_pic_buffering_minus1 15 and 17 SPS candidates, num_long_term_sps 16 gives
+       SYNTAX_RANGE at five_minus_max_num_merge_cand (bit 43, detail 98), and 17 with 18 candidates gives it at
+       num_long_term_sps (bit 32, detail 33). The model records both at num_long_term_pics (bit 41). The fix is
+       a 6-bit count, refused at its element only above num_long_term_ref_pics_sps.
+   * - 52
+     - rtl/hdr/nv_hdr_slice.sv
+     - An IDR header does not run nv_hdr_strps, so its num_curr is the count of the previous header. Nothing reads
+       it for an IDR picture today, and nv_hdr_seq leaves IDR pictures out of the check for this reason.
+     - Reading. A count forced to 0 for an IDR picture would make the record right and the exclusion
+       unnecessary.
+   * - 53
+     - Interface specification, Errors, and nv_hdr unit document, Errors
+     - The nv_hdr unit document gives the record's position and the decoded picture twice, in the paragraph on
+       the event and again in the table of classes. Its sentence that a fault ends the NAL unit, and the
+       interface specification's sentence that a slice segment whose header fails is not decoded, are not
+       qualified for this record or for REF_MISSING.
+     - Documents only; no test applies.
+   * - 54
+     - rtl/hdr/nv_hdr_seq.sv, nv_hdr_err.sv, nv_hdr_ctl.sv, nv_hdr.sv
+     - The signal and constant names (``irap_refs``, ``IRAP_REFS``) speak of IRAP pictures, while IDR pictures
+       are left out. The comment above the check restates the standard's rule and joins two facts with a
+       semicolon. Detail 80 is written as a literal rather than taken from the slice state of the flag.
+     - Style; no test applies.
+   * - 55
+     - rtl/hdr/nv_hdr_seq.sv, nv_hdr_err.sv
+     - The event is formed from registers (the slice state and registered requests of nv_hdr_ctl, sh_first_r,
+       num_curr_r and the NAL unit type) in a few gates and feeds the record registers and the select of the bit
+       position.
+     - ``make synth-unit SYNTH_UNIT=hdr`` on f924099: slack +19 ps, latest path from ``u_pics.u_walk.loop_r`` to
+       ``u_pics.u_dpb.missing_poc_r``. No endpoint of the record is among the 200 latest. No hazard.
