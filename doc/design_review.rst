@@ -580,16 +580,17 @@ model was run on four of these streams and on the three of findings 50 and 51.
      - No test exercises the check. The nv_hdr suite has no BLA or CRA picture with a used entry, no byte edit of
        the top-level suite reaches it, and the test plan does not name it among the constraints of the slice
        segment header.
-     - Shown by the suite's logs, which hold no record with detail 80. The throwaway streams above can become a
-       generator of the suite. A top-level byte edit needs finding 49 first.
+     - Shown by the suite's logs, which hold no record with detail 80. Mended: the nv_hdr suite's tests of BLA
+       and CRA pictures with a current reference, and the top-level tests on the writer's streams of such
+       pictures (test plan, BLA and CRA pictures with a current reference).
    * - 49
      - dv/model/params.cpp
      - The reference model counts NumPicTotalCurr but does not check it in a BLA or CRA picture. Every
        comparison of records with the model (err_fifo_damage, the damage campaign's first records) therefore
        differs from the RTL on a header that breaks the rule.
      - Shown: the model gives no record for the CRA picture of the first throwaway stream and only REF_MISSING
-       for the BLA picture. The fix is a record without refusal after the count, at sh.rps_bit, placed as
-       finding 50 decides.
+       for the BLA picture. Mended: the model records SYNTAX_RANGE at sh.rps_bit when it starts the picture,
+       without refusal and ahead of the picture's REF_MISSING records.
    * - 50
      - Interface specification, Errors
      - The check is made when nv_hdr_seq takes the segment, so a first segment whose header fails after the RPS
@@ -597,9 +598,8 @@ model was run on four of these streams and on the three of findings 50 and 51.
        short_term_ref_pic_set_sps_flag and does not refuse the segment for it, so a reader expects both
        records.
      - Shown: a CRA picture with a used entry and slice_qp_delta 40 gives SYNTAX_RANGE at bit 33 (detail 86)
-       alone, where bit 30 and then bit 33 are expected. Either the specification says that the check is made
-       on a header that has passed its other checks, as REF_MISSING is, or nv_hdr_slice raises it at
-       SH_RPS_CHECK.
+       alone, where bit 30 and then bit 33 are expected. Mended in the specification, which now says that the
+       check is made, like REF_MISSING, once the header has passed its other checks. The model does the same.
    * - 51
      - rtl/hdr/nv_hdr_lt.sv
      - Outside this change. num_long_term_sps is kept in 4 bits and refused above 16 at its own element. A value
@@ -609,26 +609,29 @@ model was run on four of these streams and on the three of findings 50 and 51.
      - Shown: with sps_max_dec_pic_buffering_minus1 15 and 17 SPS candidates, num_long_term_sps 16 gives
        SYNTAX_RANGE at five_minus_max_num_merge_cand (bit 43, detail 98), and 17 with 18 candidates gives it at
        num_long_term_sps (bit 32, detail 33). The model records both at num_long_term_pics (bit 41). The fix is
-       a 6-bit count, refused at its element only above num_long_term_ref_pics_sps.
+       a 6-bit count, refused at its element only above num_long_term_ref_pics_sps. Not mended with this
+       change, and listed in the README's known issues.
    * - 52
      - rtl/hdr/nv_hdr_slice.sv
      - An IDR header does not run nv_hdr_strps, so its num_curr is the count of the previous header. Nothing reads
        it for an IDR picture today, and nv_hdr_seq leaves IDR pictures out of the check for this reason.
-     - Reading. A count forced to 0 for an IDR picture would make the record right and the exclusion
-       unnecessary.
+     - Reading. Left, since nothing reads the count of an IDR picture. A count forced to 0 for an IDR picture
+       would make the record right and the exclusion unnecessary.
    * - 53
      - Interface specification, Errors, and nv_hdr unit document, Errors
      - The nv_hdr unit document gives the record's position and the decoded picture twice, in the paragraph on
        the event and again in the table of classes. Its sentence that a fault ends the NAL unit, and the
        interface specification's sentence that a slice segment whose header fails is not decoded, are not
        qualified for this record or for REF_MISSING.
-     - Documents only; no test applies.
+     - Documents only; no test applies. Mended: the table of classes names the check only, and both sentences
+       now except the picture-setup records.
    * - 54
      - rtl/hdr/nv_hdr_seq.sv, nv_hdr_err.sv, nv_hdr_ctl.sv, nv_hdr.sv
      - The signal and constant names (``irap_refs``, ``IRAP_REFS``) speak of IRAP pictures, while IDR pictures
        are left out. The comment above the check restates the standard's rule and joins two facts with a
        semicolon. Detail 80 is written as a literal rather than taken from the slice state of the flag.
-     - Style; no test applies.
+     - Style; no test applies. The names are now ``bla_cra_refs`` and ``BLA_CRA_REFS`` and the comment is a
+       label. The detail stays a literal, as the module's other details are.
    * - 55
      - rtl/hdr/nv_hdr_seq.sv, nv_hdr_err.sv
      - The event is formed from registers (the slice state and registered requests of nv_hdr_ctl, sh_first_r,
