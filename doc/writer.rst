@@ -84,7 +84,13 @@ A profile can also give its pictures in decoding order as a list of POC, nal_uni
 that the picture references (``plan_coded_order`` in stream.py). Each RPS then holds the pictures that the
 current or a later picture references, used by the current picture where it references them. This gives CRA
 pictures after the first picture with RASL and RADL pictures, TRAIL_N pictures of TemporalId 0 and pictures
-decoded after one of higher POC.
+decoded after one of higher POC. The list can also hold BLA pictures (nal_unit_type 16 to 18) without
+references. A BLA picture's POC is its slice_pic_order_cnt_lsb, because PicOrderCntMsb is 0, and it empties the
+DPB, so no later picture may reference a picture decoded before it.
+
+A profile can instead give every picture's POC, nal_unit_type, slice type and RPS directly (``_planned`` in
+profiles.py), with long-term entries and an SPS set chosen per picture. This is how the directed streams below
+place an RPS that a decoder must find wrong.
 
 Slice data draws SAO parameters with merges, split flags, intra modes through the MPM list, every intra and
 inter partition, PCM with aligned raw samples, transquant bypass, merge and AMVP with mvd, ref_idx and
@@ -118,7 +124,7 @@ The writer keeps every stream inside the constraints of the standard that a rand
   the current picture, prevTid0Pic and the pictures of the RPS span less than MaxPicOrderCntLsb / 2 (8.3.1).
   The profile keeps RADL pictures to references of their CRA picture and of RADL pictures, puts leading
   pictures before the trailing pictures of their CRA picture, and lets no trailing picture keep a picture that
-  precedes its CRA picture.
+  precedes its CRA picture. A BLA picture's POC lies in 0 to MaxPicOrderCntLsb - 1.
 * Entry point offsets count the emulation-prevention bytes of their substream (7.4.7.1). Because a substream
   and a slice header always end in a non-zero byte, escaping one substream never depends on another.
 
@@ -328,6 +334,31 @@ dv/tests/cases/writer_NAME.hevc, made with the seed that make_streams.sh lists.
        sub-layers), TRAIL_N pictures, RASL pictures or RADL pictures, in turn. None of these may become
        prevTid0Pic. The last of each group lies 11 below the next group's first picture, whose POC comes out
        16 too low when that picture is taken as prevTid0Pic
+   * - cra_curr
+     - 1
+     - 16x16
+     - 4 I, P
+     - one PCM CTB a picture, MaxPicOrderCntLsb 16: an IDR picture, TRAIL_R POC 4, a CRA picture at POC 8 of I
+       slices whose RPS, coded in the slice header, marks POC 4 as used by the current picture, and TRAIL_R
+       POC 12, which copies POC 8 with skipped CUs. The CRA picture breaks 7.4.7.2 (NumPicTotalCurr equal to 0
+       in a BLA or CRA picture) on purpose. Every picture is still decoded, since I slices use no reference
+   * - cra_curr_sps
+     - 1
+     - 16x16
+     - 4 I, P
+     - as cra_curr, with the CRA picture's set taken from the SPS (short_term_ref_pic_set_sps_flag 1)
+   * - cra_curr_lt
+     - 1
+     - 16x16
+     - 4 I, P
+     - as cra_curr, with POC 4 as a long-term entry of the CRA picture's slice header (poc_lsb_lt 4,
+       used_by_curr_pic_lt_flag 1) beside an empty short-term set
+   * - bla_curr
+     - 1
+     - 16x16
+     - 4 I, P
+     - as cra_curr, with a BLA_W_LP picture in place of the CRA picture. Its NoRaslOutputFlag is 1, so the
+       decoder holds no picture for POC 4
    * - sps_change
      - 1
      - 96x64
@@ -438,6 +469,9 @@ The size column gives the coded size. The conformance window crops output_flags 
 96x58 in this draw. ffmpeg outputs 2 of the 6 pictures of output_flags, because two have pic_output_flag 0 and
 the second IDR drops the two that still wait for output. Every stream is below 26 KB.
 
+cra_curr, cra_curr_sps, cra_curr_lt and bla_curr break a constraint of the standard but are in the committed
+set, because ffmpeg and libde265 decode every picture without a message and agree on all of them.
+
 The variants draw other pictures than their base profiles, because the seed includes the profile name. They keep
 clear of the decoders' disagreements listed under Checks, so their filtered pictures can be compared with ffmpeg,
 while the base streams are compared with the reference model. In tile_motion every CTB beside a tile column
@@ -526,6 +560,13 @@ After the profiles of record positions were added, the writer gave the same byte
 committed streams and the 16 earlier ``TOP_WRITTEN`` streams; make_streams.sh was not run again.
 ``dv/model/check_clips.sh`` finds the model equal to ffmpeg on all 10 streams added last (bipred_same to
 pps_replace_luma_sao), and on writer_sps_resent.
+With cra_curr, cra_curr_sps, cra_curr_lt and bla_curr added, make_streams.sh passes with 42, filtered output
+equal in the four new streams, and every other profile (65, seed 1) gives the same bytes and access units as
+before. A trial plan of plan_coded_order with a BLA picture at POC 8 after POC 0 to 3, not committed, gave the
+same pictures in ffmpeg and libde265 with the filters off, and the model equalled ffmpeg with them on. In a
+second trial the pictures after the BLA picture reused POC 2 and 3. ffmpeg then reported a duplicate POC and
+output 6 of the 8 pictures, while libde265 output all 8, so a plan should keep the POCs after a BLA picture
+apart from those before it.
 The same checks, without the size limit, the EPB requirement and the PCM check, were run on seeds 1 to 30 of
 every profile except bitdepth_mixed before the parameter-set profiles were added (690 streams). 672 passed.
 The 18 failures are all scaling_lists seeds, where libde265 differs with the filters off, and in each of them
@@ -534,9 +575,9 @@ ffmpeg and the reference model give the same pictures with the filters on.
 Status
 ------
 
-Built: every module above, all 65 profiles (38 in the committed set), and make_streams.sh with its checks.
+Built: every module above, all 69 profiles (42 in the committed set), and make_streams.sh with its checks.
 The committed set is made by make_streams.sh and passes it.
 
-Not built: SEI, end-of-bitstream NAL units, BLA pictures, VPS timing and HRD, the range
+Not built: SEI, end-of-bitstream NAL units, leading pictures of BLA pictures, VPS timing and HRD, the range
 extensions, 4:0:0, and damaged streams (the error campaign makes those). make_streams.sh is not part of
 ``make ci``, and .ci/run does not install libde265-examples.

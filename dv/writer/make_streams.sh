@@ -51,6 +51,10 @@ streams=(
   "pps_resent 1"
   "poc_wrap 1"
   "poc_prev_tid0 1"
+  "cra_curr 1"
+  "cra_curr_sps 1"
+  "cra_curr_lt 1"
+  "bla_curr 1"
 )
 model_only=" $(tr '\n' ' ' < "$here/model_only") "
 # libde265 ignores no_output_of_prior_pics_flag, so it outputs more pictures than ffmpeg here

@@ -3,9 +3,9 @@
 import os
 from types import SimpleNamespace as NS
 
-from params import (NAL_CRA, NAL_IDR_W_RADL, NAL_PPS, NAL_RADL_N, NAL_RADL_R, NAL_RASL_N, NAL_RASL_R, NAL_SPS,
-                    NAL_STSA_N, NAL_TRAIL_N, NAL_TRAIL_R, NAL_TSA_N, NAL_VPS, SLICE_B, SLICE_I, SLICE_P, pps_rbsp,
-                    sps_rbsp, vps_rbsp)
+from params import (NAL_BLA_W_LP, NAL_CRA, NAL_IDR_W_RADL, NAL_PPS, NAL_RADL_N, NAL_RADL_R, NAL_RASL_N, NAL_RASL_R,
+                    NAL_SPS, NAL_STSA_N, NAL_TRAIL_N, NAL_TRAIL_R, NAL_TSA_N, NAL_VPS, SLICE_B, SLICE_I, SLICE_P,
+                    pps_rbsp, sps_rbsp, vps_rbsp)
 from stream import (clone, cut_rbsp, default_draw, default_pps, default_sps, derive_poc, draw_weights,
                     plan_b_pictures, plan_coded_order, plan_pictures, random_scaling_lists, random_vui, tiles)
 
@@ -600,8 +600,9 @@ def _planned(specs, pps_id=0):
 
 def _pcm_sps(**fields):
     # 16x16 CTBs that are each one PCM CU, with SAO and deblocking off, so a picture holds its coded samples
-    return default_sps(width=48, height=16, log2_ctb=4, log2_min_cb=4, log2_min_tb=2, log2_max_tb=4,
-                       max_th_depth_intra=0, max_th_depth_inter=0, sao=False, pcm=NS(
+    fields = {"width": 48, "height": 16, **fields}
+    return default_sps(log2_ctb=4, log2_min_cb=4, log2_min_tb=2, log2_max_tb=4, max_th_depth_intra=0,
+                       max_th_depth_inter=0, sao=False, pcm=NS(
                            bit_depth_luma=8, bit_depth_chroma=8, log2_min=4, log2_max=4, loop_filter_disabled=False),
                        **fields)
 
@@ -664,6 +665,39 @@ def dpb_full(rng):
     specs.append((16, NAL_TRAIL_R, SLICE_I, [(q - 16, False) for q in kept]))
     specs.append((18, NAL_TRAIL_R, SLICE_P, [(q - 18, q == 0) for q in kept]))
     return [sequence(sps, [_pcm_pps()], _planned(specs), _pcm_draw(), segment_starts=(0, 2), lost={16: {0}})]
+
+
+def _irap_curr(nal_type, rps_from_sps=False, long_term=False):
+    # IDR, TRAIL_R 4, then an IRAP picture of I slices at POC 8 whose RPS marks POC 4 as used, which 7.4.7.2
+    # forbids, and TRAIL_R 12 that copies it. One 16x16 PCM CTB a picture, MaxPicOrderCntLsb 16
+    sps = _pcm_sps(width=16, log2_max_poc_lsb=4, long_term_present=long_term,
+                   st_rps=[[(-4, True)]] if rps_from_sps else [])
+    pics = _planned([(0, NAL_IDR_W_RADL, SLICE_I, []), (4, NAL_TRAIL_R, SLICE_P, [(-4, True)]),
+                     (8, nal_type, SLICE_I, [] if long_term else [(-4, True)]),
+                     (12, NAL_TRAIL_R, SLICE_P, [(-4, True)])])
+    irap = pics[2]
+    if rps_from_sps:
+        irap.rps_sps_idx = 0
+    if long_term:
+        irap.lt = [NS(lsb=4, used=True, msb_present=False, msb_cycle=0, sps_idx=None)]
+        irap.num_pic_total_curr = 1
+    return [sequence(sps, [_pcm_pps()], pics, _pcm_draw())]
+
+
+def cra_curr(rng):
+    return _irap_curr(NAL_CRA)
+
+
+def cra_curr_sps(rng):
+    return _irap_curr(NAL_CRA, rps_from_sps=True)
+
+
+def cra_curr_lt(rng):
+    return _irap_curr(NAL_CRA, long_term=True)
+
+
+def bla_curr(rng):
+    return _irap_curr(NAL_BLA_W_LP)
 
 
 def _broken(base, rule):
@@ -743,7 +777,7 @@ PROFILES = {f.__name__: f for f in (
     poc_prev_tid0, sps_change, sps_change_vui, pps_change, level_size, pcm_min, rps_size, lt_sum, pps_range,
     cu_qp_delta_range, mvd, level_prefix, level_range,
     last_ctu, entry_point, end_of_subset, cut_vps, cut_sps, cut_pps, pair_range, msb_cycle_range, ref_missing_poc,
-    slice_gap_pcm, grey_persist, dpb_full)}
+    slice_gap_pcm, grey_persist, dpb_full, cra_curr, cra_curr_sps, cra_curr_lt, bla_curr)}
 
 # profiles whose streams ffmpeg refuses by design; they are checked against the reference model alone
 with open(os.path.join(os.path.dirname(os.path.abspath(__file__)), "model_only")) as _f:

@@ -4,8 +4,9 @@ import copy
 from types import SimpleNamespace as NS
 
 from bits import BitWriter, nal_unit
-from params import (NAL_AUD, NAL_EOS, NAL_IDR_N_LP, NAL_IDR_W_RADL, NAL_PPS, NAL_SPS, NAL_TRAIL_R, NAL_VPS, SLICE_B,
-                    SLICE_I, SLICE_P, aud_rbsp, pps_rbsp, prediction_flags, slice_header, sps_rbsp, vps_rbsp)
+from params import (NAL_AUD, NAL_BLA_N_LP, NAL_BLA_W_LP, NAL_EOS, NAL_IDR_N_LP, NAL_IDR_W_RADL, NAL_PPS, NAL_SPS,
+                    NAL_TRAIL_R, NAL_VPS, SLICE_B, SLICE_I, SLICE_P, aud_rbsp, pps_rbsp, prediction_flags, slice_header,
+                    sps_rbsp, vps_rbsp)
 from picture import Geometry, PictureCoder
 
 
@@ -294,25 +295,36 @@ def plan_coded_order(rng, sps, entries, pps_ids=(0,)):
     """Pictures in decoding order from (POC, nal_unit_type, TemporalId, reference POCs) entries after one IDR
     picture. Each RPS holds the pictures that the current or a later picture references. Raises ValueError when a
     POC does not follow from its LSBs and prevTid0Pic, or when the current picture, prevTid0Pic and the RPS span
-    MaxPicOrderCntLsb / 2 or more (8.3.1)."""
+    MaxPicOrderCntLsb / 2 or more (8.3.1). A BLA picture has the POC of its LSBs and empties the DPB, so no later
+    picture may reference one decoded before it."""
     max_lsb = 1 << sps.log2_max_poc_lsb
     pictures = []
     prev_tid0_poc = 0
+    first = 0
     for n, (poc, nal_type, temporal_id, refs) in enumerate(entries):
         pic = NS(index=n, poc=poc, nal_type=nal_type, temporal_id=temporal_id, rps=[], rps_sps_idx=None,
                  rps_predict=None, lt=[], temporal_mvp=False, num_ref_l0=1, num_ref_l1=1, num_ref_override=False,
                  list_entries=None, list_entries_l1=None, mvd_l1_zero=False, collocated_from_l0=True,
                  collocated_ref_idx=0, max_merge_cand=5, num_pic_total_curr=0, output_flag=True,
                  no_output_of_prior_pics=False, pps_id=pps_ids[n % len(pps_ids)], slice_type=SLICE_I)
-        earlier = {e[0] for e in entries[:n]}
-        later_refs = {q for e in entries[n:] for q in e[3]}
+        bla = NAL_BLA_W_LP <= nal_type <= NAL_BLA_N_LP
+        if bla:
+            first = n
+        end = next((k for k in range(n + 1, len(entries)) if NAL_BLA_W_LP <= entries[k][1] <= NAL_BLA_N_LP),
+                   len(entries))
+        earlier = {e[0] for e in entries[first:n]}
+        later_refs = {q for e in entries[n:end] for q in e[3]}
         if not set(refs) <= earlier:
-            raise ValueError("picture %d references a picture not decoded before it" % poc)
+            raise ValueError("picture %d references a picture outside its DPB (later, or before a BLA picture)" % poc)
         if n == 0:
             if nal_type != NAL_IDR_W_RADL or poc != 0:
                 raise ValueError("the plan must start with an IDR picture")
         elif 16 <= nal_type <= 23 and (refs or nal_type in (NAL_IDR_W_RADL, NAL_IDR_N_LP)):
-            raise ValueError("IRAP picture %d after the first picture must be a CRA picture without references" % poc)
+            raise ValueError("IRAP picture %d after the first picture must be a CRA or BLA picture without references"
+                             % poc)
+        elif bla:
+            if poc != poc & (max_lsb - 1):
+                raise ValueError("BLA picture %d has another POC than its slice_pic_order_cnt_lsb" % poc)
         else:
             if derive_poc(poc & (max_lsb - 1), prev_tid0_poc, max_lsb) != poc:
                 raise ValueError("POC %d does not follow from prevTid0Pic %d" % (poc, prev_tid0_poc))
