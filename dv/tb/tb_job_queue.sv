@@ -66,6 +66,8 @@ module tb_job_queue #(
   bit              keep_errors = 1'b0;
   int unsigned     damage_cut = 0;
   string           job_order = "";
+  int              record_source = -1;
+  bit              compare_all = 1'b0;
 
   int unsigned     errors = 0;
   longint unsigned total_pictures = 0;
@@ -108,6 +110,10 @@ module tb_job_queue #(
     void'($value$plusargs("damage_model=%s", damage_model));
     // one hex digit a job, the position of its clip in the clip list; the rest round robin
     void'($value$plusargs("order=%s", job_order));
+    // every record that the model raises comes from this source unit, so they arrive in the model's order
+    void'($value$plusargs("record_source=%d", record_source));
+    // every output picture is compared, also one marked damaged, which is otherwise left out
+    if ($test$plusargs("compare_all")) compare_all = 1'b1;
   end
 
   function automatic void fail(input string text);
@@ -409,6 +415,7 @@ module tb_job_queue #(
   // error records of a clip against the model's, with NAL offsets taken from the job to the stream
   function automatic void check_model_errors(input int unsigned c);
     bit used [$];
+    int previous = -1;
     foreach (error_log[i]) used.push_back(1'b0);
     // records held in the FIFO are checked by the test that keeps them
     for (int m = 0; m < (keep_errors ? 0 : model_errs[c].size()); m++) begin
@@ -426,6 +433,17 @@ module tb_job_queue #(
             fail($sformatf("%s: record %s of tag %h carries stream %0d, the job's stream is %0d", clip_name[c],
                            class_name(error_log[i].err_class), error_log[i].tag, error_log[i].stream,
                            jobs[job].stream));
+          if (record_source >= 0) begin
+            if (error_log[i].source != record_source)
+              fail($sformatf("%s: record %s at POC %0d bit %0d from source %0d, expected %0d", clip_name[c],
+                             class_name(error_log[i].err_class), error_log[i].poc, error_log[i].bit_offset,
+                             error_log[i].source, record_source));
+            if (int'(i) < previous)
+              fail($sformatf("%s: record %s at POC %0d bit %0d precedes a record that the model raises before it",
+                             clip_name[c], class_name(error_log[i].err_class), error_log[i].poc,
+                             error_log[i].bit_offset));
+            previous = i;
+          end
         end
       end
       if (!found)
@@ -928,6 +946,9 @@ module tb_job_queue #(
     // a picture marked damaged is concealed output and has no ffmpeg counterpart; every other picture must match
     if (clip_has_model_out[c]) from_model = job.model_damaged;
     else if (rec.damaged && !job.expect_clean && !refs_from_model) compare = 1'b0;
+    if (compare_all && !compare)
+      fail($sformatf("%s output picture %0d (POC %0d, tag %h) is not compared with the reference", clip_name[c],
+                     clip_output[c], poc, job.tag));
     if (clip_has_ref[c] && base + frame_bytes > clip_ref[c].size())
       fail($sformatf("%s: output picture %0d (POC %0d) beyond the %0d reference pictures", clip_name[c],
                      clip_output[c], poc, clip_frames[c]));
