@@ -534,7 +534,10 @@ The error event carries the job, the slice address, the segment address, the NAL
 RBSP bit position of the element (the position after it when the element was read in an earlier cycle). No
 event is raised for a killed job, because its data ends wherever nv_bsdma's fetch stood and a header cut there
 is not a bitstream error. A
-REF_MISSING event gives the position of short_term_ref_pic_set_sps_flag in the picture's first segment.
+REF_MISSING event gives the position of short_term_ref_pic_set_sps_flag in the picture's first segment, and so
+does the SYNTAX_RANGE event of a BLA or CRA picture with a current reference. nv_hdr_seq raises that event with
+detail 80 (the slice state of the flag) in the cycle in which it takes the picture's first segment, ahead of the
+picture's REF_MISSING events, and goes on with the picture.
 The detail numbers the parser state that found the fault, which names the syntax element together with
 the NAL unit type at that offset. nv_hdr_sps and nv_hdr_sps_tail number their states within the codes of
 nv_hdr_ps, and nv_hdr_slice_tail and nv_hdr_lists within those of nv_hdr_slice:
@@ -740,6 +743,13 @@ parser raises done and a fault in the same cycle. The suite runs:
   pictures whose slice segment header ends inside slice_reserved_flag, the weight flags of
   pred_weight_table( ) and the extension data bytes (slice_runs, each picture concealed whole). Each
   TRUNCATED record names the element that the unit ends in;
+- BLA and CRA pictures of POC 8 between P pictures of POC 4 and 12, 16x16 with MaxPicOrderCntLsb 16, whose RPS
+  marks an entry as used: a CRA picture's set from the slice header (cra_used_slice_rps) or the SPS
+  (cra_used_sps_rps) and its long-term entry from the slice header (cra_used_long_term) or an SPS candidate
+  (cra_used_long_term_sps), each SYNTAX_RANGE at short_term_ref_pic_set_sps_flag and nothing else, and a BLA_W_LP
+  picture (bla_used) and a CRA picture that starts the stream (cra_first_used), each SYNTAX_RANGE then
+  REF_MISSING at that bit. Each picture is decoded and POC 12 refers to it. A CRA picture whose entries are all
+  not used (cra_none_used) and an IDR picture in the same place (idr_mid_stream) give no record;
 - a P picture that starts the stream with both pictures of its RPS lost: two REF_MISSING records and two grey
   list entries whose slots carry POC 2 and POC 1, short-term (grey_entries);
 - a stream that starts at a P picture of POC 2 whose RPS names the lost POC 1, then POC 3 naming POC 2 and 1,
