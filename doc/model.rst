@@ -557,3 +557,7 @@ issues and 2 not compared. The model's records, pictures.txt and output of every
 top-model-refs`` (165 streams), of the nv_hdr suite's directed streams and the recovery clips, and of the 1,000
 streams of the damage campaign's seed-1 draw (decoded with their jobs, buffers and pitch) were compared with
 those of the model before the check, and none changed.
+
+The writer streams cra_curr, cra_curr_sps, cra_curr_lt and bla_curr, which break that rule on purpose, were then
+added to dv/tests/cases. The model must record errors on the streams listed in dv/writer/with_records and still
+give ffmpeg's pictures, and ``make check-clips`` gave 75 identical, 6 known issues and 2 not compared.

@@ -52,6 +52,9 @@ Modules
      - a copy of a stream without the parameter sets that lie between two slice segments of one picture
    * - model_only
      - the profiles whose streams ffmpeg refuses by design, one per line
+   * - with_records
+     - the profiles whose streams break a rule on purpose that ffmpeg passes, one per line. The model's clip
+       check expects error records on them
 
 Syntax drawn
 ------------

@@ -3,7 +3,8 @@
 # Usage: dv/model/check_clips.sh MODEL_BINARY WORK_DIR [clip ...]
 # A mismatch listed in dv/known_issues as "model/<clip> <reason>" is reported without failing the check, and a
 # writer stream listed in dv/writer/model_only (refused by ffmpeg by design) is decoded by the model alone and
-# reported as not compared.
+# reported as not compared. A writer stream listed in dv/writer/with_records breaks a rule on purpose that ffmpeg
+# passes, so the model must record errors on it (exit 1) and still give ffmpeg's pictures.
 set -u
 
 model=${1:?model binary}
@@ -12,6 +13,7 @@ shift 2
 root=$(cd "$(dirname "$0")/../.." && pwd)
 known=$root/dv/known_issues
 model_only=$root/dv/writer/model_only
+with_records=$root/dv/writer/with_records
 mkdir -p "$work"
 
 if ! command -v ffmpeg > /dev/null || ! command -v ffprobe > /dev/null; then
@@ -58,8 +60,10 @@ for clip in "${clips[@]}"; do
   else
     "$model" -o "$out" --errors "$work/$name.errors" "$clip" 2> "$work/$name.log"
     rc=$?
-    if [ $rc -ne 0 ]; then
-      result="model exit $rc, see $work/$name.log"
+    expected_rc=0
+    [ -f "$with_records" ] && grep -qx "${name#writer_}" "$with_records" && expected_rc=1
+    if [ $rc -ne $expected_rc ]; then
+      result="model exit $rc, expected $expected_rc, see $work/$name.log"
     elif cmp -s "$ref" "$out"; then
       echo "PASS $name"
       pass=$((pass + 1))
