@@ -167,11 +167,19 @@ clip it was made from, rounded up to whole 64x64 blocks) as ``--largest``. With 
   segment address, CTU address, NAL unit offset (the job's offset plus the access unit's place in the clip) and
   bit offset, so a record the model does not raise and an error the design misses both fail.
 
+Two options tighten these checks for a stream whose records all come from one unit. With ``+record_source=N``
+every record matched to the model's must carry source unit N, and the matched records must arrive in the model's
+order, which one unit keeps. With ``+compare_all`` an output picture that is not compared with the reference
+fails the test, such as a picture marked damaged when the reference pictures are ffmpeg's. Each option was made
+to fail once on purpose: a copy of the model's records of ``writer_cut_pps`` with its first two records swapped,
+bla_curr with ``+record_source=3``, and ``intra8_64x64_truncate1`` with the model's pictures as reference but
+without ``+refs_model``.
+
 The damaged clips are made by ``dv/top/damage_clip.py`` from clean ones (``intra8_64x64`` truncated in access
 unit 1, ``intra8_200x120`` with a bit flipped in unit 1, ``p8_200x120`` truncated in unit 2,
 ``b8_hier_200x120`` with a bit flipped in unit 3). Their pictures are compared with the model's output
-(``+refs_model``), concealed pictures included. The source unit and detail byte of a record are not compared,
-because the model does not give them.
+(``+refs_model``), concealed pictures included. The detail byte of a record is not compared, because the model
+does not give it, and the source unit is compared only where a test names it with ``+record_source``.
 
 Front-end streams
 ~~~~~~~~~~~~~~~~~
@@ -527,6 +535,18 @@ and every control output required to be known after reset (Layout, section Gate-
        order that the records give, and no record may be raised. A copy of the model that leaves out any one
        of the four exclusions gives a wrong POC at the first picture after the groups of that kind. Both
        streams are also in the nv_hdr suite, whose expected POCs come from ffmpeg's header trace
+   * - cra_curr, cra_curr_sps, cra_curr_lt, bla_curr
+     - NumPicTotalCurr of a BLA or CRA picture inside the stream, from the writer profiles of the same names:
+       16x16 PCM pictures with MaxPicOrderCntLsb 16, one job each, an IDR picture, TRAIL_R POC 4, an I picture at
+       POC 8 whose RPS marks POC 4 as used, and TRAIL_R POC 12, which copies POC 8. POC 8 is a CRA picture with
+       the set in its slice header, taken from the SPS or given as a long-term entry, or a BLA_W_LP picture.
+       Job 3 must give SYNTAX_RANGE from nv_hdr at short_term_ref_pic_set_sps_flag (bit 26), and in bla_curr
+       REF_MISSING at the same bit after it (``+record_source=2``). Every job must complete decoded and not
+       damaged, and every picture must equal ffmpeg's (``+compare_all``). The records and completions are the
+       model's. On the RTL of ab1f3fb, before nv_hdr had the check, all four fail with ``no record for the
+       model's SYNTAX_RANGE at POC 8 slice 0 CTU 0 NAL 482 bit 26`` (NAL 483 in cra_curr_sps, 481 in
+       cra_curr_lt), while their completions and pictures match. With nv_hdr's check (main at 96e8433) all
+       four pass, and so do their tests in the full suite
 
    * - count_write_errors
      - every write burst into one buffer of a job answered with SLVERR or DECERR, for each buffer in turn (the
@@ -634,7 +654,8 @@ pass. The four CRA tests inside a stream end with ``expected error events left i
 and cra_first_used report the REF_MISSING record (class 6, bit 26) as unexpected where SYNTAX_RANGE is due and end
 with two expected events left. cra_none_used and idr_mid_stream guard against a check that fires too often, so
 they pass on either design. With nv_hdr's check (f924099) all eight pass, and ``make test-hdr`` passes its 118
-tests.
+tests. At the top level the tests cra_curr, cra_curr_sps, cra_curr_lt and bla_curr decode writer streams of the
+same kind through the whole decoder, as the table above gives.
 
 Damage campaign
 ---------------
@@ -2269,7 +2290,8 @@ cycle, a pop in the cycle of a push and end-of-sequence NAL units have no test y
 CTU_BITS (the largest CTU of the intra QP 22 clips takes about a tenth of the limit), so that class comes from
 a writer stream. The model does not write the tiled
 reference copy. The nv_sao suite compares the copy with the model's picture tile by tile, and every decode test
-at the top level runs with ``+check_ref_reads``, so a reference read of an output buffer fails it. The source unit and detail byte of a record are compared nowhere, as the model
-gives neither. No top-level stream has an RPS entry whose held picture has another size or a higher
+at the top level runs with ``+check_ref_reads``, so a reference read of an output buffer fails it. The model
+gives neither the source unit nor the detail byte of a record, so the detail byte is compared nowhere and the
+source unit only in the tests that set ``+record_source``. No top-level stream has an RPS entry whose held picture has another size or a higher
 TemporalId while no concealment reference exists, a decoded picture whose RPS keeps all 16 DPB slots, or a VPS
 or hrd_parameters( ) that breaks a sub-layer or CPB order (the nv_hdr test element_ranges has the last).
