@@ -661,10 +661,10 @@ Damage campaign
 ---------------
 
 ``dv/damage/generate.py`` makes damaged streams from the clean clips and writer streams of ``dv/tests/cases``,
-reproducibly from a seed and a count. A clip is used when the known-issues list does not name it, ffprobe gives
-an 8- or 10-bit 4:2:0 format, its pictures hold at most 128 x 96 luma samples (``b8_slices`` is kept for its
-several slices a picture), and the model and ffmpeg agree byte for byte on its first two access units, which form
-the base stream. Every damaged stream is a base stream with one edit, and its ``.jobs`` file keeps the base's
+reproducibly from a seed and a count. A clip is used when the known-issues list does not name it,
+dv/writer/with_records does not list it as breaking a rule on purpose, ffprobe gives an 8- or 10-bit 4:2:0
+format, its pictures hold at most 128 x 96 luma samples (``b8_slices`` is kept for its several slices a picture),
+and the model and ffmpeg agree byte for byte on its first two access units, which form the base stream. Every damaged stream is a base stream with one edit, and its ``.jobs`` file keeps the base's
 access-unit boundaries, so a damaged NAL unit header never moves a job boundary. The stream files go to
 ``build/damage/streams`` with ``manifest.jsonl``, which names the kind, the source, the donor, the edit and the
 damaged slices, each with its job, NAL unit and the CTU where the damage starts (from the model's CTU map of the

@@ -373,8 +373,14 @@ def main():
     os.makedirs(os.path.join(args.out, "base"), exist_ok=True)
     os.makedirs(os.path.join(args.out, "streams"), exist_ok=True)
     excluded = known_clips(args.known)
+    # writer streams that break a rule on purpose are no clean sources, and leaving them out keeps the draw
+    with open(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "writer", "with_records")) as f:
+        deliberate = {"writer_" + profile for profile in f.read().split()}
     sources = []
     for name in sorted(f[:-5] for f in os.listdir(args.cases) if f.endswith(".hevc")):
+        if name in deliberate:
+            print("source %s left out: it breaks a rule on purpose (dv/writer/with_records)" % name)
+            continue
         source, why = make_base(name, args.cases, args.out, args.model, excluded)
         if source:
             sources.append(source)
