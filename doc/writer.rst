@@ -54,7 +54,7 @@ Modules
      - the profiles whose streams ffmpeg refuses by design, one per line
    * - with_records
      - the profiles whose streams break a rule on purpose that ffmpeg passes, one per line. The model's clip
-       check expects error records on them
+       check expects error records on them, and the damage campaign takes none of them as a source
 
 Syntax drawn
 ------------
