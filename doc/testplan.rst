@@ -543,10 +543,7 @@ and every control output required to be known after reset (Layout, section Gate-
        Job 3 must give SYNTAX_RANGE from nv_hdr at short_term_ref_pic_set_sps_flag (bit 26), and in bla_curr
        REF_MISSING at the same bit after it (``+record_source=2``). Every job must complete decoded and not
        damaged, and every picture must equal ffmpeg's (``+compare_all``). The records and completions are the
-       model's. On the RTL of ab1f3fb, before nv_hdr had the check, all four fail with ``no record for the
-       model's SYNTAX_RANGE at POC 8 slice 0 CTU 0 NAL 482 bit 26`` (NAL 483 in cra_curr_sps, 481 in
-       cra_curr_lt), while their completions and pictures match. With nv_hdr's check (main at 96e8433) all
-       four pass, and so do their tests in the full suite
+       model's. The same streams are tests of the full suite
 
    * - count_write_errors
      - every write burst into one buffer of a job answered with SLVERR or DECERR, for each buffer in turn (the
@@ -601,11 +598,7 @@ BLA and CRA pictures with a current reference
 
 A BLA or CRA picture whose RPS marks a short-term or long-term entry as used by the current picture breaks
 7.4.7.2 (NumPicTotalCurr not 0). The reference model records SYNTAX_RANGE at short_term_ref_pic_set_sps_flag of
-the picture's first segment, ahead of any REF_MISSING record of the picture, and decodes the picture. With that
-check ``make check-clips`` gave 71 identical, 6 known issues and 2 not compared. The model's records,
-``pictures.txt`` and output were also compared once with those of the model before the check, on every stream of
-``make top-model-refs``, the nv_hdr directed streams, the recovery clips and the 1,000 streams of the damage
-campaign's seed-1 draw, and none changed. That comparison is not a make target.
+the picture's first segment, ahead of any REF_MISSING record of the picture, and decodes the picture.
 
 The nv_hdr suite drives the unit alone with streams from ``dv/hdr/gen_streams.py``. Each has 16x16 pictures with
 MaxPicOrderCntLsb 16: an IDR picture of POC 0, a TRAIL_R P picture of POC 4 with the slice-header RPS {-4, used},
@@ -649,13 +642,9 @@ END_OF_SLICE records come from the filler that stands for slice data, which nv_h
      - IDR_W_RADL, so POC 0 again, and the P picture after it is POC 4
      - none
 
-On the design of ab1f3fb, before nv_hdr had the check, the six tests with a used entry fail and the two without
-pass. The four CRA tests inside a stream end with ``expected error events left is 1, expected 0``, and bla_used
-and cra_first_used report the REF_MISSING record (class 6, bit 26) as unexpected where SYNTAX_RANGE is due and end
-with two expected events left. cra_none_used and idr_mid_stream guard against a check that fires too often, so
-they pass on either design. With nv_hdr's check (f924099) all eight pass, and ``make test-hdr`` passes its 118
-tests. At the top level the tests cra_curr, cra_curr_sps, cra_curr_lt and bla_curr decode writer streams of the
-same kind through the whole decoder, as the table above gives.
+cra_none_used and idr_mid_stream guard against a check that fires too often. At the top level the tests
+cra_curr, cra_curr_sps, cra_curr_lt and bla_curr decode writer streams of the same kind through the whole
+decoder, as the table of top-level tests gives.
 
 Damage campaign
 ---------------
