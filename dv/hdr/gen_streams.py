@@ -9,9 +9,9 @@ expected values) and NAME.adj (what the damage changes in those expectations). U
   gen_streams.py OUTDIR
 .adj lines:
   drop PIC           the PIC-th picture of the trace (from 0) is not decoded
-  err CLASS [BIT [SLICE CTU [NAL]]]   an error record of class CLASS is expected, in this order, at RBSP bit
-                     BIT, with slice segment address SLICE and CTU address CTU, and at the byte offset of the
-                     NAL-th NAL unit of the played stream (from 0), when given
+  err CLASS [BIT [SLICE CTU [NAL [DETAIL]]]]   an error record of class CLASS is expected, in this order, at RBSP
+                     bit BIT, with slice segment address SLICE and CTU address CTU, at the byte offset of the
+                     NAL-th NAL unit of the played stream (from 0) and with detail DETAIL, when given
   endaddr SLICE ADDR the SLICE-th slice segment sent (from 0) ends at ADDR in tile scan, where the look-ahead
                      shows a segment that the reference stream leaves out
   status JOB STATUS  pic_info status of job JOB (0 decoded, 1 no picture, 2 skipped)
@@ -1658,31 +1658,40 @@ def rps_size(outdir):
           adj=['err %d %d 0 0 5' % (ERR_SYNTAX_RANGE, element_bit['num_lt_pics']), 'drop 2', 'conceal 2 2 1'])
 
 
-def irap_stream(irap_type, irap_rps=None, sets=(), lt_sps=(), lt=(), lt_sps_count=0, start=False):
+def irap_stream(irap_type, irap_rps=None, sets=(), lt_sps=(), lt=(), lt_sps_count=0, start=False, split=False):
     """16x16 pictures with MaxPicOrderCntLsb 16: an IDR picture of POC 0, a TRAIL_R P picture of POC 4, the I
     picture of POC 8 with nal_unit_type irap_type and the RPS given (the SPS's first set when irap_rps is None),
     and a TRAIL_R P picture of POC 12. The P pictures use {-4, used} from the slice header. With start the stream
-    begins at the picture of POC 8. Returns the units and the index of that picture's unit."""
+    begins at the picture of POC 8. With split the pictures are 32x16, and the picture of POC 8 is two slices, one
+    for each CTB. Returns the units and the index of that picture's first unit."""
     previous = ('explicit', [(-4, 1)], [])
     common = dict(log2_poc=4, num_sets=len(sets))
     if lt_sps:
         common.update(lt_present=True, num_lt_sps=len(lt_sps))
-    head = [vps(), sps(width=16, height=16, log2_poc=4, sets=sets, lt=lt_sps), pps(0)]
+    head = [vps(), sps(width=32 if split else 16, height=16, log2_poc=4, sets=sets, lt=lt_sps), pps(0)]
     if not start:
         head += [slice_nal(19, 0, 0, 2, **common), slice_nal(1, 0, 4, 1, rps=previous, **common)]
-    irap = slice_nal(irap_type, 0, 8, 2, rps=irap_rps, lt=lt, lt_sps_count=lt_sps_count, **common)
-    return head + [irap, slice_nal(1, 0, 12, 1, rps=previous, **common)], len(head)
+    irap = [slice_nal(irap_type, 0, 8, 2, rps=irap_rps, lt=lt, lt_sps_count=lt_sps_count, **common)]
+    if split:
+        irap.append(slice_nal(irap_type, 0, 8, 2, rps=irap_rps, lt=lt, lt_sps_count=lt_sps_count, address=1,
+                              addr_bits=1, **common))
+    return head + irap + [slice_nal(1, 0, 12, 1, rps=previous, **common)], len(head)
 
 
-def irap_used(outdir, name, irap_type, missing=False, **stream):
+# detail of the record of a BLA or CRA picture with a current reference, as the Errors section of the nv_hdr
+# document gives it
+IRAP_REFS_DETAIL = 80
+
+
+def irap_used(outdir, name, irap_type, missing=None, **stream):
     """A BLA or CRA picture whose RPS marks an entry as used: SYNTAX_RANGE at its short_term_ref_pic_set_sps_flag,
-    followed by REF_MISSING at the same bit when the picture holds nothing for the entry, and the picture is
-    decoded."""
+    followed by REF_MISSING at the same bit when the picture holds nothing for the entry of POC missing, and the
+    picture is decoded."""
     units, at = irap_stream(irap_type, **stream)
     bit = rps_flag_bit(irap_type, 0, 2, log2_poc=4)
-    adj = ['err %d %d 0 0 %d' % (ERR_SYNTAX_RANGE, bit, at)]
-    if missing:
-        adj.append('err %d %d 0 0 %d' % (ERR_REF_MISSING, bit, at))
+    adj = ['err %d %d 0 0 %d %d' % (ERR_SYNTAX_RANGE, bit, at, IRAP_REFS_DETAIL)]
+    if missing is not None:
+        adj.append('err %d %d 0 0 %d %d' % (ERR_REF_MISSING, bit, at, missing & 0xff))
     write(outdir, name, units, adj=adj)
 
 
@@ -1692,8 +1701,14 @@ def irap_current(outdir):
     used = ('explicit', [(-4, 1)], [])
     irap_used(outdir, 'cra_used_slice_rps', 21, irap_rps=used)
     irap_used(outdir, 'cra_used_sps_rps', 21, sets=[used])
-    irap_used(outdir, 'bla_used', 16, missing=True, irap_rps=used)
-    irap_used(outdir, 'cra_first_used', 21, missing=True, irap_rps=used, start=True)
+    irap_used(outdir, 'bla_used', 16, missing=4, irap_rps=used)
+    irap_used(outdir, 'bla_w_radl_used', 17, missing=4, irap_rps=used)
+    irap_used(outdir, 'bla_n_lp_used', 18, missing=4, irap_rps=used)
+    irap_used(outdir, 'cra_first_used', 21, missing=4, irap_rps=used, start=True)
+    irap_used(outdir, 'cra_used_two_entries', 21, irap_rps=('explicit', [(-4, 1), (-8, 1)], []))
+
+    # one record for the picture, from its first slice, though the second slice repeats the RPS
+    irap_used(outdir, 'cra_used_two_slices', 21, irap_rps=used, split=True)
 
     # long-term entries for POC 4, with POC 0 kept short-term and not used. sps() sets long_term_ref_pics_present_flag
     # only with candidates, so the first candidate is one that no slice names.

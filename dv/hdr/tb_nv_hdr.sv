@@ -867,6 +867,7 @@ module tb_nv_hdr #(
   int    exp_error_slices[$];
   int    exp_error_ctus[$];
   int    exp_error_nals[$];
+  int    exp_error_details[$];
   int    end_addr_override[int];
   int    job_status[int];
   int    job_max_width[int];
@@ -893,6 +894,7 @@ module tb_nv_hdr #(
     int    c;
     int    d;
     int    e;
+    int    f;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $error("cannot open %s", path);
@@ -904,30 +906,41 @@ module tb_nv_hdr #(
       void'($fgets(line, fd));
       if ($sscanf(line, "drop %d", a) == 1) begin
         drop_pics.push_back(a);
+      end else if ($sscanf(line, "err %d %d %d %d %d %d", a, b, c, d, e, f) == 6) begin
+        exp_errors.push_back(a);
+        exp_error_bits.push_back(b);
+        exp_error_slices.push_back(c);
+        exp_error_ctus.push_back(d);
+        exp_error_nals.push_back(e);
+        exp_error_details.push_back(f);
       end else if ($sscanf(line, "err %d %d %d %d %d", a, b, c, d, e) == 5) begin
         exp_errors.push_back(a);
         exp_error_bits.push_back(b);
         exp_error_slices.push_back(c);
         exp_error_ctus.push_back(d);
         exp_error_nals.push_back(e);
+        exp_error_details.push_back(-1);
       end else if ($sscanf(line, "err %d %d %d %d", a, b, c, d) == 4) begin
         exp_errors.push_back(a);
         exp_error_bits.push_back(b);
         exp_error_slices.push_back(c);
         exp_error_ctus.push_back(d);
         exp_error_nals.push_back(-1);
+        exp_error_details.push_back(-1);
       end else if ($sscanf(line, "err %d %d", a, b) == 2) begin
         exp_errors.push_back(a);
         exp_error_bits.push_back(b);
         exp_error_slices.push_back(-1);
         exp_error_ctus.push_back(-1);
         exp_error_nals.push_back(-1);
+        exp_error_details.push_back(-1);
       end else if ($sscanf(line, "err %d", a) == 1) begin
         exp_errors.push_back(a);
         exp_error_bits.push_back(-1);
         exp_error_slices.push_back(-1);
         exp_error_ctus.push_back(-1);
         exp_error_nals.push_back(-1);
+        exp_error_details.push_back(-1);
       end else if ($sscanf(line, "endaddr %d %d", a, b) == 2) begin
         end_addr_override[a] = b;
       end else if ($sscanf(line, "status %d %d", a, b) == 2) begin
@@ -1544,10 +1557,14 @@ module tb_nv_hdr #(
         if (exp_error_nals[0] >= 0) begin
           check("error event NAL offset", int'(err.nal_offset), nal_offset[exp_error_nals[0]]);
         end
+        if (exp_error_details[0] >= 0) begin
+          check("error event detail", int'(err.detail), exp_error_details[0]);
+        end
         void'(exp_error_bits.pop_front());
         void'(exp_error_slices.pop_front());
         void'(exp_error_ctus.pop_front());
         void'(exp_error_nals.pop_front());
+        void'(exp_error_details.pop_front());
         $display("expected error event class %0d detail %0d at NAL offset %0d bit %0d, slice %0d CTU %0d",
                  err.err_class, err.detail, err.nal_offset, err.bit_offset, err.slice_addr, err.ctb_addr);
       end else begin
