@@ -590,12 +590,16 @@ campaign's seed-1 draw, and none changed. That comparison is not a make target.
 The nv_hdr suite drives the unit alone with streams from ``dv/hdr/gen_streams.py``. Each has 16x16 pictures with
 MaxPicOrderCntLsb 16: an IDR picture of POC 0, a TRAIL_R P picture of POC 4 with the slice-header RPS {-4, used},
 the I picture of POC 8 given below and a TRAIL_R P picture of POC 12 with {-4, used} (cra_first_used has only the
-last two). The expected records (class, bit 26, slice 0, CTU 0 and the NAL unit offset, in order) come from the
-generator. The picture and slice fields and the reference lists come from ffmpeg's header trace, and with them
-every test also checks that POC 8 is decoded and that the list of POC 12 holds POC 8. Every test runs with
-``+poc_check``. The reference model, run once on the eight streams, gives the same class, bit, slice, CTU and NAL
-unit offset as the generator for every record of these pictures, and records nothing else in their headers (its
-END_OF_SLICE records come from the filler that stands for slice data, which nv_hdr does not parse).
+last two). In cra_used_two_slices the pictures are 32x16, two CTBs, and POC 8 is two slices, the second at CTB 1
+with the same RPS. The expected records (class, bit 26, slice 0, CTU 0 and the NAL unit offset, in order) come
+from the generator. Each SYNTAX_RANGE record must also carry detail 80, the value that the Errors section of the
+nv_hdr document gives, and each REF_MISSING record detail 4, the low byte of the POC that the generator's entry
+names. The picture and slice fields and the reference lists come from ffmpeg's header trace, and with them every
+test also checks that POC 8 is decoded and that the list of POC 12 holds POC 8. Every test runs with
+``+poc_check``. The reference model, run once on each of the twelve streams, gives the same class, bit, slice,
+CTU and NAL unit offset as the generator for every record of these pictures, and records nothing else in their
+headers (its END_OF_SLICE and TRUNCATED records come from the filler that stands for slice data, which nv_hdr
+does not parse). The model gives no detail.
 
 .. list-table::
    :header-rows: 1
@@ -616,8 +620,20 @@ END_OF_SLICE records come from the filler that stands for slice data, which nv_h
    * - cra_used_long_term_sps
      - CRA, short-term {-8, not used} and the second SPS candidate (POC LSB 4, used) through lt_idx_sps
      - SYNTAX_RANGE
+   * - cra_used_two_entries
+     - CRA, slice-header RPS {-4, used} and {-8, used}, so NumPicTotalCurr 2
+     - SYNTAX_RANGE
+   * - cra_used_two_slices
+     - CRA of two slices, each with the slice-header RPS {-4, used}
+     - SYNTAX_RANGE, from the first slice only
    * - bla_used
      - BLA_W_LP, slice-header RPS {-4, used}, whose entry finds no picture
+     - SYNTAX_RANGE, then REF_MISSING
+   * - bla_w_radl_used
+     - BLA_W_RADL, otherwise as bla_used
+     - SYNTAX_RANGE, then REF_MISSING
+   * - bla_n_lp_used
+     - BLA_N_LP, otherwise as bla_used
      - SYNTAX_RANGE, then REF_MISSING
    * - cra_first_used
      - CRA that starts the stream (NoRaslOutputFlag 1), slice-header RPS {-4, used}
@@ -629,12 +645,14 @@ END_OF_SLICE records come from the filler that stands for slice data, which nv_h
      - IDR_W_RADL, so POC 0 again, and the P picture after it is POC 4
      - none
 
-On the design of ab1f3fb, before nv_hdr had the check, the six tests with a used entry fail and the two without
-pass. The four CRA tests inside a stream end with ``expected error events left is 1, expected 0``, and bla_used
-and cra_first_used report the REF_MISSING record (class 6, bit 26) as unexpected where SYNTAX_RANGE is due and end
-with two expected events left. cra_none_used and idr_mid_stream guard against a check that fires too often, so
-they pass on either design. With nv_hdr's check (f924099) all eight pass, and ``make test-hdr`` passes its 118
-tests.
+On the design of ab1f3fb, before nv_hdr had the check, cra_used_slice_rps, cra_used_sps_rps, cra_used_long_term,
+cra_used_long_term_sps, bla_used and cra_first_used fail, and cra_none_used and idr_mid_stream pass. The four CRA
+tests inside a stream end with ``expected error events left is 1, expected 0``, and bla_used and cra_first_used
+report the REF_MISSING record (class 6, bit 26) as unexpected where SYNTAX_RANGE is due and end with two expected
+events left. cra_none_used and idr_mid_stream guard against a check that fires too often, so they pass on either
+design. The other four tests and the detail check each fail on a slip of the check that no earlier test failed
+(h07 to h13, under nv_hdr in Unit suites against planted faults). With nv_hdr's check (f924099) all twelve pass,
+and ``make test-hdr`` passes its 122 tests.
 
 Damage campaign
 ---------------
@@ -1705,6 +1723,48 @@ those events is checked nowhere in the suite.
      - nv_hdr_dpb.sv
      - 92, 30
 
+h07 to h13 are slips of the check of BLA and CRA pictures with a current reference, in nv_hdr_seq and
+nv_hdr_err. They stand ahead of h01 in the table, so that ``make faults`` runs them on the tests of that check
+before h01 fails those tests. No test of the suite as it stood before cra_used_two_entries, cra_used_two_slices,
+bla_w_radl_used, bla_n_lp_used and the detail check fails any of them. Each was run alone over the whole suite of
+122 tests with ``dv/mutants/faults.py`` on the design of b447343, and fails exactly the tests below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Fault
+     - Change
+     - Tests failed
+   * - h07
+     - record raised for every slice segment of the picture, not only the first
+     - cra_used_two_slices
+   * - h08
+     - record raised for every independent slice segment of the picture
+     - cra_used_two_slices
+   * - h09
+     - BLA_W_RADL and BLA_N_LP pictures left out of the check
+     - bla_w_radl_used, bla_n_lp_used
+   * - h10
+     - BLA_N_LP pictures left out of the check
+     - bla_n_lp_used
+   * - h11
+     - record raised only when exactly one entry is used
+     - cra_used_two_entries
+   * - h12
+     - detail 81 in place of 80
+     - the ten tests with a SYNTAX_RANGE record (cra_used_slice_rps, cra_used_sps_rps, cra_used_long_term,
+       cra_used_long_term_sps, cra_used_two_entries, cra_used_two_slices, bla_used, bla_w_radl_used,
+       bla_n_lp_used, cra_first_used)
+   * - h13
+     - detail taken from the missing POC
+     - the same ten tests
+
+``make faults FAULT_UNITS=hdr`` on the design of b447343 passes all 122 tests on the unchanged copy, and each of
+them fails on a fault: cra_used_two_slices first on h07, bla_w_radl_used and bla_n_lp_used on h09,
+cra_used_two_entries on h11, the other six tests with a SYNTAX_RANGE record on h12, sps_too_big on h03,
+small_build_refuses_10bit on h06, and the remaining 110 on h01.
+
 nv_intra
 ~~~~~~~~
 
@@ -2269,7 +2329,9 @@ cycle, a pop in the cycle of a push and end-of-sequence NAL units have no test y
 CTU_BITS (the largest CTU of the intra QP 22 clips takes about a tenth of the limit), so that class comes from
 a writer stream. The model does not write the tiled
 reference copy. The nv_sao suite compares the copy with the model's picture tile by tile, and every decode test
-at the top level runs with ``+check_ref_reads``, so a reference read of an output buffer fails it. The source unit and detail byte of a record are compared nowhere, as the model
-gives neither. No top-level stream has an RPS entry whose held picture has another size or a higher
+at the top level runs with ``+check_ref_reads``, so a reference read of an output buffer fails it. The model
+gives neither the source unit nor the detail byte of a record, so the source unit is compared nowhere and the
+detail only in the nv_hdr tests of BLA and CRA pictures with a current reference, against the values of the
+nv_hdr document. No top-level stream has an RPS entry whose held picture has another size or a higher
 TemporalId while no concealment reference exists, a decoded picture whose RPS keeps all 16 DPB slots, or a VPS
 or hrd_parameters( ) that breaks a sub-layer or CPB order (the nv_hdr test element_ranges has the last).

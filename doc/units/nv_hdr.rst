@@ -642,7 +642,7 @@ Status
 Built: every module above, with the behaviour this document describes. The unit is clean under the
 lint and slang front ends and passes the synthesis front-end check.
 
-Tested (make test-hdr, 108 tests, all passing): the testbench plays Annex B files through its own
+Tested (make test-hdr, 122 tests, all passing): the testbench plays Annex B files through its own
 emulation-prevention removal and ring model (data arriving a few bytes per cycle), feeds look-ahead
 records with random gaps, models the parameter-set memory with 4 to 40 cycles of latency and random
 backpressure, and checks every picture parameter, tile boundary, scaling-list byte, slice parameter,
@@ -744,12 +744,15 @@ parser raises done and a fault in the same cycle. The suite runs:
   pred_weight_table( ) and the extension data bytes (slice_runs, each picture concealed whole). Each
   TRUNCATED record names the element that the unit ends in;
 - BLA and CRA pictures of POC 8 between P pictures of POC 4 and 12, 16x16 with MaxPicOrderCntLsb 16, whose RPS
-  marks an entry as used: a CRA picture's set from the slice header (cra_used_slice_rps) or the SPS
-  (cra_used_sps_rps) and its long-term entry from the slice header (cra_used_long_term) or an SPS candidate
-  (cra_used_long_term_sps), each SYNTAX_RANGE at short_term_ref_pic_set_sps_flag and nothing else, and a BLA_W_LP
-  picture (bla_used) and a CRA picture that starts the stream (cra_first_used), each SYNTAX_RANGE then
-  REF_MISSING at that bit. Each picture is decoded and POC 12 refers to it. A CRA picture whose entries are all
-  not used (cra_none_used) and an IDR picture in the same place (idr_mid_stream) give no record;
+  marks an entry as used: a CRA picture's set from the slice header (cra_used_slice_rps), with two used entries
+  (cra_used_two_entries), or from the SPS (cra_used_sps_rps) and its long-term entry from the slice header
+  (cra_used_long_term) or an SPS candidate (cra_used_long_term_sps), each SYNTAX_RANGE with detail 80 at
+  short_term_ref_pic_set_sps_flag and nothing else, the same for a CRA picture of two slices in 32x16 pictures,
+  recorded once at its first slice (cra_used_two_slices), and BLA_W_LP, BLA_W_RADL and BLA_N_LP pictures
+  (bla_used, bla_w_radl_used, bla_n_lp_used) and a CRA picture that starts the stream (cra_first_used), each
+  SYNTAX_RANGE then REF_MISSING with detail 4 at that bit. Each picture is decoded and POC 12 refers to it. A CRA
+  picture whose entries are all not used (cra_none_used) and an IDR picture in the same place (idr_mid_stream)
+  give no record;
 - a P picture that starts the stream with both pictures of its RPS lost: two REF_MISSING records and two grey
   list entries whose slots carry POC 2 and POC 1, short-term (grey_entries);
 - a stream that starts at a P picture of POC 2 whose RPS names the lost POC 1, then POC 3 naming POC 2 and 1,
