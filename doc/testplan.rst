@@ -1769,7 +1769,7 @@ on the design of b447343, and fails exactly the tests below.
      - detail taken from the missing POC
      - the same ten tests
 
-``make faults FAULT_UNITS=hdr`` on the design of b447343 passes all 122 tests on the unchanged copy, and each of
+``make faults FAULT_UNITS=hdr`` on the design of ad14051 passes all 122 tests on the unchanged copy, and each of
 them fails on a fault: cra_used_two_slices first on h07, bla_w_radl_used and bla_n_lp_used on h09,
 cra_used_two_entries on h11, the other six tests with a SYNTAX_RANGE record on h12, sps_too_big on h03,
 small_build_refuses_10bit on h06, and the remaining 110 on h01.
