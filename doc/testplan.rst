@@ -887,7 +887,9 @@ slices flagged still waived.
 
 On commit 6d41d9b, whose RTL is that of 032706a, the subset is drawn from a clip set with the two POC streams
 added, so its streams differ: 90.0 % (45 of 50) of damaged slices flagged, as the model flags, 93.3 % (42 of 45)
-within 2 CTUs, and every other target met (``make damage-ci`` in ``make ci``, 72 s).
+within 2 CTUs, and every other target met (``make damage-ci`` in ``make ci``, 72 s). On commit ad14051, whose
+nv_hdr checks NumPicTotalCurr of BLA and CRA pictures, the draw is the same, since the writer streams that break
+a rule on purpose are no sources, and so are the figures (64 s).
 
 On commit ea79468 the subset flagged 82.0 % (41 of 50). Two pictures were not written exactly once and seven
 were not marked as the model marks them.
