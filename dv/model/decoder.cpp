@@ -282,15 +282,11 @@ void Decoder::start_picture(const NalUnit &nal, SliceHeader &sh) {
   stand_ins_.clear();
 
   // NumPicTotalCurr of a BLA or CRA picture (7.4.7.2)
-  if (irap && !idr && nal.type <= NAL_CRA) {
-    int used = 0;
-    for (int i = 0; i < sh.st_rps.num_pics(); i++) used += sh.st_rps.used[i];
-    for (int i = 0; i < sh.num_long_term_sps + sh.num_long_term_pics; i++) used += sh.lt_used[i];
-    if (used) {
-      // only recorded, as the picture's I slices read no reference; REF_MISSING of the same entries follows
-      hdr_br_.mark(sh.rps_bit);
-      report_error(ERR_SYNTAX_RANGE, "NumPicTotalCurr " + std::to_string(used) + " in a BLA or CRA picture");
-    }
+  if (irap && !idr && nal.type <= NAL_CRA && sh.num_pic_total_curr != 0) {
+    // only recorded, as the picture's I slices read no reference; REF_MISSING of the same entries follows
+    hdr_br_.mark(sh.rps_bit);
+    report_error(ERR_SYNTAX_RANGE,
+                 "NumPicTotalCurr " + std::to_string(sh.num_pic_total_curr) + " in a BLA or CRA picture");
   }
 
   if (!idr) {
